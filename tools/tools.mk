@@ -1,0 +1,20 @@
+# Tool commands behind the project's make targets
+
+SIM        ?= poppy sim --timescale 1ns/1ps
+VERILATOR  ?= verilator
+SLANG      ?= slang
+GATESYN    ?= gatesyn
+
+# Lint: every warning is an error, and each waiver in lint_waivers.vlt
+# carries its reason
+LINT_VERILATOR = $(VERILATOR) --lint-only -Wall tools/lint_waivers.vlt --top-module bsl_top -f
+LINT_SLANG     = $(SLANG) --top bsl_top -Werror -q -f
+
+# Elaboration: no latch, loop, undriven or multiply driven net
+ELAB = $(GATESYN) lint --top bsl_top --rules chip --no-latches -f
+
+# Test runner: list files in, one line per test
+RUN_TESTS = SIM="$(SIM)" tools/run_tests.sh
+
+# Full-size synthesis at the slow corner
+SYNTH = $(GATESYN) tools/synth.tcl
