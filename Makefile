@@ -1,0 +1,37 @@
+# Bislig-LPDDR build and test targets
+
+include tools/tools.mk
+
+BUILDS := small large
+TEST_LISTS ?= $(sort $(wildcard dv/lists/*.list))
+
+.PHONY: all ci lint test elab synth model
+
+all: ci
+
+ci: lint elab test
+
+lint:
+	@for build in $(BUILDS); do \
+	  echo "lint: $$build build, first linter"; \
+	  $(LINT_VERILATOR) rtl/bsl_$$build.f || exit 1; \
+	  echo "lint: $$build build, second linter"; \
+	  $(LINT_SLANG) rtl/bsl_$$build.f || exit 1; \
+	done
+	@echo "lint: clean"
+
+elab:
+	@for build in $(BUILDS); do \
+	  echo "elab: $$build build"; \
+	  $(ELAB) rtl/bsl_$$build.f || exit 1; \
+	done
+	@echo "elab: clean"
+
+test:
+	@$(RUN_TESTS) $(TEST_LISTS)
+
+synth:
+	@$(SYNTH)
+
+model:
+	@$(MAKE) -C model

@@ -1,0 +1,268 @@
+Bislig-LPDDR interface specification
+====================================
+
+The controller connects AXI4 masters to one or two LPDDR4 x16 channels
+through a 1:4 DFI-style PHY. This page gives what you see at its ports: the
+signals, the AXI behaviour, the DFI-style command and data timing, resets,
+and the outcome wherever two requests meet on one address or resource. The
+registers are in the register reference, and the internal units in the
+design specification.
+
+Builds
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - small build
+     - large build
+   * - ``NUM_CHANNELS``
+     - 1
+     - 2
+   * - ``NUM_RANKS`` (per channel)
+     - 1
+     - 2
+   * - ``NUM_PORTS`` (port 0 is the real-time port)
+     - 2
+     - 4
+
+Ports
+-----
+
+Every signal except ``i_ref_clk`` and ``i_ref_rst_n`` is sampled on the
+rising edge of ``i_clk``. Array indices are ``[port]`` or ``[channel]``, and
+the DFI buses add ``[phase]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - width
+     - meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - controller clock, 320, 160, 80 or 40 MHz, held high by the clock
+       generator during a divider change
+   * - ``i_rst_n``
+     - in
+     - 1
+     - controller-domain reset, synchronous, active low
+   * - ``i_ref_clk``
+     - in
+     - 1
+     - 24.576 MHz always-on reference clock
+   * - ``i_ref_rst_n``
+     - in
+     - 1
+     - reference-domain reset, synchronous to ``i_ref_clk``, active low
+   * - ``i_axi_aw*``, ``i_axi_w*``, ``o_axi_b*``, ``i_axi_ar*``,
+       ``o_axi_r*`` and their valid and ready signals
+     - both
+     - per port
+     - AXI4 slave, 128-bit data, 33-bit address, 6-bit ID
+       (``axi_ax_t``, ``axi_w_t``, ``axi_b_t``, ``axi_r_t``)
+   * - ``i_apb_*``, ``o_apb_*``
+     - both
+     - 12-bit address, 32-bit data
+     - APB4 register port on ``i_clk``
+   * - ``o_clkgen_req``, ``o_clkgen_point``, ``i_clkgen_ack``
+     - both
+     - 1, 2, 1
+     - clock-generator handshake for an operating-point switch
+   * - ``o_dram_reset_n``
+     - out
+     - per channel
+     - DRAM reset
+   * - ``o_phy_init_start``, ``o_phy_freq``, ``i_phy_init_complete``
+     - both
+     - per channel
+     - PHY initialization and frequency handshake
+   * - ``o_phy_train_req``, ``o_phy_train_step``, ``i_phy_train_done``,
+       ``i_phy_train_fail``
+     - both
+     - per channel
+     - training steps run by the PHY
+   * - ``i_phyupd_req``, ``o_phyupd_ack``
+     - both
+     - per channel
+     - PHY-requested update window
+   * - ``o_ctrlupd_req``, ``i_ctrlupd_ack``
+     - both
+     - per channel
+     - controller-requested update window
+   * - ``i_phymstr_req``, ``o_phymstr_ack``
+     - both
+     - per channel
+     - PHY master window
+   * - ``i_phy_error``
+     - in
+     - per channel
+     - PHY error status
+   * - ``o_dfi_cmd``
+     - out
+     - per channel and phase, ``dfi_cmd_t``
+     - decoded command starting in that phase
+   * - ``o_dfi_wrdata_en``, ``o_dfi_wrdata``, ``o_dfi_wrdata_mask``
+     - out
+     - per channel: 4, 128, 16
+     - write data, 32 bits and 4 mask bits per phase
+   * - ``i_dfi_rddata_valid``, ``i_dfi_rddata``
+     - in
+     - per channel: 4, 128
+     - read data, 32 bits per phase
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt
+
+The power-up sequencing, training, PHY window, refresh, power-state and
+operating-point switch units are not built yet. Until they are, the
+controller drives ``o_dram_reset_n`` high, keeps every PHY and clock-generator
+request low, never acknowledges a PHY request, and expects the DRAM to be
+initialized and idle when its reset ends.
+
+Resets
+------
+
+A controller-domain reset clears every queue, buffer and state machine and
+drops every AXI ready and ``o_apb_pready`` for as long as it lasts. The
+responses of transactions that were outstanding when it started are lost, so
+reset the masters with the controller or make them discard what they have
+outstanding. Data already written to the DRAM stays. The ports can accept a
+transfer in the first cycle after the reset ends.
+
+A reset of the reference domain alone leaves traffic running. The controller
+counts reference time from its own clock while the reference is invalid,
+raises the reference-fault interrupt and resynchronizes when the reference
+counter restarts. No elapsed time is lost or invented by the jump of the
+counter.
+
+AXI behaviour
+-------------
+
+Bursts
+~~~~~~
+
+Every port accepts INCR, WRAP and FIXED bursts of 1 to 256 beats (WRAP: 2, 4,
+8 or 16), every size up to 16 bytes, narrow transfers and unaligned start
+addresses. Write strobes are honoured byte by byte, and a byte with its
+strobe clear keeps its old value. An exclusive access is treated as a
+normal access and answered OKAY. Read data of a narrow transfer is returned
+as the whole 128-bit row that holds the beat's address, so the requested
+bytes sit on their usual byte lanes.
+
+Responses
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - response
+     - DRAM access
+   * - address range of the burst reaches the programmed capacity or beyond
+     - DECERR on every R beat, or one DECERR B
+     - none
+   * - WRAP burst with a length other than 2, 4, 8 or 16, reserved burst
+       type, or INCR burst crossing a 4 KB boundary
+     - SLVERR on every R beat, or one SLVERR B
+     - none
+   * - any request after a training failure or PHY error
+     - SLVERR
+     - none
+   * - every other request
+     - OKAY
+     - yes
+
+A read always returns exactly ``len + 1`` R beats, and a write one B after
+its last W beat has been accepted.
+
+The capacity is ``2 ** (5 + 6 + 3 + row bits + rank bits + channel bits)``
+bytes, where the row bits are 15, 16 or 17 for the 4, 8 and 16 Gb densities
+of the address map register, and a rank or channel bit counts when the map
+enables it.
+
+Order of responses
+~~~~~~~~~~~~~~~~~~
+
+Each port returns R bursts in the order in which it accepted their AR
+transfers, whatever their IDs, and never interleaves the beats of two
+bursts. It returns B responses in the order of the AW transfers. Both are
+legal orders for every ID.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+Each burst is cut into pieces at 64-byte boundaries: an aligned 64-byte block
+that the burst covers completely is one piece, and anything smaller is one
+or two 32-byte pieces. The controller performs each piece atomically, in one
+order per channel, the queue order. The outcome of requests that meet on one
+address is as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - read after the B of a write to the same bytes (any ports)
+     - the read returns the written data, even while the write is still
+       queued
+   * - write after the last R beat of a read of the same bytes (any ports)
+     - the read returned the old data
+   * - two writes from one port to the same bytes
+     - the later AW wins
+   * - two reads and writes from one port, outstanding at once
+     - writes are ordered among themselves and reads among themselves, in
+       AW and AR order. A read and a write that are outstanding at once are
+       ordered freely, piece by piece
+   * - requests from different ports outstanding at once
+     - the order is free, piece by piece, and each read returns for each
+       piece the data of the newest write to it in queue order
+   * - a write with only some strobes set
+     - bytes with their strobes clear keep the value of the newest older
+       write in queue order
+
+The real-time port (port 0) has strict priority. Once one of its requests
+has been accepted, no best-effort request on the same channel passes it, and
+it never waits behind a refresh that could have been postponed. Its read
+latency, from the AR handshake to the last R beat, is at most 150 controller
+cycles at 320 MHz with the other ports saturating, outside operating-point
+switch windows, with per-bank refresh, and for bursts that fit its queue
+reserve (``rt_reserved`` pieces per channel). All-bank refresh with a
+same-address chain can exceed it.
+
+DFI-style command and data
+--------------------------
+
+Each controller cycle carries four DRAM clocks, one per phase. A command is
+placed in the phase in which it starts, with ``cmd`` = ``CMD_NOP`` in every
+other phase. It occupies the CA bus for 2 tCK (PRE, PREA, REFAB, REFPB, SRE,
+SRX, PDE, PDX) or 4 tCK (ACT, RD, WR, MWR, MRW, MRR, ZQSTART, ZQLATCH), so a
+4-tCK command started in phase 1 to 3 runs into the next cycle, and no other
+command starts before it ends. ``cs`` is a chip-select mask, and only MRW and
+SRX may select more than one rank. ``bl32`` is set on a BL32 RD or WR, and
+MWR is always BL16. ``col`` is the column of the first 16-bit word of the
+burst. ``mr_addr`` and ``mr_data`` are valid for MRW and MRR.
+
+Every command meets the minimum spacings of the timing set in force, given
+in tCK in the design specification's constraint table. Each phase of
+``o_dfi_wrdata`` carries 32 bits (bits ``32p`` to ``32p + 31`` for phase
+``p``), two 16-bit DRAM beats with the lower half first, and
+``o_dfi_wrdata_mask[4p +: 4]`` masks its bytes (1 means not written). The
+burst of a WR or MWR starting at tCK index ``n`` is sent in the 8 (BL16) or
+16 (BL32) phases that start at tCK index ``n + wrdata``, with
+``o_dfi_wrdata_en`` set in each, and phase ``k`` of the burst carries bytes
+``4k`` to ``4k + 3`` of the 32- or 64-byte block. A tCK index counts DRAM
+clocks, so phase ``p`` of controller cycle ``t`` has index ``4t + p``.
+
+The PHY returns the burst of each RD and MRR in issue order, in consecutive
+phases with ``i_dfi_rddata_valid`` set, starting ``rddata`` tCK after the
+command, with the same byte order as write data. The controller captures by
+the valid bits, and uses ``rddata`` only to plan its return path. An MRR
+returns its mode-register value in byte 0 of its burst.
+
+``wrdata`` and ``rddata`` are fields of the timing set, like the
+constraints.

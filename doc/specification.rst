@@ -1,0 +1,313 @@
+Bislig-LPDDR specification
+==========================
+
+This is the design specification of the controller: the units, what passes
+between them, the timing rules that every command obeys and the ordering
+rules that every request obeys. What is seen at the top-level ports and
+registers is in the interface specification, which repeats the rules that a
+user or a verifier needs.
+
+Units and clocking
+------------------
+
+Every unit runs on the controller clock, except the Gray tick counter of the
+reference-time crossing, which runs on the 24.576 MHz reference clock. Each
+controller cycle carries four DRAM clocks (tCK), one per DFI phase. A tCK
+index counts DRAM clocks from reset, so phase ``p`` of controller cycle ``t``
+is tCK index ``4t + p``.
+
+A 64-byte access is one BL32 burst and a 32-byte access is one BL16 burst.
+Inside a 64-byte block, the 128-bit beat with index ``b`` holds bytes
+``16b`` to ``16b + 15``, so a 32-byte piece at an odd 32-byte address uses
+beats 2 and 3.
+
+Request path
+------------
+
+Port to arbiter
+~~~~~~~~~~~~~~~
+
+Each port presents one head piece per channel (``o_piece_valid``,
+``o_piece``), driven from registers. The channel's arbiter takes a head with
+``i_piece_take`` in the same cycle, and the port presents its next piece, if
+any, from the following cycle.
+
+* ``addr`` is the byte address of the piece divided by 32. A 64-byte piece
+  (``len64``) is 64-byte aligned.
+* ``rslot`` is the slot of the port's read buffer for that channel that the
+  piece's data returns to. The port allocates it when it makes the piece.
+* ``half_full`` (writes only) has bit ``h`` set when every strobe of the
+  32-byte half ``h`` of the 64-byte block is set. A half that the piece does
+  not cover reads 0.
+* ``audio`` is set on pieces of the real-time port only.
+
+A write piece is presented only when all of its data is in the port's write
+buffer. After a write is taken in cycle ``t``, the port drives its beats on
+``o_wbeat`` in cycles ``t+1`` to ``t+N``, back to back, in address order,
+where ``N`` is 4 for a 64-byte piece and 2 for a 32-byte piece (the two beats
+of its half). A port streams one write at a time, so it presents a write head
+on at most one channel at once. It may present the next write head in the
+cycle of the previous stream's last beat.
+
+Arbiter
+~~~~~~~
+
+The arbiter of a channel takes at most one piece per cycle and admits it to
+the queue in the next cycle (``o_admit_valid``). It keeps these rules:
+
+* A best-effort piece is taken only while the queue has more free entries
+  than ``rt_reserved``, counting the admission in flight. An audio piece
+  needs one free entry.
+* While ``i_audio_pending`` is set (the real-time port has accepted audio
+  pieces for this channel that are not yet taken), no best-effort piece is
+  taken.
+* A write is taken only while the write data buffer offers a free slot
+  (``i_wdb_free_valid``) and no write stream is in progress on the channel.
+  ``o_wdb_alloc`` pulses in the take cycle and the slot travels in
+  ``o_admit.wslot``. Each beat is written to the buffer through
+  ``o_wdb_write`` at most one cycle after the port drives it.
+* ``o_rt_space`` is the number of free queue entries less the admission in
+  flight, registered. The real-time port subtracts the pieces that it has
+  accepted and not yet presented.
+* Nothing is taken while ``i_hold_admit`` is set.
+
+Queue
+~~~~~
+
+An admission in cycle ``t`` is decoded, compared with the valid entries and
+reported on ``o_new_*`` in the same cycle. The entry is visible on
+``o_valid`` and ``o_entry`` from cycle ``t+1``. ``o_free_count`` and
+``o_audio_count`` are registered and do not include the admission of the
+current cycle.
+
+``o_older[i][j]`` is set when entry ``j`` is older than entry ``i``.
+``o_dep[i][j]`` is set when entry ``i`` must not issue a column command until
+entry ``j`` has retired. A new entry depends on every valid older entry that
+overlaps it in at least one 32-byte half, except a read on an older read.
+A read takes no dependency and is marked ``fwd`` when the newest older entry
+that overlaps each of its halves is one write entry that covers all of its
+halves with ``half_full`` set. It then carries that write's ``wslot``.
+
+``i_retire_valid`` marks the last column command of an entry (or its FWD).
+The entry is freed, and every dependency bit on it is cleared, at the end of
+that cycle. An admission in the same cycle records no dependency on the
+retiring entry.
+
+Address decode
+~~~~~~~~~~~~~~
+
+The column bits above the 32-byte offset are ``col[9:4]``. The lowest
+``col_low_bits`` of them sit at byte-address bit 5 upward and the rest at
+``col_high_pos`` upward. Channel (one bit, two-channel build), bank (three
+bits), rank (one bit, two-rank build) and row (15, 16 or 17 bits for 4, 8 and
+16 Gb) sit at their programmed positions. With ``bank_hash`` set, the bank is
+the bank field XOR the row's three low bits. The capacity is
+``2 ** (5 + 6 + 3 + row bits + rank bits + channel bits)`` bytes, and any
+byte at or above it is outside the map.
+
+Command issue
+-------------
+
+Timing constraints
+~~~~~~~~~~~~~~~~~~
+
+Every constraint is a minimum distance in tCK between the start of one
+command and the start of a later one. A value marked (+BL) is programmed for
+a BL16 first command, and 8 tCK are added when the first command is BL32
+(a MRR counts as BL16). Every field is encodable from 4 to its largest value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - from
+     - to
+     - scope
+   * - ``rcd``
+     - ACT
+     - RD, WR, MWR
+     - same bank
+   * - ``ras``
+     - ACT
+     - PRE, PREA
+     - same bank
+   * - ``rc``
+     - ACT
+     - ACT
+     - same bank
+   * - ``rppb``
+     - PRE
+     - ACT, REFPB, REFAB, SRE, PDE
+     - same bank (REFAB, SRE, PDE: any bank of the rank)
+   * - ``rpab``
+     - PREA
+     - ACT, REFPB, REFAB, SRE, PDE
+     - rank
+   * - ``rtp`` (+BL)
+     - RD
+     - PRE, PREA
+     - same bank
+   * - ``wr`` (+BL)
+     - WR, MWR
+     - PRE, PREA
+     - same bank
+   * - ``ccdmw`` (+BL)
+     - WR, MWR
+     - MWR
+     - same bank
+   * - ``rrd``
+     - ACT, REFPB
+     - ACT, REFPB
+     - other bank of the rank
+   * - ``faw``
+     - fourth-last ACT
+     - ACT
+     - rank (REFPB counts as an ACT)
+   * - ``ppd``
+     - PRE, PREA
+     - PRE, PREA
+     - rank
+   * - ``rfcpb``
+     - REFPB
+     - ACT, REFPB
+     - same bank (ACT) and rank (REFPB: ``pbr2pbr`` also applies)
+   * - ``pbr2pbr``
+     - REFPB
+     - REFPB
+     - rank
+   * - ``rfcab``
+     - REFAB
+     - any command
+     - rank
+   * - ``ccd`` (+BL)
+     - RD, MRR
+     - RD, MRR
+     - same rank
+   * - ``ccd`` (+BL)
+     - WR, MWR
+     - WR, MWR
+     - same rank
+   * - ``rtw`` (+BL)
+     - RD, MRR
+     - WR, MWR
+     - same rank
+   * - ``wtr`` (+BL)
+     - WR, MWR
+     - RD, MRR
+     - same rank
+   * - ``rd_rd_rank`` (+BL)
+     - RD, MRR
+     - RD, MRR
+     - other rank
+   * - ``wr_wr_rank`` (+BL)
+     - WR, MWR
+     - WR, MWR
+     - other rank
+   * - ``rd_wr_rank`` (+BL)
+     - RD, MRR
+     - WR, MWR
+     - other rank
+   * - ``wr_rd_rank`` (+BL)
+     - WR, MWR
+     - RD, MRR
+     - other rank
+   * - ``xp``
+     - PDX
+     - any command
+     - rank
+   * - ``cke``
+     - PDE
+     - PDX
+     - rank
+   * - ``sr``
+     - SRE
+     - SRX
+     - rank
+   * - ``xsr``
+     - SRX
+     - any command
+     - rank
+   * - ``mrw``
+     - MRW
+     - MRW
+     - rank
+   * - ``mrd``
+     - MRW
+     - any command but MRW
+     - rank
+   * - ``mrr``
+     - MRR
+     - any command but RD, MRR
+     - rank
+   * - ``zqcal``
+     - ZQSTART
+     - ZQLATCH
+     - rank
+   * - ``zqlat``
+     - ZQLATCH
+     - any command
+     - rank
+
+A command also needs the CA bus: it starts only after the previous command's
+CA occupancy (2 tCK for PRE, PREA, REFAB, REFPB, SRE, SRX, PDE and PDX, 4 tCK
+for the others) has ended. A command sent to several ranks at once (MRW and
+SRX with more than one chip select) is checked against each of them.
+
+``wrdata`` and ``rddata`` are not constraints but PHY latencies. Write data
+starts ``wrdata`` tCK after its WR or MWR, and read data arrives ``rddata``
+tCK after its RD or MRR.
+
+Legality
+~~~~~~~~
+
+The timing unit keeps one counter per constraint and scope, in tCK remaining
+until the dependent command is legal. At each cycle a counter falls by 4, and
+a command issued at phase ``p`` with constraint ``T`` loads it with
+``max(remaining - 4, p + T - 4)``. ``o_legal`` is registered: bit ``q`` of a
+mask is set when every counter that applies to that command and scope is at
+most ``q`` in the current cycle. It covers the constraint table and nothing
+else. Bank state, CA occupancy and power state are the scheduler's.
+
+``i_issue`` carries the commands decided in the current cycle, at most two,
+with their phases. Their effect is in ``o_legal`` from the next cycle.
+Because every constraint is at least 4 tCK, a command never becomes legal in
+the cycle of the command it depends on, and the second command of a cycle is
+never one that the first constrains.
+
+Scheduler to datapath
+~~~~~~~~~~~~~~~~~~~~~
+
+A command decided in cycle ``t`` at phase ``p`` appears on the DFI command
+outputs in cycle ``t + DECISION_TO_DFI``, phase ``p``. At most one column
+operation (RD, WR, MWR, MRR or FWD) is decided per cycle and handed to the
+datapath on ``o_dp_cmd`` in the decision cycle. A 64-byte write with every
+strobe set goes out as one WR of BL32. Otherwise each half that the entry
+covers goes out as a WR of BL16 if ``half_full`` is set for it and as a MWR
+if not. ``col`` of a BL16 command on half ``h`` of a 64-byte entry is the
+entry's column plus ``16h``.
+
+A RD or MRR is decided only while ``i_inflight_full`` is low. A WR, MWR or
+FWD is decided only when its ``wslot`` is ready (``i_wslot_ready``). A FWD is
+decided only while ``i_fwd_ready`` is set.
+
+Datapath
+~~~~~~~~
+
+The write data buffer holds sixteen 64-byte slots with byte strobes. The
+datapath frees a slot once its last column command's data has gone to the
+DFI and every FWD from it has completed. It counts the FWD reads that refer
+to a slot as they are admitted (``i_new_entry.fwd``).
+
+Read data is captured by ``i_dfi_rddata_valid`` in the order of the RD and
+MRR commands, realigned to 128-bit beats and returned on ``o_rret``, one beat
+per cycle. FWD beats use the same return path. MRR data goes to ``o_mrr``.
+
+Maintenance
+-----------
+
+Refresh, power, the operating-point switch and initialization request
+commands through ``i_maint_req``, one request per source, each held until
+``o_maint_ack`` pulses in its decision cycle. The scheduler precharges what
+the request needs (a bank for REFPB, the rank for REFAB, SRE, PDE, MRW, MRR
+and ZQ) and places the request by its priority (``maint_prio_e``).
+``i_hold_queue`` stops every queue command while maintenance commands go on.
