@@ -311,3 +311,28 @@ commands through ``i_maint_req``, one request per source, each held until
 the request needs (a bank for REFPB, the rank for REFAB, SRE, PDE, MRW, MRR
 and ZQ) and places the request by its priority (``maint_prio_e``).
 ``i_hold_queue`` stops every queue command while maintenance commands go on.
+
+The refresh, power, switch and initialization units are not built yet. The
+rules below bind them, and each has a case in the test plan.
+
+* Refreshes that the switch unit asks for, to bring the debt below the
+  switch threshold, carry ``MPRI_DRAIN``. They rank above every best-effort
+  entry and below audio, and they may close a bank that has queued hits, so
+  a stream of row hits cannot hold a switch off.
+* Before a PHY update window is granted, the refresh debt above the window
+  threshold is paid while traffic still runs, at a priority below audio.
+  Audio entries keep issuing until the grant, and only then is the queue
+  held.
+* A PHY master window is granted for at most a programmed length. Inside a
+  switch it is placed after the drain and counted in the blackout (at most
+  0.3 us). Outside a switch it is held to the update-window length of the
+  audio budget (20 cycles at 320 MHz). A window that overruns raises the PHY
+  error.
+* After every controller reset, initialization takes the clock generator and
+  the PHY to the boot point by their handshakes before it sends any DRAM
+  command, because they may still run at the point in force before the
+  reset.
+* Self-refresh entry of a rank, for power saving or for a switch, waits until
+  one all-bank refresh, or eight per-bank refreshes that cover every bank,
+  have issued since the rank's last self-refresh exit. This covers the
+  refresh that the device may lose at the exit.

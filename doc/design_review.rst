@@ -1,0 +1,168 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan, and a second reading of the plan followed.
+Each finding below is a failing case that they showed, with the fix now in
+the design and the test or run that covers it. A row whose test is marked
+"planned" covers a unit that is not built yet. The test names are those of
+the test lists under ``dv/lists``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R1
+     - A best-effort masked write enters the queue just after an audio read
+       of the same address. The read depends on the write, while the audio
+       rule blocks the write, and a pending audio read ends every write
+       group, so neither issues.
+     - high
+     - The arbiter takes no best-effort piece on a channel from audio
+       acceptance until the audio pieces are queued, so queue order is
+       arrival order. Entries that an audio entry depends on inherit its
+       priority and issue in either group.
+     - ``top_r1_*`` (both arrival orders, both groups)
+   * - R2
+     - Read/write grouping counts entries that cannot issue. A masked write
+       and a dependent read stall in a read group below the high watermark,
+       and two writes waiting on older reads hold a write group forever.
+     - high
+     - Watermarks count only entries with no dependency bit, and a group
+       ends when none of its entries can issue.
+     - ``sched_r2_*``, ``top_r2_*`` under a cycle watchdog
+   * - R3
+     - A read that depends only on the newest write passes an older write
+       to its other half and returns stale data. A dependency cleared on
+       the first half of a split masked write lets a read slip between the
+       halves.
+     - high
+     - A new entry depends on every older overlapping entry except
+       read-on-read, and a dependency clears on the older entry's last
+       column command.
+     - ``queue_r3_*``, ``top_r3_*``, the ordering models
+   * - R4
+     - Bank state written a cycle late lets a read follow a PRE to a closed
+       bank, and makes every ACT-to-RD a cycle late at 4 tCK.
+     - high
+     - Bank state and row-hit flags are written at the end of the issue
+       cycle, with a bypass to the entry admitted in that cycle.
+     - ``sched_r4_*``, ``top_r4_*``
+   * - R5
+     - The one-cycle decide, issue and update loop overruns 3.125 ns.
+     - high
+     - Registered per-phase legality, next-cycle bits precomputed for each
+       issue phase, and the second command picked in parallel for each
+       phase of the first.
+     - ``make synth`` of the channel at 320 MHz, slow corner
+   * - R6
+     - With one reserved entry, an audio read waits for the entry of an
+       audio write while a best-effort ACT opens another row in its bank,
+       which takes about 159 cycles.
+     - high
+     - The reserve is 2 by default, and the audio port accepts a burst only
+       when the reserve takes all of its pieces at once.
+     - ``top_r6_audio_latency``
+   * - R7
+     - A reset of the reference domain alone stops refresh time, and the
+       jump of its counter can be taken as elapsed time.
+     - high
+     - The valid flag travels inside the synchronized word, an implausible
+       difference is rejected, and the controller counts time from its own
+       clock while the reference is invalid.
+     - ``reftime_ref_reset``; top-level test planned with refresh
+   * - R8
+     - Counters run at the old scale between the clock change and the
+       swap, so a self-refresh exit after a switch to 320 MHz violates tSR.
+     - medium
+     - Counters and four-activate entries freeze from the clock request to
+       the swap and are rescaled by a shift in the swap cycle.
+     - ``timing_swap``, ``timing_faw_swap``; top-level switch tests planned
+   * - R9
+     - A PHY window waiting for its grant holds the traffic, including the
+       refresh that the grant waits for.
+     - high
+     - Until the grant only queue traffic is held. Update windows have a
+       programmed maximum included in the audio budget.
+     - planned with the PHY window unit
+   * - R10
+     - One tCCD value cannot space both BL16 and BL32 bursts exactly.
+     - medium
+     - Burst-dependent fields hold the BL16 value and the timing unit adds
+       8 tCK after a BL32 command.
+     - ``timing_*``, ``sched_r10_*``, ``top_r10_*``
+   * - R11
+     - An eight-entry MRW table played rank by rank at 40 MHz takes the
+       blackout to 4.15 us.
+     - medium
+     - Each MRW entry and each self-refresh exit goes to all ranks at once
+       with a chip-select mask.
+     - planned with the switch unit (large build, into 40 MHz)
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - S1
+     - An audio master that holds RREADY low fills the audio read buffer,
+       so the rest of its burst cannot enter the queue, and the arbiter
+       grants nothing best-effort on the channel meanwhile.
+     - high
+     - The audio read buffer holds 4 KB per channel, and an audio read is
+       accepted only when buffer space for the whole burst is free. That
+       space is reserved at acceptance.
+     - ``axi_port_audio_rready``, ``top_audio_rready_hold``
+   * - S2
+     - Under a steady stream of row hits to one bank, postponable per-bank
+       refresh never brings the debt below the switch threshold, so a
+       switch never starts.
+     - high
+     - Refreshes asked for by the switch carry their own priority, above
+       best-effort work and below audio, and may close a bank with queued
+       hits.
+     - planned with the refresh and switch units
+   * - S3
+     - Refresh debt paid after traffic is held for a PHY update window
+       makes an audio read wait about 178 cycles.
+     - high
+     - The debt is paid before traffic is held, below audio, and audio
+       entries issue until the grant.
+     - planned with the PHY window unit
+   * - S4
+     - A PHY master window deferred into a switch has no length limit, so
+       the blackout passes 4 us and the audio FIFO can underrun.
+     - high
+     - A master window has an enforced maximum, counted in the blackout
+       inside a switch and held to the update-window length elsewhere.
+     - planned with the PHY window unit
+   * - S5
+     - A controller reset while another point is in force restarts the
+       DRAM with the boot point's timing while the clock generator and PHY
+       still run faster.
+     - high
+     - Initialization takes the clock generator and PHY to the boot point
+       by handshake before any DRAM command.
+     - planned with the initialization unit
+   * - S6
+     - Short self-refresh periods can each lose a refresh that the debt
+       never shows.
+     - medium
+     - Self-refresh entry waits for a full round of refresh since the last
+       exit.
+     - planned with the power unit
