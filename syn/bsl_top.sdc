@@ -1,0 +1,21 @@
+# Timing constraints of the controller
+
+set clock_period 3125
+set ref_period 40690
+
+# Clocks
+create_clock -name clk -period $clock_period [get_ports i_clk]
+set ref_ports [get_ports -quiet i_ref_clk]
+if {[llength $ref_ports] > 0} {
+  create_clock -name ref_clk -period $ref_period $ref_ports
+  set_clock_groups -asynchronous -group {clk} -group {ref_clk}
+}
+set_clock_uncertainty 100 [all_clocks]
+
+# Ports: a fifth of the period outside the block, at least 20 ps held
+set clock_inputs [get_ports {i_clk i_ref_clk}]
+set data_inputs [remove_from_collection [all_inputs] $clock_inputs]
+set_input_delay -max [expr {$clock_period * 0.2}] -clock clk $data_inputs
+set_input_delay -min 20 -clock clk $data_inputs
+set_output_delay -max [expr {$clock_period * 0.2}] -clock clk [all_outputs]
+set_output_delay -min 20 -clock clk [all_outputs]
