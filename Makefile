@@ -5,11 +5,11 @@ include tools/tools.mk
 BUILDS := small large
 TEST_LISTS ?= $(sort $(wildcard dv/lists/*.list))
 
-.PHONY: all ci lint test elab synth model
+.PHONY: all ci lint test elab synth model mutants
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test mutants
 
 lint:
 	@for build in $(BUILDS); do \
@@ -35,3 +35,6 @@ synth:
 
 model:
 	@$(MAKE) -C model
+
+mutants:
+	@python3 dv/mutants/mutants.py run

@@ -1,0 +1,209 @@
+#!/usr/bin/env python3
+"""Deliberate test bugs: draw one-line RTL faults and run them against their tests."""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = os.path.join(os.path.dirname(__file__), "mutants.tsv")
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    ("eq_to_ne", r"==", "!="),
+    ("ne_to_eq", r"!=", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("ge_to_gt", r">=", ">"),
+    ("lt_to_le", r"(?<![<=])<(?![<=])", "<="),
+    ("gt_to_ge", r"(?<![->])>(?![>=])", ">="),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("ones_to_zeros", r"'1\b", "'0"),
+    ("drop_not", r"!(?!=)", ""),
+    ("drop_invert", r"~", ""),
+    ("plus_to_minus", r"(?<!\+)\+(?![+:])", "-"),
+    ("minus_to_plus", r"(?<![-:])-(?![-:>])", "+"),
+    ("bitand_to_bitor", r"(?<!&)&(?!&)", "|"),
+    ("bitor_to_bitand", r"(?<!\|)\|(?!\|)", "&"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\bif\b|\bcase\b|\?|valid|ready|take|grant|state|issue|retire|full|empty|"
+    r"busy|alloc|free|hold|pending|last|legal|dep|hit|urgent|audio")
+SKIP = re.compile(
+    r"^\s*(//|`|module\b|endmodule|import\b|input\b|output\b|parameter\b|localparam\b|"
+    r"logic\b|typedef\b|end\b|begin\b|else\s*begin\s*$|\)|\.|assert\b|assume\b|cover\b|"
+    r"property\b|endproperty|always|initial|for\b|genvar|\$)")
+
+
+def logic_lines(path):
+    """Lines of logic outside assertion blocks, with their kind."""
+    lines = []
+    in_checks = False
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            stripped = text.strip()
+            if stripped.startswith("`ifndef SYNTHESIS"):
+                in_checks = True
+            if in_checks:
+                if stripped.startswith("`endif"):
+                    in_checks = False
+                continue
+            if not stripped or SKIP.match(stripped):
+                continue
+            if not any(re.search(pattern, stripped) for _, pattern, _ in OPERATORS):
+                continue
+            kind = "control" if CONTROL_WORDS.search(stripped) else "data"
+            lines.append((number, kind))
+    return lines
+
+
+def shuffled(items, seed):
+    """Order items with shuf, seeded so that a draw can be repeated."""
+    text = "\n".join(items) + "\n"
+    source = f"/tmp/mutant-seed-{seed}"
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    result = subprocess.run(["shuf", f"--random-source={source}"], input=text,
+                            capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def apply_operator(text, seed):
+    """Pick an applicable operator by the seed and apply it once."""
+    choices = [(name, pattern, new) for name, pattern, new in OPERATORS
+               if re.search(pattern, text)]
+    name, pattern, new = choices[seed % len(choices)]
+    return re.sub(pattern, new, text, count=1).rstrip("\n")
+
+
+def read_table():
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            for line in handle:
+                if line.startswith("#") or not line.strip():
+                    continue
+                fields = line.rstrip("\n").split("\t")
+                if fields[0] == "id":
+                    continue
+                rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs. Each row is a one-line fault that is applied to a\n")
+        handle.write("# copy of the RTL and run against its test, never to the product itself.\n")
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = {"control": [], "data": []}
+    for path in args.files:
+        for number, kind in logic_lines(path):
+            if (path, str(number)) not in taken:
+                pool[kind].append(f"{path}:{number}")
+    half = args.count // 2
+    picks = (shuffled(pool["control"], args.seed)[:args.count - half] +
+             shuffled(pool["data"], args.seed + 1)[:half])
+    next_id = max([int(row["id"][1:]) for row in rows] or [0]) + 1
+    for index, place in enumerate(picks):
+        path, number = place.rsplit(":", 1)
+        with open(path) as handle:
+            old = handle.readlines()[int(number) - 1].rstrip("\n")
+        kind = "control" if CONTROL_WORDS.search(old) else "data"
+        new = apply_operator(old, args.seed + index)
+        rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "file": path,
+                     "line": number, "kind": kind, "old": old.strip(),
+                     "new": new.strip(), "test": args.test})
+        print(f"drew M{next_id:02d} {path}:{number} ({kind})")
+        next_id += 1
+    write_table(rows)
+
+
+def run(args):
+    rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
+    if args.units:
+        rows = [row for row in rows if row["unit"] in args.units]
+    root = os.getcwd()
+    survivors = 0
+    for row in rows:
+        work = os.path.join(root, "build", "mutants", row["id"])
+        shutil.rmtree(work, ignore_errors=True)
+        for folder in ("rtl", "dv", "tools"):
+            shutil.copytree(os.path.join(root, folder), os.path.join(work, folder))
+        target = os.path.join(work, row["file"])
+        with open(target) as handle:
+            lines = handle.readlines()
+        number = int(row["line"])
+        if lines[number - 1].strip() != row["old"]:
+            print(f"{row['id']} GONE: line {number} of {row['file']} no longer holds the old text")
+            survivors += 1
+            continue
+        indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+        lines[number - 1] = indent + row["new"] + "\n"
+        with open(target, "w") as handle:
+            handle.writelines(lines)
+        test_lines = []
+        for listing in sorted(os.listdir(os.path.join(work, "dv", "lists"))):
+            with open(os.path.join(work, "dv", "lists", listing)) as handle:
+                for line in handle:
+                    words = line.split()
+                    if words and words[0] == "xfail":
+                        words = words[1:]
+                    if words and words[0] == row["test"]:
+                        test_lines.append(" ".join(words))
+        if not test_lines:
+            print(f"{row['id']} NO TEST: {row['test']} is not in any list")
+            survivors += 1
+            continue
+        with open(os.path.join(work, "mutant.list"), "w") as handle:
+            handle.write("\n".join(test_lines) + "\n")
+        result = subprocess.run(["tools/run_tests.sh", "mutant.list"], cwd=work,
+                                capture_output=True, text=True,
+                                env=dict(os.environ, OUT="build/test", JOBS="1"))
+        log_path = os.path.join(work, "build", "test", row["test"] + ".log")
+        log = open(log_path).read() if os.path.exists(log_path) else ""
+        if result.returncode == 0:
+            verdict = "SURVIVED"
+            survivors += 1
+        elif re.search(r"^\S+\.s?vh?:\d+: error:", log, re.M):
+            verdict = "NO BUILD"
+            survivors += 1
+        else:
+            verdict = "KILLED"
+        print(f"{row['id']} {verdict} {row['unit']} {row['file']}:{row['line']} by {row['test']}")
+    print(f"{len(rows) - survivors} killed, {survivors} not killed")
+    return 1 if survivors else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw", help="add rows for one unit")
+    draw_parser.add_argument("--unit", required=True)
+    draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("files", nargs="+")
+    run_parser = commands.add_parser("run", help="run rows against their tests")
+    run_parser.add_argument("--units", nargs="*")
+    run_parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
