@@ -274,4 +274,21 @@ module bsl_top
   assign o_ctrlupd_req = '0;
   assign o_phymstr_ack = '0;
 
+  // Inputs and results that the units still to be built will take
+  logic unused_pending_units;
+  assign unused_pending_units = ^{
+    i_clkgen_ack,
+    i_phy_init_complete,
+    i_phy_train_done,
+    i_phy_train_fail,
+    i_phyupd_req,
+    i_ctrlupd_ack,
+    i_phymstr_req,
+    i_phy_error,
+    ref_ticks,
+    audio_wake,
+    maint_ack,
+    mrr_data
+  };
+
 endmodule
