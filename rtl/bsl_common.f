@@ -9,6 +9,11 @@ rtl/frontend/bsl_qos_arb.sv
 rtl/frontend/bsl_cmd_queue.sv
 rtl/backend/bsl_timing.sv
 rtl/backend/bsl_sched.sv
+rtl/backend/bsl_dp_wdb.sv
+rtl/backend/bsl_dp_wr_align.sv
+rtl/backend/bsl_dp_fwd.sv
+rtl/backend/bsl_dp_tracker.sv
+rtl/backend/bsl_dp_rd_capture.sv
 rtl/backend/bsl_datapath.sv
 rtl/top/bsl_channel.sv
 rtl/top/bsl_top.sv
