@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Run the tests of the given list files in parallel and summarize
 set -u
+: "${SIM:?set SIM to the simulator command, as tools/tools.mk does}"
 jobs=${JOBS:-$(nproc)}
 out=${OUT:-build/test}
 mkdir -p "$out"

@@ -46,8 +46,8 @@ if {$top eq "bsl_top"} {
   }
 }
 read_rtl {*}$rtl_options {*}$files
-read_sdc syn/bsl_top.sdc
 set_design_rules -same_polarity
+read_sdc syn/bsl_top.sdc
 set_thread_count [exec nproc]
 
 synthesize
