@@ -13,8 +13,12 @@ if {[llength $ref_ports] > 0} {
 set_clock_uncertainty 100 [all_clocks]
 
 # Ports: a fifth of the period outside the block, at least 20 ps held
-set clock_inputs [get_ports {i_clk i_ref_clk}]
-set data_inputs [remove_from_collection [all_inputs] $clock_inputs]
+set data_inputs {}
+foreach port [all_inputs] {
+  if {[lsearch -exact {i_clk i_ref_clk} [get_name $port]] < 0} {
+    lappend data_inputs $port
+  }
+}
 set_input_delay -max [expr {$clock_period * 0.2}] -clock clk $data_inputs
 set_input_delay -min 20 -clock clk $data_inputs
 set_output_delay -max [expr {$clock_period * 0.2}] -clock clk [all_outputs]

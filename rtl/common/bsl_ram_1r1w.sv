@@ -14,7 +14,6 @@ module bsl_ram_1r1w #(
 );
 
   localparam int ADDR_W = $clog2(DEPTH);
-  localparam int MACRO_MIN_BITS = 4097;
   localparam int MACRO_W = 64;
   localparam int MACRO_DEPTH = (DEPTH <= 64) ? 64 : 128;
   localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
@@ -23,7 +22,7 @@ module bsl_ram_1r1w #(
   localparam int BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
 
 `ifdef BSL_RAM_MACROS
-  localparam bit USE_MACROS = (DEPTH * WIDTH >= MACRO_MIN_BITS);
+  localparam bit USE_MACROS = (DEPTH * WIDTH > 4096);
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif
@@ -31,7 +30,6 @@ module bsl_ram_1r1w #(
   if (USE_MACROS) begin : g_macro
     logic [COLUMNS*MACRO_W-1:0]              wdata_wide;
     logic [BANKS-1:0][COLUMNS*MACRO_W-1:0]   rdata_bank;
-    logic [BANK_W-1:0]                       read_bank_r;
     logic [BANK_W-1:0]                       write_bank;
     logic [BANK_W-1:0]                       read_bank;
 
@@ -43,13 +41,6 @@ module bsl_ram_1r1w #(
     end else begin : g_single_bank
       assign write_bank = '0;
       assign read_bank = '0;
-    end
-
-    // Remember the bank read, for the output select
-    always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        read_bank_r <= read_bank;
-      end
     end
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -82,7 +73,20 @@ module bsl_ram_1r1w #(
       end
     end
 
-    assign o_rdata = rdata_bank[read_bank_r][WIDTH-1:0];
+    if (BANKS > 1) begin : g_bank_out
+      logic [BANK_W-1:0] read_bank_r;
+
+      // Remember the bank read, for the output select
+      always_ff @(posedge i_clk) begin
+        if (i_re) begin
+          read_bank_r <= read_bank;
+        end
+      end
+
+      assign o_rdata = rdata_bank[read_bank_r][WIDTH-1:0];
+    end else begin : g_single_out
+      assign o_rdata = rdata_bank[0][WIDTH-1:0];
+    end
 
   end else begin : g_flops
     // Storage holds no control state, so it has no reset. A read of the
