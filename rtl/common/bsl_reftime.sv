@@ -3,13 +3,195 @@
 module bsl_reftime
   import bsl_pkg::*;
 (
-  input  logic       i_ref_clk,
-  input  logic       i_ref_rst_n,
-  input  logic       i_clk,
-  input  logic       i_rst_n,
-  input  logic [7:0] i_fallback_cycles,
-  output logic [3:0] o_ticks,
-  output logic       o_fault
+    input  logic       i_ref_clk,
+    input  logic       i_ref_rst_n,
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic [7:0] i_fallback_cycles,
+    output logic [3:0] o_ticks,
+    output logic       o_fault
 );
+
+  localparam int COUNT_W = 6;
+  localparam int WORD_W = COUNT_W + 1;
+  localparam int TICKS_W = 4;
+  localparam int MAX_TICKS = 15;
+  localparam int STARTUP_TICKS = 4;
+  localparam int STARTUP_W = $clog2(STARTUP_TICKS);
+  localparam int BOOT_TICKS = 16;
+  localparam int BOOT_W = $clog2(BOOT_TICKS + 1);
+  localparam int FALLBACK_W = 8;
+
+  typedef struct packed {
+    logic               valid;
+    logic [COUNT_W-1:0] gray;
+  } ref_word_t;
+
+  // Reference domain
+  logic      [  COUNT_W-1:0] ref_count_r;
+  logic      [STARTUP_W-1:0] ref_startup_r;
+  ref_word_t                 ref_word_r;
+
+  logic      [  COUNT_W-1:0] ref_count_nxt;
+  logic      [STARTUP_W-1:0] ref_startup_nxt;
+  ref_word_t                 ref_word_nxt;
+
+  // Hold the count at zero until valid is up, so that every tick changes one bit of the word
+  always_comb begin
+    ref_count_nxt = ref_count_r;
+    ref_startup_nxt = ref_startup_r;
+    ref_word_nxt = ref_word_r;
+    if (!ref_word_r.valid) begin
+      if (ref_startup_r == STARTUP_W'(STARTUP_TICKS - 1)) begin
+        ref_word_nxt.valid = 1'b1;
+      end else begin
+        ref_startup_nxt = ref_startup_r + 1'b1;
+      end
+    end else begin
+      ref_count_nxt = ref_count_r + 1'b1;
+      ref_word_nxt.gray = ref_count_nxt ^ (ref_count_nxt >> 1);
+    end
+  end
+
+  always_ff @(posedge i_ref_clk) begin
+    if (!i_ref_rst_n) begin
+      ref_count_r <= '0;
+      ref_startup_r <= '0;
+      ref_word_r <= '0;
+    end else begin
+      ref_count_r <= ref_count_nxt;
+      ref_startup_r <= ref_startup_nxt;
+      ref_word_r <= ref_word_nxt;
+    end
+  end
+
+  // Cross into the controller domain
+  ref_word_t sync_word;
+
+  bsl_sync #(
+      .WIDTH (WORD_W),
+      .STAGES(2)
+  ) u_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (ref_word_r),
+      .o_data (sync_word)
+  );
+
+  // Convert the sample back to binary
+  logic               sample_valid_r;
+  logic [COUNT_W-1:0] sample_count_r;
+  logic [COUNT_W-1:0] sample_count_nxt;
+
+  always_comb begin
+    for (int i = 0; i < COUNT_W; i++) begin
+      sample_count_nxt[i] = ^(sync_word.gray >> i);
+    end
+  end
+
+  // Controller domain
+  logic                  synced_r;
+  logic [   COUNT_W-1:0] last_count_r;
+  logic [FALLBACK_W-1:0] fallback_count_r;
+  logic [    BOOT_W-1:0] boot_ticks_r;
+  logic                  fault_r;
+  logic [   TICKS_W-1:0] ticks_r;
+
+  logic                  synced_nxt;
+  logic [   COUNT_W-1:0] last_count_nxt;
+  logic [FALLBACK_W-1:0] fallback_count_nxt;
+  logic [    BOOT_W-1:0] boot_ticks_nxt;
+  logic                  fault_nxt;
+  logic [   TICKS_W-1:0] ticks_nxt;
+
+  logic [   COUNT_W-1:0] elapsed;
+  logic                  elapsed_ok;
+  logic                  fallback_tick;
+
+  assign elapsed = sample_count_r - last_count_r;
+  assign elapsed_ok = sample_valid_r && (elapsed <= COUNT_W'(MAX_TICKS));
+  assign fallback_tick = ({1'b0, fallback_count_r} + 1'b1 >= {1'b0, i_fallback_cycles});
+
+  always_comb begin
+    synced_nxt = synced_r;
+    last_count_nxt = last_count_r;
+    fallback_count_nxt = '0;
+    boot_ticks_nxt = boot_ticks_r;
+    fault_nxt = fault_r;
+    ticks_nxt = '0;
+
+    if (synced_r) begin
+      if (elapsed_ok) begin
+        ticks_nxt = TICKS_W'(elapsed);
+        last_count_nxt = sample_count_r;
+      end else begin
+        // Count the tick in progress at once, so the switch to fallback never loses time
+        synced_nxt = 1'b0;
+        fault_nxt  = 1'b1;
+        ticks_nxt  = TICKS_W'(1);
+      end
+    end else begin
+      // Count on the controller clock
+      fallback_count_nxt = fallback_tick ? '0 : fallback_count_r + 1'b1;
+      ticks_nxt = TICKS_W'(fallback_tick);
+
+      if (sample_valid_r) begin
+        // Take the restarted counter as the new base, and round the part tick up
+        synced_nxt = 1'b1;
+        fault_nxt = 1'b0;
+        last_count_nxt = sample_count_r;
+        fallback_count_nxt = '0;
+        ticks_nxt = TICKS_W'(fallback_tick || fallback_count_r != '0);
+      end else if (fallback_tick && boot_ticks_r != BOOT_W'(BOOT_TICKS)) begin
+        boot_ticks_nxt = boot_ticks_r + 1'b1;
+      end else if (boot_ticks_r == BOOT_W'(BOOT_TICKS)) begin
+        fault_nxt = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sample_valid_r <= 1'b0;
+      sample_count_r <= '0;
+      synced_r <= 1'b0;
+      last_count_r <= '0;
+      fallback_count_r <= '0;
+      boot_ticks_r <= '0;
+      fault_r <= 1'b0;
+      ticks_r <= '0;
+    end else begin
+      sample_valid_r <= sync_word.valid;
+      sample_count_r <= sample_count_nxt;
+      synced_r <= synced_nxt;
+      last_count_r <= last_count_nxt;
+      fallback_count_r <= fallback_count_nxt;
+      boot_ticks_r <= boot_ticks_nxt;
+      fault_r <= fault_nxt;
+      ticks_r <= ticks_nxt;
+    end
+  end
+
+  assign o_ticks = ticks_r;
+  assign o_fault = fault_r;
+
+`ifndef SYNTHESIS
+  // Reference word
+  assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n) $countones(
+      ref_word_r ^ $past(ref_word_r)
+  ) <= 1)
+  else $error("reference word changed more than one bit in a tick");
+
+  assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n)
+    ref_word_r.valid |=> ref_word_r.valid)
+  else $error("reference valid dropped without a reset");
+
+  // Elapsed ticks
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !synced_r |=> o_ticks <= TICKS_W'(1))
+  else $error("more than one fallback tick in a cycle");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault |-> !synced_r)
+  else $error("fault raised while in step with the reference");
+`endif
 
 endmodule

@@ -1,0 +1,118 @@
+Reference time
+==============
+
+``bsl_reftime`` brings the 24.576 MHz reference clock into the controller
+domain as a count of elapsed ticks. A free-running counter in the reference
+domain is Gray coded and crossed through the synchronizer wrapper, and the
+controller domain gives on ``o_ticks``, in every cycle, the number of
+reference ticks since its previous sample. Because a count crosses rather
+than a pulse, no tick is lost while the controller clock is slow or held high
+during a switch. The refresh, power and interval timers add ``o_ticks`` every
+cycle.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``i_ref_clk``, ``i_ref_rst_n``
+     - in
+     - reference clock and its own synchronous reset
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - controller clock and reset
+   * - ``i_fallback_cycles``
+     - in
+     - controller cycles per reference tick at the operating point in force
+   * - ``o_ticks``
+     - out
+     - reference ticks elapsed in this cycle, 0 to 15, registered
+   * - ``o_fault``
+     - out
+     - the reference is missing and time is counted from the controller clock
+
+Normal operation
+----------------
+
+The reference domain holds a 6-bit binary counter and its Gray code, and a
+valid flag. The word that crosses is the flag and the Gray code, 7 bits, taken
+straight from flops. After a reference reset the count stays at zero for 4
+ticks, then the flag rises, then the count starts, so every tick changes
+exactly one bit of the word and the synchronizer never sees a torn value.
+
+In the controller domain the word passes two synchronizer stages and is
+converted back to binary into a register. The difference from the last
+accepted sample, modulo 64, is the elapsed time. It is accepted when the flag
+is set and the difference is at most 15 ticks (about 0.61 us). The longest
+controller cycle, including a stretch, must stay below this bound. The
+stretch of a switch is about 0.25 us, or 6 ticks. From the reference edge to
+``o_ticks`` the latency is four controller cycles, so over any window the
+summed ticks differ from the reference edges in the window by at most one.
+
+Fallback
+--------
+
+When the flag drops, or a difference above the bound is seen, the unit counts
+one tick at once for the tick in progress, raises ``o_fault``, and from then
+on counts one tick every ``i_fallback_cycles`` controller cycles (0 acts as
+1). The register file gives the value for the operating point in force, which
+you should round down (13 at 320 MHz), so the fallback count runs ahead of
+real time and refresh is never owed unseen. When the flag is set again, the
+first valid sample becomes the new base and its jump is not counted. A part
+tick in progress at that moment is counted as a whole one. ``o_fault`` drops
+in the same cycle. The interrupt status in the register file keeps the event.
+
+Across a reference fault, the counted time is never behind real time by more
+than one tick. It runs ahead by at most two ticks plus the rounding of
+``i_fallback_cycles`` for the time the fault lasts (0.2% at 320 MHz with 13,
+and 63% at 40 MHz with 1).
+
+Resets
+------
+
+A reset of the reference domain alone clears its counter and flag. The
+controller domain sees the flag low within two reference periods and a few
+controller cycles, and switches to fallback counting as above, so no jump of
+the counter is ever taken as elapsed time.
+
+A reset of the controller domain alone clears the synchronizer and the
+accepted base. ``o_ticks`` is 0 during it. After it the unit counts fallback
+ticks until the first valid sample, which takes three cycles when the
+reference runs, and then follows the reference again without a fault. If the
+reference is still invalid after 16 fallback ticks from a controller reset,
+for example because its own reset is held, ``o_fault`` is raised.
+
+Verification
+------------
+
+The testbench in ``dv/unit/reftime`` runs the reference clock and the
+controller clock from unrelated periods, and counts real reference edges
+independently of the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - controller clock
+     - what it covers
+   * - ``reftime_320``
+     - 320 MHz, 13 cycles a tick
+     - power-up with the reference first, five 5 us windows each with one 0.25 us stretch
+       (ticks within one of the real count), a 5 us reference reset in mid-run
+       (fault raised and cleared, at most one tick a cycle, count within bounds),
+       windows after it, a controller reset alone and windows after it
+   * - ``reftime_160``
+     - 160 MHz, 6 cycles a tick
+     - the same sequence
+   * - ``reftime_40``
+     - 40 MHz, 1 cycle a tick
+     - the same sequence
+   * - ``reftime_late_320``, ``reftime_late_40``
+     - 320 and 40 MHz
+     - power-up with the reference held in reset for 3 us after the controller
+       (fault raised after the grace, time counted from the controller clock
+       and never behind real time by more than one tick), then the same sequence

@@ -1,0 +1,257 @@
+// Reference-time crossing testbench
+
+`timescale 1ns / 1ps
+
+module tb_reftime;
+
+  localparam realtime REF_PERIOD = 1000.0 / 24.576;
+  localparam realtime WINDOW = 5_000.0;
+  localparam realtime STRETCH = 250.0;
+  localparam realtime REF_RESET_LENGTH = 5_000.0;
+
+  string   name;
+  realtime clk_period;
+  int      fallback;
+  bit      late_reference;
+
+  logic ref_clk = 1'b0;
+  logic ref_rst_n = 1'b0;
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [7:0] fallback_cycles;
+  logic [3:0] ticks;
+  logic fault;
+
+  bsl_reftime u_dut (
+    .i_ref_clk        (ref_clk),
+    .i_ref_rst_n      (ref_rst_n),
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_fallback_cycles(fallback_cycles),
+    .o_ticks          (ticks),
+    .o_fault          (fault)
+  );
+
+  // Reference clock, free-running
+  always #(REF_PERIOD / 2.0) ref_clk = ~ref_clk;
+
+  // Controller clock, held high on request
+  bit      stretch_request = 1'b0;
+  realtime last_stretch_end = -1.0e9;
+
+  initial begin
+    #1.7;
+    forever begin
+      #(clk_period / 2.0) clk = 1'b1;
+      if (stretch_request) begin
+        #(STRETCH);
+        last_stretch_end = $realtime;
+        stretch_request = 1'b0;
+      end else begin
+        #(clk_period / 2.0);
+      end
+      clk = 1'b0;
+    end
+  end
+
+  // Real reference edges
+  longint ref_edges = 0;
+
+  always @(posedge ref_clk) begin
+    ref_edges++;
+  end
+
+  // Counted reference time
+  longint  counted = 0;
+  longint  cycles = 0;
+  int      errors = 0;
+  bit      in_ref_fault_window = 1'b0;
+  bit      fault_seen = 1'b0;
+  longint  fault_cycles = 0;
+  longint  fault_ticks = 0;
+  int      windows_checked = 0;
+  int      max_ticks = 0;
+
+  task automatic fail(string message);
+    errors++;
+    $error("%0t: %s", $realtime, message);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int limit;
+      cycles++;
+      counted += ticks;
+      if (ticks > max_ticks) begin
+        max_ticks = ticks;
+      end
+
+      // One tick a cycle at most, but after a stretch
+      limit = ($realtime - last_stretch_end < 10 * clk_period) ?
+          int'(STRETCH / REF_PERIOD) + 2 : 1;
+      if (ticks > limit) begin
+        fail($sformatf("%0d ticks in one cycle", ticks));
+      end
+
+      if (fault) begin
+        fault_seen = 1'b1;
+        fault_cycles++;
+        fault_ticks += ticks;
+        if (!in_ref_fault_window) begin
+          fail("fault with a healthy reference");
+        end
+      end
+    end
+  end
+
+  // Ticks that fallback counting gains on real time over a number of cycles
+  function automatic longint fallback_excess(longint cycles_in_fault);
+    return longint'($ceil(real'(cycles_in_fault) * (REF_PERIOD - real'(fallback) * clk_period) /
+                          (real'(fallback) * REF_PERIOD)));
+  endfunction
+
+  // Window checks
+  task automatic check_window(longint counted_start, longint edges_start, string label,
+                              longint low_slack, longint high_slack);
+    longint counted_delta;
+    longint real_delta;
+    counted_delta = counted - counted_start;
+    real_delta = ref_edges - edges_start;
+    windows_checked++;
+    if (counted_delta < real_delta - low_slack || counted_delta > real_delta + high_slack) begin
+      fail($sformatf("%s: counted %0d ticks, real %0d", label, counted_delta, real_delta));
+    end
+  endtask
+
+  initial begin
+    longint counted_start;
+    longint cycles_start;
+    longint edges_start;
+    realtime stretch_at;
+    int stretches;
+
+    if (!$value$plusargs("name=%s", name)) name = "reftime";
+    late_reference = $test$plusargs("late_reference");
+    if (!$value$plusargs("clk_ps=%d", fallback)) fallback = 3125;
+    clk_period = real'(fallback) / 1000.0;
+    fallback = int'($floor(REF_PERIOD / clk_period));
+    fallback_cycles = 8'(fallback);
+    $display("tb_reftime: controller period %0.3f ns, %0d cycles a tick in fallback", clk_period,
+             fallback);
+
+    if (!late_reference) begin
+      // Power-up, reference first
+      #300.0 @(posedge ref_clk) ref_rst_n <= 1'b1;
+      #200.0 @(posedge clk) rst_n <= 1'b1;
+    end else begin
+      // Power-up with the reference held in reset for 3 us after the controller
+      in_ref_fault_window = 1'b1;
+      #500.0 @(posedge clk) rst_n <= 1'b1;
+      @(posedge clk);
+      counted_start = counted;
+      edges_start = ref_edges;
+      cycles_start = cycles;
+      #3000.0 @(posedge ref_clk) ref_rst_n <= 1'b1;
+      #2000.0;
+      if (!fault_seen) begin
+        fail("no fault while the reference stays in reset");
+      end
+      if (fault) begin
+        fail("fault still raised after the reference started");
+      end
+      in_ref_fault_window = 1'b0;
+      @(posedge clk);
+      $display("tb_reftime: late reference: %0d fault cycles, %0d counted, %0d real", fault_cycles,
+               counted - counted_start, ref_edges - edges_start);
+      check_window(counted_start, edges_start, "late reference", 1,
+                   fallback_excess(cycles - cycles_start) + 3);
+      fault_seen = 1'b0;
+      fault_cycles = 0;
+      fault_ticks = 0;
+    end
+
+    // Clean windows, with a stretch inside each
+    stretches = 0;
+    #1000.0;
+    for (int w = 0; w < 5; w++) begin
+      realtime window_start;
+      @(posedge clk);
+      window_start = $realtime;
+      counted_start = counted;
+      edges_start = ref_edges;
+      stretch_at = $realtime + 1500.0 + $urandom_range(2000);
+      #(stretch_at - $realtime) stretch_request = 1'b1;
+      stretches++;
+      #(window_start + WINDOW - $realtime);
+      @(posedge clk);
+      check_window(counted_start, edges_start, $sformatf("window %0d", w), 1, 1);
+    end
+    $display("tb_reftime: %0d windows with %0d stretches checked, %0d errors", windows_checked,
+             stretches, errors);
+
+    // Reset of the reference domain alone
+    #2000.0;
+    @(posedge clk);
+    counted_start = counted;
+    edges_start = ref_edges;
+    in_ref_fault_window = 1'b1;
+    #2000.0;
+    @(posedge ref_clk) ref_rst_n <= 1'b0;
+    #(REF_RESET_LENGTH) @(posedge ref_clk) ref_rst_n <= 1'b1;
+    #3000.0;
+    if (!fault_seen) begin
+      fail("no fault during the reference reset");
+    end
+    if (fault) begin
+      fail("fault still raised after the reference restarted");
+    end
+    in_ref_fault_window = 1'b0;
+    @(posedge clk);
+    begin
+      longint real_delta;
+      longint extra;
+      real_delta = ref_edges - edges_start;
+      extra = fallback_excess(fault_cycles);
+      $display("tb_reftime: reference reset: %0d fault cycles, %0d fallback ticks, %0d counted, %0d real",
+               fault_cycles, fault_ticks, counted - counted_start, real_delta);
+      check_window(counted_start, edges_start, "reference reset", 1, extra + 3);
+    end
+
+    // Clean windows after the restart
+    for (int w = 0; w < 2; w++) begin
+      @(posedge clk);
+      counted_start = counted;
+      edges_start = ref_edges;
+      #(WINDOW);
+      @(posedge clk);
+      check_window(counted_start, edges_start, $sformatf("after reference reset %0d", w), 1, 1);
+    end
+
+    // Reset of the controller domain alone
+    #2000.0;
+    @(posedge clk) rst_n <= 1'b0;
+    repeat (20) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (20) @(posedge clk);
+    if (ticks > 1) begin
+      fail("jump after the controller reset");
+    end
+    for (int w = 0; w < 3; w++) begin
+      @(posedge clk);
+      counted_start = counted;
+      edges_start = ref_edges;
+      #(WINDOW);
+      @(posedge clk);
+      check_window(counted_start, edges_start, $sformatf("after controller reset %0d", w), 1, 1);
+    end
+
+    $display("tb_reftime: %0d cycles, %0d windows, largest step %0d, %0d errors", cycles,
+             windows_checked, max_ticks, errors);
+    if (errors != 0) begin
+      $fatal(1, "tb_reftime: %0d errors", errors);
+    end
+    $display("PASS %s", name);
+    $finish;
+  end
+
+endmodule
