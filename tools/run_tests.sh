@@ -11,7 +11,15 @@ run_one() {
   shift 5
   local log="$OUT_DIR/$name.log"
   local start=$SECONDS
-  $SIM -f "$flist" --top "$top" --seed "$seed" "$@" >"$log" 2>&1
+  local extra=()
+  local arg
+  # Start the named module from random register contents
+  for arg in "$@"; do
+    case "$arg" in
+      +random_state=*) extra+=(--two-state="random:$seed" --two-state-module "${arg#+random_state=}") ;;
+    esac
+  done
+  $SIM -f "$flist" --top "$top" --seed "$seed" "${extra[@]}" "$@" >"$log" 2>&1
   local rc=$?
   local verdict=FAIL
   if [ $rc -eq 0 ] && grep -q "^PASS $name\$" "$log"; then
