@@ -7,6 +7,12 @@ rtl/regs/bsl_regs.sv
 rtl/frontend/bsl_axi_port.sv
 rtl/frontend/bsl_qos_arb.sv
 rtl/frontend/bsl_cmd_queue.sv
+rtl/backend/bsl_timing_load.sv
+rtl/backend/bsl_timing_counter.sv
+rtl/backend/bsl_timing_faw.sv
+rtl/backend/bsl_timing_bank.sv
+rtl/backend/bsl_timing_rank.sv
+rtl/backend/bsl_timing_channel.sv
 rtl/backend/bsl_timing.sv
 rtl/backend/bsl_sched.sv
 rtl/backend/bsl_dp_wdb.sv

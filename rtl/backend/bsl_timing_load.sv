@@ -1,0 +1,55 @@
+// Load values of one timing field
+
+module bsl_timing_load
+  import bsl_pkg::*;
+#(
+  parameter int FIELD_W = 6,
+  parameter bit BURST = 1'b0,
+  parameter int COUNT_W = FIELD_W + RESCALE_BITS + (BURST ? 1 : 0)
+) (
+  input  logic        [FIELD_W-1:0]      i_time,
+  input  logic        [1:0][PHASE_W-1:0] i_phase,
+  // verilator lint_off UNUSEDSIGNAL
+  // Only burst-dependent fields read the burst length.
+  input  logic        [1:0]              i_bl32,
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Counter value and its legality after a load from each issue slot
+  output logic        [1:0][COUNT_W-1:0] o_value,
+  output phase_mask_t [1:0]              o_legal
+);
+
+  localparam int NUM_VARIANTS = BURST ? 2 * NUM_PHASES : NUM_PHASES;
+  localparam int VARIANT_W = $clog2(NUM_VARIANTS);
+  localparam int BURST_EXTRA = 8;
+
+  logic        [NUM_VARIANTS-1:0][COUNT_W:0] value_wide;
+  phase_mask_t [NUM_VARIANTS-1:0]            value_legal;
+  logic        [1:0][VARIANT_W-1:0]          variant;
+
+  // Precompute a load in every phase and burst length
+  for (genvar v = 0; v < NUM_VARIANTS; v++) begin : g_variant
+    localparam int OFFSET = (v % NUM_PHASES) + (v / NUM_PHASES) * BURST_EXTRA;
+
+    always_comb begin
+      value_wide[v] = (COUNT_W + 1)'(i_time) + (COUNT_W + 1)'(OFFSET);
+      value_wide[v] = (value_wide[v] >= (COUNT_W + 1)'(NUM_PHASES)) ?
+          value_wide[v] - (COUNT_W + 1)'(NUM_PHASES) : '0;
+      for (int q = 0; q < NUM_PHASES; q++) begin
+        value_legal[v][q] = (value_wide[v] <= (COUNT_W + 1)'(q));
+      end
+    end
+  end
+
+  // Select each slot's variant
+  for (genvar s = 0; s < 2; s++) begin : g_slot
+    if (BURST) begin : g_burst
+      assign variant[s] = {i_bl32[s], i_phase[s]};
+    end else begin : g_plain
+      assign variant[s] = i_phase[s];
+    end
+    assign o_value[s] = value_wide[variant[s]][COUNT_W-1:0];
+    assign o_legal[s] = value_legal[variant[s]];
+  end
+
+endmodule
