@@ -153,7 +153,10 @@ module bsl_top
   );
 
   // The switch unit does not exist yet, so the boot point stays in force
-  // and a commit of its set is loaded and swapped in at once.
+  // and a commit of its set is loaded at once. Queue commands are held for
+  // two cycles so that the swap falls in a cycle with no command.
+  logic [1:0] commit_hold_r;
+
   assign point = '0;
 
   always_ff @(posedge i_clk) begin
@@ -161,9 +164,11 @@ module bsl_top
       timing_load <= 1'b0;
       timing_swap <= 1'b0;
       timing_next <= TIMING_DEFAULT;
+      commit_hold_r <= '0;
     end else begin
       timing_load <= timing_commit[point];
-      timing_swap <= timing_load;
+      timing_swap <= commit_hold_r[0] && !commit_hold_r[1];
+      commit_hold_r <= {commit_hold_r[0], timing_commit[point]};
       if (timing_commit[point]) begin
         timing_next <= timing_set[point];
       end
@@ -246,7 +251,7 @@ module bsl_top
       .o_rt_space          (rt_space[c]),
       .o_rret              (rret[c]),
       .i_hold_admit        (1'b0),
-      .i_hold_queue        (1'b0),
+      .i_hold_queue        (|commit_hold_r || timing_swap),
       .i_rank_awake        ('1),
       .i_maint_req         (maint_req[c]),
       .o_maint_ack         (maint_ack[c]),
