@@ -131,8 +131,10 @@ A controller-domain reset clears every queue, buffer and state machine and
 drops every AXI ready and ``o_apb_pready`` for as long as it lasts. The
 responses of transactions that were outstanding when it started are lost, so
 reset the masters with the controller or make them discard what they have
-outstanding. Data already written to the DRAM stays. The ports can accept a
-transfer in the first cycle after the reset ends.
+outstanding. Data already written to the DRAM stays. The first cycle after
+the reset is the one that starts at the first rising edge of ``i_clk`` that
+samples ``i_rst_n`` high. Every port holds its AW and AR ready high in that
+cycle, so an address offered in it is accepted at its end.
 
 A reset of the reference domain alone leaves traffic running. The controller
 counts reference time from its own clock while the reference is invalid,
@@ -178,7 +180,10 @@ Responses
      - yes
 
 A read always returns exactly ``len + 1`` R beats, and a write one B after
-its last W beat has been accepted.
+its last W beat has been accepted. The address range of a burst is the span
+of bytes that its beats address (for a WRAP burst, its whole wrap window). A
+burst that meets both an SLVERR and a DECERR condition gets SLVERR. The data
+of an error beat is not defined.
 
 The capacity is ``2 ** (5 + 6 + 3 + row bits + rank bits + channel bits)``
 bytes, where the row bits are 15, 16 or 17 for the 4, 8 and 16 Gb densities
@@ -231,8 +236,8 @@ it never waits behind a refresh that could have been postponed. Its read
 latency, from the AR handshake to the last R beat, is at most 150 controller
 cycles at 320 MHz with the other ports saturating, outside operating-point
 switch windows, with per-bank refresh, and for bursts that fit its queue
-reserve (``rt_reserved`` pieces per channel). All-bank refresh with a
-same-address chain can exceed it.
+reserve (``rt_reserved`` pieces per channel), while the audio master holds
+RREADY high. All-bank refresh with a same-address chain can exceed it.
 
 DFI-style command and data
 --------------------------

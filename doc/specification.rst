@@ -160,8 +160,8 @@ a BL16 first command, and 8 tCK are added when the first command is BL32
      - ACT, REFPB
      - other bank of the rank
    * - ``faw``
-     - fourth-last ACT
-     - ACT
+     - fourth-last ACT or REFPB
+     - ACT, REFPB
      - rank (REFPB counts as an ACT)
    * - ``ppd``
      - PRE, PREA
