@@ -1,0 +1,373 @@
+Device models
+=============
+
+The testbench connects each channel of the controller to a PHY model, and
+each PHY model contains one LPDDR4 device model. A clock-generator model
+gives the controller clock and stretches it at an operating-point switch.
+The models are testbench code in ``dv/models``. Their file list,
+``dv/models/models.f``, comes after the packages in a test's file list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``bsl_lpddr4_model``
+     - one channel of LPDDR4 x16 at the decoded-command level: bank and rank
+       state, the constraint checker, the data store, mode registers and
+       refresh accounting
+   * - ``bsl_phy_model``
+     - counts tCK, hands commands and write data to its device model
+       (``u_dev``), returns read data at the programmed latency and runs
+       the initialization, training and update handshakes
+   * - ``bsl_clkgen_model``
+     - the controller clock at 320, 160, 80 or 40 MHz, held high across a
+       divider change
+
+LPDDR4 device model
+-------------------
+
+The device model has no ports. The PHY model calls its tasks, and a test
+reads its counters and sets its knobs through the hierarchy
+(``u_phy.u_dev``). It holds the open row of every bank, the power state of
+every rank (active, power-down, self-refresh), 64 mode registers per rank
+and a sparse data store.
+
+The PHY model calls ``command(cmd, tck, at_ns, tck_ns, rdata)`` for every
+command, with its tCK index, start time and tCK period, and takes a RD or MRR
+burst from ``rdata``. It calls ``write_data(data, mask)`` when the last data
+phase of the oldest WR or MWR has arrived. A testbench can drive the device
+model through these two tasks alone, as the checker self-test does.
+
+Timing
+~~~~~~
+
+Every command is checked against every rule that applies to it, at the
+exact tCK distance of the specification's constraint table. A constraint
+from command A to command B is met when B starts at least the table value
+after A, plus 8 tCK for a (+BL) rule when A is a BL32 RD or WR. The value is
+the one in force when A was issued, so a new timing set given by
+``set_timing`` applies to commands issued after it. The model also counts
+every command that lands exactly on its minimum spacing, per rule, so a
+directed test can show that it reached each minimum.
+
+Within one clock period the check is in tCK. When the tCK period changes
+(an operating-point switch), a constraint that spans the change is checked
+in real time instead: B must start no earlier than A's start plus the
+constraint times A's tCK. Counters frozen across a stretched cycle and
+rescaled with rounding up, as the design specification describes, always
+pass this check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - what is reported
+   * - ``rcd`` to ``zqlat``
+     - a spacing of the constraint table, named by its field. ``ccd`` is
+       split into ``ccd_rd`` (RD, MRR to RD, MRR) and ``ccd_wr`` (WR, MWR
+       to WR, MWR)
+   * - ``ca``
+     - a command that starts before the previous command's CA occupancy
+       (2 or 4 tCK) has ended, on any rank
+   * - ``bank``
+     - ACT to an open bank, RD, WR or MWR to a closed bank or to a row other
+       than the open one, REFPB to an open bank, REFAB or SRE with a bank
+       open, ZQLATCH without a ZQSTART
+   * - ``power``
+     - any command but PDX in power-down, any command but SRX in
+       self-refresh, PDX or SRX to a rank that is not in that state
+   * - ``cs``
+     - no chip select, a select of a rank that is not built, more than one
+       rank for a command other than MRW and SRX, an unknown command code
+   * - ``burst``
+     - a BL32 MWR, or a RD, WR or MWR whose column is not on its burst
+       boundary (16 columns for BL16, 32 for BL32)
+   * - ``refresh``
+     - refresh debt over the postponement limit or ahead beyond the
+       pull-in limit
+   * - ``reset``
+     - a command while the DRAM reset is asserted, or before its first
+       release when the model starts uninitialized
+   * - ``phy``
+     - a fault found by the PHY model (see below)
+
+The rules are numbered in this order, which ``rule_violations[i]`` and
+``rule_min_hits[i]`` follow and which stays fixed: ``rcd``, ``ras``, ``rc``,
+``rppb``, ``rpab``, ``rtp``, ``wr``, ``ccdmw``, ``rrd``, ``faw``, ``ppd``,
+``rfcpb``, ``pbr2pbr``, ``rfcab``, ``ccd_rd``, ``ccd_wr``, ``rtw``, ``wtr``,
+``rd_rd_rank``, ``wr_wr_rank``, ``rd_wr_rank``, ``wr_rd_rank``, ``xp``,
+``cke``, ``sr``, ``xsr``, ``mrw``, ``mrd``, ``mrr``, ``zqcal``, ``zqlat``,
+``ca``, ``bank``, ``power``, ``cs``, ``burst``, ``refresh``, ``reset``,
+``phy``.
+
+A command with several chip selects is checked and applied on each selected
+rank. Power-down with banks open is legal and keeps the banks open.
+
+Each violation is reported in one line with the simulation time, the tCK
+index, the rule, the offending command and the command that it follows,
+for example::
+
+  7819.531 ns: bsl_models_checker_tb.u_dev ch0: violation at tCK 10009: rcd:
+  RD rank 0 bank 1 row 0x5 col 0x0 BL16 at tCK 10009 is 9 tCK after ACT rank
+  0 bank 1 row 0x5 at tCK 10000, needs 10
+
+By default the line is an error and the test fails. After
+``expect_violations(N)`` or with the plusarg ``+expect_violations=N``, lines
+are printed as expected violations, and ``check_violations`` fails the test
+unless exactly ``N`` violations were counted. The plusarg applies to every
+device model on its own.
+
+Data and mode registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The data store holds 32-byte blocks keyed by rank, bank, row and
+``col[9:4]``, so it knows nothing of AXI addresses. A BL32 access covers two
+neighbouring blocks. Byte ``i`` of a burst is byte ``i`` of its 32- or
+64-byte block, the order of the DFI data phases. A write takes the bank's
+open row when its WR or MWR is issued and is applied when the PHY has
+delivered its last data phase. A byte whose mask bit is set keeps its old
+value. A RD returns the store at the moment it is issued, so it sees every
+write whose data ended in an earlier controller cycle. Bytes never written
+read as the fill byte (``8'h00``).
+
+MRW stores its value, and MRR returns it in byte 0 of a BL16 burst whose
+other bytes are zero. MR4 returns the temperature code instead (``8'h03``
+until ``set_temperature``). Every mode register starts at zero. The model
+does not interpret any mode register.
+
+Refresh accounting
+~~~~~~~~~~~~~~~~~~
+
+Refresh accounting is off until ``set_refresh`` turns it on. From then each
+rank owes one per-bank unit every tREFI/8 of simulation time, scaled by the
+rate shift (a factor of ``2 ** shift``), and rounded down to whole units.
+A REFAB pays 8 units and a REFPB one. The debt, owed minus paid, must stay
+at most the postponement limit and at least minus the pull-in limit. The
+model checks the debt at every refresh command and polls it every tREFI/64,
+so a rank that stops refreshing is reported within that time of crossing
+its limit. A crossing is reported once, and again only after the debt has
+come back within the limit. Time spent in self-refresh owes nothing.
+
+A new rate given by ``set_temperature`` takes effect on each rank at its
+first MRR of MR4, because the controller changes its multiplier only when it
+reads the code. Give the shift that the firmware's temperature table maps
+the code to (0 for the nominal rate, 1 for twice the refreshes).
+
+Knobs
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - task or parameter
+     - effect
+   * - ``NUM_RANKS``, ``CHANNEL``
+     - ranks built, and the channel number printed in reports
+   * - ``START_INITIALIZED`` (default 1, also a parameter of the PHY model)
+     - starts with every bank idle and every mode register at zero. With 0,
+       every command before the first release of the DRAM reset is a
+       ``reset`` violation
+   * - ``set_timing(timing_t t)``
+     - the timing set for commands issued from now on (default
+       ``TIMING_DEFAULT``)
+   * - ``expect_violations(int n)``
+     - expect exactly ``n`` violations instead of failing on the first one
+   * - ``set_refresh(bit on, real trefi_ns, int postpone, int pullin, real grace_ns = 0)``
+     - turns refresh accounting on or off and restarts every rank at zero
+       debt. Limits are in per-bank units. A crossing of the postponement
+       limit is reported only after it has lasted ``grace_ns``
+   * - ``set_temperature(logic [7:0] code, int shift)``
+     - the MR4 code and the rate shift that the next MR4 read brings in
+   * - ``set_refresh_rate(int shift)``
+     - the rate shift on every rank at once
+   * - ``set_check_row(bit on)``
+     - with 0, the row of a RD, WR or MWR is not compared with the open row
+   * - ``set_fill_byte(logic [7:0] value)``
+     - the value of bytes never written
+   * - ``set_verbose(bit on)``
+     - prints every command
+   * - ``poke(rank, bank, row, col, data, mask)``, ``peek(rank, bank, row, col)``
+     - writes or reads the 32-byte block that holds ``col`` directly
+   * - ``reset_state()``
+     - back to initialized idle, counters cleared, refresh accounting off,
+       data store kept (``clear_store`` empties it)
+   * - ``force_idle()``
+     - closes every bank and leaves power-down and self-refresh, keeping the
+       spacing history, counters and data
+
+Counters
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - function
+     - value
+   * - ``get_cmd_count(cmd_e cmd)``
+     - commands of one kind, counted per command (not per rank)
+   * - ``get_violations()``
+     - all violations
+   * - ``get_rule_violations(string rule)``
+     - violations of one rule, by the names above
+   * - ``get_rule_min_hits(string rule)``
+     - commands that met one rule exactly at its minimum
+   * - ``get_busy_tck()``
+     - tCK of data bus time of RD, WR and MWR bursts (8 for BL16, 16 for
+       BL32), for utilization
+   * - ``get_last_tck()``
+     - tCK index of the last command
+   * - ``get_refresh_debt(int rank)``
+     - refresh debt in per-bank units now
+   * - ``banks_closed(int rank)``, ``all_banks_closed()``, ``get_mode_reg(rank, mr)``
+     - bank and mode register state
+   * - ``report()``
+     - prints the command counts, the busy tCK and the violations per rule
+
+Data bus utilization over a window is the change of ``get_busy_tck``
+divided by the change of ``get_last_tck``, or of the PHY's ``get_cycle``
+times 4.
+
+PHY model
+---------
+
+``bsl_phy_model`` has the controller's DFI-style ports of one channel. It
+counts controller cycles on ``i_clk`` from its first rising edge, so phase
+``p`` of cycle ``t`` is tCK index ``4t + p``. A cycle is the time between
+two rising edges, and what the controller drives in it is sampled at the
+edge that ends it. At that edge the PHY knows the cycle's length, so it
+passes each command to its device model with its tCK index, its start time
+and the tCK period.
+
+Read data of a RD or MRR leaves in consecutive phases from tCK index
+``n + rddata``, 16 phases for a BL32 RD and 8 otherwise, driven for the
+whole cycle that holds each phase. Write data is expected in the phases
+from ``n + wrdata`` with ``i_dfi_wrdata_en`` set, in the order of the WR and
+MWR commands. Set ``rddata`` and ``wrdata`` to the values programmed in the
+controller, by parameter or task, and again at every switch.
+
+The outputs start with ``o_phy_init_complete`` high and no request. The
+handshakes run as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - handshake
+     - behaviour
+   * - initialization
+     - a rising ``i_phy_init_start`` or a change of ``i_phy_freq`` drops
+       ``o_phy_init_complete`` for the relock time (2 us), then raises it
+   * - training
+     - ``i_phy_train_req`` starts step ``i_phy_train_step``.
+       ``o_phy_train_done`` rises after the training time (1 us), with
+       ``o_phy_train_fail`` if the step is set to fail, and both fall
+       when the request falls
+   * - PHY update
+     - ``o_phyupd_req`` rises on request. After ``i_phyupd_ack`` it stays
+       high for the window length and falls, and the PHY waits for the ack
+       to fall
+   * - controller update
+     - ``o_ctrlupd_ack`` rises 2 cycles after ``i_ctrlupd_req`` (or never,
+       if set to refuse) and falls with the request
+   * - PHY master
+     - like the PHY update, on ``o_phymstr_req`` and ``i_phymstr_ack``
+   * - DRAM reset
+     - ``i_dram_reset_n`` low holds the device in reset. Its rise returns
+       every bank to idle and every mode register to zero, and keeps the data
+   * - error
+     - ``o_phy_error`` follows ``set_phy_error``
+
+The PHY reports these faults as ``phy`` violations of its device model:
+an unknown command or chip select after the first 16 cycles (earlier ones
+are ignored, for the time before the controller's reset takes effect), a
+command while ``o_phy_init_complete`` is low, during training, or in a
+granted PHY update, PHY master or controller update window,
+a command in a cycle whose length differs from the previous cycle's (the
+stretched cycle and the first cycle after a period change), write data
+enable with no write beat due, a missing write beat, two read bursts on the
+same phase, an ack with no request, any of the three windows opened with
+data in flight or, for PHY master, with a bank open, a training request
+withdrawn before done, and a grant that took longer than its limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task or parameter
+     - effect
+   * - ``RDDATA``, ``WRDATA``, ``set_rddata(int)``, ``set_wrdata(int)``
+     - read and write latency in tCK (default 40 and 12)
+   * - ``RELOCK_NS``, ``set_relock_ns(real)``
+     - relock time (default 2,000 ns)
+   * - ``TRAIN_NS``, ``set_train(real ns, logic [7:0] fail_mask)``
+     - training time, and bit ``s`` of the mask fails step ``s``
+   * - ``request_phyupd(real window_ns)``
+     - one PHY update request with its window length
+   * - ``set_phyupd_interval(real interval_ns, real window_ns)``
+     - a PHY update request every interval, 0 turns it off
+   * - ``request_phymstr(real window_ns)``
+     - one PHY master request
+   * - ``set_max_wait(real phyupd_ns, real phymstr_ns)``
+     - longest wait for a grant before a violation, 0 for none
+   * - ``set_ctrlupd(int delay_cycles, bit refuse)``
+     - controller update ack delay, or no ack
+   * - ``set_phy_error(bit)``
+     - drives ``o_phy_error``
+   * - ``flush()``
+     - drops the read and write data in flight without a report, for a
+       controller reset in mid-traffic
+   * - ``set_check_stretch(bit)``
+     - with 0, commands in irregular cycles are not reported
+   * - ``get_cycle``, ``get_relock_count``, ``get_train_count``,
+       ``get_phyupd_count``, ``get_phymstr_count``, ``get_ctrlupd_count``,
+       ``get_phyupd_wait_ns``, ``get_phymstr_wait_ns``
+     - cycle count, completed handshakes and the last grant waits
+
+Clock generator model
+---------------------
+
+``bsl_clkgen_model`` drives ``o_clk`` at the operating point
+``START_POINT`` (default 0). The periods are 3.125, 6.25, 12.5 and 25 ns for
+points 0 to 3. At 320 MHz the high half is 1 ps longer than the low half.
+It samples ``i_req`` and ``i_point`` at each falling edge. After a request
+it holds the clock high from the next rising edge for the stretch time
+(``STRETCH_NS`` or ``set_stretch_ns``, default 250 ns), then runs at the new
+point and raises ``o_ack`` on the falling edge that ends the stretch. It
+drops ``o_ack`` at the first falling edge at which ``i_req`` is low. A
+request withdrawn before its ack is an error. ``get_point`` and
+``get_switch_count`` report the state. The 24.576 MHz reference clock is
+left to the harness.
+
+Self-test
+---------
+
+The models have their own tests in ``dv/models/selftest``, listed in
+``dv/lists/models.list``. Both run in the simulator and in Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - ``models_checker``
+     - a two-rank device driven directly by a command script. For each of
+       70 spacing cases (every rule of the table, each destination and
+       scope, BL16 and BL32 first commands, MRR as a read, multi-rank
+       MRW and SRX, the CA bus and one case across a clock change) the
+       script places the critical command one tCK early and checks exactly
+       one violation of that rule, then at exactly the minimum and checks
+       none and a minimum hit. With a timing set in which every case breaks
+       one rule only, and again with ``TIMING_DEFAULT``. Then 15 state
+       cases that break each bank, power, chip-select and burst rule, a
+       masked write merged into a BL32 read, MRW and MRR, and refresh
+       accounting at and beyond both limits, with a rate change and
+       self-refresh
+   * - ``models_phy``
+     - a one-rank PHY on the clock generator. Write, masked write and BL32
+       read with the data checked at exactly ``rddata`` tCK, MRW and MRR,
+       training with a failing step, the three update windows, a switch to
+       80 MHz with the stretched cycle and the new period measured, a read
+       12 tCK after its activate across the switch that passes on real
+       time, the relock time, the faults of a command in the update
+       window, in a stretched cycle and in DRAM reset and of stray write
+       data, and a write dropped by ``flush`` and a bank closed by
+       ``force_idle``
