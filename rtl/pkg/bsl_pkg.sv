@@ -129,8 +129,6 @@ package bsl_pkg;
   localparam int T_PPD_W = 3;
   localparam int T_WRDATA_W = 6;
   localparam int T_RDDATA_W = 7;
-  localparam int T_MAX_W = 11;
-  localparam int T_MIN = 4;
 
   // One operating point's timing set. Column-command spacings hold the
   // BL16 value, and the timing unit adds 8 tCK after a BL32 command.
