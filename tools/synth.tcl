@@ -48,7 +48,7 @@ if {$top eq "bsl_top"} {
 read_rtl {*}$rtl_options {*}$files
 set_design_rules -same_polarity
 read_sdc syn/bsl_top.sdc
-set_thread_count [exec nproc]
+set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 1}]
 
 synthesize
 report_results

@@ -17,4 +17,4 @@ ELAB = $(GATESYN) lint --top bsl_top --rules chip --no-latches -f
 RUN_TESTS = SIM="$(SIM)" tools/run_tests.sh
 
 # Full-size synthesis at the slow corner
-SYNTH = $(GATESYN) tools/synth.tcl
+SYNTH = SYNTH_THREADS=$(shell nproc) $(GATESYN) tools/synth.tcl
