@@ -4,6 +4,12 @@ rtl/common/bsl_sync.sv
 rtl/common/bsl_ram_1r1w.sv
 rtl/common/bsl_reftime.sv
 rtl/regs/bsl_regs.sv
+rtl/frontend/bsl_axi_port_pkg.sv
+rtl/frontend/bsl_axi_fifo.sv
+rtl/frontend/bsl_axi_addr.sv
+rtl/frontend/bsl_axi_split.sv
+rtl/frontend/bsl_axi_rdata.sv
+rtl/frontend/bsl_axi_wdata.sv
 rtl/frontend/bsl_axi_port.sv
 rtl/frontend/bsl_qos_arb.sv
 rtl/frontend/bsl_cmd_queue.sv

@@ -1,0 +1,1043 @@
+// AXI port unit test environment
+
+`timescale 1ns / 1ps
+
+module tb_axi_port_env #(
+  parameter int NUM_CHANNELS = 1,
+  parameter bit AUDIO = 1'b0
+);
+  import bsl_pkg::*;
+  import bsl_axi_pkg::*;
+
+  localparam int PORT_ID = AUDIO ? RT_PORT : 1;
+  localparam int RD_SLOTS = AUDIO ? RT_RBUF_SLOTS : BE_RBUF_SLOTS;
+  localparam int QUEUE_ENTRIES = QUEUE_DEPTH;
+  localparam int RT_RESERVED = 2;
+  localparam int BIG_BURST = 4;
+
+  // Expected piece, from the splitting rules
+  typedef struct {
+    logic [PIECE_ADDR_W-1:0] addr;
+    logic                    len64;
+    int                      chan;
+    logic [1:0]              half_full;
+    logic [3:0][127:0]       data;
+    logic [3:0][15:0]        strb;
+    int                      burst_pieces;
+    int                      slot;
+    int                      burst;
+  } exp_piece_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_DATA_W-1:0] data;
+    axi_resp_e             resp;
+    logic                  last;
+    int                    burst;
+    int                    pieces;
+  } exp_r_t;
+
+  typedef struct {
+    int                    cycle;
+    logic [127:0]          data;
+    logic [15:0]           strb;
+  } exp_wbeat_t;
+
+  typedef struct {
+    int                    ready_at;
+    logic [RSLOT_W-1:0]    rslot;
+    logic [PIECE_ADDR_W-1:0] addr;
+    logic                  len64;
+    int                    next_row;
+  } ret_t;
+
+  // Clock and reset
+  logic i_clk = 1'b0;
+  logic i_rst_n = 1'b0;
+  int   cycle = 0;
+
+  always #1.5625 i_clk = ~i_clk;
+
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // DUT ports
+  addr_map_t                               amap;
+  logic                                    fail;
+  logic                                    aw_valid;
+  logic                                    aw_ready;
+  axi_ax_t                                 aw;
+  logic                                    w_valid;
+  logic                                    w_ready;
+  axi_w_t                                  w;
+  logic                                    b_valid;
+  logic                                    b_ready;
+  axi_b_t                                  b;
+  logic                                    ar_valid;
+  logic                                    ar_ready;
+  axi_ax_t                                 ar;
+  logic                                    r_valid;
+  logic                                    r_ready;
+  axi_r_t                                  r;
+  logic     [NUM_CHANNELS-1:0]             piece_valid;
+  piece_t   [NUM_CHANNELS-1:0]             piece;
+  logic     [NUM_CHANNELS-1:0]             piece_take;
+  logic                                    wbeat_valid;
+  wbeat_t                                  wbeat;
+  rret_t    [NUM_CHANNELS-1:0]             rret;
+  logic     [NUM_CHANNELS-1:0][QIDX_W:0]   rt_space;
+  logic     [NUM_CHANNELS-1:0]             audio_pending;
+  logic     [NUM_CHANNELS-1:0]             audio_wake;
+
+  bsl_axi_port #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .PORT_ID     (PORT_ID),
+    .AUDIO       (AUDIO)
+  ) u_dut (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_amap         (amap),
+    .i_fail         (fail),
+    .i_aw_valid     (aw_valid),
+    .o_aw_ready     (aw_ready),
+    .i_aw           (aw),
+    .i_w_valid      (w_valid),
+    .o_w_ready      (w_ready),
+    .i_w            (w),
+    .o_b_valid      (b_valid),
+    .i_b_ready      (b_ready),
+    .o_b            (b),
+    .i_ar_valid     (ar_valid),
+    .o_ar_ready     (ar_ready),
+    .i_ar           (ar),
+    .o_r_valid      (r_valid),
+    .i_r_ready      (r_ready),
+    .o_r            (r),
+    .o_piece_valid  (piece_valid),
+    .o_piece        (piece),
+    .i_piece_take   (piece_take),
+    .o_wbeat_valid  (wbeat_valid),
+    .o_wbeat        (wbeat),
+    .i_rret         (rret),
+    .i_rt_space     (rt_space),
+    .o_audio_pending(audio_pending),
+    .o_audio_wake   (audio_wake)
+  );
+
+  // Settings from plusargs
+  string test_name = "axi_port";
+  string mode = "random";
+  int    num_bursts = 400;
+  int    error_pct = 0;
+  int    rready_pct = 80;
+  int    take_pct = 70;
+  int    valid_pct = 70;
+  int    return_pct = 80;
+  int    return_min = 2;
+  int    return_max = 30;
+  int    retire_max = 40;
+  int    be_pct = 60;
+  int    r_first = -1;
+  int    r_last = -1;
+  int    w_first = -1;
+  int    w_last = -1;
+  int    w_count = 0;
+  int    errors = 0;
+  bit    verbose = 1'b0;
+
+  // Write data by AW order, kept apart from the W queue that the driver pops
+  typedef axi_w_t beat_list_t[$];
+  beat_list_t aw_data[$];
+
+  function automatic beat_list_t aw_data_front();
+    return aw_data[0];
+  endfunction
+
+  // Traffic state
+  axi_ax_t       ar_todo[$];
+  axi_ax_t       aw_todo[$];
+  axi_w_t        w_todo[$];
+  exp_r_t        exp_r[$];
+  exp_r_t        exp_b[$];
+  exp_piece_t    exp_rd[NUM_CHANNELS][$];
+  exp_piece_t    exp_wr[$];
+  exp_wbeat_t    exp_wbeat[$];
+  ret_t          ret_q[NUM_CHANNELS][$];
+  int            rd_slot_count[NUM_CHANNELS];
+  int            write_bursts = 0;
+  int            wr_taken[int];
+  int            wr_stream_end[int];
+  int            pieces_taken = 0;
+  int            r_beats = 0;
+  int            b_count = 0;
+  int            rready_hold = 0;
+  bit            in_reset = 1'b1;
+
+  // Queue model for the real-time port
+  int            q_free[NUM_CHANNELS];
+  int            admit_inflight[NUM_CHANNELS];
+  int            retire_at[NUM_CHANNELS][$];
+  int            be_takes[NUM_CHANNELS];
+  int            audio_waits = 0;
+
+  function automatic void fail_check(string what);
+    $error("%0t: %s", $time, what);
+    errors++;
+  endfunction
+
+  // Read data of a 16-byte row
+  function automatic logic [127:0] row_data(logic [AXI_ADDR_W-1:0] row_addr);
+    logic [127:0] value;
+    logic [31:0]  seed;
+    seed = 32'(row_addr >> 4) * 32'h9e37_79b1 ^ 32'h5bd1_e995;
+    for (int i = 0; i < 4; i++) begin
+      seed = seed * 32'h0101_0193 + 32'(i) + 32'h7f4a_7c15;
+      value[32*i+:32] = seed ^ 32'(row_addr);
+    end
+    return value;
+  endfunction
+
+  function automatic int channel_of(logic [AXI_ADDR_W-1:0] addr);
+    if (NUM_CHANNELS > 1 && amap.two_channels) begin
+      return int'(addr[amap.chan_pos]);
+    end
+    return 0;
+  endfunction
+
+  function automatic int capacity_bits();
+    return 14 + row_bits(amap.density) + int'(amap.two_ranks) +
+           int'(NUM_CHANNELS > 1 && amap.two_channels);
+  endfunction
+
+  // Response of a burst by the error rules
+  function automatic axi_resp_e burst_resp(axi_ax_t ax);
+    longint unsigned aligned;
+    longint unsigned bytes;
+    if (fail) return RESP_SLVERR;
+    if (capacity_bits() < AXI_ADDR_W && (ax.addr >> capacity_bits()) != 0) return RESP_DECERR;
+    if (ax.size > 4 || ax.burst == BURST_RSVD) return RESP_SLVERR;
+    if (ax.burst == BURST_WRAP && !(ax.len inside {1, 3, 7, 15})) return RESP_SLVERR;
+    aligned = ax.addr & ~((64'd1 << ax.size) - 1);
+    bytes = (longint'(ax.len) + 1) << ax.size;
+    if (ax.burst == BURST_INCR && (aligned % 4096) + bytes > 4096) return RESP_SLVERR;
+    return RESP_OKAY;
+  endfunction
+
+  // Address of every beat
+  function automatic void beat_addresses(axi_ax_t ax, ref longint unsigned addrs[$]);
+    longint unsigned bytes;
+    longint unsigned aligned;
+    longint unsigned total;
+    longint unsigned base;
+    addrs.delete();
+    bytes = 64'd1 << ax.size;
+    aligned = ax.addr & ~(bytes - 1);
+    total = (longint'(ax.len) + 1) * bytes;
+    base = aligned & ~(total - 1);
+    for (int i = 0; i <= int'(ax.len); i++) begin
+      case (ax.burst)
+        BURST_FIXED: addrs.push_back(ax.addr);
+        BURST_WRAP: addrs.push_back(base + ((aligned - base + i * bytes) % total));
+        default: addrs.push_back(i == 0 ? ax.addr : aligned + i * bytes);
+      endcase
+    end
+  endfunction
+
+  function automatic logic [15:0] lanes_of(longint unsigned addr, int size);
+    logic [15:0] lanes;
+    int first;
+    int limit;
+    first = int'(addr % 16);
+    limit = int'((addr % 16) & ~((1 << size) - 1)) + (1 << size);
+    for (int i = 0; i < 16; i++) begin
+      lanes[i] = (i >= first) && (i < limit);
+    end
+    return lanes;
+  endfunction
+
+  // Pieces of a burst, in beat order
+  function automatic void make_pieces(axi_ax_t ax, axi_w_t beats[$], bit write,
+                                      ref exp_piece_t pieces[$]);
+    longint unsigned addrs[$];
+    int              seg_first;
+    longint unsigned bytes;
+    bytes = 64'd1 << ax.size;
+    pieces.delete();
+    beat_addresses(ax, addrs);
+    seg_first = 0;
+    for (int i = 0; i <= addrs.size(); i++) begin
+      bit cut;
+      if (i == addrs.size()) begin
+        cut = 1'b1;
+      end else if (i == 0) begin
+        cut = 1'b0;
+      end else begin
+        cut = (ax.burst == BURST_FIXED) || (addrs[i] / 64 != addrs[i-1] / 64) ||
+              (addrs[i] != (addrs[i-1] & ~(bytes - 1)) + bytes);
+      end
+      if (cut) begin
+        longint unsigned lo;
+        longint unsigned hi;
+        lo = addrs[seg_first];
+        hi = (addrs[i-1] & ~(bytes - 1)) + bytes - 1;
+        if (lo % 64 == 0 && hi % 64 == 63) begin
+          add_piece(ax, beats, write, addrs, seg_first, i - 1, lo / 64 * 2, 1'b1, 0, 3,
+                    pieces);
+        end else begin
+          for (int h = int'((lo / 32) % 2); h <= int'((hi / 32) % 2); h++) begin
+            add_piece(ax, beats, write, addrs, seg_first, i - 1, lo / 64 * 2 + h, 1'b0,
+                      2 * h, 2 * h + 1, pieces);
+          end
+        end
+        seg_first = i;
+      end
+    end
+    foreach (pieces[p]) begin
+      pieces[p].burst_pieces = pieces.size();
+    end
+  endfunction
+
+  function automatic void add_piece(axi_ax_t ax, axi_w_t beats[$], bit write,
+                                    longint unsigned addrs[$], int first, int last,
+                                    longint unsigned piece_addr, bit len64, int row_lo,
+                                    int row_hi, ref exp_piece_t pieces[$]);
+    exp_piece_t p;
+    p.addr = PIECE_ADDR_W'(piece_addr);
+    p.len64 = len64;
+    p.chan = channel_of(AXI_ADDR_W'(piece_addr * 32));
+    p.data = '0;
+    p.strb = '0;
+    p.half_full = '0;
+    p.slot = 0;
+    if (write) begin
+      for (int k = first; k <= last; k++) begin
+        int row;
+        logic [15:0] lanes;
+        row = int'((addrs[k] / 16) % 4);
+        if (row < row_lo || row > row_hi) continue;
+        lanes = lanes_of(addrs[k], int'(ax.size)) & beats[k].strb;
+        for (int byte_idx = 0; byte_idx < 16; byte_idx++) begin
+          if (lanes[byte_idx]) begin
+            p.data[row][8*byte_idx+:8] = beats[k].data[8*byte_idx+:8];
+            p.strb[row][byte_idx] = 1'b1;
+          end
+        end
+      end
+      for (int h = 0; h < 2; h++) begin
+        if (2 * h >= row_lo && 2 * h + 1 <= row_hi) begin
+          p.half_full[h] = (&p.strb[2*h]) && (&p.strb[2*h+1]);
+        end
+      end
+    end
+    pieces.push_back(p);
+  endfunction
+
+  // Random legal or illegal burst
+  function automatic axi_ax_t random_burst(bit allow_error);
+    axi_ax_t ax;
+    int      pick;
+    longint unsigned room;
+    ax = '0;
+    ax.id = AXI_ID_W'($urandom);
+    ax.lock = ($urandom_range(0, 9) == 0);
+    ax.cache = 4'($urandom);
+    ax.prot = 3'($urandom);
+    ax.qos = 4'($urandom);
+    ax.size = ($urandom_range(0, 2) == 0) ? 3'($urandom_range(0, 4)) : 3'd4;
+    ax.addr = AXI_ADDR_W'({$urandom, $urandom}) & AXI_ADDR_W'((64'd1 << capacity_bits()) - 1);
+    if ($urandom_range(0, 1) == 0) begin
+      ax.addr = ax.addr & ~AXI_ADDR_W'((1 << ax.size) - 1);
+    end
+    if ($urandom_range(0, 3) == 0) begin
+      ax.addr[5:0] = '0;
+    end
+    pick = $urandom_range(0, 99);
+    if (pick < 60) begin
+      ax.burst = BURST_INCR;
+      case ($urandom_range(0, 9))
+        0: ax.len = AXI_LEN_W'($urandom_range(0, 255));
+        1, 2, 3: ax.len = AXI_LEN_W'($urandom_range(0, 63));
+        default: ax.len = AXI_LEN_W'($urandom_range(0, 7));
+      endcase
+      room = (4096 - ((ax.addr & ~AXI_ADDR_W'((1 << ax.size) - 1)) % 4096)) >> ax.size;
+      if (longint'(ax.len) + 1 > room) begin
+        ax.len = AXI_LEN_W'(room - 1);
+      end
+    end else if (pick < 80) begin
+      ax.burst = BURST_WRAP;
+      ax.len = AXI_LEN_W'((2 << $urandom_range(0, 3)) - 1);
+      ax.addr = ax.addr & ~AXI_ADDR_W'((1 << ax.size) - 1);
+    end else begin
+      ax.burst = BURST_FIXED;
+      ax.len = AXI_LEN_W'(($urandom_range(0, 4) == 0) ? $urandom_range(0, 31) :
+                          $urandom_range(0, 3));
+    end
+    if (allow_error && $urandom_range(0, 99) < error_pct) begin
+      case ($urandom_range(0, 4))
+        0: ax.addr = ax.addr | (AXI_ADDR_W'(1) << $urandom_range(capacity_bits(), AXI_ADDR_W - 1));
+        1: begin
+          ax.burst = BURST_WRAP;
+          ax.len = AXI_LEN_W'($urandom_range(0, 1) ? 2 : $urandom_range(16, 255));
+        end
+        2: ax.burst = BURST_RSVD;
+        3: begin
+          ax.burst = BURST_INCR;
+          ax.size = 3'd4;
+          ax.addr[11:0] = 12'hff0 - 12'(16 * $urandom_range(0, 3));
+          ax.len = AXI_LEN_W'($urandom_range(4, 40));
+        end
+        default: ax.size = 3'($urandom_range(5, 7));
+      endcase
+    end
+    return ax;
+  endfunction
+
+  function automatic void random_write_data(axi_ax_t ax, ref axi_w_t beats[$]);
+    beats.delete();
+    for (int i = 0; i <= int'(ax.len); i++) begin
+      axi_w_t beat;
+      beat.data = {$urandom, $urandom, $urandom, $urandom};
+      beat.strb = ($urandom_range(0, 3) == 0) ? 16'($urandom) : 16'hffff;
+      beat.last = (i == int'(ax.len));
+      beats.push_back(beat);
+    end
+  endfunction
+
+
+  always @(negedge i_clk) begin
+    if (in_reset) begin
+      ar_valid <= 1'b0;
+      aw_valid <= 1'b0;
+      w_valid <= 1'b0;
+    end else begin
+      if (!ar_valid && ar_todo.size() > 0 && $urandom_range(0, 99) < valid_pct) begin
+        ar_valid <= 1'b1;
+        ar <= ar_todo[0];
+      end
+      if (!aw_valid && aw_todo.size() > 0 && $urandom_range(0, 99) < valid_pct) begin
+        aw_valid <= 1'b1;
+        aw <= aw_todo[0];
+      end
+      if (!w_valid && w_todo.size() > 0 && $urandom_range(0, 99) < valid_pct + 15) begin
+        w_valid <= 1'b1;
+        w <= w_todo[0];
+      end
+    end
+    if (rready_hold > 0) begin
+      r_ready <= 1'b0;
+    end else begin
+      r_ready <= ($urandom_range(0, 99) < rready_pct);
+    end
+    b_ready <= ($urandom_range(0, 99) < 80);
+  end
+
+  // Handshakes and checks on the rising edge
+  always @(posedge i_clk) begin
+    if (!in_reset) begin
+      if (rready_hold > 0) begin
+        rready_hold <= rready_hold - 1;
+      end
+      if (ar_valid && ar_ready) begin
+        accept_read(ar);
+        void'(ar_todo.pop_front());
+        ar_valid <= 1'b0;
+      end
+      if (aw_valid && aw_ready) begin
+        accept_write(aw);
+        void'(aw_todo.pop_front());
+        aw_valid <= 1'b0;
+      end
+      if (w_valid && w_ready) begin
+        if (w_first < 0) w_first = cycle;
+        w_last = cycle;
+        w_count++;
+        void'(w_todo.pop_front());
+        w_valid <= 1'b0;
+      end
+      if (r_valid && r_ready) begin
+        check_r();
+      end
+      if (b_valid && b_ready) begin
+        check_b();
+      end
+      check_pieces();
+      check_wbeat();
+      check_audio();
+    end else begin
+      if (ar_ready || aw_ready || w_ready) begin
+        fail_check("ready high in reset");
+      end
+    end
+  end
+
+  // Expected results of an accepted read
+  task automatic accept_read(axi_ax_t ax);
+    axi_resp_e       resp;
+    longint unsigned addrs[$];
+    exp_piece_t      pieces[$];
+    axi_w_t          none[$];
+    resp = burst_resp(ax);
+    if (verbose) begin
+      $display("%0d: AR id %0d addr %h len %0d size %0d burst %0d resp %0d", cycle, ax.id,
+               ax.addr, ax.len, ax.size, ax.burst, resp);
+    end
+    beat_addresses(ax, addrs);
+    for (int i = 0; i <= int'(ax.len); i++) begin
+      exp_r_t e;
+      e.id = ax.id;
+      e.resp = resp;
+      e.last = (i == int'(ax.len));
+      e.data = (resp == RESP_OKAY) ? row_data(AXI_ADDR_W'(addrs[i] & ~64'd15)) : '0;
+      exp_r.push_back(e);
+    end
+    if (resp == RESP_OKAY) begin
+      make_pieces(ax, none, 1'b0, pieces);
+      foreach (pieces[p]) begin
+        pieces[p].slot = rd_slot_count[pieces[p].chan] % RD_SLOTS;
+        rd_slot_count[pieces[p].chan]++;
+        exp_rd[pieces[p].chan].push_back(pieces[p]);
+      end
+    end
+  endtask
+
+  // Expected results of an accepted write
+  task automatic accept_write(axi_ax_t ax);
+    axi_resp_e  resp;
+    exp_piece_t pieces[$];
+    exp_r_t     e;
+    resp = burst_resp(ax);
+    if (verbose) begin
+      $display("%0d: AW id %0d addr %h len %0d size %0d burst %0d resp %0d", cycle, ax.id,
+               ax.addr, ax.len, ax.size, ax.burst, resp);
+    end
+    e.id = ax.id;
+    e.resp = resp;
+    e.last = 1'b1;
+    e.data = '0;
+    e.burst = write_bursts;
+    e.pieces = 0;
+    if (resp == RESP_OKAY) begin
+      make_pieces(ax, aw_data_front(), 1'b1, pieces);
+      foreach (pieces[p]) begin
+        pieces[p].burst = write_bursts;
+        exp_wr.push_back(pieces[p]);
+      end
+      e.pieces = pieces.size();
+    end
+    exp_b.push_back(e);
+    wr_taken[write_bursts] = 0;
+    wr_stream_end[write_bursts] = 0;
+    write_bursts++;
+    void'(aw_data.pop_front());
+  endtask
+
+  task automatic check_r();
+    exp_r_t e;
+    if (exp_r.size() == 0) begin
+      fail_check("R beat with no read outstanding");
+      return;
+    end
+    e = exp_r.pop_front();
+    r_beats++;
+    if (r_first < 0) r_first = cycle;
+    r_last = cycle;
+    if (r.id !== e.id || r.resp !== e.resp || r.last !== e.last ||
+        (e.resp == RESP_OKAY && r.data !== e.data)) begin
+      fail_check($sformatf({"R beat: got id %0d resp %0d last %0d data %h, ",
+                            "expected id %0d resp %0d last %0d data %h"},
+                           r.id, r.resp, r.last, r.data, e.id, e.resp, e.last, e.data));
+    end
+  endtask
+
+  task automatic check_b();
+    exp_r_t e;
+    if (exp_b.size() == 0) begin
+      fail_check("B with no write outstanding");
+      return;
+    end
+    e = exp_b.pop_front();
+    b_count++;
+    if (b.id !== e.id || b.resp !== e.resp) begin
+      fail_check($sformatf("B: got id %0d resp %0d, expected id %0d resp %0d", b.id, b.resp,
+                           e.id, e.resp));
+    end
+    if (wr_taken[e.burst] != e.pieces || wr_stream_end[e.burst] >= cycle) begin
+      fail_check($sformatf("B of write %0d before its data was streamed", e.burst));
+    end
+    wr_taken.delete(e.burst);
+    wr_stream_end.delete(e.burst);
+  endtask
+
+  // Taken pieces against the expected ones
+  task automatic check_pieces();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (piece_valid[c] && piece_take[c]) begin
+        exp_piece_t e;
+        pieces_taken++;
+        if (verbose) begin
+          $display("%0d: take channel %0d write %0d addr %h len64 %0d slot %0d", cycle, c,
+                   piece[c].write, piece[c].addr, piece[c].len64, piece[c].rslot);
+        end
+        if (piece[c].port !== PORT_W'(PORT_ID) || piece[c].audio !== AUDIO) begin
+          fail_check("piece port or audio flag wrong");
+        end
+        if (piece[c].write) begin
+          if (exp_wr.size() == 0) begin
+            fail_check("write piece with none expected");
+            continue;
+          end
+          e = exp_wr.pop_front();
+          if (piece[c].addr !== e.addr || piece[c].len64 !== e.len64 || c != e.chan ||
+              piece[c].half_full !== e.half_full) begin
+            fail_check($sformatf({"write piece: got addr %h len64 %0d chan %0d half_full %b, ",
+                                  "expected addr %h len64 %0d chan %0d half_full %b"},
+                                 piece[c].addr, piece[c].len64, c, piece[c].half_full, e.addr,
+                                 e.len64, e.chan, e.half_full));
+          end
+          wr_taken[e.burst]++;
+          wr_stream_end[e.burst] = cycle + (e.len64 ? 4 : 2);
+          for (int k = 0; k < (e.len64 ? 4 : 2); k++) begin
+            exp_wbeat_t wb;
+            int row;
+            row = e.len64 ? k : 2 * int'(e.addr[0]) + k;
+            wb.cycle = cycle + 1 + k;
+            wb.data = e.data[row];
+            wb.strb = e.strb[row];
+            exp_wbeat.push_back(wb);
+          end
+        end else begin
+          ret_t ret;
+          if (exp_rd[c].size() == 0) begin
+            fail_check("read piece with none expected");
+            continue;
+          end
+          e = exp_rd[c].pop_front();
+          if (piece[c].addr !== e.addr || piece[c].len64 !== e.len64 ||
+              piece[c].half_full !== 2'b00 || int'(piece[c].rslot) != e.slot) begin
+            fail_check($sformatf({"read piece on channel %0d: got addr %h len64 %0d slot %0d, ",
+                                  "expected addr %h len64 %0d slot %0d"},
+                                 c, piece[c].addr, piece[c].len64, piece[c].rslot, e.addr,
+                                 e.len64, e.slot));
+          end
+          ret.ready_at = cycle + $urandom_range(return_min, return_max);
+          ret.rslot = piece[c].rslot;
+          ret.addr = piece[c].addr;
+          ret.len64 = piece[c].len64;
+          ret.next_row = piece[c].len64 ? 0 : 2 * int'(piece[c].addr[0]);
+          ret_q[c].push_back(ret);
+        end
+        if (AUDIO) begin
+          admit_inflight[c]++;
+          retire_at[c].push_back(cycle + $urandom_range(3, retire_max));
+          if (q_free[c] - admit_inflight[c] < 0) begin
+            fail_check("audio piece taken with no free entry");
+          end
+        end
+      end
+    end
+  endtask
+
+  // Write beats in the cycles after the take
+  task automatic check_wbeat();
+    if (exp_wbeat.size() > 0 && exp_wbeat[0].cycle < cycle) begin
+      fail_check("write beat missing");
+      void'(exp_wbeat.pop_front());
+    end
+    if (wbeat_valid) begin
+      exp_wbeat_t e;
+      if (exp_wbeat.size() == 0 || exp_wbeat[0].cycle != cycle) begin
+        fail_check("write beat not expected in this cycle");
+      end else begin
+        e = exp_wbeat.pop_front();
+        if (wbeat.strb !== e.strb) begin
+          fail_check($sformatf("write strobes %h, expected %h", wbeat.strb, e.strb));
+        end
+        for (int i = 0; i < 16; i++) begin
+          if (e.strb[i] && wbeat.data[8*i+:8] !== e.data[8*i+:8]) begin
+            fail_check($sformatf("write data byte %0d: %h, expected %h", i,
+                                 wbeat.data[8*i+:8], e.data[8*i+:8]));
+            break;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Real-time port rules against the queue model
+  task automatic check_audio();
+    if (!AUDIO) return;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (piece_valid[c] && !audio_pending[c]) begin
+        fail_check($sformatf("audio head on channel %0d without pending", c));
+      end
+      // A burst that fits the queue at acceptance never waits for an entry
+      if (piece_valid[c] && !piece_take[c] && q_free[c] - admit_inflight[c] == 0) begin
+        if (piece[c].write ||
+            (exp_rd[c].size() > 0 && exp_rd[c][0].burst_pieces <= BIG_BURST)) begin
+          fail_check($sformatf("audio piece on channel %0d waits for a queue entry", c));
+        end
+        audio_waits++;
+      end
+      if (audio_wake[c] !== ((ar_valid && channel_of(ar.addr) == c) ||
+                             (aw_valid && channel_of(aw.addr) == c))) begin
+        fail_check($sformatf("audio wake wrong on channel %0d", c));
+      end
+    end
+  endtask
+
+  // Arbiter and channel: decide on the falling edge
+  always @(negedge i_clk) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      bit take;
+      take = piece_valid[c] && ($urandom_range(0, 99) < take_pct);
+      if (AUDIO && q_free[c] - admit_inflight[c] <= 0) begin
+        take = 1'b0;
+      end
+      piece_take[c] <= take && !in_reset;
+    end
+  end
+
+  // Queue entries of the real-time port's channels
+  always @(posedge i_clk) begin
+    if (in_reset) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        q_free[c] = QUEUE_ENTRIES;
+        admit_inflight[c] = 0;
+        retire_at[c].delete();
+        rt_space[c] <= (QIDX_W + 1)'(QUEUE_ENTRIES);
+      end
+    end else if (AUDIO) begin
+      #0.1;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        int free_now;
+        q_free[c] -= admit_inflight[c];
+        admit_inflight[c] = 0;
+        while (retire_at[c].size() > 0 && retire_at[c][0] <= cycle) begin
+          void'(retire_at[c].pop_front());
+          q_free[c]++;
+        end
+        // Best-effort ports fill the queue above the reserve
+        free_now = q_free[c];
+        if (!audio_pending[c] && free_now > RT_RESERVED && $urandom_range(0, 99) < be_pct) begin
+          q_free[c]--;
+          be_takes[c]++;
+          retire_at[c].push_back(cycle + $urandom_range(4, 30));
+          retire_at[c].sort();
+        end
+        rt_space[c] <= (QIDX_W + 1)'(q_free[c]);
+      end
+    end
+  end
+
+  // Read data back in order per channel
+  always @(negedge i_clk) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      rret[c] <= '0;
+      if (!in_reset && ret_q[c].size() > 0 && ret_q[c][0].ready_at <= cycle &&
+          $urandom_range(0, 99) < return_pct) begin
+        rret_t beat;
+        logic [AXI_ADDR_W-1:0] row_addr;
+        row_addr = AXI_ADDR_W'({ret_q[c][0].addr[PIECE_ADDR_W-1:1], 6'd0}) +
+                   AXI_ADDR_W'(16 * ret_q[c][0].next_row);
+        beat.valid = 1'b1;
+        beat.port = PORT_W'(PORT_ID);
+        beat.rslot = ret_q[c][0].rslot;
+        beat.beat = BEAT_W'(ret_q[c][0].next_row);
+        beat.data = row_data(row_addr);
+        rret[c] <= beat;
+        ret_q[c][0].next_row++;
+        if (ret_q[c][0].next_row == 4 ||
+            (!ret_q[c][0].len64 && ret_q[c][0].next_row % 2 == 0)) begin
+          void'(ret_q[c].pop_front());
+        end
+      end else if (!in_reset && $urandom_range(0, 9) == 0) begin
+        rret_t other;
+        other.valid = 1'b1;
+        other.port = PORT_W'(PORT_ID + 1);
+        other.rslot = RSLOT_W'($urandom);
+        other.beat = BEAT_W'($urandom);
+        other.data = {4{$urandom}};
+        rret[c] <= other;
+      end
+    end
+  end
+
+  // Clear everything that reset throws away
+  task automatic flush_all();
+    ar_todo.delete();
+    aw_todo.delete();
+    w_todo.delete();
+    aw_data.delete();
+    exp_r.delete();
+    exp_b.delete();
+    exp_wr.delete();
+    exp_wbeat.delete();
+    wr_taken.delete();
+    wr_stream_end.delete();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      exp_rd[c].delete();
+      ret_q[c].delete();
+      rd_slot_count[c] = 0;
+    end
+  endtask
+
+  task automatic reset_dut(int cycles);
+    #0.5;
+    in_reset = 1'b1;
+    i_rst_n <= 1'b0;
+    flush_all();
+    repeat (cycles) @(posedge i_clk);
+    #0.5;
+    i_rst_n <= 1'b1;
+    in_reset = 1'b0;
+  endtask
+
+  function automatic bit all_done();
+    bit done;
+    done = ar_todo.size() == 0 && aw_todo.size() == 0 && w_todo.size() == 0 &&
+           exp_r.size() == 0 && exp_b.size() == 0 && exp_wr.size() == 0 &&
+           exp_wbeat.size() == 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      done &= (exp_rd[c].size() == 0) && (ret_q[c].size() == 0);
+    end
+    return done;
+  endfunction
+
+  task automatic send_random(int count, bit allow_error);
+    for (int i = 0; i < count; i++) begin
+      axi_ax_t ax;
+      ax = random_burst(allow_error);
+      if ($urandom_range(0, 1) == 0) begin
+        queue_read(ax);
+      end else begin
+        queue_write_burst(ax);
+      end
+    end
+  endtask
+
+  task automatic queue_write_burst(axi_ax_t ax);
+    axi_w_t beats[$];
+    random_write_data(ax, beats);
+    aw_todo.push_back(ax);
+    aw_data.push_back(beats);
+    foreach (beats[i]) begin
+      w_todo.push_back(beats[i]);
+    end
+  endtask
+
+  task automatic wait_done(int limit);
+    int start;
+    start = cycle;
+    while (!all_done()) begin
+      @(posedge i_clk);
+      if (cycle - start > limit) begin
+        $fatal(1, {"timeout: %0d R and %0d B outstanding, %0d write pieces, ",
+                   "%0d read pieces on channel 0"},
+               exp_r.size(), exp_b.size(), exp_wr.size(), exp_rd[0].size());
+      end
+    end
+    repeat (20) @(posedge i_clk);
+  endtask
+
+  // Bursts of every type and size over a range of lengths and start offsets
+  task automatic send_directed();
+    int lengths[7] = '{0, 1, 3, 7, 15, 63, 255};
+    int offsets[6] = '{0, 1, 16, 31, 48, 63};
+    int count = 0;
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int size = 0; size <= 4; size++) begin
+        foreach (lengths[l]) begin
+          foreach (offsets[o]) begin
+            axi_ax_t ax;
+            longint unsigned room;
+            ax = '0;
+            ax.id = AXI_ID_W'(count);
+            ax.size = 3'(size);
+            ax.burst = (kind == 0) ? BURST_INCR : (kind == 1) ? BURST_WRAP : BURST_FIXED;
+            ax.addr = AXI_ADDR_W'(33'h0004_0000 + 33'(4096 * (count % 64)) + 33'(offsets[o]));
+            ax.len = AXI_LEN_W'(lengths[l]);
+            if (ax.burst == BURST_WRAP) begin
+              if (lengths[l] == 0 || lengths[l] > 15) continue;
+              ax.addr = ax.addr & ~AXI_ADDR_W'((1 << size) - 1);
+            end
+            if (ax.burst == BURST_FIXED && lengths[l] > 15) continue;
+            room = (4096 - ((ax.addr & ~AXI_ADDR_W'((1 << size) - 1)) % 4096)) >> size;
+            if (longint'(ax.len) + 1 > room) ax.len = AXI_LEN_W'(room - 1);
+            if (count % 2 == 0) begin
+              queue_read(ax);
+            end else begin
+              queue_write_burst(ax);
+            end
+            count++;
+          end
+        end
+      end
+    end
+    $display("%s: %0d directed bursts queued", test_name, count);
+  endtask
+
+  task automatic queue_read(axi_ax_t ax);
+    ar_todo.push_back(ax);
+  endtask
+
+  // Test sequences
+  task automatic run_mode();
+    case (mode)
+      "error": begin
+        error_pct = 35;
+        send_random(num_bursts, 1'b1);
+        wait_done(400000);
+        $display("%s: error bursts done, failing the port", test_name);
+        fail = 1'b1;
+        send_random(60, 1'b0);
+        wait_done(100000);
+        fail = 1'b0;
+        $display("%s: port recovered", test_name);
+        send_random(60, 1'b0);
+        wait_done(100000);
+      end
+      "audio": begin
+        send_random(num_bursts, 1'b0);
+        wait_done(400000);
+        $display("%s: R held low while audio reads keep arriving", test_name);
+        hold_r_ready();
+        wait_done(400000);
+      end
+      "stream": begin
+        measure_stream();
+      end
+      "reset": begin
+        send_random(num_bursts / 2, 1'b0);
+        repeat ($urandom_range(300, 3000)) @(posedge i_clk);
+        $display("%s: reset in mid-traffic at cycle %0d", test_name, cycle);
+        reset_dut($urandom_range(1, 8));
+        send_random(num_bursts / 2, 1'b0);
+        wait_done(400000);
+      end
+      default: begin
+        send_directed();
+        wait_done(400000);
+        $display("%s: directed bursts done, starting random traffic", test_name);
+        send_random(num_bursts, 1'b0);
+        wait_done(400000);
+      end
+    endcase
+  endtask
+
+  // Back-to-back bursts with no backpressure: one R and one W beat per cycle
+  task automatic measure_stream();
+    real r_rate;
+    real w_rate;
+    valid_pct = 100;
+    rready_pct = 100;
+    take_pct = 100;
+    return_pct = 100;
+    return_min = 8;
+    return_max = 8;
+    retire_max = 4;
+    be_pct = 0;
+    for (int i = 0; i < 64; i++) begin
+      axi_ax_t ax;
+      ax = '0;
+      ax.id = AXI_ID_W'(i);
+      ax.size = 3'd4;
+      ax.burst = BURST_INCR;
+      ax.addr = AXI_ADDR_W'(33'h0010_0000 + 33'(i * 1024));
+      ax.len = AXI_LEN_W'((i % 4 == 0) ? 63 : 4 * (i % 4) - 1);
+      queue_read(ax);
+    end
+    wait_done(100000);
+    r_rate = real'(r_beats) / real'(r_last - r_first + 1);
+    for (int i = 0; i < 64; i++) begin
+      axi_ax_t ax;
+      ax = '0;
+      ax.id = AXI_ID_W'(i);
+      ax.size = 3'd4;
+      ax.burst = BURST_INCR;
+      ax.addr = AXI_ADDR_W'(33'h0020_0000 + 33'(i * 1024));
+      ax.len = AXI_LEN_W'((i % 4 == 0) ? 63 : 4 * (i % 4) - 1);
+      queue_write_burst(ax);
+    end
+    wait_done(100000);
+    w_rate = real'(w_count) / real'(w_last - w_first + 1);
+    $display("%s: %0d R beats at %0.3f per cycle, %0d W beats at %0.3f per cycle", test_name,
+             r_beats, r_rate, w_count, w_rate);
+    if (r_rate < 0.97 || w_rate < 0.97) begin
+      fail_check("R or W below one beat per cycle");
+    end
+  endtask
+
+  // Long R stall: audio pieces must keep draining and pending must fall
+  task automatic hold_r_ready();
+    int be_before[NUM_CHANNELS];
+    rready_hold = 4000;
+    for (int i = 0; i < 120; i++) begin
+      axi_ax_t ax;
+      ax = random_burst(1'b0);
+      ax.burst = BURST_INCR;
+      ax.size = 3'd4;
+      ax.addr[11:0] = '0;
+      ax.len = AXI_LEN_W'(8 * $urandom_range(1, 8) - 1);
+      queue_read(ax);
+    end
+    repeat (3000) @(posedge i_clk);
+    for (int c = 0; c < NUM_CHANNELS; c++) be_before[c] = be_takes[c];
+    repeat (900) @(posedge i_clk);
+    if (ar_todo.size() == 0) begin
+      fail_check("read buffer never filled during the R stall");
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (audio_pending[c]) begin
+        fail_check($sformatf("audio pending still set on channel %0d with R held low", c));
+      end
+      if (be_takes[c] == be_before[c]) begin
+        fail_check($sformatf("best-effort traffic blocked on channel %0d during the R stall", c));
+      end
+      $display("%s: channel %0d best-effort takes during the stall %0d", test_name, c,
+               be_takes[c] - be_before[c]);
+    end
+  endtask
+
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("mode=%s", mode));
+    void'($value$plusargs("bursts=%d", num_bursts));
+    void'($value$plusargs("error_pct=%d", error_pct));
+    verbose = $test$plusargs("verbose");
+    amap = default_addr_map(NUM_CHANNELS, 1);
+    if (NUM_CHANNELS > 1) begin
+      amap.chan_pos = AMAP_POS_W'($urandom_range(6, 12));
+    end
+    fail = 1'b0;
+    piece_take = '0;
+    rret = '0;
+    r_ready = 1'b0;
+    b_ready = 1'b0;
+    ar_valid = 1'b0;
+    aw_valid = 1'b0;
+    w_valid = 1'b0;
+    ar = '0;
+    aw = '0;
+    w = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      rt_space[c] = (QIDX_W + 1)'(QUEUE_ENTRIES);
+      q_free[c] = QUEUE_ENTRIES;
+      admit_inflight[c] = 0;
+      be_takes[c] = 0;
+      rd_slot_count[c] = 0;
+    end
+    $display("%s: mode %s, %0d channels, audio %0d, channel bit %0d", test_name, mode,
+             NUM_CHANNELS, AUDIO, amap.chan_pos);
+    reset_dut(10);
+    run_mode();
+    if (errors != 0) begin
+      $fatal(1, "%s: %0d checks failed", test_name, errors);
+    end
+    $display("%s: %0d pieces, %0d R beats, %0d B, audio waits %0d", test_name, pieces_taken,
+             r_beats, b_count, audio_waits);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule
