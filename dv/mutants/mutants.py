@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import random
 import re
 import shutil
 import subprocess
@@ -34,6 +35,8 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(
     r"\bif\b|\bcase\b|\?|valid|ready|take|grant|state|issue|retire|full|empty|"
     r"busy|alloc|free|hold|pending|last|legal|dep|hit|urgent|audio")
+ASSIGNMENT = re.compile(r"(?<![=!<>])<?=(?!=)")
+CONDITION = re.compile(r"^\s*(if|else if|case)\b|\?")
 SKIP = re.compile(
     r"^\s*(//|`|module\b|endmodule|import\b|input\b|output\b|parameter\b|localparam\b|"
     r"logic\b|typedef\b|end\b|begin\b|else\s*begin\s*$|\)|\.|assert\b|assume\b|cover\b|"
@@ -44,6 +47,7 @@ def logic_lines(path):
     """Lines of logic outside assertion blocks, with their kind."""
     lines = []
     in_checks = False
+    in_reset = False
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             stripped = text.strip()
@@ -53,7 +57,17 @@ def logic_lines(path):
                 if stripped.startswith("`endif"):
                     in_checks = False
                 continue
+            # Reset branches only load constants, so skip them
+            if "i_rst_n" in stripped:
+                in_reset = True
+                continue
+            if in_reset:
+                if stripped.startswith("end"):
+                    in_reset = False
+                continue
             if not stripped or SKIP.match(stripped):
+                continue
+            if not ASSIGNMENT.search(stripped) and not CONDITION.search(stripped):
                 continue
             if not any(re.search(pattern, stripped) for _, pattern, _ in OPERATORS):
                 continue
@@ -67,7 +81,7 @@ def shuffled(items, seed):
     text = "\n".join(items) + "\n"
     source = f"/tmp/mutant-seed-{seed}"
     with open(source, "wb") as handle:
-        handle.write((str(seed) * 4096).encode())
+        handle.write(random.Random(seed).randbytes(1 << 16))
     result = subprocess.run(["shuf", f"--random-source={source}"], input=text,
                             capture_output=True, text=True, check=True)
     return [line for line in result.stdout.splitlines() if line]
