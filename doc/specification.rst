@@ -93,6 +93,16 @@ The entry is freed, and every dependency bit on it is cleared, at the end of
 that cycle. An admission in the same cycle records no dependency on the
 retiring entry.
 
+These rules were model-checked before the RTL was written, and the models
+fixed the following points. The retiring entry is left out of the whole
+admission compare, for forwarding as well as for dependencies. A new entry
+takes the lowest entry that is free at the start of the cycle, so the
+retiring entry is not reused in its own cycle. A read whose newest
+overlapping entry is a read is not forwarded. A forwarded read may be
+decided after its write has retired, so ``i_wslot_ready`` stays set until
+the slot is freed. Dependencies clear at the decision of a column command,
+which is safe only because commands reach the DRAM in decision order.
+
 Address decode
 ~~~~~~~~~~~~~~
 
@@ -103,7 +113,9 @@ bits), rank (one bit, two-rank build) and row (15, 16 or 17 bits for 4, 8 and
 16 Gb) sit at their programmed positions. With ``bank_hash`` set, the bank is
 the bank field XOR the row's three low bits. The capacity is
 ``2 ** (5 + 6 + 3 + row bits + rank bits + channel bits)`` bytes, and any
-byte at or above it is outside the map.
+byte at or above it is outside the map. Every position is a byte-address bit
+number. ``col_low_bits`` must be at least 1, so that both halves of a 64-byte
+piece sit in one BL32 burst.
 
 Command issue
 -------------

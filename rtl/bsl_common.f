@@ -12,6 +12,7 @@ rtl/frontend/bsl_axi_rdata.sv
 rtl/frontend/bsl_axi_wdata.sv
 rtl/frontend/bsl_axi_port.sv
 rtl/frontend/bsl_qos_arb.sv
+rtl/frontend/bsl_queue_decode.sv
 rtl/frontend/bsl_cmd_queue.sv
 rtl/backend/bsl_timing_load.sv
 rtl/backend/bsl_timing_counter.sv
