@@ -130,6 +130,9 @@ package bsl_pkg;
   localparam int T_WRDATA_W = 6;
   localparam int T_RDDATA_W = 7;
 
+  // Smallest encodable value of every timing field
+  localparam int T_MIN = 4;
+
   // One operating point's timing set. Column-command spacings hold the
   // BL16 value, and the timing unit adds 8 tCK after a BL32 command.
   typedef struct packed {
