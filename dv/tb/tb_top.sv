@@ -1,0 +1,305 @@
+// Top-level testbench harness
+
+module tb_top
+  import bsl_pkg::*;
+  import bsl_axi_pkg::*;
+  import bsl_top_test_pkg::*;
+#(
+  parameter int NUM_CHANNELS = 1,
+  parameter int NUM_RANKS = 1,
+  parameter int NUM_PORTS = 2
+);
+
+  localparam int NUM_SPACING_RULES = 18;
+
+  logic clk;
+  logic ref_clk;
+  logic rst_n;
+  logic ref_rst_n;
+
+  bsl_tb_if #(.NUM_SPACING_RULES(NUM_SPACING_RULES)) tb_if (.clk(clk));
+  bsl_apb_if apb_if (.clk(clk));
+
+  assign tb_if.ref_clk = ref_clk;
+  assign rst_n = tb_if.rst_n;
+  assign ref_rst_n = tb_if.ref_rst_n;
+
+  // Clock generator and reference clock
+  logic                clkgen_req;
+  logic [POINT_W-1:0]  clkgen_point;
+  logic                clkgen_ack;
+
+  bsl_clkgen_model u_clkgen (
+    .o_clk  (clk),
+    .i_req  (clkgen_req),
+    .i_point(clkgen_point),
+    .o_ack  (clkgen_ack)
+  );
+
+  initial begin
+    ref_clk = 1'b0;
+    forever #20.345ns ref_clk = ~ref_clk;
+  end
+
+  // Cycle count and time, sampled by the agents
+  longint unsigned cycle;
+  real             now_ns;
+
+  initial cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    now_ns <= $realtime / 1ns;
+  end
+
+  assign tb_if.cycle = cycle;
+  assign tb_if.now_ns = now_ns;
+
+  // AXI ports
+  logic    [NUM_PORTS-1:0] axi_aw_valid;
+  logic    [NUM_PORTS-1:0] axi_aw_ready;
+  axi_ax_t [NUM_PORTS-1:0] axi_aw;
+  logic    [NUM_PORTS-1:0] axi_w_valid;
+  logic    [NUM_PORTS-1:0] axi_w_ready;
+  axi_w_t  [NUM_PORTS-1:0] axi_w;
+  logic    [NUM_PORTS-1:0] axi_b_valid;
+  logic    [NUM_PORTS-1:0] axi_b_ready;
+  axi_b_t  [NUM_PORTS-1:0] axi_b;
+  logic    [NUM_PORTS-1:0] axi_ar_valid;
+  logic    [NUM_PORTS-1:0] axi_ar_ready;
+  axi_ax_t [NUM_PORTS-1:0] axi_ar;
+  logic    [NUM_PORTS-1:0] axi_r_valid;
+  logic    [NUM_PORTS-1:0] axi_r_ready;
+  axi_r_t  [NUM_PORTS-1:0] axi_r;
+
+  virtual bsl_axi_if axi_vifs[MAX_PORTS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_port
+    bsl_axi_if u_axi_if (.clk(clk));
+
+    assign u_axi_if.rst_n = rst_n;
+    assign u_axi_if.cycle = cycle;
+    assign u_axi_if.now_ns = now_ns;
+    assign axi_aw_valid[p] = u_axi_if.aw_valid;
+    assign axi_aw[p] = u_axi_if.aw;
+    assign u_axi_if.aw_ready = axi_aw_ready[p];
+    assign axi_w_valid[p] = u_axi_if.w_valid;
+    assign axi_w[p] = u_axi_if.w;
+    assign u_axi_if.w_ready = axi_w_ready[p];
+    assign u_axi_if.b_valid = axi_b_valid[p];
+    assign u_axi_if.b = axi_b[p];
+    assign axi_b_ready[p] = u_axi_if.b_ready;
+    assign axi_ar_valid[p] = u_axi_if.ar_valid;
+    assign axi_ar[p] = u_axi_if.ar;
+    assign u_axi_if.ar_ready = axi_ar_ready[p];
+    assign u_axi_if.r_valid = axi_r_valid[p];
+    assign u_axi_if.r = axi_r[p];
+    assign axi_r_ready[p] = u_axi_if.r_ready;
+
+    initial axi_vifs[p] = u_axi_if;
+  end
+
+  // PHY side, per channel
+  logic     [NUM_CHANNELS-1:0]                    dram_reset_n;
+  logic     [NUM_CHANNELS-1:0]                    phy_init_start;
+  logic     [NUM_CHANNELS-1:0][POINT_W-1:0]       phy_freq;
+  logic     [NUM_CHANNELS-1:0]                    phy_init_complete;
+  logic     [NUM_CHANNELS-1:0]                    phy_train_req;
+  logic     [NUM_CHANNELS-1:0][2:0]               phy_train_step;
+  logic     [NUM_CHANNELS-1:0]                    phy_train_done;
+  logic     [NUM_CHANNELS-1:0]                    phy_train_fail;
+  logic     [NUM_CHANNELS-1:0]                    phyupd_req;
+  logic     [NUM_CHANNELS-1:0]                    phyupd_ack;
+  logic     [NUM_CHANNELS-1:0]                    ctrlupd_req;
+  logic     [NUM_CHANNELS-1:0]                    ctrlupd_ack;
+  logic     [NUM_CHANNELS-1:0]                    phymstr_req;
+  logic     [NUM_CHANNELS-1:0]                    phymstr_ack;
+  logic     [NUM_CHANNELS-1:0]                    phy_error;
+  dfi_cmd_t [NUM_CHANNELS-1:0][NUM_PHASES-1:0]    dfi_cmd;
+  logic     [NUM_CHANNELS-1:0][NUM_PHASES-1:0]    dfi_wrdata_en;
+  logic     [NUM_CHANNELS-1:0][DFI_DATA_W-1:0]    dfi_wrdata;
+  logic     [NUM_CHANNELS-1:0][DFI_MASK_W-1:0]    dfi_wrdata_mask;
+  logic     [NUM_CHANNELS-1:0][NUM_PHASES-1:0]    dfi_rddata_valid;
+  logic     [NUM_CHANNELS-1:0][DFI_DATA_W-1:0]    dfi_rddata;
+  logic                                           irq;
+
+  assign tb_if.irq = irq;
+
+  // Device under test
+  bsl_top #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_RANKS   (NUM_RANKS),
+    .NUM_PORTS   (NUM_PORTS)
+  ) u_dut (
+    .i_clk              (clk),
+    .i_rst_n            (rst_n),
+    .i_ref_clk          (ref_clk),
+    .i_ref_rst_n        (ref_rst_n),
+    .i_axi_aw_valid     (axi_aw_valid),
+    .o_axi_aw_ready     (axi_aw_ready),
+    .i_axi_aw           (axi_aw),
+    .i_axi_w_valid      (axi_w_valid),
+    .o_axi_w_ready      (axi_w_ready),
+    .i_axi_w            (axi_w),
+    .o_axi_b_valid      (axi_b_valid),
+    .i_axi_b_ready      (axi_b_ready),
+    .o_axi_b            (axi_b),
+    .i_axi_ar_valid     (axi_ar_valid),
+    .o_axi_ar_ready     (axi_ar_ready),
+    .i_axi_ar           (axi_ar),
+    .o_axi_r_valid      (axi_r_valid),
+    .i_axi_r_ready      (axi_r_ready),
+    .o_axi_r            (axi_r),
+    .i_apb_psel         (apb_if.psel),
+    .i_apb_penable      (apb_if.penable),
+    .i_apb_pwrite       (apb_if.pwrite),
+    .i_apb_paddr        (apb_if.paddr),
+    .i_apb_pwdata       (apb_if.pwdata),
+    .i_apb_pstrb        (apb_if.pstrb),
+    .i_apb_pprot        (apb_if.pprot),
+    .o_apb_pready       (apb_if.pready),
+    .o_apb_prdata       (apb_if.prdata),
+    .o_apb_pslverr      (apb_if.pslverr),
+    .o_clkgen_req       (clkgen_req),
+    .o_clkgen_point     (clkgen_point),
+    .i_clkgen_ack       (clkgen_ack),
+    .o_dram_reset_n     (dram_reset_n),
+    .o_phy_init_start   (phy_init_start),
+    .o_phy_freq         (phy_freq),
+    .i_phy_init_complete(phy_init_complete),
+    .o_phy_train_req    (phy_train_req),
+    .o_phy_train_step   (phy_train_step),
+    .i_phy_train_done   (phy_train_done),
+    .i_phy_train_fail   (phy_train_fail),
+    .i_phyupd_req       (phyupd_req),
+    .o_phyupd_ack       (phyupd_ack),
+    .o_ctrlupd_req      (ctrlupd_req),
+    .i_ctrlupd_ack      (ctrlupd_ack),
+    .i_phymstr_req      (phymstr_req),
+    .o_phymstr_ack      (phymstr_ack),
+    .i_phy_error        (phy_error),
+    .o_dfi_cmd          (dfi_cmd),
+    .o_dfi_wrdata_en    (dfi_wrdata_en),
+    .o_dfi_wrdata       (dfi_wrdata),
+    .o_dfi_wrdata_mask  (dfi_wrdata_mask),
+    .i_dfi_rddata_valid (dfi_rddata_valid),
+    .i_dfi_rddata       (dfi_rddata),
+    .o_irq              (irq)
+  );
+
+  // PHY and device models, one per channel
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_channel
+    bsl_phy_model #(
+      .NUM_RANKS(NUM_RANKS),
+      .CHANNEL  (c)
+    ) u_phy (
+      .i_clk              (clk),
+      .i_dfi_cmd          (dfi_cmd[c]),
+      .i_dfi_wrdata_en    (dfi_wrdata_en[c]),
+      .i_dfi_wrdata       (dfi_wrdata[c]),
+      .i_dfi_wrdata_mask  (dfi_wrdata_mask[c]),
+      .o_dfi_rddata_valid (dfi_rddata_valid[c]),
+      .o_dfi_rddata       (dfi_rddata[c]),
+      .i_dram_reset_n     (dram_reset_n[c]),
+      .i_phy_init_start   (phy_init_start[c]),
+      .i_phy_freq         (phy_freq[c]),
+      .o_phy_init_complete(phy_init_complete[c]),
+      .i_phy_train_req    (phy_train_req[c]),
+      .i_phy_train_step   (phy_train_step[c]),
+      .o_phy_train_done   (phy_train_done[c]),
+      .o_phy_train_fail   (phy_train_fail[c]),
+      .o_phyupd_req       (phyupd_req[c]),
+      .i_phyupd_ack       (phyupd_ack[c]),
+      .i_ctrlupd_req      (ctrlupd_req[c]),
+      .o_ctrlupd_ack      (ctrlupd_ack[c]),
+      .o_phymstr_req      (phymstr_req[c]),
+      .i_phymstr_ack      (phymstr_ack[c]),
+      .o_phy_error        (phy_error[c])
+    );
+
+    // Keep refresh accounting off, since the controller does not refresh yet
+    initial begin
+      u_phy.u_dev.set_refresh(1'b0, 3904.0, 8, 8);
+      if ($test$plusargs("DEVICE_VERBOSE")) u_phy.u_dev.set_verbose(1'b1);
+    end
+
+    // Power-up sequencing is not built, so a controller reset in mid-traffic
+    // hands the next run an idle DRAM the way the sequence will. The data in
+    // flight is dropped and every bank closed in the first cycle whose
+    // outputs are in reset, after the PHY has taken the last normal cycle.
+    always @(negedge rst_n) begin
+      if ($time > 0) begin
+        @(posedge clk);
+        @(negedge clk);
+        u_phy.flush();
+        u_phy.u_dev.force_idle();
+      end
+    end
+
+    always @(posedge tb_if.dev_timing_load) begin
+      u_phy.u_dev.set_timing(tb_if.dev_timing);
+      u_phy.set_rddata(int'(tb_if.dev_timing.rddata));
+      u_phy.set_wrdata(int'(tb_if.dev_timing.wrdata));
+    end
+
+    assign tb_if.dev_violations[c] = u_phy.u_dev.violation_count;
+
+    for (genvar k = 0; k < NUM_SPACING_RULES; k++) begin : gen_hits
+      assign tb_if.dev_min_hits[c][k] = u_phy.u_dev.rule_min_hits[k];
+    end
+    assign tb_if.cmd[c] = dfi_cmd[c];
+
+    // Count data-bus phases
+    logic [63:0] rd_phases;
+    logic [63:0] wr_phases;
+
+    initial begin
+      rd_phases = '0;
+      wr_phases = '0;
+    end
+
+    always @(posedge clk) begin
+      rd_phases <= rd_phases + 64'($countones(dfi_rddata_valid[c]));
+      wr_phases <= wr_phases + 64'($countones(dfi_wrdata_en[c]));
+    end
+
+    assign tb_if.rd_phases[c] = rd_phases;
+    assign tb_if.wr_phases[c] = wr_phases;
+  end
+
+  for (genvar c = NUM_CHANNELS; c < MAX_CHANNELS; c++) begin : gen_unused_channel
+    assign tb_if.dev_violations[c] = '0;
+    assign tb_if.dev_min_hits[c] = '0;
+    assign tb_if.cmd[c] = '0;
+    assign tb_if.rd_phases[c] = '0;
+    assign tb_if.wr_phases[c] = '0;
+  end
+
+  // Select and run the test
+  initial begin
+    bsl_top_tests tests;
+    string name;
+    longint unsigned limit;
+    tb_if.num_channels = NUM_CHANNELS;
+    tb_if.num_ranks = NUM_RANKS;
+    tb_if.num_ports = NUM_PORTS;
+    tb_if.rst_n = 1'b0;
+    tb_if.ref_rst_n = 1'b0;
+    tb_if.dev_timing_load = 1'b0;
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    if (!$value$plusargs("MAX_CYCLES=%d", limit)) limit = 400000;
+    $display("tb_top: test %s, %0d channel(s), %0d rank(s), %0d ports", name, NUM_CHANNELS, NUM_RANKS, NUM_PORTS);
+    #1ps;
+    tests = new(tb_if, apb_if, axi_vifs);
+    fork
+      begin
+        tests.run(name);
+        $finish;
+      end
+      begin
+        wait (cycle >= limit);
+        $fatal(1, "%s: watchdog, no end after %0d cycles", name, limit);
+      end
+    join_any
+  end
+
+endmodule

@@ -1,0 +1,14 @@
+// Top-level environment and tests
+
+package bsl_top_test_pkg;
+
+  import bsl_pkg::*;
+  import bsl_axi_pkg::*;
+  import bsl_ref_pkg::*;
+  import bsl_agents_pkg::*;
+
+  `include "bsl_spacing_monitor.svh"
+  `include "bsl_top_env.svh"
+  `include "bsl_top_tests.svh"
+
+endpackage
