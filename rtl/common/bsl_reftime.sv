@@ -176,14 +176,13 @@ module bsl_reftime
   assign o_fault = fault_r;
 
 `ifndef SYNTHESIS
-  // Reference word
-  assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n) $countones(
-      ref_word_r ^ $past(ref_word_r)
-  ) <= 1)
+  // Reference word, from the second cycle out of reset
+  assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n)
+    $past(i_ref_rst_n) |-> $countones(ref_word_r ^ $past(ref_word_r)) <= 1)
   else $error("reference word changed more than one bit in a tick");
 
   assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n)
-    ref_word_r.valid |=> ref_word_r.valid)
+    $past(i_ref_rst_n) && ref_word_r.valid |=> ref_word_r.valid)
   else $error("reference valid dropped without a reset");
 
   // Elapsed ticks
