@@ -542,6 +542,11 @@ Writing 1 to bit ``p`` copies shadow set ``p`` into live set ``p`` at the end of
 the write. The set for the point in force takes effect at the next
 operating-point switch. You can commit several sets with one write.
 
+The operating-point switch is not built yet. Until it is, a commit of the
+set for the point in force takes effect at once: queue commands are held
+for two cycles, and the new set replaces the old one between them. Commit it
+only while no traffic runs.
+
 .. list-table::
    :header-rows: 1
 
