@@ -40,8 +40,8 @@ read_liberty $lib_dir/fakeregfile_64x64.lib
 read_liberty $lib_dir/fakeregfile_128x64.lib
 
 set rtl_options [list -top $top -define BSL_RAM_MACROS]
-if {$top eq "bsl_top"} {
-  foreach param $params {
+foreach param $params {
+  if {$top eq "bsl_top" || ![string match "NUM_CHANNELS=*" $param]} {
     lappend rtl_options -parameter $param
   }
 }
