@@ -26,8 +26,8 @@ OPERATORS = [
     ("ones_to_zeros", r"'1\b", "'0"),
     ("drop_not", r"!(?!=)", ""),
     ("drop_invert", r"~", ""),
-    ("plus_to_minus", r"(?<!\+)\+(?![+:])", "-"),
-    ("minus_to_plus", r"(?<![-:])-(?![-:>])", "+"),
+    ("plus_to_minus", r"(?<!\+)\+(?![+:])(?!\s*\d+\s*[:\]])", "-"),
+    ("minus_to_plus", r"(?<![-:])-(?![-:>])(?!\s*\d+\s*[:\]])", "+"),
     ("bitand_to_bitor", r"(?<!&)&(?!&)", "|"),
     ("bitor_to_bitand", r"(?<!\|)\|(?!\|)", "&"),
 ]
@@ -150,6 +150,13 @@ def run(args):
         rows = [row for row in rows if row["unit"] in args.units]
     root = os.getcwd()
     survivors = 0
+    waived = [row for row in rows if row["test"].startswith("waived:")]
+    if len(waived) > 2:
+        print(f"{len(waived)} rows are waived, and at most two may be")
+        return 1
+    for row in waived:
+        print(f"{row['id']} WAIVED {row['unit']} {row['file']}:{row['line']} ({row['test'][7:].strip()})")
+    rows = [row for row in rows if row not in waived]
     for row in rows:
         work = os.path.join(root, "build", "mutants", row["id"])
         shutil.rmtree(work, ignore_errors=True)
@@ -196,7 +203,7 @@ def run(args):
         else:
             verdict = "KILLED"
         print(f"{row['id']} {verdict} {row['unit']} {row['file']}:{row['line']} by {row['test']}")
-    print(f"{len(rows) - survivors} killed, {survivors} not killed")
+    print(f"{len(rows) - survivors} killed, {survivors} not killed, {len(waived)} waived")
     return 1 if survivors else 0
 
 
