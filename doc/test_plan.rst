@@ -259,6 +259,39 @@ design review.
        checked for no violation until a larger faw can be programmed
      - each constraint hit at its programmed minimum
      - R4, R10
+   * - ``top_min_spacing_4tck``
+     - the 4 tCK set, then the raised 4 tCK set (see Timing sets), each
+       committed to point 0 while idle and given to the device models. On
+       every channel and rank: reads to five closed banks, two rows of one
+       bank, row hits then a conflict, writes then a conflict, a read and a
+       write to one row and two masked writes, each of BL16 and BL32, a read
+       0 to 15 cycles after a write on the same and on the other rank, a
+       read to another bank 0 to 7 cycles after a write, and on the large
+       build reads and writes alternating between the ranks. Every rule
+       listed for the set must have at least one command that the device
+       model counts on exactly its minimum, and no spacing that the monitor
+       saw may be below the programmed value
+     - rcd, ras, rc, rppb, rtp, wr, ccdmw, rrd, faw, ccd for reads and for
+       writes, rtw, wtr and the four rank gaps met at exactly their minimum
+     - R10
+   * - ``top_max_spacing``
+     - the same sequences under the largest set, then under the lowered
+       largest set
+     - the same rules at their largest values
+     - R10
+   * - ``top_mixed_spacing_1`` to ``top_mixed_spacing_3``
+     - one random set per seed, four rounds of 40 random bursts per port
+       over 64 KB, then the directed sequences, with no violation, the
+       reference model's data checks and the exact-minimum counts printed
+     - random sets
+     -
+   * - ``top_burst_gap_4tck``
+     - ccd, ``rd_rd_rank`` and ``wr_wr_rank`` at 4 tCK with every other field
+       at 4 tCK, row hits of both burst lengths and rank switches, which
+       must meet these values with no violation. It fails at present (see
+       Timing sets) and is listed as a known failure
+     - column spacing below a BL16 burst
+     -
    * - ``top_util_seq``
      - data-bus utilization over 1,000 cycles of 64-byte sequential reads
        from one port on channel 0 (channel 1 addresses are skipped)
@@ -275,6 +308,63 @@ design review.
        complete, then the audio read completes
      - audio read buffer full
      - S1
+
+Timing sets
+-----------
+
+The spacing tests write a whole set into point 0, commit it while no
+traffic runs and give the same set to the device models. The rules of the
+main path are checked in each set where they can bind. A rule cannot bind
+when the other constraints of the same sequence always add up to more, so
+each test also runs a second set in which only those fields move.
+
+.. list-table::
+   :header-rows: 1
+
+   * - set
+     - fields
+     - rules required
+   * - 4 tCK
+     - every field at 4 tCK, except ccd, ``rd_rd_rank`` and
+       ``wr_wr_rank`` at 8 tCK, ``wrdata`` at 12 and ``rddata`` at 40
+     - rcd, rppb, rtp, wr, rrd, ccd for reads and writes, rtw, wtr and the
+       four rank gaps
+   * - raised 4 tCK
+     - the 4 tCK set with ras 24, rc 40, faw 40 and ccdmw 16
+     - ras, rc, faw, ccdmw
+   * - largest
+     - every field at its largest encodable value, ``wrdata`` at 12 and
+       ``rddata`` at 40
+     - as the 4 tCK set, and ras and ccdmw
+   * - lowered largest
+     - the largest set with rcd 20, rppb 40, ras 40, rtp 10 and rrd 20
+     - rc, faw
+   * - random
+     - every field between 4 and its largest value, ccd and the two
+       same-direction rank gaps from 8, ``wrdata`` and ``rddata`` over their
+       whole range
+     - none, the counts are printed
+
+ccd and the same-direction rank gaps start at 8 tCK because two BL16 bursts
+closer than that overlap on the data bus. With ccd at 4 tCK the controller
+issues BL32 reads 12 tCK apart, the PHY model reports colliding read data
+and the read never completes. ``top_burst_gap_4tck`` keeps that case.
+
+With every field at 4 tCK, four rules cannot bind:
+
+* ras, because the read before the precharge and rtp already take 8 tCK
+  (16 tCK after a BL32 read).
+* rc, because an activate, a precharge and the next activate take at least
+  ras plus rppb.
+* faw, because five activates with a column command between each pair are
+  already 32 tCK apart.
+* ccdmw, because ccd from the same write binds first.
+
+At the largest values, rc (127) is below ras plus rppb (190), and the read
+that follows the third activate by rcd takes the CA slot in which the fifth
+activate would meet faw. rrd at 4 tCK binds only when the first activate's
+column command is not ready, which is why the sequences include a read to
+another bank just after a write whose data is still arriving.
 
 Measurements
 ------------
@@ -304,12 +394,11 @@ taken at 320 MHz with the reset-default timing set, without refresh.
 Not covered yet
 ---------------
 
-* Minimum-spacing tests at 4 tCK and at each field's largest value. A
-  committed timing set for the point in force takes effect only at the
-  next operating-point switch, so these tests wait for the switch unit.
-  Until then ``top_min_spacing`` and ``top_r10_bl_pairs`` run at the
-  reset-default set, and the environment's ``program_timing`` and
-  ``timing_minimum`` are ready for them.
+* The spacings that only maintenance commands start (rpab, rfcab, rfcpb,
+  pbr2pbr, xp, cke, sr, xsr, mrw, mrd, mrr, zqcal and zqlat) are
+  programmed by the spacing tests but not exercised, because the units that
+  issue those commands are not built. ``top_min_spacing`` and
+  ``top_r10_bl_pairs`` still run at the reset-default set.
 * Refresh, power states, the operating-point switch (R8, R11), the
   refresh accounting across a reset of the reference domain alone (R7)
   and PHY windows (R9), which wait for their units.

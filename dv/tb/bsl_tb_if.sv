@@ -1,7 +1,7 @@
 // Harness controls and observations
 
 interface bsl_tb_if #(
-  parameter int NUM_SPACING_RULES = 18
+  parameter int NUM_SPACING_RULES = 22
 ) (
   input logic clk
 );
@@ -31,7 +31,7 @@ interface bsl_tb_if #(
   logic                                              dev_timing_load;
 
   // Device model violation counts, and per rule the commands that landed
-  // exactly on their minimum spacing, in the model's rule order from rcd to wtr
+  // exactly on their minimum spacing, in the model's rule order from rcd to wr_rd_rank
 
   logic            [MAX_CHANNELS-1:0][31:0]          dev_violations;
   logic            [MAX_CHANNELS-1:0][NUM_SPACING_RULES-1:0][31:0] dev_min_hits;

@@ -108,12 +108,8 @@ class bsl_top_env;
     while (tb.now_ns < stop_at) @(posedge tb.clk);
   endtask
 
-  // Write a timing set into the shadow copy of one point, in the layout of
-  // the register reference
-  task program_timing(int point, timing_t t);
-    logic [APB_ADDR_W-1:0] base;
-    logic [APB_DATA_W-1:0] words[9];
-    base = APB_ADDR_W'(12'h100 + 12'h40 * point);
+  // The nine words of a timing set, in the layout of the register reference
+  function void timing_words(timing_t t, output logic [APB_DATA_W-1:0] words[9]);
     words[0] = {1'b0, t.ras, 2'b0, t.rpab, 2'b0, t.rppb, 2'b0, t.rcd};
     words[1] = {4'b0, t.ccd, 1'b0, t.faw, 3'b0, t.rrd, 1'b0, t.rc};
     words[2] = {2'b0, t.wtr, 1'b0, t.wr, 3'b0, t.rtp, 2'b0, t.ccdmw};
@@ -123,8 +119,18 @@ class bsl_top_env;
     words[6] = {3'b0, t.mrw, 3'b0, t.sr, 3'b0, t.cke, 3'b0, t.xp};
     words[7] = {10'b0, t.zqlat, 4'b0, t.mrr, 3'b0, t.mrd};
     words[8] = {1'b0, t.rddata, 2'b0, t.wrdata, 5'b0, t.zqcal};
-    for (int i = 0; i < 9; i++) reg_write(base + APB_ADDR_W'(4 * i), words[i]);
+  endfunction
+
+  // Write a timing set into the shadow copy of one point
+  task program_timing(int point, timing_t t);
+    logic [APB_DATA_W-1:0] words[9];
+    timing_words(t, words);
+    for (int i = 0; i < 9; i++) reg_write(timing_address(point, i), words[i]);
   endtask
+
+  function logic [APB_ADDR_W-1:0] timing_address(int point, int word);
+    return APB_ADDR_W'(256 + 64 * point + 4 * word);
+  endfunction
 
   // Every field at its smallest encodable value
   function timing_t timing_minimum();

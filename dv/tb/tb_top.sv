@@ -10,7 +10,7 @@ module tb_top
   parameter int NUM_PORTS = 2
 );
 
-  localparam int NUM_SPACING_RULES = 18;
+  localparam int NUM_SPACING_RULES = 22;
 
   logic clk;
   logic ref_clk;
@@ -276,7 +276,7 @@ module tb_top
 
   // Select and run the test
   initial begin
-    bsl_top_tests tests;
+    bsl_spacing_tests tests;
     string name;
     longint unsigned limit;
     tb_if.num_channels = NUM_CHANNELS;

@@ -10,5 +10,6 @@ package bsl_top_test_pkg;
   `include "bsl_spacing_monitor.svh"
   `include "bsl_top_env.svh"
   `include "bsl_top_tests.svh"
+  `include "bsl_spacing_tests.svh"
 
 endpackage

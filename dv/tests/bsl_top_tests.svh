@@ -50,9 +50,18 @@ class bsl_top_tests extends bsl_top_env;
       "util_seq":      test_util_seq(cycles > 0 ? cycles : 512);
       "util_mix":      test_util_mix(cycles > 0 ? cycles : 1500);
       "audio_rready_hold": test_audio_rready_hold();
-      default: $fatal(1, "no test named '%s'", name);
+      default: begin
+        bit found;
+        run_more(base_name(name), cycles, found);
+        if (!found) $fatal(1, "no test named '%s'", name);
+      end
     endcase
     finish();
+  endtask
+
+  // Tests that a derived class adds
+  virtual task run_more(string base, int cycles, output bit found);
+    found = 0;
   endtask
 
   // Best-effort port k, wrapping over the ports of the build
