@@ -265,6 +265,10 @@ CA occupancy (2 tCK for PRE, PREA, REFAB, REFPB, SRE, SRX, PDE and PDX, 4 tCK
 for the others) has ended. A command sent to several ranks at once (MRW and
 SRX with more than one chip select) is checked against each of them.
 
+Two column commands in the same direction are also held a whole burst apart
+on the data bus: 8 tCK after a BL16 command and 16 after a BL32 command. A
+``ccd``, ``rd_rd_rank`` or ``wr_wr_rank`` value below 8 therefore acts as 8.
+
 ``wrdata`` and ``rddata`` are not constraints but PHY latencies. Write data
 starts ``wrdata`` tCK after its WR or MWR, and read data arrives ``rddata``
 tCK after its RD or MRR.

@@ -45,6 +45,13 @@ module bsl_timing_channel
   phase_mask_t [NUM_RANKS-1:0] rd_wr_rank_legal;
   phase_mask_t [NUM_RANKS-1:0] wr_rd_rank_legal;
 
+  // Keep same-direction bursts a whole burst apart on the data bus
+  localparam int BL16_TCK = 8;
+
+  logic [T_CCD_W-1:0] ccd_time;
+
+  assign ccd_time = (i_timing.ccd < T_CCD_W'(BL16_TCK)) ? T_CCD_W'(BL16_TCK) : i_timing.ccd;
+
   // Decode column commands, a MRR counting as BL16
   for (genvar s = 0; s < 2; s++) begin : g_slot
     assign slot_read[s] = i_issue[s].valid &&
@@ -65,7 +72,7 @@ module bsl_timing_channel
     .FIELD_W(T_CCD_W),
     .BURST  (1'b1)
   ) u_ccd_load (
-    .i_time (i_timing.ccd),
+    .i_time (ccd_time),
     .i_phase(slot_phase),
     .i_bl32 (slot_bl32),
     .o_value(ccd_value),
@@ -102,7 +109,7 @@ module bsl_timing_channel
     ) u_ccd_rd (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_time      (i_timing.ccd),
+      .i_time      (ccd_time),
       .i_load_value(ccd_value),
       .i_load_legal(ccd_value_legal),
       .i_load      (read_here[r]),
@@ -120,7 +127,7 @@ module bsl_timing_channel
     ) u_ccd_wr (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_time      (i_timing.ccd),
+      .i_time      (ccd_time),
       .i_load_value(ccd_value),
       .i_load_legal(ccd_value_legal),
       .i_load      (write_here[r]),
@@ -173,6 +180,8 @@ module bsl_timing_channel
   if (NUM_RANKS > 1) begin : g_switch
     logic        [1:0][T_RANK_W + RESCALE_BITS:0] rd_rd_rank_value;
     logic        [1:0][T_RANK_W + RESCALE_BITS:0] wr_wr_rank_value;
+    logic        [T_RANK_W-1:0]                   rd_rd_rank_time;
+    logic        [T_RANK_W-1:0]                   wr_wr_rank_time;
     logic        [1:0][T_RANK_W + RESCALE_BITS:0] rd_wr_rank_value;
     logic        [1:0][T_RANK_W + RESCALE_BITS:0] wr_rd_rank_value;
     phase_mask_t [1:0]                            rd_rd_rank_value_legal;
@@ -180,11 +189,16 @@ module bsl_timing_channel
     phase_mask_t [1:0]                            rd_wr_rank_value_legal;
     phase_mask_t [1:0]                            wr_rd_rank_value_legal;
 
+    assign rd_rd_rank_time = (i_timing.rd_rd_rank < T_RANK_W'(BL16_TCK)) ?
+        T_RANK_W'(BL16_TCK) : i_timing.rd_rd_rank;
+    assign wr_wr_rank_time = (i_timing.wr_wr_rank < T_RANK_W'(BL16_TCK)) ?
+        T_RANK_W'(BL16_TCK) : i_timing.wr_wr_rank;
+
     bsl_timing_load #(
       .FIELD_W(T_RANK_W),
       .BURST  (1'b1)
     ) u_rd_rd_rank_load (
-      .i_time (i_timing.rd_rd_rank),
+      .i_time (rd_rd_rank_time),
       .i_phase(slot_phase),
       .i_bl32 (slot_bl32),
       .o_value(rd_rd_rank_value),
@@ -195,7 +209,7 @@ module bsl_timing_channel
       .FIELD_W(T_RANK_W),
       .BURST  (1'b1)
     ) u_wr_wr_rank_load (
-      .i_time (i_timing.wr_wr_rank),
+      .i_time (wr_wr_rank_time),
       .i_phase(slot_phase),
       .i_bl32 (slot_bl32),
       .o_value(wr_wr_rank_value),
@@ -231,7 +245,7 @@ module bsl_timing_channel
       ) u_rd_rd_rank (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_time      (i_timing.rd_rd_rank),
+        .i_time      (rd_rd_rank_time),
         .i_load_value(rd_rd_rank_value),
         .i_load_legal(rd_rd_rank_value_legal),
         .i_load      (read_here[r]),
@@ -249,7 +263,7 @@ module bsl_timing_channel
       ) u_wr_wr_rank (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_time      (i_timing.wr_wr_rank),
+        .i_time      (wr_wr_rank_time),
         .i_load_value(wr_wr_rank_value),
         .i_load_legal(wr_wr_rank_value_legal),
         .i_load      (write_here[r]),

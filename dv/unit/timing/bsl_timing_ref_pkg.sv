@@ -268,11 +268,12 @@ package bsl_timing_ref_pkg;
       R_RFCPB_BANK, R_RFCPB_RANK: return int'(t.rfcpb);
       R_PBR2PBR: return int'(t.pbr2pbr);
       R_RFCAB: return int'(t.rfcab);
-      R_CCD_RD, R_CCD_WR: return int'(t.ccd);
+      // Same-direction bursts stay a whole BL16 burst apart on the data bus
+      R_CCD_RD, R_CCD_WR: return (t.ccd < 8) ? 8 : int'(t.ccd);
       R_RTW: return int'(t.rtw);
       R_WTR: return int'(t.wtr);
-      R_RD_RD_RANK: return int'(t.rd_rd_rank);
-      R_WR_WR_RANK: return int'(t.wr_wr_rank);
+      R_RD_RD_RANK: return (t.rd_rd_rank < 8) ? 8 : int'(t.rd_rd_rank);
+      R_WR_WR_RANK: return (t.wr_wr_rank < 8) ? 8 : int'(t.wr_wr_rank);
       R_RD_WR_RANK: return int'(t.rd_wr_rank);
       R_WR_RD_RANK: return int'(t.wr_rd_rank);
       R_XP: return int'(t.xp);
