@@ -113,6 +113,8 @@ def write_table(rows):
     with open(TABLE, "w") as handle:
         handle.write("# Deliberate test bugs. Each row is a one-line fault that is applied to a\n")
         handle.write("# copy of the RTL and run against its test, never to the product itself.\n")
+        handle.write("# A test column of 'equivalent:' names the module and parameters on which\n")
+        handle.write("# the prove command showed the fault equivalent, and 'waived:' gives a reason.\n")
         handle.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
@@ -156,7 +158,10 @@ def run(args):
         return 1
     for row in waived:
         print(f"{row['id']} WAIVED {row['unit']} {row['file']}:{row['line']} ({row['test'][7:].strip()})")
-    rows = [row for row in rows if row not in waived]
+    equivalent = [row for row in rows if row["test"].startswith("equivalent:")]
+    for row in equivalent:
+        print(f"{row['id']} EQUIVALENT {row['unit']} {row['file']}:{row['line']} (proved by the prove command)")
+    rows = [row for row in rows if row not in waived and row not in equivalent]
     for row in rows:
         work = os.path.join(root, "build", "mutants", row["id"])
         shutil.rmtree(work, ignore_errors=True)
@@ -207,6 +212,38 @@ def run(args):
     return 1 if survivors else 0
 
 
+def prove(args):
+    """Prove a mutant equivalent to the product with eqy, on one module."""
+    row = next(row for row in read_table() if row["id"] == args.id)
+    words = row["test"].split(":", 1)[1].split()
+    top, params = words[0], words[1:]
+    root = os.getcwd()
+    work = os.path.join(root, "build", "mutants", row["id"] + "-eqy")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for side in ("gold", "gate"):
+        shutil.copytree(os.path.join(root, "rtl"), os.path.join(work, side))
+    target = os.path.join(work, "gate", row["file"][len("rtl/"):])
+    with open(target) as handle:
+        lines = handle.readlines()
+    old = lines[int(row["line"]) - 1]
+    lines[int(row["line"]) - 1] = old[:len(old) - len(old.lstrip())] + row["new"] + "\n"
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    with open(os.path.join(root, "rtl", "bsl_common.f")) as handle:
+        files = [line.strip()[len("rtl/"):] for line in handle if line.strip().startswith("rtl/")]
+    options = " ".join(f"-G {param}" for param in params)
+    with open(os.path.join(work, "mutant.eqy"), "w") as handle:
+        for side in ("gold", "gate"):
+            sources = " ".join(f"{side}/{name}" for name in files)
+            handle.write(f"[{side}]\nread_slang -DSYNTHESIS --top {top} {options} {sources}\n")
+            handle.write(f"prep -top {top}\nmemory_map\n\n")
+        handle.write("[strategy simple]\nuse sat\ndepth 1\n")
+    result = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work)
+    print(f"{row['id']} {'PROVED EQUIVALENT' if result.returncode == 0 else 'NOT PROVED'}")
+    return result.returncode
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
@@ -219,7 +256,11 @@ def main():
     run_parser = commands.add_parser("run", help="run rows against their tests")
     run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("ids", nargs="*")
+    prove_parser = commands.add_parser("prove", help="prove one row equivalent")
+    prove_parser.add_argument("id")
     args = parser.parse_args()
+    if args.command == "prove":
+        return prove(args)
     if args.command == "draw":
         draw(args)
         return 0
