@@ -21,6 +21,11 @@ rtl/backend/bsl_timing_bank.sv
 rtl/backend/bsl_timing_rank.sv
 rtl/backend/bsl_timing_channel.sv
 rtl/backend/bsl_timing.sv
+rtl/backend/bsl_sched_pkg.sv
+rtl/backend/bsl_sched_cand.sv
+rtl/backend/bsl_sched_pick.sv
+rtl/backend/bsl_sched_entry.sv
+rtl/backend/bsl_sched_bank.sv
 rtl/backend/bsl_sched.sv
 rtl/backend/bsl_dp_wdb.sv
 rtl/backend/bsl_dp_wr_align.sv

@@ -1,0 +1,490 @@
+Command scheduler
+=================
+
+The command scheduler (``bsl_sched``) decides, once per controller cycle, which
+DRAM commands a channel sends and in which DFI phase each one starts. It owns
+the bank state of every rank, the page policy and the read/write grouping. It
+turns the queue entries and the maintenance requests into candidates, picks the
+highest-priority candidate that is legal, places it in its first legal phase,
+and adds a second command in the phases that remain when one fits. The timing
+unit supplies the legality masks and learns of the decisions in the same cycle.
+
+There is one scheduler per channel. Its submodules are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``bsl_sched``
+     - grouping register, CA spill register, decision outputs, DFI pipeline,
+       status, assertions
+   * - ``bsl_sched_cand``
+     - one candidate per queue entry, per maintenance source and per rank (page
+       close)
+   * - ``bsl_sched_pick``
+     - priority order, first pick, second pick for every possible first,
+       placement on the CA bus
+   * - ``bsl_sched_entry``
+     - per-entry row-hit flags, write progress, age and dependency chains
+   * - ``bsl_sched_bank``
+     - open row per bank, rank sleep state, page predictors and idle timers
+   * - ``bsl_sched_pkg``
+     - candidate type and priority classes
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``i_cfg``
+     - in
+     - ``wr_high_wm``, ``wr_low_wm``, ``page_idle`` and ``age_limit`` are used
+   * - ``i_q_valid``, ``i_q_entry``, ``i_q_dep``, ``i_q_older``
+     - in
+     - queue entries, dependency bits and age order, all registered in the queue
+   * - ``i_new_valid``, ``i_new_idx``, ``i_new_entry``
+     - in
+     - entry admitted in this cycle, visible in ``i_q_valid`` from the next
+   * - ``o_retire_valid``, ``o_retire_idx``
+     - out
+     - last column operation of an entry, in its decision cycle
+   * - ``i_legal``
+     - in
+     - registered phase masks of the timing unit
+   * - ``o_issue``
+     - out
+     - up to two DRAM commands decided in this cycle, with their phases
+   * - ``i_wslot_ready``, ``i_inflight_full``, ``i_fwd_ready``
+     - in
+     - datapath readiness for WR and MWR, RD and MRR, and FWD
+   * - ``o_dp_cmd``
+     - out
+     - the column operation of this cycle, if any
+   * - ``i_hold_queue``
+     - in
+     - stops every queue command and page close
+   * - ``i_rank_awake``
+     - in
+     - ranks that take commands other than power-down and self-refresh exit
+   * - ``i_maint_req``, ``o_maint_ack``
+     - in, out
+     - one request per maintenance source, acknowledged in its decision cycle
+   * - ``o_status``
+     - out
+     - ``queue_empty``, ``audio_queued`` and ``banks_closed``, registered
+   * - ``o_dfi_cmd``
+     - out
+     - decided commands in their phases, ``DECISION_TO_DFI`` cycles later
+
+Bank state
+----------
+
+Each bank of each rank holds an open flag and the open row. Both are written at
+the end of the cycle in which an ACT, PRE or PREA is decided, so the next cycle
+sees them, and ``o_status.banks_closed`` shows them one cycle later. A rank is
+marked asleep when PDE or SRE is decided and awake again when PDX or SRX is
+decided. A rank takes queue and maintenance commands only while
+``i_rank_awake`` is set and the rank is not marked asleep. The mark covers the
+cycle between an entry command and the power unit's reaction.
+
+Every entry has a registered row-match flag (its row equals the row stored for
+its bank) and a registered hit flag (row match and bank open). An ACT decided
+in a cycle sets both flags of every entry on that bank from a row comparison
+made before the pick, and a PRE or PREA clears the hit flags. An entry admitted
+in the same cycle gets its flags from the bank state as this cycle's decisions
+leave it: its row is compared with every candidate's row and with the stored
+row in parallel with the pick, and the decision only selects among those
+results.
+
+Candidates
+----------
+
+Each queue entry offers exactly one command, chosen from its bank state:
+
+* ACT when its bank is closed.
+* PRE when another row is open. A best-effort entry does this only when no
+  older entry has a pending hit on the bank. Audio entries and the entries an
+  audio entry waits for ignore older hits.
+* Its column operation when its row is open and it has no dependency bit set:
+  RD of BL32 or BL16, WR of BL32 for a fully strobed 64-byte write, or per half
+  a WR of BL16 or a MWR for other writes (half 0 first, with column bit 4 set
+  for half 1). A ``fwd`` entry offers FWD, which needs no bank and no CA time.
+  It carries the burst length and half of its read on ``o_dp_cmd``, because
+  the datapath returns two or four beats from them.
+
+A RD needs ``i_inflight_full`` low, a WR, MWR or FWD needs its write slot
+ready, and a FWD also needs ``i_fwd_ready``.
+
+Each maintenance source offers its request, or the precharge that the request
+needs first. REFPB needs its bank closed, and REFAB, SRE, PDE, MRW, MRR,
+ZQSTART and ZQLATCH need their ranks closed, so a PRE or a PREA is offered in
+their place at the request's priority. ``o_maint_ack`` pulses only for the
+request's own command. PDX and SRX are the only commands a sleeping rank takes.
+A multi-rank MRW or SRX is legal only in phases that are legal for every
+selected rank.
+
+Each rank offers one page-close PRE, for the lowest bank that the page policy
+wants closed.
+
+Priority
+--------
+
+Candidates are ordered by class, then by age (queue entries, using
+``i_q_older``), then by position (maintenance source index, then rank). The
+classes, highest first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - candidates
+   * - hold
+     - ``MPRI_HOLD`` requests
+   * - window
+     - ``MPRI_WINDOW`` requests
+   * - limit
+     - ``MPRI_LIMIT`` requests
+   * - audio
+     - audio entries and every entry that an audio entry waits for, in either
+       group
+   * - exit
+     - ``MPRI_EXIT`` requests
+   * - drain
+     - ``MPRI_DRAIN`` requests
+   * - aged
+     - best-effort entries older than ``age_limit`` cycles, in either group
+   * - hit
+     - column operations of best-effort entries in the current group
+   * - other
+     - ACT of any best-effort entry, PRE of best-effort entries in the current
+       group, page-close PRE
+   * - postponed
+     - ``MPRI_POSTPONED`` requests
+   * - background
+     - ``MPRI_BACKGROUND`` requests
+   * - entry
+     - ``MPRI_ENTRY`` requests
+
+Selection within a class is first-ready, first-come: a candidate that is not
+legal in this cycle never blocks a younger one that is.
+
+A maintenance request above the aged class that needs a bank closed stops
+best-effort commands to that bank, and one above the audio class stops audio
+commands there too. Without this, column commands could keep pushing the
+precharge out and a refresh at its limit would wait forever. A request below
+the other class offers its precharge only when no queued entry uses the bank
+or rank, and a request below the audio class never closes a bank or rank that
+holds a queued audio entry. Both waits are dropped while ``i_hold_queue`` is
+set, because the queued work cannot drain then.
+
+Audio rule
+----------
+
+These rules hold while an audio entry is in the queue:
+
+* No best-effort column operation issues for an entry younger than the audio
+  entry. Entries the audio entry waits for are older than it, so they are not
+  held.
+* The oldest audio entry on a bank owns it. Only the owner and the entries it
+  waits for, directly or through a chain, issue commands to that bank. Page
+  closes and maintenance precharges below the audio class leave it alone.
+* A ``MPRI_POSTPONED`` REFAB is not started on the audio entry's rank, nor a
+  ``MPRI_POSTPONED`` REFPB on its bank.
+
+Note that when two audio entries need different rows of one bank, the younger
+waits for the older. Without the ownership rule the two could hold each other
+up, because each would refuse the other's precharge.
+
+Dependency chains are followed one step per cycle in a registered matrix. A
+chain grows by at most one entry per admission, so a dependee is promoted at
+most one cycle after the entry that needs it becomes visible.
+
+Read/write grouping
+-------------------
+
+The channel is in a read group or a write group, and best-effort column
+operations and precharges issue only in their own group. The group register
+changes at the end of a cycle:
+
+* In a read group it switches to writes when a write can issue and either the
+  count of writes reaches ``wr_high_wm`` or no read can issue.
+* In a write group it switches to reads when an audio read can issue, or when a
+  read can issue and either the count of writes is at most ``wr_low_wm`` or no
+  write can issue.
+
+The write count covers only writes with no dependency bit set. An entry can
+issue when its next command is not held by a dependency, the audio rule, a
+maintenance request or a missing datapath resource. Timing is not part of
+this, so a group is not ended by an entry waiting for a counter. FWD entries
+belong to neither group.
+
+Page policy
+-----------
+
+Each bank has a two-bit predictor, reset to weakly open. It moves toward open
+on a column operation to a row that already had one since its ACT, and on an
+ACT that reopens the row the page policy closed last. It moves toward closed
+on a precharge made for a queue entry that needs another row. After a column
+operation, once no queued entry uses the bank, the bank is closed at once if
+the predictor says closed, or after ``page_idle`` cycles without a column
+operation if it says open. There is no auto-precharge.
+
+Placement
+---------
+
+A candidate is ready when it is valid and at least one phase of its legality
+mask is at or after the CA spill of the previous cycle. The first command is
+the ready candidate that no other ready candidate beats, and it starts in its
+first such phase.
+
+A second command is picked in parallel for every candidate as if that
+candidate were first. It must be legal in a phase whose CA slot is free, either
+ending at or before the first command's start or starting at or after its end,
+and it must not be linked to the first. Two commands are linked when both are
+column operations, or when they share a rank and either share a bank, either
+is a rank-wide command, both are ACT or REFPB, or both are PRE or PREA. Every
+other pair has no constraint between them in either order, which is why the
+legality masks of the start of the cycle hold for both.
+
+A command occupies the CA bus for 2 tCK (PRE, PREA, REFAB, REFPB, SRE, SRX,
+PDE, PDX) or 4 tCK (the others). The tCK that run past phase 3 are kept in a
+two-bit spill register and block the first phases of the next cycle.
+
+A command therefore starts in the first phase in which it is legal and the CA
+bus is free, and a candidate that is legal and unblocked is decided in that
+cycle.
+
+Pipeline
+--------
+
+The decision loop closes in one cycle. Its path is:
+
+1. Registered state (queue outputs, legality masks, bank state, entry flags,
+   group, spill) builds the candidates, their classes and their ready bits.
+2. The priority order is a pairwise matrix of class and age comparisons, made
+   from registered values in parallel with step 1.
+3. The first pick is a priority encoder over the 14 candidates
+   (``QUEUE_DEPTH + NUM_MAINT + MAX_RANKS``).
+4. The second pick for each possible first runs in parallel with the first
+   pick, and the first pick only selects among them.
+5. The winners' fields go to ``o_issue``, ``o_dp_cmd``, ``o_retire_*`` and
+   ``o_maint_ack``, and the state updates select among values prepared before
+   the pick. No comparator or adder follows the pick.
+
+Synthesis of the scheduler alone, two-rank build, at the ASAP7 slow corner,
+gives about 24,700 cells (1,063 registers) and meets the 3,125 ps clock by
+9 ps in its estimate of the layout, with 600 ps of input and output delay on
+every port. The latest path runs from ``i_q_entry`` to ``o_dp_cmd``. The
+channel has not been synthesized as a whole with the scheduler in it.
+
+The costs in cycles are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - admission to first decision for the entry
+     - 1 (decided in the cycle after the admission cycle)
+   * - decision to the timing unit and datapath
+     - 0
+   * - decision to DFI command outputs
+     - 2 (``DECISION_TO_DFI``)
+   * - ACT to a dependent command's next legality
+     - the constraint itself, since the masks are updated for the next cycle
+   * - group switch after its condition arises
+     - 1
+   * - promotion of an audio dependee, per chain step
+     - 1
+
+Reset
+-----
+
+A reset of the controller domain closes every bank in the scheduler's view,
+clears the entry flags, the group (reads), the CA spill and the sleep marks,
+fills the DFI pipeline with NOP and sets ``queue_empty`` and every
+``banks_closed`` bit. An entry admitted in the first cycle after the reset can
+be decided in the next cycle.
+
+Assertions
+----------
+
+The assertions sit at the end of ``bsl_sched`` inside ``ifndef SYNTHESIS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - property
+   * - ``a_one_hot_first``, ``a_one_hot_second``, ``a_second_needs_first``
+     - at most one first and one different second command, and no second
+       without a first
+   * - ``a_awake``
+     - no command but PDX and SRX to a rank that is not awake
+   * - ``a_bank_state``
+     - ACT and REFPB only to a closed bank, RD, WR and MWR only to an open bank,
+       REFAB, SRE, PDE, MRW and MRR only to a closed rank
+   * - ``a_ca_after_spill``, ``a_ca_no_overlap``
+     - no command inside the spill of the previous cycle, and no two commands
+       overlapping on the CA bus
+   * - ``a_one_column``
+     - at most one column operation per cycle
+   * - ``a_retire_ok``
+     - retire only of a valid entry with no dependency bits
+   * - ``a_no_ghost_rank``
+     - no chip select above the build's rank count
+   * - ``a_audio_younger``, ``a_audio_bank``
+     - the audio rule for every entry
+
+Testbench
+---------
+
+The testbench in ``dv/unit/sched`` runs the scheduler with the timing unit. A
+queue model admits random or scripted pieces and keeps the specification's
+queue rules: dependency bits on every older overlapping entry except
+read-on-read, forwarding for reads fully covered by the newest write, and
+clearing on retire. Write slots become ready one to six cycles after
+admission, ``i_inflight_full`` and ``i_fwd_ready`` toggle at random, and four
+maintenance sources request refresh (escalated to ``MPRI_LIMIT`` after 300
+cycles), power-down and self-refresh with exit, MRW, PRE and PREA under
+``i_hold_queue``, and MRR and ZQ.
+
+The checks come from the specification, not from the RTL:
+
+* Every command on ``o_dfi_cmd`` is checked against every row of the timing
+  table, the whole-burst spacing of same-direction column commands and the CA
+  occupancy, exactly in tCK, by a history model of its own.
+  The same model counts every constraint met at exactly its minimum.
+* ``o_dfi_cmd`` carries each decided command in its phase two cycles later, and
+  NOP elsewhere.
+* Within a cycle, every command starts at the first phase in which the
+  testbench's model finds it legal and the CA bus free of the previous cycle's
+  spill and of the other command of the cycle.
+* Across cycles, after a cycle in which nothing was decided and no maintenance
+  request or queue hold was present, a command decided now must not have been
+  legal with a free CA bus in that idle cycle. This is checked for ACT of any
+  entry (not on a bank owned by an audio entry), for column commands of audio
+  entries, and for column commands of best-effort reads in runs that have not
+  yet seen a write.
+* Bank state: ACT only to a closed bank, column commands only to the entry's
+  open row, REFPB to a closed bank, rank commands to a closed rank, and no
+  command to a sleeping rank.
+* Each column operation matches its entry (operation, burst length, half,
+  column, last flag, slots) and its datapath readiness.
+* The audio rule as stated above, and no ``MPRI_POSTPONED`` refresh acknowledged
+  on an audio entry's rank or bank.
+* Every acknowledgement matches a decided command, and every maintenance
+  command has one.
+* ``o_status`` matches the queue and bank state of the previous cycle.
+* A watchdog fails any entry or request that waits longer than its limit, and
+  the queue must drain at the end.
+
+Tests that name constraints in ``+require`` also fail unless each one was met
+at exactly its minimum at least once (``bl_pairs`` stands for the four
+burst-length pairs of ``ccd``, ``pre_hit`` for a PRE while a hit on the open
+row is queued, and ``bypass`` for an admission in the cycle of an ACT or PRE to
+its bank).
+
+Run a test from the repository root with the simulator, for example
+``sched_r4_pre``, using the line of ``dv/lists/unit_sched.list``. The same
+testbench builds under Verilator 5.052.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - ``sched_random``
+     - random traffic with maintenance, nominal timing, two ranks
+   * - ``sched_random_audio``
+     - 40% audio pieces
+   * - ``sched_page_idle``
+     - short page idle time, more rows per bank
+   * - ``sched_one_rank``
+     - the one-rank build
+   * - ``sched_timing_min``, ``sched_timing_max``
+     - every timing field at its smallest and at its largest encodable value
+   * - ``sched_timing_random``
+     - every timing field random within its range
+   * - ``sched_r2_read``
+     - a masked write and a dependent read in a read group with one write below
+       the high watermark
+   * - ``sched_r2_write``
+     - two writes waiting on older reads in a write group
+   * - ``sched_r4_pre``
+     - audio reads closing a bank while an older hit waits, with rcd, rppb and
+       rtp at 4 tCK
+   * - ``sched_r4_min``
+     - rcd, rppb and rrd at 4 tCK, each met at exactly its minimum
+   * - ``sched_r10``
+     - reads and writes of both burst lengths at the column spacing, each pair
+       met exactly
+   * - ``sched_reset``
+     - a reset with a full queue in mid-traffic, and an admission in the first
+       cycle after it
+   * - ``sched_stub_random``
+     - ``sched_random`` against the testbench's own behavioral timing unit
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - every test of ``unit_sched.list`` in the simulator
+     - pass
+   * - every test of ``unit_sched.list`` with the two-rank top under Verilator
+     - pass
+   * - ``sched_one_rank`` and ``sched_stub_random`` under Verilator
+     - pass
+   * - six more seeds of eight random configurations in the simulator, each
+       10,000 cycles (nominal, one rank, 40% audio, smallest, largest and
+       random timing, short page idle with watermarks 3 and 0, rcd, rppb and
+       rrd at 4 tCK with 90% admission)
+     - 48 of 48 pass
+
+``sched_stub_random`` and ``sched_random`` decide exactly the same commands
+(6,332 in the simulator), so the testbench's constraint model and the
+timing unit agree on every legality mask that this traffic reaches.
+
+The counts of the directed tests depend on the simulator's random sequence.
+In the simulator they are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - event
+     - count
+   * - ``sched_r10``
+     - ``ccd`` met exactly, BL16 to BL16, BL16 to BL32, BL32 to BL16, BL32 to
+       BL32
+     - 35, 35, 40, 36
+   * - ``sched_r4_min``
+     - ``rcd``, ``rppb`` and ``rrd`` met at exactly 4 tCK
+     - 132, 309, 92
+   * - ``sched_r4_min``
+     - admissions meeting an ACT or PRE to their bank in the admission cycle
+     - 63
+   * - ``sched_r4_pre``
+     - PRE of a row with a queued hit, every one checked against the bank state
+     - 10
+
+Known limits
+------------
+
+* Urgent best-effort entries are not known to the scheduler, because the queue
+  entry carries no urgency. Only aged entries take the aged class.
+* A maintenance request below the other class that needs a busy bank or rank
+  waits until no queued entry uses it. Under unbroken traffic on one rank,
+  power-down entry, ZQ and MRR at background priority wait for a gap.
+* The timing figure above is an estimate for the scheduler alone, before
+  placement. The paths into the timing unit's counters and the queue's free
+  list, which follow ``o_issue`` and ``o_retire_*``, are not in it.

@@ -1,0 +1,5 @@
+-f rtl/bsl_common.f
+dv/unit/sched/tb_sched_pkg.sv
+dv/unit/sched/tb_sched_timing_stub.sv
+dv/unit/sched/tb_sched.sv
+dv/unit/sched/tb_sched_small.sv

@@ -1,0 +1,1467 @@
+// Scheduler and timing unit testbench
+
+module tb_sched
+  import bsl_pkg::*;
+  import tb_sched_pkg::*;
+#(
+  parameter int NUM_RANKS = 2
+) ();
+
+  localparam int NUM_BLOCKS = 64;
+  localparam int PIPE = DECISION_TO_DFI;
+
+  // A piece as the queue model admits it
+  typedef struct {
+    bit       write;
+    bit       len64;
+    bit       audio;
+    int       block;
+    bit       half;
+    bit [1:0] half_full;
+    int       gap;
+  } piece_s;
+
+  logic i_clk = 1'b0;
+  logic i_rst_n = 1'b0;
+
+  always #1 i_clk = ~i_clk;
+
+  // DUT ports
+  ctrl_cfg_t                                    cfg;
+  logic        [QUEUE_DEPTH-1:0]                q_valid;
+  q_entry_t    [QUEUE_DEPTH-1:0]                q_entry;
+  logic        [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] q_dep;
+  logic        [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] q_older;
+  logic                                         new_valid;
+  logic        [QIDX_W-1:0]                     new_idx;
+  q_entry_t                                     new_entry;
+  logic                                         retire_valid;
+  logic        [QIDX_W-1:0]                     retire_idx;
+  rank_legal_t [MAX_RANKS-1:0]                  legal;
+  issue_t      [1:0]                            issue;
+  logic        [WDB_SLOTS-1:0]                  wslot_ready;
+  logic                                         inflight_full;
+  logic                                         fwd_ready;
+  dp_cmd_t                                      dp_cmd;
+  logic                                         hold_queue;
+  logic        [MAX_RANKS-1:0]                  rank_awake;
+  maint_req_t  [NUM_MAINT-1:0]                  maint_req;
+  logic        [NUM_MAINT-1:0]                  maint_ack;
+  chan_status_t                                 status;
+  dfi_cmd_t    [NUM_PHASES-1:0]                 dfi_cmd;
+  timing_t                                      timing;
+  timing_t                                      timing_out;
+  logic                                         timing_load;
+
+  bsl_sched #(
+    .NUM_RANKS(NUM_RANKS)
+  ) u_sched (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_cfg          (cfg),
+    .i_q_valid      (q_valid),
+    .i_q_entry      (q_entry),
+    .i_q_dep        (q_dep),
+    .i_q_older      (q_older),
+    .i_new_valid    (new_valid),
+    .i_new_idx      (new_idx),
+    .i_new_entry    (new_entry),
+    .o_retire_valid (retire_valid),
+    .o_retire_idx   (retire_idx),
+    .i_legal        (legal),
+    .o_issue        (issue),
+    .i_wslot_ready  (wslot_ready),
+    .i_inflight_full(inflight_full),
+    .i_fwd_ready    (fwd_ready),
+    .o_dp_cmd       (dp_cmd),
+    .i_hold_queue   (hold_queue),
+    .i_rank_awake   (rank_awake),
+    .i_maint_req    (maint_req),
+    .o_maint_ack    (maint_ack),
+    .o_status       (status),
+    .o_dfi_cmd      (dfi_cmd)
+  );
+
+`ifdef SCHED_TIMING_STUB
+  tb_sched_timing_stub #(
+    .NUM_RANKS(NUM_RANKS)
+  ) u_timing (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_timing(timing),
+    .i_issue (issue),
+    .o_legal (legal)
+  );
+  assign timing_out = timing;
+`else
+  bsl_timing #(
+    .NUM_RANKS(NUM_RANKS)
+  ) u_timing (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_issue     (issue),
+    .o_legal     (legal),
+    .i_load_valid(timing_load),
+    .i_load      (timing),
+    .i_freeze    (1'b0),
+    .i_swap      (timing_load),
+    .i_shift     (3'sd0),
+    .o_timing    (timing_out)
+  );
+`endif
+
+  // Settings and knobs
+  string  test_name;
+  string  scenario;
+  string  timing_name;
+  int     cycles;
+  int     watchdog;
+  int     admit_pct;
+  int     write_pct;
+  int     audio_pct;
+  int     len64_pct;
+  int     masked_pct;
+  int     inflight_pct;
+  int     fwd_pct;
+  int     num_banks_used;
+  int     num_rows_used;
+  int     num_blocks_used;
+  bit     maint_on;
+  bit     traffic_on;
+  string  require;
+  int     reset_at;
+  bit     force_admit;
+
+  // Queue model
+  bit        qm_valid[QUEUE_DEPTH];
+  q_entry_t  qm_entry[QUEUE_DEPTH];
+  bit [QUEUE_DEPTH-1:0] qm_dep[QUEUE_DEPTH];
+  bit [QUEUE_DEPTH-1:0] qm_older[QUEUE_DEPTH];
+  int        qm_block[QUEUE_DEPTH];
+  bit [1:0]  qm_halves[QUEUE_DEPTH];
+  longint    qm_since[QUEUE_DEPTH];
+  bit        qm_half_sent[QUEUE_DEPTH];
+
+  // Address blocks
+  int        blk_rank[NUM_BLOCKS];
+  int        blk_bank[NUM_BLOCKS];
+  int        blk_row[NUM_BLOCKS];
+  int        blk_col[NUM_BLOCKS];
+
+  // Write data slots
+  bit        slot_used[WDB_SLOTS];
+  longint    slot_ready_at[WDB_SLOTS];
+
+  // Bank and rank model
+  bit        bm_open[MAX_RANKS][NUM_BANKS];
+  int        bm_row[MAX_RANKS][NUM_BANKS];
+  bit        awake_model[MAX_RANKS];
+
+  // Maintenance model
+  maint_req_t mm_req[NUM_MAINT];
+  longint     mm_since[NUM_MAINT];
+  int         power_rank;
+  int         power_state;
+  longint     power_wake_at;
+  int         freq_state;
+  int         init_state;
+  bit         awake_sre[MAX_RANKS];
+  logic [MAX_RANKS-1:0] mm_zq_cs;
+  bit         hold_next;
+
+  // Scripted pieces
+  piece_s    script[$];
+  int        script_wait;
+  bit        script_mode;
+
+  // Checkers
+  history    dec_hist;
+  history    dfi_hist;
+  longint    cycle;
+  int        errors;
+  int        issued;
+  int        retired;
+  int        admitted;
+  int        pre_with_hit;
+  int        same_cycle_admissions;
+  bit        writes_seen;
+  logic [PHASE_W-1:0] spill_model;
+  logic [PHASE_W-1:0] spill_prev;
+  bit        idle_prev;
+  issue_t    issue_pipe[PIPE][2];
+  bit        prev_valid[QUEUE_DEPTH];
+  bit        prev_hold;
+  bit        prev_queue_empty;
+  bit        prev_audio_queued;
+  bit        prev_maint;
+  bit        prev_awake[MAX_RANKS];
+  bit        prev_audio_bank[MAX_RANKS][NUM_BANKS];
+  bit        prev_inflight_full;
+  bit        prev_wslot_ready[WDB_SLOTS];
+  bit [QUEUE_DEPTH-1:0] prev_dep[QUEUE_DEPTH];
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // Address blocks with a few banks and rows so hits and conflicts meet
+  function automatic void make_blocks();
+    for (int i = 0; i < NUM_BLOCKS; i++) begin
+      blk_rank[i] = $urandom_range(0, NUM_RANKS - 1);
+      blk_bank[i] = $urandom_range(0, num_banks_used - 1);
+      blk_row[i] = $urandom_range(0, num_rows_used - 1) * 977;
+      blk_col[i] = $urandom_range(0, 31) << 5;
+    end
+  endfunction
+
+  function automatic void set_block(int i, int rank, int bank, int row, int col);
+    blk_rank[i] = rank;
+    blk_bank[i] = bank;
+    blk_row[i] = row;
+    blk_col[i] = col;
+  endfunction
+
+  function automatic bit overlap(int a_block, bit [1:0] a_halves, int b_block, bit [1:0] b_halves);
+    return (a_block == b_block) && ((a_halves & b_halves) != 0);
+  endfunction
+
+  // Entries that entry a waits for, directly or through a chain
+  function automatic bit [QUEUE_DEPTH-1:0] closure(int a);
+    bit [QUEUE_DEPTH-1:0] reach;
+    bit [QUEUE_DEPTH-1:0] grown;
+    reach = qm_dep[a];
+    for (int step = 0; step < QUEUE_DEPTH; step++) begin
+      grown = reach;
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        if (reach[j]) grown |= qm_dep[j];
+      end
+      reach = grown;
+    end
+    return reach;
+  endfunction
+
+  function automatic bit entry_on(int e, int rank, int bank);
+    return qm_valid[e] && (int'(qm_entry[e].rank) == rank || NUM_RANKS == 1)
+        && int'(qm_entry[e].bank) == bank;
+  endfunction
+
+  // The oldest queued audio entry on a bank owns it, or -1
+  function automatic int bank_owner(int rank, int bank);
+    int owner;
+    owner = -1;
+    for (int a = 0; a < QUEUE_DEPTH; a++) begin
+      if (qm_valid[a] && qm_entry[a].audio && entry_on(a, rank, bank)) begin
+        if (owner < 0 || qm_older[owner][a]) owner = a;
+      end
+    end
+    return owner;
+  endfunction
+
+  function automatic int rank_index(logic [MAX_RANKS-1:0] cs);
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      if (cs[r]) return r;
+    end
+    return 0;
+  endfunction
+
+  // Build the entry for a piece, with forwarding decided as the queue does
+  function automatic q_entry_t make_entry(piece_s p);
+    q_entry_t e;
+    bit [1:0] halves;
+    int       newest[2];
+    e = '0;
+    e.write = p.write;
+    e.len64 = p.len64;
+    e.audio = p.audio;
+    e.port = p.audio ? '0 : PORT_W'($urandom_range(1, 3));
+    e.addr = PIECE_ADDR_W'({p.block, p.len64 ? 1'b0 : p.half});
+    e.rank = (NUM_RANKS > 1) ? RANK_W'(blk_rank[p.block]) : '0;
+    e.bank = BANK_W'(blk_bank[p.block]);
+    e.row = ROW_W'(blk_row[p.block]);
+    e.col = COL_W'(blk_col[p.block] + ((!p.len64 && p.half) ? 16 : 0));
+    e.rslot = RSLOT_W'($urandom);
+    e.half_full = p.write ? p.half_full : 2'b00;
+    halves = p.len64 ? 2'b11 : (p.half ? 2'b10 : 2'b01);
+    if (!p.write) begin
+      bit fwd;
+      int source;
+      fwd = 1'b1;
+      source = -1;
+      for (int h = 0; h < 2; h++) begin
+        newest[h] = -1;
+        if (halves[h]) begin
+          for (int j = 0; j < QUEUE_DEPTH; j++) begin
+            if (qm_valid[j] && overlap(qm_block[j], qm_halves[j], p.block, 2'b01 << h)) begin
+              if (newest[h] < 0 || qm_older[newest[h]][j] == 1'b0 && qm_older[j][newest[h]]) begin
+                newest[h] = j;
+              end
+            end
+          end
+          if (newest[h] < 0) begin
+            fwd = 1'b0;
+          end else if (source < 0) begin
+            source = newest[h];
+          end else if (source != newest[h]) begin
+            fwd = 1'b0;
+          end
+        end
+      end
+      if (fwd && source >= 0 && qm_entry[source].write && !qm_entry[source].fwd
+          && ((qm_halves[source] & halves) == halves)
+          && ((qm_entry[source].half_full & halves) == halves)) begin
+        e.fwd = 1'b1;
+        e.wslot = qm_entry[source].wslot;
+      end
+    end
+    return e;
+  endfunction
+
+  function automatic piece_s random_piece();
+    piece_s p;
+    p.write = ($urandom_range(0, 99) < write_pct);
+    p.audio = ($urandom_range(0, 99) < audio_pct);
+    p.len64 = ($urandom_range(0, 99) < len64_pct);
+    p.block = $urandom_range(0, num_blocks_used - 1);
+    p.half = $urandom_range(0, 1);
+    if (p.len64) begin
+      p.half_full = ($urandom_range(0, 99) < masked_pct) ? 2'($urandom_range(0, 2)) : 2'b11;
+    end else begin
+      p.half_full = ($urandom_range(0, 99) < masked_pct) ? 2'b00 : (p.half ? 2'b10 : 2'b01);
+    end
+    p.gap = 0;
+    return p;
+  endfunction
+
+  function automatic bit queue_empty();
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (qm_valid[i]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int free_entry();
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (!qm_valid[i]) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_slot();
+    int start;
+    start = $urandom_range(0, WDB_SLOTS - 1);
+    for (int i = 0; i < WDB_SLOTS; i++) begin
+      int s;
+      s = (start + i) % WDB_SLOTS;
+      if (!slot_used[s]) return s;
+    end
+    return -1;
+  endfunction
+
+  function automatic void refresh_slots();
+    for (int s = 0; s < WDB_SLOTS; s++) begin
+      slot_used[s] = 1'b0;
+    end
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (qm_valid[e] && (qm_entry[e].write || qm_entry[e].fwd)) slot_used[qm_entry[e].wslot] = 1'b1;
+    end
+    if (new_valid && (new_entry.write || new_entry.fwd)) slot_used[new_entry.wslot] = 1'b1;
+  endfunction
+
+  // Expected next column operation of an entry
+  function automatic void expect_col(int e, output dp_op_e op, output cmd_e cmd, output bit bl32,
+                                     output bit half, output bit last, output int col);
+    q_entry_t x;
+    bit       h;
+    x = qm_entry[e];
+    bl32 = 1'b0;
+    half = 1'b0;
+    last = 1'b1;
+    col = int'(x.col);
+    if (x.fwd) begin
+      op = DP_FWD;
+      cmd = CMD_NOP;
+      bl32 = x.len64;
+      half = x.len64 ? 1'b0 : x.addr[0];
+    end else if (!x.write) begin
+      op = DP_RD;
+      cmd = CMD_RD;
+      bl32 = x.len64;
+      half = x.len64 ? 1'b0 : x.addr[0];
+    end else if (x.len64 && x.half_full == 2'b11) begin
+      op = DP_WR;
+      cmd = CMD_WR;
+      bl32 = 1'b1;
+    end else begin
+      h = x.len64 ? qm_half_sent[e] : x.addr[0];
+      op = x.half_full[h] ? DP_WR : DP_MWR;
+      cmd = x.half_full[h] ? CMD_WR : CMD_MWR;
+      half = h;
+      last = !x.len64 || h;
+      if (x.len64) col = col + (h ? 16 : 0);
+    end
+  endfunction
+
+  // Earliest start of a command from the decision-time history, CA aside
+  function automatic longint earliest_no_ca(dfi_cmd_t c);
+    longint e;
+    e = NEVER;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (c.cs[r]) begin
+        longint er;
+        er = dec_hist.scan(c.cmd, r, int'(c.bank), 0, 1'b0);
+        if (er > e) e = er;
+      end
+    end
+    return e;
+  endfunction
+
+  function automatic bit ca_overlaps(int start_a, int len_a, int start_b, int len_b);
+    return (start_a < start_b + len_b) && (start_b < start_a + len_a);
+  endfunction
+
+  // Checks made in the decision cycle
+  task automatic check_decision();
+    int     col_entry;
+    bit     any_issue;
+    int     col_ops;
+    col_entry = -1;
+    col_ops = 0;
+    any_issue = issue[0].valid || issue[1].valid || (dp_cmd.op != DP_NONE);
+
+    // Both commands placed legally on the CA bus
+    for (int s = 0; s < 2; s++) begin
+      if (issue[s].valid) begin
+        if (issue[s].phase < spill_model) fail("command starts inside the previous CA occupancy");
+        if ((issue[s].cmd.cs & ~((1 << NUM_RANKS) - 1)) != 0 || issue[s].cmd.cs == 0) begin
+          fail("command without a valid chip select");
+        end
+        if (issue[s].cmd.cmd inside {CMD_RD, CMD_WR, CMD_MWR, CMD_MRR}) col_ops++;
+      end
+    end
+    if (issue[0].valid && issue[1].valid
+        && ca_overlaps(issue[0].phase, ca_length(issue[0].cmd.cmd), issue[1].phase,
+                       ca_length(issue[1].cmd.cmd))) begin
+      fail("two commands overlap on the CA bus");
+    end
+    if (col_ops > 1) fail("two column commands in one cycle");
+
+    // First legal phase within the cycle
+    for (int s = 0; s < 2; s++) begin
+      if (issue[s].valid) begin
+        longint e;
+        int     len;
+        e = earliest_no_ca(issue[s].cmd);
+        len = ca_length(issue[s].cmd.cmd);
+        if (4 * cycle + longint'(issue[s].phase) < e) begin
+          fail($sformatf("%s issued at phase %0d before it is legal (tCK %0d < %0d)",
+                         issue[s].cmd.cmd.name(), issue[s].phase, 4 * cycle + longint'(issue[s].phase), e));
+        end
+        for (int q = 0; q < int'(issue[s].phase); q++) begin
+          bit free;
+          free = (q >= int'(spill_model));
+          if (issue[1-s].valid && ca_overlaps(q, len, issue[1-s].phase, ca_length(issue[1-s].cmd.cmd))) begin
+            free = 1'b0;
+          end
+          if (free && (4 * cycle + q >= e)) begin
+            fail($sformatf("%s placed at phase %0d though legal with a free CA bus at phase %0d",
+                           issue[s].cmd.cmd.name(), issue[s].phase, q));
+          end
+        end
+      end
+    end
+
+    // Identify the entry of the column operation
+    if (dp_cmd.op != DP_NONE && dp_cmd.op != DP_MRR) begin
+      if (retire_valid) begin
+        col_entry = int'(retire_idx);
+      end else begin
+        for (int e = 0; e < QUEUE_DEPTH; e++) begin
+          if (qm_valid[e] && qm_entry[e].write && qm_entry[e].wslot == dp_cmd.wslot) col_entry = e;
+        end
+      end
+      if (col_entry < 0 || !qm_valid[col_entry]) begin
+        fail("column operation for no valid entry");
+        col_entry = -1;
+      end
+    end else if (retire_valid) begin
+      fail("retire without a column operation");
+    end
+
+    // Column operation matches its entry and the bank state
+    if (col_entry >= 0) begin
+      dp_op_e   op;
+      cmd_e     cmd;
+      bit       bl32;
+      bit       half;
+      bit       last;
+      int       col;
+      int       slot;
+      int       r;
+      int       b;
+      q_entry_t x;
+      bit [QUEUE_DEPTH-1:0] reach;
+      x = qm_entry[col_entry];
+      expect_col(col_entry, op, cmd, bl32, half, last, col);
+      r = (NUM_RANKS > 1) ? int'(x.rank) : 0;
+      b = int'(x.bank);
+      if (qm_dep[col_entry] != 0) fail($sformatf("entry %0d issued with a dependency set", col_entry));
+      if (dp_cmd.op != op) fail($sformatf("entry %0d: operation %s, expected %s", col_entry,
+                                          dp_cmd.op.name(), op.name()));
+      if (dp_cmd.last != last || retire_valid != last) fail($sformatf("entry %0d: wrong last flag", col_entry));
+      if (dp_cmd.half != half) fail($sformatf("entry %0d: wrong half", col_entry));
+      if (dp_cmd.bl32 != bl32) fail($sformatf("entry %0d: wrong burst length", col_entry));
+      if (op != DP_FWD && int'(dp_cmd.rank) != r) fail($sformatf("entry %0d: wrong rank", col_entry));
+      if (op inside {DP_WR, DP_MWR, DP_FWD} && dp_cmd.wslot != x.wslot) fail("wrong write slot");
+      if (dp_cmd.port != x.port || dp_cmd.rslot != x.rslot) fail("wrong port or read slot");
+      if (op == DP_RD && inflight_full) fail("read issued while the in-flight tracker is full");
+      if (op inside {DP_WR, DP_MWR, DP_FWD} && !wslot_ready[x.wslot]) fail("write slot not ready");
+      if (op == DP_FWD && !fwd_ready) fail("forward issued while not ready");
+      if (op != DP_FWD) begin
+        slot = -1;
+        for (int s = 0; s < 2; s++) begin
+          if (issue[s].valid && issue[s].cmd.cmd == cmd) slot = s;
+        end
+        if (slot < 0) begin
+          fail($sformatf("entry %0d: no %s on the command slots", col_entry, cmd.name()));
+        end else begin
+          if (issue[slot].phase != dp_cmd.phase) fail("datapath phase differs from the command phase");
+          if (issue[slot].cmd.cs != (MAX_RANKS'(1) << r) || int'(issue[slot].cmd.bank) != b
+              || int'(issue[slot].cmd.col) != col || issue[slot].cmd.bl32 != bl32) begin
+            fail($sformatf("entry %0d: column command address differs", col_entry));
+          end
+          if (!bm_open[r][b] || bm_row[r][b] != int'(x.row)) begin
+            fail($sformatf("entry %0d: column command to a closed bank or another row", col_entry));
+          end
+        end
+      end
+
+      // Audio rule for column operations
+      if (!x.audio) begin
+        int owner;
+        for (int a = 0; a < QUEUE_DEPTH; a++) begin
+          if (qm_valid[a] && qm_entry[a].audio && a != col_entry && qm_older[col_entry][a]) begin
+            fail($sformatf("best-effort entry %0d passed older audio entry %0d", col_entry, a));
+          end
+        end
+        owner = bank_owner(r, b);
+        if (owner >= 0 && op != DP_FWD) begin
+          reach = closure(owner);
+          if (!reach[col_entry]) begin
+            fail($sformatf("best-effort entry %0d used the bank of audio entry %0d", col_entry, owner));
+          end
+        end
+      end
+    end
+
+    // Bank state, awake ranks and the audio rule for every command
+    for (int s = 0; s < 2; s++) begin
+      if (issue[s].valid) begin
+        dfi_cmd_t c;
+        c = issue[s].cmd;
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          if (c.cs[r]) begin
+            int  b;
+            bit  any_open;
+            b = int'(c.bank);
+            any_open = 1'b0;
+            for (int o = 0; o < NUM_BANKS; o++) any_open |= bm_open[r][o];
+            if (!awake_model[r] && !(c.cmd inside {CMD_PDX, CMD_SRX})) begin
+              fail($sformatf("%s to rank %0d, which is not awake", c.cmd.name(), r));
+            end
+            if (c.cmd == CMD_ACT && bm_open[r][b]) fail($sformatf("ACT to open bank %0d.%0d", r, b));
+            if (c.cmd == CMD_REFPB && bm_open[r][b]) fail($sformatf("REFPB to open bank %0d.%0d", r, b));
+            if (c.cmd inside {CMD_REFAB, CMD_SRE, CMD_PDE, CMD_MRW, CMD_MRR, CMD_ZQSTART, CMD_ZQLATCH}
+                && any_open) begin
+              fail($sformatf("%s to rank %0d with an open bank", c.cmd.name(), r));
+            end
+            if (c.cmd == CMD_ACT && bank_owner(r, b) >= 0
+                && int'(qm_entry[bank_owner(r, b)].row) != int'(c.row)) begin
+              fail($sformatf("ACT of another row to the bank of audio entry %0d", bank_owner(r, b)));
+            end
+            if (c.cmd == CMD_PRE && bm_open[r][b]) begin
+              for (int e = 0; e < QUEUE_DEPTH; e++) begin
+                if (entry_on(e, r, b) && int'(qm_entry[e].row) == bm_row[r][b] && !qm_entry[e].fwd) begin
+                  pre_with_hit++;
+                  break;
+                end
+              end
+            end
+            if (c.cmd inside {CMD_PRE, CMD_PREA}) begin
+              for (int o = 0; o < NUM_BANKS; o++) begin
+                int owner;
+                owner = bank_owner(r, o);
+                if ((c.cmd == CMD_PREA || o == b) && bm_open[r][o] && owner >= 0
+                    && int'(qm_entry[owner].row) == bm_row[r][o]) begin
+                  bit forced;
+                  forced = hold_queue;
+                  for (int m = 0; m < NUM_MAINT; m++) begin
+                    if (mm_req[m].valid && mm_req[m].cs[r] && mm_req[m].prio >= MPRI_LIMIT) forced = 1'b1;
+                  end
+                  if (!forced) begin
+                    fail($sformatf("PRE closed the row of audio entry %0d", owner));
+                    if ($test$plusargs("debug")) dump_state();
+                  end
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // Maintenance acknowledgements match the commands
+    for (int m = 0; m < NUM_MAINT; m++) begin
+      if (maint_ack[m]) begin
+        bit found;
+        found = 1'b0;
+        if (!mm_req[m].valid) fail($sformatf("acknowledge of idle source %0d", m));
+        for (int s = 0; s < 2; s++) begin
+          if (issue[s].valid && issue[s].cmd.cmd == mm_req[m].cmd
+              && (issue[s].cmd.cs & mm_req[m].cs) != 0
+              && (!(mm_req[m].cmd inside {CMD_REFPB, CMD_PRE}) || issue[s].cmd.bank == mm_req[m].bank)) begin
+            found = 1'b1;
+          end
+        end
+        if (mm_req[m].cmd == CMD_MRR && dp_cmd.op != DP_MRR) fail("MRR without its datapath operation");
+        if (!found) fail($sformatf("acknowledge of source %0d without its command", m));
+        if (mm_req[m].prio == MPRI_POSTPONED && mm_req[m].cmd inside {CMD_REFAB, CMD_REFPB}) begin
+          int r;
+          r = rank_index(mm_req[m].cs);
+          for (int a = 0; a < QUEUE_DEPTH; a++) begin
+            if (qm_valid[a] && qm_entry[a].audio
+                && (mm_req[m].cmd == CMD_REFAB ? (int'(qm_entry[a].rank) == r || NUM_RANKS == 1)
+                                               : entry_on(a, r, int'(mm_req[m].bank)))) begin
+              fail($sformatf("postponable %s started before audio entry %0d", mm_req[m].cmd.name(), a));
+            end
+          end
+        end
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (issue[s].valid && issue[s].cmd.cmd inside {CMD_REFAB, CMD_REFPB, CMD_MRW, CMD_MRR, CMD_SRE,
+                                                      CMD_SRX, CMD_PDE, CMD_PDX, CMD_ZQSTART, CMD_ZQLATCH}) begin
+        bit acked;
+        acked = 1'b0;
+        for (int m = 0; m < NUM_MAINT; m++) begin
+          if (maint_ack[m] && mm_req[m].cmd == issue[s].cmd.cmd) acked = 1'b1;
+        end
+        if (!acked) fail($sformatf("%s issued without a request", issue[s].cmd.cmd.name()));
+      end
+    end
+
+    // Status reflects the previous cycle
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      bit any_open;
+      any_open = 1'b0;
+      for (int o = 0; o < NUM_BANKS; o++) any_open |= bm_open[r][o];
+      if (cycle > 0 && status.banks_closed[r] == any_open) fail($sformatf("banks_closed of rank %0d is wrong", r));
+    end
+    if (cycle > 0 && (status.queue_empty != prev_queue_empty || status.audio_queued != prev_audio_queued)) begin
+      fail("queue status is wrong");
+    end
+
+    // Nothing was issuable in an idle previous cycle
+    if (idle_prev && any_issue) check_previous_cycle(col_entry);
+  endtask
+
+  // A command issued now must not have been issuable in the idle cycle before
+  task automatic check_previous_cycle(int col_entry);
+    if (prev_hold || prev_maint) return;
+    for (int s = 0; s < 2; s++) begin
+      if (issue[s].valid) begin
+        int  r;
+        int  b;
+        bit  candidate;
+        r = rank_index(issue[s].cmd.cs);
+        b = int'(issue[s].cmd.bank);
+        candidate = 1'b0;
+        if (!prev_awake[r]) continue;
+        if (issue[s].cmd.cmd == CMD_ACT) begin
+          for (int e = 0; e < QUEUE_DEPTH; e++) begin
+            if (prev_valid[e] && entry_on(e, r, b) && int'(qm_entry[e].row) == int'(issue[s].cmd.row)
+                && (qm_entry[e].audio || !prev_audio_bank[r][b])) begin
+              candidate = 1'b1;
+            end
+          end
+        end else if (col_entry >= 0 && issue[s].cmd.cmd inside {CMD_RD, CMD_WR, CMD_MWR}) begin
+          q_entry_t x;
+          bit       younger;
+          x = qm_entry[col_entry];
+          younger = 1'b0;
+          for (int a = 0; a < QUEUE_DEPTH; a++) begin
+            if (prev_valid[a] && qm_entry[a].audio && qm_older[col_entry][a]) younger = 1'b1;
+          end
+          candidate = prev_valid[col_entry] && prev_dep[col_entry] == 0
+              && (x.audio || (!writes_seen && !younger && !prev_audio_bank[r][b]))
+              && (x.write ? prev_wslot_ready[x.wslot] : !prev_inflight_full);
+        end
+        if (candidate) begin
+          longint e;
+          e = earliest_no_ca(issue[s].cmd);
+          for (int q = int'(spill_prev); q < NUM_PHASES; q++) begin
+            if (4 * (cycle - 1) + q >= e) begin
+              fail($sformatf("%s to bank %0d.%0d issued a cycle after it was legal at phase %0d",
+                             issue[s].cmd.cmd.name(), r, b, q));
+              break;
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // Update the models with this cycle's decisions
+  task automatic apply_decision();
+    int retiring;
+    retiring = retire_valid ? int'(retire_idx) : -1;
+    if ($test$plusargs("trace")) begin
+      for (int s = 0; s < 2; s++) begin
+        if (issue[s].valid) begin
+          $display("  %0d.%0d %s cs %b bank %0d row %0d", cycle, issue[s].phase, issue[s].cmd.cmd.name(),
+                   issue[s].cmd.cs, issue[s].cmd.bank, issue[s].cmd.row);
+        end
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (issue[s].valid) begin
+        dfi_cmd_t c;
+        c = issue[s].cmd;
+        issued++;
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          if (c.cs[r]) begin
+            dec_hist.record(c.cmd, r, int'(c.bank), c.bl32, 4 * cycle + longint'(issue[s].phase));
+            case (c.cmd)
+              CMD_ACT: begin
+                bm_open[r][c.bank] = 1'b1;
+                bm_row[r][c.bank] = int'(c.row);
+              end
+              CMD_PRE: bm_open[r][c.bank] = 1'b0;
+              CMD_PREA: for (int o = 0; o < NUM_BANKS; o++) bm_open[r][o] = 1'b0;
+              default: begin
+              end
+            endcase
+          end
+        end
+      end
+    end
+
+    // Spill of CA occupancy into the next cycle
+    spill_prev = spill_model;
+    spill_model = '0;
+    for (int s = 0; s < 2; s++) begin
+      if (issue[s].valid) begin
+        int finish;
+        finish = int'(issue[s].phase) + ca_length(issue[s].cmd.cmd);
+        if (finish > NUM_PHASES && PHASE_W'(finish - NUM_PHASES) > spill_model) begin
+          spill_model = PHASE_W'(finish - NUM_PHASES);
+        end
+      end
+    end
+
+    // Half-sent writes and retirement
+    if (dp_cmd.op inside {DP_WR, DP_MWR} && !retire_valid) begin
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        if (qm_valid[e] && qm_entry[e].write && qm_entry[e].wslot == dp_cmd.wslot) qm_half_sent[e] = 1'b1;
+      end
+    end
+    if (retiring >= 0) begin
+      qm_valid[retiring] = 1'b0;
+      retired++;
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        qm_dep[e][retiring] = 1'b0;
+        qm_older[e][retiring] = 1'b0;
+      end
+    end
+
+    // Admission of this cycle
+    if (new_valid) begin
+      int  n;
+      bit [1:0] halves;
+      n = int'(new_idx);
+      for (int s = 0; s < 2; s++) begin
+        if (issue[s].valid && issue[s].cmd.cmd inside {CMD_ACT, CMD_PRE}
+            && issue[s].cmd.cs[(NUM_RANKS > 1) ? new_entry.rank : 0] && issue[s].cmd.bank == new_entry.bank) begin
+          same_cycle_admissions++;
+        end
+      end
+      if (qm_valid[n]) fail("admission into a valid entry");
+      halves = new_entry.len64 ? 2'b11 : (new_entry.addr[0] ? 2'b10 : 2'b01);
+      qm_dep[n] = '0;
+      qm_older[n] = '0;
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        if (qm_valid[j] && j != n) begin
+          qm_older[n][j] = 1'b1;
+          if (!new_entry.fwd && overlap(qm_block[j], qm_halves[j], int'(new_entry.addr >> 1), halves)
+              && (new_entry.write || qm_entry[j].write)) begin
+            qm_dep[n][j] = 1'b1;
+          end
+        end
+        qm_older[j][n] = 1'b0;
+      end
+      qm_valid[n] = 1'b1;
+      qm_entry[n] = new_entry;
+      qm_block[n] = int'(new_entry.addr >> 1);
+      qm_halves[n] = halves;
+      qm_since[n] = cycle;
+      qm_half_sent[n] = 1'b0;
+      admitted++;
+      if (new_entry.write) begin
+        writes_seen = 1'b1;
+        slot_ready_at[new_entry.wslot] = cycle + $urandom_range(1, 6);
+      end
+    end
+  endtask
+
+  // Maintenance sources
+  task automatic step_maintenance();
+    for (int m = 0; m < NUM_MAINT; m++) begin
+      if (maint_ack[m]) begin
+        case (mm_req[m].cmd)
+          CMD_PDE, CMD_SRE: begin
+            awake_model[rank_index(mm_req[m].cs)] = 1'b0;
+            awake_sre[rank_index(mm_req[m].cs)] = (mm_req[m].cmd == CMD_SRE);
+          end
+          CMD_PDX, CMD_SRX: awake_model[rank_index(mm_req[m].cs)] = 1'b1;
+          default: begin
+          end
+        endcase
+        mm_req[m] = '0;
+        if (m == MAINT_FREQ) begin
+          freq_state++;
+        end
+        if (m == MAINT_POWER) power_state++;
+        if (m == MAINT_INIT && init_state == 1) init_state = 2;
+        else if (m == MAINT_INIT) init_state = 0;
+      end
+    end
+    if (!maint_on) return;
+
+    // Refresh, escalated when it waits too long
+    if (!mm_req[MAINT_REFRESH].valid && $urandom_range(0, 99) < 2) begin
+      mm_req[MAINT_REFRESH].valid = 1'b1;
+      mm_req[MAINT_REFRESH].cmd = ($urandom_range(0, 7) == 0) ? CMD_REFAB : CMD_REFPB;
+      mm_req[MAINT_REFRESH].cs = MAX_RANKS'(1) << $urandom_range(0, NUM_RANKS - 1);
+      mm_req[MAINT_REFRESH].bank = BANK_W'($urandom_range(0, NUM_BANKS - 1));
+      mm_req[MAINT_REFRESH].prio = MPRI_POSTPONED;
+      mm_since[MAINT_REFRESH] = cycle;
+    end else if (mm_req[MAINT_REFRESH].valid && cycle - mm_since[MAINT_REFRESH] > 300) begin
+      mm_req[MAINT_REFRESH].prio = MPRI_LIMIT;
+    end
+
+    // Power-down and self-refresh, entry then exit on one rank
+    case (power_state)
+      0: if ($urandom_range(0, 99) < 10 && queue_empty()) begin
+        power_rank = $urandom_range(0, NUM_RANKS - 1);
+        mm_req[MAINT_POWER].valid = 1'b1;
+        mm_req[MAINT_POWER].cmd = ($urandom_range(0, 3) == 0) ? CMD_SRE : CMD_PDE;
+        mm_req[MAINT_POWER].cs = MAX_RANKS'(1) << power_rank;
+        mm_req[MAINT_POWER].prio = MPRI_ENTRY;
+        mm_since[MAINT_POWER] = cycle;
+        power_state = 10;
+      end
+      11: begin
+        power_wake_at = cycle + $urandom_range(2, 40);
+        power_state = 12;
+      end
+      12: if (cycle >= power_wake_at) begin
+        mm_req[MAINT_POWER].valid = 1'b1;
+        mm_req[MAINT_POWER].cmd = awake_sre[power_rank] ? CMD_SRX : CMD_PDX;
+        mm_req[MAINT_POWER].cs = MAX_RANKS'(1) << power_rank;
+        mm_req[MAINT_POWER].prio = MPRI_EXIT;
+        mm_since[MAINT_POWER] = cycle;
+        power_state = 13;
+      end
+      14: power_state = 0;
+      default: begin
+      end
+    endcase
+
+    // Mode register writes and precharges with the queue held
+    case (freq_state)
+      0: if ($urandom_range(0, 999) < 3 && power_state == 0) begin
+        int pick;
+        pick = $urandom_range(0, 2);
+        hold_next = 1'b1;
+        mm_req[MAINT_FREQ].valid = 1'b1;
+        mm_req[MAINT_FREQ].cmd = (pick == 0) ? CMD_MRW : ((pick == 1) ? CMD_PREA : CMD_PRE);
+        mm_req[MAINT_FREQ].cs = (pick == 0) ? MAX_RANKS'((1 << NUM_RANKS) - 1)
+                                            : MAX_RANKS'(1) << $urandom_range(0, NUM_RANKS - 1);
+        mm_req[MAINT_FREQ].bank = BANK_W'($urandom_range(0, NUM_BANKS - 1));
+        mm_req[MAINT_FREQ].mr_addr = MR_ADDR_W'($urandom);
+        mm_req[MAINT_FREQ].mr_data = MR_DATA_W'($urandom);
+        mm_req[MAINT_FREQ].prio = MPRI_HOLD;
+        mm_since[MAINT_FREQ] = cycle;
+        freq_state = 100;
+      end
+      101: begin
+        hold_next = 1'b0;
+        freq_state = 0;
+      end
+      default: begin
+      end
+    endcase
+
+    // Temperature reads and ZQ calibration in the background, raised when late
+    if (mm_req[MAINT_INIT].valid && cycle - mm_since[MAINT_INIT] > 500) begin
+      mm_req[MAINT_INIT].prio = MPRI_DRAIN;
+    end
+    case (init_state)
+      0: if ($urandom_range(0, 999) < 5) begin
+        mm_req[MAINT_INIT].valid = 1'b1;
+        mm_req[MAINT_INIT].cmd = ($urandom_range(0, 1) == 0) ? CMD_MRR : CMD_ZQSTART;
+        mm_req[MAINT_INIT].cs = MAX_RANKS'(1) << $urandom_range(0, NUM_RANKS - 1);
+        mm_req[MAINT_INIT].mr_addr = MR_ADDR_W'(4);
+        mm_req[MAINT_INIT].prio = MPRI_BACKGROUND;
+        mm_since[MAINT_INIT] = cycle;
+        init_state = (mm_req[MAINT_INIT].cmd == CMD_ZQSTART) ? 1 : 3;
+      end
+      2: begin
+        mm_req[MAINT_INIT].valid = 1'b1;
+        mm_req[MAINT_INIT].cmd = CMD_ZQLATCH;
+        mm_req[MAINT_INIT].cs = mm_zq_cs;
+        mm_req[MAINT_INIT].prio = MPRI_BACKGROUND;
+        mm_since[MAINT_INIT] = cycle;
+        init_state = 3;
+      end
+      default: begin
+      end
+    endcase
+    if (mm_req[MAINT_INIT].valid && mm_req[MAINT_INIT].cmd == CMD_ZQSTART) begin
+      mm_zq_cs = mm_req[MAINT_INIT].cs;
+    end
+  endtask
+
+  // Choose the next admission
+  task automatic choose_admission(output bit valid, output int idx, output q_entry_t entry);
+    piece_s p;
+    int     n;
+    bit     have;
+    valid = 1'b0;
+    idx = 0;
+    entry = '0;
+    have = 1'b0;
+    n = free_entry();
+    if (n < 0 || !traffic_on) return;
+    if (script_mode) begin
+      if (script.size() == 0) return;
+      if (script_wait > 0) begin
+        script_wait--;
+        return;
+      end
+      p = script.pop_front();
+      if (script.size() > 0) script_wait = script[0].gap;
+      have = 1'b1;
+    end else if (force_admit || ((cycle % 2000) < 1600 && $urandom_range(0, 99) < admit_pct)) begin
+      p = random_piece();
+      have = 1'b1;
+    end
+    if (!have) return;
+    entry = make_entry(p);
+    if (p.write) begin
+      int s;
+      s = free_slot();
+      if (s < 0) begin
+        if (script_mode) script.push_front(p);
+        return;
+      end
+      entry.wslot = WSLOT_W'(s);
+    end
+    valid = 1'b1;
+    idx = n;
+  endtask
+
+  // Print the models and the candidates when something hangs
+  task automatic dump_state();
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (qm_valid[e]) begin
+        $display("  entry %0d: wr %0d len64 %0d audio %0d fwd %0d rank %0d bank %0d row %0d dep %b hf %b",
+                 e, qm_entry[e].write, qm_entry[e].len64, qm_entry[e].audio, qm_entry[e].fwd,
+                 qm_entry[e].rank, qm_entry[e].bank, qm_entry[e].row, qm_dep[e], qm_entry[e].half_full);
+      end
+    end
+    for (int m = 0; m < NUM_MAINT; m++) begin
+      $display("  maint %0d: valid %0d cmd %s cs %b bank %0d prio %s", m, mm_req[m].valid,
+               mm_req[m].cmd.name(), mm_req[m].cs, mm_req[m].bank, mm_req[m].prio.name());
+    end
+    for (int k = 0; k < bsl_sched_pkg::NUM_CAND; k++) begin
+      $display("  cand %0d: valid %0d cls %0d cmd %s legal %b", k, u_sched.cand[k].valid,
+               u_sched.cand[k].cls, u_sched.cand[k].cmd.cmd.name(), u_sched.cand[k].legal);
+    end
+    $display("  awake %b model %0d %0d hold %0d group %0d open %b", rank_awake, awake_model[0],
+             awake_model[1], hold_queue, u_sched.write_group_r, u_sched.open);
+  endtask
+
+  // Progress, watchdog and the end of the run
+  task automatic check_watchdog();
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (qm_valid[e] && cycle - qm_since[e] > watchdog) begin
+        fail($sformatf("entry %0d waited more than %0d cycles", e, watchdog));
+        if ($test$plusargs("debug")) dump_state();
+        qm_since[e] = cycle;
+      end
+    end
+    for (int m = 0; m < NUM_MAINT; m++) begin
+      if (mm_req[m].valid && cycle - mm_since[m] > watchdog) begin
+        fail($sformatf("maintenance source %0d waited more than %0d cycles", m, watchdog));
+        if ($test$plusargs("debug")) dump_state();
+        mm_since[m] = cycle;
+      end
+    end
+  endtask
+
+  // Compare the DFI outputs with the decisions and check every constraint
+  task automatic check_dfi();
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      dfi_cmd_t want;
+      want = '0;
+      want.cmd = CMD_NOP;
+      for (int s = 0; s < 2; s++) begin
+        if (issue_pipe[PIPE-1][s].valid && int'(issue_pipe[PIPE-1][s].phase) == p) begin
+          want = issue_pipe[PIPE-1][s].cmd;
+        end
+      end
+      if (dfi_cmd[p] != want) fail($sformatf("DFI phase %0d does not carry the decided command", p));
+      if (dfi_cmd[p].cmd != CMD_NOP) begin
+        int errors_before;
+        errors_before = dfi_hist.errors;
+        dfi_hist.issue(dfi_cmd[p], 4 * cycle + p);
+        if (dfi_hist.errors != errors_before) fail($sformatf("%s: %s", dfi_cmd[p].cmd.name(), dfi_hist.last_error));
+      end
+    end
+    for (int i = PIPE - 1; i > 0; i--) issue_pipe[i] = issue_pipe[i-1];
+    issue_pipe[0][0] = issue[0];
+    issue_pipe[0][1] = issue[1];
+  endtask
+
+  // Remember what the next cycle's late-issue check needs
+  task automatic snapshot();
+    idle_prev = !(issue[0].valid || issue[1].valid || dp_cmd.op != DP_NONE);
+    prev_hold = hold_queue;
+    prev_maint = 1'b0;
+    for (int m = 0; m < NUM_MAINT; m++) prev_maint |= maint_req[m].valid;
+    prev_inflight_full = inflight_full;
+    for (int s = 0; s < WDB_SLOTS; s++) prev_wslot_ready[s] = wslot_ready[s];
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      prev_awake[r] = rank_awake[r] && awake_model[r];
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        prev_audio_bank[r][b] = 1'b0;
+        for (int a = 0; a < QUEUE_DEPTH; a++) begin
+          if (q_valid[a] && q_entry[a].audio && entry_on(a, r, b)) prev_audio_bank[r][b] = 1'b1;
+        end
+      end
+    end
+    prev_queue_empty = (q_valid == '0) && !new_valid;
+    prev_audio_queued = new_valid && new_entry.audio;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      prev_valid[e] = q_valid[e];
+      prev_dep[e] = q_dep[e];
+      if (q_valid[e] && q_entry[e].audio) prev_audio_queued = 1'b1;
+    end
+  endtask
+
+  // Reset the controller domain in mid-traffic and start the models afresh
+  task automatic reset_in_traffic();
+    bit       valid;
+    int       idx;
+    q_entry_t entry;
+    $display("%s: cycle %0d, reset with %0d entries queued", test_name, cycle, QUEUE_DEPTH - free_count());
+    i_rst_n <= 1'b0;
+    q_valid <= '0;
+    new_valid <= 1'b0;
+    maint_req <= '0;
+    hold_queue <= 1'b0;
+    wslot_ready <= '0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      qm_valid[e] = 1'b0;
+      qm_dep[e] = '0;
+      qm_older[e] = '0;
+      qm_half_sent[e] = 1'b0;
+    end
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      for (int b = 0; b < NUM_BANKS; b++) bm_open[r][b] = 1'b0;
+      awake_model[r] = (r < NUM_RANKS);
+    end
+    for (int m = 0; m < NUM_MAINT; m++) mm_req[m] = '0;
+    for (int i = 0; i < PIPE; i++) begin
+      issue_pipe[i][0] = '0;
+      issue_pipe[i][1] = '0;
+    end
+    power_state = 0;
+    freq_state = 0;
+    init_state = 0;
+    hold_next = 1'b0;
+    spill_model = '0;
+    spill_prev = '0;
+    idle_prev = 1'b0;
+    prev_queue_empty = 1'b1;
+    prev_audio_queued = 1'b0;
+    dec_hist = new(timing, NUM_RANKS);
+    dfi_hist = new(timing, NUM_RANKS);
+    repeat (2) @(posedge i_clk);
+    i_rst_n <= 1'b1;
+    @(posedge i_clk);
+
+    // Admit a piece in the first cycle out of reset
+    force_admit = 1'b1;
+    choose_admission(valid, idx, entry);
+    force_admit = 1'b0;
+    new_valid <= valid;
+    new_idx <= QIDX_W'(idx);
+    new_entry <= entry;
+    if (valid) $display("%s: admission in the first cycle after reset", test_name);
+  endtask
+
+  function automatic int free_count();
+    int n;
+    n = 0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) n += !qm_valid[i];
+    return n;
+  endfunction
+
+  // Scenarios of the directed tests
+  task automatic add(bit write, bit len64, bit audio, int block, bit half, bit [1:0] half_full, int gap);
+    piece_s p;
+    p.write = write;
+    p.len64 = len64;
+    p.audio = audio;
+    p.block = block;
+    p.half = half;
+    p.half_full = half_full;
+    p.gap = gap;
+    script.push_back(p);
+  endtask
+
+  task automatic build_scenario();
+    script_mode = 1'b1;
+    case (scenario)
+      // Masked write and a dependent read in a read group, one write below the mark
+      "r2_read": begin
+        cfg.wr_high_wm = 4'd2;
+        cfg.wr_low_wm = 4'd0;
+        set_block(0, 0, 2, 100, 64);
+        add(1, 1, 0, 0, 0, 2'b01, 0);
+        add(0, 1, 0, 0, 0, 2'b00, 0);
+      end
+      // Two writes behind older reads while the group is writes
+      "r2_write": begin
+        cfg.wr_high_wm = 4'd3;
+        cfg.wr_low_wm = 4'd1;
+        set_block(0, 0, 1, 10, 0);
+        set_block(1, 0, 2, 20, 0);
+        set_block(2, 0, 3, 30, 0);
+        set_block(3, 0, 4, 40, 0);
+        set_block(4, 0, 5, 50, 0);
+        add(1, 1, 0, 0, 0, 2'b11, 0);
+        add(1, 1, 0, 1, 0, 2'b11, 0);
+        add(1, 1, 0, 2, 0, 2'b11, 0);
+        add(0, 1, 0, 3, 0, 2'b00, 0);
+        add(0, 1, 0, 4, 0, 2'b00, 0);
+        add(1, 1, 0, 3, 0, 2'b01, 0);
+        add(1, 1, 0, 4, 0, 2'b10, 0);
+      end
+      // An audio read closes a bank while an older hit waits for its column slot
+      "r4_pre": begin
+        set_block(0, 0, 3, 1, 0);
+        set_block(1, 0, 3, 1, 64);
+        set_block(2, 0, 3, 2, 0);
+        set_block(3, 0, 4, 5, 0);
+        for (int i = 0; i < 12; i++) begin
+          add(0, 1, 0, 0, 0, 2'b00, 0);
+          add(0, 1, 0, 1, 0, 2'b00, 0);
+          add(0, i % 2, 1, 2, 0, 2'b00, i % 3);
+          add(0, 1, 0, 3, 0, 2'b00, 0);
+        end
+      end
+      // Reads of both burst lengths back to back on one row, then writes
+      "r10": begin
+        set_block(0, 0, 0, 7, 0);
+        set_block(1, 0, 0, 7, 64);
+        for (int i = 0; i < 40; i++) begin
+          add(0, (i % 4) < 2, 0, i % 2, 0, 2'b00, 0);
+        end
+        for (int i = 0; i < 40; i++) begin
+          add(1, (i % 4) < 2, 0, i % 2, 0, ((i % 4) < 2) ? 2'b11 : 2'b01, 0);
+        end
+        for (int i = 0; i < 40; i++) begin
+          add(0, ((i / 2) % 2) == 0, 0, i % 2, 0, 2'b00, 0);
+        end
+        for (int i = 0; i < 40; i++) begin
+          add(1, ((i / 2) % 2) == 0, 0, i % 2, 0, (((i / 2) % 2) == 0) ? 2'b11 : 2'b01, 0);
+        end
+      end
+      default: script_mode = 1'b0;
+    endcase
+    if (script_mode && script.size() > 0) script_wait = script[0].gap;
+  endtask
+
+  // Read the run settings
+  task automatic configure();
+    int value;
+    if (!$value$plusargs("name=%s", test_name)) test_name = "sched";
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
+    if (!$value$plusargs("timing=%s", timing_name)) timing_name = "nominal";
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 3000;
+    if (!$value$plusargs("admit=%d", admit_pct)) admit_pct = 50;
+    if (!$value$plusargs("writes=%d", write_pct)) write_pct = 35;
+    if (!$value$plusargs("audio=%d", audio_pct)) audio_pct = 10;
+    if (!$value$plusargs("len64=%d", len64_pct)) len64_pct = 60;
+    if (!$value$plusargs("masked=%d", masked_pct)) masked_pct = 25;
+    if (!$value$plusargs("inflight=%d", inflight_pct)) inflight_pct = 5;
+    if (!$value$plusargs("fwd=%d", fwd_pct)) fwd_pct = 80;
+    if (!$value$plusargs("banks=%d", num_banks_used)) num_banks_used = 4;
+    if (!$value$plusargs("rows=%d", num_rows_used)) num_rows_used = 3;
+    if (!$value$plusargs("blocks=%d", num_blocks_used)) num_blocks_used = 16;
+    if (!$value$plusargs("require=%s", require)) require = "";
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    maint_on = $test$plusargs("maint");
+    cfg = CTRL_CFG_DEFAULT;
+    if ($value$plusargs("high=%d", value)) cfg.wr_high_wm = 4'(value);
+    if ($value$plusargs("low=%d", value)) cfg.wr_low_wm = 4'(value);
+    if ($value$plusargs("idle=%d", value)) cfg.page_idle = 8'(value);
+    if ($value$plusargs("age=%d", value)) cfg.age_limit = 8'(value);
+    case (timing_name)
+      "min": timing = timing_min();
+      "max": timing = timing_max();
+      "random": timing = timing_random();
+      "r4": begin
+        timing = TIMING_DEFAULT;
+        timing.rcd = 4;
+        timing.rppb = 4;
+        timing.rpab = 4;
+        timing.rrd = 4;
+        timing.ras = 8;
+        timing.rc = 12;
+        timing.faw = 16;
+        timing.rtp = 4;
+        timing.ccd = 8;
+      end
+      "r10": begin
+        timing = TIMING_DEFAULT;
+        timing.ccd = 8;
+      end
+      default: timing = TIMING_DEFAULT;
+    endcase
+    make_blocks();
+    build_scenario();
+    $display("%s: scenario %s, timing %s, %0d ranks, %0d cycles", test_name, scenario, timing_name,
+             NUM_RANKS, cycles);
+  endtask
+
+  // Required constraints met at exactly their minimum
+  task automatic check_required();
+    string names[$];
+    string word;
+    word = "";
+    for (int i = 0; i <= require.len(); i++) begin
+      if (i == require.len() || require[i] == ",") begin
+        if (word != "") names.push_back(word);
+        word = "";
+      end else begin
+        word = {word, require.substr(i, i)};
+      end
+    end
+    foreach (names[n]) begin
+      bit found;
+      found = 1'b0;
+      if (names[n] == "pre_hit") begin
+        found = 1'b1;
+        $display("%s: %0d PRE commands closed a row with a queued hit", test_name, pre_with_hit);
+        if (pre_with_hit == 0) fail("no PRE while a hit was queued");
+      end
+      if (names[n] == "bypass") begin
+        found = 1'b1;
+        $display("%s: %0d admissions met an ACT or PRE to their bank in the same cycle", test_name,
+                 same_cycle_admissions);
+        if (same_cycle_admissions == 0) fail("no admission met a command to its bank");
+      end
+      if (names[n] == "bl_pairs") begin
+        found = 1'b1;
+        for (int a = 0; a < 2; a++) begin
+          for (int b = 0; b < 2; b++) begin
+            $display("%s: ccd from BL%0d to BL%0d met exactly %0d times", test_name, a ? 32 : 16,
+                     b ? 32 : 16, dfi_hist.ccd_exact[a][b]);
+            if (dfi_hist.ccd_exact[a][b] == 0) fail($sformatf("ccd BL%0d to BL%0d never at its minimum",
+                                                              a ? 32 : 16, b ? 32 : 16));
+          end
+        end
+      end
+      for (int c = 0; c < C_COUNT; c++) begin
+        if (names[n].toupper() == constraint_name(c).substr(2, constraint_name(c).len() - 1)) begin
+          found = 1'b1;
+          $display("%s: %s met exactly %0d times", test_name, names[n], dfi_hist.exact[c]);
+          if (dfi_hist.exact[c] == 0) fail($sformatf("%s never met at its minimum", names[n]));
+        end
+      end
+      if (!found) fail($sformatf("unknown constraint %s", names[n]));
+    end
+  endtask
+
+  // Main loop
+  initial begin
+    bit       next_valid;
+    int       next_idx;
+    q_entry_t next_entry;
+    bit       draining;
+    longint   drain_start;
+
+    configure();
+    errors = 0;
+    issued = 0;
+    retired = 0;
+    admitted = 0;
+    pre_with_hit = 0;
+    same_cycle_admissions = 0;
+    cycle = 0;
+    writes_seen = 1'b0;
+    spill_model = '0;
+    spill_prev = '0;
+    idle_prev = 1'b0;
+    prev_queue_empty = 1'b1;
+    prev_audio_queued = 1'b0;
+    power_state = 0;
+    freq_state = 0;
+    init_state = 0;
+    hold_next = 1'b0;
+    mm_zq_cs = '0;
+    for (int i = 0; i < PIPE; i++) begin
+      issue_pipe[i][0] = '0;
+      issue_pipe[i][1] = '0;
+    end
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      qm_valid[e] = 1'b0;
+      qm_dep[e] = '0;
+      qm_older[e] = '0;
+      qm_half_sent[e] = 1'b0;
+    end
+    for (int s = 0; s < WDB_SLOTS; s++) begin
+      slot_used[s] = 1'b0;
+      slot_ready_at[s] = 0;
+    end
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      awake_model[r] = (r < NUM_RANKS);
+      awake_sre[r] = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        bm_open[r][b] = 1'b0;
+        bm_row[r][b] = 0;
+      end
+    end
+    for (int m = 0; m < NUM_MAINT; m++) begin
+      mm_req[m] = '0;
+      mm_since[m] = 0;
+    end
+    dec_hist = new(timing, NUM_RANKS);
+    dfi_hist = new(timing, NUM_RANKS);
+    traffic_on = 1'b0;
+    draining = 1'b0;
+    drain_start = 0;
+    force_admit = 1'b0;
+
+    q_valid = '0;
+    q_entry = '0;
+    q_dep = '0;
+    q_older = '0;
+    new_valid = 1'b0;
+    new_idx = '0;
+    new_entry = '0;
+    wslot_ready = '0;
+    inflight_full = 1'b0;
+    fwd_ready = 1'b1;
+    hold_queue = 1'b0;
+    rank_awake = '0;
+    maint_req = '0;
+    timing_load = 1'b0;
+
+    // Reset, then load the timing set
+    repeat (4) @(posedge i_clk);
+    i_rst_n <= 1'b1;
+    @(posedge i_clk);
+    timing_load <= 1'b1;
+    @(posedge i_clk);
+    timing_load <= 1'b0;
+    for (int r = 0; r < MAX_RANKS; r++) rank_awake[r] <= (r < NUM_RANKS);
+    @(posedge i_clk);
+    if (timing_out != timing) fail("the timing unit did not take the timing set");
+    traffic_on = 1'b1;
+
+    forever begin
+      @(posedge i_clk);
+      if (reset_at > 0 && cycle == reset_at) begin
+        reset_in_traffic();
+        cycle++;
+        continue;
+      end
+
+      // Check and apply the decisions of the cycle that ends here
+      check_decision();
+      check_dfi();
+      snapshot();
+      apply_decision();
+      step_maintenance();
+      check_watchdog();
+
+      // Stop traffic at the end and wait for the queue to drain
+      if (!draining && (cycle >= cycles || (script_mode && script.size() == 0))) begin
+        draining = 1'b1;
+        traffic_on = 1'b0;
+        drain_start = cycle;
+        $display("%s: cycle %0d, draining the queue", test_name, cycle);
+      end
+      if (draining) begin
+        bit empty;
+        empty = 1'b1;
+        for (int e = 0; e < QUEUE_DEPTH; e++) empty &= !qm_valid[e];
+        if (empty && cycle - drain_start > 4 * PIPE) break;
+        if (cycle - drain_start > watchdog) begin
+          fail("queue did not drain");
+          break;
+        end
+      end
+
+      choose_admission(next_valid, next_idx, next_entry);
+
+      // Drive the queue and datapath for the next cycle
+      new_valid <= next_valid;
+      new_idx <= QIDX_W'(next_idx);
+      new_entry <= next_entry;
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        q_valid[e] <= qm_valid[e];
+        q_entry[e] <= qm_entry[e];
+        for (int j = 0; j < QUEUE_DEPTH; j++) begin
+          q_dep[e][j] <= qm_dep[e][j];
+          q_older[e][j] <= qm_older[e][j];
+        end
+      end
+      refresh_slots();
+      if (next_valid && next_entry.write) slot_used[next_entry.wslot] = 1'b1;
+      for (int s = 0; s < WDB_SLOTS; s++) begin
+        wslot_ready[s] <= slot_used[s] && (cycle + 1 >= slot_ready_at[s])
+            && !(next_valid && next_entry.write && next_entry.wslot == WSLOT_W'(s));
+      end
+      if ($urandom_range(0, 99) < inflight_pct) inflight_full <= !inflight_full;
+      else if (inflight_full && $urandom_range(0, 3) == 0) inflight_full <= 1'b0;
+      fwd_ready <= ($urandom_range(0, 99) < fwd_pct);
+      hold_queue <= hold_next;
+      for (int m = 0; m < NUM_MAINT; m++) maint_req[m] <= mm_req[m];
+      for (int r = 0; r < MAX_RANKS; r++) rank_awake[r] <= awake_model[r];
+
+      cycle++;
+      if (cycle % 5000 == 0) begin
+        $display("%s: cycle %0d, %0d admitted, %0d retired, %0d commands", test_name, cycle, admitted,
+                 retired, issued);
+      end
+    end
+
+    check_required();
+    $display("%s: %0d admitted, %0d retired, %0d commands, %0d errors", test_name, admitted, retired,
+             issued, errors);
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+    end else begin
+      $error("%s failed with %0d errors", test_name, errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,454 @@
+// Scheduler candidates
+
+module bsl_sched_cand
+  import bsl_pkg::*;
+  import bsl_sched_pkg::*;
+#(
+  parameter int NUM_RANKS = 1
+) (
+  // Queue
+  input  logic        [QUEUE_DEPTH-1:0]                  i_q_valid,
+  input  q_entry_t    [QUEUE_DEPTH-1:0]                  i_q_entry,
+  input  logic        [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] i_q_dep,
+  input  logic        [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] i_q_older,
+  input  logic                                           i_new_valid,
+  input  logic        [RANK_W-1:0]                       i_new_rank,
+  input  logic        [BANK_W-1:0]                       i_new_bank,
+
+  // Scheduler state
+  input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     i_open,
+  input  logic        [QUEUE_DEPTH-1:0]                  i_hit,
+  input  logic        [QUEUE_DEPTH-1:0]                  i_half_done,
+  input  logic        [QUEUE_DEPTH-1:0]                  i_aged,
+  input  logic        [QUEUE_DEPTH-1:0]                  i_audio_class,
+  input  logic        [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] i_reach,
+  input  logic        [MAX_RANKS-1:0]                    i_awake,
+  input  logic                                           i_write_group,
+  input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     i_page_want,
+
+  // Timing, datapath and maintenance
+  input  rank_legal_t [MAX_RANKS-1:0]                    i_legal,
+  input  logic        [WDB_SLOTS-1:0]                    i_wslot_ready,
+  input  logic                                           i_inflight_full,
+  input  logic                                           i_fwd_ready,
+  input  logic                                           i_hold_queue,
+  input  maint_req_t  [NUM_MAINT-1:0]                    i_maint_req,
+
+  output cand_t       [NUM_CAND-1:0]                     o_cand,
+  output logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     o_bank_busy,
+  output logic                                           o_read_can_issue,
+  output logic                                           o_write_can_issue,
+  output logic                                           o_audio_read_can_issue,
+  output logic        [QIDX_W:0]                         o_write_count
+);
+
+  localparam logic [MAX_RANKS-1:0] RANK_MASK = MAX_RANKS'((1 << NUM_RANKS) - 1);
+
+  function automatic logic [RANK_W-1:0] rank_of(logic [RANK_W-1:0] rank);
+    return (NUM_RANKS > 1) ? rank : '0;
+  endfunction
+
+  function automatic logic [MAX_RANKS-1:0] rank_onehot(logic [RANK_W-1:0] rank);
+    return MAX_RANKS'(1) << rank;
+  endfunction
+
+  function automatic logic [RANK_W-1:0] lowest_rank(logic [MAX_RANKS-1:0] ranks);
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      if (ranks[r]) begin
+        return RANK_W'(r);
+      end
+    end
+    return '0;
+  endfunction
+
+  // Entry and maintenance views
+  logic     [QUEUE_DEPTH-1:0]                  audio_valid;
+  logic     [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] same_bank;
+  logic     [QUEUE_DEPTH-1:0]                  can_issue;
+  logic     [QUEUE_DEPTH-1:0]                  bank_owner;
+  logic     [MAX_RANKS-1:0]                    rank_busy;
+  logic     [MAX_RANKS-1:0]                    audio_rank;
+  logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     block_high;
+  logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     block_low;
+  logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     audio_bank;
+  cand_t    [QUEUE_DEPTH-1:0]                  entry_cand;
+  cand_t    [NUM_MAINT-1:0]                    maint_cand;
+  cand_t    [MAX_RANKS-1:0]                    page_cand;
+
+  // Mark banks with queued and audio work
+  always_comb begin
+    o_bank_busy = '0;
+    audio_bank = '0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      audio_valid[e] = i_q_valid[e] && i_q_entry[e].audio;
+      if (i_q_valid[e]) begin
+        o_bank_busy[rank_of(i_q_entry[e].rank)][i_q_entry[e].bank] = 1'b1;
+      end
+      if (audio_valid[e]) begin
+        audio_bank[rank_of(i_q_entry[e].rank)][i_q_entry[e].bank] = 1'b1;
+      end
+    end
+    if (i_new_valid) begin
+      o_bank_busy[rank_of(i_new_rank)][i_new_bank] = 1'b1;
+    end
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      rank_busy[r] = |o_bank_busy[r];
+      audio_rank[r] = |audio_bank[r];
+    end
+  end
+
+  // Compare entry banks pairwise
+  always_comb begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        same_bank[e][j] = i_q_valid[j]
+            && (rank_of(i_q_entry[e].rank) == rank_of(i_q_entry[j].rank))
+            && (i_q_entry[e].bank == i_q_entry[j].bank);
+      end
+    end
+  end
+
+  // Give each bank to its oldest audio entry. Only the owner and the entries
+  // it waits for may use the bank, so two audio entries with different rows
+  // on one bank cannot hold each other up.
+  always_comb begin
+    for (int a = 0; a < QUEUE_DEPTH; a++) begin
+      bank_owner[a] = audio_valid[a] && !(|(audio_valid & same_bank[a] & i_q_older[a]));
+    end
+  end
+
+  // Mark banks that a higher maintenance request must close
+  always_comb begin
+    block_high = '0;
+    block_low = '0;
+    for (int m = 0; m < NUM_MAINT; m++) begin
+      logic [NUM_BANKS-1:0] banks;
+      cls_e                 cls;
+      cls = maint_class(i_maint_req[m].prio);
+      banks = '0;
+      case (i_maint_req[m].cmd)
+        CMD_REFPB, CMD_PRE: banks = NUM_BANKS'(1) << i_maint_req[m].bank;
+        CMD_PREA, CMD_REFAB, CMD_SRE, CMD_PDE, CMD_MRW, CMD_MRR, CMD_ZQSTART, CMD_ZQLATCH: banks = '1;
+        default: banks = '0;
+      endcase
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        if (i_maint_req[m].valid && i_maint_req[m].cs[r]) begin
+          if (cls > CLS_AUDIO) begin
+            block_high[r] = block_high[r] | banks;
+          end
+          if (cls > CLS_AGED) begin
+            block_low[r] = block_low[r] | banks;
+          end
+        end
+      end
+    end
+  end
+
+  // Build one candidate per queue entry
+  always_comb begin
+    o_write_count = '0;
+    o_read_can_issue = 1'b0;
+    o_write_can_issue = 1'b0;
+    o_audio_read_can_issue = 1'b0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      // Port and read slot of the copy are not needed here
+      // verilator lint_off UNUSEDSIGNAL
+      q_entry_t             entry;
+      // verilator lint_on UNUSEDSIGNAL
+      logic [RANK_W-1:0]    rank;
+      phase_mask_t          legal_act;
+      phase_mask_t          legal_pre;
+      phase_mask_t          legal_rd16;
+      phase_mask_t          legal_rd32;
+      phase_mask_t          legal_wr16;
+      phase_mask_t          legal_wr32;
+      phase_mask_t          legal_mwr;
+      logic                 open;
+      logic                 deps_clear;
+      logic                 audio_class;
+      logic                 younger;
+      logic                 older_hit;
+      logic                 foreign_bank;
+      logic                 base_ok;
+      logic                 in_group;
+      logic                 col_ready;
+      logic                 half;
+      logic                 full64;
+      cand_t                cand;
+      entry = i_q_entry[e];
+      rank = rank_of(entry.rank);
+      legal_act = i_legal[rank].bank[entry.bank].act;
+      legal_pre = i_legal[rank].bank[entry.bank].pre;
+      legal_rd16 = i_legal[rank].bank[entry.bank].rd16;
+      legal_rd32 = i_legal[rank].bank[entry.bank].rd32;
+      legal_wr16 = i_legal[rank].bank[entry.bank].wr16;
+      legal_wr32 = i_legal[rank].bank[entry.bank].wr32;
+      legal_mwr = i_legal[rank].bank[entry.bank].mwr;
+      open = i_open[rank][entry.bank];
+      deps_clear = ~|i_q_dep[e];
+      audio_class = entry.audio || i_audio_class[e];
+      younger = |(audio_valid & i_q_older[e]);
+      foreign_bank = 1'b0;
+      for (int a = 0; a < QUEUE_DEPTH; a++) begin
+        foreign_bank = foreign_bank || (bank_owner[a] && same_bank[e][a] && (a != e) && !i_reach[a][e]);
+      end
+      older_hit = |(i_hit & same_bank[e] & i_q_older[e]);
+      in_group = (entry.write == i_write_group) || i_aged[e];
+      base_ok = i_q_valid[e] && !i_hold_queue && i_awake[rank]
+          && !(audio_class ? block_high[rank][entry.bank] : block_low[rank][entry.bank])
+          && !foreign_bank;
+      if (i_q_valid[e] && entry.write && deps_clear) begin
+        o_write_count = o_write_count + 1'b1;
+      end
+
+      // Column command of the entry
+      cand = '0;
+      cand.cmd.cs = rank_onehot(rank);
+      cand.cmd.bank = entry.bank;
+      cand.cmd.row = entry.row;
+      cand.cmd.col = entry.col;
+      cand.last = 1'b1;
+      full64 = entry.len64 && (entry.half_full == 2'b11);
+      half = entry.len64 ? i_half_done[e] : entry.addr[0];
+      col_ready = 1'b0;
+      if (entry.fwd) begin
+        cand.dp_op = DP_FWD;
+        cand.no_ca = 1'b1;
+        cand.cmd.cs = '0;
+        cand.cmd.bl32 = entry.len64;
+        cand.half = entry.len64 ? 1'b0 : half;
+        cand.legal = '1;
+        col_ready = i_fwd_ready && i_wslot_ready[entry.wslot];
+      end else if (!entry.write) begin
+        cand.dp_op = DP_RD;
+        cand.cmd.cmd = CMD_RD;
+        cand.cmd.bl32 = entry.len64;
+        cand.half = entry.len64 ? 1'b0 : half;
+        cand.legal = entry.len64 ? legal_rd32 : legal_rd16;
+        col_ready = !i_inflight_full;
+      end else if (full64) begin
+        cand.dp_op = DP_WR;
+        cand.cmd.cmd = CMD_WR;
+        cand.cmd.bl32 = 1'b1;
+        cand.legal = legal_wr32;
+        col_ready = i_wslot_ready[entry.wslot];
+      end else begin
+        cand.dp_op = entry.half_full[half] ? DP_WR : DP_MWR;
+        cand.cmd.cmd = entry.half_full[half] ? CMD_WR : CMD_MWR;
+        cand.legal = entry.half_full[half] ? legal_wr16 : legal_mwr;
+        cand.half = half;
+        cand.last = !entry.len64 || half;
+        if (entry.len64) begin
+          cand.cmd.col[4] = half;
+        end
+        col_ready = i_wslot_ready[entry.wslot];
+      end
+      cand.kind = KIND_COL;
+      cand.long_ca = 1'b1;
+
+      // Open, close or access the bank
+      if (entry.fwd) begin
+        cand.valid = base_ok && (entry.audio || !younger) && col_ready;
+        cand.cls = audio_class ? CLS_AUDIO : (i_aged[e] ? CLS_AGED : CLS_HIT);
+        can_issue[e] = 1'b0;
+      end else if (!open) begin
+        cand = '0;
+        cand.kind = KIND_ACT;
+        cand.act_like = 1'b1;
+        cand.long_ca = 1'b1;
+        cand.cmd.cmd = CMD_ACT;
+        cand.cmd.cs = rank_onehot(rank);
+        cand.cmd.bank = entry.bank;
+        cand.cmd.row = entry.row;
+        cand.legal = legal_act;
+        cand.valid = base_ok;
+        cand.cls = audio_class ? CLS_AUDIO : (i_aged[e] ? CLS_AGED : CLS_OTHER);
+        can_issue[e] = base_ok;
+      end else if (i_hit[e]) begin
+        cand.valid = base_ok && deps_clear && col_ready && (entry.audio || !younger)
+            && (audio_class || in_group);
+        cand.cls = audio_class ? CLS_AUDIO : (i_aged[e] ? CLS_AGED : CLS_HIT);
+        can_issue[e] = base_ok && deps_clear && col_ready && (entry.audio || !younger);
+      end else begin
+        cand = '0;
+        cand.kind = KIND_PRE;
+        cand.pre_like = 1'b1;
+        cand.cmd.cmd = CMD_PRE;
+        cand.cmd.cs = rank_onehot(rank);
+        cand.cmd.bank = entry.bank;
+        cand.legal = legal_pre;
+        cand.valid = base_ok && (audio_class || (!older_hit && in_group));
+        cand.cls = audio_class ? CLS_AUDIO : (i_aged[e] ? CLS_AGED : CLS_OTHER);
+        can_issue[e] = base_ok && (audio_class || !older_hit);
+      end
+      entry_cand[e] = cand;
+
+      // Collect issue readiness for grouping
+      if (can_issue[e] && !entry.fwd) begin
+        if (entry.write) begin
+          o_write_can_issue = 1'b1;
+        end else begin
+          o_read_can_issue = 1'b1;
+          if (entry.audio) begin
+            o_audio_read_can_issue = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Build one candidate per maintenance source
+  always_comb begin
+    for (int m = 0; m < NUM_MAINT; m++) begin
+      maint_req_t           req;
+      logic [MAX_RANKS-1:0] ranks;
+      logic [MAX_RANKS-1:0] open_ranks;
+      logic [RANK_W-1:0]    rank;
+      logic [RANK_W-1:0]    close_rank;
+      logic                 awake_ok;
+      logic                 low;
+      logic                 below_audio;
+      logic                 audio_block;
+      phase_mask_t          all_legal;
+      cand_t                cand;
+      req = i_maint_req[m];
+      ranks = req.cs & RANK_MASK;
+      rank = lowest_rank(ranks);
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        open_ranks[r] = ranks[r] && (|i_open[r]);
+      end
+      close_rank = lowest_rank(open_ranks);
+      awake_ok = ((ranks & ~i_awake) == '0);
+      // Queued work keeps lower requests from closing its banks, except while
+      // the queue is held and that work cannot drain
+      low = (maint_class(req.prio) < CLS_OTHER) && !i_hold_queue;
+      below_audio = (maint_class(req.prio) < CLS_AUDIO) && !i_hold_queue;
+      audio_block = (req.prio == MPRI_POSTPONED)
+          && (((req.cmd == CMD_REFAB) && (|(ranks & audio_rank)))
+          || ((req.cmd == CMD_REFPB) && audio_bank[rank][req.bank]));
+
+      // Combine the legal phases of every selected rank
+      all_legal = '1;
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        if (ranks[r]) begin
+          case (req.cmd)
+            CMD_REFAB:   all_legal = all_legal & i_legal[r].refab;
+            CMD_MRW:     all_legal = all_legal & i_legal[r].mrw;
+            CMD_MRR:     all_legal = all_legal & i_legal[r].mrr;
+            CMD_SRE:     all_legal = all_legal & i_legal[r].sre;
+            CMD_SRX:     all_legal = all_legal & i_legal[r].srx;
+            CMD_PDE:     all_legal = all_legal & i_legal[r].pde;
+            CMD_PDX:     all_legal = all_legal & i_legal[r].pdx;
+            CMD_ZQSTART: all_legal = all_legal & i_legal[r].zqstart;
+            CMD_ZQLATCH: all_legal = all_legal & i_legal[r].zqlatch;
+            CMD_PREA:    all_legal = all_legal & i_legal[r].prea;
+            default:     all_legal = all_legal;
+          endcase
+        end
+      end
+
+      cand = '0;
+      cand.cls = maint_class(req.prio);
+      cand.last = 1'b1;
+      cand.cmd.cmd = req.cmd;
+      cand.cmd.cs = ranks;
+      cand.cmd.bank = req.bank;
+      cand.cmd.mr_addr = req.mr_addr;
+      cand.cmd.mr_data = req.mr_data;
+      cand.kind = KIND_MISC;
+      cand.rank_level = 1'b1;
+      cand.long_ca = (ca_length(req.cmd) == 4);
+      cand.legal = all_legal;
+      cand.valid = req.valid && (ranks != '0) && !audio_block;
+      case (req.cmd)
+        CMD_REFPB, CMD_PRE: begin
+          cand.cmd.cs = rank_onehot(rank);
+          cand.rank_level = 1'b0;
+          cand.valid = cand.valid && awake_ok;
+          if (req.cmd == CMD_PRE) begin
+            cand.kind = KIND_PRE;
+            cand.pre_like = 1'b1;
+            cand.legal = i_legal[rank].bank[req.bank].pre;
+          end else if (i_open[rank][req.bank]) begin
+            cand.closing = 1'b1;
+            cand.kind = KIND_PRE;
+            cand.pre_like = 1'b1;
+            cand.cmd.cmd = CMD_PRE;
+            cand.long_ca = 1'b0;
+            cand.legal = i_legal[rank].bank[req.bank].pre;
+            cand.valid = cand.valid && !(low && o_bank_busy[rank][req.bank])
+                && !(below_audio && audio_bank[rank][req.bank]);
+          end else begin
+            cand.act_like = 1'b1;
+            cand.legal = i_legal[rank].bank[req.bank].refpb;
+          end
+        end
+        CMD_PREA: begin
+          cand.cmd.cs = rank_onehot(rank);
+          cand.kind = KIND_PRE;
+          cand.pre_like = 1'b1;
+          cand.valid = cand.valid && awake_ok;
+          cand.legal = i_legal[rank].prea;
+        end
+        CMD_REFAB, CMD_SRE, CMD_PDE, CMD_MRW, CMD_MRR, CMD_ZQSTART, CMD_ZQLATCH: begin
+          cand.valid = cand.valid && awake_ok;
+          if (open_ranks != '0) begin
+            cand.closing = 1'b1;
+            cand.kind = KIND_PRE;
+            cand.pre_like = 1'b1;
+            cand.cmd.cmd = CMD_PREA;
+            cand.cmd.cs = rank_onehot(close_rank);
+            cand.long_ca = 1'b0;
+            cand.legal = i_legal[close_rank].prea;
+            cand.valid = cand.valid && !(low && rank_busy[close_rank])
+                && !(below_audio && audio_rank[close_rank]);
+          end else if (req.cmd == CMD_MRR) begin
+            cand.kind = KIND_COL;
+            cand.dp_op = DP_MRR;
+            cand.valid = cand.valid && !i_inflight_full;
+          end
+        end
+        CMD_SRX, CMD_PDX: begin
+          cand.valid = cand.valid;
+        end
+        default: begin
+          cand.valid = 1'b0;
+        end
+      endcase
+      maint_cand[m] = cand;
+    end
+  end
+
+  // Build one page-close candidate per rank
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      logic [NUM_BANKS-1:0] want;
+      logic [BANK_W-1:0]    bank;
+      cand_t                cand;
+      bank = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        want[b] = i_page_want[r][b] && !audio_bank[r][b] && !block_low[r][b]
+            && (i_legal[r].bank[b].pre != '0);
+      end
+      for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+        if (want[b]) begin
+          bank = BANK_W'(b);
+        end
+      end
+      cand = '0;
+      cand.valid = (r < NUM_RANKS) && (|want) && !i_hold_queue && i_awake[r];
+      cand.cls = CLS_OTHER;
+      cand.kind = KIND_PRE;
+      cand.pre_like = 1'b1;
+      cand.last = 1'b1;
+      cand.legal = i_legal[r].bank[bank].pre;
+      cand.cmd.cmd = CMD_PRE;
+      cand.cmd.cs = rank_onehot(RANK_W'(r));
+      cand.cmd.bank = bank;
+      page_cand[r] = cand;
+    end
+  end
+
+  assign o_cand = {page_cand, maint_cand, entry_cand};
+
+endmodule
