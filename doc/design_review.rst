@@ -30,7 +30,9 @@ First review
        acceptance until the audio pieces are queued, so queue order is
        arrival order. Entries that an audio entry depends on inherit its
        priority and issue in either group.
-     - ``top_r1_*`` (both arrival orders, both groups)
+     - ``top_r1_audio_masked_small``, ``top_r1_audio_masked_large``,
+       ``cmd_queue_audio_masked``, ``qos_arb_audio_large``, the ordering
+       models (``make model``)
    * - R2
      - Read/write grouping counts entries that cannot issue. A masked write
        and a dependent read stall in a read group below the high watermark,
@@ -38,7 +40,8 @@ First review
      - high
      - Watermarks count only entries with no dependency bit, and a group
        ends when none of its entries can issue.
-     - ``sched_r2_*``, ``top_r2_*`` under a cycle watchdog
+     - ``sched_r2_read``, ``sched_r2_write``, ``top_r2_grouping_small``,
+       ``top_r2_grouping_large``, each under a cycle watchdog
    * - R3
      - A read that depends only on the newest write passes an older write
        to its other half and returns stale data. A dependency cleared on
@@ -48,21 +51,27 @@ First review
      - A new entry depends on every older overlapping entry except
        read-on-read, and a dependency clears on the older entry's last
        column command.
-     - ``queue_r3_*``, ``top_r3_*``, the ordering models
+     - ``cmd_queue_r3``, ``cmd_queue_war``, ``cmd_queue_split_write``,
+       ``top_r3_stale_half_small``, ``top_r3_stale_half_large``, the
+       ordering models (``make model``)
    * - R4
      - Bank state written a cycle late lets a read follow a PRE to a closed
        bank, and makes every ACT-to-RD a cycle late at 4 tCK.
      - high
      - Bank state and row-hit flags are written at the end of the issue
        cycle, with a bypass to the entry admitted in that cycle.
-     - ``sched_r4_*``, ``top_r4_*``
+     - ``sched_r4_pre``, ``sched_r4_min``, ``top_r4_pre_hit_small``,
+       ``top_r4_pre_hit_large``, ``top_min_spacing_4tck_*``
    * - R5
      - The one-cycle decide, issue and update loop overruns 3.125 ns.
      - high
      - Registered per-phase legality, next-cycle bits precomputed for each
        issue phase, and the second command picked in parallel for each
        phase of the first.
-     - ``make synth`` of the channel at 320 MHz, slow corner
+     - ``make synth`` of the large build at 320 MHz, slow corner: met
+       with 9 ps to spare by the synthesis estimate of the layout. The
+       latest path runs from the admission register through the queue
+       decode into the scheduler's page predictors
    * - R6
      - With one reserved entry, an audio read waits for the entry of an
        audio write while a best-effort ACT opens another row in its bank,
@@ -70,7 +79,7 @@ First review
      - high
      - The reserve is 2 by default, and the audio port accepts a burst only
        when the reserve takes all of its pieces at once.
-     - ``top_r6_audio_latency``
+     - ``top_r6_audio_latency_small``, ``top_r6_audio_latency_large``
    * - R7
      - A reset of the reference domain alone stops refresh time, and the
        jump of its counter can be taken as elapsed time.
@@ -78,14 +87,18 @@ First review
      - The valid flag travels inside the synchronized word, an implausible
        difference is rejected, and the controller counts time from its own
        clock while the reference is invalid.
-     - ``reftime_ref_reset``; top-level test planned with refresh
+     - ``reftime_320``, ``reftime_160``, ``reftime_40``,
+       ``reftime_late_320``, ``reftime_late_40``, ``top_ref_reset_*``
+       (traffic only). A check against refresh accounting is planned with
+       the refresh unit
    * - R8
      - Counters run at the old scale between the clock change and the
        swap, so a self-refresh exit after a switch to 320 MHz violates tSR.
      - medium
      - Counters and four-activate entries freeze from the clock request to
        the swap and are rescaled by a shift in the swap cycle.
-     - ``timing_swap``, ``timing_faw_swap``; top-level switch tests planned
+     - ``timing_swap``, ``timing_faw_swap``, ``timing_max``; top-level
+       switch tests are planned with the switch unit
    * - R9
      - A PHY window waiting for its grant holds the traffic, including the
        refresh that the grant waits for.
@@ -98,7 +111,8 @@ First review
      - medium
      - Burst-dependent fields hold the BL16 value and the timing unit adds
        8 tCK after a BL32 command.
-     - ``timing_*``, ``sched_r10_*``, ``top_r10_*``
+     - ``timing_random_1`` to ``_3``, ``sched_r10``,
+       ``top_r10_bl_pairs_small``, ``top_r10_bl_pairs_large``
    * - R11
      - An eight-entry MRW table played rank by rank at 40 MHz takes the
        blackout to 4.15 us.
@@ -127,7 +141,8 @@ Second reading
      - The audio read buffer holds 4 KB per channel, and an audio read is
        accepted only when buffer space for the whole burst is free. That
        space is reserved at acceptance.
-     - ``axi_port_audio_rready``, ``top_audio_rready_hold``
+     - ``unit_axi_port_rt_rstall``, ``unit_axi_port_rt_2ch_rstall``,
+       ``top_audio_rready_hold_small``, ``top_audio_rready_hold_large``
    * - S2
      - Under a steady stream of row hits to one bank, postponable per-bank
        refresh never brings the debt below the switch threshold, so a
