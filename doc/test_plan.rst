@@ -404,3 +404,58 @@ Not covered yet
 * Refresh, power states, the operating-point switch (R8, R11), the
   refresh accounting across a reset of the reference domain alone (R7)
   and PHY windows (R9), which wait for their units.
+
+Planned cases
+-------------
+
+These cases wait for the units that they exercise. Each is a directed
+top-level test with a cycle watchdog, and the rule that it checks is already
+in the design specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+     - expected
+   * - switch under a stream of row hits (review S2)
+     - per-bank refresh at 0.25x, postponement limit 64, a switch requested
+       while one port streams row hits to bank 0
+     - the refresh debt falls below the switch threshold and the switch
+       starts within a bound
+   * - audio read before an update window (review S3)
+     - PHY update requested with the debt four units above the window
+       threshold, an audio read one cycle later
+     - the read completes within 150 cycles, and no postponable refresh
+       starts ahead of it
+   * - PHY master window inside a switch (review S4)
+     - PHY master requests of 0.3 us and 7 us pending at a switch into
+       40 MHz, the audio DMA running
+     - blackout at most 4 us, the long window flagged as a PHY error, no
+       audio underrun
+   * - controller reset away from the boot point (review S5)
+     - reset of the controller domain alone while 320 MHz is in force and
+       the boot point is 40 MHz
+     - clock generator and PHY are taken to the boot point before the first
+       DRAM command, and the device model reports no violation
+   * - short self-refresh periods (review S6)
+     - repeated wake-ups of one read between self-refresh periods, and
+       back-to-back switches through self-refresh
+     - a full round of refresh between every exit and the next entry
+   * - switch with refresh debt at its limit and an audio burst pending
+     - debt at the postponement limit, audio reads queued, switch started
+     - debt paid before the drain, no audio underrun, blackout at most 4 us
+   * - audio request in the cycle of self-refresh entry
+     - an audio AR in the cycle in which SRE issues
+     - the entry completes, the exit starts as soon as tSR allows
+   * - write and read of one address queued across a switch
+     - a write and a read of the same 64 bytes accepted just before a
+       switch
+     - the read returns the written data
+   * - four-activate window across the timing swap
+     - four ACTs just before a switch, the fifth just after
+     - the window holds in real time (unit test ``timing_faw_swap`` covers
+       the timing unit alone)
+   * - per-bank refresh due on the bank holding the audio page
+     - per-bank refresh at its postponement limit on the audio entry's bank
+     - the audio latency stays within its bound
