@@ -306,6 +306,17 @@ A RD or MRR is decided only while ``i_inflight_full`` is low. A WR, MWR or
 FWD is decided only when its ``wslot`` is ready (``i_wslot_ready``). A FWD is
 decided only while ``i_fwd_ready`` is set.
 
+Read beats go ahead of FWD beats on ``o_rret``, so the scheduler keeps
+return cycles free for every FWD. A FWD of ``N`` beats (2 for BL16, 4 for
+BL32) holds every RD and MRR decision for ``N`` cycles after the last cycle
+in which earlier RD or MRR data holds the data bus (in decision time, phase
+``p`` plus 8 tCK for BL16 or 16 tCK for BL32), or after the hold of an
+earlier FWD, whichever ends later. The data of the next read then starts at
+least ``4N`` tCK after the end of the read data before it. While the write data
+buffer's read port is free, the last beat of a FWD leaves on ``o_rret``
+within ``16 + ceil(rddata / 4)`` cycles of its decision. FWD decisions keep
+their priority.
+
 Datapath
 ~~~~~~~~
 

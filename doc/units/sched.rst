@@ -118,7 +118,8 @@ Each queue entry offers exactly one command, chosen from its bank state:
   the datapath returns two or four beats from them.
 
 A RD needs ``i_inflight_full`` low, a WR, MWR or FWD needs its write slot
-ready, and a FWD also needs ``i_fwd_ready``.
+ready, and a FWD also needs ``i_fwd_ready``. A RD or MRR also waits while a
+FWD holds the return path, as described under forward return cycles.
 
 Each maintenance source offers its request, or the precharge that the request
 needs first. REFPB needs its bank closed, and REFAB, SRE, PDE, MRW, MRR,
@@ -223,15 +224,53 @@ maintenance request or a missing datapath resource. Timing is not part of
 this, so a group is not ended by an entry waiting for a counter. FWD entries
 belong to neither group.
 
+Forward return cycles
+---------------------
+
+The datapath sends a read beat on ``o_rret`` ahead of a FWD beat, so the
+scheduler leaves a gap in the read data for every FWD. Two registers hold
+this state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - meaning
+   * - ``read_busy_r``
+     - cycles after the current one in which the last RD or MRR still holds
+       the data bus, in decision time (0 to 4)
+   * - ``fwd_hold_r``
+     - cycles, starting with the current one, in which no RD or MRR is decided
+
+A RD or MRR decided at phase ``p`` sets ``read_busy_r`` to
+``ceil((p + L - 4) / 4)``, where ``L`` is 8 tCK for BL16 (and MRR) and 16 tCK
+for BL32. A FWD of ``N`` beats (2 for BL16, 4 for BL32) sets ``fwd_hold_r`` to
+``N`` plus the larger of the cycles left in ``read_busy_r`` and in
+``fwd_hold_r``. Both count down by one every cycle.
+
+The next read's data therefore starts at least ``4N`` tCK after the end of
+the read data before it, which leaves at least ``N`` cycles without a read
+beat on ``o_rret``. These cycles come at least five cycles after the FWD is
+decided, when its beats are already buffered. With the write data buffer's
+read port free, the last beat of a FWD leaves within ``16 + ceil(rddata / 4)``
+cycles of its decision, including the wait behind an earlier FWD.
+
+A held read still counts as able to issue for read/write grouping, so a hold
+never ends a read group. FWD candidates keep their class, so an audio FWD is
+decided as before. An audio RD can wait behind the hold of an older FWD,
+because only FWDs older than the audio entry are decided while it is queued.
+
 Page policy
 -----------
 
 Each bank has a two-bit predictor, reset to weakly open. It moves toward open
 on a column operation to a row that already had one since its ACT, and on an
 ACT that reopens the row the page policy closed last. It moves toward closed
-on a precharge made for a queue entry that needs another row. After a column
-operation, once no queued entry uses the bank, the bank is closed at once if
-the predictor says closed, or after ``page_idle`` cycles without a column
+on a precharge made for a queue entry that needs another row. The events are
+registered per bank in their decision cycle, and the predictor moves in the
+next cycle, one cycle later than the bank state. After a column operation,
+once no queued entry uses the bank, the bank is closed at once if the
+predictor says closed, or after ``page_idle`` cycles without a column
 operation if it says open. There is no auto-precharge.
 
 Placement
@@ -279,8 +318,15 @@ The decision loop closes in one cycle. Its path is:
 Synthesis of the scheduler alone, two-rank build, at the ASAP7 slow corner,
 gives about 24,700 cells (1,063 registers) and meets the 3,125 ps clock by
 9 ps in its estimate of the layout, with 600 ps of input and output delay on
-every port. The latest path runs from ``i_q_entry`` to ``o_dp_cmd``. The
-channel has not been synthesized as a whole with the scheduler in it.
+every port. The latest path runs from ``i_q_entry`` to ``o_dp_cmd``. That
+run predates the forward return rule and the registered predictor events.
+
+Synthesis of the whole large build meets the clock with 1 ps to spare in its
+estimate of the layout. The latest path runs from the arbiter's admission
+register through the same-cycle hit bypass into an entry's hit flag
+(``u_entry.hit_r``). Before the predictor events were registered, the
+predictor update ended the latest path and the clock was missed by 22 ps
+with the forward return rule in place.
 
 The costs in cycles are:
 
@@ -314,7 +360,8 @@ be decided in the next cycle.
 Assertions
 ----------
 
-The assertions sit at the end of ``bsl_sched`` inside ``ifndef SYNTHESIS``.
+The assertions sit at the end of ``bsl_sched`` and ``bsl_sched_bank`` inside
+``ifndef SYNTHESIS``.
 
 .. list-table::
    :header-rows: 1
@@ -340,6 +387,12 @@ The assertions sit at the end of ``bsl_sched`` inside ``ifndef SYNTHESIS``.
      - no chip select above the build's rank count
    * - ``a_audio_younger``, ``a_audio_bank``
      - the audio rule for every entry
+   * - ``a_predict_one_event``
+     - at most one predictor event per bank and cycle (in ``bsl_sched_bank``)
+   * - ``a_fwd_return``
+     - no RD or MRR while ``fwd_hold_r`` is set
+   * - ``a_fwd_hold_range``
+     - ``fwd_hold_r`` stays low enough that the next FWD cannot wrap it
 
 Testbench
 ---------
@@ -378,6 +431,12 @@ The checks come from the specification, not from the RTL:
   column, last flag, slots) and its datapath readiness.
 * The audio rule as stated above, and no ``MPRI_POSTPONED`` refresh acknowledged
   on an audio entry's rank or bank.
+* No RD or MRR inside the hold of a FWD, from the testbench's own copy of the
+  forward return rule. A return path model places each RD's beats on
+  ``o_rret`` from ``rddata`` and sends FWD beats in order in the free cycles,
+  from four cycles after the decision. It reports the longest time from a
+  FWD's decision to its last beat, and fails a FWD that takes longer than
+  ``+fwd_bound`` cycles.
 * Every acknowledgement matches a decided command, and every maintenance
   command has one.
 * ``o_status`` matches the queue and bank state of the previous cycle.
@@ -427,6 +486,9 @@ testbench builds under Verilator 5.052.
    * - ``sched_reset``
      - a reset with a full queue in mid-traffic, and an admission in the first
        cycle after it
+   * - ``sched_fwd_starve``
+     - BL32 reads at ``ccd`` that fill the return path, with 28 FWDs of both
+       lengths, each bounded to 26 cycles (``16 + ceil(rddata / 4)``)
    * - ``sched_stub_random``
      - ``sched_random`` against the testbench's own behavioral timing unit
 
@@ -476,6 +538,9 @@ In the simulator they are:
    * - ``sched_r4_pre``
      - PRE of a row with a queued hit, every one checked against the bank state
      - 10
+   * - ``sched_fwd_starve``
+     - longest time from a FWD decision to its last beat
+     - 19 cycles
 
 Known limits
 ------------
@@ -485,6 +550,10 @@ Known limits
 * A maintenance request below the other class that needs a busy bank or rank
   waits until no queued entry uses it. Under unbroken traffic on one rank,
   power-down entry, ZQ and MRR at background priority wait for a gap.
+* A FWD holds every RD and MRR for its return cycles. An unbroken stream of
+  best-effort FWDs could hold best-effort reads for as long as it lasts.
+  Audio reads are not affected, because no FWD younger than a queued audio
+  entry is decided.
 * The timing figure above is an estimate for the scheduler alone, before
   placement. The paths into the timing unit's counters and the queue's free
   list, which follow ``o_issue`` and ``o_retire_*``, are not in it.

@@ -43,6 +43,8 @@ module bsl_sched
 );
 
   localparam logic [MAX_RANKS-1:0] RANK_MASK = MAX_RANKS'((1 << NUM_RANKS) - 1);
+  localparam int BUSY_W = 3;
+  localparam int HOLD_W = 5;
 
   // Queue and arbiter settings that the scheduler does not use
   logic unused_cfg;
@@ -85,6 +87,10 @@ module bsl_sched
   dfi_cmd_t    [NUM_PHASES-1:0]                          dfi_nxt;
   chan_status_t                                          status_r;
   chan_status_t                                          status_nxt;
+  logic        [BUSY_W-1:0]                              read_busy_r;
+  logic        [BUSY_W-1:0]                              read_busy_nxt;
+  logic        [HOLD_W-1:0]                              fwd_hold_r;
+  logic        [HOLD_W-1:0]                              fwd_hold_nxt;
 
   bsl_sched_cand #(
     .NUM_RANKS(NUM_RANKS)
@@ -109,6 +115,7 @@ module bsl_sched
     .i_wslot_ready         (i_wslot_ready),
     .i_inflight_full       (i_inflight_full),
     .i_fwd_ready           (i_fwd_ready),
+    .i_read_hold           (fwd_hold_r != '0),
     .i_hold_queue          (i_hold_queue),
     .i_maint_req           (i_maint_req),
     .o_cand                (cand),
@@ -241,6 +248,27 @@ module bsl_sched
     end
   end
 
+  // Reserve return cycles for a forward
+  //
+  // Hold RD and MRR for N cycles past the last read data and any earlier hold.
+  // Read beats win the return path, and a FWD would otherwise never get out.
+  always_comb begin
+    logic [BUSY_W-1:0] busy_left;
+    logic [HOLD_W-1:0] hold_left;
+    logic [HOLD_W-1:0] hold_base;
+    busy_left = (read_busy_r != '0) ? read_busy_r - 1'b1 : '0;
+    hold_left = (fwd_hold_r != '0) ? fwd_hold_r - 1'b1 : '0;
+    hold_base = (HOLD_W'(busy_left) > hold_left) ? HOLD_W'(busy_left) : hold_left;
+    read_busy_nxt = busy_left;
+    fwd_hold_nxt = hold_left;
+    if (o_dp_cmd.op inside {DP_RD, DP_MRR}) begin
+      read_busy_nxt = burst_cycles(o_dp_cmd.phase, o_dp_cmd.bl32);
+    end
+    if (o_dp_cmd.op == DP_FWD) begin
+      fwd_hold_nxt = hold_base + (o_dp_cmd.bl32 ? HOLD_W'(4) : HOLD_W'(2));
+    end
+  end
+
   // Place decided commands on their phases
   always_comb begin
     for (int p = 0; p < NUM_PHASES; p++) begin
@@ -279,6 +307,8 @@ module bsl_sched
       status_r <= '0;
       status_r.queue_empty <= 1'b1;
       status_r.banks_closed <= '1;
+      read_busy_r <= '0;
+      fwd_hold_r <= '0;
       for (int s = 0; s < DECISION_TO_DFI; s++) begin
         for (int p = 0; p < NUM_PHASES; p++) begin
           dfi_r[s][p] <= '0;
@@ -289,6 +319,8 @@ module bsl_sched
       write_group_r <= write_group_nxt;
       spill_r <= spill_nxt;
       status_r <= status_nxt;
+      read_busy_r <= read_busy_nxt;
+      fwd_hold_r <= fwd_hold_nxt;
       dfi_r[0] <= dfi_nxt;
       for (int s = 1; s < DECISION_TO_DFI; s++) begin
         dfi_r[s] <= dfi_r[s-1];
@@ -360,6 +392,10 @@ module bsl_sched
       !((|first) && (|second) && (first_cand.kind == KIND_COL) && (second_cand.kind == KIND_COL)));
   a_retire_ok: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_retire_valid |-> (i_q_valid[o_retire_idx] && (i_q_dep[o_retire_idx] == '0)));
+  a_fwd_return: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_dp_cmd.op inside {DP_RD, DP_MRR}) |-> (fwd_hold_r == '0));
+  a_fwd_hold_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fwd_hold_r <= HOLD_W'(27));
   a_no_ghost_rank: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((o_issue[0].cmd.cs & ~RANK_MASK) == '0 || !o_issue[0].valid)
       && ((o_issue[1].cmd.cs & ~RANK_MASK) == '0 || !o_issue[1].valid));

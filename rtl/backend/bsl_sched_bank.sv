@@ -36,6 +36,10 @@ module bsl_sched_bank
   logic [MAX_RANKS-1:0][NUM_BANKS-1:0]             page_closed_nxt;
   logic [MAX_RANKS-1:0][NUM_BANKS-1:0][1:0]        predict_r;
   logic [MAX_RANKS-1:0][NUM_BANKS-1:0][1:0]        predict_nxt;
+  logic [MAX_RANKS-1:0][NUM_BANKS-1:0]             predict_up_r;
+  logic [MAX_RANKS-1:0][NUM_BANKS-1:0]             predict_up_nxt;
+  logic [MAX_RANKS-1:0][NUM_BANKS-1:0]             predict_down_r;
+  logic [MAX_RANKS-1:0][NUM_BANKS-1:0]             predict_down_nxt;
   logic [MAX_RANKS-1:0][NUM_BANKS-1:0][7:0]        idle_r;
   logic [MAX_RANKS-1:0][NUM_BANKS-1:0][7:0]        idle_nxt;
   logic [MAX_RANKS-1:0]                            asleep_r;
@@ -47,7 +51,8 @@ module bsl_sched_bank
     row_nxt = row_r;
     used_nxt = used_r;
     page_closed_nxt = page_closed_r;
-    predict_nxt = predict_r;
+    predict_up_nxt = '0;
+    predict_down_nxt = '0;
     asleep_nxt = asleep_r;
 
     // Count idle cycles of every used open bank
@@ -67,16 +72,15 @@ module bsl_sched_bank
                 row_nxt[r][i_cand[k].cmd.bank] = i_cand[k].cmd.row;
                 used_nxt[r][i_cand[k].cmd.bank] = 1'b0;
                 page_closed_nxt[r][i_cand[k].cmd.bank] = 1'b0;
-                if ((k < QUEUE_DEPTH) && i_row_match[k] && page_closed_r[r][i_cand[k].cmd.bank]
-                    && (predict_r[r][i_cand[k].cmd.bank] != 2'b11)) begin
-                  predict_nxt[r][i_cand[k].cmd.bank] = predict_r[r][i_cand[k].cmd.bank] + 2'd1;
+                if ((k < QUEUE_DEPTH) && i_row_match[k] && page_closed_r[r][i_cand[k].cmd.bank]) begin
+                  predict_up_nxt[r][i_cand[k].cmd.bank] = 1'b1;
                 end
               end
               CMD_PRE: begin
                 open_nxt[r][i_cand[k].cmd.bank] = 1'b0;
                 page_closed_nxt[r][i_cand[k].cmd.bank] = (k >= PAGE_BASE);
-                if ((k < QUEUE_DEPTH) && (predict_r[r][i_cand[k].cmd.bank] != 2'b00)) begin
-                  predict_nxt[r][i_cand[k].cmd.bank] = predict_r[r][i_cand[k].cmd.bank] - 2'd1;
+                if (k < QUEUE_DEPTH) begin
+                  predict_down_nxt[r][i_cand[k].cmd.bank] = 1'b1;
                 end
               end
               CMD_PREA: begin
@@ -86,8 +90,8 @@ module bsl_sched_bank
               CMD_RD, CMD_WR, CMD_MWR: begin
                 used_nxt[r][i_cand[k].cmd.bank] = 1'b1;
                 idle_nxt[r][i_cand[k].cmd.bank] = '0;
-                if (used_r[r][i_cand[k].cmd.bank] && (predict_r[r][i_cand[k].cmd.bank] != 2'b11)) begin
-                  predict_nxt[r][i_cand[k].cmd.bank] = predict_r[r][i_cand[k].cmd.bank] + 2'd1;
+                if (used_r[r][i_cand[k].cmd.bank]) begin
+                  predict_up_nxt[r][i_cand[k].cmd.bank] = 1'b1;
                 end
               end
               CMD_SRE, CMD_PDE: asleep_nxt[r] = 1'b1;
@@ -101,6 +105,25 @@ module bsl_sched_bank
     end
   end
 
+  // Move the predictors a cycle after their events
+  //
+  // The events are registered first because the predictor update was the end
+  // of the decision loop's longest path. The page policy sees each step one
+  // cycle late.
+  always_comb begin
+    predict_nxt = predict_r;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (predict_up_r[r][b] && (predict_r[r][b] != 2'b11)) begin
+          predict_nxt[r][b] = predict_r[r][b] + 2'd1;
+        end
+        if (predict_down_r[r][b] && (predict_r[r][b] != 2'b00)) begin
+          predict_nxt[r][b] = predict_r[r][b] - 2'd1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_r <= '0;
@@ -108,6 +131,8 @@ module bsl_sched_bank
       used_r <= '0;
       page_closed_r <= '0;
       predict_r <= {(MAX_RANKS * NUM_BANKS) {PREDICT_RESET}};
+      predict_up_r <= '0;
+      predict_down_r <= '0;
       idle_r <= '0;
       asleep_r <= '0;
     end else begin
@@ -116,6 +141,8 @@ module bsl_sched_bank
       used_r <= used_nxt;
       page_closed_r <= page_closed_nxt;
       predict_r <= predict_nxt;
+      predict_up_r <= predict_up_nxt;
+      predict_down_r <= predict_down_nxt;
       idle_r <= idle_nxt;
       asleep_r <= asleep_nxt;
     end
@@ -135,5 +162,11 @@ module bsl_sched_bank
   assign o_open = open_r;
   assign o_open_nxt = open_nxt;
   assign o_row = row_r;
+
+`ifndef SYNTHESIS
+  // Assertions
+  a_predict_one_event: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (predict_up_r & predict_down_r) == '0);
+`endif
 
 endmodule

@@ -31,6 +31,7 @@ module bsl_sched_cand
   input  logic        [WDB_SLOTS-1:0]                    i_wslot_ready,
   input  logic                                           i_inflight_full,
   input  logic                                           i_fwd_ready,
+  input  logic                                           i_read_hold,
   input  logic                                           i_hold_queue,
   input  maint_req_t  [NUM_MAINT-1:0]                    i_maint_req,
 
@@ -172,6 +173,7 @@ module bsl_sched_cand
       logic                 base_ok;
       logic                 in_group;
       logic                 col_ready;
+      logic                 held;
       logic                 half;
       logic                 full64;
       cand_t                cand;
@@ -211,6 +213,7 @@ module bsl_sched_cand
       full64 = entry.len64 && (entry.half_full == 2'b11);
       half = entry.len64 ? i_half_done[e] : entry.addr[0];
       col_ready = 1'b0;
+      held = 1'b0;
       if (entry.fwd) begin
         cand.dp_op = DP_FWD;
         cand.no_ca = 1'b1;
@@ -226,6 +229,7 @@ module bsl_sched_cand
         cand.half = entry.len64 ? 1'b0 : half;
         cand.legal = entry.len64 ? legal_rd32 : legal_rd16;
         col_ready = !i_inflight_full;
+        held = i_read_hold;
       end else if (full64) begin
         cand.dp_op = DP_WR;
         cand.cmd.cmd = CMD_WR;
@@ -265,7 +269,8 @@ module bsl_sched_cand
         cand.cls = audio_class ? CLS_AUDIO : (i_aged[e] ? CLS_AGED : CLS_OTHER);
         can_issue[e] = base_ok;
       end else if (i_hit[e]) begin
-        cand.valid = base_ok && deps_clear && col_ready && (entry.audio || !younger)
+        // A read held for a forward still counts as ready for grouping
+        cand.valid = base_ok && deps_clear && col_ready && !held && (entry.audio || !younger)
             && (audio_class || in_group);
         cand.cls = audio_class ? CLS_AUDIO : (i_aged[e] ? CLS_AGED : CLS_HIT);
         can_issue[e] = base_ok && deps_clear && col_ready && (entry.audio || !younger);
@@ -405,7 +410,7 @@ module bsl_sched_cand
           end else if (req.cmd == CMD_MRR) begin
             cand.kind = KIND_COL;
             cand.dp_op = DP_MRR;
-            cand.valid = cand.valid && !i_inflight_full;
+            cand.valid = cand.valid && !i_inflight_full && !i_read_hold;
           end
         end
         CMD_SRX, CMD_PDX: begin

@@ -71,4 +71,12 @@ package bsl_sched_pkg;
     return (finish > 3'd4) ? PHASE_W'(finish - 3'd4) : '0;
   endfunction
 
+  // Cycles after the decision cycle in which a read burst started at phase p
+  // still holds the data bus (BL16 is 8 tCK, BL32 is 16 tCK)
+  function automatic logic [2:0] burst_cycles(logic [PHASE_W-1:0] phase, logic bl32);
+    logic [4:0] finish;
+    finish = {3'b000, phase} + (bl32 ? 5'd16 : 5'd8);
+    return 3'((finish - 5'd1) >> 2);
+  endfunction
+
 endpackage

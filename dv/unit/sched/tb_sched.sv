@@ -200,6 +200,18 @@ module tb_sched
   bit        prev_wslot_ready[WDB_SLOTS];
   bit [QUEUE_DEPTH-1:0] prev_dep[QUEUE_DEPTH];
 
+  // Return path model
+  int        rm_busy;
+  int        rm_hold;
+  int        rm_hold_prev;
+  bit        rm_read[longint];
+  longint    rm_beat_ready[$];
+  longint    rm_beat_start[$];
+  bit        rm_beat_last[$];
+  int        fwd_bound;
+  int        fwd_done;
+  longint    fwd_longest;
+
   function automatic void fail(string msg);
     errors++;
     $error("cycle %0d: %s", cycle, msg);
@@ -517,6 +529,7 @@ module tb_sched
       if (op == DP_RD && inflight_full) fail("read issued while the in-flight tracker is full");
       if (op inside {DP_WR, DP_MWR, DP_FWD} && !wslot_ready[x.wslot]) fail("write slot not ready");
       if (op == DP_FWD && !fwd_ready) fail("forward issued while not ready");
+      if (op == DP_RD && rm_hold != 0) fail("read decided in a cycle held for a forward");
       if (op != DP_FWD) begin
         slot = -1;
         for (int s = 0; s < 2; s++) begin
@@ -624,6 +637,7 @@ module tb_sched
           end
         end
         if (mm_req[m].cmd == CMD_MRR && dp_cmd.op != DP_MRR) fail("MRR without its datapath operation");
+        if (mm_req[m].cmd == CMD_MRR && rm_hold != 0) fail("MRR decided in a cycle held for a forward");
         if (!found) fail($sformatf("acknowledge of source %0d without its command", m));
         if (mm_req[m].prio == MPRI_POSTPONED && mm_req[m].cmd inside {CMD_REFAB, CMD_REFPB}) begin
           int r;
@@ -694,7 +708,7 @@ module tb_sched
           end
           candidate = prev_valid[col_entry] && prev_dep[col_entry] == 0
               && (x.audio || (!writes_seen && !younger && !prev_audio_bank[r][b]))
-              && (x.write ? prev_wslot_ready[x.wslot] : !prev_inflight_full);
+              && (x.write ? prev_wslot_ready[x.wslot] : (!prev_inflight_full && rm_hold_prev == 0));
         end
         if (candidate) begin
           longint e;
@@ -758,6 +772,9 @@ module tb_sched
         end
       end
     end
+
+    // Return cycles of reads and forwards
+    step_return_model();
 
     // Half-sent writes and retirement
     if (dp_cmd.op inside {DP_WR, DP_MWR} && !retire_valid) begin
@@ -971,6 +988,80 @@ module tb_sched
     idx = n;
   endtask
 
+  // Hold reads behind a forward and track return cycles
+  task automatic step_return_model();
+    int busy_left;
+    int hold_left;
+    int beats;
+    busy_left = (rm_busy > 0) ? rm_busy - 1 : 0;
+    hold_left = (rm_hold > 0) ? rm_hold - 1 : 0;
+    rm_hold_prev = rm_hold;
+    rm_busy = busy_left;
+    rm_hold = hold_left;
+    beats = dp_cmd.bl32 ? 4 : 2;
+
+    // Mark the return cycles of a read
+    if (dp_cmd.op inside {DP_RD, DP_MRR}) begin
+      int     finish;
+      longint first_tck;
+      finish = int'(dp_cmd.phase) + 4 * beats;
+      rm_busy = (finish - NUM_PHASES + NUM_PHASES - 1) / NUM_PHASES;
+      first_tck = 4 * (cycle + PIPE) + longint'(dp_cmd.phase) + longint'(timing.rddata);
+      if (dp_cmd.op == DP_RD) begin
+        for (int j = 0; j < beats; j++) rm_read[(first_tck + 4 * j + 3) / 4 + 2] = 1'b1;
+      end
+    end
+
+    // Queue the beats of a forward
+    if (dp_cmd.op == DP_FWD) begin
+      rm_hold = ((busy_left > hold_left) ? busy_left : hold_left) + beats;
+      for (int j = 0; j < beats; j++) begin
+        rm_beat_ready.push_back(cycle + 4 + j);
+        rm_beat_start.push_back(cycle);
+        rm_beat_last.push_back(j == beats - 1);
+      end
+    end
+
+    // Send one beat on the return path
+    if (!rm_read.exists(cycle) && rm_beat_ready.size() > 0 && rm_beat_ready[0] <= cycle) begin
+      longint took;
+      took = cycle - rm_beat_start[0];
+      if (rm_beat_last[0]) begin
+        fwd_done++;
+        if (took > fwd_longest) fwd_longest = took;
+        if (fwd_bound > 0 && took > fwd_bound) begin
+          fail($sformatf("forward decided in cycle %0d returned its last beat after %0d cycles",
+                         rm_beat_start[0], took));
+        end
+      end
+      void'(rm_beat_ready.pop_front());
+      void'(rm_beat_start.pop_front());
+      void'(rm_beat_last.pop_front());
+    end
+    if (rm_read.exists(cycle)) rm_read.delete(cycle);
+
+    // Fail a forward that is still waiting past its bound
+    if (fwd_bound > 0 && rm_beat_start.size() > 0 && cycle - rm_beat_start[0] > fwd_bound) begin
+      fail($sformatf("forward decided in cycle %0d still waits for the return path", rm_beat_start[0]));
+      while (rm_beat_start.size() > 0 && cycle - rm_beat_start[0] > fwd_bound) begin
+        void'(rm_beat_ready.pop_front());
+        void'(rm_beat_start.pop_front());
+        void'(rm_beat_last.pop_front());
+      end
+    end
+  endtask
+
+  // Start the return path model empty
+  task automatic clear_return_model();
+    rm_busy = 0;
+    rm_hold = 0;
+    rm_hold_prev = 0;
+    rm_read.delete();
+    rm_beat_ready.delete();
+    rm_beat_start.delete();
+    rm_beat_last.delete();
+  endtask
+
   // Print the models and the candidates when something hangs
   task automatic dump_state();
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
@@ -1098,6 +1189,7 @@ module tb_sched
     prev_audio_queued = 1'b0;
     dec_hist = new(timing, NUM_RANKS);
     dfi_hist = new(timing, NUM_RANKS);
+    clear_return_model();
     repeat (2) @(posedge i_clk);
     i_rst_n <= 1'b1;
     @(posedge i_clk);
@@ -1190,6 +1282,18 @@ module tb_sched
           add(1, ((i / 2) % 2) == 0, 0, i % 2, 0, (((i / 2) % 2) == 0) ? 2'b11 : 2'b01, 0);
         end
       end
+      // Forwarded reads among BL32 reads that fill the return path
+      "fwd_starve": begin
+        cfg.wr_high_wm = 4'd15;
+        set_block(0, 0, 0, 7, 0);
+        set_block(1, 0, 0, 7, 64);
+        set_block(2, 0, 1, 3, 0);
+        for (int i = 0; i < 160; i++) begin
+          add(0, 1, 0, i % 2, 0, 2'b00, 0);
+          if (i % 40 == 3) add(1, 1, 0, 2, 0, 2'b11, 0);
+          if (i % 5 == 2 && i % 40 > 3) add(0, (i % 10) < 5, 0, 2, (i % 20) < 10, 2'b00, 0);
+        end
+      end
       default: script_mode = 1'b0;
     endcase
     if (script_mode && script.size() > 0) script_wait = script[0].gap;
@@ -1215,6 +1319,7 @@ module tb_sched
     if (!$value$plusargs("blocks=%d", num_blocks_used)) num_blocks_used = 16;
     if (!$value$plusargs("require=%s", require)) require = "";
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("fwd_bound=%d", fwd_bound)) fwd_bound = 0;
     maint_on = $test$plusargs("maint");
     cfg = CTRL_CFG_DEFAULT;
     if ($value$plusargs("high=%d", value)) cfg.wr_high_wm = 4'(value);
@@ -1353,6 +1458,9 @@ module tb_sched
     end
     dec_hist = new(timing, NUM_RANKS);
     dfi_hist = new(timing, NUM_RANKS);
+    clear_return_model();
+    fwd_done = 0;
+    fwd_longest = 0;
     traffic_on = 1'b0;
     draining = 1'b0;
     drain_start = 0;
@@ -1454,6 +1562,9 @@ module tb_sched
     end
 
     check_required();
+    $display("%s: %0d forwards returned, longest %0d cycles from decision to last beat", test_name,
+             fwd_done, fwd_longest);
+    if (fwd_bound > 0 && rm_beat_start.size() > 0) fail("forward beats left on the return path");
     $display("%s: %0d admitted, %0d retired, %0d commands, %0d errors", test_name, admitted, retired,
              issued, errors);
     if (errors == 0) begin
