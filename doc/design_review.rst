@@ -69,9 +69,9 @@ First review
        issue phase, and the second command picked in parallel for each
        phase of the first.
      - ``make synth`` of the large build at 320 MHz, slow corner: met
-       with 9 ps to spare by the synthesis estimate of the layout. The
+       with 1 ps to spare by the synthesis estimate of the layout. The
        latest path runs from the admission register through the queue
-       decode into the scheduler's page predictors
+       decode and the same-cycle hit bypass into the row-hit flags
    * - R6
      - With one reserved entry, an audio read waits for the entry of an
        audio write while a best-effort ACT opens another row in its bank,

@@ -201,10 +201,11 @@ no FWD row is read into a full buffer and neither the write path nor read
 data ever waits for a forward.
 
 Because read data has priority on ``o_rret``, the scheduler must leave a
-return cycle for every forwarded beat. It does so by spacing a FWD like a
-read of the same length on the data bus. If you decide reads back to back
-without that spacing, FWD beats wait in the buffer until the reads pause,
-and their slots stay allocated meanwhile.
+return cycle for every forwarded beat. It does so by holding RD and MRR
+decisions after a FWD until the return path has a free cycle for each of
+its beats (see the scheduler's forward return cycles). If reads were decided
+back to back without that hold, FWD beats would wait in the buffer until the
+reads paused, and their slots would stay allocated meanwhile.
 
 Reset
 -----

@@ -87,7 +87,7 @@ sequencing are not built, so every figure was taken without refresh.
 | worst audio read latency, other ports saturating | at most 150 cycles | 53 cycles | 66 cycles | `make test` (`top_r6_audio_latency_*`) |
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
 | deliberate test bugs caught | every one, at most two waived | 27 of 30 caught, 1 proved equivalent, 2 waived as equivalent | | `make mutants` |
-| full-size synthesis at the slow corner, 320 MHz | no negative slack | not run | 193,599 cells, met with 9 ps to spare by the synthesis estimate of the layout | `make synth` |
+| full-size synthesis at the slow corner, 320 MHz | no negative slack | not run | met with 1 ps to spare by the synthesis estimate of the layout | `make synth` |
 
 ## Known issues
 
@@ -114,8 +114,13 @@ with its reason.
   ranges answer PSLVERR.
 - The coverage, formal and layout targets are not built yet. CI runs lint,
   elaboration, the tests and the test bugs.
-- The timing margin at 320 MHz is 9 ps by the synthesis estimate, and the
-  design has not been placed and routed.
+- The timing margin at 320 MHz is 1 ps by the synthesis estimate, and the
+  design has not been placed and routed. The latest path runs from the
+  arbiter's admission register through the queue decode and the scheduler's
+  same-cycle hit bypass.
+- An unbroken stream of forwarded best-effort reads holds best-effort reads
+  from the DRAM for as long as it lasts, because each forward keeps return
+  cycles free. Audio reads are not held this way.
 - An audio read that needs more than 64 read-buffer slots on one channel (a
   FIXED burst over 64 beats, or an unaligned INCR burst that touches all 64
   blocks of its 4 KB page) waits for an empty read buffer, and its last
