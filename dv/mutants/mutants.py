@@ -129,14 +129,17 @@ def draw(args):
             if (path, str(number)) not in taken:
                 pool[kind].append(f"{path}:{number}")
     half = args.count // 2
-    picks = (shuffled(pool["control"], args.seed)[:args.count - half] +
-             shuffled(pool["data"], args.seed + 1)[:half])
-    next_id = max([int(row["id"][1:]) for row in rows] or [0]) + 1
+    if args.kind:
+        picks = shuffled(pool[args.kind], args.seed)[:args.count]
+    else:
+        picks = (shuffled(pool["control"], args.seed)[:args.count - half] +
+                 shuffled(pool["data"], args.seed + 1)[:half])
+    next_id = max([int(row["id"][1:]) for row in rows] + [args.first_id - 1]) + 1
     for index, place in enumerate(picks):
         path, number = place.rsplit(":", 1)
         with open(path) as handle:
             old = handle.readlines()[int(number) - 1].rstrip("\n")
-        kind = "control" if CONTROL_WORDS.search(old) else "data"
+        kind = args.kind or ("control" if CONTROL_WORDS.search(old) else "data")
         new = apply_operator(old, args.seed + index)
         rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "file": path,
                      "line": number, "kind": kind, "old": old.strip(),
@@ -252,6 +255,10 @@ def main():
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--first-id", type=int, default=1,
+                             help="lowest id to use, above every id that has left the table")
+    draw_parser.add_argument("--kind", choices=["control", "data"],
+                             help="draw from one kind only, to keep the halves even")
     draw_parser.add_argument("files", nargs="+")
     run_parser = commands.add_parser("run", help="run rows against their tests")
     run_parser.add_argument("--units", nargs="*")
