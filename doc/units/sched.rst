@@ -424,6 +424,12 @@ The checks come from the specification, not from the RTL:
   entry (not on a bank owned by an audio entry), for column commands of audio
   entries, and for column commands of best-effort reads in runs that have not
   yet seen a write.
+* In a cycle that decides fewer than two commands, with no queue hold, every
+  queue command that is surely offered, legal in a phase where the CA bus is
+  free and not linked to the cycle's decision is decided in that cycle. Ranks
+  with a maintenance request, sleeping ranks, banks owned by an audio entry,
+  FWD entries, and best-effort PREs and column commands once writes have
+  appeared are left out, because the read/write group is not modelled.
 * Bank state: ACT only to a closed bank, column commands only to the entry's
   open row, REFPB to a closed bank, rank commands to a closed rank, and no
   command to a sleeping rank.
@@ -489,6 +495,16 @@ testbench builds under Verilator 5.052.
    * - ``sched_fwd_starve``
      - BL32 reads at ``ccd`` that fill the return path, with 28 FWDs of both
        lengths, each bounded to 26 cycles (``16 + ceil(rddata / 4)``)
+   * - ``sched_ppd_pair``
+     - a maintenance PRE and a queue PRE to two banks of one rank, legal in
+       the same cycle, with the request above and below the entry's class in
+       turn. The two go out in priority order, exactly ``ppd`` apart.
+   * - ``sched_ppd_pair_max``
+     - ``sched_ppd_pair`` with ``ppd`` at its largest value (7 tCK)
+   * - ``sched_rank_pair``
+     - PRE on both ranks, PRE on one rank with ACT on the other, and REFPB on
+       one rank with ACT on the other, each pair released together from a
+       queue hold and decided in one cycle
    * - ``sched_stub_random``
      - ``sched_random`` against the testbench's own behavioral timing unit
 

@@ -19,7 +19,34 @@ module tb_sched
     bit       half;
     bit [1:0] half_full;
     int       gap;
+    bit       action;
+    int       hold;
+    bit       maint;
+    int       source;
+    cmd_e     maint_cmd;
+    int       maint_rank;
+    int       maint_bank;
+    maint_prio_e maint_prio;
+    bit       pair;
+    bit       ppd;
   } piece_s;
+
+  // Two commands that must share one cycle
+  typedef struct {
+    longint at;
+    cmd_e   cmd[2];
+    int     rank[2];
+    int     bank[2];
+  } pair_s;
+
+  // Two precharges of one rank in priority order
+  typedef struct {
+    int     rank;
+    int     first_bank;
+    int     second_bank;
+    longint first_tck;
+    bit     done;
+  } ppd_s;
 
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -185,6 +212,12 @@ module tb_sched
   int        pre_with_hit;
   int        same_cycle_admissions;
   bit        writes_seen;
+  int        missed_checked;
+  int        rank_pairs;
+  pair_s     pair_expect[$];
+  pair_s     pair_script[$];
+  ppd_s      ppd_expect[$];
+  ppd_s      ppd_script[$];
   logic [PHASE_W-1:0] spill_model;
   logic [PHASE_W-1:0] spill_prev;
   bit        idle_prev;
@@ -342,6 +375,10 @@ module tb_sched
       p.half_full = ($urandom_range(0, 99) < masked_pct) ? 2'b00 : (p.half ? 2'b10 : 2'b01);
     end
     p.gap = 0;
+    p.action = 1'b0;
+    p.maint = 1'b0;
+    p.pair = 1'b0;
+    p.ppd = 1'b0;
     return p;
   endfunction
 
@@ -677,6 +714,11 @@ module tb_sched
 
     // Nothing was issuable in an idle previous cycle
     if (idle_prev && any_issue) check_previous_cycle(col_entry);
+
+    // Nothing that could join this cycle's decision was left out
+    check_missed_second();
+    check_pairs();
+    check_ppd_order();
   endtask
 
   // A command issued now must not have been issuable in the idle cycle before
@@ -968,6 +1010,11 @@ module tb_sched
       end
       p = script.pop_front();
       if (script.size() > 0) script_wait = script[0].gap;
+      if (p.action) begin
+        do_action(p);
+        expect_after_action(p);
+        return;
+      end
       have = 1'b1;
     end else if (force_admit || ((cycle % 2000) < 1600 && $urandom_range(0, 99) < admit_pct)) begin
       p = random_piece();
@@ -1221,7 +1268,262 @@ module tb_sched
     p.half = half;
     p.half_full = half_full;
     p.gap = gap;
+    p.action = 1'b0;
+    p.maint = 1'b0;
+    p.pair = 1'b0;
+    p.ppd = 1'b0;
     script.push_back(p);
+  endtask
+
+  // Change the queue hold or raise a maintenance request in place of an admission
+  task automatic add_action(int hold, bit maint, int source, cmd_e cmd, int rank, int bank,
+                            maint_prio_e prio, int gap);
+    piece_s p;
+    p.write = 1'b0;
+    p.len64 = 1'b0;
+    p.audio = 1'b0;
+    p.block = 0;
+    p.half = 1'b0;
+    p.half_full = 2'b00;
+    p.pair = 1'b0;
+    p.ppd = 1'b0;
+    p.gap = gap;
+    p.action = 1'b1;
+    p.hold = hold;
+    p.maint = maint;
+    p.source = source;
+    p.maint_cmd = cmd;
+    p.maint_rank = rank;
+    p.maint_bank = bank;
+    p.maint_prio = prio;
+    script.push_back(p);
+  endtask
+
+  // Carry out a scripted action for the next cycle
+  task automatic do_action(piece_s p);
+    if (p.hold >= 0) hold_next = (p.hold != 0);
+    if (p.maint) begin
+      mm_req[p.source] = '0;
+      mm_req[p.source].valid = 1'b1;
+      mm_req[p.source].cmd = p.maint_cmd;
+      mm_req[p.source].cs = MAX_RANKS'(1) << p.maint_rank;
+      mm_req[p.source].bank = BANK_W'(p.maint_bank);
+      mm_req[p.source].prio = p.maint_prio;
+      mm_since[p.source] = cycle;
+    end
+  endtask
+
+  // Arm the expectation that a scripted action releases
+  task automatic expect_after_action(piece_s p);
+    if (p.pair && pair_script.size() > 0) begin
+      pair_s x;
+      x = pair_script.pop_front();
+      x.at = cycle + 1;
+      pair_expect.push_back(x);
+    end
+    if (p.ppd && ppd_script.size() > 0) begin
+      ppd_s x;
+      x = ppd_script.pop_front();
+      x.first_tck = NEVER;
+      x.done = 1'b0;
+      ppd_expect.push_back(x);
+    end
+  endtask
+
+  // Expect two commands in the cycle of the next scripted release
+  task automatic expect_pair(cmd_e cmd_a, int rank_a, int bank_a, cmd_e cmd_b, int rank_b, int bank_b);
+    pair_s x;
+    x.at = 0;
+    x.cmd[0] = cmd_a;
+    x.rank[0] = rank_a;
+    x.bank[0] = bank_a;
+    x.cmd[1] = cmd_b;
+    x.rank[1] = rank_b;
+    x.bank[1] = bank_b;
+    pair_script.push_back(x);
+  endtask
+
+  // Expect two precharges of one rank in this order
+  task automatic expect_ppd(int rank, int first_bank, int second_bank);
+    ppd_s x;
+    x.rank = rank;
+    x.first_bank = first_bank;
+    x.second_bank = second_bank;
+    x.first_tck = NEVER;
+    x.done = 1'b0;
+    ppd_script.push_back(x);
+  endtask
+
+  // Both commands of an expected pair are decided in their cycle
+  task automatic check_pairs();
+    while (pair_expect.size() > 0 && pair_expect[0].at <= cycle) begin
+      pair_s x;
+      x = pair_expect.pop_front();
+      for (int i = 0; i < 2; i++) begin
+        bit found;
+        found = 1'b0;
+        for (int s = 0; s < 2; s++) begin
+          if (issue[s].valid && issue[s].cmd.cmd == x.cmd[i] && issue[s].cmd.cs[x.rank[i]]
+              && int'(issue[s].cmd.bank) == x.bank[i]) begin
+            found = 1'b1;
+          end
+        end
+        if (!found) begin
+          fail($sformatf("%s to bank %0d.%0d was not decided with %s to bank %0d.%0d", x.cmd[i].name(),
+                         x.rank[i], x.bank[i], x.cmd[1-i].name(), x.rank[1-i], x.bank[1-i]));
+        end
+      end
+      if (issue[0].valid && issue[1].valid) rank_pairs++;
+    end
+  endtask
+
+  // Precharges of one rank come in priority order, exactly ppd apart
+  task automatic check_ppd_order();
+    for (int s = 0; s < 2; s++) begin
+      if (issue[s].valid && issue[s].cmd.cmd == CMD_PRE) begin
+        longint tck;
+        tck = 4 * cycle + longint'(issue[s].phase);
+        foreach (ppd_expect[i]) begin
+          if (!ppd_expect[i].done && issue[s].cmd.cs[ppd_expect[i].rank]) begin
+            if (int'(issue[s].cmd.bank) == ppd_expect[i].first_bank && ppd_expect[i].first_tck == NEVER) begin
+              ppd_expect[i].first_tck = tck;
+            end else if (int'(issue[s].cmd.bank) == ppd_expect[i].second_bank) begin
+              if (ppd_expect[i].first_tck == NEVER) begin
+                fail($sformatf("PRE of bank %0d.%0d went ahead of the PRE of bank %0d.%0d", ppd_expect[i].rank,
+                               ppd_expect[i].second_bank, ppd_expect[i].rank, ppd_expect[i].first_bank));
+              end else if (tck != ppd_expect[i].first_tck + longint'(timing.ppd)) begin
+                fail($sformatf("PRE of bank %0d.%0d at tCK %0d, %0d after the PRE of bank %0d, not ppd %0d",
+                               ppd_expect[i].rank, ppd_expect[i].second_bank, tck, tck - ppd_expect[i].first_tck,
+                               ppd_expect[i].first_bank, timing.ppd));
+              end
+              ppd_expect[i].done = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // Commands that act on the whole rank
+  function automatic bit rank_wide(cmd_e cmd);
+    return cmd inside {CMD_PREA, CMD_REFAB, CMD_SRE, CMD_SRX, CMD_PDE, CMD_PDX, CMD_MRW, CMD_MRR,
+                       CMD_ZQSTART, CMD_ZQLATCH};
+  endfunction
+
+  // Two commands that may not share a cycle
+  function automatic bit linked(cmd_e cmd_a, logic [MAX_RANKS-1:0] cs_a, int bank_a, bit col_a,
+                                cmd_e cmd_b, logic [MAX_RANKS-1:0] cs_b, int bank_b, bit col_b);
+    if (col_a && col_b) return 1'b1;
+    if ((cs_a & cs_b) == 0) return 1'b0;
+    return (bank_a == bank_b) || rank_wide(cmd_a) || rank_wide(cmd_b)
+        || (cmd_a inside {CMD_ACT, CMD_REFPB} && cmd_b inside {CMD_ACT, CMD_REFPB})
+        || (cmd_a inside {CMD_PRE, CMD_PREA} && cmd_b inside {CMD_PRE, CMD_PREA});
+  endfunction
+
+  // The one command a queue entry surely offers now, if the rules leave no doubt
+  function automatic bit sure_candidate(int e, output dfi_cmd_t c, output bit col);
+    q_entry_t x;
+    int       r;
+    int       b;
+    int       owner;
+    c = '0;
+    col = 1'b0;
+    if (!qm_valid[e] || qm_entry[e].fwd) return 1'b0;
+    x = qm_entry[e];
+    r = (NUM_RANKS > 1) ? int'(x.rank) : 0;
+    b = int'(x.bank);
+    if (!(rank_awake[r] && awake_model[r])) return 1'b0;
+    for (int m = 0; m < NUM_MAINT; m++) begin
+      if (maint_req[m].valid && maint_req[m].cs[r]) return 1'b0;
+    end
+    owner = bank_owner(r, b);
+    if (owner >= 0 && owner != e) return 1'b0;
+    c.cs = MAX_RANKS'(1) << r;
+    c.bank = BANK_W'(b);
+    c.row = x.row;
+    if (!bm_open[r][b]) begin
+      c.cmd = CMD_ACT;
+      return 1'b1;
+    end
+    if (bm_row[r][b] != int'(x.row)) begin
+      if (!x.audio) begin
+        if (writes_seen || x.write) return 1'b0;
+        for (int j = 0; j < QUEUE_DEPTH; j++) begin
+          if (qm_older[e][j] && entry_on(j, r, b) && !qm_entry[j].fwd && int'(qm_entry[j].row) == bm_row[r][b]) begin
+            return 1'b0;
+          end
+        end
+      end
+      c.cmd = CMD_PRE;
+      return 1'b1;
+    end
+    begin
+      dp_op_e op;
+      cmd_e   cmd;
+      bit     bl32;
+      bit     half;
+      bit     last;
+      int     column;
+      if (qm_dep[e] != 0) return 1'b0;
+      if (!x.audio) begin
+        if (writes_seen || x.write) return 1'b0;
+        for (int a = 0; a < QUEUE_DEPTH; a++) begin
+          if (qm_valid[a] && qm_entry[a].audio && qm_older[e][a]) return 1'b0;
+        end
+      end
+      if (x.write ? !wslot_ready[x.wslot] : (inflight_full || rm_hold != 0)) return 1'b0;
+      expect_col(e, op, cmd, bl32, half, last, column);
+      c.cmd = cmd;
+      c.bl32 = bl32;
+      col = 1'b1;
+      return 1'b1;
+    end
+  endfunction
+
+  // A candidate that is legal in a free phase and not linked to the decided
+  // command must be decided in this cycle as well.
+  task automatic check_missed_second();
+    int       decided;
+    int       first;
+    bit       first_col;
+    cmd_e     first_cmd;
+    decided = 0;
+    first = -1;
+    for (int s = 0; s < 2; s++) begin
+      if (issue[s].valid) begin
+        decided++;
+        first = s;
+      end
+    end
+    if (dp_cmd.op == DP_FWD) decided++;
+    if (decided >= 2 || hold_queue) return;
+    first_cmd = (first >= 0) ? issue[first].cmd.cmd : CMD_NOP;
+    first_col = (dp_cmd.op != DP_NONE);
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      dfi_cmd_t c;
+      bit       col;
+      longint   earliest;
+      int       len;
+      if (!sure_candidate(e, c, col)) continue;
+      if (decided == 1 && linked(first_cmd, (first >= 0) ? issue[first].cmd.cs : '0,
+                                 (first >= 0) ? int'(issue[first].cmd.bank) : -1, first_col,
+                                 c.cmd, c.cs, int'(c.bank), col)) begin
+        continue;
+      end
+      missed_checked++;
+      earliest = earliest_no_ca(c);
+      len = ca_length(c.cmd);
+      for (int q = int'(spill_model); q < NUM_PHASES; q++) begin
+        if (first >= 0 && ca_overlaps(q, len, issue[first].phase, ca_length(first_cmd))) continue;
+        if (4 * cycle + q >= earliest) begin
+          fail($sformatf("%s of entry %0d to bank %0d.%0d legal at phase %0d with a free CA bus, not decided%s",
+                         c.cmd.name(), e, rank_index(c.cs), c.bank, q,
+                         (decided == 1) ? $sformatf(" beside %s", (first >= 0) ? first_cmd.name() : "FWD") : ""));
+          if ($test$plusargs("debug")) dump_state();
+          break;
+        end
+      end
+    end
   endtask
 
   task automatic build_scenario();
@@ -1294,6 +1596,83 @@ module tb_sched
           if (i % 5 == 2 && i % 40 > 3) add(0, (i % 10) < 5, 0, 2, (i % 20) < 10, 2'b00, 0);
         end
       end
+      // A maintenance PRE and a queue PRE of another bank of one rank, both
+      // legal in one cycle, in either priority order
+      "ppd_pair": begin
+        cfg.page_idle = 8'd255;
+        for (int k = 0; k < 8; k++) begin
+          int          rank;
+          int          bank_a;
+          int          bank_b;
+          maint_prio_e prio;
+          rank = (NUM_RANKS > 1) ? k / 4 : 0;
+          bank_a = 2 * (k % 4);
+          bank_b = bank_a + 1;
+          prio = (k % 2 == 0) ? MPRI_DRAIN : MPRI_POSTPONED;
+          set_block(3 * k, rank, bank_a, 10, 0);
+          set_block(3 * k + 1, rank, bank_b, 20, 0);
+          set_block(3 * k + 2, rank, bank_b, 30, 0);
+          add(0, 1, 0, 3 * k, 0, 2'b00, 40);
+          add(0, 1, 0, 3 * k + 1, 0, 2'b00, 0);
+          add(0, 1, 0, 3 * k + 2, 0, 2'b00, 40);
+          add_action(-1, 1'b1, MAINT_FREQ, CMD_PRE, rank, bank_a, prio, 0);
+          script[script.size() - 1].ppd = 1'b1;
+          if (prio == MPRI_DRAIN) expect_ppd(rank, bank_a, bank_b);
+          else expect_ppd(rank, bank_b, bank_a);
+        end
+      end
+      // Commands to the two ranks that share no constraint, released together
+      // from a queue hold
+      "rank_pair": begin
+        cfg.page_idle = 8'd255;
+
+        // Precharge both ranks, same bank
+        for (int k = 0; k < 4; k++) begin
+          int older;
+          older = k % 2;
+          set_block(8 * k, 0, k, 1, 0);
+          set_block(8 * k + 1, 1, k, 1, 0);
+          set_block(8 * k + 2, 0, k, 2, 0);
+          set_block(8 * k + 3, 1, k, 2, 0);
+          add(0, 1, 0, 8 * k, 0, 2'b00, 30);
+          add(0, 1, 0, 8 * k + 1, 0, 2'b00, 0);
+          add_action(1, 1'b0, 0, CMD_NOP, 0, 0, MPRI_ENTRY, 30);
+          add(0, 1, 0, 8 * k + 2 + older, 0, 2'b00, 0);
+          add(0, 1, 0, 8 * k + 3 - older, 0, 2'b00, 0);
+          add_action(0, 1'b0, 0, CMD_NOP, 0, 0, MPRI_ENTRY, 0);
+          script[script.size() - 1].pair = 1'b1;
+          expect_pair(CMD_PRE, older, k, CMD_PRE, 1 - older, k);
+        end
+
+        // Precharge one rank and activate the same bank of the other
+        for (int k = 4; k < 6; k++) begin
+          int pre_rank;
+          pre_rank = k % 2;
+          set_block(8 * k, pre_rank, k, 1, 0);
+          set_block(8 * k + 1, pre_rank, k, 2, 0);
+          set_block(8 * k + 2, 1 - pre_rank, k, 7, 0);
+          add(0, 1, 0, 8 * k, 0, 2'b00, 30);
+          add_action(1, 1'b0, 0, CMD_NOP, 0, 0, MPRI_ENTRY, 30);
+          add(0, 1, 0, 8 * k + 1, 0, 2'b00, 0);
+          add(0, 1, 0, 8 * k + 2, 0, 2'b00, 0);
+          add_action(0, 1'b0, 0, CMD_NOP, 0, 0, MPRI_ENTRY, 0);
+          script[script.size() - 1].pair = 1'b1;
+          expect_pair(CMD_PRE, pre_rank, k, CMD_ACT, 1 - pre_rank, k);
+        end
+
+        // Refresh one bank of one rank while the other rank activates it
+        for (int k = 6; k < 8; k++) begin
+          int ref_rank;
+          ref_rank = k % 2;
+          set_block(8 * k, 1 - ref_rank, k, 3, 0);
+          add_action(1, 1'b0, 0, CMD_NOP, 0, 0, MPRI_ENTRY, 30);
+          add(0, 1, 0, 8 * k, 0, 2'b00, 0);
+          add_action(0, 1'b1, MAINT_REFRESH, CMD_REFPB, ref_rank, k, MPRI_LIMIT, 0);
+          script[script.size() - 1].pair = 1'b1;
+          expect_pair(CMD_REFPB, ref_rank, k, CMD_ACT, 1 - ref_rank, k);
+        end
+        add(0, 1, 0, 0, 0, 2'b00, 30);
+      end
       default: script_mode = 1'b0;
     endcase
     if (script_mode && script.size() > 0) script_wait = script[0].gap;
@@ -1348,6 +1727,7 @@ module tb_sched
       end
       default: timing = TIMING_DEFAULT;
     endcase
+    if ($value$plusargs("ppd=%d", value)) timing.ppd = T_PPD_W'(value);
     make_blocks();
     build_scenario();
     $display("%s: scenario %s, timing %s, %0d ranks, %0d cycles", test_name, scenario, timing_name,
@@ -1380,6 +1760,16 @@ module tb_sched
         $display("%s: %0d admissions met an ACT or PRE to their bank in the same cycle", test_name,
                  same_cycle_admissions);
         if (same_cycle_admissions == 0) fail("no admission met a command to its bank");
+      end
+      if (names[n] == "rank_pairs") begin
+        found = 1'b1;
+        $display("%s: %0d expected pairs decided in one cycle", test_name, rank_pairs);
+        if (rank_pairs == 0) fail("no pair of commands was decided in one cycle");
+      end
+      if (names[n] == "ppd_order") begin
+        found = 1'b1;
+        $display("%s: %0d precharge pairs placed in priority order", test_name, ppd_expect.size());
+        if (ppd_expect.size() == 0) fail("no precharge pair was placed");
       end
       if (names[n] == "bl_pairs") begin
         found = 1'b1;
@@ -1418,6 +1808,8 @@ module tb_sched
     admitted = 0;
     pre_with_hit = 0;
     same_cycle_admissions = 0;
+    missed_checked = 0;
+    rank_pairs = 0;
     cycle = 0;
     writes_seen = 1'b0;
     spill_model = '0;
@@ -1562,6 +1954,11 @@ module tb_sched
     end
 
     check_required();
+    foreach (ppd_expect[i]) begin
+      if (!ppd_expect[i].done) fail($sformatf("precharge pair %0d of rank %0d did not complete", i, ppd_expect[i].rank));
+    end
+    if (pair_expect.size() > 0) fail("expected pairs left unchecked");
+    $display("%s: %0d candidates checked beside the cycle's decision", test_name, missed_checked);
     $display("%s: %0d forwards returned, longest %0d cycles from decision to last beat", test_name,
              fwd_done, fwd_longest);
     if (fwd_bound > 0 && rm_beat_start.size() > 0) fail("forward beats left on the return path");
