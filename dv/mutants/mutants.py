@@ -211,7 +211,8 @@ def run(args):
         else:
             verdict = "KILLED"
         print(f"{row['id']} {verdict} {row['unit']} {row['file']}:{row['line']} by {row['test']}")
-    print(f"{len(rows) - survivors} killed, {survivors} not killed, {len(waived)} waived")
+    print(f"{len(rows) - survivors} killed, {survivors} not killed, "
+          f"{len(equivalent)} proved equivalent, {len(waived)} waived")
     return 1 if survivors else 0
 
 
