@@ -153,9 +153,7 @@ module bsl_sched_cand
     o_audio_read_can_issue = 1'b0;
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       // Port and read slot of the copy are not needed here
-      // verilator lint_off UNUSEDSIGNAL
       q_entry_t             entry;
-      // verilator lint_on UNUSEDSIGNAL
       logic [RANK_W-1:0]    rank;
       phase_mask_t          legal_act;
       phase_mask_t          legal_pre;

@@ -60,9 +60,7 @@ module bsl_sched_entry
   always_comb begin
     for (int e = 0; e <= QUEUE_DEPTH; e++) begin
       // Only the rank, bank and row of the copy are compared
-      // verilator lint_off UNUSEDSIGNAL
       q_entry_t entry;
-      // verilator lint_on UNUSEDSIGNAL
       entry = (e == QUEUE_DEPTH) ? i_new_entry : i_q_entry[e];
       for (int k = 0; k < NUM_CAND; k++) begin
         same_rank[e][k] = i_cand[k].cmd.cs[rank_of(entry.rank)];

@@ -7,12 +7,10 @@ module bsl_timing_channel
 ) (
   input  logic                          i_clk,
   input  logic                          i_rst_n,
-  // verilator lint_off UNUSEDSIGNAL
   // Only the column-to-column spacings are counted here.
   input  timing_t                       i_timing,
   // Bank, row, column and mode-register fields do not affect these counters.
   input  issue_t      [1:0]             i_issue,
-  // verilator lint_on UNUSEDSIGNAL
   input  logic                          i_freeze,
   input  logic                          i_swap,
   input  logic signed [2:0]             i_shift,

@@ -18,10 +18,8 @@ module bsl_timing_counter
   // Loads from the two issue slots
   input  logic        [1:0]              i_load,
   input  logic        [1:0][PHASE_W-1:0] i_phase,
-  // verilator lint_off UNUSEDSIGNAL
   // Only burst-dependent counters read the burst length.
   input  logic        [1:0]              i_bl32,
-  // verilator lint_on UNUSEDSIGNAL
 
   // Freeze and rescale
   input  logic                           i_freeze,

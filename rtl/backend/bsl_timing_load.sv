@@ -9,10 +9,8 @@ module bsl_timing_load
 ) (
   input  logic        [FIELD_W-1:0]      i_time,
   input  logic        [1:0][PHASE_W-1:0] i_phase,
-  // verilator lint_off UNUSEDSIGNAL
   // Only burst-dependent fields read the burst length.
   input  logic        [1:0]              i_bl32,
-  // verilator lint_on UNUSEDSIGNAL
 
   // Counter value and its legality after a load from each issue slot
   output logic        [1:0][COUNT_W-1:0] o_value,

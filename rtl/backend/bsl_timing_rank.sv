@@ -7,12 +7,10 @@ module bsl_timing_rank
 ) (
   input  logic                          i_clk,
   input  logic                          i_rst_n,
-  // verilator lint_off UNUSEDSIGNAL
   // The column-to-column spacings and PHY latencies are not counted here.
   input  timing_t                       i_timing,
   // Row, column and mode-register fields do not affect timing.
   input  issue_t      [1:0]             i_issue,
-  // verilator lint_on UNUSEDSIGNAL
   input  logic                          i_freeze,
   input  logic                          i_swap,
   input  logic signed [2:0]             i_shift,
@@ -73,10 +71,8 @@ module bsl_timing_rank
   phase_mask_t [1:0]                                 mrr_value_legal;
   phase_mask_t [1:0]                                 zqcal_value_legal;
   phase_mask_t [1:0]                                 zqlat_value_legal;
-  // verilator lint_off UNUSEDSIGNAL
   // A new window entry is never the oldest, so its legality is not used.
   phase_mask_t [1:0]                                 faw_value_legal;
-  // verilator lint_on UNUSEDSIGNAL
 
   phase_mask_t ppd_legal;
   phase_mask_t closed_legal;

@@ -69,7 +69,6 @@ module bsl_regs
 
   // Register words. Each helper reads part of a struct and each word holds
   // reserved bits, so unused bits are expected here.
-  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [WORD_W-1:0] amap0_word(addr_map_t amap);
     logic [WORD_W-1:0] word;
     word = '0;
@@ -236,7 +235,6 @@ module bsl_regs
     return result;
   endfunction
 
-  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [WORD_W-1:0] merge(logic [WORD_W-1:0] old, logic [WORD_W-1:0] data,
                                               logic [WORD_W-1:0] mask);
@@ -348,7 +346,6 @@ module bsl_regs
   end
 
   // Merge writes under the byte strobes
-  /* verilator lint_off UNUSEDSIGNAL */
   logic              write_en;
   logic [WORD_W-1:0] write_mask;
   logic [WORD_W-1:0] amap0_new;
@@ -358,7 +355,6 @@ module bsl_regs
   logic [WORD_W-1:0] qos_new;
   logic [WORD_W-1:0] fallback_new;
   logic [WORD_W-1:0] timing_new;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign write_en = i_apb_psel && i_apb_penable && pready_r && i_apb_pwrite && !pslverr_r;
 
