@@ -5,7 +5,7 @@ The top-level testbench drives ``bsl_top`` through its AXI, APB and PHY
 ports and judges every response against one transaction-level reference
 model written from the interface specification. No expected value comes
 from the design. The same testbench builds for the small and the large
-build, and it runs in the simulator and in Verilator.
+build, and it runs in the simulator and in the coverage simulator.
 
 Power-up sequencing and refresh are not built yet. The device models
 therefore start initialized and idle, with refresh accounting off, and

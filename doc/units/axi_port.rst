@@ -304,7 +304,7 @@ from the rules above and checks them, with random valid and ready
 backpressure, random takes, read returns after random delays and returns
 for other ports mixed in. For the real-time port it also models the queue
 entries, best-effort takes and ``i_rt_space``. Each test runs in the
-simulator and in Verilator.
+simulator and in the coverage simulator.
 
 .. list-table::
    :header-rows: 1

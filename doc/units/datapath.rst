@@ -259,7 +259,7 @@ legal spacing, returns read data at ``rddata`` and checks every write data
 phase at its exact tCK, every returned beat, every MRR readout, the slot
 offers, ``o_wslot_ready`` and each flag against its own model in every
 cycle. Each test ends by draining and checking that every slot is free.
-The tests run in the simulator and in Verilator with assertions on.
+The tests run in the simulator and in the coverage simulator with assertions on.
 
 .. list-table::
    :header-rows: 1

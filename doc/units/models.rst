@@ -341,7 +341,7 @@ Self-test
 ---------
 
 The models have their own tests in ``dv/models/selftest``, listed in
-``dv/lists/models.list``. Both run in the simulator and in Verilator.
+``dv/lists/models.list``. Both run in the simulator and in the coverage simulator.
 
 .. list-table::
    :header-rows: 1

@@ -457,7 +457,7 @@ its bank).
 
 Run a test from the repository root with the simulator, for example
 ``sched_r4_pre``, using the line of ``dv/lists/unit_sched.list``. The same
-testbench builds under Verilator 5.052.
+testbench builds under the coverage simulator.
 
 .. list-table::
    :header-rows: 1
@@ -518,9 +518,9 @@ Results
      - result
    * - every test of ``unit_sched.list`` in the simulator
      - pass
-   * - every test of ``unit_sched.list`` with the two-rank top under Verilator
+   * - every test of ``unit_sched.list`` with the two-rank top under the coverage simulator
      - pass
-   * - ``sched_one_rank`` and ``sched_stub_random`` under Verilator
+   * - ``sched_one_rank`` and ``sched_stub_random`` under the coverage simulator
      - pass
    * - six more seeds of eight random configurations in the simulator, each
        10,000 cycles (nominal, one rank, 40% audio, smallest, largest and

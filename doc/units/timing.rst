@@ -427,8 +427,8 @@ the four BL16 and BL32 pairs of tCCD, and the shifts used.
 Each test fails on any mismatch, on any assertion, and when it did not reach
 what it is for (every shift in ``timing_swap``, a window that crossed a swap
 in ``timing_faw_swap``, all four tCCD burst pairs in the random tests).
-Every test passes in the simulator and in Verilator. Over the seven
-two-rank tests, Verilator counts every line of the unit's RTL as covered.
+Every test passes in the simulator and in the coverage simulator. Over the seven
+two-rank tests, the coverage simulator counts every line of the unit's RTL as covered.
 
 A bounded proof of depth 30 (``dv/unit/timing/formal``, run from the
 repository root with ``sby -f dv/unit/timing/formal/bsl_timing_counter.sby``)

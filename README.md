@@ -142,6 +142,6 @@ with its reason.
 - The scheduler testbench checks the first-legal-phase rule across cycles
   for ACT, audio column commands and best-effort reads in runs without
   writes, not for every command.
-- The tests run in the simulator in CI. They also build and run in
-  Verilator, where coverage will be measured, but CI does not run them
-  there yet.
+- The tests run in the simulator in CI. They also build and run in the
+  coverage simulator, where coverage will be measured, but CI does not run
+  them there yet.
