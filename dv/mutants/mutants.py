@@ -9,6 +9,7 @@ import shutil
 import subprocess
 import sys
 
+MOVE_LIMIT = 20
 TABLE = os.path.join(os.path.dirname(__file__), "mutants.tsv")
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
@@ -174,10 +175,16 @@ def run(args):
         with open(target) as handle:
             lines = handle.readlines()
         number = int(row["line"])
-        if lines[number - 1].strip() != row["old"]:
-            print(f"{row['id']} GONE: line {number} of {row['file']} no longer holds the old text")
-            survivors += 1
-            continue
+        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+            # Follow a line that edits above it have moved a little
+            near = sorted((abs(index + 1 - number), index + 1) for index, text in enumerate(lines)
+                          if text.strip() == row["old"] and abs(index + 1 - number) <= MOVE_LIMIT)
+            if not near or (len(near) > 1 and near[0][0] == near[1][0]):
+                print(f"{row['id']} GONE: line {number} of {row['file']} no longer holds the old text")
+                survivors += 1
+                continue
+            print(f"{row['id']} moved from line {number} to {near[0][1]}; update the table")
+            number = near[0][1]
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + row["new"] + "\n"
         with open(target, "w") as handle:
