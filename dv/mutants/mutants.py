@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import tempfile
 
 MOVE_LIMIT = 20
 TABLE = os.path.join(os.path.dirname(__file__), "mutants.tsv")
@@ -80,11 +81,11 @@ def logic_lines(path):
 def shuffled(items, seed):
     """Order items with shuf, seeded so that a draw can be repeated."""
     text = "\n".join(items) + "\n"
-    source = f"/tmp/mutant-seed-{seed}"
-    with open(source, "wb") as handle:
-        handle.write(random.Random(seed).randbytes(1 << 16))
-    result = subprocess.run(["shuf", f"--random-source={source}"], input=text,
-                            capture_output=True, text=True, check=True)
+    with tempfile.NamedTemporaryFile() as source:
+        source.write(random.Random(seed).randbytes(1 << 16))
+        source.flush()
+        result = subprocess.run(["shuf", f"--random-source={source.name}"], input=text,
+                                capture_output=True, text=True, check=True)
     return [line for line in result.stdout.splitlines() if line]
 
 
