@@ -251,7 +251,7 @@ module bsl_top
       .o_rt_space          (rt_space[c]),
       .o_rret              (rret[c]),
       .i_hold_admit        (1'b0),
-      .i_hold_queue        (|commit_hold_r || timing_swap),
+      .i_hold_queue        (|commit_hold_r),
       .i_rank_awake        ('1),
       .i_maint_req         (maint_req[c]),
       .o_maint_ack         (maint_ack[c]),
