@@ -1,5 +1,6 @@
 rtl/pkg/bsl_axi_pkg.sv
 rtl/pkg/bsl_pkg.sv
+rtl/pkg/bsl_cfg_pkg.sv
 rtl/common/bsl_sync.sv
 rtl/common/bsl_ram_1r1w.sv
 rtl/common/bsl_reftime.sv
@@ -33,5 +34,9 @@ rtl/backend/bsl_dp_fwd.sv
 rtl/backend/bsl_dp_tracker.sv
 rtl/backend/bsl_dp_rd_capture.sv
 rtl/backend/bsl_datapath.sv
+rtl/maint/bsl_refresh.sv
+rtl/maint/bsl_power.sv
+rtl/maint/bsl_freq.sv
+rtl/maint/bsl_init.sv
 rtl/top/bsl_channel.sv
 rtl/top/bsl_top.sv

@@ -276,7 +276,7 @@ module tb_top
 
   // Select and run the test
   initial begin
-    bsl_spacing_tests tests;
+    bsl_switch_tests tests;
     string name;
     longint unsigned limit;
     tb_if.num_channels = NUM_CHANNELS;

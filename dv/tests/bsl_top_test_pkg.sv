@@ -11,5 +11,7 @@ package bsl_top_test_pkg;
   `include "bsl_top_env.svh"
   `include "bsl_top_tests.svh"
   `include "bsl_spacing_tests.svh"
+  `include "bsl_maint_tests.svh"
+  `include "bsl_switch_tests.svh"
 
 endpackage

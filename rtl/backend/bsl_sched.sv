@@ -37,6 +37,7 @@ module bsl_sched
   input  maint_req_t  [NUM_MAINT-1:0]                  i_maint_req,
   output logic        [NUM_MAINT-1:0]                  o_maint_ack,
   output chan_status_t                                 o_status,
+  output logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]   o_bank_queued,
 
   // DFI commands, DECISION_TO_DFI cycles after the decision
   output dfi_cmd_t    [NUM_PHASES-1:0]                 o_dfi_cmd
@@ -58,6 +59,7 @@ module bsl_sched
   logic        [MAX_RANKS-1:0]                           awake;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]            page_want;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]            bank_busy;
+  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]            bank_queued_r;
   logic        [QUEUE_DEPTH-1:0]                         row_match;
   logic        [QUEUE_DEPTH-1:0]                         hit;
   logic        [QUEUE_DEPTH-1:0]                         half_done;
@@ -306,6 +308,7 @@ module bsl_sched
       spill_r <= '0;
       status_r <= '0;
       status_r.queue_empty <= 1'b1;
+      bank_queued_r <= '0;
       status_r.banks_closed <= '1;
       read_busy_r <= '0;
       fwd_hold_r <= '0;
@@ -319,6 +322,7 @@ module bsl_sched
       write_group_r <= write_group_nxt;
       spill_r <= spill_nxt;
       status_r <= status_nxt;
+      bank_queued_r <= bank_busy;
       read_busy_r <= read_busy_nxt;
       fwd_hold_r <= fwd_hold_nxt;
       dfi_r[0] <= dfi_nxt;
@@ -330,6 +334,7 @@ module bsl_sched
 
   assign o_dfi_cmd = dfi_r[DECISION_TO_DFI-1];
   assign o_status = status_r;
+  assign o_bank_queued = bank_queued_r;
 
 `ifndef SYNTHESIS
   // Assertions

@@ -4,6 +4,7 @@ module bsl_axi_port
   import bsl_pkg::*;
   import bsl_axi_pkg::*;
   import bsl_axi_port_pkg::*;
+  import bsl_cfg_pkg::*;
 #(
   parameter int NUM_CHANNELS = 1,
   parameter int PORT_ID = 0,
@@ -44,7 +45,12 @@ module bsl_axi_port
   // Real-time port only
   input  logic     [NUM_CHANNELS-1:0][QIDX_W:0] i_rt_space,
   output logic     [NUM_CHANNELS-1:0]          o_audio_pending,
-  output logic     [NUM_CHANNELS-1:0]          o_audio_wake
+  output logic     [NUM_CHANNELS-1:0]          o_audio_wake,
+
+  // Counters and errors
+  output port_stat_t                           o_stat,
+  output err_event_t                           o_err_decerr,
+  output err_event_t                           o_err_slverr
 );
 
   localparam int RD_SLOTS = AUDIO ? RT_RBUF_SLOTS : BE_RBUF_SLOTS;
@@ -516,5 +522,10 @@ module bsl_axi_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stream_start |-> stream_ending)
   else $error("write taken while a stream runs");
 `endif
+
+  // Interim: counters and error capture are not connected yet
+  assign o_stat = '0;
+  assign o_err_decerr = '0;
+  assign o_err_slverr = '0;
 
 endmodule

@@ -3,6 +3,7 @@
 module bsl_regs
   import bsl_pkg::*;
   import bsl_axi_pkg::*;
+  import bsl_cfg_pkg::*;
 #(
     parameter int NUM_CHANNELS = 1,
     parameter int NUM_RANKS = 1,
@@ -27,13 +28,30 @@ module bsl_regs
     output addr_map_t                  o_amap,
     output ctrl_cfg_t                  o_ctrl_cfg,
     output timing_t   [NUM_POINTS-1:0] o_timing_set,
-    output logic      [NUM_POINTS-1:0] o_timing_commit,
     output logic      [           7:0] o_ref_fallback_cycles,
+    output refresh_cfg_t o_refresh_cfg,
+    output temp_entry_t [TEMP_ENTRIES-1:0] o_temp_table,
+    output power_cfg_t o_power_cfg,
+    output freq_cfg_t o_freq_cfg,
+    output mrw_entry_t [NUM_POINTS-1:0][MRW_ENTRIES-1:0] o_mrw_table,
+    output init_cfg_t o_init_cfg,
+    output mrw_entry_t [INIT_MRW_ENTRIES-1:0] o_init_mrw_table,
+
+    // Commands
+    output logic o_init_start,
+    output logic o_switch_start,
+    output logic [POINT_W-1:0] o_switch_target,
 
     // Status
     input  logic         [     POINT_W-1:0] i_point,
     input  chan_status_t [NUM_CHANNELS-1:0] i_chan_status,
     input  logic                            i_ref_fault,
+    input refresh_status_t [NUM_CHANNELS-1:0] i_refresh_status,
+    input power_status_t [NUM_CHANNELS-1:0] i_power_status,
+    input freq_status_t i_freq_status,
+    input init_status_t i_init_status,
+    input err_event_t [NUM_ERR-1:0] i_err,
+    input port_stat_t [NUM_PORTS-1:0] i_port_stat,
     output logic                            o_irq
 );
 
@@ -486,9 +504,20 @@ module bsl_regs
   assign o_amap = amap_r;
   assign o_ctrl_cfg = cfg_r;
   assign o_timing_set = live_r;
-  assign o_timing_commit = commit_r;
   assign o_ref_fallback_cycles = fallback_r[i_point];
   assign o_irq = |(irq_status_r & irq_enable_r);
+
+  // Interim settings until their registers exist
+  assign o_refresh_cfg = REFRESH_CFG_DEFAULT;
+  assign o_temp_table = '0;
+  assign o_power_cfg = POWER_CFG_DEFAULT;
+  assign o_freq_cfg = FREQ_CFG_DEFAULT;
+  assign o_mrw_table = '0;
+  assign o_init_cfg = INIT_CFG_DEFAULT;
+  assign o_init_mrw_table = '0;
+  assign o_init_start = 1'b0;
+  assign o_switch_start = 1'b0;
+  assign o_switch_target = '0;
 
   // Protection attributes are accepted and ignored
   logic unused_pprot;
@@ -513,10 +542,10 @@ module bsl_regs
 
   // Commits
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_timing_commit != '0 |=> o_timing_commit == '0)
+    commit_r != '0 |=> commit_r == '0)
   else $error("commit held longer than one cycle");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_timing_commit == '0 |-> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_r == '0 |-> $stable(
       o_timing_set
   ) || $past(
       !i_rst_n

@@ -3,6 +3,7 @@
 module bsl_channel
   import bsl_pkg::*;
   import bsl_axi_pkg::*;
+  import bsl_cfg_pkg::*;
 #(
   parameter int NUM_RANKS = 1,
   parameter int NUM_PORTS = 2
@@ -29,14 +30,38 @@ module bsl_channel
   output logic     [QIDX_W:0]                   o_rt_space,
   output rret_t                                 o_rret,
 
-  // Maintenance
+  // Maintenance settings and reference time
+  input  refresh_cfg_t                          i_refresh_cfg,
+  input  temp_entry_t [TEMP_ENTRIES-1:0]        i_temp_table,
+  input  power_cfg_t                            i_power_cfg,
+  input  logic     [3:0]                        i_ref_ticks,
+  input  logic                                  i_maint_enable,
+
+  // Holds and requests of the switch and initialization units
   input  logic                                  i_hold_admit,
   input  logic                                  i_hold_queue,
-  input  logic     [MAX_RANKS-1:0]              i_rank_awake,
-  input  maint_req_t [NUM_MAINT-1:0]            i_maint_req,
-  output logic     [NUM_MAINT-1:0]              o_maint_ack,
+  input  logic                                  i_audio_wake,
+  input  logic                                  i_pay_switch,
+  input  logic                                  i_pay_window,
+  output logic                                  o_switch_ready,
+  output logic                                  o_window_ready,
+  input  logic                                  i_cke_req,
+  output logic                                  o_cke_done,
+  input  logic     [MAX_RANKS-1:0]              i_wake,
+  input  logic                                  i_sr_enter,
+  input  logic                                  i_sr_exit,
+  output logic                                  o_all_sr,
+  input  maint_req_t                            i_freq_req,
+  output logic                                  o_freq_ack,
+  input  maint_req_t                            i_init_req,
+  output logic                                  o_init_ack,
+
+  // Status and errors
   output chan_status_t                          o_status,
-  output mrr_data_t                             o_mrr,
+  output refresh_status_t                       o_refresh_status,
+  output power_status_t                         o_power_status,
+  output err_event_t                            o_err_temp_range,
+  output err_event_t                            o_err_temp_miss,
 
   // DFI
   output dfi_cmd_t [NUM_PHASES-1:0]             o_dfi_cmd,
@@ -79,6 +104,19 @@ module bsl_channel
   logic                              inflight_empty;
   logic                              wdb_empty;
   chan_status_t                      sched_status;
+  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] bank_queued;
+  mrr_data_t                         mrr;
+
+  // Maintenance units
+  maint_req_t  [NUM_MAINT-1:0]       maint_req;
+  logic        [NUM_MAINT-1:0]       maint_ack;
+  logic        [MAX_RANKS-1:0]       rank_awake;
+  logic        [MAX_RANKS-1:0]       rank_sr;
+  logic        [MAX_RANKS-1:0]       srx;
+  logic        [MAX_RANKS-1:0]       sr_want;
+  logic        [MAX_RANKS-1:0]       round_done;
+  logic        [MAX_RANKS-1:0]       refresh_wake;
+  logic        [MAX_RANKS-1:0]       power_wake;
 
   bsl_qos_arb #(
     .NUM_PORTS(NUM_PORTS)
@@ -147,10 +185,11 @@ module bsl_channel
     .i_fwd_ready    (fwd_ready),
     .o_dp_cmd       (dp_cmd),
     .i_hold_queue   (i_hold_queue),
-    .i_rank_awake   (i_rank_awake),
-    .i_maint_req    (i_maint_req),
-    .o_maint_ack    (o_maint_ack),
+    .i_rank_awake   (rank_awake),
+    .i_maint_req    (maint_req),
+    .o_maint_ack    (maint_ack),
     .o_status       (sched_status),
+    .o_bank_queued  (bank_queued),
     .o_dfi_cmd      (o_dfi_cmd)
   );
 
@@ -193,8 +232,79 @@ module bsl_channel
     .i_dfi_rddata_valid(i_dfi_rddata_valid),
     .i_dfi_rddata      (i_dfi_rddata),
     .o_rret            (o_rret),
-    .o_mrr             (o_mrr)
+    .o_mrr             (mrr)
   );
+
+  bsl_refresh #(
+    .NUM_RANKS(NUM_RANKS)
+  ) u_refresh (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_cfg         (i_refresh_cfg),
+    .i_temp_table  (i_temp_table),
+    .i_ref_ticks   (i_ref_ticks),
+    .i_enable      (i_maint_enable),
+    .i_pay_switch  (i_pay_switch),
+    .i_pay_window  (i_pay_window),
+    .o_switch_ready(o_switch_ready),
+    .o_window_ready(o_window_ready),
+    .i_bank_queued (bank_queued),
+    .i_rank_sr     (rank_sr),
+    .i_srx         (srx),
+    .i_sr_want     (sr_want),
+    .o_round_done  (round_done),
+    .o_wake        (refresh_wake),
+    .o_req         (maint_req[MAINT_REFRESH]),
+    .i_ack         (maint_ack[MAINT_REFRESH]),
+    .i_mrr         (mrr),
+    .o_status      (o_refresh_status),
+    .o_err_range   (o_err_temp_range),
+    .o_err_miss    (o_err_temp_miss)
+  );
+
+  // Wake a rank for every request that names it
+  always_comb begin
+    power_wake = refresh_wake | i_wake;
+    if (i_freq_req.valid) begin
+      power_wake = power_wake | i_freq_req.cs;
+    end
+    if (i_init_req.valid) begin
+      power_wake = power_wake | i_init_req.cs;
+    end
+  end
+
+  bsl_power #(
+    .NUM_RANKS(NUM_RANKS)
+  ) u_power (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_cfg        (i_power_cfg),
+    .i_ref_ticks  (i_ref_ticks),
+    .i_enable     (i_maint_enable),
+    .i_cke_req    (i_cke_req),
+    .o_cke_done   (o_cke_done),
+    .i_bank_queued(bank_queued),
+    .i_busy       (!inflight_empty || !wdb_empty),
+    .i_audio_wake (i_audio_wake),
+    .i_wake       (power_wake),
+    .i_sr_enter   (i_sr_enter),
+    .i_sr_exit    (i_sr_exit),
+    .o_all_sr     (o_all_sr),
+    .i_round_done (round_done),
+    .o_sr_want    (sr_want),
+    .o_rank_sr    (rank_sr),
+    .o_srx        (srx),
+    .o_rank_awake (rank_awake),
+    .o_req        (maint_req[MAINT_POWER]),
+    .i_ack        (maint_ack[MAINT_POWER]),
+    .o_status     (o_power_status)
+  );
+
+  // Switch and initialization requests
+  assign maint_req[MAINT_FREQ] = i_freq_req;
+  assign maint_req[MAINT_INIT] = i_init_req;
+  assign o_freq_ack = maint_ack[MAINT_FREQ];
+  assign o_init_ack = maint_ack[MAINT_INIT];
 
   // Channel status
   always_comb begin

@@ -3,6 +3,7 @@
 module bsl_top
   import bsl_pkg::*;
   import bsl_axi_pkg::*;
+  import bsl_cfg_pkg::*;
 #(
   parameter int NUM_CHANNELS = 1,
   parameter int NUM_RANKS = 1,
@@ -76,41 +77,97 @@ module bsl_top
 );
 
   // Settings
-  addr_map_t                     amap;
-  ctrl_cfg_t                     ctrl_cfg;
-  timing_t   [NUM_POINTS-1:0]    timing_set;
-  logic      [NUM_POINTS-1:0]    timing_commit;
-  logic      [POINT_W-1:0]       point;
-  logic      [7:0]               ref_fallback_cycles;
-  logic                          ref_fault;
-  logic      [3:0]               ref_ticks;
+  addr_map_t                                     amap;
+  ctrl_cfg_t                                     ctrl_cfg;
+  timing_t         [NUM_POINTS-1:0]              timing_set;
+  logic            [7:0]                         ref_fallback_cycles;
+  refresh_cfg_t                                  refresh_cfg;
+  temp_entry_t     [TEMP_ENTRIES-1:0]            temp_table;
+  power_cfg_t                                    power_cfg;
+  freq_cfg_t                                     freq_cfg;
+  mrw_entry_t      [NUM_POINTS-1:0][MRW_ENTRIES-1:0] mrw_table;
+  init_cfg_t                                     init_cfg;
+  mrw_entry_t      [INIT_MRW_ENTRIES-1:0]        init_mrw_table;
+  logic                                          init_start;
+  logic                                          switch_start;
+  logic            [POINT_W-1:0]                 switch_target;
+
+  // Reference time and operating point
+  logic            [POINT_W-1:0]                 point;
+  logic                                          ref_fault;
+  logic            [3:0]                         ref_ticks;
 
   // Port to channel wiring
-  logic      [NUM_PORTS-1:0][NUM_CHANNELS-1:0] piece_valid;
-  piece_t    [NUM_PORTS-1:0][NUM_CHANNELS-1:0] piece;
-  logic      [NUM_PORTS-1:0][NUM_CHANNELS-1:0] piece_take;
-  logic      [NUM_CHANNELS-1:0][NUM_PORTS-1:0] chan_piece_valid;
-  piece_t    [NUM_CHANNELS-1:0][NUM_PORTS-1:0] chan_piece;
-  logic      [NUM_CHANNELS-1:0][NUM_PORTS-1:0] chan_piece_take;
-  logic      [NUM_PORTS-1:0]                   wbeat_valid;
-  wbeat_t    [NUM_PORTS-1:0]                   wbeat;
-  rret_t     [NUM_CHANNELS-1:0]                rret;
-  logic      [NUM_CHANNELS-1:0][QIDX_W:0]      rt_space;
-  logic      [NUM_PORTS-1:0][NUM_CHANNELS-1:0] port_audio_pending;
-  logic      [NUM_PORTS-1:0][NUM_CHANNELS-1:0] port_audio_wake;
-  logic      [NUM_CHANNELS-1:0]                audio_pending;
-  logic      [NUM_CHANNELS-1:0]                audio_wake;
+  logic      [NUM_PORTS-1:0][NUM_CHANNELS-1:0]   piece_valid;
+  piece_t    [NUM_PORTS-1:0][NUM_CHANNELS-1:0]   piece;
+  logic      [NUM_PORTS-1:0][NUM_CHANNELS-1:0]   piece_take;
+  logic      [NUM_CHANNELS-1:0][NUM_PORTS-1:0]   chan_piece_valid;
+  piece_t    [NUM_CHANNELS-1:0][NUM_PORTS-1:0]   chan_piece;
+  logic      [NUM_CHANNELS-1:0][NUM_PORTS-1:0]   chan_piece_take;
+  logic      [NUM_PORTS-1:0]                     wbeat_valid;
+  wbeat_t    [NUM_PORTS-1:0]                     wbeat;
+  rret_t     [NUM_CHANNELS-1:0]                  rret;
+  logic      [NUM_CHANNELS-1:0][QIDX_W:0]        rt_space;
+  logic      [NUM_PORTS-1:0][NUM_CHANNELS-1:0]   port_audio_pending;
+  logic      [NUM_PORTS-1:0][NUM_CHANNELS-1:0]   port_audio_wake;
+  logic      [NUM_CHANNELS-1:0]                  audio_pending;
+  logic      [NUM_CHANNELS-1:0]                  audio_wake;
+  port_stat_t [NUM_PORTS-1:0]                    port_stat;
+  err_event_t [NUM_PORTS-1:0]                    port_err_decerr;
+  err_event_t [NUM_PORTS-1:0]                    port_err_slverr;
 
-  // Maintenance wiring, tied off until those units exist
-  maint_req_t   [NUM_CHANNELS-1:0][NUM_MAINT-1:0] maint_req;
-  logic         [NUM_CHANNELS-1:0][NUM_MAINT-1:0] maint_ack;
-  chan_status_t [NUM_CHANNELS-1:0]                chan_status;
-  mrr_data_t    [NUM_CHANNELS-1:0]                mrr_data;
+  // Channel status
+  chan_status_t    [NUM_CHANNELS-1:0]            chan_status;
+  refresh_status_t [NUM_CHANNELS-1:0]            refresh_status;
+  power_status_t   [NUM_CHANNELS-1:0]            power_status;
+  err_event_t      [NUM_CHANNELS-1:0]            chan_err_temp_range;
+  err_event_t      [NUM_CHANNELS-1:0]            chan_err_temp_miss;
 
-  // Timing bank load into every channel
-  logic    timing_load;
-  logic    timing_swap;
-  timing_t timing_next;
+  // Switch unit
+  logic                                          timing_load;
+  timing_t                                       timing_next;
+  logic                                          timing_freeze;
+  logic                                          timing_swap;
+  logic signed [2:0]                             timing_shift;
+  logic                                          freq_hold_admit;
+  logic                                          freq_hold_queue;
+  logic                                          freq_pause;
+  logic                                          freq_pay_refresh;
+  logic                                          freq_sr_enter;
+  logic                                          freq_sr_exit;
+  logic                                          freq_quiet;
+  maint_req_t      [NUM_CHANNELS-1:0]            freq_req;
+  logic            [NUM_CHANNELS-1:0]            freq_ack;
+  logic            [NUM_CHANNELS-1:0]            freq_phy_init_start;
+  logic                                          boot_done;
+  freq_status_t                                  freq_status;
+  err_event_t                                    freq_err;
+
+  // Initialization unit
+  logic                                          init_ready;
+  logic                                          init_fail;
+  logic                                          boot_req;
+  logic                                          cke_req;
+  logic            [NUM_CHANNELS-1:0]            cke_done;
+  logic            [NUM_CHANNELS-1:0]            init_phy_init_start;
+  logic            [NUM_CHANNELS-1:0]            init_hold_queue;
+  logic            [NUM_CHANNELS-1:0]            init_pay_refresh;
+  logic            [NUM_CHANNELS-1:0][MAX_RANKS-1:0] init_wake;
+  maint_req_t      [NUM_CHANNELS-1:0]            init_req;
+  logic            [NUM_CHANNELS-1:0]            init_ack;
+  logic                                          window_busy;
+  init_status_t                                  init_status;
+  err_event_t                                    init_err_timeout;
+  err_event_t                                    init_err_train;
+  err_event_t                                    init_err_phy;
+  err_event_t                                    init_err_window;
+
+  // Refresh and power handshakes per channel
+  logic            [NUM_CHANNELS-1:0]            switch_ready;
+  logic            [NUM_CHANNELS-1:0]            window_ready;
+  logic            [NUM_CHANNELS-1:0]            all_sr;
+  logic                                          maint_enable;
+  err_event_t      [NUM_ERR-1:0]                 err;
 
   // Registers
   bsl_regs #(
@@ -133,47 +190,137 @@ module bsl_top
     .o_amap               (amap),
     .o_ctrl_cfg           (ctrl_cfg),
     .o_timing_set         (timing_set),
-    .o_timing_commit      (timing_commit),
     .o_ref_fallback_cycles(ref_fallback_cycles),
+    .o_refresh_cfg        (refresh_cfg),
+    .o_temp_table         (temp_table),
+    .o_power_cfg          (power_cfg),
+    .o_freq_cfg           (freq_cfg),
+    .o_mrw_table          (mrw_table),
+    .o_init_cfg           (init_cfg),
+    .o_init_mrw_table     (init_mrw_table),
+    .o_init_start         (init_start),
+    .o_switch_start       (switch_start),
+    .o_switch_target      (switch_target),
     .i_point              (point),
     .i_chan_status        (chan_status),
     .i_ref_fault          (ref_fault),
+    .i_refresh_status     (refresh_status),
+    .i_power_status       (power_status),
+    .i_freq_status        (freq_status),
+    .i_init_status        (init_status),
+    .i_err                (err),
+    .i_port_stat          (port_stat),
     .o_irq                (o_irq)
   );
 
   // Reference time
   bsl_reftime u_reftime (
-    .i_ref_clk            (i_ref_clk),
-    .i_ref_rst_n          (i_ref_rst_n),
-    .i_clk                (i_clk),
-    .i_rst_n              (i_rst_n),
-    .i_fallback_cycles    (ref_fallback_cycles),
-    .o_ticks              (ref_ticks),
-    .o_fault              (ref_fault)
+    .i_ref_clk        (i_ref_clk),
+    .i_ref_rst_n      (i_ref_rst_n),
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_fallback_cycles(ref_fallback_cycles),
+    .o_ticks          (ref_ticks),
+    .o_fault          (ref_fault)
   );
 
-  // The switch unit does not exist yet, so the boot point stays in force
-  // and a commit of its set is loaded at once. Queue commands are held for
-  // two cycles so that the swap falls in a cycle with no command.
-  logic [1:0] commit_hold_r;
+  // Operating-point switch
+  bsl_freq #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_RANKS   (NUM_RANKS)
+  ) u_freq (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_cfg              (freq_cfg),
+    .i_mrw_table        (mrw_table),
+    .i_timing_set       (timing_set),
+    .i_ref_ticks        (ref_ticks),
+    .i_start            (switch_start),
+    .i_target           (switch_target),
+    .i_boot_req         (boot_req),
+    .o_boot_done        (boot_done),
+    .o_point            (point),
+    .o_status           (freq_status),
+    .o_err              (freq_err),
+    .o_clkgen_req       (o_clkgen_req),
+    .o_clkgen_point     (o_clkgen_point),
+    .i_clkgen_ack       (i_clkgen_ack),
+    .o_phy_init_start   (freq_phy_init_start),
+    .o_phy_freq         (o_phy_freq),
+    .i_phy_init_complete(i_phy_init_complete),
+    .o_timing_load      (timing_load),
+    .o_timing_next      (timing_next),
+    .o_timing_freeze    (timing_freeze),
+    .o_timing_swap      (timing_swap),
+    .o_timing_shift     (timing_shift),
+    .o_hold_admit       (freq_hold_admit),
+    .o_hold_queue       (freq_hold_queue),
+    .o_pause            (freq_pause),
+    .i_chan_status      (chan_status),
+    .o_pay_refresh      (freq_pay_refresh),
+    .i_refresh_ready    (switch_ready),
+    .o_sr_enter         (freq_sr_enter),
+    .o_sr_exit          (freq_sr_exit),
+    .i_all_sr           (all_sr),
+    .o_req              (freq_req),
+    .i_ack              (freq_ack),
+    .o_quiet            (freq_quiet),
+    .i_window_busy      (window_busy)
+  );
 
-  assign point = '0;
+  // Power-up, training and PHY windows
+  bsl_init #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_RANKS   (NUM_RANKS)
+  ) u_init (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_cfg              (init_cfg),
+    .i_mrw_table        (init_mrw_table),
+    .i_start            (init_start),
+    .i_ref_ticks        (ref_ticks),
+    .o_status           (init_status),
+    .o_err_timeout      (init_err_timeout),
+    .o_err_train        (init_err_train),
+    .o_err_phy          (init_err_phy),
+    .o_err_window       (init_err_window),
+    .o_ready            (init_ready),
+    .o_fail             (init_fail),
+    .o_boot_req         (boot_req),
+    .i_boot_done        (boot_done),
+    .o_cke_req          (cke_req),
+    .i_cke_done         (cke_done),
+    .o_dram_reset_n     (o_dram_reset_n),
+    .o_phy_init_start   (init_phy_init_start),
+    .i_phy_init_complete(i_phy_init_complete),
+    .o_phy_train_req    (o_phy_train_req),
+    .o_phy_train_step   (o_phy_train_step),
+    .i_phy_train_done   (i_phy_train_done),
+    .i_phy_train_fail   (i_phy_train_fail),
+    .i_phyupd_req       (i_phyupd_req),
+    .o_phyupd_ack       (o_phyupd_ack),
+    .o_ctrlupd_req      (o_ctrlupd_req),
+    .i_ctrlupd_ack      (i_ctrlupd_ack),
+    .i_phymstr_req      (i_phymstr_req),
+    .o_phymstr_ack      (o_phymstr_ack),
+    .i_phy_error        (i_phy_error),
+    .i_chan_status      (chan_status),
+    .o_hold_queue       (init_hold_queue),
+    .o_pay_refresh      (init_pay_refresh),
+    .i_refresh_ready    (window_ready),
+    .o_wake             (init_wake),
+    .o_req              (init_req),
+    .i_ack              (init_ack),
+    .i_switch_busy      (freq_status.busy),
+    .i_switch_quiet     (freq_quiet),
+    .o_window_busy      (window_busy)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      timing_load <= 1'b0;
-      timing_swap <= 1'b0;
-      timing_next <= TIMING_DEFAULT;
-      commit_hold_r <= '0;
-    end else begin
-      timing_load <= timing_commit[point];
-      timing_swap <= commit_hold_r[0] && !commit_hold_r[1];
-      commit_hold_r <= {commit_hold_r[0], timing_commit[point]};
-      if (timing_commit[point]) begin
-        timing_next <= timing_set[point];
-      end
-    end
-  end
+  // Both units start the PHY's initialization handshake
+  assign o_phy_init_start = freq_phy_init_start | init_phy_init_start;
+
+  // Refresh and power run once the DRAM is initialized, outside a blackout
+  assign maint_enable = init_ready && !freq_pause;
 
   // Ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -185,7 +332,7 @@ module bsl_top
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_amap         (amap),
-      .i_fail         (1'b0),
+      .i_fail         (init_fail),
       .i_aw_valid     (i_axi_aw_valid[p]),
       .o_aw_ready     (o_axi_aw_ready[p]),
       .i_aw           (i_axi_aw[p]),
@@ -209,7 +356,10 @@ module bsl_top
       .i_rret         (rret),
       .i_rt_space     (rt_space),
       .o_audio_pending(port_audio_pending[p]),
-      .o_audio_wake   (port_audio_wake[p])
+      .o_audio_wake   (port_audio_wake[p]),
+      .o_stat         (port_stat[p]),
+      .o_err_decerr   (port_err_decerr[p]),
+      .o_err_slverr   (port_err_slverr[p])
     );
   end
 
@@ -227,73 +377,102 @@ module bsl_top
 
   // Channels
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
-    assign maint_req[c] = '0;
-
     bsl_channel #(
       .NUM_RANKS(NUM_RANKS),
       .NUM_PORTS(NUM_PORTS)
     ) u_channel (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_amap              (amap),
-      .i_ctrl_cfg          (ctrl_cfg),
-      .i_timing_load       (timing_load),
-      .i_timing_next       (timing_next),
-      .i_timing_freeze     (1'b0),
-      .i_timing_swap       (timing_swap),
-      .i_timing_shift      ('0),
-      .i_piece_valid       (chan_piece_valid[c]),
-      .i_piece             (chan_piece[c]),
-      .o_piece_take        (chan_piece_take[c]),
-      .i_wbeat_valid       (wbeat_valid),
-      .i_wbeat             (wbeat),
-      .i_audio_pending     (audio_pending[c]),
-      .o_rt_space          (rt_space[c]),
-      .o_rret              (rret[c]),
-      .i_hold_admit        (1'b0),
-      .i_hold_queue        (|commit_hold_r),
-      .i_rank_awake        ('1),
-      .i_maint_req         (maint_req[c]),
-      .o_maint_ack         (maint_ack[c]),
-      .o_status            (chan_status[c]),
-      .o_mrr               (mrr_data[c]),
-      .o_dfi_cmd           (o_dfi_cmd[c]),
-      .o_dfi_wrdata_en     (o_dfi_wrdata_en[c]),
-      .o_dfi_wrdata        (o_dfi_wrdata[c]),
-      .o_dfi_wrdata_mask   (o_dfi_wrdata_mask[c]),
-      .i_dfi_rddata_valid  (i_dfi_rddata_valid[c]),
-      .i_dfi_rddata        (i_dfi_rddata[c])
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_amap            (amap),
+      .i_ctrl_cfg        (ctrl_cfg),
+      .i_timing_load     (timing_load),
+      .i_timing_next     (timing_next),
+      .i_timing_freeze   (timing_freeze),
+      .i_timing_swap     (timing_swap),
+      .i_timing_shift    (timing_shift),
+      .i_piece_valid     (chan_piece_valid[c]),
+      .i_piece           (chan_piece[c]),
+      .o_piece_take      (chan_piece_take[c]),
+      .i_wbeat_valid     (wbeat_valid),
+      .i_wbeat           (wbeat),
+      .i_audio_pending   (audio_pending[c]),
+      .o_rt_space        (rt_space[c]),
+      .o_rret            (rret[c]),
+      .i_refresh_cfg     (refresh_cfg),
+      .i_temp_table      (temp_table),
+      .i_power_cfg       (power_cfg),
+      .i_ref_ticks       (ref_ticks),
+      .i_maint_enable    (maint_enable),
+      .i_hold_admit      (freq_hold_admit || !init_ready),
+      .i_hold_queue      (freq_hold_queue || init_hold_queue[c]),
+      .i_audio_wake      (audio_wake[c]),
+      .i_pay_switch      (freq_pay_refresh),
+      .i_pay_window      (init_pay_refresh[c]),
+      .o_switch_ready    (switch_ready[c]),
+      .o_window_ready    (window_ready[c]),
+      .i_cke_req         (cke_req),
+      .o_cke_done        (cke_done[c]),
+      .i_wake            (init_wake[c]),
+      .i_sr_enter        (freq_sr_enter),
+      .i_sr_exit         (freq_sr_exit),
+      .o_all_sr          (all_sr[c]),
+      .i_freq_req        (freq_req[c]),
+      .o_freq_ack        (freq_ack[c]),
+      .i_init_req        (init_req[c]),
+      .o_init_ack        (init_ack[c]),
+      .o_status          (chan_status[c]),
+      .o_refresh_status  (refresh_status[c]),
+      .o_power_status    (power_status[c]),
+      .o_err_temp_range  (chan_err_temp_range[c]),
+      .o_err_temp_miss   (chan_err_temp_miss[c]),
+      .o_dfi_cmd         (o_dfi_cmd[c]),
+      .o_dfi_wrdata_en   (o_dfi_wrdata_en[c]),
+      .o_dfi_wrdata      (o_dfi_wrdata[c]),
+      .o_dfi_wrdata_mask (o_dfi_wrdata_mask[c]),
+      .i_dfi_rddata_valid(i_dfi_rddata_valid[c]),
+      .i_dfi_rddata      (i_dfi_rddata[c])
     );
   end
 
-  // PHY and clock-generator handshakes idle until initialization and the
-  // switch unit exist
-  assign o_clkgen_req = 1'b0;
-  assign o_clkgen_point = '0;
-  assign o_dram_reset_n = '1;
-  assign o_phy_init_start = '0;
-  assign o_phy_freq = '0;
-  assign o_phy_train_req = '0;
-  assign o_phy_train_step = '0;
-  assign o_phyupd_ack = '0;
-  assign o_ctrlupd_req = '0;
-  assign o_phymstr_ack = '0;
+  // Collect error events, the lowest port or channel first
+  function automatic err_event_t first_event(err_event_t [MAX_PORTS-1:0] events, int count);
+    err_event_t found;
+    found = '0;
+    for (int i = count - 1; i >= 0; i--) begin
+      if (events[i].valid) begin
+        found = events[i];
+      end
+    end
+    return found;
+  endfunction
 
-  // Inputs and results that the units still to be built will take
-  logic unused_pending_units;
-  assign unused_pending_units = ^{
-    i_clkgen_ack,
-    i_phy_init_complete,
-    i_phy_train_done,
-    i_phy_train_fail,
-    i_phyupd_req,
-    i_ctrlupd_ack,
-    i_phymstr_req,
-    i_phy_error,
-    ref_ticks,
-    audio_wake,
-    maint_ack,
-    mrr_data
-  };
+  always_comb begin
+    err_event_t [MAX_PORTS-1:0] decerr;
+    err_event_t [MAX_PORTS-1:0] slverr;
+    err_event_t [MAX_PORTS-1:0] temp_range;
+    err_event_t [MAX_PORTS-1:0] temp_miss;
+    decerr = '0;
+    slverr = '0;
+    temp_range = '0;
+    temp_miss = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      decerr[p] = port_err_decerr[p];
+      slverr[p] = port_err_slverr[p];
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      temp_range[c] = chan_err_temp_range[c];
+      temp_miss[c] = chan_err_temp_miss[c];
+    end
+    err = '0;
+    err[ERR_DECERR] = first_event(decerr, NUM_PORTS);
+    err[ERR_SLVERR] = first_event(slverr, NUM_PORTS);
+    err[ERR_INIT_TIMEOUT] = init_err_timeout;
+    err[ERR_TRAIN_FAIL] = init_err_train;
+    err[ERR_PHY] = init_err_phy;
+    err[ERR_HANDSHAKE] = freq_err;
+    err[ERR_TEMP_RANGE] = first_event(temp_range, NUM_CHANNELS);
+    err[ERR_TEMP_MISS] = first_event(temp_miss, NUM_CHANNELS);
+    err[ERR_WINDOW] = init_err_window;
+  end
 
 endmodule

@@ -1,5 +1,6 @@
 rtl/pkg/bsl_axi_pkg.sv
 rtl/pkg/bsl_pkg.sv
+rtl/pkg/bsl_cfg_pkg.sv
 rtl/common/bsl_ram_1r1w.sv
 rtl/frontend/bsl_axi_port_pkg.sv
 rtl/frontend/bsl_axi_fifo.sv
