@@ -11,10 +11,19 @@ The port answers without wait states. ``PREADY`` is low while the controller
 reset is asserted and in the cycle in which it is released, and high from the
 next cycle on. A transfer whose setup phase falls in the release cycle
 completes without a wait state. Writes honour ``PSTRB`` byte by byte, and ``PPROT`` is ignored. ``PSLVERR`` is
-set for an access to an address that holds no register, including the
-reserved ranges, and for a write to a register whose fields are all read-only
-(ID, BUILD and STATUS). Such a write changes nothing, and a refused read
-returns 0. Bits that no field uses read 0 and ignore writes.
+set in these cases:
+
+* an access to an address that holds no register,
+* a write to a register whose fields are all read-only,
+* a write to SWITCH_CTRL with START set while a switch runs or before
+  initialization has completed,
+* a write to INIT_CTRL with START set after initialization was started once
+  since the controller reset.
+
+A refused write changes nothing and starts nothing, and a refused read
+returns 0. Bits that no field uses read 0 and ignore writes. Registers that
+belong to a channel, rank or port that the build lacks are still mapped, and
+they read 0.
 
 Access types in the tables: RO is read-only, RW is read-write, W1C is
 cleared by writing 1, and WO is write-only and reads 0.
@@ -28,28 +37,30 @@ Register space
    * - range
      - contents
    * - 0x000 to 0x0FF
-     - identification, status, interrupts, address map, queue, scheduler and
-       arbiter settings, reference fallback, timing commit
+     - identification, status, interrupts, counter control, address map,
+       queue, scheduler and arbiter settings, reference fallback, timing commit
    * - 0x100 to 0x1FF
      - timing sets of operating points 0 to 3, 0x40 bytes each
    * - 0x200 to 0x2FF
-     - reserved for refresh settings
+     - refresh settings and refresh status
    * - 0x300 to 0x37F
-     - reserved for power-state settings
+     - power-state settings and status
    * - 0x380 to 0x3FF
-     - reserved for the operating-point switch
+     - operating-point switch
    * - 0x400 to 0x4FF
-     - reserved for PHY training and update settings
+     - initialization, PHY training and update settings
    * - 0x500 to 0x5FF
-     - unused
+     - error capture
    * - 0x600 to 0x7FF
-     - reserved for the MRW tables
+     - MRW tables
    * - 0x800 to 0x8FF
-     - reserved for the temperature table
+     - temperature table
    * - 0x900 to 0x9FF
-     - reserved for the per-port latency and bandwidth counters
+     - per-port latency and bandwidth counters
    * - 0xA00 to 0xFFF
      - unused
+
+Every address in these ranges that no table below lists holds no register.
 
 General registers
 -----------------
@@ -223,11 +234,15 @@ The live state of the controller, sampled when you read it. The channel fields o
 Interrupt status (IRQ_STATUS)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each bit is set by an event and stays set until you write 1 to it. A
-new event in the same cycle as the clear wins. The reference-fault event is
-the start of a reference fault, which means that reference time is being
-counted from the controller clock until the reference counter restarts (see
-STATUS.REF_FAULT for the level).
+Each bit is set by its event and stays set until you write 1 to it. A new
+event in the same cycle as the clear wins. A bit is set whether or not its
+interrupt is enabled. The reference-fault event is the start of a reference
+fault, which means that reference time is being counted from the controller
+clock until the reference counter restarts (see STATUS.REF_FAULT for the
+level). Each error bit also holds the capture of its source (see Error
+capture) until you clear it. SWITCH_DONE is set when a switch that you
+started ends, and INIT_DONE when the initialization that you started
+completes or fails.
 
 .. list-table::
    :header-rows: 1
@@ -243,7 +258,73 @@ STATUS.REF_FAULT for the level).
      - 0
      - W1C
      - 0x0
-     - Set when a reference fault starts, write 1 to clear
+     - Set when a reference fault starts
+   * -
+     - DECERR
+     - 1
+     - W1C
+     - 0x0
+     - Set when a port answered a burst with DECERR
+   * -
+     - SLVERR
+     - 2
+     - W1C
+     - 0x0
+     - Set when a port answered a burst with SLVERR
+   * -
+     - INIT_TIMEOUT
+     - 3
+     - W1C
+     - 0x0
+     - Set when an initialization step timed out
+   * -
+     - TRAIN_FAIL
+     - 4
+     - W1C
+     - 0x0
+     - Set when a PHY training step failed
+   * -
+     - PHY
+     - 5
+     - W1C
+     - 0x0
+     - Set when the PHY reported an error
+   * -
+     - HANDSHAKE
+     - 6
+     - W1C
+     - 0x0
+     - Set when a switch handshake timed out
+   * -
+     - TEMP_RANGE
+     - 7
+     - W1C
+     - 0x0
+     - Set when a temperature readout matched an out-of-range entry
+   * -
+     - TEMP_MISS
+     - 8
+     - W1C
+     - 0x0
+     - Set when a temperature readout matched no entry
+   * -
+     - WINDOW
+     - 9
+     - W1C
+     - 0x0
+     - Set when a PHY update or master window overran its maximum
+   * -
+     - SWITCH_DONE
+     - 16
+     - W1C
+     - 0x0
+     - Set when an operating-point switch ends
+   * -
+     - INIT_DONE
+     - 17
+     - W1C
+     - 0x0
+     - Set when initialization ends, passed or failed
 
 Interrupt enable (IRQ_ENABLE)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -266,7 +347,73 @@ bit or the enable.
      - 0
      - RW
      - 0x0
-     - Enables the reference-fault interrupt
+     - Enables the interrupt when a reference fault starts
+   * -
+     - DECERR
+     - 1
+     - RW
+     - 0x0
+     - Enables the interrupt when a port answered a burst with DECERR
+   * -
+     - SLVERR
+     - 2
+     - RW
+     - 0x0
+     - Enables the interrupt when a port answered a burst with SLVERR
+   * -
+     - INIT_TIMEOUT
+     - 3
+     - RW
+     - 0x0
+     - Enables the interrupt when an initialization step timed out
+   * -
+     - TRAIN_FAIL
+     - 4
+     - RW
+     - 0x0
+     - Enables the interrupt when a PHY training step failed
+   * -
+     - PHY
+     - 5
+     - RW
+     - 0x0
+     - Enables the interrupt when the PHY reported an error
+   * -
+     - HANDSHAKE
+     - 6
+     - RW
+     - 0x0
+     - Enables the interrupt when a switch handshake timed out
+   * -
+     - TEMP_RANGE
+     - 7
+     - RW
+     - 0x0
+     - Enables the interrupt when a temperature readout matched an out-of-range entry
+   * -
+     - TEMP_MISS
+     - 8
+     - RW
+     - 0x0
+     - Enables the interrupt when a temperature readout matched no entry
+   * -
+     - WINDOW
+     - 9
+     - RW
+     - 0x0
+     - Enables the interrupt when a PHY update or master window overran its maximum
+   * -
+     - SWITCH_DONE
+     - 16
+     - RW
+     - 0x0
+     - Enables the interrupt when an operating-point switch ends
+   * -
+     - INIT_DONE
+     - 17
+     - RW
+     - 0x0
+     - Enables the interrupt when initialization ends, passed or failed
 
 Address map
 -----------
@@ -531,21 +678,22 @@ least 4, except PPD and the PHY latencies. A value marked (+BL) is the one
 for a BL16 first command, and 8 tCK are added after a BL32 command. The reset
 values of every set are the nominal 8 Gb values at 320 MHz.
 
-What you write goes into a shadow copy, which is what you read back. The
-controller keeps using the live copy until you commit the set.
+What you write goes into a shadow copy, which is what you read back. A
+commit copies the shadow set into the live set, and the timing unit loads
+the live set of a point when it switches into that point.
 
 
 Timing commit (TIMING_COMMIT)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Writing 1 to bit ``p`` copies shadow set ``p`` into live set ``p`` at the end of
-the write. The set for the point in force takes effect at the next
-operating-point switch. You can commit several sets with one write.
-
-The operating-point switch is not built yet. Until it is, a commit of the
-set for the point in force takes effect at once: queue commands are held
-for two cycles, and the new set replaces the old one between them. Commit it
-only while no traffic runs.
+the write. A committed set takes effect at the next switch into its point,
+so a new set for the point in force needs a switch away and back. The timing
+unit takes the live set in the cycle in which the switch loads it, so do not
+commit the target set while that switch runs. You can commit several sets
+with one write. Point 0 is loaded by the handshake that follows a controller
+reset, before you can write anything, so it runs with the reset values until
+the first switch into it.
 
 .. list-table::
    :header-rows: 1
@@ -872,6 +1020,1132 @@ Timing word 8 (TIMING8)
      - 40
      - RD to read data, PHY latency
 
+Refresh
+-------
+
+Refresh debt is counted per rank in per-bank refreshes, and grows by one
+every REFI_UNIT sixteenths of a reference tick, scaled by the rate shift of
+the last temperature readout. An all-bank refresh pays 8 and a per-bank
+refresh 1. The reset values give a tREFI of 3.906 us at the nominal rate, a
+temperature poll every 4 ms and a ZQ calibration every 100 ms.
+
+
+Refresh control (REF_CTRL)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The refresh mode, the periodic commands and the debt rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x200
+     - ENABLE
+     - 0
+     - RW
+     - 0x1
+     - Refresh commands are issued
+   * -
+     - PER_BANK
+     - 1
+     - RW
+     - 0x1
+     - Per-bank refresh, all-bank refresh when 0
+   * -
+     - TEMP_ENABLE
+     - 2
+     - RW
+     - 0x1
+     - Temperature polling by MRR of MR4
+   * -
+     - ZQ_ENABLE
+     - 3
+     - RW
+     - 0x1
+     - Periodic ZQ calibration
+   * -
+     - REFI_UNIT
+     - 31:16
+     - RW
+     - 0xc0
+     - tREFI / 8 in sixteenths of a reference tick
+
+Refresh limits (REF_LIMITS)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The limits of the debt and the thresholds that a switch and a PHY window
+wait for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x204
+     - POSTPONE_LIMIT
+     - 6:0
+     - RW
+     - 0x20
+     - Largest debt, in per-bank refreshes
+   * -
+     - PULLIN_LIMIT
+     - 14:8
+     - RW
+     - 0x20
+     - Largest credit, in per-bank refreshes
+   * -
+     - SWITCH_THRESHOLD
+     - 22:16
+     - RW
+     - 0x8
+     - Debt to reach on every rank before a switch drains
+   * -
+     - WINDOW_THRESHOLD
+     - 30:24
+     - RW
+     - 0x10
+     - Debt to reach before a PHY window is granted
+
+Temperature interval (REF_TEMP_INTERVAL)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+How often each rank is polled by MRR of MR4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x208
+     - TICKS
+     - 23:0
+     - RW
+     - 0x18000
+     - Reference ticks between temperature polls of a rank
+
+ZQ interval (REF_ZQ_INTERVAL)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+How often each rank is calibrated. Ranks take turns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x20C
+     - TICKS
+     - 27:0
+     - RW
+     - 0x258000
+     - Reference ticks between ZQ calibrations of a rank
+
+Escalation wait (REF_ESCALATE)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A temperature poll or ZQ calibration that has waited this long is raised to
+the priority of a refresh at its limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x210
+     - TICKS
+     - 15:0
+     - RW
+     - 0x800
+     - Reference ticks a poll or calibration waits before it preempts traffic
+
+Refresh status (REF_STATUS)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The live refresh state of rank ``r`` of channel ``c``, at
+``0x280 + 0x8 * c + 0x4 * r``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - +0x00
+     - DEBT
+     - 7:0
+     - RO
+     - input
+     - Refresh debt in per-bank refreshes, two's complement
+   * -
+     - SHIFT
+     - 10:8
+     - RO
+     - input
+     - Refresh rate shift in force, two's complement, -2 to 2
+   * -
+     - TEMPERATURE
+     - 23:16
+     - RO
+     - input
+     - Last MR4 readout
+
+Power states
+------------
+
+Idle ranks enter power-down and then self-refresh when these are enabled. A
+request for a rank, a refresh due or a maintenance command wakes it.
+
+
+Power control (POWER_CTRL)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Enables idle entry into each state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x300
+     - PD_ENABLE
+     - 0
+     - RW
+     - 0x0
+     - Idle ranks enter power-down
+   * -
+     - SR_ENABLE
+     - 1
+     - RW
+     - 0x0
+     - Idle ranks enter self-refresh
+
+Power-down idle time (PD_IDLE)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A rank enters power-down after this many controller cycles without work.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x304
+     - CYCLES
+     - 11:0
+     - RW
+     - 0x40
+     - Idle controller cycles before power-down entry
+
+Self-refresh idle time (SR_IDLE)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A rank enters self-refresh after this much reference time without work.
+The reset value is 100 us.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x308
+     - TICKS
+     - 19:0
+     - RW
+     - 0x99a
+     - Idle reference ticks before self-refresh entry
+
+Power status (POWER_STATUS)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The live power state. The fields of channel ``c`` start at bit ``8c``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x340
+     - CH0_POWER_DOWN
+     - 1:0
+     - RO
+     - input
+     - Channel 0, one bit per rank in power-down
+   * -
+     - CH0_SELF_REFRESH
+     - 5:4
+     - RO
+     - input
+     - Channel 0, one bit per rank in self-refresh
+   * -
+     - CH1_POWER_DOWN
+     - 9:8
+     - RO
+     - input
+     - Channel 1, as for channel 0 (0 in a one-channel build)
+   * -
+     - CH1_SELF_REFRESH
+     - 13:12
+     - RO
+     - input
+     - Channel 1, as for channel 0
+
+Operating-point switch
+----------------------
+
+You start a switch by writing the target point and START to SWITCH_CTRL
+after initialization has completed. A switch to the point in force completes
+at once without a blackout. SWITCH_STATUS.BUSY is high from the write until
+the switch has released traffic, and the SWITCH_DONE interrupt follows. BUSY
+is also high while the controller brings the PHY to point 0 after a
+controller reset, which raises no interrupt.
+Commit the timing set of the target point and load its POINT_CFG and MRW
+table before you start the switch.
+
+
+Switch control (SWITCH_CTRL)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write with START set starts a switch to TARGET. It is refused with
+PSLVERR while SWITCH_STATUS.BUSY is high or before INIT_STATUS.DONE is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x380
+     - TARGET
+     - 1:0
+     - WO
+     - 0x0
+     - Operating point to switch to
+   * -
+     - START
+     - 8
+     - WO
+     - 0x0
+     - Write 1 to start a switch to TARGET
+
+Switch status (SWITCH_STATUS)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The live state of the switch unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x384
+     - BUSY
+     - 0
+     - RO
+     - input
+     - A switch is running
+   * -
+     - POINT
+     - 5:4
+     - RO
+     - input
+     - Operating point in force
+   * -
+     - TARGET
+     - 9:8
+     - RO
+     - input
+     - Target of the running or last switch
+   * -
+     - STEP
+     - 19:16
+     - RO
+     - input
+     - Step of the switch sequence, 0 when idle
+
+Switch timeout (SWITCH_TIMEOUT)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A clock-generator or PHY handshake that takes longer raises the HANDSHAKE
+error. The reset value is about 42 us.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x388
+     - TICKS
+     - 15:0
+     - RW
+     - 0x400
+     - Reference ticks a switch handshake may take
+
+Point settings (POINT_CFG)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+How a switch into point ``p`` runs, at ``0x390 + 0x4 * p``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - +0x00
+     - SELF_REFRESH
+     - 0
+     - RW
+     - 0x0
+     - Ranks wait in self-refresh during a switch into this point
+   * -
+     - MRW_COUNT
+     - 11:8
+     - RW
+     - 0x0
+     - MRW table entries played after a switch into this point, 0 to 8
+
+Initialization and PHY windows
+------------------------------
+
+After a controller reset the controller brings the PHY to point 0 and waits.
+Load the tables and settings, then write INIT_CTRL.START. Initialization runs
+the DRAM reset and CKE waits, the initialization MRW table, ZQ calibration
+and the enabled training steps. Until it completes, the ports accept and
+hold requests. If it fails, every later request is answered with SLVERR
+until the controller is reset. The reset values of the waits are tINIT1
+200 us, tINIT3 2 ms and tINIT5 2 us.
+
+
+Initialization control (INIT_CTRL)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write with START set starts initialization. Initialization runs once per
+controller reset, so a second start is refused with PSLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x400
+     - START
+     - 0
+     - WO
+     - 0x0
+     - Write 1 to start DRAM initialization
+
+Initialization status (INIT_STATUS)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The live state of the initialization unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x404
+     - BUSY
+     - 0
+     - RO
+     - input
+     - Initialization is running
+   * -
+     - DONE
+     - 1
+     - RO
+     - input
+     - Initialization completed
+   * -
+     - FAILED
+     - 2
+     - RO
+     - input
+     - Initialization stopped on an error
+   * -
+     - STEP
+     - 11:8
+     - RO
+     - input
+     - Step of the power-up sequence
+   * -
+     - TRAIN_STEP
+     - 18:16
+     - RO
+     - input
+     - PHY training step running or last run
+
+Power-up waits (INIT_TIMES0)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DRAM reset and CKE waits, in reference ticks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x410
+     - RESET_TICKS
+     - 15:0
+     - RW
+     - 0x1334
+     - Reference ticks with DRAM reset held low
+   * -
+     - CKE_TICKS
+     - 31:16
+     - RW
+     - 0xc001
+     - Reference ticks from reset release to CKE high
+
+First command wait and timeout (INIT_TIMES1)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A PHY handshake or training step that takes longer than TIMEOUT raises the
+INIT_TIMEOUT error and stops initialization. The reset value is 1 ms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x414
+     - FIRST_CMD_TICKS
+     - 15:0
+     - RW
+     - 0x32
+     - Reference ticks from CKE high to the first command
+   * -
+     - TIMEOUT
+     - 31:16
+     - RW
+     - 0x6000
+     - Reference ticks an initialization handshake may take
+
+Initialization steps (INIT_STEPS)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The MRW entries and training steps that initialization runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x418
+     - MRW_COUNT
+     - 4:0
+     - RW
+     - 0x0
+     - Initialization MRW table entries played, 0 to 16
+   * -
+     - TRAIN_ENABLE
+     - 15:8
+     - RW
+     - 0x0
+     - One bit per PHY training step to run
+
+Update windows (PHY_UPDATE)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A PHY or controller update window that is still open after UPDATE_MAX
+cycles raises the WINDOW error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x420
+     - UPDATE_MAX
+     - 7:0
+     - RW
+     - 0x14
+     - Longest update window in controller cycles
+   * -
+     - CTRLUPD_ENABLE
+     - 8
+     - RW
+     - 0x0
+     - Controller update windows are requested
+
+Controller update interval (CTRLUPD_INTERVAL)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset value is 10 ms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x424
+     - TICKS
+     - 23:0
+     - RW
+     - 0x3c000
+     - Reference ticks between controller update requests
+
+PHY master windows (PHY_MASTER)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A PHY master request waits up to DEFER for a switch to run it in, and
+otherwise runs alone. A window longer than MAX raises the WINDOW error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x428
+     - MAX
+     - 15:0
+     - RW
+     - 0x60
+     - Longest PHY master window in controller cycles
+   * -
+     - DEFER
+     - 31:16
+     - RW
+     - 0x99a
+     - Reference ticks a PHY master request waits for a switch
+
+Error capture
+-------------
+
+The first event of each error source is captured with its details, which
+hold until you clear the source's bit in IRQ_STATUS. An event of the same
+source in the cycle of the clear is captured. The capture of source ``e``
+is a block of two words at ``0x500 + 0x8 * e``, with the offsets below given
+from the start of the block. The sources and what they capture are listed
+here, and a field that a source does not use reads 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - name
+     - IRQ_STATUS bit
+     - captured
+   * - 0
+     - DECERR
+     - 1
+     - port and burst address
+   * - 1
+     - SLVERR
+     - 2
+     - port and burst address
+   * - 2
+     - INIT_TIMEOUT
+     - 3
+     - cause in INFO
+   * - 3
+     - TRAIN_FAIL
+     - 4
+     - training step in INFO
+   * - 4
+     - PHY
+     - 5
+     - cause in INFO
+   * - 5
+     - HANDSHAKE
+     - 6
+     - cause in INFO
+   * - 6
+     - TEMP_RANGE
+     - 7
+     - rank in PORT, readout in INFO
+   * - 7
+     - TEMP_MISS
+     - 8
+     - rank in PORT, readout in INFO
+   * - 8
+     - WINDOW
+     - 9
+     - cause in INFO
+   * - 9
+     - REF_FAULT
+     - 0
+     - none, the capture stays 0
+
+Captured address (ERR_ADDR)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - +0x00
+     - ADDR
+     - 31:0
+     - RO
+     - 0x0
+     - Bits 31:0 of the captured address
+
+Captured details (ERR_INFO)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - +0x04
+     - ADDR_HIGH
+     - 0
+     - RO
+     - 0x0
+     - Bit 32 of the captured address
+   * -
+     - PORT
+     - 9:8
+     - RO
+     - 0x0
+     - Captured port or rank
+   * -
+     - INFO
+     - 23:16
+     - RO
+     - 0x0
+     - Captured cause
+
+Tables
+------
+
+The controller plays the MRW tables and matches the temperature table as
+loaded and never interprets their values.
+
+
+MRW table entry (MRW_ENTRY)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each operating point has a table of 8 entries. Entry ``n`` of point ``p``
+sits at ``0x600 + 0x20 * p + 0x4 * n``. A switch into the point plays its
+first POINT_CFG.MRW_COUNT entries in order, to every rank of each channel at
+once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - +0x00
+     - MR_ADDR
+     - 5:0
+     - RW
+     - 0x0
+     - Mode register address
+   * -
+     - MR_DATA
+     - 15:8
+     - RW
+     - 0x0
+     - Value written
+   * -
+     - WAIT_CYCLES
+     - 23:16
+     - RW
+     - 0x0
+     - Controller cycles to wait after the MRW
+
+Initialization MRW table entry (INIT_MRW_ENTRY)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The initialization table has 16 entries. Entry ``n`` sits at
+``0x700 + 0x4 * n``, and initialization plays its first
+INIT_STEPS.MRW_COUNT entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - +0x00
+     - MR_ADDR
+     - 5:0
+     - RW
+     - 0x0
+     - Mode register address
+   * -
+     - MR_DATA
+     - 15:8
+     - RW
+     - 0x0
+     - Value written
+   * -
+     - WAIT_CYCLES
+     - 23:16
+     - RW
+     - 0x0
+     - Controller cycles to wait after the MRW
+
+Temperature table entry (TEMP_ENTRY)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table has 8 entries. Entry ``n`` sits at ``0x800 + 0x4 * n``. A
+readout of MR4 matches an entry when ``(readout & MASK) == (MATCH & MASK)``,
+and the first valid match sets the rate shift of the rank. A readout that
+matches no entry raises TEMP_MISS and keeps the shift.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - +0x00
+     - VALID
+     - 0
+     - RW
+     - 0x0
+     - The entry takes part in the match
+   * -
+     - OUT_OF_RANGE
+     - 1
+     - RW
+     - 0x0
+     - A match raises the TEMP_RANGE error
+   * -
+     - SHIFT
+     - 6:4
+     - RW
+     - 0x0
+     - Refresh rate shift, two's complement, -2 (0.25x) to 2 (4x)
+   * -
+     - MASK
+     - 15:8
+     - RW
+     - 0x0
+     - Readout bits compared
+   * -
+     - MATCH
+     - 23:16
+     - RW
+     - 0x0
+     - Value of the compared bits
+
+Per-port counters
+-----------------
+
+The controller counts the completed read and write bursts of every port,
+with their bytes and their latency. The latency of a read burst runs from
+the cycle in which its address is accepted to its last data beat, and that
+of a write burst from the address to its response. Counters run only inside
+a window that you open with CNT_CTRL.START, which also clears them, and
+close with CNT_CTRL.STOP. You read a snapshot, which CNT_CTRL.SNAPSHOT
+copies from every counter in one cycle, so the values you read belong
+together. The snapshot is taken at the end of the write, while the window is
+open or after it is closed. Every counter saturates at its largest value and
+sets its bit in CNT_STATUS.SATURATED, which the snapshot also copies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - width
+     - saturates after
+   * - bursts
+     - 32 bits
+     - 13 s at one burst per cycle
+   * - bytes
+     - 48 bits
+     - 15 hours at 16 bytes per cycle
+   * - summed latency
+     - 48 bits
+     - 2.4 hours at one burst per cycle with 100 cycles of latency
+   * - worst latency
+     - 16 bits
+     - holds up to 65,535 cycles
+
+Counter control (CNT_CTRL)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write acts at the end of its access phase, and a burst that completes in
+that cycle counts as completing after it. A snapshot copies the counters as
+they stood before the write, so a write of START and SNAPSHOT together
+copies the window that ends and opens the next one with nothing lost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x050
+     - START
+     - 0
+     - WO
+     - 0x0
+     - Write 1 to clear every counter and open a window
+   * -
+     - STOP
+     - 1
+     - WO
+     - 0x0
+     - Write 1 to close the window, counters hold
+   * -
+     - SNAPSHOT
+     - 2
+     - WO
+     - 0x0
+     - Write 1 to copy every counter into the readable set
+
+Counter status (CNT_STATUS)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x054
+     - RUNNING
+     - 0
+     - RO
+     - 0x0
+     - A window is open
+   * -
+     - SATURATED
+     - 15:8
+     - RO
+     - 0x0
+     - Bit 2p + d is set when a counter of port p saturated in the snapshot (d is 0 for reads, 1 for writes)
+
+Counter blocks
+~~~~~~~~~~~~~~
+
+The counters of port ``p`` start at ``0x900 + 0x40 * p``, reads first and
+writes at ``+0x20`` from there. Each block holds the six words below, at the
+offsets given from the start of the block.
+
+
+Bursts (CNT_BURSTS)
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - +0x00
+     - COUNT
+     - 31:0
+     - RO
+     - 0x0
+     - Bursts completed
+
+Bytes, low word (CNT_BYTES_LO)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - +0x04
+     - COUNT
+     - 31:0
+     - RO
+     - 0x0
+     - Bits 31:0 of the bytes moved
+
+Bytes, high word (CNT_BYTES_HI)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - +0x08
+     - COUNT
+     - 15:0
+     - RO
+     - 0x0
+     - Bits 47:32 of the bytes moved
+
+Summed latency, low word (CNT_LAT_SUM_LO)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - +0x0C
+     - CYCLES
+     - 31:0
+     - RO
+     - 0x0
+     - Bits 31:0 of the summed latency
+
+Summed latency, high word (CNT_LAT_SUM_HI)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - +0x10
+     - CYCLES
+     - 15:0
+     - RO
+     - 0x0
+     - Bits 47:32 of the summed latency
+
+Worst latency (CNT_LAT_MAX)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - +0x14
+     - CYCLES
+     - 15:0
+     - RO
+     - 0x0
+     - Worst latency
+
 Checking the header
 -------------------
 
@@ -879,7 +2153,7 @@ The register testbench compiles ``include/bsl_regs.h`` into its C side and
 takes every offset, shift, mask and reset value from it. It checks every
 reset value through the port and at the outputs of the register file, writes
 and reads back every field, checks that shadow writes leave the live sets
-alone until their commit and that the commit pulse lasts one cycle, checks
-byte strobes, the interrupt, and PSLVERR on the read-only registers and on
-unmapped and reserved addresses, and resets the block in the middle of a
-write. It runs for both builds as ``regs_small`` and ``regs_large``.
+alone until their commit, checks byte strobes, the interrupts, error capture,
+the counters and PSLVERR on the read-only registers, on unmapped addresses
+and on refused starts, and resets the block in the middle of a
+write. It runs for both builds.

@@ -65,12 +65,56 @@
 #define BSL_IRQ_STATUS_RESET                0x00000000u
 #define BSL_IRQ_STATUS_REF_FAULT_SHIFT      0
 #define BSL_IRQ_STATUS_REF_FAULT_MASK       0x00000001u
+#define BSL_IRQ_STATUS_DECERR_SHIFT         1
+#define BSL_IRQ_STATUS_DECERR_MASK          0x00000002u
+#define BSL_IRQ_STATUS_SLVERR_SHIFT         2
+#define BSL_IRQ_STATUS_SLVERR_MASK          0x00000004u
+#define BSL_IRQ_STATUS_INIT_TIMEOUT_SHIFT   3
+#define BSL_IRQ_STATUS_INIT_TIMEOUT_MASK    0x00000008u
+#define BSL_IRQ_STATUS_TRAIN_FAIL_SHIFT     4
+#define BSL_IRQ_STATUS_TRAIN_FAIL_MASK      0x00000010u
+#define BSL_IRQ_STATUS_PHY_SHIFT            5
+#define BSL_IRQ_STATUS_PHY_MASK             0x00000020u
+#define BSL_IRQ_STATUS_HANDSHAKE_SHIFT      6
+#define BSL_IRQ_STATUS_HANDSHAKE_MASK       0x00000040u
+#define BSL_IRQ_STATUS_TEMP_RANGE_SHIFT     7
+#define BSL_IRQ_STATUS_TEMP_RANGE_MASK      0x00000080u
+#define BSL_IRQ_STATUS_TEMP_MISS_SHIFT      8
+#define BSL_IRQ_STATUS_TEMP_MISS_MASK       0x00000100u
+#define BSL_IRQ_STATUS_WINDOW_SHIFT         9
+#define BSL_IRQ_STATUS_WINDOW_MASK          0x00000200u
+#define BSL_IRQ_STATUS_SWITCH_DONE_SHIFT    16
+#define BSL_IRQ_STATUS_SWITCH_DONE_MASK     0x00010000u
+#define BSL_IRQ_STATUS_INIT_DONE_SHIFT      17
+#define BSL_IRQ_STATUS_INIT_DONE_MASK       0x00020000u
 
 /* Interrupt enable */
 #define BSL_IRQ_ENABLE_OFFSET               0x014u
 #define BSL_IRQ_ENABLE_RESET                0x00000000u
 #define BSL_IRQ_ENABLE_REF_FAULT_SHIFT      0
 #define BSL_IRQ_ENABLE_REF_FAULT_MASK       0x00000001u
+#define BSL_IRQ_ENABLE_DECERR_SHIFT         1
+#define BSL_IRQ_ENABLE_DECERR_MASK          0x00000002u
+#define BSL_IRQ_ENABLE_SLVERR_SHIFT         2
+#define BSL_IRQ_ENABLE_SLVERR_MASK          0x00000004u
+#define BSL_IRQ_ENABLE_INIT_TIMEOUT_SHIFT   3
+#define BSL_IRQ_ENABLE_INIT_TIMEOUT_MASK    0x00000008u
+#define BSL_IRQ_ENABLE_TRAIN_FAIL_SHIFT     4
+#define BSL_IRQ_ENABLE_TRAIN_FAIL_MASK      0x00000010u
+#define BSL_IRQ_ENABLE_PHY_SHIFT            5
+#define BSL_IRQ_ENABLE_PHY_MASK             0x00000020u
+#define BSL_IRQ_ENABLE_HANDSHAKE_SHIFT      6
+#define BSL_IRQ_ENABLE_HANDSHAKE_MASK       0x00000040u
+#define BSL_IRQ_ENABLE_TEMP_RANGE_SHIFT     7
+#define BSL_IRQ_ENABLE_TEMP_RANGE_MASK      0x00000080u
+#define BSL_IRQ_ENABLE_TEMP_MISS_SHIFT      8
+#define BSL_IRQ_ENABLE_TEMP_MISS_MASK       0x00000100u
+#define BSL_IRQ_ENABLE_WINDOW_SHIFT         9
+#define BSL_IRQ_ENABLE_WINDOW_MASK          0x00000200u
+#define BSL_IRQ_ENABLE_SWITCH_DONE_SHIFT    16
+#define BSL_IRQ_ENABLE_SWITCH_DONE_MASK     0x00010000u
+#define BSL_IRQ_ENABLE_INIT_DONE_SHIFT      17
+#define BSL_IRQ_ENABLE_INIT_DONE_MASK       0x00020000u
 
 /* Address map, first word */
 #define BSL_AMAP0_OFFSET                    0x020u
@@ -148,6 +192,24 @@
 #define BSL_REF_FALLBACK_POINT2_MASK        0x00FF0000u
 #define BSL_REF_FALLBACK_POINT3_SHIFT       24
 #define BSL_REF_FALLBACK_POINT3_MASK        0xFF000000u
+
+/* Per-port counter window and snapshot, write-only, reads 0 */
+#define BSL_CNT_CTRL_OFFSET                 0x050u
+#define BSL_CNT_CTRL_RESET                  0x00000000u
+#define BSL_CNT_CTRL_START_SHIFT            0
+#define BSL_CNT_CTRL_START_MASK             0x00000001u
+#define BSL_CNT_CTRL_STOP_SHIFT             1
+#define BSL_CNT_CTRL_STOP_MASK              0x00000002u
+#define BSL_CNT_CTRL_SNAPSHOT_SHIFT         2
+#define BSL_CNT_CTRL_SNAPSHOT_MASK          0x00000004u
+
+/* Per-port counter state, read-only */
+#define BSL_CNT_STATUS_OFFSET               0x054u
+#define BSL_CNT_STATUS_RESET                0x00000000u
+#define BSL_CNT_STATUS_RUNNING_SHIFT        0
+#define BSL_CNT_STATUS_RUNNING_MASK         0x00000001u
+#define BSL_CNT_STATUS_SATURATED_SHIFT      8
+#define BSL_CNT_STATUS_SATURATED_MASK       0x0000FF00u
 
 /* Timing set commit, write-only, reads 0 */
 #define BSL_TIMING_COMMIT_OFFSET            0x080u
@@ -260,13 +322,306 @@
 #define BSL_TIMING8_RDDATA_SHIFT            24
 #define BSL_TIMING8_RDDATA_MASK             0x7F000000u
 
-/* Reserved for registers to come; accesses answer with an error until then */
-#define BSL_REFRESH_BASE                    0x200u
-#define BSL_POWER_BASE                      0x300u
-#define BSL_SWITCH_BASE                     0x380u
-#define BSL_PHY_BASE                        0x400u
+/* Refresh, temperature polling and ZQ calibration */
+#define BSL_REF_CTRL_OFFSET                 0x200u
+#define BSL_REF_CTRL_RESET                  0x00C0000Fu
+#define BSL_REF_CTRL_ENABLE_SHIFT           0
+#define BSL_REF_CTRL_ENABLE_MASK            0x00000001u
+#define BSL_REF_CTRL_PER_BANK_SHIFT         1
+#define BSL_REF_CTRL_PER_BANK_MASK          0x00000002u
+#define BSL_REF_CTRL_TEMP_ENABLE_SHIFT      2
+#define BSL_REF_CTRL_TEMP_ENABLE_MASK       0x00000004u
+#define BSL_REF_CTRL_ZQ_ENABLE_SHIFT        3
+#define BSL_REF_CTRL_ZQ_ENABLE_MASK         0x00000008u
+#define BSL_REF_CTRL_REFI_UNIT_SHIFT        16
+#define BSL_REF_CTRL_REFI_UNIT_MASK         0xFFFF0000u
+
+/* Refresh debt limits and thresholds */
+#define BSL_REF_LIMITS_OFFSET               0x204u
+#define BSL_REF_LIMITS_RESET                0x10082020u
+#define BSL_REF_LIMITS_POSTPONE_LIMIT_SHIFT 0
+#define BSL_REF_LIMITS_POSTPONE_LIMIT_MASK  0x0000007Fu
+#define BSL_REF_LIMITS_PULLIN_LIMIT_SHIFT   8
+#define BSL_REF_LIMITS_PULLIN_LIMIT_MASK    0x00007F00u
+#define BSL_REF_LIMITS_SWITCH_THRESHOLD_SHIFT 16
+#define BSL_REF_LIMITS_SWITCH_THRESHOLD_MASK 0x007F0000u
+#define BSL_REF_LIMITS_WINDOW_THRESHOLD_SHIFT 24
+#define BSL_REF_LIMITS_WINDOW_THRESHOLD_MASK 0x7F000000u
+
+/* Temperature polling interval */
+#define BSL_REF_TEMP_INTERVAL_OFFSET        0x208u
+#define BSL_REF_TEMP_INTERVAL_RESET         0x00018000u
+#define BSL_REF_TEMP_INTERVAL_TICKS_SHIFT   0
+#define BSL_REF_TEMP_INTERVAL_TICKS_MASK    0x00FFFFFFu
+
+/* ZQ calibration interval */
+#define BSL_REF_ZQ_INTERVAL_OFFSET          0x20Cu
+#define BSL_REF_ZQ_INTERVAL_RESET           0x00258000u
+#define BSL_REF_ZQ_INTERVAL_TICKS_SHIFT     0
+#define BSL_REF_ZQ_INTERVAL_TICKS_MASK      0x0FFFFFFFu
+
+/* Wait before a poll or calibration preempts traffic */
+#define BSL_REF_ESCALATE_OFFSET             0x210u
+#define BSL_REF_ESCALATE_RESET              0x00000800u
+#define BSL_REF_ESCALATE_TICKS_SHIFT        0
+#define BSL_REF_ESCALATE_TICKS_MASK         0x0000FFFFu
+
+/* Refresh status per channel and rank, read-only */
+#define BSL_REF_STATUS_BASE                 0x280u
+#define BSL_REF_STATUS_CH_STRIDE            0x008u
+#define BSL_REF_STATUS_RANK_STRIDE          0x004u
+#define BSL_REF_STATUS_OFFSET(ch, rank)     (BSL_REF_STATUS_BASE + BSL_REF_STATUS_CH_STRIDE * (unsigned)(ch) + \
+                                            BSL_REF_STATUS_RANK_STRIDE * (unsigned)(rank))
+#define BSL_REF_STATUS_DEBT_SHIFT           0
+#define BSL_REF_STATUS_DEBT_MASK            0x000000FFu
+#define BSL_REF_STATUS_SHIFT_SHIFT          8
+#define BSL_REF_STATUS_SHIFT_MASK           0x00000700u
+#define BSL_REF_STATUS_TEMPERATURE_SHIFT    16
+#define BSL_REF_STATUS_TEMPERATURE_MASK     0x00FF0000u
+
+/* Power-state entry */
+#define BSL_POWER_CTRL_OFFSET               0x300u
+#define BSL_POWER_CTRL_RESET                0x00000000u
+#define BSL_POWER_CTRL_PD_ENABLE_SHIFT      0
+#define BSL_POWER_CTRL_PD_ENABLE_MASK       0x00000001u
+#define BSL_POWER_CTRL_SR_ENABLE_SHIFT      1
+#define BSL_POWER_CTRL_SR_ENABLE_MASK       0x00000002u
+
+/* Power-down idle time */
+#define BSL_PD_IDLE_OFFSET                  0x304u
+#define BSL_PD_IDLE_RESET                   0x00000040u
+#define BSL_PD_IDLE_CYCLES_SHIFT            0
+#define BSL_PD_IDLE_CYCLES_MASK             0x00000FFFu
+
+/* Self-refresh idle time */
+#define BSL_SR_IDLE_OFFSET                  0x308u
+#define BSL_SR_IDLE_RESET                   0x0000099Au
+#define BSL_SR_IDLE_TICKS_SHIFT             0
+#define BSL_SR_IDLE_TICKS_MASK              0x000FFFFFu
+
+/* Power state per channel and rank, read-only */
+#define BSL_POWER_STATUS_OFFSET             0x340u
+#define BSL_POWER_STATUS_CH0_POWER_DOWN_SHIFT 0
+#define BSL_POWER_STATUS_CH0_POWER_DOWN_MASK 0x00000003u
+#define BSL_POWER_STATUS_CH0_SELF_REFRESH_SHIFT 4
+#define BSL_POWER_STATUS_CH0_SELF_REFRESH_MASK 0x00000030u
+#define BSL_POWER_STATUS_CH1_POWER_DOWN_SHIFT 8
+#define BSL_POWER_STATUS_CH1_POWER_DOWN_MASK 0x00000300u
+#define BSL_POWER_STATUS_CH1_SELF_REFRESH_SHIFT 12
+#define BSL_POWER_STATUS_CH1_SELF_REFRESH_MASK 0x00003000u
+#define BSL_POWER_STATUS_CH_STRIDE          8
+
+/* Operating-point switch start, write-only, reads 0 */
+#define BSL_SWITCH_CTRL_OFFSET              0x380u
+#define BSL_SWITCH_CTRL_RESET               0x00000000u
+#define BSL_SWITCH_CTRL_TARGET_SHIFT        0
+#define BSL_SWITCH_CTRL_TARGET_MASK         0x00000003u
+#define BSL_SWITCH_CTRL_START_SHIFT         8
+#define BSL_SWITCH_CTRL_START_MASK          0x00000100u
+
+/* Operating-point switch status, read-only */
+#define BSL_SWITCH_STATUS_OFFSET            0x384u
+#define BSL_SWITCH_STATUS_BUSY_SHIFT        0
+#define BSL_SWITCH_STATUS_BUSY_MASK         0x00000001u
+#define BSL_SWITCH_STATUS_POINT_SHIFT       4
+#define BSL_SWITCH_STATUS_POINT_MASK        0x00000030u
+#define BSL_SWITCH_STATUS_TARGET_SHIFT      8
+#define BSL_SWITCH_STATUS_TARGET_MASK       0x00000300u
+#define BSL_SWITCH_STATUS_STEP_SHIFT        16
+#define BSL_SWITCH_STATUS_STEP_MASK         0x000F0000u
+
+/* Switch handshake timeout */
+#define BSL_SWITCH_TIMEOUT_OFFSET           0x388u
+#define BSL_SWITCH_TIMEOUT_RESET            0x00000400u
+#define BSL_SWITCH_TIMEOUT_TICKS_SHIFT      0
+#define BSL_SWITCH_TIMEOUT_TICKS_MASK       0x0000FFFFu
+
+/* How a switch into each operating point runs */
+#define BSL_POINT_CFG_BASE                  0x390u
+#define BSL_POINT_CFG_STRIDE                0x004u
+#define BSL_POINT_CFG_OFFSET(point)         (BSL_POINT_CFG_BASE + BSL_POINT_CFG_STRIDE * (unsigned)(point))
+#define BSL_POINT_CFG_RESET                 0x00000000u
+#define BSL_POINT_CFG_SELF_REFRESH_SHIFT    0
+#define BSL_POINT_CFG_SELF_REFRESH_MASK     0x00000001u
+#define BSL_POINT_CFG_MRW_COUNT_SHIFT       8
+#define BSL_POINT_CFG_MRW_COUNT_MASK        0x00000F00u
+
+/* Initialization start, write-only, reads 0 */
+#define BSL_INIT_CTRL_OFFSET                0x400u
+#define BSL_INIT_CTRL_RESET                 0x00000000u
+#define BSL_INIT_CTRL_START_SHIFT           0
+#define BSL_INIT_CTRL_START_MASK            0x00000001u
+
+/* Initialization status, read-only */
+#define BSL_INIT_STATUS_OFFSET              0x404u
+#define BSL_INIT_STATUS_BUSY_SHIFT          0
+#define BSL_INIT_STATUS_BUSY_MASK           0x00000001u
+#define BSL_INIT_STATUS_DONE_SHIFT          1
+#define BSL_INIT_STATUS_DONE_MASK           0x00000002u
+#define BSL_INIT_STATUS_FAILED_SHIFT        2
+#define BSL_INIT_STATUS_FAILED_MASK         0x00000004u
+#define BSL_INIT_STATUS_STEP_SHIFT          8
+#define BSL_INIT_STATUS_STEP_MASK           0x00000F00u
+#define BSL_INIT_STATUS_TRAIN_STEP_SHIFT    16
+#define BSL_INIT_STATUS_TRAIN_STEP_MASK     0x00070000u
+
+/* Power-up waits */
+#define BSL_INIT_TIMES0_OFFSET              0x410u
+#define BSL_INIT_TIMES0_RESET               0xC0011334u
+#define BSL_INIT_TIMES0_RESET_TICKS_SHIFT   0
+#define BSL_INIT_TIMES0_RESET_TICKS_MASK    0x0000FFFFu
+#define BSL_INIT_TIMES0_CKE_TICKS_SHIFT     16
+#define BSL_INIT_TIMES0_CKE_TICKS_MASK      0xFFFF0000u
+
+/* First command wait and handshake timeout */
+#define BSL_INIT_TIMES1_OFFSET              0x414u
+#define BSL_INIT_TIMES1_RESET               0x60000032u
+#define BSL_INIT_TIMES1_FIRST_CMD_TICKS_SHIFT 0
+#define BSL_INIT_TIMES1_FIRST_CMD_TICKS_MASK 0x0000FFFFu
+#define BSL_INIT_TIMES1_TIMEOUT_SHIFT       16
+#define BSL_INIT_TIMES1_TIMEOUT_MASK        0xFFFF0000u
+
+/* Initialization MRW count and training steps */
+#define BSL_INIT_STEPS_OFFSET               0x418u
+#define BSL_INIT_STEPS_RESET                0x00000000u
+#define BSL_INIT_STEPS_MRW_COUNT_SHIFT      0
+#define BSL_INIT_STEPS_MRW_COUNT_MASK       0x0000001Fu
+#define BSL_INIT_STEPS_TRAIN_ENABLE_SHIFT   8
+#define BSL_INIT_STEPS_TRAIN_ENABLE_MASK    0x0000FF00u
+
+/* PHY and controller update windows */
+#define BSL_PHY_UPDATE_OFFSET               0x420u
+#define BSL_PHY_UPDATE_RESET                0x00000014u
+#define BSL_PHY_UPDATE_UPDATE_MAX_SHIFT     0
+#define BSL_PHY_UPDATE_UPDATE_MAX_MASK      0x000000FFu
+#define BSL_PHY_UPDATE_CTRLUPD_ENABLE_SHIFT 8
+#define BSL_PHY_UPDATE_CTRLUPD_ENABLE_MASK  0x00000100u
+
+/* Controller update interval */
+#define BSL_CTRLUPD_INTERVAL_OFFSET         0x424u
+#define BSL_CTRLUPD_INTERVAL_RESET          0x0003C000u
+#define BSL_CTRLUPD_INTERVAL_TICKS_SHIFT    0
+#define BSL_CTRLUPD_INTERVAL_TICKS_MASK     0x00FFFFFFu
+
+/* PHY master windows */
+#define BSL_PHY_MASTER_OFFSET               0x428u
+#define BSL_PHY_MASTER_RESET                0x099A0060u
+#define BSL_PHY_MASTER_MAX_SHIFT            0
+#define BSL_PHY_MASTER_MAX_MASK             0x0000FFFFu
+#define BSL_PHY_MASTER_DEFER_SHIFT          16
+#define BSL_PHY_MASTER_DEFER_MASK           0xFFFF0000u
+
+/* Error sources. Source e has interrupt bit e + 1, except REF_FAULT at bit 0 */
+#define BSL_ERR_DECERR                      0
+#define BSL_ERR_SLVERR                      1
+#define BSL_ERR_INIT_TIMEOUT                2
+#define BSL_ERR_TRAIN_FAIL                  3
+#define BSL_ERR_PHY                         4
+#define BSL_ERR_HANDSHAKE                   5
+#define BSL_ERR_TEMP_RANGE                  6
+#define BSL_ERR_TEMP_MISS                   7
+#define BSL_ERR_WINDOW                      8
+#define BSL_ERR_REF_FAULT                   9
+#define BSL_ERR_COUNT                       10
+
+/* First error of each source, read-only, held until its interrupt status bit is cleared */
+#define BSL_ERR_BASE                        0x500u
+#define BSL_ERR_STRIDE                      0x008u
+#define BSL_ERR_ADDR_OFFSET(source)         (BSL_ERR_BASE + BSL_ERR_STRIDE * (unsigned)(source))
+#define BSL_ERR_INFO_OFFSET(source)         (BSL_ERR_BASE + BSL_ERR_STRIDE * (unsigned)(source) + 0x004u)
+#define BSL_ERR_ADDR_RESET                  0x00000000u
+#define BSL_ERR_ADDR_ADDR_SHIFT             0
+#define BSL_ERR_ADDR_ADDR_MASK              0xFFFFFFFFu
+#define BSL_ERR_INFO_RESET                  0x00000000u
+#define BSL_ERR_INFO_ADDR_HIGH_SHIFT        0
+#define BSL_ERR_INFO_ADDR_HIGH_MASK         0x00000001u
+#define BSL_ERR_INFO_PORT_SHIFT             8
+#define BSL_ERR_INFO_PORT_MASK              0x00000300u
+#define BSL_ERR_INFO_INFO_SHIFT             16
+#define BSL_ERR_INFO_INFO_MASK              0x00FF0000u
+
+/* MRW table of each operating point, played after a switch into it */
 #define BSL_MRW_TABLE_BASE                  0x600u
+#define BSL_MRW_TABLE_STRIDE                0x020u
+#define BSL_MRW_TABLE_ENTRIES               8
+#define BSL_MRW_ENTRY_OFFSET(point, n)      (BSL_MRW_TABLE_BASE + BSL_MRW_TABLE_STRIDE * (unsigned)(point) + 4u * (unsigned)(n))
+#define BSL_MRW_ENTRY_RESET                 0x00000000u
+#define BSL_MRW_ENTRY_MR_ADDR_SHIFT         0
+#define BSL_MRW_ENTRY_MR_ADDR_MASK          0x0000003Fu
+#define BSL_MRW_ENTRY_MR_DATA_SHIFT         8
+#define BSL_MRW_ENTRY_MR_DATA_MASK          0x0000FF00u
+#define BSL_MRW_ENTRY_WAIT_CYCLES_SHIFT     16
+#define BSL_MRW_ENTRY_WAIT_CYCLES_MASK      0x00FF0000u
+
+/* Initialization MRW table */
+#define BSL_INIT_MRW_TABLE_BASE             0x700u
+#define BSL_INIT_MRW_TABLE_ENTRIES          16
+#define BSL_INIT_MRW_ENTRY_OFFSET(n)        (BSL_INIT_MRW_TABLE_BASE + 4u * (unsigned)(n))
+#define BSL_INIT_MRW_ENTRY_RESET            0x00000000u
+#define BSL_INIT_MRW_ENTRY_MR_ADDR_SHIFT    0
+#define BSL_INIT_MRW_ENTRY_MR_ADDR_MASK     0x0000003Fu
+#define BSL_INIT_MRW_ENTRY_MR_DATA_SHIFT    8
+#define BSL_INIT_MRW_ENTRY_MR_DATA_MASK     0x0000FF00u
+#define BSL_INIT_MRW_ENTRY_WAIT_CYCLES_SHIFT 16
+#define BSL_INIT_MRW_ENTRY_WAIT_CYCLES_MASK 0x00FF0000u
+
+/* Temperature table, first valid match wins */
 #define BSL_TEMP_TABLE_BASE                 0x800u
-#define BSL_PORT_COUNTERS_BASE              0x900u
+#define BSL_TEMP_TABLE_ENTRIES              8
+#define BSL_TEMP_ENTRY_OFFSET(n)            (BSL_TEMP_TABLE_BASE + 4u * (unsigned)(n))
+#define BSL_TEMP_ENTRY_RESET                0x00000000u
+#define BSL_TEMP_ENTRY_VALID_SHIFT          0
+#define BSL_TEMP_ENTRY_VALID_MASK           0x00000001u
+#define BSL_TEMP_ENTRY_OUT_OF_RANGE_SHIFT   1
+#define BSL_TEMP_ENTRY_OUT_OF_RANGE_MASK    0x00000002u
+#define BSL_TEMP_ENTRY_SHIFT_SHIFT          4
+#define BSL_TEMP_ENTRY_SHIFT_MASK           0x00000070u
+#define BSL_TEMP_ENTRY_MASK_SHIFT           8
+#define BSL_TEMP_ENTRY_MASK_MASK            0x0000FF00u
+#define BSL_TEMP_ENTRY_MATCH_SHIFT          16
+#define BSL_TEMP_ENTRY_MATCH_MASK           0x00FF0000u
+
+/* Per-port counters as of the last snapshot, read-only, one block per port and direction */
+#define BSL_CNT_BASE                        0x900u
+#define BSL_CNT_PORT_STRIDE                 0x040u
+#define BSL_CNT_WRITE_OFFSET                0x020u
+#define BSL_CNT_OFFSET(port, write)         (BSL_CNT_BASE + BSL_CNT_PORT_STRIDE * (unsigned)(port) + \
+                                            ((write) ? BSL_CNT_WRITE_OFFSET : 0u))
+
+/* Bursts completed, read-only, offset within a block */
+#define BSL_CNT_BURSTS_OFFSET               0x00u
+#define BSL_CNT_BURSTS_RESET                0x00000000u
+#define BSL_CNT_BURSTS_COUNT_SHIFT          0
+#define BSL_CNT_BURSTS_COUNT_MASK           0xFFFFFFFFu
+
+/* Bytes moved, low word, read-only */
+#define BSL_CNT_BYTES_LO_OFFSET             0x04u
+#define BSL_CNT_BYTES_LO_RESET              0x00000000u
+#define BSL_CNT_BYTES_LO_COUNT_SHIFT        0
+#define BSL_CNT_BYTES_LO_COUNT_MASK         0xFFFFFFFFu
+
+/* Bytes moved, high word, read-only */
+#define BSL_CNT_BYTES_HI_OFFSET             0x08u
+#define BSL_CNT_BYTES_HI_RESET              0x00000000u
+#define BSL_CNT_BYTES_HI_COUNT_SHIFT        0
+#define BSL_CNT_BYTES_HI_COUNT_MASK         0x0000FFFFu
+
+/* Summed latency in controller cycles, low word, read-only */
+#define BSL_CNT_LAT_SUM_LO_OFFSET           0x0Cu
+#define BSL_CNT_LAT_SUM_LO_RESET            0x00000000u
+#define BSL_CNT_LAT_SUM_LO_CYCLES_SHIFT     0
+#define BSL_CNT_LAT_SUM_LO_CYCLES_MASK      0xFFFFFFFFu
+
+/* Summed latency, high word, read-only */
+#define BSL_CNT_LAT_SUM_HI_OFFSET           0x10u
+#define BSL_CNT_LAT_SUM_HI_RESET            0x00000000u
+#define BSL_CNT_LAT_SUM_HI_CYCLES_SHIFT     0
+#define BSL_CNT_LAT_SUM_HI_CYCLES_MASK      0x0000FFFFu
+
+/* Worst latency in controller cycles, read-only */
+#define BSL_CNT_LAT_MAX_OFFSET              0x14u
+#define BSL_CNT_LAT_MAX_RESET               0x00000000u
+#define BSL_CNT_LAT_MAX_CYCLES_SHIFT        0
+#define BSL_CNT_LAT_MAX_CYCLES_MASK         0x0000FFFFu
 
 #endif

@@ -4,6 +4,14 @@ rtl/pkg/bsl_cfg_pkg.sv
 rtl/common/bsl_sync.sv
 rtl/common/bsl_ram_1r1w.sv
 rtl/common/bsl_reftime.sv
+rtl/regs/bsl_regs_pkg.sv
+rtl/regs/bsl_regs_general.sv
+rtl/regs/bsl_regs_timing.sv
+rtl/regs/bsl_regs_maint.sv
+rtl/regs/bsl_regs_tables.sv
+rtl/regs/bsl_regs_control.sv
+rtl/regs/bsl_regs_errors.sv
+rtl/regs/bsl_regs_counters.sv
 rtl/regs/bsl_regs.sv
 rtl/frontend/bsl_axi_port_pkg.sv
 rtl/frontend/bsl_axi_fifo.sv

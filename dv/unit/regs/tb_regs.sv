@@ -9,6 +9,7 @@ module tb_regs #(
 );
   import bsl_pkg::*;
   import bsl_axi_pkg::*;
+  import bsl_cfg_pkg::*;
 
   // Register header, compiled from the C side
   import "DPI-C" function int regs_field_count();
@@ -19,7 +20,9 @@ module tb_regs #(
   import "DPI-C" function int regs_field_access(input int index);
   import "DPI-C" function int regs_field_timing(input int index);
   import "DPI-C" function int unsigned regs_field_reset(input int index, input int build_large);
-  import "DPI-C" function int unsigned regs_timing_set_offset(input int point);
+  import "DPI-C" function int regs_field_copies(input int index);
+  import "DPI-C" function int unsigned regs_field_address(input int index, input int copy);
+  import "DPI-C" function int unsigned regs_constant(input string name);
 
   localparam int ACCESS_RO = 0;
   localparam int ACCESS_RW = 1;
@@ -34,24 +37,39 @@ module tb_regs #(
   always #2 clk = ~clk;
 
   // DUT
-  logic                                psel = 1'b0;
-  logic                                penable = 1'b0;
-  logic                                pwrite = 1'b0;
-  logic         [APB_ADDR_W-1:0]       paddr = '0;
-  logic         [APB_DATA_W-1:0]       pwdata = '0;
-  logic         [APB_DATA_W/8-1:0]     pstrb = '0;
-  logic                                pready;
-  logic         [APB_DATA_W-1:0]       prdata;
-  logic                                pslverr;
-  addr_map_t                           amap;
-  ctrl_cfg_t                           ctrl_cfg;
-  timing_t      [NUM_POINTS-1:0]       timing_set;
-  logic         [NUM_POINTS-1:0]       timing_commit;
-  logic         [7:0]                  fallback_cycles;
-  logic         [POINT_W-1:0]          point = '0;
-  chan_status_t [NUM_CHANNELS-1:0]     chan_status = '0;
-  logic                                ref_fault = 1'b0;
-  logic                                irq;
+  logic                                                      psel = 1'b0;
+  logic                                                      penable = 1'b0;
+  logic                                                      pwrite = 1'b0;
+  logic            [      APB_ADDR_W-1:0]                    paddr = '0;
+  logic            [      APB_DATA_W-1:0]                    pwdata = '0;
+  logic            [    APB_DATA_W/8-1:0]                    pstrb = '0;
+  logic                                                      pready;
+  logic            [      APB_DATA_W-1:0]                    prdata;
+  logic                                                      pslverr;
+  addr_map_t                                                 amap;
+  ctrl_cfg_t                                                 ctrl_cfg;
+  timing_t         [      NUM_POINTS-1:0]                    timing_set;
+  logic            [                 7:0]                    fallback_cycles;
+  refresh_cfg_t                                              refresh_cfg;
+  temp_entry_t     [    TEMP_ENTRIES-1:0]                    temp_table;
+  power_cfg_t                                                power_cfg;
+  freq_cfg_t                                                 freq_cfg;
+  mrw_entry_t      [      NUM_POINTS-1:0][MRW_ENTRIES-1:0]   mrw_table;
+  init_cfg_t                                                 init_cfg;
+  mrw_entry_t      [INIT_MRW_ENTRIES-1:0]                    init_mrw_table;
+  logic                                                      init_start;
+  logic                                                      switch_start;
+  logic            [         POINT_W-1:0]                    switch_target;
+  logic            [         POINT_W-1:0]                    point = '0;
+  chan_status_t    [    NUM_CHANNELS-1:0]                    chan_status = '0;
+  logic                                                      ref_fault = 1'b0;
+  refresh_status_t [    NUM_CHANNELS-1:0]                    refresh_status = '0;
+  power_status_t   [    NUM_CHANNELS-1:0]                    power_status = '0;
+  freq_status_t                                              freq_status = '0;
+  init_status_t                                              init_status = '0;
+  err_event_t      [         NUM_ERR-1:0]                    err = '0;
+  port_stat_t      [       NUM_PORTS-1:0]                    port_stat = '0;
+  logic                                                      irq;
 
   bsl_regs #(
     .NUM_CHANNELS(NUM_CHANNELS),
@@ -73,11 +91,26 @@ module tb_regs #(
     .o_amap               (amap),
     .o_ctrl_cfg           (ctrl_cfg),
     .o_timing_set         (timing_set),
-    .o_timing_commit      (timing_commit),
     .o_ref_fallback_cycles(fallback_cycles),
+    .o_refresh_cfg        (refresh_cfg),
+    .o_temp_table         (temp_table),
+    .o_power_cfg          (power_cfg),
+    .o_freq_cfg           (freq_cfg),
+    .o_mrw_table          (mrw_table),
+    .o_init_cfg           (init_cfg),
+    .o_init_mrw_table     (init_mrw_table),
+    .o_init_start         (init_start),
+    .o_switch_start       (switch_start),
+    .o_switch_target      (switch_target),
     .i_point              (point),
     .i_chan_status        (chan_status),
     .i_ref_fault          (ref_fault),
+    .i_refresh_status     (refresh_status),
+    .i_power_status       (power_status),
+    .i_freq_status        (freq_status),
+    .i_init_status        (init_status),
+    .i_err                (err),
+    .i_port_stat          (port_stat),
     .o_irq                (irq)
   );
 
@@ -89,19 +122,6 @@ module tb_regs #(
     errors++;
     $error("%0t: %s", $realtime, message);
   endtask
-
-  // Commit pulses, counted as they come
-  int commit_pulses[NUM_POINTS];
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (int p = 0; p < NUM_POINTS; p++) begin
-        if (timing_commit[p]) begin
-          commit_pulses[p]++;
-        end
-      end
-    end
-  end
 
   // One APB4 transfer, waiting out PREADY
   task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
@@ -169,22 +189,41 @@ module tb_regs #(
     return (word & regs_field_mask(index)) >> regs_field_shift(index);
   endfunction
 
-  // Mask of every field of the register at an offset
-  function automatic logic [31:0] register_mask(int unsigned offset, bit timing);
+  // Mask of every field of the register at an address
+  function automatic logic [31:0] register_mask(int unsigned address);
     logic [31:0] mask;
     mask = '0;
     for (int i = 0; i < regs_field_count(); i++) begin
-      if (regs_field_offset(i) == offset && regs_field_timing(i) == int'(timing)) begin
-        mask |= regs_field_mask(i);
+      for (int k = 0; k < regs_field_copies(i); k++) begin
+        if (regs_field_address(i, k) == address) begin
+          mask |= regs_field_mask(i);
+        end
       end
     end
     return mask;
   endfunction
 
+  // Read one field of one copy
+  task automatic read_field(input string field, input int copy, output logic [31:0] value);
+    int          index;
+    logic [31:0] word;
+    index = find_field(field);
+    read_reg(12'(regs_field_address(index, copy)), word);
+    value = field_value(index, word);
+  endtask
+
   // The output that a field drives, where it has one
-  function automatic bit port_value(string field, int set, output logic [31:0] value);
-    timing_t t;
-    t = timing_set[set];
+  function automatic bit port_value(string field, int copy, output logic [31:0] value);
+    timing_t     t;
+    mrw_entry_t  mrw;
+    mrw_entry_t  init_mrw;
+    temp_entry_t temp;
+    point_cfg_t  point_cfg;
+    t = timing_set[copy%NUM_POINTS];
+    mrw = mrw_table[(copy/MRW_ENTRIES)%NUM_POINTS][copy%MRW_ENTRIES];
+    init_mrw = init_mrw_table[copy%INIT_MRW_ENTRIES];
+    temp = temp_table[copy%TEMP_ENTRIES];
+    point_cfg = freq_cfg.point[copy%NUM_POINTS];
     value = '0;
     case (field)
       "AMAP0.DENSITY": value = 32'(amap.density);
@@ -239,14 +278,97 @@ module tb_regs #(
       "TIMING8.ZQCAL": value = 32'(t.zqcal);
       "TIMING8.WRDATA": value = 32'(t.wrdata);
       "TIMING8.RDDATA": value = 32'(t.rddata);
+      "REF_CTRL.ENABLE": value = 32'(refresh_cfg.enable);
+      "REF_CTRL.PER_BANK": value = 32'(refresh_cfg.per_bank);
+      "REF_CTRL.TEMP_ENABLE": value = 32'(refresh_cfg.temp_enable);
+      "REF_CTRL.ZQ_ENABLE": value = 32'(refresh_cfg.zq_enable);
+      "REF_CTRL.REFI_UNIT": value = 32'(refresh_cfg.refi_unit);
+      "REF_LIMITS.POSTPONE_LIMIT": value = 32'(refresh_cfg.postpone_limit);
+      "REF_LIMITS.PULLIN_LIMIT": value = 32'(refresh_cfg.pullin_limit);
+      "REF_LIMITS.SWITCH_THRESHOLD": value = 32'(refresh_cfg.switch_threshold);
+      "REF_LIMITS.WINDOW_THRESHOLD": value = 32'(refresh_cfg.window_threshold);
+      "REF_TEMP_INTERVAL.TICKS": value = 32'(refresh_cfg.temp_interval);
+      "REF_ZQ_INTERVAL.TICKS": value = 32'(refresh_cfg.zq_interval);
+      "REF_ESCALATE.TICKS": value = 32'(refresh_cfg.escalate_wait);
+      "POWER_CTRL.PD_ENABLE": value = 32'(power_cfg.pd_enable);
+      "POWER_CTRL.SR_ENABLE": value = 32'(power_cfg.sr_enable);
+      "PD_IDLE.CYCLES": value = 32'(power_cfg.pd_idle);
+      "SR_IDLE.TICKS": value = 32'(power_cfg.sr_idle);
+      "SWITCH_TIMEOUT.TICKS": value = 32'(freq_cfg.timeout);
+      "POINT_CFG.SELF_REFRESH": value = 32'(point_cfg.self_refresh);
+      "POINT_CFG.MRW_COUNT": value = 32'(point_cfg.mrw_count);
+      "INIT_TIMES0.RESET_TICKS": value = 32'(init_cfg.reset_ticks);
+      "INIT_TIMES0.CKE_TICKS": value = 32'(init_cfg.cke_ticks);
+      "INIT_TIMES1.FIRST_CMD_TICKS": value = 32'(init_cfg.first_cmd_ticks);
+      "INIT_TIMES1.TIMEOUT": value = 32'(init_cfg.timeout);
+      "INIT_STEPS.MRW_COUNT": value = 32'(init_cfg.mrw_count);
+      "INIT_STEPS.TRAIN_ENABLE": value = 32'(init_cfg.train_enable);
+      "PHY_UPDATE.UPDATE_MAX": value = 32'(init_cfg.update_max);
+      "PHY_UPDATE.CTRLUPD_ENABLE": value = 32'(init_cfg.ctrlupd_enable);
+      "CTRLUPD_INTERVAL.TICKS": value = 32'(init_cfg.ctrlupd_interval);
+      "PHY_MASTER.MAX": value = 32'(init_cfg.master_max);
+      "PHY_MASTER.DEFER": value = 32'(init_cfg.master_defer);
+      "MRW_ENTRY.MR_ADDR": value = 32'(mrw.mr_addr);
+      "MRW_ENTRY.MR_DATA": value = 32'(mrw.mr_data);
+      "MRW_ENTRY.WAIT_CYCLES": value = 32'(mrw.wait_cycles);
+      "INIT_MRW_ENTRY.MR_ADDR": value = 32'(init_mrw.mr_addr);
+      "INIT_MRW_ENTRY.MR_DATA": value = 32'(init_mrw.mr_data);
+      "INIT_MRW_ENTRY.WAIT_CYCLES": value = 32'(init_mrw.wait_cycles);
+      "TEMP_ENTRY.VALID": value = 32'(temp.valid);
+      "TEMP_ENTRY.OUT_OF_RANGE": value = 32'(temp.out_of_range);
+      "TEMP_ENTRY.SHIFT": value = 32'(unsigned'(temp.shift));
+      "TEMP_ENTRY.MASK": value = 32'(temp.mask);
+      "TEMP_ENTRY.MATCH": value = 32'(temp.match);
       default: return 1'b0;
     endcase
     return 1'b1;
   endfunction
 
-  function automatic logic [31:0] field_address(int index, int set);
-    return regs_field_timing(index) ? regs_timing_set_offset(set) + regs_field_offset(index) :
-        regs_field_offset(index);
+  // The value that a live field shows for the status inputs
+  function automatic logic [31:0] live_value(string field, int copy);
+    int           channel;
+    int           rank;
+    chan_status_t chan;
+    channel = copy / 2;
+    rank = copy % 2;
+    for (int c = 0; c < 2; c++) begin
+      chan = (c < NUM_CHANNELS) ? chan_status[c] : '0;
+      if (field == $sformatf("STATUS.CH%0d_BANKS_CLOSED", c)) return 32'(chan.banks_closed);
+      if (field == $sformatf("STATUS.CH%0d_WDB_EMPTY", c)) return 32'(chan.wdb_empty);
+      if (field == $sformatf("STATUS.CH%0d_INFLIGHT_EMPTY", c)) return 32'(chan.inflight_empty);
+      if (field == $sformatf("STATUS.CH%0d_AUDIO_QUEUED", c)) return 32'(chan.audio_queued);
+      if (field == $sformatf("STATUS.CH%0d_QUEUE_EMPTY", c)) return 32'(chan.queue_empty);
+      if (field == $sformatf("POWER_STATUS.CH%0d_POWER_DOWN", c)) begin
+        return (c < NUM_CHANNELS) ? 32'(power_status[c].power_down & ((1 << NUM_RANKS) - 1)) : '0;
+      end
+      if (field == $sformatf("POWER_STATUS.CH%0d_SELF_REFRESH", c)) begin
+        return (c < NUM_CHANNELS) ? 32'(power_status[c].self_refresh & ((1 << NUM_RANKS) - 1)) : '0;
+      end
+    end
+    if (field.substr(0, 10) == "REF_STATUS.") begin
+      if (channel >= NUM_CHANNELS || rank >= NUM_RANKS) return '0;
+      case (field)
+        "REF_STATUS.DEBT": return 32'(refresh_status[channel].debt[rank]);
+        "REF_STATUS.SHIFT": return 32'(unsigned'(refresh_status[channel].shift[rank]));
+        "REF_STATUS.TEMPERATURE": return 32'(refresh_status[channel].temperature[rank]);
+        default: ;
+      endcase
+    end
+    case (field)
+      "STATUS.POINT": return 32'(point);
+      "STATUS.REF_FAULT": return 32'(ref_fault);
+      "SWITCH_STATUS.BUSY": return 32'(freq_status.busy);
+      "SWITCH_STATUS.POINT": return 32'(freq_status.point);
+      "SWITCH_STATUS.TARGET": return 32'(freq_status.target);
+      "SWITCH_STATUS.STEP": return 32'(freq_status.step);
+      "INIT_STATUS.BUSY": return 32'(init_status.busy);
+      "INIT_STATUS.DONE": return 32'(init_status.done);
+      "INIT_STATUS.FAILED": return 32'(init_status.failed);
+      "INIT_STATUS.STEP": return 32'(init_status.step);
+      "INIT_STATUS.TRAIN_STEP": return 32'(init_status.train_step);
+      default: $fatal(1, "no expected value for live field %s", field);
+    endcase
+    return '0;
   endfunction
 
   // A field that the build fixes at 0
@@ -261,20 +383,18 @@ module tb_regs #(
     logic [31:0] value;
     count = 0;
     for (int i = 0; i < regs_field_count(); i++) begin
-      int sets;
       if (regs_field_access(i) == ACCESS_LIVE) continue;
-      sets = regs_field_timing(i) ? NUM_POINTS : 1;
-      for (int s = 0; s < sets; s++) begin
+      for (int k = 0; k < regs_field_copies(i); k++) begin
         logic [31:0] expected;
         expected = field_value(i, regs_field_reset(i, int'(LARGE)));
-        read_reg(12'(field_address(i, s)), word);
+        read_reg(12'(regs_field_address(i, k)), word);
         if (field_value(i, word) !== expected) begin
-          fail($sformatf("%s: %s set %0d reads 0x%0x, header reset 0x%0x", label,
-                         regs_field_name(i), s, field_value(i, word), expected));
+          fail($sformatf("%s: %s copy %0d reads 0x%0x, header reset 0x%0x", label,
+                         regs_field_name(i), k, field_value(i, word), expected));
         end
-        if (port_value(regs_field_name(i), s, value) && value !== expected) begin
-          fail($sformatf("%s: %s set %0d output 0x%0x, header reset 0x%0x", label,
-                         regs_field_name(i), s, value, expected));
+        if (port_value(regs_field_name(i), k, value) && value !== expected) begin
+          fail($sformatf("%s: %s copy %0d output 0x%0x, header reset 0x%0x", label,
+                         regs_field_name(i), k, value, expected));
         end
         count++;
       end
@@ -283,47 +403,83 @@ module tb_regs #(
                                            regs_field_reset(find_field("REF_FALLBACK.POINT0"), 0)))) begin
       fail("fallback cycles output differs from the point 0 reset value");
     end
+    if (init_start !== 1'b0 || switch_start !== 1'b0 || irq !== 1'b0) begin
+      fail("a start pulse or the interrupt is high out of reset");
+    end
     $display("tb_regs: %s: %0d reset values checked", label, count);
   endtask
 
-  // Write and read back every read-write field outside the timing sets
+  // Write and read back every copy of every read-write field outside the timing sets
   task automatic check_fields();
     logic [31:0] word;
     logic [31:0] value;
     logic [31:0] field;
     count = 0;
     for (int i = 0; i < regs_field_count(); i++) begin
-      logic [31:0] expected;
       if (regs_field_access(i) != ACCESS_RW || regs_field_timing(i) != 0) continue;
-      read_reg(12'(regs_field_offset(i)), word);
-      field = $urandom & (regs_field_mask(i) >> regs_field_shift(i));
-      write_reg(12'(regs_field_offset(i)), (word & ~regs_field_mask(i)) | (field << regs_field_shift(i)));
-      read_reg(12'(regs_field_offset(i)), value);
-      expected = fixed_zero(regs_field_name(i)) ? '0 : field;
-      if (field_value(i, value) !== expected) begin
-        fail($sformatf("%s reads 0x%0x after writing 0x%0x", regs_field_name(i),
-                       field_value(i, value), field));
-      end
-      if ((value & ~regs_field_mask(i)) !== (word & ~regs_field_mask(i))) begin
-        fail($sformatf("writing %s changed other fields", regs_field_name(i)));
-      end
-      if (port_value(regs_field_name(i), 0, word) && word !== expected) begin
-        fail($sformatf("%s output 0x%0x, written 0x%0x", regs_field_name(i), word, expected));
-      end
-      for (int p = 0; p < NUM_POINTS; p++) begin
-        if (regs_field_name(i) == $sformatf("REF_FALLBACK.POINT%0d", p)) begin
-          point = POINT_W'(p);
-          #0.1;
-          if (fallback_cycles !== 8'(expected)) begin
-            fail($sformatf("fallback cycles %0d at point %0d, written %0d", fallback_cycles, p,
-                           expected));
-          end
-          point = '0;
+      for (int k = 0; k < regs_field_copies(i); k++) begin
+        logic [31:0] expected;
+        logic [11:0] address;
+        address = 12'(regs_field_address(i, k));
+        read_reg(address, word);
+        field = $urandom & (regs_field_mask(i) >> regs_field_shift(i));
+        write_reg(address, (word & ~regs_field_mask(i)) | (field << regs_field_shift(i)));
+        read_reg(address, value);
+        expected = fixed_zero(regs_field_name(i)) ? '0 : field;
+        if (field_value(i, value) !== expected) begin
+          fail($sformatf("%s copy %0d reads 0x%0x after writing 0x%0x", regs_field_name(i), k,
+                         field_value(i, value), field));
         end
+        if ((value & ~regs_field_mask(i)) !== (word & ~regs_field_mask(i))) begin
+          fail($sformatf("writing %s copy %0d changed other fields", regs_field_name(i), k));
+        end
+        if (port_value(regs_field_name(i), k, word) && word !== expected) begin
+          fail($sformatf("%s copy %0d output 0x%0x, written 0x%0x", regs_field_name(i), k, word,
+                         expected));
+        end
+        for (int p = 0; p < NUM_POINTS; p++) begin
+          if (regs_field_name(i) == $sformatf("REF_FALLBACK.POINT%0d", p)) begin
+            point = POINT_W'(p);
+            #0.1;
+            if (fallback_cycles !== 8'(expected)) begin
+              fail($sformatf("fallback cycles %0d at point %0d, written %0d", fallback_cycles, p,
+                             expected));
+            end
+            point = '0;
+          end
+        end
+        count++;
+      end
+    end
+
+    // Leave every interrupt disabled for the tests that follow
+    write_reg(12'(regs_field_offset(find_field("IRQ_ENABLE.REF_FAULT"))), 32'h0);
+    $display("tb_regs: %0d read-write fields checked", count);
+  endtask
+
+  // Bits that no field uses read 0 after a write of ones
+  task automatic check_unused_bits();
+    bit          writable[int unsigned];
+    bit          other[int unsigned];
+    logic [31:0] word;
+    for (int i = 0; i < regs_field_count(); i++) begin
+      for (int k = 0; k < regs_field_copies(i); k++) begin
+        if (regs_field_access(i) == ACCESS_RW) writable[regs_field_address(i, k)] = 1'b1;
+        else other[regs_field_address(i, k)] = 1'b1;
+      end
+    end
+    count = 0;
+    foreach (writable[address]) begin
+      if (other.exists(address)) continue;
+      write_reg(12'(address), 32'hFFFF_FFFF);
+      read_reg(12'(address), word);
+      if ((word & ~register_mask(address)) !== '0) begin
+        fail($sformatf("0x%03x reads 0x%08x after a write of ones", address, word));
       end
       count++;
     end
-    $display("tb_regs: %0d read-write fields checked", count);
+    write_reg(12'(regs_field_offset(find_field("IRQ_ENABLE.REF_FAULT"))), 32'h0);
+    $display("tb_regs: unused bits of %0d read-write registers checked", count);
   endtask
 
   // Timing sets: shadow writes leave the outputs alone until the commit
@@ -332,18 +488,19 @@ module tb_regs #(
     logic [31:0] word;
     logic [31:0] value;
     timing_t     saved_set[NUM_POINTS];
-    int          pulses[NUM_POINTS];
+    int          commit_field;
+    commit_field = find_field("TIMING_COMMIT.POINT");
     for (int round = 0; round < 3; round++) begin
       logic [NUM_POINTS-1:0] commit_mask;
       for (int p = 0; p < NUM_POINTS; p++) begin
         saved_set[p] = timing_set[p];
         for (int k = 0; k < 9; k++) begin
           logic [31:0] mask;
-          mask = register_mask(4 * k, 1'b1);
+          mask = register_mask(regs_timing_set_address(p, k));
           shadow[p][k] = $urandom;
-          write_reg(12'(regs_timing_set_offset(p) + 4 * k), shadow[p][k]);
+          write_reg(12'(regs_timing_set_address(p, k)), shadow[p][k]);
           shadow[p][k] &= mask;
-          read_reg(12'(regs_timing_set_offset(p) + 4 * k), word);
+          read_reg(12'(regs_timing_set_address(p, k)), word);
           if (word !== shadow[p][k]) begin
             fail($sformatf("timing set %0d word %0d reads 0x%08x, expected 0x%08x", p, k, word,
                            shadow[p][k]));
@@ -354,40 +511,25 @@ module tb_regs #(
         if (timing_set[p] !== saved_set[p]) begin
           fail($sformatf("timing set %0d changed before its commit", p));
         end
-        pulses[p] = commit_pulses[p];
       end
 
       // Commit one point, then the rest together
       commit_mask = (round == 0) ? NUM_POINTS'(1) << $urandom_range(NUM_POINTS - 1) : '1;
-      write_reg(12'(regs_field_offset(find_field("TIMING_COMMIT.POINT"))), 32'(commit_mask));
-      #0.5;
-      if (timing_commit !== commit_mask) begin
-        fail($sformatf("commit pulse %b, expected %b", timing_commit, commit_mask));
-      end
-      repeat (3) @(posedge clk);
-      #0.5;
-      read_reg(12'(regs_field_offset(find_field("TIMING_COMMIT.POINT"))), word);
+      write_reg(12'(regs_field_offset(commit_field)), 32'(commit_mask));
+      read_reg(12'(regs_field_offset(commit_field)), word);
       if (word !== '0) begin
         fail("commit register reads nonzero");
       end
       for (int p = 0; p < NUM_POINTS; p++) begin
-        if (commit_pulses[p] != pulses[p] + (commit_mask[p] ? 1 : 0)) begin
-          fail($sformatf("point %0d: %0d commit pulses", p, commit_pulses[p] - pulses[p]));
+        if (!commit_mask[p] && timing_set[p] !== saved_set[p]) begin
+          fail($sformatf("timing set %0d changed without its commit", p));
         end
+        if (!commit_mask[p]) continue;
         for (int i = 0; i < regs_field_count(); i++) begin
           logic [31:0] expected;
           if (!regs_field_timing(i)) continue;
           void'(port_value(regs_field_name(i), p, value));
-          if (commit_mask[p]) begin
-            expected = field_value(i, shadow[p][regs_field_offset(i)/4]);
-          end else begin
-            timing_t saved;
-            saved = timing_set[p];
-            void'(port_value(regs_field_name(i), p, expected));
-            if (saved !== saved_set[p]) begin
-              fail($sformatf("timing set %0d changed without its commit", p));
-            end
-          end
+          expected = field_value(i, shadow[p][regs_field_offset(i)/4]);
           if (value !== expected) begin
             fail($sformatf("set %0d %s output 0x%0x, committed 0x%0x", p, regs_field_name(i),
                            value, expected));
@@ -398,6 +540,10 @@ module tb_regs #(
     end
   endtask
 
+  function automatic int unsigned regs_timing_set_address(int point, int word);
+    return regs_field_address(find_field("TIMING0.RCD"), point) + 4 * word;
+  endfunction
+
   // Error responses
   task automatic check_errors();
     logic [31:0] word;
@@ -407,29 +553,27 @@ module tb_regs #(
 
     // Every mapped word and its contents
     for (int i = 0; i < regs_field_count(); i++) begin
-      int sets;
-      sets = regs_field_timing(i) ? NUM_POINTS : 1;
-      for (int s = 0; s < sets; s++) begin
-        mapped[field_address(i, s)] = 1'b1;
+      for (int k = 0; k < regs_field_copies(i); k++) begin
+        mapped[regs_field_address(i, k)] = 1'b1;
       end
     end
     foreach (mapped[address]) begin
-      if (address != regs_field_offset(find_field("STATUS.POINT"))) begin
-        read_reg(12'(address), word);
-        saved_word[address] = word;
-      end
+      read_reg(12'(address), word);
+      saved_word[address] = word;
     end
 
     // Read-only registers
     for (int i = 0; i < regs_field_count(); i++) begin
       if (regs_field_access(i) == ACCESS_RO || regs_field_access(i) == ACCESS_LIVE) begin
-        write_reg(12'(regs_field_offset(i)), $urandom, 4'hF, 1'b1);
+        for (int k = 0; k < regs_field_copies(i); k++) begin
+          write_reg(12'(regs_field_address(i, k)), $urandom, 4'hF, 1'b1);
+        end
       end
     end
 
-    // Unmapped words, including the reserved ranges
+    // Unmapped words, including the unused ranges
     count = 0;
-    for (int n = 0; n < 300; n++) begin
+    for (int n = 0; n < 400; n++) begin
       int unsigned address;
       address = $urandom_range(1023) * 4;
       if (mapped.exists(address)) continue;
@@ -448,7 +592,8 @@ module tb_regs #(
                        saved_word[address], after));
       end
     end
-    $display("tb_regs: %0d unmapped addresses and the read-only registers answered PSLVERR", count);
+    $display("tb_regs: %0d unmapped addresses and %0d mapped words answered as documented", count,
+             mapped.size());
   endtask
 
   // Byte strobes
@@ -470,7 +615,7 @@ module tb_regs #(
       for (int b = 0; b < 4; b++) begin
         bytes[8*b+:8] = {8{strb[b]}};
       end
-      mask = register_mask(address, 1'b0);
+      mask = register_mask(address);
       if (value !== (((word & ~bytes) | (data & bytes)) & mask)) begin
         fail($sformatf("strobes %b wrote 0x%08x over 0x%08x", strb, value, word));
       end
@@ -478,44 +623,62 @@ module tb_regs #(
     $display("tb_regs: byte strobes checked");
   endtask
 
-  // Status and the interrupt
-  task automatic check_status_and_irq();
+  // Live status fields follow their inputs
+  task automatic check_status();
     logic [31:0] word;
-    int          status;
-    int          irq_status;
-    int          irq_enable;
-    status = find_field("STATUS.POINT");
-    irq_status = find_field("IRQ_STATUS.REF_FAULT");
-    irq_enable = find_field("IRQ_ENABLE.REF_FAULT");
-
-    for (int n = 0; n < 20; n++) begin
+    count = 0;
+    for (int n = 0; n < 12; n++) begin
       point = POINT_W'($urandom);
-      chan_status = $urandom;
-      read_reg(12'(regs_field_offset(status)), word);
-      if (field_value(status, word) !== 32'(point)) begin
-        fail("status point differs");
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        chan_status[c] = $bits(chan_status_t)'($urandom);
+        refresh_status[c] = $bits(refresh_status_t)'({$urandom, $urandom});
+        power_status[c] = $bits(power_status_t)'($urandom);
       end
-      for (int c = 0; c < 2; c++) begin
-        chan_status_t expected;
-        expected = (c < NUM_CHANNELS) ? chan_status[c] : '0;
-        if (field_value(find_field($sformatf("STATUS.CH%0d_BANKS_CLOSED", c)), word) !== 32'(expected.banks_closed) ||
-            field_value(find_field($sformatf("STATUS.CH%0d_WDB_EMPTY", c)), word) !== 32'(expected.wdb_empty) ||
-            field_value(find_field($sformatf("STATUS.CH%0d_INFLIGHT_EMPTY", c)), word) !== 32'(expected.inflight_empty) ||
-            field_value(find_field($sformatf("STATUS.CH%0d_AUDIO_QUEUED", c)), word) !== 32'(expected.audio_queued) ||
-            field_value(find_field($sformatf("STATUS.CH%0d_QUEUE_EMPTY", c)), word) !== 32'(expected.queue_empty)) begin
-          fail($sformatf("channel %0d status differs: 0x%08x", c, word));
+      freq_status = $bits(freq_status_t)'($urandom);
+      freq_status.busy = 1'b0;
+      init_status = $bits(init_status_t)'($urandom);
+      for (int i = 0; i < regs_field_count(); i++) begin
+        if (regs_field_access(i) != ACCESS_LIVE) continue;
+        for (int k = 0; k < regs_field_copies(i); k++) begin
+          logic [31:0] expected;
+          read_reg(12'(regs_field_address(i, k)), word);
+          expected = live_value(regs_field_name(i), k);
+          if (field_value(i, word) !== expected) begin
+            fail($sformatf("%s copy %0d reads 0x%0x, inputs give 0x%0x", regs_field_name(i), k,
+                           field_value(i, word), expected));
+          end
+          count++;
         end
       end
     end
     point = '0;
+    chan_status = '0;
+    refresh_status = '0;
+    power_status = '0;
+    freq_status = '0;
+    init_status = '0;
+    repeat (2) @(posedge clk);
+    $display("tb_regs: %0d live status reads checked", count);
+  endtask
+
+  // The reference-fault interrupt
+  task automatic check_ref_fault_irq();
+    logic [31:0] word;
+    int          irq_status;
+    int          irq_enable;
+    irq_status = find_field("IRQ_STATUS.REF_FAULT");
+    irq_enable = find_field("IRQ_ENABLE.REF_FAULT");
+
+    // Start from a clean interrupt state
+    write_reg(12'(regs_field_offset(irq_status)), 32'hFFFF_FFFF);
+    write_reg(12'(regs_field_offset(irq_enable)), 32'h0);
 
     // Fault event with the interrupt masked, then enabled
-    write_reg(12'(regs_field_offset(irq_enable)), 32'h0);
     ref_fault = 1'b1;
     read_reg(12'(regs_field_offset(find_field("STATUS.REF_FAULT"))), word);
     if (field_value(find_field("STATUS.REF_FAULT"), word) !== 1) fail("status misses the fault");
     read_reg(12'(regs_field_offset(irq_status)), word);
-    if (field_value(irq_status, word) !== 1) fail("fault event not latched");
+    if (word !== regs_field_mask(irq_status)) fail($sformatf("fault event gives 0x%08x", word));
     if (irq !== 1'b0) fail("interrupt raised while disabled");
     write_reg(12'(regs_field_offset(irq_enable)), regs_field_mask(irq_enable));
     #0.5;
@@ -543,8 +706,10 @@ module tb_regs #(
     if (irq !== 1'b0) fail("interrupt stays with the enable cleared");
     write_reg(12'(regs_field_offset(irq_status)), regs_field_mask(irq_status));
     ref_fault = 1'b0;
-    $display("tb_regs: status and interrupt checked");
+    $display("tb_regs: reference-fault interrupt checked");
   endtask
+
+  `include "tb_regs_groups.svh"
 
   // Reset in the middle of a write, then a read in the first cycle after it
   task automatic check_reset_mid_transfer();
@@ -588,19 +753,27 @@ module tb_regs #(
 
   initial begin
     if (!$value$plusargs("name=%s", name)) name = "regs";
-    for (int p = 0; p < NUM_POINTS; p++) commit_pulses[p] = 0;
     $display("tb_regs: %0d channels, %0d ranks, %0d ports, %0d fields in the header", NUM_CHANNELS,
              NUM_RANKS, NUM_PORTS, regs_field_count());
+    if (regs_constant("ERR_COUNT") != NUM_ERR) begin
+      fail($sformatf("header has %0d error sources, the package %0d", regs_constant("ERR_COUNT"),
+                     NUM_ERR));
+    end
     repeat (4) @(posedge clk);
     if (pready !== 1'b0) fail("PREADY high in reset");
     #0.5 rst_n = 1'b1;
 
     check_reset_values("power-up");
     check_fields();
+    check_unused_bits();
     check_timing_sets();
     check_strobes();
     check_errors();
-    check_status_and_irq();
+    check_status();
+    check_ref_fault_irq();
+    check_error_capture();
+    check_commands();
+    check_counters();
     check_reset_mid_transfer();
 
     if (errors != 0) begin
