@@ -44,7 +44,10 @@ rtl/backend/bsl_dp_rd_capture.sv
 rtl/backend/bsl_datapath.sv
 rtl/maint/bsl_refresh.sv
 rtl/maint/bsl_power.sv
+rtl/maint/bsl_freq_pkg.sv
 rtl/maint/bsl_freq.sv
+rtl/maint/bsl_init_pkg.sv
+rtl/maint/bsl_init_window.sv
 rtl/maint/bsl_init.sv
 rtl/top/bsl_channel.sv
 rtl/top/bsl_top.sv

@@ -3,96 +3,700 @@
 module bsl_freq
   import bsl_pkg::*;
   import bsl_cfg_pkg::*;
+  import bsl_freq_pkg::*;
 #(
-  parameter int NUM_CHANNELS = 1,
-  parameter int NUM_RANKS = 1
+    parameter int NUM_CHANNELS = 1,
+    parameter int NUM_RANKS = 1
 ) (
-  input  logic                                       i_clk,
-  input  logic                                       i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Settings and requests
-  input  freq_cfg_t                                  i_cfg,
-  input  mrw_entry_t [NUM_POINTS-1:0][MRW_ENTRIES-1:0] i_mrw_table,
-  input  timing_t    [NUM_POINTS-1:0]                i_timing_set,
-  input  logic       [3:0]                           i_ref_ticks,
-  input  logic                                       i_start,
-  input  logic       [POINT_W-1:0]                   i_target,
-  input  logic                                       i_boot_req,
-  output logic                                       o_boot_done,
-  output logic       [POINT_W-1:0]                   o_point,
-  output freq_status_t                               o_status,
-  output err_event_t                                 o_err,
+    // Settings and requests
+    input  freq_cfg_t                                      i_cfg,
+    input  mrw_entry_t   [NUM_POINTS-1:0][MRW_ENTRIES-1:0] i_mrw_table,
+    input  timing_t      [NUM_POINTS-1:0]                  i_timing_set,
+    input  logic         [           3:0]                  i_ref_ticks,
+    input  logic                                           i_start,
+    input  logic         [   POINT_W-1:0]                  i_target,
+    input  logic                                           i_boot_req,
+    output logic                                           o_boot_done,
+    output logic         [   POINT_W-1:0]                  o_point,
+    output freq_status_t                                   o_status,
+    output err_event_t                                     o_err,
 
-  // Clock generator
-  output logic                                       o_clkgen_req,
-  output logic       [POINT_W-1:0]                   o_clkgen_point,
-  input  logic                                       i_clkgen_ack,
+    // Clock generator
+    output logic               o_clkgen_req,
+    output logic [POINT_W-1:0] o_clkgen_point,
+    input  logic               i_clkgen_ack,
 
-  // PHY frequency change
-  output logic       [NUM_CHANNELS-1:0]              o_phy_init_start,
-  output logic       [NUM_CHANNELS-1:0][POINT_W-1:0] o_phy_freq,
-  input  logic       [NUM_CHANNELS-1:0]              i_phy_init_complete,
+    // PHY frequency change
+    output logic [NUM_CHANNELS-1:0]              o_phy_init_start,
+    output logic [NUM_CHANNELS-1:0][POINT_W-1:0] o_phy_freq,
+    input  logic [NUM_CHANNELS-1:0]              i_phy_init_complete,
 
-  // Timing banks of every channel
-  output logic                                       o_timing_load,
-  output timing_t                                    o_timing_next,
-  output logic                                       o_timing_freeze,
-  output logic                                       o_timing_swap,
-  output logic signed [2:0]                          o_timing_shift,
+    // Timing banks of every channel
+    output logic              o_timing_load,
+    output timing_t           o_timing_next,
+    output logic              o_timing_freeze,
+    output logic              o_timing_swap,
+    output logic signed [2:0] o_timing_shift,
 
-  // Channels
-  output logic                                       o_hold_admit,
-  output logic                                       o_hold_queue,
-  output logic                                       o_pause,
-  input  chan_status_t [NUM_CHANNELS-1:0]            i_chan_status,
-  output logic                                       o_pay_refresh,
-  input  logic       [NUM_CHANNELS-1:0]              i_refresh_ready,
-  output logic                                       o_sr_enter,
-  output logic                                       o_sr_exit,
-  input  logic       [NUM_CHANNELS-1:0]              i_all_sr,
-  output maint_req_t [NUM_CHANNELS-1:0]              o_req,
-  input  logic       [NUM_CHANNELS-1:0]              i_ack,
+    // Channels
+    output logic                            o_hold_admit,
+    output logic                            o_hold_queue,
+    output logic                            o_pause,
+    input  chan_status_t [NUM_CHANNELS-1:0] i_chan_status,
+    output logic                            o_pay_refresh,
+    input  logic         [NUM_CHANNELS-1:0] i_refresh_ready,
+    output logic                            o_sr_enter,
+    output logic                            o_sr_exit,
+    input  logic         [NUM_CHANNELS-1:0] i_all_sr,
+    output maint_req_t   [NUM_CHANNELS-1:0] o_req,
+    input  logic         [NUM_CHANNELS-1:0] i_ack,
 
-  // PHY master window inside a switch
-  output logic                                       o_quiet,
-  input  logic                                       i_window_busy
+    // PHY master window inside a switch
+    output logic o_quiet,
+    input  logic i_window_busy
 );
 
-  // Interim outputs until the unit is built
-  assign o_boot_done = 1'b1;
-  assign o_point = '0;
-  assign o_status = '0;
-  assign o_err = '0;
-  assign o_clkgen_req = 1'b0;
-  assign o_clkgen_point = '0;
-  assign o_phy_init_start = '0;
-  assign o_phy_freq = '0;
-  timing_t    set_r;
-  logic [1:0] hold_r;
-  logic       load_r;
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      set_r <= TIMING_DEFAULT;
-      hold_r <= '0;
-      load_r <= 1'b0;
-    end else begin
-      set_r <= i_timing_set[0];
-      load_r <= (set_r != i_timing_set[0]);
-      hold_r <= {hold_r[0], (set_r != i_timing_set[0])};
+  localparam int TIMEOUT_W = 17;
+  localparam int COUNT_W = $bits(i_cfg.point[0].mrw_count);
+  localparam int WAIT_W = $bits(i_mrw_table[0][0].wait_cycles);
+  localparam logic [MAX_RANKS-1:0] ALL_RANKS = MAX_RANKS'((1 << NUM_RANKS) - 1);
+
+  // Step and sequence state
+  freq_step_e                                    step_r;
+  logic                                          boot_r;
+  logic                                          boot_done_r;
+  logic        [     POINT_W-1:0]                point_r;
+  logic        [     POINT_W-1:0]                target_r;
+  logic                                          sr_used_r;
+  logic        [     COUNT_W-1:0]                mrw_count_r;
+  logic        [     MRW_IDX_W:0]                mrw_index_r;
+  logic        [      WAIT_W-1:0]                mrw_wait_r;
+  logic        [NUM_CHANNELS-1:0]                mrw_pending_r;
+  logic        [NUM_CHANNELS-1:0][MAX_RANKS-1:0] prea_done_r;
+  logic        [     DWELL_W-1:0]                dwell_r;
+  logic        [   TIMEOUT_W-1:0]                timeout_r;
+  logic        [NUM_CHANNELS-1:0]                phy_low_r;
+  logic        [NUM_CHANNELS-1:0]                phy_done_r;
+
+  freq_step_e                                    step_nxt;
+  logic                                          boot_nxt;
+  logic                                          boot_done_nxt;
+  logic        [     POINT_W-1:0]                point_nxt;
+  logic        [     POINT_W-1:0]                target_nxt;
+  logic                                          sr_used_nxt;
+  logic        [     COUNT_W-1:0]                mrw_count_nxt;
+  logic        [     MRW_IDX_W:0]                mrw_index_nxt;
+  logic        [      WAIT_W-1:0]                mrw_wait_nxt;
+  logic        [NUM_CHANNELS-1:0]                mrw_pending_nxt;
+  logic        [NUM_CHANNELS-1:0][MAX_RANKS-1:0] prea_done_nxt;
+  logic        [     DWELL_W-1:0]                dwell_nxt;
+  logic        [   TIMEOUT_W-1:0]                timeout_nxt;
+  logic        [NUM_CHANNELS-1:0]                phy_low_nxt;
+  logic        [NUM_CHANNELS-1:0]                phy_done_nxt;
+
+  // Registered outputs
+  logic                                          clkgen_req_r;
+  logic        [     POINT_W-1:0]                clkgen_point_r;
+  logic        [NUM_CHANNELS-1:0]                phy_init_start_r;
+  logic        [     POINT_W-1:0]                phy_freq_r;
+  logic                                          timing_load_r;
+  timing_t                                       timing_next_r;
+  logic                                          timing_freeze_r;
+  logic                                          timing_swap_r;
+  logic signed [             2:0]                timing_shift_r;
+  logic                                          hold_admit_r;
+  logic                                          hold_queue_r;
+  logic                                          pause_r;
+  logic                                          pay_refresh_r;
+  logic                                          sr_enter_r;
+  logic                                          sr_exit_r;
+  logic                                          quiet_r;
+  maint_req_t  [NUM_CHANNELS-1:0]                req_r;
+  err_event_t                                    err_r;
+
+  logic                                          clkgen_req_nxt;
+  logic        [     POINT_W-1:0]                clkgen_point_nxt;
+  logic        [NUM_CHANNELS-1:0]                phy_init_start_nxt;
+  logic        [     POINT_W-1:0]                phy_freq_nxt;
+  logic                                          timing_load_nxt;
+  timing_t                                       timing_next_nxt;
+  logic                                          timing_freeze_nxt;
+  logic                                          timing_swap_nxt;
+  logic signed [             2:0]                timing_shift_nxt;
+  logic                                          hold_admit_nxt;
+  logic                                          hold_queue_nxt;
+  logic                                          pause_nxt;
+  logic                                          pay_refresh_nxt;
+  logic                                          sr_enter_nxt;
+  logic                                          sr_exit_nxt;
+  logic                                          quiet_nxt;
+  maint_req_t  [NUM_CHANNELS-1:0]                req_nxt;
+  err_event_t                                    err_nxt;
+
+  // Channel status, over the channels of the build
+  logic                                          refresh_ready;
+  logic                                          drained;
+  logic                                          closed;
+  logic                                          all_sr;
+  logic                                          any_sr;
+  logic        [NUM_CHANNELS-1:0][MAX_RANKS-1:0] rank_open;
+
+  always_comb begin
+    refresh_ready = &i_refresh_ready;
+    all_sr = &i_all_sr;
+    any_sr = |i_all_sr;
+    drained = 1'b1;
+    closed = 1'b1;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      drained &= i_chan_status[c].queue_empty && i_chan_status[c].inflight_empty &&
+          i_chan_status[c].wdb_empty;
+      rank_open[c] = ~i_chan_status[c].banks_closed & ALL_RANKS;
+      closed &= (rank_open[c] == '0);
     end
   end
-  assign o_timing_load = load_r;
-  assign o_timing_next = set_r;
-  assign o_timing_freeze = 1'b0;
-  assign o_timing_swap = hold_r[0] && !hold_r[1];
-  assign o_timing_shift = '0;
-  assign o_hold_admit = 1'b0;
-  assign o_hold_queue = |hold_r;
-  assign o_pause = 1'b0;
-  assign o_pay_refresh = 1'b0;
-  assign o_sr_enter = 1'b0;
-  assign o_sr_exit = 1'b0;
-  assign o_req = '0;
-  assign o_quiet = 1'b0;
+
+  // Handshake timeout in reference ticks, off when the setting is 0
+  logic timeout_hit;
+  assign timeout_hit = (i_cfg.timeout != '0) && (timeout_r >= TIMEOUT_W'(i_cfg.timeout));
+
+  // Entry of the MRW table in play
+  mrw_entry_t mrw_entry;
+  assign mrw_entry = i_mrw_table[target_r][mrw_index_r[MRW_IDX_W-1:0]];
+
+  function automatic logic dwelt(logic [DWELL_W-1:0] dwell, int cycles);
+    return dwell >= DWELL_W'(cycles - 1);
+  endfunction
+
+  function automatic maint_req_t prea_request(logic [MAX_RANKS-1:0] rank_onehot);
+    maint_req_t request;
+    request = '0;
+    request.valid = 1'b1;
+    request.cmd = CMD_PREA;
+    request.cs = rank_onehot;
+    request.prio = MPRI_HOLD;
+    return request;
+  endfunction
+
+  function automatic maint_req_t mrw_request(mrw_entry_t entry);
+    maint_req_t request;
+    request = '0;
+    request.valid = 1'b1;
+    request.cmd = CMD_MRW;
+    request.cs = ALL_RANKS;
+    request.mr_addr = entry.mr_addr;
+    request.mr_data = entry.mr_data;
+    request.prio = MPRI_HOLD;
+    return request;
+  endfunction
+
+  // Lowest rank that still needs its PREA
+  function automatic logic [MAX_RANKS-1:0] lowest_rank(logic [MAX_RANKS-1:0] ranks);
+    logic [MAX_RANKS-1:0] onehot;
+    onehot = '0;
+    for (int r = MAX_RANKS - 1; r >= 0; r--) begin
+      if (ranks[r]) begin
+        onehot = '0;
+        onehot[r] = 1'b1;
+      end
+    end
+    return onehot;
+  endfunction
+
+  // Lowest channel whose PHY has not completed, for the error report
+  function automatic logic [PORT_W-1:0] first_missing(logic [NUM_CHANNELS-1:0] done);
+    logic [PORT_W-1:0] index;
+    index = '0;
+    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
+      if (!done[c]) begin
+        index = PORT_W'(c);
+      end
+    end
+    return index;
+  endfunction
+
+  // Step sequence
+  always_comb begin
+    logic [     COUNT_W-1:0]                count;
+    logic                                   next_entry;
+    logic                                   resume;
+    logic [NUM_CHANNELS-1:0][MAX_RANKS-1:0] needed;
+
+    step_nxt = step_r;
+    boot_nxt = boot_r;
+    boot_done_nxt = boot_done_r;
+    point_nxt = point_r;
+    target_nxt = target_r;
+    sr_used_nxt = sr_used_r;
+    mrw_count_nxt = mrw_count_r;
+    mrw_index_nxt = mrw_index_r;
+    mrw_wait_nxt = mrw_wait_r;
+    mrw_pending_nxt = mrw_pending_r;
+    prea_done_nxt = prea_done_r;
+    dwell_nxt = (dwell_r == '1) ? dwell_r : dwell_r + 1'b1;
+    timeout_nxt = timeout_r;
+    phy_low_nxt = phy_low_r;
+    phy_done_nxt = phy_done_r;
+
+    clkgen_req_nxt = clkgen_req_r;
+    clkgen_point_nxt = clkgen_point_r;
+    phy_init_start_nxt = phy_init_start_r;
+    phy_freq_nxt = phy_freq_r;
+    timing_load_nxt = 1'b0;
+    timing_next_nxt = timing_next_r;
+    timing_freeze_nxt = timing_freeze_r;
+    timing_swap_nxt = 1'b0;
+    timing_shift_nxt = timing_shift_r;
+    hold_admit_nxt = hold_admit_r;
+    hold_queue_nxt = hold_queue_r;
+    pause_nxt = pause_r;
+    pay_refresh_nxt = pay_refresh_r;
+    sr_enter_nxt = sr_enter_r;
+    sr_exit_nxt = sr_exit_r;
+    quiet_nxt = quiet_r;
+    req_nxt = req_r;
+    err_nxt = '0;
+
+    count = '0;
+    next_entry = 1'b0;
+    resume = 1'b0;
+    needed = '0;
+
+    // Drop each request as it is acknowledged
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (i_ack[c]) begin
+        req_nxt[c] = '0;
+        dwell_nxt  = '0;
+      end
+    end
+
+    unique case (step_r)
+      STEP_IDLE: begin
+        if (i_boot_req && !boot_done_r) begin
+          // Take the clock generator and the PHY to point 0
+          boot_nxt = 1'b1;
+          target_nxt = '0;
+          step_nxt = STEP_FREEZE;
+          dwell_nxt = '0;
+          timing_freeze_nxt = 1'b1;
+          timing_load_nxt = 1'b1;
+          timing_next_nxt = i_timing_set[0];
+        end else if (i_start) begin
+          target_nxt = i_target;
+
+          // A request for the point in force is done at once
+          if (i_target != point_r) begin
+            count = i_cfg.point[i_target].mrw_count;
+            sr_used_nxt = i_cfg.point[i_target].self_refresh;
+            mrw_count_nxt = (count > COUNT_W'(MRW_ENTRIES)) ? COUNT_W'(MRW_ENTRIES) : count;
+            step_nxt = STEP_PAY;
+            dwell_nxt = '0;
+            pay_refresh_nxt = 1'b1;
+          end
+        end
+      end
+
+      // Pay refresh down while traffic runs
+      STEP_PAY: begin
+        if (dwelt(dwell_r, SETTLE_CYCLES) && refresh_ready) begin
+          step_nxt = STEP_DRAIN;
+          dwell_nxt = '0;
+          hold_admit_nxt = 1'b1;
+        end
+      end
+
+      // Drain queues, read data and write data
+      STEP_DRAIN: begin
+        if (dwelt(dwell_r, SETTLE_CYCLES) && drained) begin
+          step_nxt = STEP_PRECHARGE;
+          dwell_nxt = '0;
+          hold_queue_nxt = 1'b1;
+          prea_done_nxt = '0;
+        end
+      end
+
+      // Close every rank that has an open bank, one PREA per rank
+      STEP_PRECHARGE: begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (i_ack[c]) begin
+            prea_done_nxt[c] = prea_done_r[c] | req_r[c].cs;
+          end
+          needed[c] = rank_open[c] & ~prea_done_nxt[c];
+          if ((!req_r[c].valid || i_ack[c]) && needed[c] != '0) begin
+            req_nxt[c] = prea_request(lowest_rank(needed[c]));
+          end
+        end
+        if (dwelt(dwell_r, SETTLE_CYCLES) && closed && req_r == '0) begin
+          dwell_nxt = '0;
+          if (sr_used_r) begin
+            step_nxt = STEP_SELF_REFRESH;
+            sr_enter_nxt = 1'b1;
+          end else begin
+            step_nxt = STEP_QUIET;
+            pay_refresh_nxt = 1'b0;
+            pause_nxt = 1'b1;
+            quiet_nxt = 1'b1;
+          end
+        end
+      end
+
+      // Every rank enters self-refresh and stays there until the exit step
+      STEP_SELF_REFRESH: begin
+        if (dwelt(dwell_r, SETTLE_CYCLES) && all_sr) begin
+          step_nxt = STEP_QUIET;
+          dwell_nxt = '0;
+          pay_refresh_nxt = 1'b0;
+          pause_nxt = 1'b1;
+          quiet_nxt = 1'b1;
+        end
+      end
+
+      // Let a pending PHY master window run
+      STEP_QUIET: begin
+        if (dwelt(dwell_r, QUIET_CYCLES) && !i_window_busy) begin
+          step_nxt = STEP_FREEZE;
+          dwell_nxt = '0;
+          quiet_nxt = 1'b0;
+          timing_freeze_nxt = 1'b1;
+          timing_load_nxt = 1'b1;
+          timing_next_nxt = i_timing_set[target_r];
+        end
+      end
+
+      // Frozen lead, so that no command is in the DFI registers at the stretch
+      STEP_FREEZE: begin
+        if (dwelt(dwell_r, FREEZE_LEAD) && !i_window_busy) begin
+          step_nxt = STEP_CLOCK;
+          timeout_nxt = '0;
+          clkgen_req_nxt = 1'b1;
+          clkgen_point_nxt = target_r;
+        end
+      end
+
+      // Clock generator request, with the clock held high until the acknowledge
+      STEP_CLOCK: begin
+        timeout_nxt = timeout_r + TIMEOUT_W'(i_ref_ticks);
+        if (i_clkgen_ack) begin
+          // Swap the timing bank and start the PHY relock at the new clock
+          step_nxt = STEP_RELOCK;
+          timeout_nxt = '0;
+          clkgen_req_nxt = 1'b0;
+          timing_swap_nxt = 1'b1;
+          timing_shift_nxt = 3'(signed'({1'b0, point_r}) - signed'({1'b0, target_r}));
+          point_nxt = target_r;
+          phy_freq_nxt = target_r;
+          phy_init_start_nxt = '1;
+          phy_low_nxt = '0;
+          phy_done_nxt = '0;
+        end else if (timeout_hit) begin
+          step_nxt = STEP_FAILED;
+          err_nxt.valid = 1'b1;
+          err_nxt.info = {1'b0, boot_r, target_r, STEP_CLOCK};
+        end
+      end
+
+      // Clock acknowledge low and the PHY relocked on every channel
+      STEP_RELOCK: begin
+        timeout_nxt = timeout_r + TIMEOUT_W'(i_ref_ticks);
+        timing_freeze_nxt = 1'b0;
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (!i_phy_init_complete[c]) begin
+            phy_low_nxt[c] = 1'b1;
+          end
+          if (phy_low_r[c] && i_phy_init_complete[c]) begin
+            phy_done_nxt[c] = 1'b1;
+            phy_init_start_nxt[c] = 1'b0;
+          end
+        end
+        if (phy_done_nxt == '1 && !i_clkgen_ack) begin
+          dwell_nxt = '0;
+          mrw_index_nxt = '0;
+          if (boot_r) begin
+            step_nxt = STEP_IDLE;
+            boot_nxt = 1'b0;
+            boot_done_nxt = 1'b1;
+          end else if (sr_used_r) begin
+            step_nxt = STEP_EXIT;
+            sr_enter_nxt = 1'b0;
+            sr_exit_nxt = 1'b1;
+          end else if (mrw_count_r != '0) begin
+            step_nxt = STEP_MRW;
+            mrw_pending_nxt = '1;
+            req_nxt = {NUM_CHANNELS{mrw_request(i_mrw_table[target_r][0])}};
+          end else begin
+            resume = 1'b1;
+          end
+        end else if (timeout_hit) begin
+          step_nxt = STEP_FAILED;
+          err_nxt.valid = 1'b1;
+          err_nxt.port = i_clkgen_ack ? '0 : first_missing(phy_done_r);
+          err_nxt.info = {1'b0, boot_r, target_r, STEP_RELOCK};
+        end
+      end
+
+      // One self-refresh exit to every rank
+      STEP_EXIT: begin
+        if (!any_sr) begin
+          sr_exit_nxt = 1'b0;
+          dwell_nxt   = '0;
+          if (mrw_count_r != '0) begin
+            step_nxt = STEP_MRW;
+            mrw_pending_nxt = '1;
+            req_nxt = {NUM_CHANNELS{mrw_request(i_mrw_table[target_r][0])}};
+          end else begin
+            resume = 1'b1;
+          end
+        end
+      end
+
+      // Play the MRW table, each entry to every rank of every channel at once
+      STEP_MRW: begin
+        mrw_pending_nxt = mrw_pending_r & ~i_ack;
+        if (mrw_pending_nxt == '0) begin
+          if (mrw_entry.wait_cycles != '0) begin
+            step_nxt = STEP_MRW_WAIT;
+            mrw_wait_nxt = mrw_entry.wait_cycles;
+          end else begin
+            next_entry = 1'b1;
+          end
+        end
+      end
+
+      STEP_MRW_WAIT: begin
+        if (mrw_wait_r <= WAIT_W'(1)) begin
+          next_entry = 1'b1;
+        end else begin
+          mrw_wait_nxt = mrw_wait_r - 1'b1;
+        end
+      end
+
+      // Hold every output until a controller reset
+      STEP_FAILED: begin
+      end
+
+      default: begin
+        step_nxt = STEP_FAILED;
+      end
+    endcase
+
+    // Move to the next table entry
+    if (next_entry) begin
+      mrw_index_nxt = mrw_index_r + 1'b1;
+      if ((MRW_IDX_W + 1)'(mrw_count_r) > mrw_index_nxt) begin
+        step_nxt = STEP_MRW;
+        mrw_pending_nxt = '1;
+        req_nxt = {NUM_CHANNELS{mrw_request(i_mrw_table[target_r][mrw_index_nxt[MRW_IDX_W-1:0]])}};
+      end else begin
+        resume = 1'b1;
+      end
+    end
+
+    // Release traffic
+    if (resume) begin
+      step_nxt = STEP_IDLE;
+      hold_admit_nxt = 1'b0;
+      hold_queue_nxt = 1'b0;
+      pause_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r <= STEP_IDLE;
+      boot_r <= 1'b0;
+      boot_done_r <= 1'b0;
+      point_r <= '0;
+      target_r <= '0;
+      sr_used_r <= 1'b0;
+      mrw_count_r <= '0;
+      mrw_index_r <= '0;
+      mrw_wait_r <= '0;
+      mrw_pending_r <= '0;
+      prea_done_r <= '0;
+      dwell_r <= '0;
+      timeout_r <= '0;
+      phy_low_r <= '0;
+      phy_done_r <= '0;
+      clkgen_req_r <= 1'b0;
+      clkgen_point_r <= '0;
+      phy_init_start_r <= '0;
+      phy_freq_r <= '0;
+      timing_load_r <= 1'b0;
+      timing_next_r <= TIMING_DEFAULT;
+      timing_freeze_r <= 1'b0;
+      timing_swap_r <= 1'b0;
+      timing_shift_r <= '0;
+      hold_admit_r <= 1'b0;
+      hold_queue_r <= 1'b0;
+      pause_r <= 1'b0;
+      pay_refresh_r <= 1'b0;
+      sr_enter_r <= 1'b0;
+      sr_exit_r <= 1'b0;
+      quiet_r <= 1'b0;
+      req_r <= '0;
+      err_r <= '0;
+    end else begin
+      step_r <= step_nxt;
+      boot_r <= boot_nxt;
+      boot_done_r <= boot_done_nxt;
+      point_r <= point_nxt;
+      target_r <= target_nxt;
+      sr_used_r <= sr_used_nxt;
+      mrw_count_r <= mrw_count_nxt;
+      mrw_index_r <= mrw_index_nxt;
+      mrw_wait_r <= mrw_wait_nxt;
+      mrw_pending_r <= mrw_pending_nxt;
+      prea_done_r <= prea_done_nxt;
+      dwell_r <= dwell_nxt;
+      timeout_r <= timeout_nxt;
+      phy_low_r <= phy_low_nxt;
+      phy_done_r <= phy_done_nxt;
+      clkgen_req_r <= clkgen_req_nxt;
+      clkgen_point_r <= clkgen_point_nxt;
+      phy_init_start_r <= phy_init_start_nxt;
+      phy_freq_r <= phy_freq_nxt;
+      timing_load_r <= timing_load_nxt;
+      timing_next_r <= timing_next_nxt;
+      timing_freeze_r <= timing_freeze_nxt;
+      timing_swap_r <= timing_swap_nxt;
+      timing_shift_r <= timing_shift_nxt;
+      hold_admit_r <= hold_admit_nxt;
+      hold_queue_r <= hold_queue_nxt;
+      pause_r <= pause_nxt;
+      pay_refresh_r <= pay_refresh_nxt;
+      sr_enter_r <= sr_enter_nxt;
+      sr_exit_r <= sr_exit_nxt;
+      quiet_r <= quiet_nxt;
+      req_r <= req_nxt;
+      err_r <= err_nxt;
+    end
+  end
+
+  // Outputs
+  assign o_boot_done = boot_done_r;
+  assign o_point = point_r;
+  assign o_status.busy = (step_r != STEP_IDLE);
+  assign o_status.point = point_r;
+  assign o_status.target = target_r;
+  assign o_status.step = step_r;
+  assign o_err = err_r;
+  assign o_clkgen_req = clkgen_req_r;
+  assign o_clkgen_point = clkgen_point_r;
+  assign o_phy_init_start = phy_init_start_r;
+  assign o_phy_freq = {NUM_CHANNELS{phy_freq_r}};
+  assign o_timing_load = timing_load_r;
+  assign o_timing_next = timing_next_r;
+  assign o_timing_freeze = timing_freeze_r;
+  assign o_timing_swap = timing_swap_r;
+  assign o_timing_shift = timing_shift_r;
+  assign o_hold_admit = hold_admit_r;
+  assign o_hold_queue = hold_queue_r;
+  assign o_pause = pause_r;
+  assign o_pay_refresh = pay_refresh_r;
+  assign o_sr_enter = sr_enter_r;
+  assign o_sr_exit = sr_exit_r;
+  assign o_req = req_r;
+  assign o_quiet = quiet_r;
+
+`ifndef SYNTHESIS
+  logic any_req;
+  assign any_req = (req_r != '0);
+
+  // No command while the clock is stretched. The timing unit refuses every
+  // decision while frozen, and the freeze covers the DFI registers ahead of
+  // the request as well as the whole stretch.
+  a_stretch_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_clkgen_req || i_clkgen_ack |-> o_timing_freeze || step_r == STEP_RELOCK)
+  else $error("clock stretch without the timing freeze");
+
+  a_freeze_lead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_clkgen_req
+  ) |-> $past(
+      o_timing_freeze, 1
+  ) && $past(
+      o_timing_freeze, 2
+  ))
+  else $error("clock requested without a frozen lead");
+
+  a_stretch_no_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_timing_freeze || o_clkgen_req || i_clkgen_ack |-> !any_req)
+  else $error("maintenance request while the clock may be stretched");
+
+  a_stretch_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_clkgen_req && !boot_r |-> o_hold_admit && o_hold_queue && o_pause)
+  else $error("clock requested while traffic may run");
+
+  a_stretch_no_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_clkgen_req || i_clkgen_ack |-> !i_window_busy)
+  else $error("PHY master window open across the clock change");
+
+  // Clock-generator handshake
+  a_clkgen_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_clkgen_req && !i_clkgen_ack |=> o_clkgen_req && $stable(
+      o_clkgen_point
+  ))
+  else $error("clock request withdrawn or changed before its acknowledge");
+
+  a_clkgen_ack_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(i_clkgen_ack) |-> o_clkgen_req)
+  else $error("clock acknowledge without a request");
+
+  // PHY handshake
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_check
+    a_phy_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_phy_init_start[c] && step_r == STEP_RELOCK && !(phy_low_r[c] && i_phy_init_complete[c])
+      |=> o_phy_init_start[c])
+    else $error("PHY init start of channel %0d dropped before completion", c);
+
+    a_req_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req[c].valid && !i_ack[c] |=> $stable(
+        o_req[c]
+    ))
+    else $error("request of channel %0d changed before its acknowledge", c);
+
+    a_ack_expected :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack[c] |-> o_req[c].valid)
+    else $error("acknowledge of channel %0d without a request", c);
+
+    a_mrw_all_ranks :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req[c].valid && o_req[c].cmd == CMD_MRW |-> o_req[c].cs == ALL_RANKS)
+    else $error("MRW of channel %0d not sent to every rank", c);
+  end
+
+  // Timing banks change only inside a switch or the boot sequence
+  a_load_in_switch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_timing_load |-> step_r == STEP_FREEZE)
+  else $error("timing set loaded outside a switch");
+
+  a_swap_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_timing_swap |-> o_timing_freeze && step_r == STEP_RELOCK)
+  else $error("timing bank swapped outside the frozen swap cycle");
+
+  a_shift_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_timing_swap |-> o_timing_shift >= -3 && o_timing_shift <= 3)
+  else $error("timing shift out of range");
+
+  // Holds nest: the queue is held only with admission held
+  a_hold_nested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold_queue |-> o_hold_admit)
+  else $error("queue held while admission runs");
+
+  a_sr_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_sr_enter && o_sr_exit))
+  else $error("self-refresh entry and exit requested together");
+`endif
 
 endmodule

@@ -1,0 +1,437 @@
+Operating-point switch
+======================
+
+``bsl_freq`` moves the controller from one operating point to another. One
+instance serves every channel. It pays refresh down, drains and precharges
+the channels, optionally puts every rank into self-refresh, has the clock
+generator change the controller clock and the PHY relock, swaps the timing
+bank, plays the target point's MRW table and releases traffic. After every
+controller reset it also takes the clock generator and the PHY to point 0
+before any DRAM command is sent.
+
+Operating point ``p`` runs the controller clock at ``320 / 2 ** p`` MHz, so
+point 0 is 320 MHz and point 3 is 40 MHz. After reset the point in force is
+0.
+
+Switch sequence
+---------------
+
+Firmware writes the target point and starts the switch, which reaches the
+unit as a one-cycle ``i_start`` with ``i_target``. The unit then runs the
+steps below, one after another. Each step is a single-cycle transition from
+registered inputs, and every output is registered. ``o_status.step`` shows
+the step code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - step
+     - the unit drives
+     - the step ends when
+   * - 1
+     - ``PAY``
+     - ``o_pay_refresh``
+     - every channel reports ``i_refresh_ready``
+   * - 2
+     - ``DRAIN``
+     - ``o_hold_admit`` as well
+     - every channel has an empty queue, no read in flight and an empty
+       write data buffer
+   * - 3
+     - ``PRECHARGE``
+     - ``o_hold_queue`` as well, and a PREA at class ``MPRI_HOLD`` for each
+       rank that has an open bank, lowest rank first
+     - every rank of every channel has its banks closed and no PREA is
+       pending
+   * - 4
+     - ``SELF_REFRESH`` (only when the target's ``self_refresh`` is set)
+     - ``o_sr_enter`` as well
+     - every channel reports ``i_all_sr``
+   * - 5
+     - ``QUIET``
+     - ``o_pause`` and ``o_quiet`` as well, ``o_pay_refresh`` dropped
+     - three cycles have passed and ``i_window_busy`` is low
+   * - 6
+     - ``FREEZE``
+     - ``o_timing_freeze`` as well, ``o_quiet`` dropped, and a one-cycle
+       ``o_timing_load`` of the target's live timing set
+     - three cycles have passed and ``i_window_busy`` is low
+   * - 7
+     - ``CLOCK``
+     - ``o_clkgen_req`` with ``o_clkgen_point`` set to the target
+     - ``i_clkgen_ack`` rises
+   * - 8
+     - ``RELOCK``
+     - in its first cycle ``o_timing_swap`` with ``o_timing_shift``, the new
+       ``o_point`` and ``o_phy_freq``, ``o_phy_init_start`` on every
+       channel, and ``o_clkgen_req`` dropped. ``o_timing_freeze`` falls
+       after that cycle.
+     - ``i_clkgen_ack`` is low and every PHY has dropped and raised
+       ``i_phy_init_complete``
+   * - 9
+     - ``EXIT`` (only after ``SELF_REFRESH``)
+     - ``o_sr_exit`` instead of ``o_sr_enter``
+     - no channel reports ``i_all_sr``
+   * - 10, 11
+     - ``MRW``, ``MRW_WAIT``
+     - one MRW request per channel at class ``MPRI_HOLD`` for each table
+       entry, to every rank at once, then the entry's ``wait_cycles``
+     - the last entry has been acknowledged on every channel and its wait
+       has passed
+   * -
+     - release
+     - ``o_hold_admit``, ``o_hold_queue`` and ``o_pause`` dropped
+     -
+
+Steps 1 to 3 run while traffic still runs or drains, so refresh is paid at
+class ``MPRI_DRAIN`` before any hold. ``o_pay_refresh`` stays set through the
+drain and the precharge, so debt that grows meanwhile is paid too. The
+states that the drain and the precharge test come from registers, so each of
+these steps lasts at least three cycles (``SETTLE_CYCLES``) before it reads
+them.
+
+The switch reads the target's ``self_refresh`` and ``mrw_count`` when it
+starts, and each MRW table entry when it sends it. A ``mrw_count`` above 8
+plays all eight entries. Entry ``k + 1`` is requested no earlier than
+``wait_cycles + 1`` cycles after the cycle in which entry ``k`` was
+acknowledged on the last channel. The wait after the last entry delays the
+release in the same way.
+
+The clock generator handshake has four phases: the request rises with the
+point, the acknowledge rises, the request falls and the acknowledge falls.
+The unit swaps the timing bank in the cycle after it sees the acknowledge,
+because the clock already runs at the new rate then, so the counters count
+real time correctly during the PHY relock. The PHY handshake starts in the
+same cycle. ``o_phy_freq`` changes together with the rise of
+``o_phy_init_start``, never alone. The unit holds ``o_phy_init_start`` of a
+channel until it has seen that channel's ``i_phy_init_complete`` fall and
+rise again, and then drops it.
+
+``o_timing_shift`` is the old point minus the new point, which is the
+base-2 logarithm of the old tCK over the new tCK.
+
+Requests that do not start a switch
+-----------------------------------
+
+* A request for the point in force only updates ``o_status.target``. Nothing
+  is held and no command is sent.
+* A request that arrives while the unit is busy (a switch, the boot
+  sequence or the failed state) is ignored. Poll ``o_status.busy`` before you
+  start another switch.
+* A request that arrives in the cycle in which the boot sequence starts is
+  ignored.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``i_cfg``, ``i_mrw_table``, ``i_timing_set``
+     - in
+     - the switch settings of each point, the MRW tables and the live timing
+       sets, from the register file
+   * - ``i_ref_ticks``
+     - in
+     - reference ticks of this cycle, for the handshake timeout
+   * - ``i_start``, ``i_target``
+     - in
+     - one-cycle switch request and its point
+   * - ``i_boot_req``, ``o_boot_done``
+     - both
+     - boot sequence after a controller reset
+   * - ``o_point``, ``o_status``, ``o_err``
+     - out
+     - the point in force, the status for the register file and the
+       handshake error event
+   * - ``o_clkgen_req``, ``o_clkgen_point``, ``i_clkgen_ack``
+     - both
+     - clock-generator handshake
+   * - ``o_phy_init_start``, ``o_phy_freq``, ``i_phy_init_complete``
+     - both
+     - PHY relock handshake, per channel
+   * - ``o_timing_load``, ``o_timing_next``, ``o_timing_freeze``,
+       ``o_timing_swap``, ``o_timing_shift``
+     - out
+     - timing banks of every channel
+   * - ``o_pay_refresh``, ``i_refresh_ready``
+     - both
+     - refresh paid down to the switch threshold, per channel
+   * - ``o_hold_admit``, ``o_hold_queue``, ``o_pause``
+     - out
+     - admission held, queue commands held, refresh and power paused
+   * - ``i_chan_status``
+     - in
+     - queue, in-flight reads, write data and open banks, per channel
+   * - ``o_sr_enter``, ``o_sr_exit``, ``i_all_sr``
+     - both
+     - self-refresh of every rank through the power units
+   * - ``o_req``, ``i_ack``
+     - both
+     - PREA and MRW requests to each channel's scheduler
+   * - ``o_quiet``, ``i_window_busy``
+     - both
+     - PHY master window inside a switch
+
+Commands across the switch
+--------------------------
+
+No command is issued while the clock generator may stretch the clock. The
+timing unit refuses every decision while ``o_timing_freeze`` is set. The
+freeze starts three cycles before the clock request, which covers the two
+registers between a decision and the DFI, and lasts until the swap cycle, so
+the stretched cycle and the first cycle at the new rate carry no command.
+After that the PHY is relocking, and the scheduler has nothing to issue
+until the self-refresh exit or the first MRW.
+
+The timing set in force changes only at a switch. ``o_timing_load`` sends
+the live copy of the target's set (``i_timing_set[target]``) as it stood in
+the cycle before the ``FREEZE`` step, and the swap puts it into force. A
+commit of the set in force while no switch runs therefore changes nothing
+until the next switch into that point. To run a newly committed set for the
+point in force, switch to another point and back. A commit that lands after
+the ``FREEZE`` step waits for the next switch.
+
+The counters of a command issued just before the freeze stop counting from
+the freeze to the swap and are rescaled in the swap cycle, so that command's
+constraints hold in real time after the switch. Freezing before the clock
+request only makes them end later, never earlier.
+
+Neighbours
+----------
+
+The sequence relies on the other units as follows.
+
+* Refresh and power send no request from the first cycle after ``o_pause``
+  rises, except the self-refresh exit that ``o_sr_exit`` asks for. A request
+  that is still pending when ``o_timing_freeze`` rises trips the timing
+  unit's ``a_freeze_idle`` assertion.
+* Power keeps every rank in self-refresh while ``o_sr_enter`` is set, even if
+  an audio request arrives. It sends one SRX to every rank at once while
+  ``o_sr_exit`` is set, and drops ``o_all_sr`` in the cycle after it.
+* Initialization grants a pending PHY master window only while ``o_quiet``
+  is set, and raises ``i_window_busy`` at most one cycle after the grant.
+  The unit drops ``o_quiet`` and then waits three more cycles, so a grant that
+  raced the fall of ``o_quiet`` is still seen before the clock request.
+* The scheduler reports ``banks_closed`` and ``queue_empty`` from registers
+  that follow the decision by at most one cycle.
+
+Boot
+----
+
+``i_boot_req`` from initialization after a controller reset starts the boot
+sequence: the ``FREEZE`` step with a load of point 0's set, the ``CLOCK`` step
+with point 0 and the ``RELOCK`` step with ``o_phy_freq`` 0. It holds no
+traffic and sends no DRAM command. ``o_boot_done`` then rises and stays set
+until the next controller reset. The clock generator and the PHY may run at
+any point when the boot sequence starts, and they run at point 0 when it
+ends.
+
+Errors
+------
+
+The ``CLOCK`` and ``RELOCK`` steps count reference ticks. When one of them
+has not ended after ``i_cfg.timeout`` ticks, the unit raises ``o_err`` for one
+cycle and goes to its failed state. A timeout of 0 turns the check off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field of ``o_err``
+     - value
+   * - ``port``
+     - the lowest channel whose PHY has not relocked, or 0 for the clock
+       generator
+   * - ``addr``
+     - 0
+   * - ``info[3:0]``
+     - the step that timed out (7 or 8)
+   * - ``info[5:4]``
+     - the target point
+   * - ``info[6]``
+     - set when the boot sequence timed out
+
+In the failed state (step code 15) every output keeps the value that it had
+when the timeout fired, and the unit stays there until a controller reset.
+After a switch timeout, admission and the queue stay held, refresh and power
+stay paused, and every rank stays precharged or in self-refresh, so the DRAM
+sees no further command. After a boot timeout ``o_boot_done`` stays low, so
+initialization sends no command. A timeout in the ``CLOCK`` step keeps the
+timing counters frozen and the clock request raised. A timeout in the
+``RELOCK`` step happens after the swap, so ``o_point`` already names the
+target. You recover with a controller reset, which runs the boot sequence
+and the whole initialization again.
+
+Blackout budget
+---------------
+
+The blackout is measured from the last traffic command before the switch to
+the first traffic command after it, in reference time. The figures below
+are for a switch with self-refresh and an eight-entry table with waits of 0,
+two ranks, a clock stretch of 0.25 us, a PHY relock of 2 us and nominal 8 Gb
+timing (tRPab 21 ns, tXSR 287.5 ns, tMRW 10 tCK). Each step of the unit is a
+single-cycle transition, and refresh is paid before the drain, so the only
+waits are the device's constraints, the clock generator and the PHY.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - 320 to 40 MHz
+     - 40 to 320 MHz
+   * - read data tail, PREA, tRPab, SRE of each rank, and the unit's settle,
+       quiet and freeze cycles (about 35 cycles at the old clock)
+     - 0.11 us
+     - 0.88 us
+   * - clock stretch
+     - 0.25 us
+     - 0.25 us
+   * - relock and the handshake cycles around it (4 cycles at the new
+       clock)
+     - 2.10 us
+     - 2.01 us
+   * - SRX and tXSR
+     - 0.35 us
+     - 0.30 us
+   * - eight MRW entries at tMRW
+     - 0.50 us
+     - 0.11 us
+   * - release, tMRD, admission and DFI registers of the first command
+     - 0.13 us
+     - 0.03 us
+   * - total
+     - 3.44 us
+     - 3.58 us
+
+A switch without self-refresh saves the SRE, SRX and tXSR. Each MRW wait
+adds its cycles at the new clock (25 ns each at 40 MHz), and a PHY master
+window inside the switch adds its length. Keep both within the 0.4 us that
+is left of the 4 us limit.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - field of ``o_status``
+     - meaning
+   * - ``busy``
+     - a switch, the boot sequence or the failed state
+   * - ``point``
+     - the point in force, the same as ``o_point``
+   * - ``target``
+     - the point of the last request
+   * - ``step``
+     - the step code from the sequence table, 0 when idle and 15 when failed
+
+Assertions
+----------
+
+Every assertion is disabled during reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - checks
+   * - ``a_stretch_frozen``
+     - the timing counters are frozen while the clock request or its
+       acknowledge is raised, until the relock step
+   * - ``a_freeze_lead``
+     - the clock request rises only after two frozen cycles
+   * - ``a_stretch_no_request``
+     - no request of the unit is pending while frozen or during the clock
+       handshake
+   * - ``a_stretch_held``
+     - a switch raises the clock request only with admission and the queue
+       held and refresh and power paused
+   * - ``a_stretch_no_window``
+     - no PHY master window is open during the clock handshake
+   * - ``a_clkgen_held``, ``a_clkgen_ack_expected``
+     - the clock request and its point hold until the acknowledge, and the
+       acknowledge rises only with a request
+   * - ``a_phy_held``
+     - a PHY init start holds until that PHY has completed
+   * - ``a_req_held``, ``a_ack_expected``
+     - a request holds until its acknowledge, and an acknowledge comes only
+       with a request
+   * - ``a_mrw_all_ranks``
+     - every MRW names every rank
+   * - ``a_load_in_switch``, ``a_swap_frozen``, ``a_shift_range``
+     - a timing set is loaded only in the freeze step, and swapped only in
+       the frozen swap cycle with a shift of -3 to 3
+   * - ``a_hold_nested``
+     - the queue is held only while admission is held
+   * - ``a_sr_exclusive``
+     - self-refresh entry and exit are never requested together
+
+Together with the timing unit's ``a_freeze_idle``, the first three mean that
+no command is issued while the clock is stretched.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/freq``) runs the unit with the clock-generator
+model from ``dv/models``, which stretches the real clock, a simple PHY per
+channel and a stand-in per channel for the queue, the scheduler, refresh and
+power. The stand-in admits and issues random traffic with the same status
+delay as the channel, acknowledges requests after a random wait, pays
+refresh while asked, stops refresh one cycle after ``o_pause`` and enters and
+leaves self-refresh. A PHY master stand-in grants windows while ``o_quiet``
+is set, some of them in its last cycle. Timing sets are committed at random
+times throughout.
+
+The checks are written from the sequence above. The testbench fails on any
+command decided while frozen, any command on the DFI in a cycle whose length
+differs from the cycle before it, admission held before refresh is paid, the
+queue held before the drain has ended, self-refresh with a bank open, a clock
+request with traffic running, a bank open, the wrong self-refresh state or a
+PHY master window open, a loaded set other than the live set of the target,
+a load or swap outside a switch, a wrong shift, a swap before the clock has
+changed, a PHY started before the swap or at the wrong frequency, an SRX or
+MRW out of turn, an MRW with the wrong entry, the wrong chip selects or
+before its wait, a release before every entry has been sent, and any
+unexpected error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it runs
+   * - ``freq_sequence``, ``freq_sequence_small``
+     - every ordered pair of points, self-refresh on every third switch and
+       table lengths from 0 to 9
+   * - ``freq_random``, ``freq_random_small``
+     - 100 and 60 random requests, some for the point in force, with random
+       tables, waits, thresholds and acknowledge delays
+   * - ``freq_same_point``
+     - requests for the point in force between switches
+   * - ``freq_boot``
+     - boot from point 2, and a reset while point 3 runs the clock
+   * - ``freq_window``
+     - a PHY master window of 1 to 60 cycles in every switch
+   * - ``freq_clkgen_timeout``
+     - a clock generator whose acknowledge never arrives, the failed state,
+       then a reset, boot and switch
+   * - ``freq_phy_timeout``
+     - the last channel's PHY never relocks, the error names it, then a
+       reset, boot and switch
+   * - ``freq_reset``
+     - controller resets at random points of 24 switches, each followed
+       by boot and a switch
+   * - ``freq_blackout``
+     - switches between 320 and 40 MHz with self-refresh and eight entries,
+       blackout checked against 4 us
+   * - ``freq_random_state``
+     - ten random requests from random register contents
+
+Every test passes in the simulator and in the coverage simulator (there
+without the random start state). Coverage has not been measured yet. The stand-ins have no tXSR or tMRW, so
+the blackouts measured here (2.5 to 3.0 us in ``freq_blackout``) are below
+the budget above. The blackout of the whole controller is measured at the
+top level.

@@ -1,0 +1,780 @@
+// Operating-point switch testbench
+
+module tb_freq
+  import bsl_pkg::*;
+  import bsl_cfg_pkg::*;
+  import bsl_freq_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 2,
+    parameter int NUM_RANKS = 2
+);
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam realtime REF_HALF = 1000.0 / 24.576 / 2.0;
+  localparam logic [MAX_RANKS-1:0] ALL_RANKS = MAX_RANKS'((1 << NUM_RANKS) - 1);
+  localparam realtime SWITCH_WATCHDOG = 40_000.0;
+  localparam realtime BLACKOUT_LIMIT = 4_000.0;
+
+  // Clock from the clock-generator model, with an acknowledge that a test can mute
+  logic               clk;
+  logic               clkgen_req;
+  logic [POINT_W-1:0] clkgen_point;
+  logic               clkgen_ack_model;
+  logic               clkgen_ack;
+  bit                 clkgen_mute = 1'b0;
+
+  bsl_clkgen_model u_clkgen (
+      .o_clk  (clk),
+      .i_req  (clkgen_req),
+      .i_point(clkgen_point),
+      .o_ack  (clkgen_ack_model)
+  );
+
+  assign clkgen_ack = clkgen_ack_model && !clkgen_mute;
+
+  // Reference ticks per controller cycle
+  logic       ref_clk = 1'b0;
+  int         ref_edges = 0;
+  int         ref_seen = 0;
+  logic [3:0] ref_ticks;
+
+  always #(REF_HALF) ref_clk = ~ref_clk;
+
+  always @(posedge ref_clk) ref_edges++;
+
+  always @(posedge clk) begin
+    int delta;
+    delta = ref_edges - ref_seen;
+    ref_seen = ref_edges;
+    ref_ticks <= 4'(delta > 15 ? 15 : delta);
+  end
+
+  // Unit under test
+  logic                                             rst_n;
+  freq_cfg_t                                        cfg;
+  mrw_entry_t   [  NUM_POINTS-1:0][MRW_ENTRIES-1:0] mrw_table;
+  timing_t      [  NUM_POINTS-1:0]                  timing_set;
+  logic                                             start;
+  logic         [     POINT_W-1:0]                  target;
+  logic                                             boot_req;
+  logic                                             boot_done;
+  logic         [     POINT_W-1:0]                  point;
+  freq_status_t                                     status;
+  err_event_t                                       err;
+  logic         [NUM_CHANNELS-1:0]                  phy_init_start;
+  logic         [NUM_CHANNELS-1:0][    POINT_W-1:0] phy_freq;
+  logic         [NUM_CHANNELS-1:0]                  phy_init_complete;
+  logic                                             timing_load;
+  timing_t                                          timing_next;
+  logic                                             timing_freeze;
+  logic                                             timing_swap;
+  logic signed  [             2:0]                  timing_shift;
+  logic                                             hold_admit;
+  logic                                             hold_queue;
+  logic                                             pause;
+  chan_status_t [NUM_CHANNELS-1:0]                  chan_status;
+  logic                                             pay_refresh;
+  logic         [NUM_CHANNELS-1:0]                  refresh_ready;
+  logic                                             sr_enter;
+  logic                                             sr_exit;
+  logic         [NUM_CHANNELS-1:0]                  all_sr;
+  maint_req_t   [NUM_CHANNELS-1:0]                  req;
+  logic         [NUM_CHANNELS-1:0]                  ack;
+  logic                                             quiet;
+  logic                                             window_busy;
+
+  bsl_freq #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_RANKS   (NUM_RANKS)
+  ) u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_cfg              (cfg),
+      .i_mrw_table        (mrw_table),
+      .i_timing_set       (timing_set),
+      .i_ref_ticks        (ref_ticks),
+      .i_start            (start),
+      .i_target           (target),
+      .i_boot_req         (boot_req),
+      .o_boot_done        (boot_done),
+      .o_point            (point),
+      .o_status           (status),
+      .o_err              (err),
+      .o_clkgen_req       (clkgen_req),
+      .o_clkgen_point     (clkgen_point),
+      .i_clkgen_ack       (clkgen_ack),
+      .o_phy_init_start   (phy_init_start),
+      .o_phy_freq         (phy_freq),
+      .i_phy_init_complete(phy_init_complete),
+      .o_timing_load      (timing_load),
+      .o_timing_next      (timing_next),
+      .o_timing_freeze    (timing_freeze),
+      .o_timing_swap      (timing_swap),
+      .o_timing_shift     (timing_shift),
+      .o_hold_admit       (hold_admit),
+      .o_hold_queue       (hold_queue),
+      .o_pause            (pause),
+      .i_chan_status      (chan_status),
+      .o_pay_refresh      (pay_refresh),
+      .i_refresh_ready    (refresh_ready),
+      .o_sr_enter         (sr_enter),
+      .o_sr_exit          (sr_exit),
+      .i_all_sr           (all_sr),
+      .o_req              (req),
+      .i_ack              (ack),
+      .o_quiet            (quiet),
+      .i_window_busy      (window_busy)
+  );
+
+  // Channels and PHYs
+  logic                                   traffic = 1'b0;
+  int                                     refresh_period = 40;
+  int                                     threshold = 2;
+  int                                     max_ack_delay = 3;
+  logic [NUM_CHANNELS-1:0]                cmd_valid;
+  cmd_e [NUM_CHANNELS-1:0]                cmd;
+  logic [NUM_CHANNELS-1:0][MAX_RANKS-1:0] cmd_cs;
+  logic [NUM_CHANNELS-1:0][MR_ADDR_W-1:0] cmd_mr_addr;
+  logic [NUM_CHANNELS-1:0][MR_DATA_W-1:0] cmd_mr_data;
+  logic [NUM_CHANNELS-1:0]                chan_drained;
+  logic [NUM_CHANNELS-1:0]                chan_closed;
+  logic [NUM_CHANNELS-1:0]                chan_any_sr;
+  int                                     chan_debt           [NUM_CHANNELS];
+  int                                     chan_errors         [NUM_CHANNELS];
+  int                                     phy_errors          [NUM_CHANNELS];
+  int                                     phy_relocks         [NUM_CHANNELS];
+  bit                                     phy_stuck           [NUM_CHANNELS];
+  real                                    relock_ns = 2000.0;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
+    tb_freq_channel #(
+        .NUM_RANKS(NUM_RANKS),
+        .CHANNEL  (c)
+    ) u_chan (
+        .i_clk           (clk),
+        .i_rst_n         (rst_n),
+        .i_traffic       (traffic),
+        .i_refresh_period(refresh_period),
+        .i_threshold     (threshold),
+        .i_max_ack_delay (max_ack_delay),
+        .i_hold_admit    (hold_admit),
+        .i_hold_queue    (hold_queue),
+        .i_pause         (pause),
+        .i_pay_refresh   (pay_refresh),
+        .i_sr_enter      (sr_enter),
+        .i_sr_exit       (sr_exit),
+        .i_req           (req[c]),
+        .o_ack           (ack[c]),
+        .o_status        (chan_status[c]),
+        .o_refresh_ready (refresh_ready[c]),
+        .o_all_sr        (all_sr[c]),
+        .o_cmd_valid     (cmd_valid[c]),
+        .o_cmd           (cmd[c]),
+        .o_cmd_cs        (cmd_cs[c]),
+        .o_cmd_mr_addr   (cmd_mr_addr[c]),
+        .o_cmd_mr_data   (cmd_mr_data[c]),
+        .o_drained       (chan_drained[c]),
+        .o_closed        (chan_closed[c]),
+        .o_any_sr        (chan_any_sr[c]),
+        .o_debt          (chan_debt[c]),
+        .o_errors        (chan_errors[c])
+    );
+
+    tb_freq_phy #(
+        .CHANNEL(c)
+    ) u_phy (
+        .i_clk          (clk),
+        .i_rst_n        (rst_n),
+        .i_init_start   (phy_init_start[c]),
+        .i_freq         (phy_freq[c]),
+        .o_init_complete(phy_init_complete[c])
+    );
+
+    always @(posedge clk) begin
+      phy_errors[c] = u_phy.errors;
+      phy_relocks[c] = u_phy.relock_count;
+      u_phy.relock_ns = relock_ns;
+      u_phy.stuck = phy_stuck[c];
+    end
+  end
+
+  // PHY master window stand-in: granted after a number of quiet cycles
+  bit window_pending = 1'b0;
+  int window_delay = 0;
+  int window_cycles = 20;
+  int window_quiet = 0;
+  int window_left = 0;
+  int windows_granted = 0;
+  int windows_late = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_busy <= 1'b0;
+      window_left  = 0;
+      window_quiet = 0;
+    end else if (window_left > 0) begin
+      window_left--;
+      window_busy <= (window_left > 0);
+    end else if (window_pending && quiet) begin
+      if (window_quiet >= window_delay) begin
+        window_pending = 1'b0;
+        window_left = window_cycles;
+        window_busy <= 1'b1;
+        windows_granted++;
+        if (window_delay >= QUIET_CYCLES - 1) windows_late++;
+      end
+      window_quiet++;
+    end else begin
+      window_quiet = 0;
+    end
+  end
+
+  // Checker state
+  string                         test_name;
+  int                            errors = 0;
+  int                            expected_point = 0;
+  bit                            in_boot = 1'b0;
+  bit                            in_switch = 1'b0;
+  bit                            expect_err = 1'b0;
+  int                            err_seen = 0;
+  err_event_t                    last_err;
+  int                            sw_target;
+  bit                            sw_sr;
+  int                            sw_count;
+  bit                            sw_clock;
+  bit                            sw_swap;
+  bit                            sw_srx;
+  bit                            sw_load;
+  int                            sw_mrw               [NUM_CHANNELS];
+  longint                        sw_mrw_cycle         [NUM_CHANNELS];
+  int                            switches_done = 0;
+  int                            switches_sr = 0;
+  int                            mrw_total = 0;
+  int                            shifts_seen          [           7];
+  longint                        cycle = 0;
+  realtime                       last_edge = 0.0;
+  realtime                       last_length = 0.0;
+  realtime                       last_dfi_time = 0.0;
+  realtime                       blackout_start = 0.0;
+  bit                            blackout_open = 1'b0;
+  realtime                       blackout_max = 0.0;
+  realtime                       blackout_last = 0.0;
+  logic       [NUM_CHANNELS-1:0] dfi_valid = '0;
+  logic                          freeze_d = 1'b0;
+  logic                          hold_admit_d = 1'b0;
+  logic                          hold_queue_d = 1'b0;
+  logic                          clkgen_req_d = 1'b0;
+  logic                          sr_enter_d = 1'b0;
+  logic       [NUM_CHANNELS-1:0] phy_start_d = '0;
+  timing_t    [  NUM_POINTS-1:0] set_d;
+
+  task automatic fail(string message);
+    errors++;
+    $error("%0t: %s", $realtime, message);
+  endtask
+
+  // Sequence checks, on the values of the cycle that ended at this edge
+  always @(posedge clk) begin
+    realtime length;
+    length = $realtime - last_edge;
+    cycle++;
+
+    if (rst_n) begin
+      // No decision while frozen, and no command on the DFI in a stretched or changed cycle
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (cmd_valid[c] && freeze_d) begin
+          fail($sformatf("channel %0d: %s decided while frozen", c, cmd[c].name()));
+        end
+        if (dfi_valid[c] && last_length > 0.0
+            && (length > last_length + 0.002 || length < last_length - 0.002)) begin
+          fail($sformatf("channel %0d: command in a stretched or changed cycle", c));
+        end
+      end
+      if (dfi_valid != '0) last_dfi_time = last_edge;
+
+      // Blackout, from the last command before the clock request to the first after the resume
+      if (clkgen_req && !clkgen_req_d && !in_boot) begin
+        blackout_start = last_dfi_time;
+        blackout_open  = 1'b1;
+      end
+      if (blackout_open && !hold_queue && dfi_valid != '0) begin
+        blackout_last = last_edge - blackout_start;
+        if (blackout_last > blackout_max) blackout_max = blackout_last;
+        blackout_open = 1'b0;
+        $display("%0t: blackout %0.1f ns into point %0d", $realtime, blackout_last, expected_point);
+      end
+
+      // Admission stops only once refresh is paid
+      if (hold_admit && !hold_admit_d) begin
+        if (!in_switch) fail("admission held outside a switch");
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (chan_debt[c] > threshold + 1) begin
+            fail($sformatf("channel %0d: drain started with debt %0d", c, chan_debt[c]));
+          end
+        end
+      end
+
+      // The queue is held only once every channel is drained
+      if (hold_queue && !hold_queue_d) begin
+        if (!hold_admit) fail("queue held while admission runs");
+        if (chan_drained != '1)
+          fail($sformatf("queue held before the drain ended (%b)", chan_drained));
+      end
+
+      // Self-refresh only with every bank closed
+      if (sr_enter && !sr_enter_d) begin
+        if (!sw_sr) fail("self-refresh entered for a point that does not ask for it");
+        if (chan_closed != '1) fail("self-refresh requested with a bank open");
+      end
+
+      // Clock request: traffic held, banks closed, refresh and power quiet
+      if (clkgen_req && !clkgen_req_d) begin
+        if (in_boot) begin
+          if (clkgen_point != 0) fail("boot clock request not for point 0");
+          if (hold_admit || hold_queue || pause) fail("boot holds traffic");
+        end else begin
+          if (!hold_admit || !hold_queue || !pause) fail("clock request with traffic running");
+          if (chan_closed != '1) fail("clock request with a bank open");
+          if (sw_sr && all_sr != '1) fail("clock request before self-refresh entry");
+          if (!sw_sr && chan_any_sr != '0) fail("clock request with a rank in self-refresh");
+          if (int'(clkgen_point) != sw_target) fail("clock request for the wrong point");
+        end
+        if (!freeze_d || !timing_freeze) fail("clock request without a frozen lead");
+        sw_clock = 1'b1;
+      end
+      if ((clkgen_req || clkgen_ack) && window_busy)
+        fail("PHY master window across the clock change");
+      if ((clkgen_req || clkgen_ack) && req != '0) fail("switch request during the clock change");
+
+      // Timing set load and swap
+      if (timing_load) begin
+        int set_point;
+        set_point = in_boot ? 0 : sw_target;
+        if (!in_switch && !in_boot) fail("timing set loaded outside a switch");
+        if (timing_next != set_d[set_point]) fail("loaded timing set is not the live set");
+        if (sw_clock) fail("timing set loaded after the clock request");
+        sw_load = 1'b1;
+      end
+      if (timing_swap) begin
+        int new_point;
+        new_point = in_boot ? 0 : sw_target;
+        if (!in_switch && !in_boot) fail("timing bank swapped outside a switch");
+        if (!sw_load) fail("timing bank swapped without a load");
+        if (!timing_freeze) fail("timing bank swapped while not frozen");
+        if (u_clkgen.get_point() != new_point) fail("timing bank swapped before the clock change");
+        if (int'(timing_shift) != expected_point - new_point) begin
+          fail($sformatf("shift %0d for point %0d to %0d", timing_shift, expected_point, new_point
+               ));
+        end
+        shifts_seen[int'(timing_shift)+3]++;
+        expected_point = new_point;
+        sw_swap = 1'b1;
+      end
+      if (point != POINT_W'(expected_point)) fail("point in force differs from the last swap");
+
+      // PHY relock at the new clock
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (phy_init_start[c] && !phy_start_d[c]) begin
+          if (!sw_swap) fail($sformatf("PHY %0d started before the clock change", c));
+          if (int'(phy_freq[c]) != expected_point) fail($sformatf("PHY %0d frequency wrong", c));
+        end
+      end
+
+      // Commands of the switch
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (!cmd_valid[c]) continue;
+        case (cmd[c])
+          CMD_SRE:  if (sw_clock) fail($sformatf("channel %0d: SRE after the clock request", c));
+          CMD_SRX: begin
+            if (!in_switch || !sw_sr || !sw_swap)
+              fail($sformatf("channel %0d: SRX out of turn", c));
+            if (cmd_cs[c] != ALL_RANKS) fail($sformatf("channel %0d: SRX not to every rank", c));
+            sw_srx = 1'b1;
+          end
+          CMD_MRW: begin
+            mrw_entry_t entry;
+            int index;
+            index = sw_mrw[c];
+            if (!in_switch || !sw_swap || (sw_sr && !sw_srx) || index >= sw_count) begin
+              fail($sformatf("channel %0d: MRW out of turn", c));
+            end else begin
+              entry = mrw_table[sw_target][index];
+              if (cmd_mr_addr[c] != entry.mr_addr || cmd_mr_data[c] != entry.mr_data) begin
+                fail($sformatf("channel %0d: MRW %0d carries the wrong entry", c, index));
+              end
+              if (cmd_cs[c] != ALL_RANKS) fail($sformatf("channel %0d: MRW not to every rank", c));
+              if (index > 0 && cycle - sw_mrw_cycle[c]
+                  < longint'(mrw_table[sw_target][index-1].wait_cycles) + 1) begin
+                fail($sformatf("channel %0d: MRW %0d before its wait", c, index));
+              end
+            end
+            sw_mrw[c]++;
+            sw_mrw_cycle[c] = cycle;
+            mrw_total++;
+          end
+          CMD_PREA: if (!hold_queue_d) fail($sformatf("channel %0d: PREA before the drain", c));
+          default:  ;
+        endcase
+      end
+
+      // Resume
+      if (!hold_admit && hold_admit_d) begin
+        if (!sw_swap) fail("traffic resumed without a swap");
+        if (sw_sr && chan_any_sr != '0) fail("traffic resumed in self-refresh");
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (sw_mrw[c] != sw_count) begin
+            fail($sformatf("channel %0d: %0d of %0d MRW entries", c, sw_mrw[c], sw_count));
+          end
+        end
+      end
+
+      // Errors
+      if (err.valid) begin
+        err_seen++;
+        last_err = err;
+        if (!expect_err) fail($sformatf("unexpected error, info 0x%02x", err.info));
+      end
+    end
+
+    // Pipeline of the decision-to-DFI registers
+    dfi_valid <= cmd_valid;
+    freeze_d <= timing_freeze;
+    hold_admit_d <= hold_admit;
+    hold_queue_d <= hold_queue;
+    clkgen_req_d <= clkgen_req;
+    sr_enter_d <= sr_enter;
+    phy_start_d <= phy_init_start;
+    set_d <= timing_set;
+    last_length = length;
+    last_edge   = $realtime;
+  end
+
+  // Step trace
+  bit trace = 1'b0;
+  freq_step_e step_d = STEP_IDLE;
+
+  always @(posedge clk) begin
+    if (trace && status.step != step_d) begin
+      freq_step_e step;
+      step = freq_step_e'(status.step);
+      $display("%0t: step %s, last command at %0t", $realtime, step.name(), last_dfi_time);
+    end
+    step_d <= freq_step_e'(status.step);
+  end
+
+  // Timing-set commits at random times
+  int commit_pct = 0;
+
+  always @(posedge clk) begin
+    if ($urandom_range(999) < commit_pct) begin
+      timing_set[$urandom_range(NUM_POINTS-1)] <= timing_t
+          '({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    end
+  end
+
+  // Stimulus helpers
+  function automatic void random_tables(int max_wait);
+    for (int p = 0; p < NUM_POINTS; p++) begin
+      cfg.point[p].self_refresh = 1'($urandom_range(1));
+      cfg.point[p].mrw_count = 4'($urandom_range(9));
+      for (int e = 0; e < MRW_ENTRIES; e++) begin
+        mrw_table[p][e].mr_addr = MR_ADDR_W'($urandom);
+        mrw_table[p][e].mr_data = MR_DATA_W'($urandom);
+        mrw_table[p][e].wait_cycles = 8'($urandom_range(max_wait));
+      end
+    end
+  endfunction
+
+  task automatic controller_reset();
+    rst_n <= 1'b0;
+    start <= 1'b0;
+    boot_req <= 1'b0;
+    repeat (8) @(posedge clk);
+    for (int c = 0; c < NUM_CHANNELS; c++) phy_stuck[c] = 1'b0;
+    in_switch = 1'b0;
+    in_boot = 1'b0;
+    blackout_open = 1'b0;
+    rst_n <= 1'b1;
+    expected_point = 0;
+    @(posedge clk);
+  endtask
+
+  // Boot after reset: clock generator and PHYs to point 0, no DRAM command
+  task automatic boot();
+    realtime limit;
+    int relocks[NUM_CHANNELS];
+    logic was_traffic;
+    was_traffic = traffic;
+    traffic = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) relocks[c] = phy_relocks[c];
+    in_boot  = 1'b1;
+    sw_load  = 1'b0;
+    sw_clock = 1'b0;
+    sw_swap  = 1'b0;
+    boot_req <= 1'b1;
+    limit = $realtime + SWITCH_WATCHDOG;
+    while (!boot_done && $realtime < limit) begin
+      @(posedge clk);
+      if (req != '0 || hold_admit || cmd_valid != '0) fail("DRAM command or hold during boot");
+    end
+    if (!boot_done) fail("boot did not finish");
+    if (u_clkgen.get_point() != 0) fail("clock generator not at point 0 after boot");
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (phy_relocks[c] == relocks[c]) fail($sformatf("PHY %0d not relocked at boot", c));
+    end
+    @(posedge clk);
+    in_boot = 1'b0;
+    traffic = was_traffic;
+    $display("%0t: boot done at point %0d", $realtime, u_clkgen.get_point());
+  endtask
+
+  // One switch request, checked to its end
+  task automatic switch_to(int new_point);
+    realtime limit;
+    bit same;
+    same = (new_point == expected_point);
+    sw_target = new_point;
+    sw_sr = cfg.point[new_point].self_refresh;
+    sw_count = (cfg.point[new_point].mrw_count > MRW_ENTRIES) ? MRW_ENTRIES :
+        int'(cfg.point[new_point].mrw_count);
+    sw_clock = 1'b0;
+    sw_swap = 1'b0;
+    sw_srx = 1'b0;
+    sw_load = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) sw_mrw[c] = 0;
+    in_switch = !same;
+    @(posedge clk);
+    start  <= 1'b1;
+    target <= POINT_W'(new_point);
+    @(posedge clk);
+    start <= 1'b0;
+    if (same) begin
+      repeat (20) begin
+        @(posedge clk);
+        if (status.busy || hold_admit || pay_refresh) fail("request for the point in force ran");
+      end
+      if (status.target != POINT_W'(new_point)) fail("status target not updated");
+      return;
+    end
+    @(posedge clk);
+    if (!status.busy) fail("switch did not start");
+    limit = $realtime + SWITCH_WATCHDOG;
+    while (status.busy && $realtime < limit) @(posedge clk);
+    if (status.busy) begin
+      fail($sformatf("switch to %0d stuck in step %0d", new_point, status.step));
+      return;
+    end
+    @(posedge clk);
+    in_switch = 1'b0;
+    if (u_clkgen.get_point() != new_point) fail("clock generator not at the target");
+    if (!sw_swap) fail("switch ended without a swap");
+    switches_done++;
+    if (sw_sr) switches_sr++;
+    $display("%0t: switch %0d to point %0d done, self-refresh %0d, %0d MRW", $realtime,
+             switches_done, new_point, sw_sr, sw_count);
+  endtask
+
+  task automatic settle(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Test sequences
+  initial begin
+    int count;
+    int start_point;
+    string run_name;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "freq_sequence";
+    if (!$value$plusargs("name=%s", run_name)) run_name = test_name;
+    if (!$value$plusargs("switches=%d", count)) count = 20;
+    if (!$value$plusargs("start_point=%d", start_point)) start_point = 0;
+    trace = $test$plusargs("trace");
+    $display("%s: %0d channels, %0d ranks", test_name, NUM_CHANNELS, NUM_RANKS);
+
+    cfg = FREQ_CFG_DEFAULT;
+    random_tables(6);
+    for (int p = 0; p < NUM_POINTS; p++) timing_set[p] = TIMING_DEFAULT;
+    set_d = timing_set;
+    for (int c = 0; c < NUM_CHANNELS; c++) phy_stuck[c] = 1'b0;
+    rst_n = 1'b0;
+    start = 1'b0;
+    target = '0;
+    boot_req = 1'b0;
+    #0.1 u_clkgen.point = start_point;
+
+    controller_reset();
+    boot();
+    traffic = 1'b1;
+    commit_pct = 5;
+
+    case (test_name)
+      // Every ordered pair of points, with and without self-refresh
+      "freq_sequence", "freq_sequence_small": begin
+        int order[$];
+        for (int from = 0; from < NUM_POINTS; from ++) begin
+          for (int to = 0; to < NUM_POINTS; to++) begin
+            if (from != to) begin
+              order.push_back(from);
+              order.push_back(to);
+            end
+          end
+        end
+        for (int i = 0; i < order.size(); i++) begin
+          cfg.point[order[i]].self_refresh = 1'(i % 3 == 0);
+          cfg.point[order[i]].mrw_count = 4'(i % 10);
+          switch_to(order[i]);
+          settle($urandom_range(40, 5));
+        end
+      end
+
+      // Random switches, some to the point in force, tables and waits changed between them
+      "freq_random", "freq_random_small": begin
+        for (int i = 0; i < count; i++) begin
+          max_ack_delay = $urandom_range(4);
+          threshold = $urandom_range(4);
+          refresh_period = $urandom_range(60, 10);
+          if (i % 10 == 0) random_tables(8);
+          switch_to($urandom_range(NUM_POINTS - 1));
+          settle($urandom_range(100));
+        end
+      end
+
+      // Requests for the point in force complete at once
+      "freq_same_point": begin
+        for (int i = 0; i < 8; i++) begin
+          switch_to(expected_point);
+          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+        end
+      end
+
+      // Boot from another point, then switches
+      "freq_boot": begin
+        for (int i = 0; i < 4; i++) begin
+          switch_to((expected_point + 1) % NUM_POINTS);
+          settle(20);
+        end
+        rst_n <= 1'b0;
+        settle(2);
+        u_clkgen.point = 3;
+        controller_reset();
+        boot();
+        switch_to(2);
+      end
+
+      // PHY master windows inside every switch, some granted in the last quiet cycle
+      "freq_window": begin
+        for (int i = 0; i < count; i++) begin
+          window_pending = 1'b1;
+          window_delay   = $urandom_range(QUIET_CYCLES - 1);
+          window_cycles  = $urandom_range(60, 1);
+          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+          if (window_pending) fail("PHY master window not granted inside the switch");
+          window_pending = 1'b0;
+        end
+        $display("%0d windows granted, %0d in the last quiet cycle", windows_granted, windows_late);
+        if (windows_late == 0) fail("no window granted in the last quiet cycle");
+      end
+
+      // Clock generator that never acknowledges
+      "freq_clkgen_timeout": begin
+        switch_to(1);
+        cfg.timeout = 16'd200;
+        clkgen_mute = 1'b1;
+        expect_err  = 1'b1;
+        fork
+          switch_to(3);
+        join_none
+        wait (err_seen != 0);
+        settle(400);
+        if (last_err.info[3:0] != STEP_CLOCK) fail("timeout not reported in the clock step");
+        if (status.step != STEP_FAILED || !status.busy) fail("unit not in its failed state");
+        if (!hold_admit || !hold_queue || !pause || !timing_freeze || !clkgen_req) begin
+          fail("failed state does not hold the controller");
+        end
+        if (err_seen != 1) fail("error reported more than once");
+        disable fork;
+        clkgen_mute = 1'b0;
+        expect_err  = 1'b0;
+        in_switch   = 1'b0;
+        $display("%0t: clock-generator timeout reported, info 0x%02x", $realtime, last_err.info);
+        controller_reset();
+        boot();
+        switch_to(2);
+      end
+
+      // PHY of the last channel never relocks
+      "freq_phy_timeout": begin
+        switch_to(2);
+        cfg.timeout = 16'd300;
+        phy_stuck[NUM_CHANNELS-1] = 1'b1;
+        expect_err = 1'b1;
+        fork
+          switch_to(0);
+        join_none
+        wait (err_seen != 0);
+        settle(100);
+        if (last_err.info[3:0] != STEP_RELOCK) fail("timeout not reported in the relock step");
+        if (int'(last_err.port) != NUM_CHANNELS - 1) fail("timeout names the wrong channel");
+        if (status.step != STEP_FAILED || !hold_admit || !hold_queue || !pause) begin
+          fail("failed state does not hold the controller");
+        end
+        disable fork;
+        expect_err = 1'b0;
+        in_switch  = 1'b0;
+        $display("%0t: PHY timeout reported, info 0x%02x", $realtime, last_err.info);
+        controller_reset();
+        boot();
+        switch_to(1);
+      end
+
+      // Controller reset in the middle of switches
+      "freq_reset": begin
+        for (int i = 0; i < count; i++) begin
+          fork
+            switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+          join_none
+          settle($urandom_range(1) ? $urandom_range(120, 2) : $urandom_range(1200, 2));
+          disable fork;
+          $display("%0t: reset in step %0d", $realtime, status.step);
+          controller_reset();
+          boot();
+          switch_to(3);
+        end
+      end
+
+      // Blackout of the longest switches
+      "freq_blackout": begin
+        max_ack_delay = 2;
+        for (int p = 0; p < NUM_POINTS; p++) begin
+          cfg.point[p].self_refresh = 1'b1;
+          cfg.point[p].mrw_count = 4'(MRW_ENTRIES);
+          for (int e = 0; e < MRW_ENTRIES; e++) mrw_table[p][e].wait_cycles = 8'd0;
+        end
+        for (int i = 0; i < 4; i++) begin
+          switch_to(3);
+          settle(100);
+          if (blackout_open || blackout_last > BLACKOUT_LIMIT)
+            fail("blackout into 40 MHz too long");
+          switch_to(0);
+          settle(100);
+          if (blackout_open || blackout_last > BLACKOUT_LIMIT)
+            fail("blackout into 320 MHz too long");
+        end
+      end
+
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    settle(50);
+    for (int c = 0; c < NUM_CHANNELS; c++) errors += chan_errors[c] + phy_errors[c];
+    $display("%s: %0d switches, %0d through self-refresh, %0d MRW, largest blackout %0.1f ns",
+             test_name, switches_done, switches_sr, mrw_total, blackout_max);
+    $display("%s: shifts -3 to 3 seen %0d %0d %0d %0d %0d %0d %0d, %0d errors", test_name,
+             shifts_seen[0], shifts_seen[1], shifts_seen[2], shifts_seen[3], shifts_seen[4],
+             shifts_seen[5], shifts_seen[6], errors);
+    if (errors != 0) $fatal(1, "%s: %0d errors", test_name, errors);
+    $display("PASS %s", run_name);
+    $finish;
+  end
+
+endmodule
