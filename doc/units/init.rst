@@ -1,0 +1,370 @@
+Initialization and PHY windows
+==============================
+
+``bsl_init`` powers up the DRAM after every controller reset, runs the PHY
+training steps, and grants the windows in which the PHY owns a channel: PHY
+update, controller update and PHY master. One instance serves every channel.
+The power-up sequence runs on all channels in step, and each channel has its
+own window logic (``bsl_init_window``). Step codes, window kinds and the drain
+constants are in ``bsl_init_pkg``.
+
+The unit never issues a DRAM command itself. Mode-register writes, ZQ
+commands and precharges go to the scheduler as maintenance requests, CKE is
+raised by the power units, and the clock generator and PHY are brought to the
+boot point by the switch unit. The MRW table is sent as firmware wrote it and
+is never interpreted.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``i_cfg``, ``i_mrw_table``
+     - in
+     - settings (``init_cfg_t``) and the initialization MRW table
+   * - ``i_start``
+     - in
+     - pulse from INIT_CTRL.START
+   * - ``i_ref_ticks``
+     - in
+     - reference ticks elapsed in this cycle
+   * - ``o_ready``
+     - out
+     - initialization is complete and no PHY window holds a channel
+   * - ``o_fail``
+     - out
+     - a failure was seen, so the ports answer every new request with SLVERR
+   * - ``o_status``
+     - out
+     - busy, done, failed, step and training step (``init_status_t``)
+   * - ``o_err_timeout``, ``o_err_train``, ``o_err_phy``, ``o_err_window``
+     - out
+     - error events, one cycle each
+   * - ``o_boot_req``, ``i_boot_done``
+     - both
+     - boot-point handshake with the switch unit
+   * - ``o_cke_req``, ``i_cke_done``
+     - both
+     - CKE handshake with the power unit of each channel
+   * - ``o_dram_reset_n``
+     - out
+     - DRAM reset, per channel, low from controller reset
+   * - ``o_phy_init_start``, ``i_phy_init_complete``
+     - both
+     - PHY initialization handshake, per channel
+   * - ``o_phy_train_req``, ``o_phy_train_step``, ``i_phy_train_done``,
+       ``i_phy_train_fail``
+     - both
+     - training handshake, per channel
+   * - ``i_phyupd_req``, ``o_phyupd_ack``, ``o_ctrlupd_req``, ``i_ctrlupd_ack``,
+       ``i_phymstr_req``, ``o_phymstr_ack``
+     - both
+     - PHY window handshakes, per channel
+   * - ``i_phy_error``
+     - in
+     - PHY error level, per channel
+   * - ``i_chan_status``
+     - in
+     - audio queued, reads in flight and open banks of each channel
+   * - ``o_hold_queue``
+     - out
+     - stop queue commands on the channel, maintenance commands go on
+   * - ``o_pay_refresh``, ``i_refresh_ready``
+     - both
+     - pay the refresh debt down to the window threshold before a window
+   * - ``o_req``, ``i_ack``, ``o_wake``
+     - both
+     - maintenance requests of the channel and the ranks they need awake
+   * - ``i_switch_busy``, ``i_switch_quiet``, ``o_window_busy``
+     - both
+     - coordination with the operating-point switch
+
+Power-up sequence
+-----------------
+
+The sequence below starts at every controller reset. Each step is shown in
+INIT_STATUS.STEP with the code in the first column. The waits in reference
+ticks are counted from the first cycle of their step and end on the first
+cycle in which the count reaches the programmed value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - step
+     - what happens
+     - ends when
+   * - 0
+     - boot
+     - ``o_boot_req`` is high, so the switch unit takes the clock generator and
+       the PHY to point 0 by their handshakes, from whatever point they were
+       left at
+     - ``i_boot_done``
+   * - 1
+     - wait for start
+     - the DRAM stays in reset
+     - INIT_CTRL.START has been written, here or during boot
+   * - 2
+     - DRAM reset
+     - ``o_dram_reset_n`` low on every channel
+     - ``reset_ticks`` ticks, then the reset is released
+   * - 3
+     - CKE wait
+     - the DRAM is out of reset with CKE low
+     - ``cke_ticks`` ticks
+   * - 4
+     - CKE
+     - ``o_cke_req`` high, so each power unit sends one PDX to all its ranks
+     - ``i_cke_done`` on every channel
+   * - 5
+     - first command wait
+     - nothing is sent
+     - ``first_cmd_ticks`` ticks
+   * - 6
+     - PHY start
+     - ``o_phy_init_start`` high on every channel
+     - each channel's ``i_phy_init_complete`` has been seen low and then high
+   * - 7
+     - MRW table
+     - entries 0 to ``mrw_count - 1`` go out in order as MRW requests to all
+       ranks of every channel at once, at HOLD class. After each entry has been
+       acknowledged on every channel the unit waits ``wait_cycles`` controller
+       cycles before it requests the next, so two entries are at least
+       ``wait_cycles + 1`` cycles apart
+     - the last entry has been acknowledged and waited for, skipped when
+       ``mrw_count`` is 0
+   * - 8
+     - ZQ calibration
+     - ZQ start then ZQ latch to rank 0, then to rank 1. The timing unit spaces
+       them by tZQCAL and tZQLAT
+     - the last latch has been acknowledged
+   * - 9
+     - training
+     - after a four-cycle pause that lets the last command leave the DFI
+       pipeline, each step ``s`` with ``train_enable[s]`` set is requested on
+       every channel (``o_phy_train_req`` high, ``o_phy_train_step`` = ``s``).
+       A channel's request drops when its ``i_phy_train_done`` rises, and the
+       next step starts once every channel's done has fallen again
+     - all enabled steps have passed
+   * - 10
+     - done
+     - ``o_ready`` rises, refresh and power start, and the ports admit the
+       requests that they have held
+     -
+   * - 11
+     - failed
+     - every request of the sequence is withdrawn and the DRAM reset is left
+       as it was
+     - a controller reset
+
+INIT_STATUS.BUSY is set in steps 0 and 2 to 9. INIT_STATUS.TRAIN_STEP gives
+the training step being run, or the last one run. A start written while
+initialization runs or after it has ended has no effect (the register file
+refuses it).
+
+With the reset values, the waits are tINIT1 (200 us), tINIT3 (2 ms) and tINIT5
+(2 us) at 24.576 MHz, and power-up takes about 2.2 ms. You can shorten them
+in simulation.
+
+Until ``o_ready`` rises, the top holds admission, so the ports accept
+requests into their buffers and keep them. Nothing is lost, and the requests
+run once initialization is complete.
+
+Failures
+--------
+
+Every handshake that the sequence waits for (boot, CKE, PHY start, each MRW
+and ZQ acknowledge, each training step) must complete within ``timeout``
+reference ticks, counted from the start of that handshake. A timeout of 0
+turns the check off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - event
+     - ``port``
+     - ``info``
+     - outcome
+   * - a handshake takes longer than ``timeout``
+     - ``o_err_timeout``
+     - 0
+     - step code
+     - step 11, ``o_fail``
+   * - ``i_phy_train_fail`` with ``i_phy_train_done``
+     - ``o_err_train``
+     - channel
+     - training step
+     - step 11, ``o_fail``
+   * - rising edge of ``i_phy_error``
+     - ``o_err_phy``
+     - channel
+     - step code
+     - ``o_fail``, and step 11 if the sequence is still running
+   * - a PHY window longer than its maximum
+     - ``o_err_window``
+     - channel
+     - window kind: 0 PHY update, 1 controller update, 2 PHY master
+     - none
+
+When several channels report in the same cycle, the event names the lowest
+one. After a failure, every request that reaches a port is answered with
+SLVERR. A PHY error after initialization leaves ``o_ready`` high, so requests
+already admitted still complete. A failure during initialization leaves
+``o_ready`` low, so requests held at the ports before it wait until the
+controller is reset.
+
+To recover from a failure:
+
+#. Read the error registers to find the cause.
+#. Reset the controller domain. This drops every outstanding AXI transaction
+   and brings the PHY back to the boot point.
+#. Reload the tables and settings that the reset cleared.
+#. Write INIT_CTRL.START again and wait for INIT_STATUS.DONE or FAILED.
+
+The DRAM is reset again as part of the sequence, so its contents are lost.
+
+PHY windows
+-----------
+
+Windows are served only after initialization is complete. Each channel runs
+one window at a time, in this order of preference: PHY update, a PHY master
+request whose deferral has ended, and a controller update that has fallen
+due. A window outside a switch goes through these phases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - outputs
+     - ends when
+   * - pay
+     - ``o_pay_refresh``. Queue traffic, audio included, keeps issuing
+     - ``i_refresh_ready``, the debt is at or below the window threshold
+   * - drain
+     - ``o_hold_queue``, ``o_ready`` low
+     - 24 cycles have passed and no read is in flight
+   * - close (PHY master only)
+     - PREA requests at WINDOW class, one rank at a time, ``o_wake`` for all
+       ranks
+     - every bank of the channel is closed
+   * - quiet (PHY master only)
+     - as in drain
+     - 4 cycles have passed and no read is in flight
+   * - grant
+     - ``o_phyupd_ack``, ``o_phymstr_ack`` or ``o_ctrlupd_req``, and
+       ``o_window_busy``
+     - the PHY drops its request, or after ``update_max`` cycles for a
+       controller update
+   * - end
+     - the acknowledge is low
+     - for a controller update, ``i_ctrlupd_ack`` is low
+
+Until the grant, only queue traffic is held, so the refresh that the pay phase
+waits for always runs. Refresh that has been paid is then paused with the
+queue. The top uses ``o_ready`` both to hold admission and to pause refresh and
+power requests, which is why ``o_ready`` is low from the drain to the end of a
+window. Admission resumes in the cycle after the window ends.
+
+The drain is a fixed 24 cycles rather than a watch on the write data, because
+no channel status shows write data in flight. It covers a write decided in the
+last cycle before the hold at the largest write latency (63 tCK) and a BL32
+burst, and also the power unit leaving power-down when refresh and power are
+paused. Reads and MRR data are covered by the in-flight status. A switch that
+starts during the pay or drain phase, or during close or quiet while no
+precharge is pending, takes the channel first: the window releases the queue
+and starts again after the switch.
+
+**Window length.** A window counts from the first cycle of its grant. It
+overruns when the PHY still holds its request in cycle ``limit`` of the window
+(counting from 0), and the unit then raises one ``o_err_window`` event. The
+limit is ``update_max`` for PHY updates, ``master_max`` for a PHY master inside
+a switch, and the smaller of ``update_max`` and ``master_max`` for a PHY master
+alone, which is the update window of the audio budget. The grant is not
+withdrawn on an overrun, because the PHY still drives the DRAM bus. The audio
+latency bound assumes that update windows stay within ``update_max``.
+
+**Controller updates.** With ``ctrlupd_enable`` set, an update falls due every
+``ctrlupd_interval`` reference ticks. It starts only while the channel has no
+audio entry queued, and gives up before the drain if one arrives during the
+pay phase. ``o_ctrlupd_req`` stays high for exactly ``update_max`` cycles
+whether or not the PHY acknowledges. If ``i_ctrlupd_ack`` is still high
+``timeout`` ticks after the request falls, the unit reports an overrun and
+releases the channel.
+
+**PHY master.** A PHY master request outside a switch waits up to
+``master_defer`` reference ticks for one, then runs alone through the phases
+above. If a switch is running, or starts while the request waits, the window
+waits for ``i_switch_quiet`` (the switch has drained, precharged and paused
+refresh and power). It raises ``o_window_busy`` in the first cycle of
+``i_switch_quiet``, is granted in the next, and holds ``o_window_busy`` until
+the PHY releases it. The switch waits while ``o_window_busy`` is high, so the
+window counts in the blackout. If the switch passes its quiet step without the
+window, the request goes back to its deferral.
+
+PHY update and controller update requests that arrive during a switch wait
+until it ends. A window granted before a switch starts keeps
+``o_window_busy`` high until it ends, and the switch must send no command of
+its own (the precharge and self-refresh entry of its drain) while
+``o_window_busy`` is high.
+
+Resets
+------
+
+A controller reset clears the sequence, every window and every error flag,
+drops every request and acknowledge, and puts the DRAM into reset at once.
+The sequence starts again with the boot step, so a reset during a switch or
+while another point is in force is taken back to point 0 before any DRAM
+command.
+
+Verification
+------------
+
+The testbench in ``dv/unit/init`` drives the unit with stand-ins for the switch
+unit, the power units, the scheduler with queue traffic and refresh, and the
+PHY. The expected command order, waits and limits come from the settings and
+tables. The stand-ins check that no command reaches the DFI bus during DRAM
+reset, PHY start, training or a granted window, that no read or write data is
+in flight at a grant outside a switch, that the queue is held only after the
+refresh has been paid, and that a PHY master alone finds every bank closed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - ``init_full_large``, ``init_full_small``
+     - the whole sequence with short waits and a random six-entry table,
+       waits checked in ticks, then a reset during boot with the start already
+       written, a reset in mid-sequence and a second full power-up
+   * - ``init_spec``
+     - the reset values of the waits at the real tick rate
+   * - ``init_train_fail_large``, ``init_train_fail_small``
+     - step 5 fails on one channel, no later step is requested
+   * - ``init_timeout``
+     - a PHY start and a boot handshake that never complete
+   * - ``init_phy_error``
+     - PHY errors after power-up and during it
+   * - ``init_phyupd_large``, ``init_phyupd_small``
+     - PHY updates under traffic with refresh debt to pay, on one and on two
+       channels at once
+   * - ``init_ctrlupd``
+     - controller updates held off while audio is queued, then at their
+       interval, and one the PHY never acknowledges
+   * - ``init_master_switch``
+     - PHY master requests before and during a switch
+   * - ``init_master_alone``
+     - a PHY master run alone after its deferral, with banks open
+   * - ``init_overrun``
+     - a PHY update and a PHY master that overrun, and one that does not
+   * - ``init_windows_random_large``, ``init_windows_random_small``,
+       ``init_windows_random_2``
+     - random PHY update and PHY master requests on every channel, controller
+       updates every 200 ticks, twelve switches and audio queued at random,
+       all under traffic with refresh debt to pay
+   * - ``init_full_random_state``
+     - the whole sequence from random register contents

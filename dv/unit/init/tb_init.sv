@@ -1,0 +1,1050 @@
+// Initialization unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_init;
+
+  import bsl_pkg::*;
+  import bsl_cfg_pkg::*;
+  import bsl_init_pkg::*;
+
+  parameter int NUM_CHANNELS = 2;
+  parameter int NUM_RANKS = 2;
+
+  localparam realtime CLK_PERIOD = 3.125;
+  localparam int REF_KHZ = 24576;
+  localparam int CLK_KHZ = 320000;
+  localparam int READ_CYCLES = 14;
+  localparam int WRITE_CYCLES = DECISION_TO_DFI + (3 + 63 + 15) / 4;
+  localparam int BOOT_CYCLES = 12;
+  localparam int CKE_CYCLES = 5;
+  localparam int PHY_INIT_CYCLES = 30;
+  localparam int TRAIN_CYCLES = 20;
+  localparam int REFRESH_SPACING = 6;
+  localparam int DEBT_GROWTH = 150;
+  localparam int WINDOW_THRESHOLD = 4;
+  localparam int MAX_ERRORS = 20;
+  localparam logic [MAX_RANKS-1:0] RANK_MASK = MAX_RANKS'((1 << NUM_RANKS) - 1);
+
+  typedef struct {
+    cmd_e                 cmd;
+    logic [MAX_RANKS-1:0] cs;
+    logic [MR_ADDR_W-1:0] mr_addr;
+    logic [MR_DATA_W-1:0] mr_data;
+    longint               cycle;
+  } cmd_log_t;
+
+  // DUT ports
+  logic                                                  clk = 1'b0;
+  logic                                                  rst_n = 1'b0;
+  init_cfg_t                                             cfg;
+  mrw_entry_t   [INIT_MRW_ENTRIES-1:0]                   mrw_table;
+  logic                                                  start = 1'b0;
+  logic         [                 3:0]                   ref_ticks = '0;
+  init_status_t                                          status;
+  err_event_t                                            err_timeout;
+  err_event_t                                            err_train;
+  err_event_t                                            err_phy;
+  err_event_t                                            err_window;
+  logic                                                  ready;
+  logic                                                  fail;
+  logic                                                  boot_req;
+  logic                                                  boot_done = 1'b0;
+  logic                                                  cke_req;
+  logic         [    NUM_CHANNELS-1:0]                   cke_done = '0;
+  logic         [    NUM_CHANNELS-1:0]                   dram_reset_n;
+  logic         [    NUM_CHANNELS-1:0]                   phy_init_start;
+  logic         [    NUM_CHANNELS-1:0]                   phy_init_complete = '1;
+  logic         [    NUM_CHANNELS-1:0]                   train_req;
+  logic         [    NUM_CHANNELS-1:0][TRAIN_STEP_W-1:0] train_step;
+  logic         [    NUM_CHANNELS-1:0]                   train_done = '0;
+  logic         [    NUM_CHANNELS-1:0]                   train_fail = '0;
+  logic         [    NUM_CHANNELS-1:0]                   phyupd_req = '0;
+  logic         [    NUM_CHANNELS-1:0]                   phyupd_ack;
+  logic         [    NUM_CHANNELS-1:0]                   ctrlupd_req;
+  logic         [    NUM_CHANNELS-1:0]                   ctrlupd_ack = '0;
+  logic         [    NUM_CHANNELS-1:0]                   phymstr_req = '0;
+  logic         [    NUM_CHANNELS-1:0]                   phymstr_ack;
+  logic         [    NUM_CHANNELS-1:0]                   phy_error = '0;
+  chan_status_t [    NUM_CHANNELS-1:0]                   chan_status;
+  logic         [    NUM_CHANNELS-1:0]                   hold_queue;
+  logic         [    NUM_CHANNELS-1:0]                   pay_refresh;
+  logic         [    NUM_CHANNELS-1:0]                   refresh_ready = '0;
+  logic         [    NUM_CHANNELS-1:0][   MAX_RANKS-1:0] wake;
+  maint_req_t   [    NUM_CHANNELS-1:0]                   req;
+  logic         [    NUM_CHANNELS-1:0]                   ack = '0;
+  logic                                                  switch_busy = 1'b0;
+  logic                                                  switch_quiet = 1'b0;
+  logic                                                  window_busy;
+
+  always #(CLK_PERIOD / 2.0) clk = ~clk;
+
+  bsl_init #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_RANKS   (NUM_RANKS)
+  ) u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_cfg              (cfg),
+      .i_mrw_table        (mrw_table),
+      .i_start            (start),
+      .i_ref_ticks        (ref_ticks),
+      .o_status           (status),
+      .o_err_timeout      (err_timeout),
+      .o_err_train        (err_train),
+      .o_err_phy          (err_phy),
+      .o_err_window       (err_window),
+      .o_ready            (ready),
+      .o_fail             (fail),
+      .o_boot_req         (boot_req),
+      .i_boot_done        (boot_done),
+      .o_cke_req          (cke_req),
+      .i_cke_done         (cke_done),
+      .o_dram_reset_n     (dram_reset_n),
+      .o_phy_init_start   (phy_init_start),
+      .i_phy_init_complete(phy_init_complete),
+      .o_phy_train_req    (train_req),
+      .o_phy_train_step   (train_step),
+      .i_phy_train_done   (train_done),
+      .i_phy_train_fail   (train_fail),
+      .i_phyupd_req       (phyupd_req),
+      .o_phyupd_ack       (phyupd_ack),
+      .o_ctrlupd_req      (ctrlupd_req),
+      .i_ctrlupd_ack      (ctrlupd_ack),
+      .i_phymstr_req      (phymstr_req),
+      .o_phymstr_ack      (phymstr_ack),
+      .i_phy_error        (phy_error),
+      .i_chan_status      (chan_status),
+      .o_hold_queue       (hold_queue),
+      .o_pay_refresh      (pay_refresh),
+      .i_refresh_ready    (refresh_ready),
+      .o_wake             (wake),
+      .o_req              (req),
+      .i_ack              (ack),
+      .i_switch_busy      (switch_busy),
+      .i_switch_quiet     (switch_quiet),
+      .o_window_busy      (window_busy)
+  );
+
+  // Test settings
+  string                         test_name;
+  int                            tick_every;
+  bit                            real_ticks;
+  bit                            verbose;
+  bit                            boot_stuck;
+  bit                            traffic_on;
+  bit                            audio_queued;
+  logic       [             7:0] train_fail_mask;
+  int                            train_fail_channel;
+  logic       [NUM_CHANNELS-1:0] phy_init_stuck;
+
+  // Progress and results
+  longint                        cycle = 0;
+  longint                        ticks_total = 0;
+  longint                        cycle_ticks = 0;
+  int                            errors = 0;
+  int                            ref_accumulator = 0;
+
+  // Sequence events, in reference ticks and cycles
+  longint                        start_ticks;
+  longint                        boot_done_ticks;
+  longint                        reset_release_ticks;
+  longint                        cke_req_ticks;
+  longint                        cke_done_ticks;
+  longint                        phy_start_ticks;
+  longint                        ready_cycle;
+  cmd_log_t                      init_cmds            [NUM_CHANNELS] [$];
+  int                            trained              [NUM_CHANNELS] [$];
+
+  // Channel stand-ins
+  longint                        dfi_due              [NUM_CHANNELS] [$];
+  longint                        read_end             [NUM_CHANNELS];
+  longint                        write_end            [NUM_CHANNELS];
+  int                            debt                 [NUM_CHANNELS];
+  longint                        last_refresh         [NUM_CHANNELS];
+  logic       [   MAX_RANKS-1:0] open_ranks           [NUM_CHANNELS];
+  int                            queue_cmds_in_pay    [NUM_CHANNELS];
+  int                            prea_count           [NUM_CHANNELS];
+  longint                        power_exit_at        [NUM_CHANNELS];
+
+  // PHY stand-ins
+  longint                        phy_ready_at         [NUM_CHANNELS];
+  int                            train_state          [NUM_CHANNELS];
+  int                            train_current        [NUM_CHANNELS];
+  longint                        train_end            [NUM_CHANNELS];
+  int                            ctrlupd_delay        [NUM_CHANNELS];
+  int                            ctrlupd_count        [NUM_CHANNELS];
+  int                            ctrlupd_length       [NUM_CHANNELS];
+  int                            grant_count          [NUM_CHANNELS];
+  int                            window_length        [NUM_CHANNELS];
+  longint                        request_cycle        [NUM_CHANNELS];
+
+  // Error events
+  int                            timeout_events;
+  int                            train_events;
+  int                            phy_events;
+  int                            window_events;
+  err_event_t                    last_timeout;
+  err_event_t                    last_train;
+  err_event_t                    last_phy;
+  err_event_t                    last_window;
+
+  // Previous cycle
+  logic                          ready_d = 1'b0;
+  logic                          maint_on_d = 1'b0;
+  logic       [NUM_CHANNELS-1:0] pay_d = '0;
+  logic       [NUM_CHANNELS-1:0] refresh_ready_d = '0;
+  logic       [NUM_CHANNELS-1:0] hold_d = '0;
+  logic       [NUM_CHANNELS-1:0] start_d = '0;
+  logic       [NUM_CHANNELS-1:0] grant_d = '0;
+  logic       [NUM_CHANNELS-1:0] reset_n_d = '0;
+  logic                          cke_req_d = 1'b0;
+
+  function automatic void check(bit condition, string message);
+    if (!condition) begin
+      errors++;
+      $error("%0t: cycle %0d: %s", $realtime, cycle, message);
+      if (errors >= MAX_ERRORS) begin
+        $fatal(1, "too many errors");
+      end
+    end
+  endfunction
+
+  function automatic bit has_prefix(string text, string prefix);
+    return text.len() >= prefix.len() && text.substr(0, prefix.len() - 1) == prefix;
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'($urandom % 100) < percent;
+  endfunction
+
+  // Clear every stand-in at a controller reset
+  task automatic clear_state();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      init_cmds[c].delete();
+      trained[c].delete();
+      dfi_due[c].delete();
+      read_end[c] = 0;
+      write_end[c] = 0;
+      last_refresh[c] = 0;
+      open_ranks[c] = '0;
+      queue_cmds_in_pay[c] = 0;
+      prea_count[c] = 0;
+      power_exit_at[c] = -1;
+      phy_ready_at[c] = -1;
+      train_state[c] = 0;
+      ctrlupd_count[c] = 0;
+      ctrlupd_length[c] = 0;
+      grant_count[c] = 0;
+      window_length[c] = 0;
+    end
+    start_ticks = -1;
+    boot_done_ticks = -1;
+    reset_release_ticks = -1;
+    cke_req_ticks = -1;
+    cke_done_ticks = -1;
+    phy_start_ticks = -1;
+    ready_cycle = -1;
+    timeout_events = 0;
+    train_events = 0;
+    phy_events = 0;
+    window_events = 0;
+  endtask
+
+  // Reference ticks, at the real ratio or one every few cycles. They change
+  // on the falling edge so that every check at the rising edge sees the
+  // count and tick total of the cycle that ends there.
+  always @(negedge clk) begin
+    int next_ticks;
+    cycle++;
+    next_ticks = 0;
+    if (real_ticks) begin
+      ref_accumulator += REF_KHZ;
+      if (ref_accumulator >= CLK_KHZ) begin
+        ref_accumulator -= CLK_KHZ;
+        next_ticks = 1;
+      end
+    end else if (cycle % tick_every == 0) begin
+      next_ticks = 1;
+    end
+    ref_ticks   = 4'(next_ticks);
+    cycle_ticks = longint'(next_ticks);
+    ticks_total += cycle_ticks;
+  end
+
+  // Switch unit and power unit stand-ins for boot and CKE
+  int boot_count = 0;
+  int cke_count = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      boot_done <= 1'b0;
+      cke_done  <= '0;
+      boot_count = 0;
+      cke_count  = 0;
+    end else begin
+      if (boot_req) begin
+        check(dram_reset_n == '0, "boot handshake with the DRAM out of reset");
+        boot_count++;
+        if (boot_count >= BOOT_CYCLES && !boot_stuck) begin
+          boot_done <= 1'b1;
+          if (boot_done_ticks < 0) boot_done_ticks = ticks_total;
+        end
+      end else begin
+        boot_count = 0;
+        boot_done <= 1'b0;
+      end
+      if (cke_req) begin
+        cke_count++;
+        if (cke_count >= CKE_CYCLES) begin
+          cke_done <= '1;
+          if (cke_done_ticks < 0) cke_done_ticks = ticks_total;
+        end
+      end
+    end
+  end
+
+  // Sequence timing against the programmed waits
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ((dram_reset_n != '0) && (reset_n_d == '0)) begin
+        longint from;
+        reset_release_ticks = ticks_total - cycle_ticks;
+        check(dram_reset_n == '1, "DRAM reset released on some channels only");
+        check(start_ticks >= 0, "DRAM reset released before start");
+        from = (start_ticks > boot_done_ticks) ? start_ticks : boot_done_ticks;
+        check(reset_release_ticks - from >= longint'(cfg.reset_ticks), $sformatf(
+              "DRAM reset held %0d ticks, below %0d", reset_release_ticks - from, cfg.reset_ticks));
+        check(
+            reset_release_ticks - from <= longint'(cfg.reset_ticks) + 2, $sformatf(
+            "DRAM reset held %0d ticks, far above %0d", reset_release_ticks - from, cfg.reset_ticks
+            ));
+      end
+      if (cke_req && !cke_req_d) begin
+        cke_req_ticks = ticks_total - cycle_ticks;
+        check(reset_release_ticks >= 0, "CKE requested in DRAM reset");
+        check(cke_req_ticks - reset_release_ticks >= longint'(cfg.cke_ticks), $sformatf(
+              "CKE after %0d ticks, below %0d", cke_req_ticks - reset_release_ticks, cfg.cke_ticks
+              ));
+        check(cke_req_ticks - reset_release_ticks <= longint'(cfg.cke_ticks) + 2,
+              "CKE far later than its wait");
+      end
+      if ((phy_init_start != '0) && (start_d == '0) && (phy_start_ticks < 0)) begin
+        phy_start_ticks = ticks_total - cycle_ticks;
+        check(phy_init_start == '1, "PHY started on some channels only");
+        check(cke_done_ticks >= 0, "PHY started before CKE");
+        check(phy_start_ticks - cke_done_ticks >= longint'(cfg.first_cmd_ticks), $sformatf(
+              "PHY start %0d ticks after CKE, below %0d",
+              phy_start_ticks - cke_done_ticks,
+              cfg.first_cmd_ticks
+              ));
+      end
+      if (ready && !ready_d) begin
+        ready_cycle = cycle;
+        check(status.done && !status.busy, "ready without done status");
+      end
+      if (!ready && ready_d) begin
+        check(hold_queue != '0, "ready dropped with no window holding a channel");
+      end
+      check(!ready || status.done, "ready before initialization completed");
+    end
+    ready_d <= ready;
+    maint_on_d <= ready && !switch_busy;
+    reset_n_d <= dram_reset_n;
+    start_d <= phy_init_start;
+    cke_req_d <= cke_req;
+  end
+
+  // Error events
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (err_timeout.valid) begin
+        timeout_events++;
+        last_timeout = err_timeout;
+        $display("tb_init: cycle %0d: timeout event, step %0d", cycle, err_timeout.info);
+      end
+      if (err_train.valid) begin
+        train_events++;
+        last_train = err_train;
+        $display("tb_init: cycle %0d: training failure event, channel %0d step %0d", cycle,
+                 err_train.port, err_train.info);
+      end
+      if (err_phy.valid) begin
+        phy_events++;
+        last_phy = err_phy;
+        $display("tb_init: cycle %0d: PHY error event, channel %0d", cycle, err_phy.port);
+      end
+      if (err_window.valid) begin
+        window_events++;
+        last_window = err_window;
+        $display("tb_init: cycle %0d: window overrun event, channel %0d kind %0d", cycle,
+                 err_window.port, err_window.info);
+      end
+    end
+  end
+
+  // Channel stand-ins: scheduler, queue traffic, refresh and power
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
+    always @(posedge clk) begin
+      bit window_open;
+      bit maint_on;
+      if (!rst_n) begin
+        ack[c] <= 1'b0;
+        chan_status[c] <= '0;
+        refresh_ready[c] <= 1'b0;
+      end else begin
+        // Acknowledged maintenance request
+        if (req[c].valid && ack[c]) begin
+          cmd_log_t entry;
+          check(dram_reset_n[c] && cke_done[c], "DRAM command before reset release and CKE");
+          entry.cmd = req[c].cmd;
+          entry.cs = req[c].cs;
+          entry.mr_addr = req[c].mr_addr;
+          entry.mr_data = req[c].mr_data;
+          entry.cycle = cycle;
+          if (!status.done) init_cmds[c].push_back(entry);
+          if (req[c].cmd == CMD_PREA) begin
+            open_ranks[c] = open_ranks[c] & ~req[c].cs;
+            prea_count[c]++;
+          end
+          dfi_due[c].push_back(cycle + DECISION_TO_DFI);
+        end
+        ack[c] <= req[c].valid && !(ack[c]) && chance(60);
+
+        // Queue traffic, stopped only by the hold
+        if (traffic_on && ready_d && !hold_queue[c] && !switch_busy && chance(50)) begin
+          int kind;
+          kind = int'($urandom % 3);
+          if (kind == 0) read_end[c] = cycle + READ_CYCLES;
+          if (kind == 1) write_end[c] = cycle + WRITE_CYCLES;
+          if (kind == 2) open_ranks[c] = open_ranks[c] | MAX_RANKS'(1 << ($urandom % NUM_RANKS));
+          dfi_due[c].push_back(cycle + DECISION_TO_DFI);
+          if (pay_refresh[c]) queue_cmds_in_pay[c]++;
+        end
+
+        // Refresh, requested a cycle after the enable that it saw
+        if (cycle % DEBT_GROWTH == 0) debt[c]++;
+        maint_on = ready_d && !switch_busy;
+        if (maint_on && (debt[c] > 0) && (cycle - last_refresh[c] >= REFRESH_SPACING)
+            && (pay_d[c] || debt[c] > 2 * WINDOW_THRESHOLD)) begin
+          debt[c]--;
+          last_refresh[c] = cycle;
+          dfi_due[c].push_back(cycle + DECISION_TO_DFI);
+        end
+        refresh_ready[c] <= (debt[c] <= WINDOW_THRESHOLD);
+
+        // A rank in power-down leaves it some cycles after the enable falls
+        if (maint_on_d && !(ready && !switch_busy) && chance(50)) power_exit_at[c] = cycle + 6;
+        if (cycle == power_exit_at[c]) dfi_due[c].push_back(cycle + DECISION_TO_DFI);
+
+        if (verbose) begin
+          $display(
+              "cycle %0d ch%0d: state %0d kind %0d hold %b ready %b pay %b req %b ack %b upd %b/%b mstr %b/%b ctl %b/%b sw %b/%b due %0d",
+              cycle, c, u_dut.g_window[c].u_window.state_r, u_dut.g_window[c].u_window.kind_r,
+              hold_queue[c], ready, pay_refresh[c], req[c].valid, ack[c], phyupd_req[c],
+              phyupd_ack[c], phymstr_req[c], phymstr_ack[c], ctrlupd_req[c], ctrlupd_ack[c],
+              switch_busy, switch_quiet, dfi_due[c].size() != 0 ? dfi_due[c][0] : -1);
+        end
+
+        // No command on the DFI bus while the PHY owns it
+        window_open = (phyupd_req[c] && phyupd_ack[c]) || (ctrlupd_req[c] && ctrlupd_ack[c])
+            || phymstr_ack[c] || train_req[c] || !phy_init_complete[c] || phy_init_start[c];
+        while (dfi_due[c].size() != 0 && dfi_due[c][0] <= cycle) begin
+          if (dfi_due[c][0] == cycle) begin
+            check(!window_open, $sformatf("channel %0d: command inside a PHY window", c));
+          end
+          void'(dfi_due[c].pop_front());
+        end
+
+        // Refresh paid before the hold
+        if (hold_queue[c] && !hold_d[c] && !switch_busy) begin
+          check(pay_d[c] && refresh_ready_d[c], $sformatf(
+                "channel %0d: queue held before the refresh debt was paid", c));
+        end
+
+        chan_status[c].audio_queued <= audio_queued;
+        chan_status[c].queue_empty <= !traffic_on;
+        chan_status[c].inflight_empty <= (read_end[c] < cycle + 1);
+        chan_status[c].wdb_empty <= 1'b1;
+        chan_status[c].banks_closed <= ~open_ranks[c];
+      end
+      pay_d[c] <= pay_refresh[c];
+      refresh_ready_d[c] <= refresh_ready[c];
+      hold_d[c] <= hold_queue[c];
+    end
+  end
+
+  // PHY stand-ins
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_phy
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        train_done[c]  <= 1'b0;
+        train_fail[c]  <= 1'b0;
+        ctrlupd_ack[c] <= 1'b0;
+        train_state[c] = 0;
+      end else begin
+        // Initialization start and complete
+        if (phy_init_start[c] && !start_d[c]) begin
+          phy_init_complete[c] <= 1'b0;
+          phy_ready_at[c] = phy_init_stuck[c] ? -1 : cycle + PHY_INIT_CYCLES;
+        end else if (cycle == phy_ready_at[c]) begin
+          phy_init_complete[c] <= 1'b1;
+        end
+
+        // Training steps
+        case (train_state[c])
+          0:
+          if (train_req[c]) begin
+            train_state[c] = 1;
+            train_current[c] = int'(train_step[c]);
+            train_end[c] = cycle + TRAIN_CYCLES;
+            trained[c].push_back(int'(train_step[c]));
+          end
+          1: begin
+            check(train_req[c], "training request withdrawn before done");
+            check(int'(train_step[c]) == train_current[c], "training step changed");
+            if (cycle >= train_end[c]) begin
+              train_done[c] <= 1'b1;
+              train_fail[c] <= train_fail_mask[train_current[c]] && (c == train_fail_channel);
+              train_state[c] = 2;
+            end
+          end
+          default:
+          if (!train_req[c]) begin
+            train_done[c] <= 1'b0;
+            train_fail[c] <= 1'b0;
+            train_state[c] = 0;
+          end
+        endcase
+
+        // Controller update acknowledge
+        if (ctrlupd_req[c]) begin
+          ctrlupd_length[c]++;
+          if (ctrlupd_length[c] > ctrlupd_delay[c]) ctrlupd_ack[c] <= 1'b1;
+        end else begin
+          if (ctrlupd_length[c] != 0) begin
+            ctrlupd_count[c]++;
+            check(ctrlupd_length[c] == int'(cfg.update_max), $sformatf(
+                  "controller update held %0d cycles, not %0d", ctrlupd_length[c], cfg.update_max));
+          end
+          ctrlupd_length[c] = 0;
+          ctrlupd_ack[c] <= 1'b0;
+        end
+
+        // Grants find no data in flight, and a PHY master finds every bank closed
+        if ((phyupd_ack[c] || phymstr_ack[c] || ctrlupd_req[c]) && !grant_d[c]) begin
+          grant_count[c]++;
+          // Outside the quiet part of a switch a grant follows a drain
+          if (!switch_quiet) begin
+            check(hold_d[c], $sformatf("channel %0d: granted without a drain", c));
+            check(read_end[c] < cycle, $sformatf("channel %0d: granted with a read in flight", c));
+            check(write_end[c] < cycle, $sformatf(
+                  "channel %0d: granted with write data in flight", c));
+            check(hold_queue[c], "granted without the queue held");
+          end
+          if (phymstr_ack[c]) begin
+            check(open_ranks[c] == '0, $sformatf("channel %0d: PHY master with banks open", c));
+          end
+          check(window_busy, "granted window not reported busy");
+        end
+        grant_d[c] <= phyupd_ack[c] || phymstr_ack[c] || ctrlupd_req[c];
+        if (phyupd_ack[c]) window_length[c]++;
+      end
+    end
+  end
+
+  // PHY-requested windows
+  task automatic phyupd_window(int c, int length);
+    phyupd_req[c] <= 1'b1;
+    request_cycle[c] = cycle;
+    window_length[c] = 0;
+    @(posedge clk);
+    while (!phyupd_ack[c]) @(posedge clk);
+    $display("tb_init: cycle %0d: channel %0d PHY update granted after %0d cycles", cycle, c,
+             cycle - request_cycle[c]);
+    repeat (length) @(posedge clk);
+    phyupd_req[c] <= 1'b0;
+    @(posedge clk);
+    while (phyupd_ack[c]) @(posedge clk);
+  endtask
+
+  task automatic phymstr_window(int c, int length);
+    phymstr_req[c] <= 1'b1;
+    request_cycle[c] = cycle;
+    window_length[c] = 0;
+    @(posedge clk);
+    while (!phymstr_ack[c]) @(posedge clk);
+    $display("tb_init: cycle %0d: channel %0d PHY master granted after %0d cycles", cycle, c,
+             cycle - request_cycle[c]);
+    repeat (length) @(posedge clk);
+    phymstr_req[c] <= 1'b0;
+    @(posedge clk);
+    while (phymstr_ack[c]) @(posedge clk);
+  endtask
+
+  // Switch stand-in: quiet after a drain, then wait while a window runs
+  task automatic run_switch(int drain_cycles);
+    switch_busy <= 1'b1;
+    repeat (drain_cycles) @(posedge clk);
+
+    // Precharge once no window holds the bus, then let the commands leave
+    while (window_busy) @(posedge clk);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      open_ranks[c] = '0;
+      dfi_due[c].push_back(cycle + DECISION_TO_DFI);
+    end
+    repeat (QUIET_CYCLES) @(posedge clk);
+    switch_quiet <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    while (window_busy) @(posedge clk);
+    switch_quiet <= 1'b0;
+    repeat (10) @(posedge clk);
+    switch_busy <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic reset_dut();
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    clear_state();
+    rst_n <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  // Firmware stand-in: start once the tables are loaded
+  task automatic start_init();
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    start_ticks = ticks_total;
+  endtask
+
+  task automatic wait_ready(longint limit);
+    longint deadline;
+    deadline = cycle + limit;
+    while (!ready && !fail && cycle < deadline) @(posedge clk);
+    check(ready, $sformatf("not ready within %0d cycles", limit));
+  endtask
+
+  // Compare the commands and steps of the sequence with the tables
+  task automatic check_sequence(int train_limit);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      int index;
+      int expected[$];
+      index = 0;
+      for (int i = 0; i < int'(cfg.mrw_count); i++) begin
+        if (index >= init_cmds[c].size()) begin
+          check(0, $sformatf("channel %0d: MRW %0d missing", c, i));
+          break;
+        end
+        check(
+            init_cmds[c][index].cmd == CMD_MRW && init_cmds[c][index].cs == RANK_MASK
+              && init_cmds[c][index].mr_addr == mrw_table[i].mr_addr
+              && init_cmds[c][index].mr_data == mrw_table[i].mr_data,
+            $sformatf("channel %0d: MRW %0d differs from the table", c, i));
+        if (i > 0) begin
+          check(
+              init_cmds[c][index].cycle - init_cmds[c][index-1].cycle
+                > longint'(mrw_table[i-1].wait_cycles),
+              $sformatf("channel %0d: MRW %0d before the wait of its predecessor", c, i));
+        end
+        index++;
+      end
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int latch = 0; latch < 2; latch++) begin
+          if (index >= init_cmds[c].size()) begin
+            check(0, $sformatf("channel %0d: ZQ of rank %0d missing", c, r));
+            break;
+          end
+          check(
+              init_cmds[c][index].cmd == (latch != 0 ? CMD_ZQLATCH : CMD_ZQSTART)
+                && init_cmds[c][index].cs == MAX_RANKS'(1 << r),
+              $sformatf("channel %0d: ZQ command %0d out of order", c, index));
+          index++;
+        end
+      end
+      check(index == init_cmds[c].size(), $sformatf(
+            "channel %0d: %0d extra commands", c, init_cmds[c].size() - index));
+      for (int s = 0; s < TRAIN_STEPS && s <= train_limit; s++) begin
+        if (cfg.train_enable[s]) expected.push_back(s);
+      end
+      check(
+          trained[c].size() == expected.size(), $sformatf(
+          "channel %0d: %0d training steps run, %0d expected", c, trained[c].size(), expected.size()
+          ));
+      for (int i = 0; i < expected.size() && i < trained[c].size(); i++) begin
+        check(trained[c][i] == expected[i], $sformatf(
+              "channel %0d: training step %0d is %0d", c, i, trained[c][i]));
+      end
+    end
+  endtask
+
+  // Settings with short waits and a random table
+  task automatic short_settings();
+    cfg = INIT_CFG_DEFAULT;
+    cfg.reset_ticks = 16'd20;
+    cfg.cke_ticks = 16'd30;
+    cfg.first_cmd_ticks = 16'd5;
+    cfg.mrw_count = 5'd6;
+    cfg.train_enable = 8'b1011_0101;
+    cfg.timeout = 16'd400;
+    cfg.update_max = 8'd20;
+    cfg.master_max = 16'd60;
+    cfg.master_defer = 16'd40;
+    cfg.ctrlupd_enable = 1'b0;
+    cfg.ctrlupd_interval = 24'd60;
+    for (int i = 0; i < INIT_MRW_ENTRIES; i++) begin
+      mrw_table[i].mr_addr = MR_ADDR_W'($urandom);
+      mrw_table[i].mr_data = MR_DATA_W'($urandom);
+      mrw_table[i].wait_cycles = 8'($urandom % 12);
+    end
+  endtask
+
+  task automatic power_up();
+    reset_dut();
+    wait_cycles(3);
+    start_init();
+    wait_ready(20000);
+    check_sequence(TRAIN_STEPS);
+    $display("tb_init: cycle %0d: initialization complete", cycle);
+  endtask
+
+  // Tests
+  task automatic test_full();
+    short_settings();
+    reset_dut();
+    check(boot_req, "no boot request after reset");
+    check(!ready && dram_reset_n == '0, "ready or DRAM out of reset after controller reset");
+    wait_cycles(BOOT_CYCLES + 40);
+    check(!ready && status.step == STEP_WAIT_START, "initialization ran without a start");
+    start_init();
+    wait_ready(20000);
+    check_sequence(TRAIN_STEPS);
+    check(!fail && timeout_events == 0 && train_events == 0, "errors in a clean power-up");
+    $display("tb_init: cycle %0d: ready after %0d MRW, %0d ZQ commands", cycle, cfg.mrw_count,
+             2 * NUM_RANKS);
+
+    // Reset the controller in mid-sequence, with the start arriving during boot
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    clear_state();
+    rst_n <= 1'b1;
+    start_init();
+    wait_cycles(BOOT_CYCLES + 40 * tick_every + 60);
+    $display("tb_init: cycle %0d: controller reset at step %0d", cycle, status.step);
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    clear_state();
+    rst_n <= 1'b1;
+    wait_cycles(2);
+    check(boot_req && dram_reset_n == '0, "sequence did not restart from boot");
+    start_init();
+    wait_ready(20000);
+    check_sequence(TRAIN_STEPS);
+    $display("tb_init: cycle %0d: ready again after the reset", cycle);
+  endtask
+
+  task automatic test_spec();
+    cfg = INIT_CFG_DEFAULT;
+    for (int i = 0; i < INIT_MRW_ENTRIES; i++) mrw_table[i] = '0;
+    cfg.mrw_count = 5'd2;
+    mrw_table[0].mr_addr = 6'd13;
+    mrw_table[0].mr_data = 8'h40;
+    mrw_table[0].wait_cycles = 8'd10;
+    mrw_table[1].mr_addr = 6'd2;
+    mrw_table[1].mr_data = 8'h52;
+    cfg.train_enable = 8'h0f;
+    reset_dut();
+    start_init();
+    $display("tb_init: running the specification's waits at 320 MHz, about 2.2 ms");
+    wait_ready(1_000_000);
+    check_sequence(TRAIN_STEPS);
+    $display("tb_init: cycle %0d: ready, reset %0d ticks, CKE after %0d more", cycle,
+             reset_release_ticks - start_ticks, cke_req_ticks - reset_release_ticks);
+  endtask
+
+  task automatic test_train_fail();
+    short_settings();
+    train_fail_mask = 8'b0010_0000;
+    train_fail_channel = NUM_CHANNELS - 1;
+    reset_dut();
+    start_init();
+    while (!fail && cycle < 20000) @(posedge clk);
+    wait_cycles(50);
+    check(fail && !ready, "training failure did not stop initialization");
+    check(train_events == 1 && last_train.info == 8'd5, $sformatf(
+          "%0d training events, step %0d", train_events, last_train.info));
+    check(last_train.port == PORT_W'(train_fail_channel), "failure reported on the wrong channel");
+    check(status.failed && status.step == STEP_FAILED && !status.busy && status.train_step == 3'd5,
+          "status after failure");
+    check(train_req == '0, "training still requested after the failure");
+    check_sequence(5);
+    $display("tb_init: cycle %0d: failed at step %0d as expected", cycle, last_train.info);
+  endtask
+
+  task automatic test_timeout();
+    short_settings();
+    cfg.timeout = 16'd50;
+    phy_init_stuck = '0;
+    phy_init_stuck[0] = 1'b1;
+    reset_dut();
+    start_init();
+    while (!fail && cycle < 20000) @(posedge clk);
+    wait_cycles(20);
+    check(fail && !ready, "timeout did not stop initialization");
+    check(timeout_events == 1 && last_timeout.info == 8'(STEP_PHY_INIT), $sformatf(
+          "%0d timeout events, step %0d", timeout_events, last_timeout.info));
+    check(phy_init_start == '0, "PHY start still raised after the timeout");
+    $display("tb_init: cycle %0d: timed out in the PHY start as expected", cycle);
+
+    // A boot handshake that never completes also times out
+    boot_stuck = 1'b1;
+    phy_init_stuck = '0;
+    reset_dut();
+    while (!fail && cycle < 20000) @(posedge clk);
+    wait_cycles(5);
+    check(timeout_events == 1 && last_timeout.info == 8'(STEP_BOOT), "boot timeout");
+    check(!boot_req, "boot request still raised after the timeout");
+    boot_stuck = 1'b0;
+  endtask
+
+  task automatic test_phy_error();
+    short_settings();
+    power_up();
+    traffic_on = 1'b1;
+    wait_cycles(100);
+    phy_error[NUM_CHANNELS-1] <= 1'b1;
+    wait_cycles(10);
+    check(fail && phy_events == 1 && last_phy.port == PORT_W'(NUM_CHANNELS - 1),
+          "PHY error not reported");
+    check(ready, "traffic stopped by a PHY error after initialization");
+    phy_error[NUM_CHANNELS-1] <= 1'b0;
+    wait_cycles(20);
+    phy_error[0] <= 1'b1;
+    wait_cycles(10);
+    check(phy_events == 2, "second PHY error not reported");
+    phy_error <= '0;
+
+    // An error during the sequence stops it
+    reset_dut();
+    start_init();
+    wait_cycles(200);
+    phy_error[0] <= 1'b1;
+    wait_cycles(10);
+    check(fail && !ready && status.step == STEP_FAILED, "PHY error during the sequence");
+    phy_error <= '0;
+  endtask
+
+  task automatic test_phyupd();
+    short_settings();
+    power_up();
+    traffic_on = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) debt[c] = 3 * WINDOW_THRESHOLD;
+      wait_cycles(50 + int'($urandom % 50));
+      fork
+        phyupd_window(0, 10);
+        if (NUM_CHANNELS > 1 && round % 2 == 1) phyupd_window(NUM_CHANNELS - 1, 8);
+      join
+      check(window_length[0] <= int'(cfg.update_max), "update window longer than its maximum");
+      check(queue_cmds_in_pay[0] > 0, "queue traffic stopped while the refresh was paid");
+      wait_cycles(30);
+      check(ready && hold_queue == '0, "traffic not released after the window");
+    end
+    check(window_events == 0 && !fail, "errors in update windows within their maximum");
+    $display("tb_init: cycle %0d: %0d update grants on channel 0", cycle, grant_count[0]);
+  endtask
+
+  task automatic test_ctrlupd();
+    short_settings();
+    cfg.ctrlupd_enable   = 1'b1;
+    cfg.ctrlupd_interval = 24'd60;
+    for (int c = 0; c < NUM_CHANNELS; c++) ctrlupd_delay[c] = 2;
+    audio_queued = 1'b1;
+    power_up();
+    traffic_on = 1'b1;
+    wait_cycles(2000);
+    check(ctrlupd_count[0] == 0 && grant_count[0] == 0,
+          "controller update requested with audio queued");
+    audio_queued = 1'b0;
+    wait_cycles(3000);
+    check(ctrlupd_count[0] >= 3, $sformatf("%0d controller updates", ctrlupd_count[0]));
+
+    // A PHY that never acknowledges still gets its window closed
+    ctrlupd_delay[0] = 1_000_000;
+    wait_cycles(1000);
+    ctrlupd_delay[0] = 2;
+    check(ready || hold_queue != '0, "traffic stuck after a refused controller update");
+    check(window_events == 0 && !fail, "errors in controller updates");
+    $display("tb_init: cycle %0d: %0d controller updates on channel 0", cycle, ctrlupd_count[0]);
+  endtask
+
+  task automatic test_master_switch();
+    short_settings();
+    cfg.master_defer = 16'd2000;
+    power_up();
+    traffic_on = 1'b1;
+    wait_cycles(100);
+    fork
+      phymstr_window(0, 30);
+      begin
+        wait_cycles(40);
+        check(!phymstr_ack[0], "PHY master granted outside a switch before its deferral ended");
+        run_switch(25);
+      end
+    join
+    check(grant_count[0] == 1 && window_events == 0, "PHY master inside a switch");
+    check(prea_count[0] == 0, "precharge requested for a window inside a switch");
+
+    // A switch that starts before the request is served at once
+    fork
+      run_switch(30);
+      begin
+        wait_cycles(3);
+        phymstr_window(0, 10);
+      end
+    join
+    check(grant_count[0] == 2 && window_events == 0, "PHY master in a running switch");
+
+    // A PHY update that arrives during a switch waits for its end
+    fork
+      run_switch(40);
+      begin
+        wait_cycles(5);
+        phyupd_window(0, 6);
+        check(!switch_busy, "PHY update granted during a switch");
+      end
+    join
+    check(grant_count[0] == 3 && window_events == 0, "PHY update after a switch");
+    $display("tb_init: cycle %0d: PHY master windows granted inside switches", cycle);
+  endtask
+
+  task automatic test_master_alone();
+    longint defer_start;
+    short_settings();
+    power_up();
+    traffic_on = 1'b1;
+    wait_cycles(200);
+    defer_start = ticks_total;
+    phymstr_window(0, 15);
+    check(ticks_total - defer_start >= longint'(cfg.master_defer),
+          "PHY master run alone before its deferral ended");
+    check(prea_count[0] > 0 || open_ranks[0] == '0, "no precharge before a PHY master");
+    check(grant_count[0] == 1 && window_events == 0, "PHY master alone");
+    $display("tb_init: cycle %0d: PHY master alone after %0d ticks, %0d PREA", cycle,
+             ticks_total - defer_start, prea_count[0]);
+  endtask
+
+  task automatic test_overrun();
+    short_settings();
+    cfg.update_max = 8'd12;
+    power_up();
+    traffic_on = 1'b1;
+    wait_cycles(100);
+    phyupd_window(0, 30);
+    wait_cycles(5);
+    check(window_events == 1 && last_window.info == 8'(WINDOW_PHYUPD) && last_window.port == 0,
+          "update window overrun not reported once");
+    phyupd_window(0, 5);
+    wait_cycles(5);
+    check(window_events == 1, "overrun reported for a short window");
+    phymstr_window(0, 40);
+    wait_cycles(5);
+    check(window_events == 2 && last_window.info == 8'(WINDOW_MASTER),
+          "PHY master overrun not reported");
+    check(!fail && ready, "an overrun stopped traffic");
+  endtask
+
+  // One channel's PHY: random update and master requests
+  task automatic random_phy(int c, int count);
+    for (int i = 0; i < count; i++) begin
+      wait_cycles(20 + int'($urandom % 300));
+      if (chance(60)) begin
+        phyupd_window(c, 2 + int'($urandom % 13));
+        check(window_length[c] <= int'(cfg.update_max), "update window longer than its maximum");
+      end else begin
+        phymstr_window(c, 2 + int'($urandom % 13));
+      end
+    end
+  endtask
+
+  task automatic test_windows_random();
+    int switches;
+    short_settings();
+    cfg.ctrlupd_enable = 1'b1;
+    cfg.ctrlupd_interval = 24'd200;
+    cfg.master_defer = 16'd100;
+    power_up();
+    traffic_on = 1'b1;
+    switches   = 0;
+    fork
+      random_phy(0, 40);
+      if (NUM_CHANNELS > 1) random_phy(NUM_CHANNELS - 1, 40);
+      begin
+        while (switches < 12) begin
+          wait_cycles(300 + int'($urandom % 600));
+          for (int c = 0; c < NUM_CHANNELS; c++) debt[c] = int'($urandom % (3 * WINDOW_THRESHOLD));
+          run_switch(10 + int'($urandom % 30));
+          switches++;
+        end
+      end
+      begin
+        while (switches < 12) begin
+          wait_cycles(50 + int'($urandom % 400));
+          audio_queued = chance(30);
+        end
+      end
+    join
+    check(window_events == 0 && !fail, "errors in windows within their maximum");
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      $display("tb_init: channel %0d: %0d grants, %0d controller updates, %0d PREA", c,
+               grant_count[c], ctrlupd_count[c], prea_count[c]);
+      check(grant_count[c] > 40, "too few windows granted");
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "init_full";
+    if (!$value$plusargs("tick_every=%d", tick_every)) tick_every = 4;
+    real_ticks = $test$plusargs("real_ticks");
+    verbose = $test$plusargs("verbose");
+    boot_stuck = 1'b0;
+    traffic_on = 1'b0;
+    audio_queued = 1'b0;
+    train_fail_mask = '0;
+    train_fail_channel = 0;
+    phy_init_stuck = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      debt[c] = 0;
+      ctrlupd_delay[c] = 2;
+    end
+    clear_state();
+    short_settings();
+    $display("tb_init: %s, %0d channels, %0d ranks", test_name, NUM_CHANNELS, NUM_RANKS);
+
+    if (has_prefix(test_name, "init_full")) test_full();
+    else if (has_prefix(test_name, "init_spec")) test_spec();
+    else if (has_prefix(test_name, "init_train_fail")) test_train_fail();
+    else if (has_prefix(test_name, "init_timeout")) test_timeout();
+    else if (has_prefix(test_name, "init_phy_error")) test_phy_error();
+    else if (has_prefix(test_name, "init_phyupd")) test_phyupd();
+    else if (has_prefix(test_name, "init_ctrlupd")) test_ctrlupd();
+    else if (has_prefix(test_name, "init_master_switch")) test_master_switch();
+    else if (has_prefix(test_name, "init_master_alone")) test_master_alone();
+    else if (has_prefix(test_name, "init_overrun")) test_overrun();
+    else if (has_prefix(test_name, "init_windows_random")) test_windows_random();
+    else check(0, $sformatf("unknown test %s", test_name));
+
+    wait_cycles(20);
+    $display("tb_init: %0d cycles, %0d errors", cycle, errors);
+    if (errors == 0) $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,386 @@
+// PHY windows of one channel
+
+module bsl_init_window
+  import bsl_pkg::*;
+  import bsl_cfg_pkg::*;
+  import bsl_init_pkg::*;
+#(
+    parameter int NUM_RANKS = 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Settings and state
+    input init_cfg_t       i_cfg,
+    input logic      [3:0] i_ref_ticks,
+    input logic            i_enable,
+    input logic            i_switch_busy,
+    input logic            i_switch_quiet,
+
+    // PHY
+    input  logic i_phyupd_req,
+    output logic o_phyupd_ack,
+    output logic o_ctrlupd_req,
+    input  logic i_ctrlupd_ack,
+    input  logic i_phymstr_req,
+    output logic o_phymstr_ack,
+
+    // Channel
+    input  chan_status_t                 i_chan_status,
+    output logic                         o_hold_queue,
+    output logic                         o_pay_refresh,
+    input  logic                         i_refresh_ready,
+    output logic                         o_pause,
+    output logic         [MAX_RANKS-1:0] o_wake,
+    output maint_req_t                   o_req,
+    input  logic                         i_ack,
+
+    // Window state and errors
+    output logic         o_window_busy,
+    output logic         o_overrun,
+    output window_kind_e o_overrun_kind
+);
+
+  localparam int DRAIN_W = $clog2(WRITE_TAIL_CYCLES + 1);
+  localparam int LENGTH_W = 16;
+  localparam int DEFER_W = 17;
+  localparam int INTERVAL_W = 25;
+  localparam int TIMEOUT_W = 17;
+  localparam logic [MAX_RANKS-1:0] RANK_MASK = MAX_RANKS'((1 << NUM_RANKS) - 1);
+
+  window_state_e                  state_r;
+  window_state_e                  state_nxt;
+  window_kind_e                   kind_r;
+  window_kind_e                   kind_nxt;
+  logic                           in_switch_r;
+  logic                           in_switch_nxt;
+  logic          [   DRAIN_W-1:0] settle_r;
+  logic          [   DRAIN_W-1:0] settle_nxt;
+  logic          [  LENGTH_W-1:0] length_r;
+  logic          [  LENGTH_W-1:0] length_nxt;
+  logic                           overrun_seen_r;
+  logic                           overrun_seen_nxt;
+  logic          [ TIMEOUT_W-1:0] end_ticks_r;
+  logic          [ TIMEOUT_W-1:0] end_ticks_nxt;
+  logic          [   DEFER_W-1:0] defer_r;
+  logic          [   DEFER_W-1:0] defer_nxt;
+  logic          [INTERVAL_W-1:0] interval_r;
+  logic          [INTERVAL_W-1:0] interval_nxt;
+  logic                           ctrlupd_due_r;
+  logic                           ctrlupd_due_nxt;
+  maint_req_t                     req_r;
+  maint_req_t                     req_nxt;
+  logic                           overrun_r;
+  logic                           overrun_nxt;
+
+  logic                           defer_done;
+  logic          [  LENGTH_W-1:0] alone_max;
+  logic          [  LENGTH_W-1:0] limit;
+  logic                           phy_holds;
+  logic                           withdrawn;
+  logic                           back_off;
+  logic          [ MAX_RANKS-1:0] open_ranks;
+  logic          [    RANK_W-1:0] close_rank;
+
+  // Window limits
+  assign alone_max = (LENGTH_W'(i_cfg.update_max) < i_cfg.master_max) ?
+      LENGTH_W'(i_cfg.update_max) : i_cfg.master_max;
+
+  always_comb begin
+    if (kind_r == WINDOW_MASTER) begin
+      limit = in_switch_r ? i_cfg.master_max : alone_max;
+    end else begin
+      limit = LENGTH_W'(i_cfg.update_max);
+    end
+  end
+
+  // Request state seen from the PHY
+  always_comb begin
+    case (kind_r)
+      WINDOW_PHYUPD: phy_holds = i_phyupd_req;
+      WINDOW_MASTER: phy_holds = i_phymstr_req;
+      default:       phy_holds = i_ctrlupd_ack;
+    endcase
+  end
+
+  assign withdrawn = ((kind_r == WINDOW_PHYUPD) && !i_phyupd_req)
+      || ((kind_r == WINDOW_MASTER) && !i_phymstr_req);
+
+  // A switch that starts before the grant takes the channel first. The
+  // window gives up its hold while no precharge of its own is pending.
+  assign back_off = (i_switch_busy || withdrawn) && !req_r.valid;
+
+  // Ranks that still have an open bank
+  always_comb begin
+    open_ranks = RANK_MASK & ~i_chan_status.banks_closed;
+    close_rank = '0;
+    for (int r = MAX_RANKS - 1; r >= 0; r--) begin
+      if (open_ranks[r]) begin
+        close_rank = RANK_W'(r);
+      end
+    end
+  end
+
+  // Defer a PHY master request, waiting for a switch
+  assign defer_done = (defer_r >= DEFER_W'(i_cfg.master_defer));
+
+  always_comb begin
+    defer_nxt = defer_r;
+    if (!i_phymstr_req) begin
+      defer_nxt = '0;
+    end else if (!defer_done) begin
+      defer_nxt = defer_r + DEFER_W'(i_ref_ticks);
+    end
+  end
+
+  // Time the controller update interval
+  always_comb begin
+    interval_nxt = interval_r;
+    ctrlupd_due_nxt = ctrlupd_due_r;
+    if (!i_enable || !i_cfg.ctrlupd_enable) begin
+      interval_nxt = '0;
+      ctrlupd_due_nxt = 1'b0;
+    end else if (!ctrlupd_due_r) begin
+      if (interval_r >= INTERVAL_W'(i_cfg.ctrlupd_interval)) begin
+        interval_nxt = '0;
+        ctrlupd_due_nxt = 1'b1;
+      end else begin
+        interval_nxt = interval_r + INTERVAL_W'(i_ref_ticks);
+      end
+    end
+    if ((state_r == WSTATE_GRANT) && (kind_r == WINDOW_CTRLUPD)) begin
+      ctrlupd_due_nxt = 1'b0;
+    end
+  end
+
+  // Step the window
+  always_comb begin
+    state_nxt = state_r;
+    kind_nxt = kind_r;
+    in_switch_nxt = in_switch_r;
+    settle_nxt = (settle_r != '0) ? settle_r - 1'b1 : '0;
+    length_nxt = length_r;
+    overrun_seen_nxt = overrun_seen_r;
+    overrun_nxt = 1'b0;
+    end_ticks_nxt = end_ticks_r;
+    req_nxt = req_r;
+    if (i_ack) begin
+      req_nxt.valid = 1'b0;
+    end
+
+    case (state_r)
+      WSTATE_IDLE: begin
+        in_switch_nxt = 1'b0;
+        length_nxt = '0;
+        overrun_seen_nxt = 1'b0;
+        end_ticks_nxt = '0;
+        if (!i_enable) begin
+          state_nxt = WSTATE_IDLE;
+        end else if (i_phymstr_req && i_switch_busy) begin
+          kind_nxt  = WINDOW_MASTER;
+          state_nxt = WSTATE_SWITCH;
+        end else if (!i_switch_busy) begin
+          if (i_phyupd_req) begin
+            kind_nxt  = WINDOW_PHYUPD;
+            state_nxt = WSTATE_PAY;
+          end else if (i_phymstr_req && defer_done) begin
+            kind_nxt  = WINDOW_MASTER;
+            state_nxt = WSTATE_PAY;
+          end else if (ctrlupd_due_r && !i_chan_status.audio_queued) begin
+            kind_nxt  = WINDOW_CTRLUPD;
+            state_nxt = WSTATE_PAY;
+          end
+        end
+      end
+
+      // Pay the refresh debt while traffic still runs
+      WSTATE_PAY: begin
+        if (back_off) begin
+          state_nxt = WSTATE_IDLE;
+        end else if (i_refresh_ready) begin
+          if ((kind_r == WINDOW_CTRLUPD) && i_chan_status.audio_queued) begin
+            state_nxt = WSTATE_IDLE;
+          end else begin
+            settle_nxt = DRAIN_W'(WRITE_TAIL_CYCLES);
+            state_nxt  = WSTATE_DRAIN;
+          end
+        end
+      end
+
+      // Hold the queue and let data in flight leave
+      WSTATE_DRAIN: begin
+        if (back_off) begin
+          state_nxt = WSTATE_IDLE;
+        end else if ((settle_r == '0) && i_chan_status.inflight_empty) begin
+          state_nxt = (kind_r == WINDOW_MASTER) ? WSTATE_CLOSE : WSTATE_GRANT;
+        end
+      end
+
+      // Precharge every rank for the PHY master
+      WSTATE_CLOSE: begin
+        if (back_off) begin
+          state_nxt = WSTATE_IDLE;
+        end else if (!req_r.valid) begin
+          if (open_ranks != '0) begin
+            req_nxt = '0;
+            req_nxt.valid = 1'b1;
+            req_nxt.cmd = CMD_PREA;
+            req_nxt.cs = MAX_RANKS'(1) << close_rank;
+            req_nxt.prio = MPRI_WINDOW;
+          end else begin
+            settle_nxt = DRAIN_W'(QUIET_CYCLES);
+            state_nxt  = WSTATE_QUIET;
+          end
+        end
+      end
+
+      WSTATE_QUIET: begin
+        if (back_off) begin
+          state_nxt = WSTATE_IDLE;
+        end else if ((settle_r == '0) && i_chan_status.inflight_empty) begin
+          state_nxt = WSTATE_GRANT;
+        end
+      end
+
+      // Hand the channel over
+      WSTATE_GRANT: begin
+        if (length_r != '1) begin
+          length_nxt = length_r + 1'b1;
+        end
+        if (kind_r == WINDOW_CTRLUPD) begin
+          if (length_r + 1'b1 >= limit) begin
+            state_nxt = WSTATE_END;
+          end
+        end else if (!phy_holds) begin
+          state_nxt = WSTATE_END;
+        end else if ((length_r == limit) && !overrun_seen_r) begin
+          overrun_nxt = 1'b1;
+          overrun_seen_nxt = 1'b1;
+        end
+      end
+
+      // Wait for the PHY to release its side
+      WSTATE_END: begin
+        if (kind_r != WINDOW_CTRLUPD) begin
+          state_nxt = WSTATE_IDLE;
+        end else if (!i_ctrlupd_ack) begin
+          state_nxt = WSTATE_IDLE;
+        end else if ((i_cfg.timeout != '0) && (end_ticks_r >= TIMEOUT_W'(i_cfg.timeout))) begin
+          overrun_nxt = !overrun_seen_r;
+          state_nxt   = WSTATE_IDLE;
+        end else begin
+          end_ticks_nxt = end_ticks_r + TIMEOUT_W'(i_ref_ticks);
+        end
+      end
+
+      // PHY master inside a switch, granted once the switch has quiesced
+      WSTATE_SWITCH: begin
+        if (!i_phymstr_req || !i_switch_busy) begin
+          state_nxt = WSTATE_IDLE;
+        end else if (i_switch_quiet) begin
+          in_switch_nxt = 1'b1;
+          state_nxt = WSTATE_GRANT;
+        end
+      end
+
+      default: begin
+        state_nxt = WSTATE_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= WSTATE_IDLE;
+      kind_r <= WINDOW_PHYUPD;
+      in_switch_r <= 1'b0;
+      settle_r <= '0;
+      length_r <= '0;
+      overrun_seen_r <= 1'b0;
+      overrun_r <= 1'b0;
+      end_ticks_r <= '0;
+      defer_r <= '0;
+      interval_r <= '0;
+      ctrlupd_due_r <= 1'b0;
+      req_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      kind_r <= kind_nxt;
+      in_switch_r <= in_switch_nxt;
+      settle_r <= settle_nxt;
+      length_r <= length_nxt;
+      overrun_seen_r <= overrun_seen_nxt;
+      overrun_r <= overrun_nxt;
+      end_ticks_r <= end_ticks_nxt;
+      defer_r <= defer_nxt;
+      interval_r <= interval_nxt;
+      ctrlupd_due_r <= ctrlupd_due_nxt;
+      req_r <= req_nxt;
+    end
+  end
+
+  // Outputs
+  assign o_phyupd_ack = (state_r == WSTATE_GRANT) && (kind_r == WINDOW_PHYUPD);
+  assign o_phymstr_ack = (state_r == WSTATE_GRANT) && (kind_r == WINDOW_MASTER);
+  assign o_ctrlupd_req = (state_r == WSTATE_GRANT) && (kind_r == WINDOW_CTRLUPD);
+  assign o_pay_refresh = (state_r == WSTATE_PAY);
+  assign o_hold_queue = (state_r inside {WSTATE_DRAIN, WSTATE_CLOSE, WSTATE_QUIET, WSTATE_GRANT,
+                                         WSTATE_END});
+  assign o_pause = o_hold_queue;
+  assign o_wake = (state_r == WSTATE_CLOSE) ? RANK_MASK : '0;
+  assign o_req = req_r;
+  // Inside a switch the window claims the channel as soon as the switch is
+  // quiet, a cycle before its grant, so that the switch waits for it. Before
+  // that the flag stays low, so the switch can still precharge and enter
+  // self-refresh.
+  assign o_window_busy = (state_r inside {WSTATE_GRANT, WSTATE_END})
+      || ((state_r == WSTATE_SWITCH) && i_switch_quiet);
+  assign o_overrun = overrun_r;
+  assign o_overrun_kind = kind_r;
+
+`ifndef SYNTHESIS
+  logic grant_any;
+  logic grant_d;
+
+  assign grant_any = o_phyupd_ack || o_phymstr_ack || o_ctrlupd_req;
+
+  always_ff @(posedge i_clk) begin
+    grant_d <= grant_any;
+  end
+
+  // A maintenance request stays unchanged until it is acknowledged
+  a_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_req.valid && !i_ack |=> o_req.valid && $stable(o_req))
+  else $error("window precharge request dropped or changed before its acknowledge");
+
+  // Data in flight has left before any grant outside a switch
+  a_grant_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant_any && !grant_d && !in_switch_r |-> o_hold_queue && i_chan_status.inflight_empty)
+  else $error("PHY window granted with the queue running or reads in flight");
+
+  // A PHY master outside a switch finds every bank closed
+  a_master_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_phymstr_ack && !grant_d && !in_switch_r |-> open_ranks == '0)
+  else $error("PHY master granted with a bank open");
+
+  // One window at a time
+  a_one_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({o_phyupd_ack, o_phymstr_ack, o_ctrlupd_req}))
+  else $error("two PHY windows granted at once");
+
+  // A granted window counts as busy for the switch
+  a_grant_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_any |-> o_window_busy)
+  else $error("PHY window granted without the busy flag");
+
+  // No window before initialization completes
+  a_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> state_r == WSTATE_IDLE)
+  else $error("PHY window started before initialization completed");
+`endif
+
+endmodule
