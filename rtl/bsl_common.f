@@ -43,6 +43,7 @@ rtl/backend/bsl_dp_tracker.sv
 rtl/backend/bsl_dp_rd_capture.sv
 rtl/backend/bsl_datapath.sv
 rtl/maint/bsl_refresh.sv
+rtl/maint/bsl_power_pkg.sv
 rtl/maint/bsl_power.sv
 rtl/maint/bsl_freq_pkg.sv
 rtl/maint/bsl_freq.sv
