@@ -63,19 +63,27 @@ Pieces
 
 The port walks a burst in beat order and cuts it into runs of beats. A run
 ends at a 64-byte boundary, at the wrap point of a WRAP burst and after every
-beat of a FIXED burst. Each run becomes pieces by these rules:
+beat of a FIXED write. Each run becomes pieces by these rules:
 
 * A run that covers an aligned 64-byte block completely becomes one 64-byte
   piece.
+* A run of an INCR read that touches both halves of its block becomes one
+  64-byte piece, even when it starts or ends inside the block.
 * Any other run becomes one 32-byte piece for each 32-byte half that it
   touches, lower half first.
+* A FIXED read is one 32-byte piece, the half that holds its address. Its
+  row is read once and returned on every beat.
 
-So a FIXED burst gives one 32-byte piece per beat, and a WRAP burst starts
+So a FIXED write gives one 32-byte piece per beat, and a WRAP burst starts
 with the piece that holds its start address. A WRAP burst that starts inside
 a block, for example 8 beats of 16 bytes at ``0x30``, gives the pieces
 ``0x20``, ``0x40`` and then ``0x00`` and ``0x20`` again, because the block at
-``0x00`` is covered in two runs. An unaligned INCR start is placed in the
-piece of its first byte, and that piece is never a 64-byte piece.
+``0x00`` is covered in two runs. An unaligned INCR write start is placed in
+the piece of its first byte, and that piece is never a 64-byte piece.
+
+A read burst therefore never has more pieces than the 64-byte blocks it
+touches, which is at most 64 for an INCR burst and 1 for a FIXED burst. The
+extra bytes that a 64-byte read piece fetches are dropped by the R walk.
 
 Every piece carries:
 
@@ -202,9 +210,10 @@ the last two cycles, because ``i_rt_space`` shows a take two cycles later.
 ``n`` is the piece count of the whole burst, so a burst that touches both
 channels is tested on each with its full count.
 
-Because read buffer space for the whole burst is free at acceptance and only
-the splitter takes slots, every piece of an accepted burst gets its slot at
-once. Its pieces therefore enter the queue even while the master holds
+Because no read burst has more than 64 pieces, the slot test always covers
+the whole burst. Read buffer space for every piece is free at acceptance and
+only the splitter takes slots, so every piece of an accepted burst gets its
+slot at once. Its pieces therefore enter the queue even while the master holds
 RREADY low, and ``o_audio_pending`` falls as soon as they are taken, so
 best-effort ports on the channel are never blocked by a stalled audio
 master. A burst that waits for read buffer space does not raise
@@ -238,6 +247,15 @@ A burst with an error makes no piece. A read gets ``len + 1`` R beats with
 the error response and zero data, and a write gets one B after its W beats,
 in AW order with the other writes.
 
+``i_fail`` is sampled in the cycle of the address handshake and travels with
+the burst. Every burst whose AR or AW handshake comes in a cycle with
+``i_fail`` set is answered with SLVERR and makes no DRAM access. A burst
+accepted before that keeps its own result, so pieces already made, queued or
+in flight are completed once and returned in order. Clearing ``i_fail``
+affects only later handshakes. The initialization unit drives it on a
+training failure, a PHY error or a timeout, and firmware recovers with a
+controller reset.
+
 .. list-table::
    :header-rows: 1
 
@@ -266,6 +284,8 @@ Limits and latency
      - value
    * - write bursts from AW acceptance to B
      - 16
+   * - read bursts from AR handshake to the last R beat
+     - 32 (AR ready stays low while 32 are in flight)
    * - read pieces in flight per channel
      - 16 (best effort) or 64 (real time), one per slot
    * - read bursts with an error, waiting for their R beats
@@ -281,18 +301,56 @@ Limits and latency
    * - last write beat on ``o_wbeat`` to B valid
      - 1 cycle
 
-The real-time read rules hold for bursts of up to 64 pieces per channel. A
-larger burst (a FIXED burst longer than 64 beats, or an INCR burst that
-touches all 64 blocks of its 4 KB page and starts or ends inside a block)
-waits until the read buffer of its channels is empty and then takes slots as
-R beats drain, so its last pieces can wait for a master that holds RREADY
-low.
+The real-time read rules hold for every read burst, because none has more
+than 64 pieces. Best-effort progress on a channel never depends on the audio
+master's RREADY: an audio read that waits for read buffer space does not
+raise ``o_audio_pending``, and one that has been accepted needs nothing from
+R to enter the queue.
+
+Statistics and error events
+---------------------------
+
+``o_stat`` reports each completed burst in the cycle of its completing
+handshake. Every burst, refused or not, is stamped at its address handshake
+with a free-running cycle count. The stamps are kept in request order, 32 per
+direction, and reads and writes complete in request order, so the oldest
+stamp belongs to the burst that completes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``rd_done``
+     - set in the cycle of the R handshake with ``RLAST``
+   * - ``rd_latency``
+     - cycles from the AR handshake to that R handshake
+   * - ``rd_bytes``
+     - ``(len + 1) << size`` of the burst
+   * - ``wr_done``
+     - set in the cycle of the B handshake
+   * - ``wr_latency``
+     - cycles from the AW handshake to the B handshake
+   * - ``wr_bytes``
+     - ``(len + 1) << size`` of the burst
+
+A latency of 65,535 cycles or more reads 65,535, and a byte count above
+8,191 (only possible for the refused sizes above 16 bytes) reads 8,191. Each
+stamp counts the wraps of the 16-bit cycle counter that it has seen, up to
+two, which is how saturation is exact without a wider stamp.
+
+``o_err_decerr`` and ``o_err_slverr`` pulse for one cycle, one cycle after a
+refused burst leaves the checked register, with ``port`` set to
+``PORT_ID``, ``addr`` to the burst address (aligned to the transfer size for
+a WRAP burst) and ``info`` to its AXI ID. A read and a write are never
+refused in the same cycle: a refused read waits one cycle when a refused
+write is taken, so every refused burst gives exactly one event.
 
 Reset
 -----
 
 Every ready is low while ``i_rst_n`` is low and in the first cycle after it
-rises. Reset clears every FIFO, slot ring, head and counter, and the port
+rises. Reset clears every FIFO, slot ring, head, stamp and counter, and the port
 forgets every burst in flight.
 
 Verification
@@ -318,21 +376,35 @@ simulator and in the coverage simulator.
    * - ``error``
      - DECERR and each SLVERR case mixed into random traffic, then
        ``i_fail`` set and cleared
+   * - ``fail``
+     - ``i_fail`` raised in mid-traffic with over 300 bursts in flight, then
+       more traffic, then cleared. Every burst is checked against the value
+       of ``i_fail`` at its own handshake, and every piece of an earlier
+       burst must appear exactly once
    * - ``audio``
      - random traffic on the real-time port, then RREADY held low for 4,000
-       cycles while audio reads keep arriving, checking that pending falls
-       and best-effort takes go on
+       cycles while audio reads keep arriving, among them FIXED reads of 256
+       beats and INCR reads of a whole page from an aligned and from an
+       unaligned start, checking that pending falls and best-effort takes go
+       on
    * - ``reset``
      - reset in mid-traffic, with every ready checked low in reset and new
        traffic offered in the first cycle after it
    * - ``stream``
      - back-to-back reads and writes with no backpressure, checking one R
        beat and one W beat per cycle
+   * - ``stat_wrap``
+     - reads held for 66,000 cycles by RREADY, so that their latencies
+       saturate, then traffic across the second wrap of the stamp counter
 
-The unit list registers 16 tests over the five modes and the four
+In every mode the testbench also checks ``o_stat`` on each R and B
+handshake against the cycle of the burst's own address handshake, and each
+error event against the refused bursts in request order.
+
+The unit list registers 19 tests over the seven modes and the four
 configurations (one or two channels, with and without ``AUDIO``). All of
-them pass in both simulators, and a further 252 runs on other seeds passed
-in the simulator.
+them pass in the simulator. The ``fail``, ``audio`` and ``error`` modes of the
+two-channel real-time configuration also pass in the coverage simulator.
 
 On the real-time port the testbench also checks that a head is never shown
 without ``o_audio_pending``, that no piece of a burst of up to four pieces

@@ -67,6 +67,11 @@ carries the write's ``wslot``. It keeps them after the write retires, so the
 write data buffer must keep the slot readable until every forward from it
 has completed.
 
+The other fields of the piece (``write``, ``len64``, ``audio``, ``port``,
+``addr``, ``rslot`` and ``urgent``) are copied into the entry unchanged.
+``urgent`` is set by the arbiter on a best-effort piece whose port had waited
+its starvation limit, and the scheduler promotes such an entry at once.
+
 The newest overlapping entry of a half is found from the age matrix (an
 overlapping entry with no younger overlapping entry), which needs no
 priority encoder across the queue. The compare, the newest-entry search and
@@ -119,7 +124,8 @@ Verification
 The testbench drives the queue with a two-rank and a one-rank instance side
 by side and checks both against a reference that it keeps from the rules
 above, not from the RTL. Every admission is checked for its index, decode,
-``fwd`` and ``wslot``, and every cycle for the valid, dependency and age
+``fwd``, ``wslot`` and the copied fields, ``urgent`` among them, and every
+cycle for the valid, dependency and age
 tables and both counts. Every test starts with a reset under random inputs
 and an admission in the first cycle after it. You run a test with
 ``+test=<name>``, and the random tests also take ``+seed``, ``+cycles`` and

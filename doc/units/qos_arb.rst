@@ -47,7 +47,8 @@ Ports
      - not used
    * - ``o_admit_valid``, ``o_admit``
      - out
-     - the piece taken in the previous cycle, with its write data slot
+     - the piece taken in the previous cycle, with its write data slot and
+       ``urgent`` set when its port was urgent at the take
    * - ``i_wdb_free_valid``, ``i_wdb_free_slot``
      - in
      - a free slot of the write data buffer
@@ -82,6 +83,11 @@ Every best-effort port has a starvation timer that counts the cycles in which
 its head waits. When it has waited ``starve_limit`` cycles, the port becomes
 urgent from the next cycle until its head is taken. The urgency and the turn
 are registered, so the pick never waits for the timers.
+
+A piece taken from an urgent port carries ``urgent`` into the queue entry.
+The scheduler gives such an entry the aged class from the cycle it is
+admitted, so the urgency that got the piece into the queue also gets it out.
+Audio pieces never carry ``urgent``.
 
 With ``starve_limit`` of at least 16, a best-effort head is taken within
 ``starve_limit + 4 * B + 1`` open cycles, where ``B`` is the number of
@@ -126,8 +132,9 @@ The testbench in ``dv/unit/qos_arb`` drives random heads of reads and writes,
 32 and 64 bytes, with audio bursts on port 0, random admission holds, a queue
 model with random retirement and a write data buffer model that frees slots
 at random. It predicts in every cycle whether a take must happen and whether
-it must be the audio head, and checks the admission, ``o_rt_space`` and every
-write beat against its models. It also measures the grant shares with every
+it must be the audio head, and checks the admission (with its ``urgent``
+flag, from the testbench's own count of the cycles each head has waited),
+``o_rt_space`` and every write beat against its models. It also measures the grant shares with every
 best-effort port saturated, and the longest open wait of every head against
 the bound above. A controller reset is applied in mid-traffic with heads
 presented throughout, and a head is presented in the first cycle after it.

@@ -158,7 +158,8 @@ classes, highest first:
    * - drain
      - ``MPRI_DRAIN`` requests
    * - aged
-     - best-effort entries older than ``age_limit`` cycles, in either group
+     - best-effort entries older than ``age_limit`` cycles, and entries marked
+       ``urgent`` by the arbiter from their admission, in either group
    * - hit
      - column operations of best-effort entries in the current group
    * - other
@@ -224,6 +225,17 @@ maintenance request or a missing datapath resource. Timing is not part of
 this, so a group is not ended by an entry waiting for a counter. FWD entries
 belong to neither group.
 
+Aged and urgent entries issue in either group, but a stream of in-group
+column commands keeps renewing the turnaround that such an entry of the
+other direction waits for. So when an aged or urgent entry of one direction
+can issue and none of the other direction can, the group switches to its
+direction at the end of the cycle (in a read group, only if a write can
+issue at all). From the next cycle until that condition drops, the other
+best-effort entries of the current group stand aside as if they were out
+of group. This holds through an audio read that ends a write group, so audio
+reads still issue in either group while the aged or urgent entry waits only
+for them.
+
 Forward return cycles
 ---------------------
 
@@ -259,6 +271,13 @@ A held read still counts as able to issue for read/write grouping, so a hold
 never ends a read group. FWD candidates keep their class, so an audio FWD is
 decided as before. An audio RD can wait behind the hold of an older FWD,
 because only FWDs older than the audio entry are decided while it is queued.
+
+Best-effort FWDs and reads take turns while both wait. A FWD decided while a
+read is ready in every respect but the hold sets ``fwd_block_r``, and from
+the next cycle no best-effort FWD is decided until a RD is decided or no
+such read remains. A waiting read therefore waits for the return cycles of
+FWDs already decided (at most ``fwd_hold_r`` cycles) and then gets its own.
+FWDs of the audio class are not blocked.
 
 Page policy
 -----------
@@ -321,12 +340,16 @@ gives about 24,700 cells (1,063 registers) and meets the 3,125 ps clock by
 every port. The latest path runs from ``i_q_entry`` to ``o_dp_cmd``. That
 run predates the forward return rule and the registered predictor events.
 
-Synthesis of the whole large build meets the clock with 1 ps to spare in its
-estimate of the layout. The latest path runs from the arbiter's admission
-register through the same-cycle hit bypass into an entry's hit flag
-(``u_entry.hit_r``). Before the predictor events were registered, the
-predictor update ended the latest path and the clock was missed by 22 ps
-with the forward return rule in place.
+Synthesis of the whole large build, with the urgent promotion, the forward
+turns and the group rule for aged entries, meets the clock with 114 ps to
+spare in its estimate of the layout (12 ps for the same build without them,
+in the same run conditions). The latest path runs from a queue entry
+register into the reference counts of the datapath's write data buffer.
+The new group and forward state is
+registered and only gates candidates, so it adds no logic after the pick.
+Before the predictor events were registered, the predictor update ended the
+latest path and the clock was missed by 22 ps with the forward return rule
+in place.
 
 The costs in cycles are:
 
@@ -393,6 +416,8 @@ The assertions sit at the end of ``bsl_sched`` and ``bsl_sched_bank`` inside
      - no RD or MRR while ``fwd_hold_r`` is set
    * - ``a_fwd_hold_range``
      - ``fwd_hold_r`` stays low enough that the next FWD cannot wrap it
+   * - ``a_fwd_block``
+     - no best-effort FWD while ``fwd_block_r`` is set
 
 Testbench
 ---------
@@ -447,7 +472,11 @@ The checks come from the specification, not from the RTL:
   command has one.
 * ``o_status`` matches the queue and bank state of the previous cycle.
 * A watchdog fails any entry or request that waits longer than its limit, and
-  the queue must drain at the end.
+  the queue must drain at the end. Two tighter limits apply where a test sets
+  them: ``+urgent_bound`` to entries marked ``urgent`` and ``+read_bound`` to
+  the entries that the scenario watches.
+* With ``+fwd_throttle``, ``i_fwd_ready`` is low while more than four
+  forward beats wait for the return path model, as in the datapath.
 
 Tests that name constraints in ``+require`` also fail unless each one was met
 at exactly its minimum at least once (``bl_pairs`` stands for the four
@@ -507,6 +536,17 @@ testbench builds under the coverage simulator.
        queue hold and decided in one cycle
    * - ``sched_stub_random``
      - ``sched_random`` against the testbench's own behavioral timing unit
+   * - ``sched_urgent``
+     - best-effort and audio reads back to back on one row, which keep the
+       channel in a read group, with full and masked writes of an urgent port
+       to two other banks. ``age_limit`` is 255, and every urgent entry must
+       retire within 80 cycles of its admission.
+   * - ``sched_fwd_stream``
+     - eight rounds of a best-effort DRAM read to a bank that holds another
+       row open, a full write to each of two blocks, and 96 32-byte reads
+       of those blocks, one a cycle, which are all forwarded. ``i_fwd_ready``
+       follows the return path as the datapath's does, and ``age_limit`` is
+       255. Each DRAM read must retire within 40 cycles of its admission.
 
 Results
 ~~~~~~~
@@ -518,18 +558,24 @@ Results
      - result
    * - every test of ``unit_sched.list`` in the simulator
      - pass
-   * - every test of ``unit_sched.list`` with the two-rank top under the coverage simulator
+   * - the tests of ``unit_sched.list`` up to ``sched_rank_pair`` under the
+       coverage simulator, before the urgent promotion and the forward turns
      - pass
-   * - ``sched_one_rank`` and ``sched_stub_random`` under the coverage simulator
+   * - ``sched_urgent``, ``sched_fwd_stream``, ``sched_random`` and
+       ``sched_random_audio`` under the coverage simulator
      - pass
    * - six more seeds of eight random configurations in the simulator, each
        10,000 cycles (nominal, one rank, 40% audio, smallest, largest and
        random timing, short page idle with watermarks 3 and 0, rcd, rppb and
-       rrd at 4 tCK with 90% admission)
+       rrd at 4 tCK with 90% admission), before the urgent promotion and the
+       forward turns
      - 48 of 48 pass
 
+The other tests under the coverage simulator and the extra seeds were not
+run again after the urgent promotion and the forward turns.
+
 ``sched_stub_random`` and ``sched_random`` decide exactly the same commands
-(6,332 in the simulator), so the testbench's constraint model and the
+(6,378 in the simulator), so the testbench's constraint model and the
 timing unit agree on every legality mask that this traffic reaches.
 
 The counts of the directed tests depend on the simulator's random sequence.
@@ -547,29 +593,34 @@ In the simulator they are:
      - 35, 35, 40, 36
    * - ``sched_r4_min``
      - ``rcd``, ``rppb`` and ``rrd`` met at exactly 4 tCK
-     - 132, 309, 92
+     - 122, 303, 97
    * - ``sched_r4_min``
      - admissions meeting an ACT or PRE to their bank in the admission cycle
-     - 63
+     - 70
    * - ``sched_r4_pre``
      - PRE of a row with a queued hit, every one checked against the bank state
      - 10
    * - ``sched_fwd_starve``
      - longest time from a FWD decision to its last beat
      - 19 cycles
+   * - ``sched_urgent``
+     - longest time from admission to retirement of an urgent entry (262
+       cycles without the promotion)
+     - 25 cycles
+   * - ``sched_fwd_stream``
+     - longest time from admission to retirement of the DRAM read (198
+       cycles without the forward turns, held until the write ages out)
+     - 8 cycles
 
 Known limits
 ------------
 
-* Urgent best-effort entries are not known to the scheduler, because the queue
-  entry carries no urgency. Only aged entries take the aged class.
 * A maintenance request below the other class that needs a busy bank or rank
   waits until no queued entry uses it. Under unbroken traffic on one rank,
   power-down entry, ZQ and MRR at background priority wait for a gap.
-* A FWD holds every RD and MRR for its return cycles. An unbroken stream of
-  best-effort FWDs could hold best-effort reads for as long as it lasts.
-  Audio reads are not affected, because no FWD younger than a queued audio
-  entry is decided.
+* A FWD holds every MRR for its return cycles, and the turn-taking covers
+  only queue reads, so a MRR can wait through a stream of FWDs until it
+  escalates.
 * The timing figure above is an estimate for the scheduler alone, before
   placement. The paths into the timing unit's counters and the queue's free
   list, which follow ``o_issue`` and ``o_retire_*``, are not in it.

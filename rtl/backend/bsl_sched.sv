@@ -69,6 +69,9 @@ module bsl_sched
   logic                                                  read_can_issue;
   logic                                                  write_can_issue;
   logic                                                  audio_read_can_issue;
+  logic                                                  read_waiting;
+  logic                                                  aged_read_can_issue;
+  logic                                                  aged_write_can_issue;
   logic        [QIDX_W:0]                                write_count;
 
   // Decisions
@@ -83,6 +86,8 @@ module bsl_sched
   // Registers
   logic                                                  write_group_r;
   logic                                                  write_group_nxt;
+  logic                                                  group_yield_r;
+  logic                                                  group_yield_nxt;
   logic        [PHASE_W-1:0]                             spill_r;
   logic        [PHASE_W-1:0]                             spill_nxt;
   dfi_cmd_t    [DECISION_TO_DFI-1:0][NUM_PHASES-1:0]     dfi_r;
@@ -93,6 +98,8 @@ module bsl_sched
   logic        [BUSY_W-1:0]                              read_busy_nxt;
   logic        [HOLD_W-1:0]                              fwd_hold_r;
   logic        [HOLD_W-1:0]                              fwd_hold_nxt;
+  logic                                                  fwd_block_r;
+  logic                                                  fwd_block_nxt;
 
   bsl_sched_cand #(
     .NUM_RANKS(NUM_RANKS)
@@ -112,12 +119,14 @@ module bsl_sched
     .i_reach               (reach),
     .i_awake               (awake),
     .i_write_group         (write_group_r),
+    .i_group_yield         (group_yield_r),
     .i_page_want           (page_want),
     .i_legal               (i_legal),
     .i_wslot_ready         (i_wslot_ready),
     .i_inflight_full       (i_inflight_full),
     .i_fwd_ready           (i_fwd_ready),
     .i_read_hold           (fwd_hold_r != '0),
+    .i_fwd_block           (fwd_block_r),
     .i_hold_queue          (i_hold_queue),
     .i_maint_req           (i_maint_req),
     .o_cand                (cand),
@@ -125,6 +134,9 @@ module bsl_sched
     .o_read_can_issue      (read_can_issue),
     .o_write_can_issue     (write_can_issue),
     .o_audio_read_can_issue(audio_read_can_issue),
+    .o_read_waiting        (read_waiting),
+    .o_aged_read_can_issue (aged_read_can_issue),
+    .o_aged_write_can_issue(aged_write_can_issue),
     .o_write_count         (write_count)
   );
 
@@ -239,15 +251,24 @@ module bsl_sched
     end
   end
 
-  // Switch between read and write groups
+  // Switch between read and write groups. An aged or urgent entry of the
+  // other direction ends the group when none of this direction waits, and
+  // the group's other best-effort entries stand aside while it waits. A
+  // stream of in-group commands, or an audio read that ends each write
+  // group, would otherwise keep its turnaround from expiring.
   always_comb begin
+    logic aged_write_only;
+    logic aged_read_only;
+    aged_write_only = aged_write_can_issue && !aged_read_can_issue;
+    aged_read_only = aged_read_can_issue && !aged_write_can_issue;
     if (!write_group_r) begin
       write_group_nxt = write_can_issue
-          && ((write_count >= i_cfg.wr_high_wm) || !read_can_issue);
+          && ((write_count >= i_cfg.wr_high_wm) || !read_can_issue || aged_write_only);
     end else begin
       write_group_nxt = !(audio_read_can_issue || (read_can_issue
-          && ((write_count <= i_cfg.wr_low_wm) || !write_can_issue)));
+          && ((write_count <= i_cfg.wr_low_wm) || !write_can_issue || aged_read_only)));
     end
+    group_yield_nxt = write_group_nxt ? aged_read_only : aged_write_only;
   end
 
   // Reserve return cycles for a forward
@@ -270,6 +291,12 @@ module bsl_sched
       fwd_hold_nxt = hold_base + (o_dp_cmd.bl32 ? HOLD_W'(4) : HOLD_W'(2));
     end
   end
+
+  // Block best-effort FWDs from a FWD decided while a read waits until a RD
+  // is decided or no read waits. A stream of FWDs would otherwise renew the
+  // hold before it runs out.
+  assign fwd_block_nxt = read_waiting && (o_dp_cmd.op != DP_RD)
+      && (fwd_block_r || (o_dp_cmd.op == DP_FWD));
 
   // Place decided commands on their phases
   always_comb begin
@@ -305,6 +332,7 @@ module bsl_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_group_r <= 1'b0;
+      group_yield_r <= 1'b0;
       spill_r <= '0;
       status_r <= '0;
       status_r.queue_empty <= 1'b1;
@@ -312,6 +340,7 @@ module bsl_sched
       status_r.banks_closed <= '1;
       read_busy_r <= '0;
       fwd_hold_r <= '0;
+      fwd_block_r <= 1'b0;
       for (int s = 0; s < DECISION_TO_DFI; s++) begin
         for (int p = 0; p < NUM_PHASES; p++) begin
           dfi_r[s][p] <= '0;
@@ -320,11 +349,13 @@ module bsl_sched
       end
     end else begin
       write_group_r <= write_group_nxt;
+      group_yield_r <= group_yield_nxt;
       spill_r <= spill_nxt;
       status_r <= status_nxt;
       bank_queued_r <= bank_busy;
       read_busy_r <= read_busy_nxt;
       fwd_hold_r <= fwd_hold_nxt;
+      fwd_block_r <= fwd_block_nxt;
       dfi_r[0] <= dfi_nxt;
       for (int s = 1; s < DECISION_TO_DFI; s++) begin
         dfi_r[s] <= dfi_r[s-1];
@@ -401,6 +432,10 @@ module bsl_sched
       (o_dp_cmd.op inside {DP_RD, DP_MRR}) |-> (fwd_hold_r == '0));
   a_fwd_hold_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fwd_hold_r <= HOLD_W'(27));
+  for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_fwd_block
+    a_fwd_block: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (decided[e] && (cand[e].dp_op == DP_FWD) && fwd_block_r) |-> (cand[e].cls == CLS_AUDIO));
+  end
   a_no_ghost_rank: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((o_issue[0].cmd.cs & ~RANK_MASK) == '0 || !o_issue[0].valid)
       && ((o_issue[1].cmd.cs & ~RANK_MASK) == '0 || !o_issue[1].valid));

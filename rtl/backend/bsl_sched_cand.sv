@@ -24,6 +24,7 @@ module bsl_sched_cand
   input  logic        [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] i_reach,
   input  logic        [MAX_RANKS-1:0]                    i_awake,
   input  logic                                           i_write_group,
+  input  logic                                           i_group_yield,
   input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     i_page_want,
 
   // Timing, datapath and maintenance
@@ -32,6 +33,7 @@ module bsl_sched_cand
   input  logic                                           i_inflight_full,
   input  logic                                           i_fwd_ready,
   input  logic                                           i_read_hold,
+  input  logic                                           i_fwd_block,
   input  logic                                           i_hold_queue,
   input  maint_req_t  [NUM_MAINT-1:0]                    i_maint_req,
 
@@ -40,6 +42,9 @@ module bsl_sched_cand
   output logic                                           o_read_can_issue,
   output logic                                           o_write_can_issue,
   output logic                                           o_audio_read_can_issue,
+  output logic                                           o_read_waiting,
+  output logic                                           o_aged_read_can_issue,
+  output logic                                           o_aged_write_can_issue,
   output logic        [QIDX_W:0]                         o_write_count
 );
 
@@ -151,6 +156,9 @@ module bsl_sched_cand
     o_read_can_issue = 1'b0;
     o_write_can_issue = 1'b0;
     o_audio_read_can_issue = 1'b0;
+    o_read_waiting = 1'b0;
+    o_aged_read_can_issue = 1'b0;
+    o_aged_write_can_issue = 1'b0;
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       // Port and read slot of the copy are not needed here
       q_entry_t             entry;
@@ -193,7 +201,7 @@ module bsl_sched_cand
         foreign_bank = foreign_bank || (bank_owner[a] && same_bank[e][a] && (a != e) && !i_reach[a][e]);
       end
       older_hit = |(i_hit & same_bank[e] & i_q_older[e]);
-      in_group = (entry.write == i_write_group) || i_aged[e];
+      in_group = ((entry.write == i_write_group) && !i_group_yield) || i_aged[e];
       base_ok = i_q_valid[e] && !i_hold_queue && i_awake[rank]
           && !(audio_class ? block_high[rank][entry.bank] : block_low[rank][entry.bank])
           && !foreign_bank;
@@ -248,9 +256,11 @@ module bsl_sched_cand
       cand.kind = KIND_COL;
       cand.long_ca = 1'b1;
 
-      // Open, close or access the bank
+      // Open, close or access the bank. A best-effort FWD waits while the
+      // block is set, so that a read held for forward return cycles gets out.
       if (entry.fwd) begin
-        cand.valid = base_ok && (entry.audio || !younger) && col_ready;
+        cand.valid = base_ok && (entry.audio || !younger) && col_ready
+            && (audio_class || !i_fwd_block);
         cand.cls = audio_class ? CLS_AUDIO : (i_aged[e] ? CLS_AGED : CLS_HIT);
         can_issue[e] = 1'b0;
       end else if (!open) begin
@@ -272,6 +282,9 @@ module bsl_sched_cand
             && (audio_class || in_group);
         cand.cls = audio_class ? CLS_AUDIO : (i_aged[e] ? CLS_AGED : CLS_HIT);
         can_issue[e] = base_ok && deps_clear && col_ready && (entry.audio || !younger);
+        if (!entry.write && (audio_class || in_group) && can_issue[e]) begin
+          o_read_waiting = 1'b1;
+        end
       end else begin
         cand = '0;
         cand.kind = KIND_PRE;
@@ -288,6 +301,10 @@ module bsl_sched_cand
 
       // Collect issue readiness for grouping
       if (can_issue[e] && !entry.fwd) begin
+        if (i_aged[e] && !audio_class) begin
+          o_aged_write_can_issue = o_aged_write_can_issue || entry.write;
+          o_aged_read_can_issue = o_aged_read_can_issue || !entry.write;
+        end
         if (entry.write) begin
           o_write_can_issue = 1'b1;
         end else begin

@@ -118,15 +118,15 @@ module bsl_sched_entry
     end
   end
 
-  // Age entries
+  // Age entries, and promote those of ports that the arbiter found urgent
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       age_nxt[e] = (age_r[e] == 8'hff) ? age_r[e] : age_r[e] + 8'd1;
-      aged_nxt[e] = i_q_valid[e] && (age_r[e] >= i_age_limit);
+      aged_nxt[e] = i_q_valid[e] && (i_q_entry[e].urgent || (age_r[e] >= i_age_limit));
     end
     if (i_new_valid) begin
       age_nxt[i_new_idx] = '0;
-      aged_nxt[i_new_idx] = 1'b0;
+      aged_nxt[i_new_idx] = i_new_entry.urgent;
     end
   end
 

@@ -5,7 +5,8 @@ module bsl_axi_addr
   import bsl_axi_pkg::*;
   import bsl_axi_port_pkg::*;
 #(
-  parameter int NUM_CHANNELS = 1
+  parameter int NUM_CHANNELS = 1,
+  parameter bit READ = 1'b0
 ) (
   input  logic      i_clk,
   input  logic      i_rst_n,
@@ -24,7 +25,7 @@ module bsl_axi_addr
   output burst_t    o_burst
 );
 
-  localparam int AX_W = $bits(axi_ax_t);
+  localparam int AX_W = $bits(axi_ax_t) + 1;
   localparam int INPUT_DEPTH = 2;
 
   logic                     in_empty;
@@ -33,6 +34,7 @@ module bsl_axi_addr
   logic [1:0]               in_count;
   logic [AX_W-1:0]          in_data;
   axi_ax_t                  ax;
+  logic                     ax_fail;
   logic                     burst_valid_r;
   burst_t                   burst_r;
   burst_t                   burst_nxt;
@@ -62,7 +64,7 @@ module bsl_axi_addr
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_push (i_ax_valid && o_ax_ready),
-    .i_data (i_ax),
+    .i_data ({i_fail, i_ax}),
     .i_pop  (in_pop),
     .o_data (in_data),
     .o_empty(in_empty),
@@ -71,7 +73,9 @@ module bsl_axi_addr
   );
 
   assign o_ax_ready = i_run && i_rst_n && !in_full;
-  assign ax = axi_ax_t'(in_data);
+  // Take the failure flag with the address, so that every burst accepted
+  // from the failure on is refused and none accepted before it is
+  assign {ax_fail, ax} = in_data;
 
   // The level is seen through the full flag
   logic unused_level;
@@ -127,7 +131,7 @@ module bsl_axi_addr
     burst_nxt.bytes = bytes;
     burst_nxt.wrap_mask = bytes[7:0] - 8'd1;
 
-    if (i_fail) begin
+    if (ax_fail) begin
       burst_nxt.resp = RESP_SLVERR;
     end else if (out_of_range) begin
       burst_nxt.resp = RESP_DECERR;
@@ -138,8 +142,9 @@ module bsl_axi_addr
       burst_nxt.resp = RESP_OKAY;
     end
 
+    // A read piece covers what the burst touches of one block
     case (ax.burst)
-      BURST_FIXED: burst_nxt.pieces = PIECE_COUNT_W'(ax.len) + 1'b1;
+      BURST_FIXED: burst_nxt.pieces = READ ? PIECE_COUNT_W'(1) : PIECE_COUNT_W'(ax.len) + 1'b1;
       BURST_WRAP: begin
         burst_nxt.pieces = PIECE_COUNT_W'(range_pieces(addr_aligned[PAGE_W-1:0], wrap_top));
         if (addr_aligned[PAGE_W-1:0] != wrap_base) begin
@@ -147,7 +152,14 @@ module bsl_axi_addr
               PIECE_COUNT_W'(range_pieces(wrap_base, addr_aligned[PAGE_W-1:0] - 1'b1));
         end
       end
-      default: burst_nxt.pieces = PIECE_COUNT_W'(range_pieces(ax.addr[PAGE_W-1:0], last_byte));
+      default: begin
+        if (READ) begin
+          burst_nxt.pieces = PIECE_COUNT_W'(last_byte[PAGE_W-1:BLOCK_W]) -
+                             PIECE_COUNT_W'(ax.addr[PAGE_W-1:BLOCK_W]) + 1'b1;
+        end else begin
+          burst_nxt.pieces = PIECE_COUNT_W'(range_pieces(ax.addr[PAGE_W-1:0], last_byte));
+        end
+      end
     endcase
 
     if (both_channels) begin

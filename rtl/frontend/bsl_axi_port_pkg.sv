@@ -71,14 +71,14 @@ package bsl_axi_port_pkg;
 
   // Beat walk of one read piece, kept per read buffer slot
   typedef struct packed {
-    logic [AXI_ID_W-1:0] id;
-    logic [BLOCK_W-1:0]  start;
-    logic [2:0]          size;
-    logic                fixed;
-    logic [BLOCK_W-1:0]  beats_m1;
-    logic                len64;
-    logic                half;
-    logic                last;
+    logic [AXI_ID_W-1:0]  id;
+    logic [BLOCK_W-1:0]   start;
+    logic [2:0]           size;
+    logic                 fixed;
+    logic [AXI_LEN_W-1:0] beats_m1;
+    logic                 len64;
+    logic                 half;
+    logic                 last;
   } rjob_t;
 
   // A read burst answered with an error

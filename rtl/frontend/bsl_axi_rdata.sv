@@ -212,7 +212,7 @@ module bsl_axi_rdata
           start: i_alloc.start,
           size: i_alloc.size,
           fixed: i_alloc.fixed,
-          beats_m1: BLOCK_W'(i_alloc.beats_m1),
+          beats_m1: i_alloc.beats_m1,
           len64: i_alloc.len64,
           half: i_alloc.addr[0],
           last: i_alloc.last
@@ -257,9 +257,8 @@ module bsl_axi_rdata
   assign piece_ok = job_r.len64 ? (&slot_rows) :
                     job_r.half ? (&slot_rows[3:2]) : (&slot_rows[1:0]);
   assign job_end = job_last_r;
-  assign job_beats_m1 = job_error_r ? job_fault_r.beats_m1 : AXI_LEN_W'(job_r.beats_m1);
-  assign head_beats_m1 = order_head.error ? error_head.beats_m1 :
-                         AXI_LEN_W'(head_job.beats_m1);
+  assign job_beats_m1 = job_error_r ? job_fault_r.beats_m1 : job_r.beats_m1;
+  assign head_beats_m1 = order_head.error ? error_head.beats_m1 : head_job.beats_m1;
   assign credit = (32'(out_count) + 32'(mem_valid_r)) < R_OUT_DEPTH;
   assign issue = job_valid_r && credit && (job_error_r || (row_ok && (!job_end || piece_ok)));
   assign load = order_ready_r && (!job_valid_r || (issue && job_end));

@@ -5,7 +5,8 @@ module bsl_axi_split
   import bsl_axi_pkg::*;
   import bsl_axi_port_pkg::*;
 #(
-  parameter int NUM_CHANNELS = 1
+  parameter int NUM_CHANNELS = 1,
+  parameter bit READ = 1'b0
 ) (
   input  logic      i_clk,
   input  logic      i_rst_n,
@@ -39,6 +40,9 @@ module bsl_axi_split
   logic [6:0]               beat_bytes;
   logic [BLOCK_W-1:0]       offset_aligned;
   logic                     full_block;
+  logic                     read_incr;
+  logic                     read_fixed;
+  logic                     len64;
   logic [6:0]               span;
   logic [6:0]               piece_bytes;
   logic                     last_piece;
@@ -52,7 +56,11 @@ module bsl_axi_split
   assign offset_aligned = addr_r[BLOCK_W-1:0] & align_mask_r;
   assign error = (resp_r != RESP_OKAY);
 
-  // Size the piece in aligned bytes
+  // Size the piece in aligned bytes. A read takes the rest of its block in
+  // one INCR piece, and a FIXED read is one piece whose beat is replayed, so
+  // that no read burst needs more pieces than it touches blocks.
+  assign read_incr = READ && (burst_r == BURST_INCR);
+  assign read_fixed = READ && (burst_r == BURST_FIXED);
   assign full_block = (burst_r != BURST_FIXED) && (addr_r[BLOCK_W-1:0] == '0) &&
                       (remain_r >= BURST_BYTES_W'(64)) &&
                       (burst_r == BURST_INCR || wrap_mask_r >= 8'd63);
@@ -60,6 +68,8 @@ module bsl_axi_split
   always_comb begin
     if (burst_r == BURST_FIXED) begin
       span = beat_bytes;
+    end else if (read_incr) begin
+      span = 7'd64 - 7'(offset_aligned);
     end else if (full_block) begin
       span = 7'd64;
     end else if (burst_r == BURST_WRAP && wrap_mask_r < 8'd31) begin
@@ -70,7 +80,11 @@ module bsl_axi_split
   end
 
   assign piece_bytes = (remain_r < BURST_BYTES_W'(span)) ? 7'(remain_r) : span;
-  assign last_piece = error || (remain_r == BURST_BYTES_W'(piece_bytes));
+  assign last_piece = error || read_fixed || (remain_r == BURST_BYTES_W'(piece_bytes));
+
+  // A read piece that reaches into both halves of its block is 64 bytes
+  assign len64 = read_incr ? (!offset_aligned[5] && (7'(offset_aligned) + piece_bytes > 7'd32)) :
+                 full_block;
 
   // Step to the next piece
   assign step_sum = {addr_r[PAGE_W-1:BLOCK_W], offset_aligned} + PAGE_W'(piece_bytes);
@@ -91,13 +105,16 @@ module bsl_axi_split
     o_piece.error = error;
     o_piece.resp = resp_r;
     o_piece.id = id_r;
-    o_piece.len64 = full_block;
-    o_piece.addr = {addr_r[AXI_ADDR_W-1:BLOCK_W], full_block ? 1'b0 : addr_r[5]};
+    o_piece.len64 = len64;
+    o_piece.addr = {addr_r[AXI_ADDR_W-1:BLOCK_W], len64 ? 1'b0 : addr_r[5]};
     o_piece.chan = (NUM_CHANNELS > 1) && i_amap.two_channels && addr_bit(addr_r, i_amap.chan_pos);
     o_piece.start = addr_r[BLOCK_W-1:0];
     o_piece.size = size_r;
     o_piece.fixed = (burst_r == BURST_FIXED);
     o_piece.beats_m1 = error ? len_r : AXI_LEN_W'((8'(piece_bytes) >> size_r) - 8'd1);
+    if (read_fixed) begin
+      o_piece.beats_m1 = len_r;
+    end
     o_piece.first = first_r;
     o_piece.last = last_piece;
   end

@@ -184,6 +184,7 @@ module bsl_cmd_queue
     new_entry.rslot = piece.rslot;
     new_entry.half_full = piece.write ? piece.half_full & new_halves : '0;
     new_entry.fwd = fwd;
+    new_entry.urgent = piece.urgent;
     new_entry.wslot = fwd ? fwd_wslot : i_admit.wslot;
   end
 

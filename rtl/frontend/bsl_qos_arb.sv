@@ -190,6 +190,7 @@ module bsl_qos_arb
     admit_nxt = admit_r;
     if (any_take) begin
       admit_nxt.piece = take_piece;
+      admit_nxt.piece.urgent = |(take & urgent_r);
       admit_nxt.wslot = i_wdb_free_slot;
     end
     rt_space_nxt = space - COUNT_W'(any_take);

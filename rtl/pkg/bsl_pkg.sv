@@ -313,6 +313,7 @@ package bsl_pkg;
     logic [PIECE_ADDR_W-1:0] addr;
     logic [RSLOT_W-1:0]      rslot;
     logic [1:0]              half_full;
+    logic                    urgent;
   } piece_t;
 
   // A piece as admitted, with its write data slot
@@ -336,6 +337,7 @@ package bsl_pkg;
     logic [WSLOT_W-1:0]      wslot;
     logic [1:0]              half_full;
     logic                    fwd;
+    logic                    urgent;
   } q_entry_t;
 
   // Write data beat from a port

@@ -8,6 +8,7 @@ module tb_axi_port_env #(
 );
   import bsl_pkg::*;
   import bsl_axi_pkg::*;
+  import bsl_cfg_pkg::*;
 
   localparam int PORT_ID = AUDIO ? RT_PORT : 1;
   localparam int RD_SLOTS = AUDIO ? RT_RBUF_SLOTS : BE_RBUF_SLOTS;
@@ -42,6 +43,19 @@ module tb_axi_port_env #(
     logic [127:0]          data;
     logic [15:0]           strb;
   } exp_wbeat_t;
+
+  // A burst in flight for the completion statistics
+  typedef struct {
+    int                    cycle;
+    int                    bytes;
+  } exp_stat_t;
+
+  // An error event of a refused burst
+  typedef struct {
+    axi_resp_e             resp;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_ID_W-1:0]   id;
+  } exp_err_t;
 
   typedef struct {
     int                    ready_at;
@@ -89,6 +103,9 @@ module tb_axi_port_env #(
   logic     [NUM_CHANNELS-1:0][QIDX_W:0]   rt_space;
   logic     [NUM_CHANNELS-1:0]             audio_pending;
   logic     [NUM_CHANNELS-1:0]             audio_wake;
+  port_stat_t                              stat;
+  err_event_t                              err_decerr;
+  err_event_t                              err_slverr;
 
   bsl_axi_port #(
     .NUM_CHANNELS(NUM_CHANNELS),
@@ -122,7 +139,10 @@ module tb_axi_port_env #(
     .i_rret         (rret),
     .i_rt_space     (rt_space),
     .o_audio_pending(audio_pending),
-    .o_audio_wake   (audio_wake)
+    .o_audio_wake   (audio_wake),
+    .o_stat         (stat),
+    .o_err_decerr   (err_decerr),
+    .o_err_slverr   (err_slverr)
   );
 
   // Settings from plusargs
@@ -173,6 +193,14 @@ module tb_axi_port_env #(
   int            b_count = 0;
   int            rready_hold = 0;
   bit            in_reset = 1'b1;
+  exp_stat_t     rd_stat_q[$];
+  exp_stat_t     wr_stat_q[$];
+  exp_err_t      rd_err_q[$];
+  exp_err_t      wr_err_q[$];
+  int            stats_seen = 0;
+  int            events_seen = 0;
+  int            refused = 0;
+  int            saturated = 0;
 
   // Queue model for the real-time port
   int            q_free[NUM_CHANNELS];
@@ -224,6 +252,24 @@ module tb_axi_port_env #(
     return RESP_OKAY;
   endfunction
 
+  // Statistics and error event of an accepted burst
+  function automatic exp_stat_t stat_of(axi_ax_t ax);
+    exp_stat_t e;
+    longint unsigned bytes;
+    bytes = (longint'(ax.len) + 1) << ax.size;
+    e.cycle = cycle;
+    e.bytes = (bytes > 8191) ? 8191 : int'(bytes);
+    return e;
+  endfunction
+
+  function automatic exp_err_t err_of(axi_ax_t ax, axi_resp_e resp);
+    exp_err_t e;
+    e.resp = resp;
+    e.addr = (ax.burst == BURST_WRAP) ? ax.addr & ~AXI_ADDR_W'((1 << ax.size) - 1) : ax.addr;
+    e.id = ax.id;
+    return e;
+  endfunction
+
   // Address of every beat
   function automatic void beat_addresses(axi_ax_t ax, ref longint unsigned addrs[$]);
     longint unsigned bytes;
@@ -266,6 +312,14 @@ module tb_axi_port_env #(
     pieces.delete();
     beat_addresses(ax, addrs);
     seg_first = 0;
+
+    // A FIXED read reads its one address once
+    if (!write && ax.burst == BURST_FIXED) begin
+      add_piece(ax, beats, write, addrs, 0, 0, addrs[0] / 32, 1'b0, 0, 3, pieces);
+      pieces[0].burst_pieces = 1;
+      return;
+    end
+
     for (int i = 0; i <= addrs.size(); i++) begin
       bit cut;
       if (i == addrs.size()) begin
@@ -281,7 +335,8 @@ module tb_axi_port_env #(
         longint unsigned hi;
         lo = addrs[seg_first];
         hi = (addrs[i-1] & ~(bytes - 1)) + bytes - 1;
-        if (lo % 64 == 0 && hi % 64 == 63) begin
+        if ((lo % 64 == 0 && hi % 64 == 63) ||
+            (!write && ax.burst == BURST_INCR && (lo / 32) % 2 == 0 && (hi / 32) % 2 == 1)) begin
           add_piece(ax, beats, write, addrs, seg_first, i - 1, lo / 64 * 2, 1'b1, 0, 3,
                     pieces);
         end else begin
@@ -461,6 +516,8 @@ module tb_axi_port_env #(
       if (b_valid && b_ready) begin
         check_b();
       end
+      check_stat();
+      check_events();
       check_pieces();
       check_wbeat();
       check_audio();
@@ -481,6 +538,11 @@ module tb_axi_port_env #(
     if (verbose) begin
       $display("%0d: AR id %0d addr %h len %0d size %0d burst %0d resp %0d", cycle, ax.id,
                ax.addr, ax.len, ax.size, ax.burst, resp);
+    end
+    rd_stat_q.push_back(stat_of(ax));
+    if (resp != RESP_OKAY) begin
+      rd_err_q.push_back(err_of(ax, resp));
+      refused++;
     end
     beat_addresses(ax, addrs);
     for (int i = 0; i <= int'(ax.len); i++) begin
@@ -511,6 +573,11 @@ module tb_axi_port_env #(
       $display("%0d: AW id %0d addr %h len %0d size %0d burst %0d resp %0d", cycle, ax.id,
                ax.addr, ax.len, ax.size, ax.burst, resp);
     end
+    wr_stat_q.push_back(stat_of(ax));
+    if (resp != RESP_OKAY) begin
+      wr_err_q.push_back(err_of(ax, resp));
+      refused++;
+    end
     e.id = ax.id;
     e.resp = resp;
     e.last = 1'b1;
@@ -530,6 +597,67 @@ module tb_axi_port_env #(
     wr_stream_end[write_bursts] = 0;
     write_bursts++;
     void'(aw_data.pop_front());
+  endtask
+
+  // Latency of a burst completing now, saturated at 16 bits
+  function automatic int latency_of(exp_stat_t e);
+    return (cycle - e.cycle > 65535) ? 65535 : cycle - e.cycle;
+  endfunction
+
+  // Completion of each burst, with its latency and bytes
+  task automatic check_stat();
+    bit        rd_end;
+    bit        wr_end;
+    exp_stat_t e;
+    rd_end = r_valid && r_ready && r.last;
+    wr_end = b_valid && b_ready;
+    if (stat.rd_done !== rd_end || stat.wr_done !== wr_end) begin
+      fail_check($sformatf("stat done %0b %0b, expected %0b %0b", stat.rd_done, stat.wr_done,
+                           rd_end, wr_end));
+    end
+    if (rd_end && rd_stat_q.size() > 0) begin
+      e = rd_stat_q.pop_front();
+      stats_seen++;
+      if (int'(stat.rd_latency) != latency_of(e) || int'(stat.rd_bytes) != e.bytes) begin
+        fail_check($sformatf("read stat latency %0d bytes %0d, expected %0d %0d",
+                             stat.rd_latency, stat.rd_bytes, latency_of(e), e.bytes));
+      end
+      if (latency_of(e) == 65535) saturated++;
+    end
+    if (wr_end && wr_stat_q.size() > 0) begin
+      e = wr_stat_q.pop_front();
+      stats_seen++;
+      if (int'(stat.wr_latency) != latency_of(e) || int'(stat.wr_bytes) != e.bytes) begin
+        fail_check($sformatf("write stat latency %0d bytes %0d, expected %0d %0d",
+                             stat.wr_latency, stat.wr_bytes, latency_of(e), e.bytes));
+      end
+    end
+  endtask
+
+  // Error events, in request order per direction
+  task automatic check_events();
+    err_event_t ev;
+    axi_resp_e  resp;
+    if (err_decerr.valid && err_slverr.valid) begin
+      fail_check("two error events in one cycle");
+    end
+    if (!err_decerr.valid && !err_slverr.valid) return;
+    ev = err_decerr.valid ? err_decerr : err_slverr;
+    resp = err_decerr.valid ? RESP_DECERR : RESP_SLVERR;
+    events_seen++;
+    if (int'(ev.port) != PORT_ID || ev.info[7:AXI_ID_W] != '0) begin
+      fail_check("error event port or info wrong");
+    end
+    if (rd_err_q.size() > 0 && rd_err_q[0].resp == resp && rd_err_q[0].addr == ev.addr &&
+        rd_err_q[0].id == ev.info[AXI_ID_W-1:0]) begin
+      void'(rd_err_q.pop_front());
+    end else if (wr_err_q.size() > 0 && wr_err_q[0].resp == resp && wr_err_q[0].addr == ev.addr &&
+                 wr_err_q[0].id == ev.info[AXI_ID_W-1:0]) begin
+      void'(wr_err_q.pop_front());
+    end else begin
+      fail_check($sformatf("unexpected error event resp %0d addr %h id %0d", resp, ev.addr,
+                           ev.info));
+    end
   endtask
 
   task automatic check_r();
@@ -775,6 +903,10 @@ module tb_axi_port_env #(
     exp_wbeat.delete();
     wr_taken.delete();
     wr_stream_end.delete();
+    rd_stat_q.delete();
+    wr_stat_q.delete();
+    rd_err_q.delete();
+    wr_err_q.delete();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       exp_rd[c].delete();
       ret_q[c].delete();
@@ -797,7 +929,8 @@ module tb_axi_port_env #(
     bit done;
     done = ar_todo.size() == 0 && aw_todo.size() == 0 && w_todo.size() == 0 &&
            exp_r.size() == 0 && exp_b.size() == 0 && exp_wr.size() == 0 &&
-           exp_wbeat.size() == 0;
+           exp_wbeat.size() == 0 && rd_stat_q.size() == 0 && wr_stat_q.size() == 0 &&
+           rd_err_q.size() == 0 && wr_err_q.size() == 0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       done &= (exp_rd[c].size() == 0) && (ret_q[c].size() == 0);
     end
@@ -897,6 +1030,24 @@ module tb_axi_port_env #(
         send_random(60, 1'b0);
         wait_done(100000);
       end
+      "fail": begin
+        int refused_before;
+        send_random(num_bursts, 1'b1);
+        repeat ($urandom_range(300, 1500)) @(posedge i_clk);
+        @(negedge i_clk);
+        fail = 1'b1;
+        refused_before = refused;
+        $display("%s: port failed at cycle %0d with %0d reads and %0d writes outstanding",
+                 test_name, cycle, rd_stat_q.size() + ar_todo.size(),
+                 wr_stat_q.size() + aw_todo.size());
+        send_random(num_bursts / 2, 1'b0);
+        wait_done(400000);
+        $display("%s: %0d bursts refused since the failure", test_name, refused - refused_before);
+        @(negedge i_clk);
+        fail = 1'b0;
+        send_random(60, 1'b0);
+        wait_done(100000);
+      end
       "audio": begin
         send_random(num_bursts, 1'b0);
         wait_done(400000);
@@ -906,6 +1057,17 @@ module tb_axi_port_env #(
       end
       "stream": begin
         measure_stream();
+      end
+      "stat_wrap": begin
+        rready_hold = 66000;
+        send_random(8, 1'b0);
+        wait_done(200000);
+        $display("%s: %0d read latencies saturated", test_name, saturated);
+        if (saturated == 0) fail_check("no read latency saturated");
+        while (cycle < 132000) begin
+          send_random(40, 1'b0);
+          wait_done(100000);
+        end
       end
       "reset": begin
         send_random(num_bursts / 2, 1'b0);
@@ -979,6 +1141,22 @@ module tb_axi_port_env #(
       ax.size = 3'd4;
       ax.addr[11:0] = '0;
       ax.len = AXI_LEN_W'(8 * $urandom_range(1, 8) - 1);
+
+      // Mix in the largest reads: FIXED of 256 beats, and INCR of a whole
+      // page from an unaligned start or from its first byte
+      case (i % 8)
+        1: begin
+          ax.burst = BURST_FIXED;
+          ax.addr[11:0] = 12'($urandom);
+          ax.len = 8'd255;
+        end
+        3: begin
+          ax.addr[11:0] = 12'($urandom_range(1, 15));
+          ax.len = 8'd255;
+        end
+        5: ax.len = 8'd255;
+        default: ;
+      endcase
       queue_read(ax);
     end
     repeat (3000) @(posedge i_clk);
@@ -1036,6 +1214,8 @@ module tb_axi_port_env #(
     end
     $display("%s: %0d pieces, %0d R beats, %0d B, audio waits %0d", test_name, pieces_taken,
              r_beats, b_count, audio_waits);
+    $display("%s: %0d completions and %0d error events checked", test_name, stats_seen,
+             events_seen);
     $display("PASS %s", test_name);
     $finish;
   end

@@ -207,7 +207,8 @@ module tb_cmd_queue;
       if (new_entry[d].col !== col) fail($sformatf("col %h, expected %h", new_entry[d].col, col));
       if (new_entry[d].write !== p.write || new_entry[d].len64 !== p.len64
           || new_entry[d].audio !== p.audio || new_entry[d].port !== p.port
-          || new_entry[d].addr !== p.addr || new_entry[d].rslot !== p.rslot) begin
+          || new_entry[d].addr !== p.addr || new_entry[d].rslot !== p.rslot
+          || new_entry[d].urgent !== p.urgent) begin
         fail("piece fields not carried");
       end
       if (new_entry[d].half_full !== (p.write ? p.half_full & halves_of(p) : 2'b00))
@@ -323,6 +324,7 @@ module tb_cmd_queue;
     p.audio = audio;
     p.port = audio ? PORT_W'(RT_PORT) : PORT_W'(1 + $urandom_range(MAX_PORTS - 2));
     p.rslot = RSLOT_W'($urandom);
+    p.urgent = !audio && ($urandom_range(3) == 0);
     return p;
   endfunction
 

@@ -77,6 +77,7 @@ module tb_qos_arb #(
   int     beat_index    [NUM_PORTS];
   int     beat_slot     [NUM_PORTS];
   int     audio_count;
+  int     wait_run      [NUM_PORTS];
 
   // Queue and write data buffer models
   int     occupancy;
@@ -107,6 +108,7 @@ module tb_qos_arb #(
   int     run_length;
   int     max_run       [NUM_PORTS];
   longint takes;
+  longint urgent_admits;
   int     errors;
 
   function automatic piece_t random_piece(int port);
@@ -149,6 +151,7 @@ module tb_qos_arb #(
       beat_slot[p] = 0;
       wbeat_valid[p] = 1'b0;
       open_wait[p] = 0;
+      wait_run[p] = 0;
     end
     for (int s = 0; s < WDB_SLOTS; s++) begin
       slot_busy[s] = 1'b0;
@@ -200,7 +203,11 @@ module tb_qos_arb #(
       fail($sformatf("admit_valid %0b after take %0b", admit_valid, take_seen));
     end else if (take_seen) begin
       if (admit.piece !== take_piece_seen) begin
-        fail("admitted piece differs from the taken head");
+        fail($sformatf("admitted piece differs from the taken head (urgent %0b, expected %0b)",
+                       admit.piece.urgent, take_piece_seen.urgent));
+      end
+      if (admit.piece.urgent) begin
+        urgent_admits++;
       end
       if (take_piece_seen.write && admit.wslot !== WSLOT_W'(take_slot_seen)) begin
         fail("admitted write carries the wrong slot");
@@ -322,6 +329,18 @@ module tb_qos_arb #(
     winner_seen = winner;
     take_seen = (winner >= 0);
     take_piece_seen = (winner >= 0) ? piece[winner] : '0;
+
+    // Mark a head urgent once it has waited the starvation limit
+    if (winner > 0) begin
+      take_piece_seen.urgent = (wait_run[winner] >= int'(cfg.starve_limit));
+    end
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      if (piece_valid[p] && !piece_take[p]) begin
+        wait_run[p] = (wait_run[p] < 1023) ? wait_run[p] + 1 : wait_run[p];
+      end else begin
+        wait_run[p] = 0;
+      end
+    end
     take_slot_seen = int'(wdb_free_slot);
     space_seen = space - (take_seen ? 1 : 0);
     beat_seen = 1'b0;
@@ -491,6 +510,7 @@ module tb_qos_arb #(
     audio_pending = 1'b0;
     errors = 0;
     takes = 0;
+    urgent_admits = 0;
     run_port = -1;
     for (int p = 0; p < NUM_PORTS; p++) begin
       grants[p] = 0;
@@ -575,6 +595,7 @@ module tb_qos_arb #(
         $display("  port %0d: %0d grants, longest open wait %0d (bound %0d)", p, grants[p],
                  max_open_wait[p], int'(cfg.starve_limit) + STARVE_SLACK);
       end
+      $display("  %0d admissions marked urgent", urgent_admits);
     end
 
     if (errors != 0) begin

@@ -9,6 +9,7 @@ module tb_sched
 
   localparam int NUM_BLOCKS = 64;
   localparam int PIPE = DECISION_TO_DFI;
+  localparam int FWD_READY_BEATS = 4;
 
   // A piece as the queue model admits it
   typedef struct {
@@ -29,6 +30,8 @@ module tb_sched
     maint_prio_e maint_prio;
     bit       pair;
     bit       ppd;
+    bit       urgent;
+    bit       watch;
   } piece_s;
 
   // Two commands that must share one cycle
@@ -143,6 +146,10 @@ module tb_sched
   string  timing_name;
   int     cycles;
   int     watchdog;
+  int     urgent_bound;
+  int     read_bound;
+  bit     fwd_throttle;
+  int     urgent_pct;
   int     admit_pct;
   int     write_pct;
   int     audio_pct;
@@ -244,6 +251,12 @@ module tb_sched
   int        fwd_bound;
   int        fwd_done;
   longint    fwd_longest;
+  longint    urgent_longest;
+  longint    read_longest;
+  bit        chosen_watch;
+  bit        new_watch;
+  bit        qm_watch[QUEUE_DEPTH];
+  int        urgent_done;
 
   function automatic void fail(string msg);
     errors++;
@@ -327,6 +340,7 @@ module tb_sched
     e.col = COL_W'(blk_col[p.block] + ((!p.len64 && p.half) ? 16 : 0));
     e.rslot = RSLOT_W'($urandom);
     e.half_full = p.write ? p.half_full : 2'b00;
+    e.urgent = !p.audio && p.urgent;
     halves = p.len64 ? 2'b11 : (p.half ? 2'b10 : 2'b01);
     if (!p.write) begin
       bit fwd;
@@ -379,6 +393,8 @@ module tb_sched
     p.maint = 1'b0;
     p.pair = 1'b0;
     p.ppd = 1'b0;
+    p.urgent = ($urandom_range(0, 99) < urgent_pct);
+    p.watch = 1'b0;
     return p;
   endfunction
 
@@ -825,6 +841,15 @@ module tb_sched
       end
     end
     if (retiring >= 0) begin
+      longint waited;
+      waited = cycle - qm_since[retiring];
+      if (qm_entry[retiring].urgent) begin
+        urgent_done++;
+        if (waited > urgent_longest) urgent_longest = waited;
+      end
+      if (qm_watch[retiring] && waited > read_longest) begin
+        read_longest = waited;
+      end
       qm_valid[retiring] = 1'b0;
       retired++;
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
@@ -863,6 +888,7 @@ module tb_sched
       qm_block[n] = int'(new_entry.addr >> 1);
       qm_halves[n] = halves;
       qm_since[n] = cycle;
+      qm_watch[n] = new_watch;
       qm_half_sent[n] = 1'b0;
       admitted++;
       if (new_entry.write) begin
@@ -1000,6 +1026,7 @@ module tb_sched
     idx = 0;
     entry = '0;
     have = 1'b0;
+    chosen_watch = 1'b0;
     n = free_entry();
     if (n < 0 || !traffic_on) return;
     if (script_mode) begin
@@ -1033,6 +1060,7 @@ module tb_sched
     end
     valid = 1'b1;
     idx = n;
+    chosen_watch = p.watch;
   endtask
 
   // Hold reads behind a forward and track return cycles
@@ -1132,6 +1160,17 @@ module tb_sched
 
   // Progress, watchdog and the end of the run
   task automatic check_watchdog();
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (qm_valid[e] && urgent_bound > 0 && qm_entry[e].urgent
+          && cycle - qm_since[e] == urgent_bound + 1) begin
+        fail($sformatf("urgent entry %0d waited more than %0d cycles", e, urgent_bound));
+        if ($test$plusargs("debug")) dump_state();
+      end
+      if (qm_valid[e] && read_bound > 0 && qm_watch[e] && cycle - qm_since[e] == read_bound + 1) begin
+        fail($sformatf("watched entry %0d waited more than %0d cycles", e, read_bound));
+        if ($test$plusargs("debug")) dump_state();
+      end
+    end
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       if (qm_valid[e] && cycle - qm_since[e] > watchdog) begin
         fail($sformatf("entry %0d waited more than %0d cycles", e, watchdog));
@@ -1248,6 +1287,7 @@ module tb_sched
     new_valid <= valid;
     new_idx <= QIDX_W'(idx);
     new_entry <= entry;
+    new_watch <= chosen_watch;
     if (valid) $display("%s: admission in the first cycle after reset", test_name);
   endtask
 
@@ -1272,6 +1312,8 @@ module tb_sched
     p.maint = 1'b0;
     p.pair = 1'b0;
     p.ppd = 1'b0;
+    p.urgent = 1'b0;
+    p.watch = 1'b0;
     script.push_back(p);
   endtask
 
@@ -1287,6 +1329,8 @@ module tb_sched
     p.half_full = 2'b00;
     p.pair = 1'b0;
     p.ppd = 1'b0;
+    p.urgent = 1'b0;
+    p.watch = 1'b0;
     p.gap = gap;
     p.action = 1'b1;
     p.hold = hold;
@@ -1596,6 +1640,46 @@ module tb_sched
           if (i % 5 == 2 && i % 40 > 3) add(0, (i % 10) < 5, 0, 2, (i % 20) < 10, 2'b00, 0);
         end
       end
+      // Writes of a port that the arbiter found urgent, among unbroken audio
+      // and best-effort reads that keep the channel in a read group
+      "urgent": begin
+        cfg.wr_high_wm = 4'd15;
+        set_block(0, 0, 0, 7, 0);
+        set_block(1, 0, 0, 7, 64);
+        set_block(2, 0, 1, 3, 0);
+        set_block(3, 0, 2, 5, 0);
+        for (int i = 0; i < 400; i++) begin
+          add(0, 1, (i % 4) == 1, i % 2, 0, 2'b00, 0);
+          if (i % 50 == 10) begin
+            add(1, 1, 0, 2, 0, 2'b11, 0);
+            script[script.size() - 1].urgent = 1'b1;
+          end
+          if (i % 50 == 30) begin
+            add(1, 1, 0, 3, 0, 2'b01, 0);
+            script[script.size() - 1].urgent = 1'b1;
+          end
+        end
+      end
+      // A best-effort DRAM read among an unbroken stream of forwarded reads.
+      // Its bank holds the row of the previous round open, so the stream
+      // starts before the read is ready. The waiting read keeps the channel in a read group, so the
+      // write that the stream forwards from stays queued until it ages.
+      "fwd_stream": begin
+        cfg.wr_high_wm = 4'd15;
+        cfg.page_idle = 8'd255;
+        set_block(0, 0, 0, 7, 0);
+        set_block(1, 0, 0, 7, 64);
+        for (int k = 0; k < 8; k++) begin
+          set_block(3 + k, 0, 2, 5 + k, 0);
+          add(0, 1, 0, 3 + k, 0, 2'b00, 80);
+          script[script.size() - 1].watch = 1'b1;
+          add(1, 1, 0, 0, 0, 2'b11, 0);
+          add(1, 1, 0, 1, 0, 2'b11, 0);
+          for (int i = 0; i < 96; i++) begin
+            add(0, 0, 0, (i / 2) % 2, i % 2, 2'b00, 1);
+          end
+        end
+      end
       // A maintenance PRE and a queue PRE of another bank of one rank, both
       // legal in one cycle, in either priority order
       "ppd_pair": begin
@@ -1699,6 +1783,10 @@ module tb_sched
     if (!$value$plusargs("require=%s", require)) require = "";
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("fwd_bound=%d", fwd_bound)) fwd_bound = 0;
+    if (!$value$plusargs("urgent_bound=%d", urgent_bound)) urgent_bound = 0;
+    if (!$value$plusargs("read_bound=%d", read_bound)) read_bound = 0;
+    if (!$value$plusargs("urgent=%d", urgent_pct)) urgent_pct = 0;
+    fwd_throttle = $test$plusargs("fwd_throttle");
     maint_on = $test$plusargs("maint");
     cfg = CTRL_CFG_DEFAULT;
     if ($value$plusargs("high=%d", value)) cfg.wr_high_wm = 4'(value);
@@ -1853,6 +1941,9 @@ module tb_sched
     clear_return_model();
     fwd_done = 0;
     fwd_longest = 0;
+    urgent_done = 0;
+    urgent_longest = 0;
+    read_longest = 0;
     traffic_on = 1'b0;
     draining = 1'b0;
     drain_start = 0;
@@ -1925,6 +2016,7 @@ module tb_sched
       new_valid <= next_valid;
       new_idx <= QIDX_W'(next_idx);
       new_entry <= next_entry;
+      new_watch <= chosen_watch;
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
         q_valid[e] <= qm_valid[e];
         q_entry[e] <= qm_entry[e];
@@ -1941,7 +2033,9 @@ module tb_sched
       end
       if ($urandom_range(0, 99) < inflight_pct) inflight_full <= !inflight_full;
       else if (inflight_full && $urandom_range(0, 3) == 0) inflight_full <= 1'b0;
-      fwd_ready <= ($urandom_range(0, 99) < fwd_pct);
+      // Throttle forwards as the datapath does, by the beats still to return
+      fwd_ready <= ($urandom_range(0, 99) < fwd_pct)
+          && (!fwd_throttle || rm_beat_ready.size() <= FWD_READY_BEATS);
       hold_queue <= hold_next;
       for (int m = 0; m < NUM_MAINT; m++) maint_req[m] <= mm_req[m];
       for (int r = 0; r < MAX_RANKS; r++) rank_awake[r] <= awake_model[r];
@@ -1961,6 +2055,9 @@ module tb_sched
     $display("%s: %0d candidates checked beside the cycle's decision", test_name, missed_checked);
     $display("%s: %0d forwards returned, longest %0d cycles from decision to last beat", test_name,
              fwd_done, fwd_longest);
+    $display("%s: %0d urgent entries done, longest wait %0d cycles", test_name, urgent_done,
+             urgent_longest);
+    $display("%s: longest wait of a watched entry %0d cycles", test_name, read_longest);
     if (fwd_bound > 0 && rm_beat_start.size() > 0) fail("forward beats left on the return path");
     $display("%s: %0d admitted, %0d retired, %0d commands, %0d errors", test_name, admitted, retired,
              issued, errors);
