@@ -118,11 +118,60 @@ the DFI buses add ``[phase]``.
      - 1
      - level interrupt
 
-The power-up sequencing, training, PHY window, refresh, power-state and
-operating-point switch units are not built yet. Until they are, the
-controller drives ``o_dram_reset_n`` high, keeps every PHY and clock-generator
-request low, never acknowledges a PHY request, and expects the DRAM to be
-initialized and idle when its reset ends.
+Handshakes
+----------
+
+Every handshake below is level-based: a request stays high until its
+acknowledge rises, falls after it, and the acknowledge then falls. A request
+is never withdrawn before its acknowledge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - handshake
+     - sequence
+   * - clock generator
+     - ``o_clkgen_req`` rises with ``o_clkgen_point`` set to the target
+       point. The generator holds ``i_clk`` high across its divider change
+       and raises ``i_clkgen_ack``. The controller drops the request and
+       the generator drops the acknowledge. No command is driven on
+       ``o_dfi_cmd`` in the cycle after a cycle with the request or the
+       acknowledge high.
+   * - PHY frequency and initialization
+     - ``o_phy_freq`` changes only together with the rise of
+       ``o_phy_init_start``. The PHY drops ``i_phy_init_complete`` while it
+       relocks and raises it again. The controller holds
+       ``o_phy_init_start`` until it has seen ``i_phy_init_complete`` fall
+       and rise, and sends no command meanwhile.
+   * - training
+     - ``o_phy_train_req`` rises with ``o_phy_train_step``. The PHY raises
+       ``i_phy_train_done``, with ``i_phy_train_fail`` if the step failed.
+       The controller drops the request and the PHY drops both.
+   * - PHY update and PHY master
+     - The PHY raises ``i_phyupd_req`` or ``i_phymstr_req`` and holds it for
+       the whole window. The controller acknowledges once no data is in
+       flight (and, for a PHY master, every bank is closed) and holds the
+       acknowledge until the request falls.
+   * - controller update
+     - The controller raises ``o_ctrlupd_req`` once no data is in flight,
+       holds it for the programmed window length, and drops it. The PHY
+       acknowledges while it uses the window.
+
+After every controller reset, the controller first takes the clock
+generator and the PHY to operating point 0 by these handshakes, whatever
+point they were left at, and sends no DRAM command before that. It holds
+``o_dram_reset_n`` low until firmware starts initialization (INIT_CTRL),
+and then runs the power-up sequence: DRAM reset for the programmed time,
+CKE after the programmed wait, signalled by one PDX with the chip select of
+every rank, the first command after the next programmed wait, the PHY
+initialization handshake, the firmware's MRW table to every rank at once,
+ZQ start and latch on each rank in turn, and each enabled training step.
+The ports accept requests meanwhile and hold them until initialization
+completes. A failed training step, a handshake that outlasts the programmed
+timeout or a rising ``i_phy_error`` stops initialization, sets the error
+status and the interrupt, and every request whose address handshake comes
+later is answered with SLVERR without a DRAM access. Firmware recovers with
+a controller reset and a new initialization.
 
 Resets
 ------
@@ -158,6 +207,11 @@ normal access and answered OKAY. Read data of a narrow transfer is returned
 as the whole 128-bit row that holds the beat's address, so the requested
 bytes sit on their usual byte lanes.
 
+A read of both 32-byte halves of a 64-byte block reads the whole block once.
+A FIXED read reads its 16-byte row once and returns it on every beat. A
+port holds up to 32 read bursts and 32 write bursts outstanding, and keeps
+AR or AW ready low while it has 32 of that direction.
+
 Responses
 ~~~~~~~~~
 
@@ -174,7 +228,8 @@ Responses
        type, or INCR burst crossing a 4 KB boundary
      - SLVERR on every R beat, or one SLVERR B
      - none
-   * - any request after a training failure or PHY error
+   * - a request whose address handshake comes after a training failure,
+       an initialization timeout or a PHY error
      - SLVERR
      - none
    * - every other request

@@ -332,29 +332,124 @@ per cycle. FWD beats use the same return path. MRR data goes to ``o_mrr``.
 Maintenance
 -----------
 
-Refresh, power, the operating-point switch and initialization request
-commands through ``i_maint_req``, one request per source, each held until
-``o_maint_ack`` pulses in its decision cycle. The scheduler precharges what
-the request needs (a bank for REFPB, the rank for REFAB, SRE, PDE, MRW, MRR
-and ZQ) and places the request by its priority (``maint_prio_e``).
-``i_hold_queue`` stops every queue command while maintenance commands go on.
+Four units keep the DRAM alive and change its state: ``bsl_refresh`` and
+``bsl_power`` in every channel, and ``bsl_freq`` and ``bsl_init`` once for
+the controller. Their own pages in ``doc/units`` give their internals. This
+section gives what passes between them and the rest of the channel.
 
-The refresh, power, switch and initialization units are not built yet. The
-rules below bind them, and each has a case in the test plan.
+Requests and classes
+~~~~~~~~~~~~~~~~~~~~
 
-* Refreshes that the switch unit asks for, to bring the debt below the
-  switch threshold, carry ``MPRI_DRAIN``. They rank above every best-effort
+Each unit requests commands through ``i_maint_req`` of the scheduler, one
+request per source and channel (``MAINT_REFRESH``, ``MAINT_POWER``,
+``MAINT_FREQ`` and ``MAINT_INIT``). A request is held until ``o_maint_ack``
+pulses in its decision cycle. A source may replace a request that has not
+been acknowledged by one of a higher class. The scheduler first closes what
+the request needs (the bank for REFPB, the rank for REFAB, SRE, PDE, MRW,
+MRR and ZQ) and acknowledges only the requested command, never the closing
+PRE or PREA. MRW and SRX with several chip selects go to all of those ranks
+at once, and every other command goes to the lowest rank named.
+
+The class of a request (``maint_prio_e``) places it among the queue's
+candidates. From the lowest:
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - used for
+     - rule
+   * - ``MPRI_ENTRY``
+     - power-down and self-refresh entry
+     - below every queue entry
+   * - ``MPRI_BACKGROUND``
+     - ZQ, temperature MRR, refresh pulled in
+     - below best-effort work, closes no bank with queued work
+   * - ``MPRI_POSTPONED``
+     - refresh owed but not at its limit
+     - below best-effort work, never on the audio entry's rank (REFAB) or
+       bank (REFPB)
+   * - ``MPRI_DRAIN``
+     - refresh paid before a switch or a PHY window, and ZQ or MRR past
+       their programmed wait
+     - above best-effort work, below audio, may close a bank with queued hits
+   * - ``MPRI_EXIT``
+     - power-down and self-refresh exit
+     - above best-effort work, below audio
+   * - ``MPRI_LIMIT``
+     - refresh at its postponement limit
+     - above audio
+   * - ``MPRI_WINDOW``, ``MPRI_HOLD``
+     - initialization, switch and PHY window commands
+     - above everything, issued while the queue is held
+
+``i_hold_queue`` stops every queue command and leaves maintenance requests
+running. The arbiter stops admission while the switch holds it and until
+initialization completes, and the ports keep accepting requests into their
+buffers meanwhile.
+
+Reference time
+~~~~~~~~~~~~~~
+
+Every timer of these units counts reference ticks, the number of 24.576 MHz
+ticks that ``bsl_reftime`` reports for each controller cycle, except the
+power-down idle timer, the switch's MRW waits and the PHY window lengths,
+which count controller cycles. Reference ticks keep coming from the fallback
+count while the reference domain is in reset, so no interval stops.
+
+Refresh and power
+~~~~~~~~~~~~~~~~~
+
+``bsl_refresh`` keeps the debt of every rank and places refresh, MR4 polling
+and ZQ calibration by the classes above. ``bsl_power`` owns the power state
+of every rank and is the only source of PDE, PDX, SRE and SRX. The two
+exchange:
+
+* ``o_rank_sr``, the ranks in self-refresh, whose debt holds,
+* ``o_srx``, a pulse for each rank whose SRX was decided, after which the
+  rank owes one REFAB, or eight REFPB that cover every bank, before it may
+  enter self-refresh again (``o_round_done``, ``o_sr_want``),
+* ``o_wake``, the ranks that a due command needs out of power-down.
+
+Any maintenance request of the switch or initialization unit that names a
+rank also wakes it. ``bsl_power`` tells the scheduler which ranks take
+commands (``i_rank_awake``).
+
+Switch and initialization
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bsl_freq`` asks every channel's refresh unit to pay its debt down to the
+switch threshold (``i_pay_switch``, class ``MPRI_DRAIN``) while traffic still
+runs, then holds admission, waits until every queue, write data buffer and
+in-flight read is empty, holds the queues, precharges every rank and, if the
+target point's table entry says so, puts every rank into self-refresh through
+``bsl_power``. From then until traffic resumes, refresh and power requests
+are paused (``i_maint_enable`` low), and debt keeps growing for ranks that
+are not in self-refresh. The unit then runs the clock-generator and PHY
+handshakes, swaps the timing bank, exits self-refresh on every rank at once,
+plays the target point's MRW table and releases traffic. A PHY master window
+that arrives during a switch is granted between the drain and the clock
+request (``o_quiet``, ``i_window_busy``), so it counts in the blackout.
+
+``bsl_init`` runs after every controller reset. It asks ``bsl_freq`` to take
+the clock generator and the PHY to the boot point (``o_boot_req``), waits
+for firmware's start, and then runs the power-up sequence, the MRW table,
+ZQ calibration and the training steps. CKE rises with one PDX to every rank
+of a channel, which ``bsl_power`` issues at its request. Refresh and power
+start when initialization completes. For a PHY update window it first asks
+refresh to pay the debt above the window threshold (``i_pay_window``, class
+``MPRI_DRAIN``), so audio entries keep issuing, and holds the queue only
+after that.
+
+The rules that these units keep are:
+
+* Refreshes paid for a switch or a PHY window rank above every best-effort
   entry and below audio, and they may close a bank that has queued hits, so
   a stream of row hits cannot hold a switch off.
-* Before a PHY update window is granted, the refresh debt above the window
-  threshold is paid while traffic still runs, at a priority below audio.
-  Audio entries keep issuing until the grant, and only then is the queue
-  held.
 * A PHY master window is granted for at most a programmed length. Inside a
-  switch it is placed after the drain and counted in the blackout (at most
-  0.3 us). Outside a switch it is held to the update-window length of the
-  audio budget (20 cycles at 320 MHz). A window that overruns raises the PHY
-  error.
+  switch it is placed after the drain and counted in the blackout. Outside a
+  switch it is deferred for up to a programmed time, waiting for a switch,
+  and then runs alone. A window that overruns raises an error.
 * After every controller reset, initialization takes the clock generator and
   the PHY to the boot point by their handshakes before it sends any DRAM
   command, because they may still run at the point in force before the
@@ -363,3 +458,5 @@ rules below bind them, and each has a case in the test plan.
   one all-bank refresh, or eight per-bank refreshes that cover every bank,
   have issued since the rank's last self-refresh exit. This covers the
   refresh that the device may lose at the exit.
+* No command is issued while the controller clock is stretched, from the
+  clock-generator request to its acknowledge.

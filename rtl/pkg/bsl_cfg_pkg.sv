@@ -38,11 +38,11 @@ package bsl_cfg_pkg;
   } refresh_cfg_t;
 
   // tREFI 3.904 us over eight units is 11.99 reference ticks, taken down to
-  // 192 sixteenths of a tick so that rounding gives more refresh
+  // 191 sixteenths of a tick so that rounding gives more refresh
   localparam refresh_cfg_t REFRESH_CFG_DEFAULT = '{
     enable:           1'b1,
     per_bank:         1'b1,
-    refi_unit:        16'd192,
+    refi_unit:        16'd191,
     postpone_limit:   7'd32,
     pullin_limit:     7'd32,
     temp_enable:      1'b1,

@@ -475,4 +475,24 @@ module bsl_top
     err[ERR_WINDOW] = init_err_window;
   end
 
+`ifndef SYNTHESIS
+  // Assertions
+  function automatic logic dfi_idle(dfi_cmd_t [NUM_CHANNELS-1:0][NUM_PHASES-1:0] cmds);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if (cmds[c][p].cmd != CMD_NOP) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // The cycle after a clock request or acknowledge may be stretched
+  a_no_command_stretched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(o_clkgen_req || i_clkgen_ack) |-> dfi_idle(o_dfi_cmd))
+  else $error("command on the DFI while the clock is stretched");
+`endif
+
 endmodule
