@@ -85,10 +85,13 @@ pass this check.
        boundary (16 columns for BL16, 32 for BL32)
    * - ``refresh``
      - refresh debt over the postponement limit or ahead beyond the
-       pull-in limit
+       pull-in limit, and an SRE before a full round of refresh since the
+       rank's last SRX
    * - ``reset``
-     - a command while the DRAM reset is asserted, or before its first
-       release when the model starts uninitialized
+     - a break of the power-up sequence (see Power-up below): a command in
+       DRAM reset or before the first reset, a reset pulse shorter than
+       tINIT1, CKE early or not on every rank, a command too soon after CKE,
+       or an access before the MRW commands and ZQ calibration
    * - ``phy``
      - a fault found by the PHY model (see below)
 
@@ -103,6 +106,10 @@ The rules are numbered in this order, which ``rule_violations[i]`` and
 
 A command with several chip selects is checked and applied on each selected
 rank. Power-down with banks open is legal and keeps the banks open.
+
+The ``rfcpb`` rule links a REFPB to an ACT or a REFPB of the same bank. A
+REFPB to another bank of the rank is held by ``pbr2pbr`` alone, as in the
+LPDDR4 standard.
 
 Each violation is reported in one line with the simulation time, the tCK
 index, the rule, the offending command and the command that it follows,
@@ -154,6 +161,38 @@ first MRR of MR4, because the controller changes its multiplier only when it
 reads the code. Give the shift that the firmware's temperature table maps
 the code to (0 for the nominal rate, 1 for twice the refreshes).
 
+The controller counts reference time through a synchronizer, so its count
+trails real time by up to one tick. The grace of ``set_refresh`` covers
+this. A postponement crossing is reported only after it has lasted the
+grace, and a pull-in is judged against the debt the grace later. The
+top-level testbench uses two reference ticks (81.4 ns).
+
+A rank in self-refresh owes nothing, because the device refreshes itself.
+An SRX, though, may cut a refresh in progress, so a rank that leaves
+self-refresh must receive one REFAB, or eight REFPB that cover every bank,
+before its next SRE. An SRE before that is a ``refresh`` violation.
+
+Power-up
+~~~~~~~~
+
+With ``START_INITIALIZED`` at 0, or after ``power_off``, the device has
+never seen its reset and takes no command. It then follows the LPDDR4
+power-up sequence with the waits that the controller was given
+(``set_power_up``), in real time:
+
+#. The DRAM reset must stay low for at least tINIT1.
+#. After its release every rank has CKE low and sits in power-down. The
+   first command must be one PDX with the chip select of every rank (the
+   controller's way of raising CKE), at least tINIT3 after the release.
+#. Every command after it must start at least tINIT5 after the PDX.
+#. Each rank must receive the given number of MRW commands and a ZQSTART
+   and ZQLATCH before any ACT, RD, WR, MWR, REFAB, REFPB, SRE or PDE.
+
+Once every rank has its MRW commands and its ZQ calibration, the sequence
+is complete and ``power_up_count`` counts it. A new DRAM reset starts the
+sequence again. Every bank is then idle, the mode registers are zero and
+the data store keeps its contents.
+
 Knobs
 ~~~~~
 
@@ -179,6 +218,12 @@ Knobs
        limit is reported only after it has lasted ``grace_ns``
    * - ``set_temperature(logic [7:0] code, int shift)``
      - the MR4 code and the rate shift that the next MR4 read brings in
+   * - ``set_power_up(real reset_ns, real cke_ns, real first_ns, int mrw_count)``
+     - tINIT1, tINIT3 and tINIT5 of the power-up sequence, and the MRW
+       commands each rank needs before its first access
+   * - ``power_off()``
+     - back to a device that has never seen its reset, with refresh
+       accounting off
    * - ``set_refresh_rate(int shift)``
      - the rate shift on every rank at once
    * - ``set_check_row(bit on)``
@@ -246,8 +291,11 @@ from ``n + wrdata`` with ``i_dfi_wrdata_en`` set, in the order of the WR and
 MWR commands. Set ``rddata`` and ``wrdata`` to the values programmed in the
 controller, by parameter or task, and again at every switch.
 
-The outputs start with ``o_phy_init_complete`` high and no request. The
-handshakes run as follows.
+The outputs start with ``o_phy_init_complete`` high and no request, or low
+with ``START_INITIALIZED`` at 0 or after ``power_off``. A rising
+``i_phy_init_start`` is seen at the clock edge that ends its first cycle,
+and ``o_phy_init_complete`` falls after that edge, so the controller sees it
+high for one more cycle. The handshakes run as follows.
 
 .. list-table::
    :header-rows: 1
@@ -265,15 +313,17 @@ handshakes run as follows.
    * - PHY update
      - ``o_phyupd_req`` rises on request. After ``i_phyupd_ack`` it stays
        high for the window length and falls, and the PHY waits for the ack
-       to fall
+       to fall. If the ack falls first (the controller's maximum window),
+       the request falls with it and the window counts as cut
    * - controller update
      - ``o_ctrlupd_ack`` rises 2 cycles after ``i_ctrlupd_req`` (or never,
        if set to refuse) and falls with the request
    * - PHY master
      - like the PHY update, on ``o_phymstr_req`` and ``i_phymstr_ack``
    * - DRAM reset
-     - ``i_dram_reset_n`` low holds the device in reset. Its rise returns
-       every bank to idle and every mode register to zero, and keeps the data
+     - ``i_dram_reset_n`` low holds the device in reset. Its rise starts the
+       device's power-up sequence, with every bank idle, every mode
+       register zero and the data kept
    * - error
      - ``o_phy_error`` follows ``set_phy_error``
 
@@ -300,6 +350,12 @@ withdrawn before done, and a grant that took longer than its limit.
      - relock time (default 2,000 ns)
    * - ``TRAIN_NS``, ``set_train(real ns, logic [7:0] fail_mask)``
      - training time, and bit ``s`` of the mask fails step ``s``
+   * - ``set_train_hang(logic [7:0] hang_mask)``
+     - bit ``s`` makes step ``s`` run forever, so the controller's timeout
+       ends it. Withdrawing such a step is not a fault
+   * - ``power_off()``
+     - drops ``o_phy_init_complete`` until the next initialization
+       handshake and powers off the device model
    * - ``request_phyupd(real window_ns)``
      - one PHY update request with its window length
    * - ``set_phyupd_interval(real interval_ns, real window_ns)``
@@ -321,6 +377,14 @@ withdrawn before done, and a grant that took longer than its limit.
        ``get_phyupd_count``, ``get_phymstr_count``, ``get_ctrlupd_count``,
        ``get_phyupd_wait_ns``, ``get_phymstr_wait_ns``
      - cycle count, completed handshakes and the last grant waits
+   * - ``get_phyupd_ack_cycles``, ``get_phyupd_ack_longest``,
+       ``get_phyupd_cut_count``, ``get_phymstr_ack_cycles``,
+       ``get_phymstr_cut_count``
+     - length of the last and the longest grant in controller cycles, and
+       the windows whose grant the controller ended while the request was
+       still high
+   * - ``train_log``
+     - the training steps in the order requested
 
 Clock generator model
 ---------------------
@@ -360,7 +424,11 @@ The models have their own tests in ``dv/models/selftest``, listed in
        cases that break each bank, power, chip-select and burst rule, a
        masked write merged into a BL32 read, MRW and MRR, and refresh
        accounting at and beyond both limits, with a rate change and
-       self-refresh
+       self-refresh, the full round owed after an SRX (seven banks caught,
+       eight and an all-bank refresh passed), and the power-up sequence
+       passed once and broken seven ways (short reset, a command in reset,
+       early CKE, CKE on one rank, an early first command, an access before
+       ZQ)
    * - ``models_phy``
      - a one-rank PHY on the clock generator. Write, masked write and BL32
        read with the data checked at exactly ``rddata`` tCK, MRW and MRR,
@@ -369,5 +437,6 @@ The models have their own tests in ``dv/models/selftest``, listed in
        12 tCK after its activate across the switch that passes on real
        time, the relock time, the faults of a command in the update
        window, in a stretched cycle and in DRAM reset and of stray write
-       data, and a write dropped by ``flush`` and a bank closed by
-       ``force_idle``
+       data, a power-up sequence after the DRAM reset, a training step
+       that hangs and an update window cut by the controller, and a write
+       dropped by ``flush`` and a bank closed by ``force_idle``

@@ -71,6 +71,15 @@ module bsl_lpddr4_model
     POWER_SELF_REFRESH
   } power_e;
 
+  // Power-up sequence of the whole device
+  typedef enum int {
+    POWER_UP_OFF,
+    POWER_UP_RESET,
+    POWER_UP_CKE_LOW,
+    POWER_UP_WAIT,
+    POWER_UP_READY
+  } power_up_e;
+
   // A command as the checker remembers it
   typedef struct packed {
     cmd_e                 cmd;
@@ -115,9 +124,23 @@ module bsl_lpddr4_model
   int          refresh_pullin = 8;
   real         refresh_grace_ns = 0.0;
 
+  // Power-up knobs, the waits as the controller was programmed
+  real         init_reset_ns = 0.0;
+  real         init_cke_ns = 0.0;
+  real         init_first_ns = 0.0;
+  int          init_mrw_count = 0;
+
   // Device state
   bit          initialized = START_INITIALIZED;
   bit          in_reset = 1'b0;
+  power_up_e   power_up = START_INITIALIZED ? POWER_UP_READY : POWER_UP_OFF;
+  real         reset_low_ns;
+  real         reset_high_ns;
+  real         cke_high_ns;
+  real         ready_ns;
+  int          power_up_count = 0;
+  int          init_mrw_seen [MAX_RANKS];
+  bit          init_zq_done [MAX_RANKS];
   bit          bank_open [MAX_RANKS][NUM_BANKS];
   int unsigned bank_row [MAX_RANKS][NUM_BANKS];
   power_e      power [MAX_RANKS];
@@ -162,6 +185,10 @@ module bsl_lpddr4_model
   bit          owed_paused [MAX_RANKS];
   longint      refresh_paid [MAX_RANKS];
   bit          refresh_over [MAX_RANKS];
+
+  // Banks refreshed since the last SRX, which the next SRE needs in full
+  bit          round_owed [MAX_RANKS];
+  logic [NUM_BANKS-1:0] round_banks [MAX_RANKS];
 
   // Counters
   longint      cmd_count [NUM_CMD_KINDS];
@@ -335,7 +362,7 @@ module bsl_lpddr4_model
       RULE_PPD:
         return (cmd == CMD_PRE || cmd == CMD_PREA) ? SCOPE_RANK : SCOPE_NONE;
       RULE_RFCPB:
-        return cmd == CMD_ACT ? SCOPE_BANK : cmd == CMD_REFPB ? SCOPE_RANK : SCOPE_NONE;
+        return (cmd == CMD_ACT || cmd == CMD_REFPB) ? SCOPE_BANK : SCOPE_NONE;
       RULE_PBR2PBR:
         return cmd == CMD_REFPB ? SCOPE_RANK : SCOPE_NONE;
       RULE_RFCAB, RULE_XP, RULE_XSR, RULE_ZQLAT:
@@ -463,11 +490,31 @@ module bsl_lpddr4_model
     clear_counters();
     in_reset = 1'b0;
     initialized = 1'b1;
+    power_up = POWER_UP_READY;
     for (int rank = 0; rank < MAX_RANKS; rank++) begin
       refresh_over[rank] = 1'b0;
       owed_paused[rank] = 1'b0;
+      round_owed[rank] = 1'b0;
+      round_banks[rank] = '0;
     end
     restart_refresh($realtime);
+  endtask
+
+  // Back to a device that has never seen its reset, so the next command must follow
+  // the whole power-up sequence
+  task automatic power_off();
+    refresh_check = 1'b0;
+    clear_banks();
+    clear_deadlines();
+    in_reset = 1'b0;
+    initialized = 1'b0;
+    power_up = POWER_UP_OFF;
+    for (int rank = 0; rank < MAX_RANKS; rank++) begin
+      refresh_over[rank] = 1'b0;
+      owed_paused[rank] = 1'b0;
+      round_owed[rank] = 1'b0;
+      round_banks[rank] = '0;
+    end
   endtask
 
   // Close every bank and leave every power state, keeping the spacing history and the data
@@ -534,6 +581,15 @@ module bsl_lpddr4_model
     if (enable) ->refresh_enabled;
   endtask
 
+  // Waits of the power-up sequence that the controller was given, and the MRW
+  // commands every rank must see before its first access
+  task automatic set_power_up(real reset_ns, real cke_ns, real first_ns, int mrw_count);
+    init_reset_ns = reset_ns;
+    init_cke_ns = cke_ns;
+    init_first_ns = first_ns;
+    init_mrw_count = mrw_count;
+  endtask
+
   task automatic set_refresh_rate(int shift);
     for (int rank = 0; rank < MAX_RANKS; rank++) begin
       rebase_refresh(rank, $realtime);
@@ -542,15 +598,106 @@ module bsl_lpddr4_model
     pending_rate_shift = shift;
   endtask
 
+  // The DRAM reset pin. Release starts the power-up sequence with CKE low on every
+  // rank, so the ranks sit in power-down until the first PDX.
   task automatic dram_reset(bit asserted);
+    real now_ns;
+    now_ns = $realtime;
     if (asserted) begin
-      in_reset = 1'b1;
+      if (!in_reset) begin
+        in_reset = 1'b1;
+        initialized = 1'b0;
+        power_up = POWER_UP_RESET;
+        reset_low_ns = now_ns;
+        refresh_check = 1'b0;
+        if (verbose) $display("%0.3f ns: %s ch%0d: DRAM reset low", now_ns, path, CHANNEL);
+      end
     end else if (in_reset) begin
       in_reset = 1'b0;
-      initialized = 1'b1;
+      if (now_ns - reset_low_ns < init_reset_ns - TIME_EPS) begin
+        violation(RULE_RESET, last_tck, $sformatf(
+                  "DRAM reset low for %0.3f ns, needs %0.3f ns", now_ns - reset_low_ns,
+                  init_reset_ns));
+      end
+      power_up = POWER_UP_CKE_LOW;
+      reset_high_ns = now_ns;
       clear_banks();
       clear_deadlines();
+      for (int rank = 0; rank < MAX_RANKS; rank++) begin
+        power[rank] = POWER_DOWN;
+        init_mrw_seen[rank] = 0;
+        init_zq_done[rank] = 1'b0;
+        round_owed[rank] = 1'b0;
+        round_banks[rank] = '0;
+      end
+      if (verbose) $display("%0.3f ns: %s ch%0d: DRAM reset high", now_ns, path, CHANNEL);
     end
+  endtask
+
+  // Power-up rules, checked before the command is applied
+  function automatic bit is_access(cmd_e cmd);
+    return cmd inside {CMD_ACT, CMD_RD, CMD_WR, CMD_MWR, CMD_REFAB, CMD_REFPB, CMD_SRE,
+                       CMD_PDE};
+  endfunction
+
+  task automatic check_power_up(dfi_cmd_t cmd, cmd_rec_t rec, real at_ns);
+    logic [MAX_RANKS-1:0] every_rank;
+    every_rank = MAX_RANKS'((1 << NUM_RANKS) - 1);
+    case (power_up)
+      POWER_UP_OFF:
+        violation(RULE_RESET, rec.tck, $sformatf("%s before the first DRAM reset", rec_text));
+      POWER_UP_RESET:
+        violation(RULE_RESET, rec.tck, $sformatf("%s while the DRAM is in reset", rec_text));
+      POWER_UP_CKE_LOW:
+        if (cmd.cmd != CMD_PDX || cmd.cs != every_rank) begin
+          violation(RULE_RESET, rec.tck, $sformatf(
+                    "%s with chip select %b while CKE is low after reset", rec_text, cmd.cs));
+        end else begin
+          if (at_ns < reset_high_ns + init_cke_ns - TIME_EPS) begin
+            violation(RULE_RESET, rec.tck, $sformatf(
+                      "CKE high %0.3f ns after reset high, needs %0.3f ns",
+                      at_ns - reset_high_ns, init_cke_ns));
+          end
+          power_up = POWER_UP_WAIT;
+          cke_high_ns = at_ns;
+        end
+      POWER_UP_WAIT: begin
+        if (at_ns < cke_high_ns + init_first_ns - TIME_EPS) begin
+          violation(RULE_RESET, rec.tck, $sformatf(
+                    "%s %0.3f ns after CKE high, needs %0.3f ns", rec_text,
+                    at_ns - cke_high_ns, init_first_ns));
+        end
+        for (int rank = 0; rank < NUM_RANKS; rank++) begin
+          if (!cmd.cs[rank]) continue;
+          if (is_access(cmd.cmd)
+              && (init_mrw_seen[rank] < init_mrw_count || !init_zq_done[rank])) begin
+            violation(RULE_RESET, rec.tck, $sformatf(
+                      "%s to rank %0d after %0d of %0d MRW and %s ZQ calibration", rec_text,
+                      rank, init_mrw_seen[rank], init_mrw_count,
+                      init_zq_done[rank] ? "after" : "before"));
+          end
+          if (cmd.cmd == CMD_MRW) init_mrw_seen[rank]++;
+          if (cmd.cmd == CMD_ZQLATCH) init_zq_done[rank] = 1'b1;
+        end
+        begin
+          bit done;
+          done = 1'b1;
+          for (int rank = 0; rank < NUM_RANKS; rank++) begin
+            if (init_mrw_seen[rank] < init_mrw_count || !init_zq_done[rank]) done = 1'b0;
+          end
+          if (done) begin
+            power_up = POWER_UP_READY;
+            initialized = 1'b1;
+            ready_ns = at_ns;
+            power_up_count++;
+            if (verbose) begin
+              $display("%0.3f ns: %s ch%0d: power-up sequence complete", at_ns, path, CHANNEL);
+            end
+          end
+        end
+      end
+      default: ;
+    endcase
   endtask
 
   // Counter access
@@ -687,6 +834,9 @@ module bsl_lpddr4_model
     refresh_paid[rank] += longint'(units);
     debt = refresh_debt(rank, at_ns);
     if (debt <= longint'(refresh_postpone)) refresh_over[rank] = 1'b0;
+
+    // The controller counts reference time a little late, which the grace covers
+    debt = refresh_debt(rank, at_ns + refresh_grace_ns);
     if (debt < -longint'(refresh_pullin)) begin
       violation(RULE_REFRESH, tck, $sformatf(
                 "rank %0d is %0d per-bank refreshes ahead, over the pull-in limit %0d",
@@ -939,11 +1089,20 @@ module bsl_lpddr4_model
           rdata[7:0] = mode_reg[rank][rec.mr_addr];
         end
       end
-      CMD_REFAB:
+      CMD_REFAB: begin
         if (refresh_check) pay_refresh(rank, NUM_BANKS, at_ns, rec.tck);
-      CMD_REFPB:
+        round_banks[rank] = '1;
+      end
+      CMD_REFPB: begin
         if (refresh_check) pay_refresh(rank, 1, at_ns, rec.tck);
+        round_banks[rank][bank] = 1'b1;
+      end
       CMD_SRE: begin
+        if (round_owed[rank] && round_banks[rank] != '1) begin
+          violation(RULE_REFRESH, rec.tck, $sformatf(
+                    "%s, but since its last SRX only banks %b were refreshed", rec_text,
+                    round_banks[rank]));
+        end
         rebase_refresh(rank, at_ns);
         if (refresh_check) check_postpone(rank, at_ns, rec.tck);
         owed_paused[rank] = 1'b1;
@@ -953,6 +1112,8 @@ module bsl_lpddr4_model
         owed_paused[rank] = 1'b0;
         if (at_ns > owed_time[rank]) owed_time[rank] = at_ns;
         power[rank] = POWER_ACTIVE;
+        round_owed[rank] = 1'b1;
+        round_banks[rank] = '0;
       end
       CMD_PDE:
         power[rank] = POWER_DOWN;
@@ -1012,9 +1173,7 @@ module bsl_lpddr4_model
       violation(RULE_CS, tck, $sformatf("illegal command code %0d", cmd.cmd));
       return;
     end
-    if (in_reset || !initialized) begin
-      violation(RULE_RESET, tck, $sformatf("%s while the DRAM is in reset", rec_text));
-    end
+    if (power_up != POWER_UP_READY) check_power_up(cmd, rec, at_ns);
     selected = 0;
     first_rank = -1;
     for (int rank = 0; rank < MAX_RANKS; rank++) begin
@@ -1025,7 +1184,8 @@ module bsl_lpddr4_model
     end
     if (selected == 0 || (cmd.cs >> NUM_RANKS) != 0) begin
       violation(RULE_CS, tck, $sformatf("%s with chip select %b", rec_text, cmd.cs));
-    end else if (selected > 1 && cmd.cmd != CMD_MRW && cmd.cmd != CMD_SRX) begin
+    end else if (selected > 1 && cmd.cmd != CMD_MRW && cmd.cmd != CMD_SRX
+                 && !(cmd.cmd == CMD_PDX && power_up == POWER_UP_WAIT && cke_high_ns == at_ns)) begin
       violation(RULE_CS, tck, $sformatf("%s to %0d ranks at once", rec_text, selected));
     end
     if (cmd.cmd == CMD_MWR && cmd.bl32) begin

@@ -75,6 +75,7 @@ module bsl_phy_model
   real         relock_ns = RELOCK_NS;
   real         train_ns = TRAIN_NS;
   logic [7:0]  train_fail_mask = 8'h00;
+  logic [7:0]  train_hang_mask = 8'h00;
   bit          check_stretch = 1'b1;
   real         phyupd_window_ns = 100.0;
   real         phyupd_interval_ns = 0.0;
@@ -127,6 +128,14 @@ module bsl_phy_model
   int          ctrlupd_count = 0;
   real         phyupd_wait_ns = 0.0;
   real         phymstr_wait_ns = 0.0;
+  int          train_log [$];
+  longint      phyupd_ack_start;
+  longint      phyupd_ack_cycles = 0;
+  longint      phyupd_ack_longest = 0;
+  int          phyupd_cut_count = 0;
+  longint      phymstr_ack_start;
+  longint      phymstr_ack_cycles = 0;
+  int          phymstr_cut_count = 0;
 
   // Knob tasks
 
@@ -146,6 +155,23 @@ module bsl_phy_model
   task automatic set_train(real time_ns, logic [7:0] fail_mask);
     train_ns = time_ns;
     train_fail_mask = fail_mask;
+  endtask
+
+  // Bit s of hang_mask makes training step s run forever, for the controller's timeout
+  task automatic set_train_hang(logic [7:0] hang_mask);
+    train_hang_mask = hang_mask;
+  endtask
+
+  // An uninitialized PHY and device: no command is legal before the power-up sequence
+  task automatic power_off();
+    o_phy_init_complete <= 1'b0;
+    relocking = 1'b0;
+    train_state = TRAIN_IDLE;
+    train_log.delete();
+    u_dev.power_off();
+
+    // A reset pin already low counts from now
+    if (prev_dram_reset) u_dev.dram_reset(1'b1);
   endtask
 
   task automatic set_check_stretch(bit enable);
@@ -222,6 +248,32 @@ module bsl_phy_model
 
   function automatic real get_phymstr_wait_ns();
     return phymstr_wait_ns;
+  endfunction
+
+  // Acknowledge length of the last update and master windows, in controller cycles, and
+  // the windows whose acknowledge dropped while the request was still high
+  function automatic longint get_phyupd_ack_cycles();
+    return phyupd_ack_cycles;
+  endfunction
+
+  function automatic longint get_phyupd_ack_longest();
+    return phyupd_ack_longest;
+  endfunction
+
+  function automatic int get_phyupd_cut_count();
+    return phyupd_cut_count;
+  endfunction
+
+  function automatic longint get_phymstr_ack_cycles();
+    return phymstr_ack_cycles;
+  endfunction
+
+  function automatic int get_phymstr_cut_count();
+    return phymstr_cut_count;
+  endfunction
+
+  function automatic bit get_init_complete();
+    return o_phy_init_complete;
   endfunction
 
   function automatic bit data_in_flight();
@@ -381,13 +433,17 @@ module bsl_phy_model
           train_state = TRAIN_RUN;
           train_step = i_phy_train_step;
           train_end_ns = now_ns + train_ns;
+          train_log.push_back(int'(i_phy_train_step));
         end
       TRAIN_RUN:
         if (i_phy_train_req !== 1'b1) begin
-          u_dev.phy_violation(tck, $sformatf("training step %0d withdrawn before done",
-                                             train_step));
+          // Withdrawing a step that never completes is the controller's timeout
+          if (!train_hang_mask[train_step]) begin
+            u_dev.phy_violation(tck, $sformatf("training step %0d withdrawn before done",
+                                               train_step));
+          end
           train_state = TRAIN_IDLE;
-        end else if (now_ns >= train_end_ns - TIME_EPS) begin
+        end else if (now_ns >= train_end_ns - TIME_EPS && !train_hang_mask[train_step]) begin
           o_phy_train_done <= 1'b1;
           o_phy_train_fail <= train_fail_mask[train_step];
           train_count++;
@@ -426,6 +482,7 @@ module bsl_phy_model
           if (data_in_flight()) begin
             u_dev.phy_violation(tck, "PHY update granted with data in flight");
           end
+          phyupd_ack_start = cycle;
           phyupd_wait_ns = now_ns - phyupd_request_ns;
           phyupd_end_ns = now_ns + phyupd_window_ns;
           phyupd_state = WINDOW_OPEN;
@@ -436,12 +493,22 @@ module bsl_phy_model
                                              phyupd_max_wait_ns));
         end
       WINDOW_OPEN:
-        if (now_ns >= phyupd_end_ns - TIME_EPS) begin
+        if (i_phyupd_ack !== 1'b1) begin
+          // The controller ended the window at its maximum length
+          phyupd_cut_count++;
+          o_phyupd_req <= 1'b0;
+          phyupd_ack_cycles = cycle - phyupd_ack_start;
+          if (phyupd_ack_cycles > phyupd_ack_longest) phyupd_ack_longest = phyupd_ack_cycles;
+          phyupd_count++;
+          phyupd_state = WINDOW_IDLE;
+        end else if (now_ns >= phyupd_end_ns - TIME_EPS) begin
           o_phyupd_req <= 1'b0;
           phyupd_state = WINDOW_CLOSE;
         end
       default:
         if (i_phyupd_ack !== 1'b1) begin
+          phyupd_ack_cycles = cycle - phyupd_ack_start;
+          if (phyupd_ack_cycles > phyupd_ack_longest) phyupd_ack_longest = phyupd_ack_cycles;
           phyupd_count++;
           phyupd_state = WINDOW_IDLE;
         end
@@ -468,6 +535,7 @@ module bsl_phy_model
           if (!u_dev.all_banks_closed()) begin
             u_dev.phy_violation(tck, "PHY master granted with banks open");
           end
+          phymstr_ack_start = cycle;
           phymstr_wait_ns = now_ns - phymstr_request_ns;
           phymstr_end_ns = now_ns + phymstr_window_ns;
           phymstr_state = WINDOW_OPEN;
@@ -478,12 +546,19 @@ module bsl_phy_model
                                              phymstr_max_wait_ns));
         end
       WINDOW_OPEN:
-        if (now_ns >= phymstr_end_ns - TIME_EPS) begin
+        if (i_phymstr_ack !== 1'b1) begin
+          phymstr_cut_count++;
+          o_phymstr_req <= 1'b0;
+          phymstr_ack_cycles = cycle - phymstr_ack_start;
+          phymstr_count++;
+          phymstr_state = WINDOW_IDLE;
+        end else if (now_ns >= phymstr_end_ns - TIME_EPS) begin
           o_phymstr_req <= 1'b0;
           phymstr_state = WINDOW_CLOSE;
         end
       default:
         if (i_phymstr_ack !== 1'b1) begin
+          phymstr_ack_cycles = cycle - phymstr_ack_start;
           phymstr_count++;
           phymstr_state = WINDOW_IDLE;
         end
@@ -514,7 +589,7 @@ module bsl_phy_model
   initial begin
     o_dfi_rddata_valid = '0;
     o_dfi_rddata = '0;
-    o_phy_init_complete = 1'b1;
+    o_phy_init_complete = START_INITIALIZED;
     o_phy_train_done = 1'b0;
     o_phy_train_fail = 1'b0;
     o_phyupd_req = 1'b0;

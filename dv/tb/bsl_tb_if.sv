@@ -1,7 +1,7 @@
 // Harness controls and observations
 
 interface bsl_tb_if #(
-  parameter int NUM_SPACING_RULES = 22
+  parameter int NUM_SPACING_RULES = 31
 ) (
   input logic clk
 );
@@ -31,9 +31,73 @@ interface bsl_tb_if #(
   logic                                              dev_timing_load;
 
   // Device model violation counts, and per rule the commands that landed
-  // exactly on their minimum spacing, in the model's rule order from rcd to wr_rd_rank
+  // exactly on their minimum spacing, in the model's rule order from rcd to zqlat
 
   logic            [MAX_CHANNELS-1:0][31:0]          dev_violations;
   logic            [MAX_CHANNELS-1:0][NUM_SPACING_RULES-1:0][31:0] dev_min_hits;
+
+  // Timing set that the device models take when the clock generator
+  // acknowledges the next switch, while dev_timing_at_switch is set
+  timing_t                                           dev_timing_next;
+  bit                                                dev_timing_at_switch;
+
+  // Refresh accounting of the device models, loaded on a rising dev_refresh_load
+  logic                                              dev_refresh_load;
+  bit                                                dev_refresh_on;
+  real                                               dev_refresh_trefi_ns;
+  int                                                dev_refresh_postpone;
+  int                                                dev_refresh_pullin;
+  real                                               dev_refresh_grace_ns;
+
+  // MR4 code and the rate shift it brings in at the next MR4 read
+  logic                                              dev_temp_load;
+  logic            [7:0]                             dev_temp_code;
+  int                                                dev_temp_shift;
+
+  // Power-up: uninitialized models and the waits the controller was given
+  logic                                              dev_power_off;
+  logic                                              dev_power_up_load;
+  real                                               dev_init_reset_ns;
+  real                                               dev_init_cke_ns;
+  real                                               dev_init_first_ns;
+  int                                                dev_init_mrw;
+
+  // Device model state, sampled every cycle
+  int                                                dev_refresh_debt [MAX_CHANNELS][MAX_RANKS];
+  int                                                dev_power_up_count [MAX_CHANNELS];
+  int                                                dev_refresh_violations [MAX_CHANNELS];
+  int                                                dev_reset_violations [MAX_CHANNELS];
+  int                                                dev_power_violations [MAX_CHANNELS];
+  int                                                dev_phy_violations [MAX_CHANNELS];
+
+  // PHY model controls, loaded on a rising phy_load for the channels in phy_channels
+  logic                                              phy_load;
+  logic            [MAX_CHANNELS-1:0]                phy_channels;
+  real                                               phy_train_ns;
+  logic            [7:0]                             phy_train_fail;
+  logic            [7:0]                             phy_train_hang;
+  real                                               phy_relock_ns;
+  bit                                                phy_error;
+  int                                                phy_ctrlupd_delay;
+  bit                                                phy_ctrlupd_refuse;
+  real                                               phy_phyupd_interval_ns;
+
+  // One PHY update or master request of window_ns on the channels in phy_channels
+  logic                                              phy_phyupd_request;
+  logic                                              phy_phymstr_request;
+  real                                               phy_window_ns;
+
+  // PHY model counters
+  int                                                phy_train_count [MAX_CHANNELS];
+  int                                                phy_relock_count [MAX_CHANNELS];
+  int                                                phy_phyupd_count [MAX_CHANNELS];
+  int                                                phy_phymstr_count [MAX_CHANNELS];
+  int                                                phy_ctrlupd_count [MAX_CHANNELS];
+  longint                                            phy_phyupd_longest [MAX_CHANNELS];
+  int                                                phy_phyupd_cut [MAX_CHANNELS];
+  longint                                            phy_phymstr_cycles [MAX_CHANNELS];
+  int                                                phy_phymstr_cut [MAX_CHANNELS];
+  logic            [MAX_CHANNELS-1:0]                phy_init_complete;
+  logic            [MAX_CHANNELS-1:0]                dram_reset_n;
 
 endinterface

@@ -10,7 +10,7 @@ module tb_top
   parameter int NUM_PORTS = 2
 );
 
-  localparam int NUM_SPACING_RULES = 22;
+  localparam int NUM_SPACING_RULES = 31;
 
   logic clk;
   logic ref_clk;
@@ -216,29 +216,106 @@ module tb_top
       .o_phy_error        (phy_error[c])
     );
 
-    // Keep refresh accounting off, since the controller does not refresh yet
+    // Refresh accounting starts when the test says the controller's starts
     initial begin
       u_phy.u_dev.set_refresh(1'b0, 3904.0, 8, 8);
       if ($test$plusargs("DEVICE_VERBOSE")) u_phy.u_dev.set_verbose(1'b1);
     end
 
-    // Power-up sequencing is not built, so a controller reset in mid-traffic
-    // hands the next run an idle DRAM the way the sequence will. The data in
-    // flight is dropped and every bank closed in the first cycle whose
+    always @(posedge tb_if.dev_refresh_load) begin
+      u_phy.u_dev.set_refresh(tb_if.dev_refresh_on, tb_if.dev_refresh_trefi_ns,
+                              tb_if.dev_refresh_postpone, tb_if.dev_refresh_pullin,
+                              tb_if.dev_refresh_grace_ns);
+    end
+
+    always @(posedge tb_if.dev_temp_load) begin
+      u_phy.u_dev.set_temperature(tb_if.dev_temp_code, tb_if.dev_temp_shift);
+    end
+
+    always @(posedge tb_if.dev_power_off) begin
+      u_phy.power_off();
+    end
+
+    always @(posedge tb_if.dev_power_up_load) begin
+      u_phy.u_dev.set_power_up(tb_if.dev_init_reset_ns, tb_if.dev_init_cke_ns,
+                               tb_if.dev_init_first_ns, tb_if.dev_init_mrw);
+    end
+
+    // PHY knobs and requests
+    always @(posedge tb_if.phy_load) begin
+      if (tb_if.phy_channels[c]) begin
+        u_phy.set_train(tb_if.phy_train_ns, tb_if.phy_train_fail);
+        u_phy.set_train_hang(tb_if.phy_train_hang);
+        u_phy.set_relock_ns(tb_if.phy_relock_ns);
+        u_phy.set_phy_error(tb_if.phy_error);
+        u_phy.set_ctrlupd(tb_if.phy_ctrlupd_delay, tb_if.phy_ctrlupd_refuse);
+        u_phy.set_phyupd_interval(tb_if.phy_phyupd_interval_ns, tb_if.phy_window_ns);
+      end
+    end
+
+    always @(posedge tb_if.phy_phyupd_request) begin
+      if (tb_if.phy_channels[c]) u_phy.request_phyupd(tb_if.phy_window_ns);
+    end
+
+    always @(posedge tb_if.phy_phymstr_request) begin
+      if (tb_if.phy_channels[c]) u_phy.request_phymstr(tb_if.phy_window_ns);
+    end
+
+    // Drop the data in flight at a controller reset, in the first cycle whose
     // outputs are in reset, after the PHY has taken the last normal cycle.
+    // Without +POWER_UP the testbench also closes every bank, standing in for
+    // the power-up sequence that a real controller reset runs again.
     always @(negedge rst_n) begin
       if ($time > 0) begin
         @(posedge clk);
         @(negedge clk);
         u_phy.flush();
-        u_phy.u_dev.force_idle();
+        if (!$test$plusargs("POWER_UP")) u_phy.u_dev.force_idle();
       end
     end
+
+    // Sample the model state for the tests
+    int sampled_violations = 0;
+
+    always @(posedge clk) begin
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        tb_if.dev_refresh_debt[c][r] <= int'(u_phy.u_dev.get_refresh_debt(r));
+      end
+      tb_if.dev_power_up_count[c] <= u_phy.u_dev.power_up_count;
+      if (u_phy.u_dev.violation_count != sampled_violations) begin
+        sampled_violations = u_phy.u_dev.violation_count;
+        tb_if.dev_refresh_violations[c] <= u_phy.u_dev.get_rule_violations("refresh");
+        tb_if.dev_reset_violations[c] <= u_phy.u_dev.get_rule_violations("reset");
+        tb_if.dev_power_violations[c] <= u_phy.u_dev.get_rule_violations("power");
+        tb_if.dev_phy_violations[c] <= u_phy.u_dev.get_rule_violations("phy");
+      end
+      tb_if.phy_train_count[c] <= u_phy.train_count;
+      tb_if.phy_relock_count[c] <= u_phy.relock_count;
+      tb_if.phy_phyupd_count[c] <= u_phy.phyupd_count;
+      tb_if.phy_phymstr_count[c] <= u_phy.phymstr_count;
+      tb_if.phy_ctrlupd_count[c] <= u_phy.ctrlupd_count;
+      tb_if.phy_phyupd_longest[c] <= u_phy.phyupd_ack_longest;
+      tb_if.phy_phyupd_cut[c] <= u_phy.phyupd_cut_count;
+      tb_if.phy_phymstr_cycles[c] <= u_phy.phymstr_ack_cycles;
+      tb_if.phy_phymstr_cut[c] <= u_phy.phymstr_cut_count;
+    end
+
+    assign tb_if.phy_init_complete[c] = phy_init_complete[c];
+    assign tb_if.dram_reset_n[c] = dram_reset_n[c];
 
     always @(posedge tb_if.dev_timing_load) begin
       u_phy.u_dev.set_timing(tb_if.dev_timing);
       u_phy.set_rddata(int'(tb_if.dev_timing.rddata));
       u_phy.set_wrdata(int'(tb_if.dev_timing.wrdata));
+    end
+
+    // A switch loads its new set after the clock change and before any command
+    always @(posedge clkgen_ack) begin
+      if (tb_if.dev_timing_at_switch) begin
+        u_phy.u_dev.set_timing(tb_if.dev_timing_next);
+        u_phy.set_rddata(int'(tb_if.dev_timing_next.rddata));
+        u_phy.set_wrdata(int'(tb_if.dev_timing_next.wrdata));
+      end
     end
 
     assign tb_if.dev_violations[c] = u_phy.u_dev.violation_count;
@@ -272,6 +349,8 @@ module tb_top
     assign tb_if.cmd[c] = '0;
     assign tb_if.rd_phases[c] = '0;
     assign tb_if.wr_phases[c] = '0;
+    assign tb_if.phy_init_complete[c] = 1'b0;
+    assign tb_if.dram_reset_n[c] = 1'b0;
   end
 
   // Select and run the test
@@ -285,6 +364,15 @@ module tb_top
     tb_if.rst_n = 1'b0;
     tb_if.ref_rst_n = 1'b0;
     tb_if.dev_timing_load = 1'b0;
+    tb_if.dev_refresh_load = 1'b0;
+    tb_if.dev_temp_load = 1'b0;
+    tb_if.dev_power_off = 1'b0;
+    tb_if.dev_power_up_load = 1'b0;
+    tb_if.phy_load = 1'b0;
+    tb_if.phy_phyupd_request = 1'b0;
+    tb_if.phy_phymstr_request = 1'b0;
+    tb_if.phy_channels = '0;
+    tb_if.dev_timing_at_switch = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     if (!$value$plusargs("MAX_CYCLES=%d", limit)) limit = 400000;
     $display("tb_top: test %s, %0d channel(s), %0d rank(s), %0d ports", name, NUM_CHANNELS, NUM_RANKS, NUM_PORTS);

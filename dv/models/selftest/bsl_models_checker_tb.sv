@@ -261,7 +261,7 @@ module bsl_models_checker_tb
         end
         "rfcpb_refpb": begin
           add(0, CMD_REFPB, 0, 1);
-          add(value("rfcpb") + d, CMD_REFPB, 0, 2);
+          add(value("rfcpb") + d, CMD_REFPB, 0, 1);
         end
         "pbr2pbr": begin
           add(0, CMD_REFPB, 0, 1);
@@ -853,6 +853,107 @@ module bsl_models_checker_tb
     $display("case refresh_rate passed");
   endtask
 
+  // One power-up sequence on both ranks, with one fault chosen by name
+  task automatic power_up_case(string fault, string rule);
+    longint at;
+    int expected;
+    real reset_ns;
+    cases_run++;
+    start_case();
+    wait_base();
+    u_dev.power_off();
+    u_dev.set_power_up(100.0, 200.0, 50.0, 1);
+    expected = fault == "none" ? 0 : 1;
+
+    // Reset low, then high after tINIT1
+    if (fault == "command_in_reset") begin
+      u_dev.dram_reset(1'b1);
+      send(4, CMD_PREA, 0);
+      #150;
+    end else begin
+      u_dev.dram_reset(1'b1);
+      reset_ns = fault == "reset_short" ? 99.0 : 100.0;
+      #(reset_ns);
+    end
+    u_dev.dram_reset(1'b0);
+    at = longint'($realtime / TCK_NS) + 1 - base;
+
+    // CKE with every chip select after tINIT3
+    if (fault == "cke_early") begin
+      send(at + 240, CMD_PDX, 0, 0, 0, 0, 1'b0, 0, 0, 3);
+    end else if (fault == "cke_one_rank") begin
+      // The lone PDX wakes rank 0, so the full one also breaks power and xp
+      send(at + 296, CMD_PDX, 0);
+      expected = 3;
+      send(at + 300, CMD_PDX, 0, 0, 0, 0, 1'b0, 0, 0, 3);
+    end else begin
+      send(at + 300, CMD_PDX, 0, 0, 0, 0, 1'b0, 0, 0, 3);
+    end
+    at += 300;
+
+    // First command after tINIT5, then MRW and ZQ on both ranks
+    if (fault == "first_early") begin
+      send(at + 16, CMD_MRW, 0, 0, 0, 0, 1'b0, 13, 1, 3);
+    end else begin
+      send(at + 70, CMD_MRW, 0, 0, 0, 0, 1'b0, 13, 1, 3);
+    end
+    at += 70 + longint'(timing.mrd);
+    if (fault == "access_before_zq") begin
+      send(at, CMD_ACT, 0, 1, 1);
+      at += longint'(timing.rc);
+    end
+    for (int rank = 0; rank < 2; rank++) begin
+      send(at, CMD_ZQSTART, rank);
+      send(at + longint'(timing.zqcal), CMD_ZQLATCH, rank);
+      at += longint'(timing.zqcal) + longint'(timing.zqlat);
+    end
+    send(at, CMD_ACT, 1, 2, 3);
+    if (u_dev.get_violations() != expected
+        || (expected > 0 && u_dev.get_rule_violations(rule) < 1)) begin
+      fail($sformatf("power-up case %s: %0d violations, %0d of %s", fault,
+                     u_dev.get_violations(), u_dev.get_rule_violations(rule), rule));
+    end
+    if (!u_dev.initialized) fail($sformatf("power-up case %s: not ready", fault));
+    $display("case power_up_%s (%0d violations of %s)", fault, expected, rule);
+  endtask
+
+  // After SRX a rank owes a full round of refresh before its next SRE
+  task automatic round_cases();
+    cases_run++;
+    start_case();
+    send(0, CMD_SRE, 0);
+    send(longint'(timing.sr), CMD_SRX, 0);
+    send(longint'(timing.sr) + longint'(timing.xsr), CMD_REFAB, 0);
+    send(longint'(timing.sr) + longint'(timing.xsr) + longint'(timing.rfcab), CMD_SRE, 0);
+    if (u_dev.get_violations() != 0) fail("SRE after a REFAB round reported");
+    $display("case round_refab passed");
+
+    cases_run++;
+    start_case();
+    begin
+      longint at;
+      send(0, CMD_SRE, 0);
+      send(longint'(timing.sr), CMD_SRX, 0);
+      at = longint'(timing.sr) + longint'(timing.xsr);
+      for (int bank = 0; bank < 7; bank++) begin
+        send(at, CMD_REFPB, 0, bank);
+        at += longint'(timing.rfcpb) + longint'(timing.pbr2pbr);
+      end
+      send(at, CMD_SRE, 0);
+      if (u_dev.get_rule_violations("refresh") != 1) fail("SRE after seven banks missed");
+      at += longint'(timing.sr);
+      send(at, CMD_SRX, 0);
+      at += longint'(timing.xsr);
+      for (int bank = 0; bank < 8; bank++) begin
+        send(at, CMD_REFPB, 0, 7 - bank);
+        at += longint'(timing.rfcpb) + longint'(timing.pbr2pbr);
+      end
+      send(at, CMD_SRE, 0);
+      if (u_dev.get_violations() != 1) fail("SRE after eight banks reported");
+    end
+    $display("case round_refpb caught seven banks, passed eight");
+  endtask
+
   initial begin
     $display("checker self-test: every rule broken by one tCK and met exactly");
     u_dev.expect_violations(0);
@@ -860,7 +961,7 @@ module bsl_models_checker_tb
     u_dev.set_timing(timing);
     spacing_cases(1'b1);
 
-    // Per-bank refresh spacing of its own needs pbr2pbr above rfcpb
+    // Per-bank refresh spacing across banks, with pbr2pbr above rfcpb as well
     timing.pbr2pbr = 70;
     u_dev.set_timing(timing);
     spacing_case("pbr2pbr", "pbr2pbr", 1'b1);
@@ -868,6 +969,14 @@ module bsl_models_checker_tb
     for (int i = 0; i < NUM_STATE_CASES; i++) state_case(state_names[i], state_rules[i]);
     data_case();
     refresh_cases();
+    round_cases();
+    power_up_case("none", "reset");
+    power_up_case("reset_short", "reset");
+    power_up_case("command_in_reset", "reset");
+    power_up_case("cke_early", "reset");
+    power_up_case("cke_one_rank", "reset");
+    power_up_case("first_early", "reset");
+    power_up_case("access_before_zq", "reset");
 
     $display("checker self-test: the nominal timing set");
     timing = TIMING_DEFAULT;

@@ -317,6 +317,58 @@ module bsl_models_phy_tb
     wait_cycles(4);
   endtask
 
+  // Power-up after the DRAM reset: CKE, one MRW, then ZQ
+  task automatic power_up();
+    longint cke_tck;
+    longint mrw_tck;
+    longint zq_tck;
+    dfi_cmd_t pdx;
+    $display("%0t: power-up sequence after the DRAM reset", $realtime);
+    cke_tck = ahead(2);
+    mrw_tck = cke_tck + 64;
+    zq_tck = mrw_tck + 64;
+    pdx = make(CMD_PDX);
+    cmd_plan[cke_tck] = pdx;
+    cmd_plan[mrw_tck] = make(CMD_MRW, 0, 0, 0, 1'b0, 2, 8'h12);
+    cmd_plan[zq_tck] = make(CMD_ZQSTART);
+    cmd_plan[zq_tck + longint'(TIMING_DEFAULT.zqcal)] = make(CMD_ZQLATCH);
+    while (ahead(0) <= zq_tck + longint'(TIMING_DEFAULT.zqcal) + 64) sync();
+    if (u_phy.u_dev.power_up_count != 1) fail("power-up sequence not complete");
+  endtask
+
+  // A training step that never completes, and an update window cut by the controller
+  task automatic hang_and_cut();
+    int waited;
+    $display("%0t: training step 5 hangs, the update window is cut after 8 cycles", $realtime);
+    u_phy.set_train_hang(8'b0010_0000);
+    sync();
+    train_req <= 1'b1;
+    train_step <= 3'd5;
+    waited = 0;
+    while (!train_done && waited < 200) begin
+      sync();
+      waited++;
+    end
+    if (train_done) fail("hung training step completed");
+    train_req <= 1'b0;
+    wait_cycles(2);
+    u_phy.set_train_hang(8'h00);
+    if (u_phy.train_log.size() == 0 || u_phy.train_log[$] != 5) fail("training log");
+
+    u_phy.request_phyupd(1000.0);
+    wait (phyupd_req);
+    sync();
+    phyupd_ack <= 1'b1;
+    wait_cycles(8);
+    phyupd_ack <= 1'b0;
+    wait_cycles(4);
+    if (phyupd_req !== 1'b0 || u_phy.get_phyupd_cut_count() != 1
+        || u_phy.get_phyupd_ack_cycles() != 8) begin
+      fail($sformatf("cut window: request %b, %0d cut, %0d cycles", phyupd_req,
+                     u_phy.get_phyupd_cut_count(), u_phy.get_phyupd_ack_cycles()));
+    end
+  endtask
+
   // What a harness does at a controller reset in mid-traffic
   task automatic reset_hooks();
     longint act_tck;
@@ -341,7 +393,10 @@ module bsl_models_phy_tb
     training();
     update_windows();
     switch_point();
+    hang_and_cut();
+    u_phy.u_dev.set_power_up(15.0, 10.0, 5.0, 1);
     phy_faults();
+    power_up();
     reset_hooks();
     if (u_phy.u_dev.get_rule_violations("phy") != 3 || u_phy.u_dev.get_rule_violations("reset") != 1
         || u_phy.u_dev.get_violations() != 4) begin

@@ -1,0 +1,2 @@
+-GNUM_RANKS=1
+-f dv/unit/refresh/refresh.f
