@@ -44,6 +44,9 @@ The port is split into these modules, all under ``rtl/frontend``.
    * - ``bsl_axi_wdata``
      - W acceptance, the write buffer RAM, complete-piece FIFO, the write
        stream to the channel and the B FIFO
+   * - ``bsl_axi_stat``
+     - the latency stamps, byte counts and ``o_stat`` of completed bursts,
+       and the error events of refused bursts
    * - ``bsl_axi_fifo``
      - small FIFO in flops used by the others
    * - ``bsl_axi_port``

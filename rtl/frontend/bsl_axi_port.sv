@@ -57,29 +57,13 @@ module bsl_axi_port
   localparam int RD_SLOT_W = $clog2(RD_SLOTS);
   localparam int PIECE_W = $bits(piece_t);
   localparam int OPEN_W = 10;
-  localparam int STAT_DEPTH = 32;
-  localparam int STAT_IDX_W = $clog2(STAT_DEPTH);
-  localparam int NUM_DIRS = 2;
-  localparam int DIR_READ = 0;
-  localparam int DIR_WRITE = 1;
 
   logic                                         run_r;
 
   // Completion statistics and error events
-  logic      [STAT_LAT_W-1:0]                   stamp_r;
-  logic      [NUM_DIRS-1:0]                     stat_push;
-  logic      [NUM_DIRS-1:0]                     stat_pop;
-  logic      [NUM_DIRS-1:0]                     stat_full;
-  logic      [NUM_DIRS-1:0][STAT_BYTES_W-1:0]   stat_bytes_in;
-  logic      [NUM_DIRS-1:0][STAT_LAT_W-1:0]     stat_latency;
-  logic      [NUM_DIRS-1:0][STAT_BYTES_W-1:0]   stat_bytes;
+  logic                                         rd_stamps_full;
+  logic                                         wr_stamps_full;
   logic                                         rd_err_stall;
-  logic                                         rd_err_take;
-  logic                                         wr_err_take;
-  logic                                         err_valid_r;
-  axi_resp_e                                    err_resp_r;
-  logic      [AXI_ADDR_W-1:0]                   err_addr_r;
-  logic      [AXI_ID_W-1:0]                     err_id_r;
 
   // Read side
   logic                                         ar_valid;
@@ -152,7 +136,7 @@ module bsl_axi_port
   ) u_ar (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
-    .i_run     (run_r && !stat_full[DIR_READ]),
+    .i_run     (run_r && !rd_stamps_full),
     .i_amap    (i_amap),
     .i_fail    (i_fail),
     .i_ax_valid(i_ar_valid),
@@ -257,7 +241,7 @@ module bsl_axi_port
   ) u_aw (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
-    .i_run     (run_r && !stat_full[DIR_WRITE]),
+    .i_run     (run_r && !wr_stamps_full),
     .i_amap    (i_amap),
     .i_fail    (i_fail),
     .i_ax_valid(i_aw_valid),
@@ -520,149 +504,34 @@ module bsl_axi_port
     assign unused_audio = ^{i_rt_space, ar_take, rsplit_busy};
   end
 
-  // Count cycles for the latency stamps
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stamp_r <= '0;
-    end else begin
-      stamp_r <= stamp_r + 1'b1;
-    end
-  end
-
-  // Size each burst at its address handshake
-  function automatic logic [STAT_BYTES_W-1:0] burst_bytes(axi_ax_t ax);
-    logic [AXI_LEN_W+7:0] bytes;
-    bytes = (AXI_LEN_W + 8)'({1'b0, ax.len} + 9'd1) << ax.size;
-    return (bytes >= (AXI_LEN_W + 8)'(1 << STAT_BYTES_W)) ? '1 : STAT_BYTES_W'(bytes);
-  endfunction
-
-  assign stat_push[DIR_READ] = i_ar_valid && o_ar_ready;
-  assign stat_push[DIR_WRITE] = i_aw_valid && o_aw_ready;
-  assign stat_pop[DIR_READ] = o_r_valid && i_r_ready && o_r.last;
-  assign stat_pop[DIR_WRITE] = o_b_valid && i_b_ready;
-  assign stat_bytes_in[DIR_READ] = burst_bytes(i_ar);
-  assign stat_bytes_in[DIR_WRITE] = burst_bytes(i_aw);
-
-  // Stamp every burst in flight, in request order. The stamp counter wraps,
-  // so each entry also counts the wraps it has seen, up to two, and a
-  // latency of a whole wrap or more saturates.
-  for (genvar d = 0; d < NUM_DIRS; d++) begin : g_stat
-    logic [STAT_LAT_W-1:0]   stamps_r [STAT_DEPTH];
-    logic [1:0]              wraps_r [STAT_DEPTH];
-    logic [STAT_BYTES_W-1:0] bytes_r [STAT_DEPTH];
-    logic [STAT_IDX_W-1:0]   wr_ptr_r;
-    logic [STAT_IDX_W-1:0]   rd_ptr_r;
-    logic [STAT_IDX_W:0]     count_r;
-    logic                    wrap_now;
-    logic [STAT_LAT_W-1:0]   head_stamp;
-    logic [1:0]              head_wraps;
-
-    assign wrap_now = (stamp_r == '1);
-    assign stat_full[d] = (count_r == (STAT_IDX_W + 1)'(STAT_DEPTH));
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        wr_ptr_r <= '0;
-        rd_ptr_r <= '0;
-        count_r <= '0;
-      end else begin
-        if (stat_push[d]) begin
-          wr_ptr_r <= wr_ptr_r + 1'b1;
-        end
-        if (stat_pop[d]) begin
-          rd_ptr_r <= rd_ptr_r + 1'b1;
-        end
-        count_r <= count_r + (STAT_IDX_W + 1)'(stat_push[d]) - (STAT_IDX_W + 1)'(stat_pop[d]);
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        for (int i = 0; i < STAT_DEPTH; i++) begin
-          wraps_r[i] <= '0;
-        end
-      end else begin
-        if (wrap_now) begin
-          for (int i = 0; i < STAT_DEPTH; i++) begin
-            wraps_r[i] <= (wraps_r[i] == 2'd2) ? 2'd2 : wraps_r[i] + 2'd1;
-          end
-        end
-        if (stat_push[d]) begin
-          wraps_r[wr_ptr_r] <= 2'(wrap_now);
-        end
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (stat_push[d]) begin
-        stamps_r[wr_ptr_r] <= stamp_r;
-        bytes_r[wr_ptr_r] <= stat_bytes_in[d];
-      end
-    end
-
-    // Latency of the oldest burst
-    assign head_stamp = stamps_r[rd_ptr_r];
-    assign head_wraps = wraps_r[rd_ptr_r];
-    assign stat_latency[d] = (head_wraps == 2'd0 || (head_wraps == 2'd1 && stamp_r < head_stamp))
-                             ? stamp_r - head_stamp : '1;
-    assign stat_bytes[d] = bytes_r[rd_ptr_r];
-
-`ifndef SYNTHESIS
-    a_stat_pop :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) stat_pop[d] |-> count_r != '0)
-    else $error("burst completed with none in flight");
-
-    a_stat_push :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) stat_push[d] |-> !stat_full[d])
-    else $error("burst accepted with the stamp FIFO full");
-`endif
-  end
-
-  always_comb begin
-    o_stat = '0;
-    o_stat.rd_done = stat_pop[DIR_READ];
-    o_stat.rd_latency = stat_latency[DIR_READ];
-    o_stat.rd_bytes = stat_bytes[DIR_READ];
-    o_stat.wr_done = stat_pop[DIR_WRITE];
-    o_stat.wr_latency = stat_latency[DIR_WRITE];
-    o_stat.wr_bytes = stat_bytes[DIR_WRITE];
-  end
-
-  // Report refused bursts. A read error waits a cycle when a write error is
-  // taken, so that one event register serves both.
-  assign rd_err_take = ar_take && (ar_burst.resp != RESP_OKAY);
-  assign wr_err_take = aw_take && (aw_burst.resp != RESP_OKAY);
-  assign rd_err_stall = (ar_burst.resp != RESP_OKAY) && wr_err_take;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_valid_r <= 1'b0;
-    end else begin
-      err_valid_r <= rd_err_take || wr_err_take;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rd_err_take) begin
-      err_resp_r <= ar_burst.resp;
-      err_addr_r <= ar_burst.addr;
-      err_id_r <= ar_burst.id;
-    end else if (wr_err_take) begin
-      err_resp_r <= aw_burst.resp;
-      err_addr_r <= aw_burst.addr;
-      err_id_r <= aw_burst.id;
-    end
-  end
-
-  always_comb begin
-    o_err_decerr = '0;
-    o_err_decerr.valid = err_valid_r && (err_resp_r == RESP_DECERR);
-    o_err_decerr.port = PORT_W'(PORT_ID);
-    o_err_decerr.addr = err_addr_r;
-    o_err_decerr.info = 8'(err_id_r);
-    o_err_slverr = o_err_decerr;
-    o_err_slverr.valid = err_valid_r && (err_resp_r == RESP_SLVERR);
-  end
+  // Count completed bursts and report refused ones
+  bsl_axi_stat #(
+    .PORT_ID(PORT_ID)
+  ) u_stat (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_ar_valid    (i_ar_valid),
+    .i_ar_ready    (o_ar_ready),
+    .i_ar          (i_ar),
+    .i_aw_valid    (i_aw_valid),
+    .i_aw_ready    (o_aw_ready),
+    .i_aw          (i_aw),
+    .i_r_valid     (o_r_valid),
+    .i_r_ready     (i_r_ready),
+    .i_r_last      (o_r.last),
+    .i_b_valid     (o_b_valid),
+    .i_b_ready     (i_b_ready),
+    .o_rd_full     (rd_stamps_full),
+    .o_wr_full     (wr_stamps_full),
+    .i_rd_take     (ar_take),
+    .i_rd_burst    (ar_burst),
+    .i_wr_take     (aw_take),
+    .i_wr_burst    (aw_burst),
+    .o_rd_err_stall(rd_err_stall),
+    .o_stat        (o_stat),
+    .o_err_decerr  (o_err_decerr),
+    .o_err_slverr  (o_err_slverr)
+  );
 
 `ifndef SYNTHESIS
   a_no_ready_in_reset :
@@ -688,10 +557,6 @@ module bsl_axi_port
   a_stream_after_stream :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stream_start |-> stream_ending)
   else $error("write taken while a stream runs");
-
-  a_one_error_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rd_err_take && wr_err_take))
-  else $error("read and write error taken in one cycle");
 `endif
 
 endmodule
