@@ -4,8 +4,7 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan, and a second reading of the plan followed.
 Each finding below is a failing case that they showed, with the fix now in
-the design and the test or run that covers it. A row whose test is marked
-"planned" covers a unit that is not built yet. The test names are those of
+the design and the test or run that covers it. The test names are those of
 the test lists under ``dv/lists``.
 
 First review
@@ -88,24 +87,26 @@ First review
        difference is rejected, and the controller counts time from its own
        clock while the reference is invalid.
      - ``reftime_320``, ``reftime_160``, ``reftime_40``,
-       ``reftime_late_320``, ``reftime_late_40``, ``top_ref_reset_*``
-       (traffic only). A check against refresh accounting is planned with
-       the refresh unit
+       ``reftime_late_320``, ``reftime_late_40``, ``top_ref_reset_*``,
+       ``top_maint_refresh_ref_reset_small`` and ``_large`` with the device
+       model's refresh accounting
    * - R8
      - Counters run at the old scale between the clock change and the
        swap, so a self-refresh exit after a switch to 320 MHz violates tSR.
      - medium
      - Counters and four-activate entries freeze from the clock request to
        the swap and are rescaled by a shift in the swap cycle.
-     - ``timing_swap``, ``timing_faw_swap``, ``timing_max``; top-level
-       switch tests are planned with the switch unit
+     - ``timing_swap``, ``timing_faw_swap``, ``timing_max``,
+       ``top_sw_sr_320_*``, ``top_sw_faw_*``, ``top_sw_min_spacing_*``
    * - R9
      - A PHY window waiting for its grant holds the traffic, including the
        refresh that the grant waits for.
      - high
      - Until the grant only queue traffic is held. Update windows have a
        programmed maximum included in the audio budget.
-     - planned with the PHY window unit
+     - ``init_phyupd_large``, ``init_phyupd_small``,
+       ``init_windows_random_*``, ``top_maint_update_debt_limit_*`` and
+       ``top_maint_update_windows_*``, under a cycle watchdog
    * - R10
      - One tCCD value cannot space both BL16 and BL32 bursts exactly.
      - medium
@@ -119,7 +120,7 @@ First review
      - medium
      - Each MRW entry and each self-refresh exit goes to all ranks at once
        with a chip-select mask.
-     - planned with the switch unit (large build, into 40 MHz)
+     - ``top_sw_mrw_40_large``, ``top_sw_blackout_sr_large``
 
 Second reading
 --------------
@@ -151,21 +152,24 @@ Second reading
      - Refreshes asked for by the switch carry their own priority, above
        best-effort work and below audio, and may close a bank with queued
        hits.
-     - planned with the refresh and switch units
+     - ``top_sw_row_hits_small``, ``top_sw_row_hits_large``, under a cycle
+       watchdog
    * - S3
      - Refresh debt paid after traffic is held for a PHY update window
        makes an audio read wait about 178 cycles.
      - high
      - The debt is paid before traffic is held, below audio, and audio
        entries issue until the grant.
-     - planned with the PHY window unit
+     - ``init_phyupd_large``, ``top_maint_update_windows_*``,
+       ``top_maint_update_debt_limit_*``
    * - S4
      - A PHY master window deferred into a switch has no length limit, so
        the blackout passes 4 us and the audio FIFO can underrun.
      - high
      - A master window has an enforced maximum, counted in the blackout
        inside a switch and held to the update-window length elsewhere.
-     - planned with the PHY window unit
+     - ``init_master_switch``, ``init_master_alone``, ``init_overrun``,
+       ``freq_window``
    * - S5
      - A controller reset while another point is in force restarts the
        DRAM with the boot point's timing while the clock generator and PHY
@@ -173,11 +177,66 @@ Second reading
      - high
      - Initialization takes the clock generator and PHY to the boot point
        by handshake before any DRAM command.
-     - planned with the initialization unit
+     - ``freq_boot``, ``freq_reset``, ``top_maint_power_up_switch_small``
+       and ``_large``
    * - S6
      - Short self-refresh periods can each lose a refresh that the debt
        never shows.
      - medium
      - Self-refresh entry waits for a full round of refresh since the last
        exit.
-     - planned with the power unit
+     - ``power_all``, ``top_maint_refresh_power_*``,
+       ``top_maint_sr_audio_entry_*``, with the device model checking the
+       round after every exit
+
+Code review of the main path
+----------------------------
+
+A later reading of the main path's code found the following faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - C1
+     - A best-effort port that the arbiter finds urgent is admitted first,
+       but its queue entries carry no urgency, so an unbroken stream of
+       other work keeps them waiting in the scheduler.
+     - medium
+     - Entries carry the urgency of their piece and take the aged class,
+       and aged or urgent entries of one direction can turn the read/write
+       group.
+     - ``sched_urgent``, ``qos_arb_starve_large``, ``top_mp_starve_small``,
+       ``top_mp_starve_large``
+   * - C2
+     - An unbroken stream of forwarded best-effort reads keeps the return
+       path reserved, so a waiting DRAM read never issues.
+     - medium
+     - Best-effort forwards and held DRAM reads take turns. Audio forwards
+       keep their priority.
+     - ``sched_fwd_stream``, ``top_mp_fwd_stream_small`` and ``_large``,
+       under a cycle watchdog
+   * - C3
+     - An audio FIXED read over 64 beats needs more read-buffer slots than
+       the audio buffer holds, so its last pieces wait for the audio
+       master's RREADY while the arbiter holds every best-effort piece on
+       the channel.
+     - high
+     - Every read burst fits the audio buffer: a FIXED read is one piece
+       returned on every beat, and a read of both halves of a block is one
+       64-byte piece.
+     - ``unit_axi_port_rt_rstall``, ``unit_axi_port_rt_2ch_rstall``,
+       ``top_mp_audio_rready_small`` and ``_large``, with RREADY held low
+   * - C4
+     - The two clocks were declared asynchronous, so the path of the
+       reference word into its synchronizer had no bound, and its bits
+       could arrive more than a cycle apart.
+     - medium
+     - The constraints bound that path to one controller period and cut
+       only its hold check and the other direction.
+     - ``make synth``, which reads the constraints

@@ -1026,7 +1026,7 @@ Refresh
 Refresh debt is counted per rank in per-bank refreshes, and grows by one
 every REFI_UNIT sixteenths of a reference tick, scaled by the rate shift of
 the last temperature readout. An all-bank refresh pays 8 and a per-bank
-refresh 1. The reset values give a tREFI of 3.906 us at the nominal rate, a
+refresh 1. The reset values give a tREFI of 3.886 us at the nominal rate, a
 temperature poll every 4 ms and a ZQ calibration every 100 ms.
 
 
@@ -1072,7 +1072,7 @@ The refresh mode, the periodic commands and the debt rate.
      - REFI_UNIT
      - 31:16
      - RW
-     - 0xc0
+     - 0xbf
      - tREFI / 8 in sixteenths of a reference tick
 
 Refresh limits (REF_LIMITS)

@@ -182,10 +182,10 @@ a BL16 first command, and 8 tCK are added when the first command is BL32
    * - ``rfcpb``
      - REFPB
      - ACT, REFPB
-     - same bank (ACT) and rank (REFPB: ``pbr2pbr`` also applies)
+     - same bank
    * - ``pbr2pbr``
      - REFPB
-     - REFPB
+     - REFPB of another bank
      - rank
    * - ``rfcab``
      - REFAB

@@ -176,8 +176,9 @@ design review.
    * - ``top_reset``
      - three controller resets in mid-traffic, then a read and a write
        offered in the first cycle after the reset, which must be accepted
-       in that cycle, and a read of data written before the reset. PREADY
-       must stay low while the reset lasts
+       in that cycle and complete once initialization has run again, and a
+       read of data written before the reset. PREADY must stay low while the
+       reset lasts
      - reset with transactions outstanding, access in the first cycle
      -
    * - ``top_ref_reset``
@@ -193,17 +194,22 @@ design review.
      - R7 (traffic part)
    * - ``top_apb``
      - ID, BUILD, the QUEUE and point 0 TIMING0 reset values, PSLVERR for a
-       write to ID and for reads of a reserved and an unused address (which
-       return 0), and ID reads while AXI traffic runs, all through the
+       write to ID and for reads of an unlisted address in the error
+       capture range and of an unused address (which return 0), and ID
+       reads while AXI traffic runs, all through the
        top-level port with the values of the register reference
      - APB beside AXI traffic
      -
    * - ``top_timing_commit``
-     - every spacing field of point 0 set to 4 tCK and committed while
-       point 0 is in force, then random traffic and the directed sequences
-       of ``top_min_spacing``, which must still meet the reset-default set
-       exactly, because the committed set waits for the next switch
-     - commit of the point in force
+     - the 4 tCK set committed to point 0 while point 0 is in force and
+       random traffic runs, and the raised 4 tCK set committed to point 1
+       under the same traffic. The directed sequences of
+       ``top_min_spacing`` must then still meet the reset-default set
+       exactly. After a switch to point 1 its raised set must bind ras, rc,
+       faw and ccdmw, and after the switch back to point 0 the 4 tCK set
+       must bind every rule of that set
+     - commit of the point in force under traffic, commit of another
+       point, switch away and back
      -
    * - ``top_random_start``
      - the smoke test and random bursts, started from random register
@@ -251,7 +257,9 @@ design review.
      - R10
    * - ``top_min_spacing``
      - directed sequences that make each of rcd, rppb, ras, rc, rrd, faw,
-       ccd, wtr, rtw, rtp, wr and ccdmw bind, with the smallest spacing
+       ccd, wtr, rtw, rtp, wr and ccdmw bind, run three times on fresh rows
+       so that a refresh falling into one run leaves the others to bind,
+       with the smallest spacing
        that the monitor saw required to equal the programmed value, and
        the device model's count of commands that landed on a minimum. The
        reset-default faw is exactly four times rrd, and the column
@@ -261,8 +269,9 @@ design review.
      - R4, R10
    * - ``top_min_spacing_4tck``
      - the 4 tCK set, then the raised 4 tCK set (see Timing sets), each
-       committed to point 0 while idle and given to the device models. On
-       every channel and rank: reads to five closed banks, two rows of one
+       committed to point 0 while idle and brought into force by a switch
+       away and back. On every channel and rank: reads to five closed
+       banks, two rows of one
        bank, row hits then a conflict, writes then a conflict, a read and a
        write to one row and two masked writes, each of BL16 and BL32, a read
        0 to 15 cycles after a write on the same and on the other rank, a
@@ -313,11 +322,14 @@ design review.
 Timing sets
 -----------
 
-The spacing tests write a whole set into point 0, commit it while no
-traffic runs and give the same set to the device models. The rules of the
-main path are checked in each set where they can bind. A rule cannot bind
-when the other constraints of the same sequence always add up to more, so
-each test also runs a second set in which only those fields move.
+The spacing tests write a whole set into point 0 and commit it while no
+traffic runs. A committed set takes effect at the next switch into its
+point, so each test then switches to point 1 and back, and the device models
+take the set at the clock change into point 0. These tests run the power-up
+sequence first, because a switch needs initialization to have completed. The
+rules of the main path are checked in each set where they can bind. A rule
+cannot bind when the other constraints of the same sequence always add up to
+more, so each test also runs a second set in which only those fields move.
 
 .. list-table::
    :header-rows: 1
@@ -368,6 +380,370 @@ activate would meet faw. rrd at 4 tCK binds only when the first activate's
 column command is not ready, which is why the sequences include a read to
 another bank just after a write whose data is still arriving.
 
+Operating-point switch tests
+----------------------------
+
+These tests are listed in ``dv/lists/top_switch.list``. Each one runs the
+power-up sequence through the registers, with the device models' refresh
+accounting on and refresh enabled in the controller, and ends at point 0.
+Unless a test says otherwise, every point has the nominal set converted to
+its clock (each field divided by ``2 ** p`` and rounded up, at least 4 tCK,
+ccd and the same-direction rank gaps at least 8, mrw and mrd at least 10),
+and point 3 has an MRW table of 8 entries.
+
+Every switch goes through one task that checks its outcome. After the start
+is written to SWITCH_CTRL, SWITCH_STATUS.BUSY must fall within 20 us with
+SWITCH_STATUS.POINT at the target, IRQ_STATUS.SWITCH_DONE must be set, and
+the clock must have been held high exactly once (never for a switch to the
+point in force). The device models take the target's live set at the clock
+change. After the clock change each channel must see exactly the point's
+MRW_COUNT entries, in table order, with their address and value, to every
+rank at once, and each at least WAIT_CYCLES after the one before. A switch
+through self-refresh must send SRE to every rank before the clock change and
+SRX to every rank after it.
+
+A monitor watches the clock and the command bus through every test. A cycle
+longer than 60 ns is a stretched cycle, since the slowest clock has a period
+of 25 ns. No command may appear in a stretched cycle or in the cycle before
+it, in which the clock request rose, and every bank must be closed at the
+clock change. The blackout of a switch runs from the last traffic command
+(ACT, RD, WR, MWR or PRE) before the clock change to the first one after
+it, in reference time. Tests that measure it keep best-effort traffic
+pending across the switch, so that the first traffic command follows the
+release at once. Tests that change the sets or tables away from the nominal
+ones print their worst blackout without measuring it against the target.
+The audio latency bound applies at 320 MHz outside switch
+windows, as the interface specification states, so audio reads that overlap
+a switch or run at another point are left out of it, and their worst latency
+is printed apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - test
+     - what it checks
+     - cover points
+   * - ``top_sw_blackout_idle``
+     - every ordered pair of points once (12 switches), in precharged idle,
+       with the audio DMA at 150 MB/s each way and the best-effort ports
+       saturating, the blackout of each switch printed and the worst
+       measured against 4 us, no underrun
+     - every pair, 8 MRW entries at 40 MHz
+   * - ``top_sw_blackout_sr``
+     - the same through self-refresh
+     - every pair, self-refresh entry and exit around the clock change
+   * - ``top_sw_underrun``
+     - 100 switches to random points, with random self-refresh choice and
+       MRW tables of 0 to 8 entries, 1 to 5 us apart, with the audio DMA
+       and the best-effort ports saturating. The playback FIFO must never
+       underrun. It takes under a minute on either build
+     - 100 switches
+   * - ``top_sw_debt_audio``
+     - all-bank refresh, postponement limit 16 (limit level 14), switch
+       threshold 10, the audio DMA and best-effort traffic to every bank at
+       320 MHz, so that refresh waits for the rank until the debt reaches
+       the limit level. Then four audio reads are offered and a switch is
+       requested at once, three times. The debt must reach 13 or more
+       within 100 us, the reads must complete, the switch must end, the
+       device models' refresh accounting must hold and the audio FIFO must
+       not underrun
+     - switch with the debt at its limit and an audio burst pending
+   * - ``top_sw_raw``
+     - a write and a read of the same 64 bytes, accepted just before a
+       switch request, during the switch, and on either side of the
+       request from two ports. The read must return the write's data
+     - write and read queued across a switch
+   * - ``top_sw_faw``
+     - faw at 127 tCK and rrd at 4 at every point, reads to four closed
+       banks, then a switch between 320 and 40 MHz with a read to a fifth
+       bank offered two cycles after the request. The device model checks
+       the window in real time across the clock change, and the test prints
+       how far the fifth activate fell from the first
+     - four-activate window across the timing swap (R8)
+   * - ``top_sw_row_hits``
+     - per-bank refresh, postponement limit 64 and an MR4 readout of tREFI
+       times 0.25 (rate shift 2, four times the refresh rate), while one
+       port streams row hits to bank 0. Four switches must each end within
+       30 us
+     - switch under a stream of row hits (S2)
+   * - ``top_sw_sr_320``
+     - tSR at 31 tCK at every point, switches into point 0 through
+       self-refresh, so that the SRX follows the clock change from 40 MHz
+       with the tSR counter frozen at the old scale, and 8 MRW entries at
+       40 MHz
+     - self-refresh exit at the new scale (R8)
+   * - ``top_sw_mrw_40``
+     - the 8-entry MRW table at 40 MHz with waits of up to 40 cycles and
+       mrw and mrd at 31 tCK, through self-refresh on the large build
+     - longest MRW table (R11)
+   * - ``top_sw_min_spacing``
+     - for each point, the 4 tCK set there and the largest set at every
+       other point. A write and three reads to closed banks are in flight
+       under the largest set when the switch starts. Requests offered
+       during the switch from the largest set
+       must meet rcd, rrd and ccd for reads and for writes at exactly their
+       minimum on the first commands after it, and the directed sequences
+       of the spacing tests must then meet every rule of the 4 tCK set
+     - each constraint at its minimum right after a switch into each point
+   * - ``top_sw_same_point``
+     - six switches to the point in force, at 320 and at 80 MHz, under
+       traffic. SWITCH_STATUS.BUSY must read low within 16 cycles of the
+       write, with no stretched cycle and
+       no gap between traffic commands of 400 ns or more
+     - switch to the point in force
+   * - ``top_sw_timeout``
+     - SWITCH_TIMEOUT at 16 reference ticks (0.65 us) against the PHY
+       model's 2 us relock. IRQ_STATUS.HANDSHAKE and the interrupt must
+       rise within 10 us and fall when the status is cleared
+     - handshake timeout
+   * - ``top_sw_stretch``
+     - 20 switches to random points under traffic and the audio DMA, with
+       the stretched cycles counted. There must be one per switch, with no
+       command in or just before any of them
+     - no command while the clock is stretched
+
+Register tests
+--------------
+
+``top_regs_doc`` reads the field tables of the register reference itself
+(offset, field, bits, access and reset of every row, with the reset of the
+build where the table gives one per build) and places the copies of the
+timing sets, tables, error captures, refresh status and counter blocks at
+the addresses that the reference gives. After a controller reset it checks,
+register by register, the reset value of every field whose reset is a
+number, that bits outside every field read 0, that RW fields take all ones,
+all zeros and a random value and read them back, that other fields do not
+move, that a write to a register whose fields are all read-only is refused
+with PSLVERR, and that WO registers read 0. Every word address that no
+table lists must answer a read with PSLVERR and 0 and a write with PSLVERR.
+A switch start before initialization and a second initialization start must
+be refused.
+
+``top_regs_header`` reads ``include/bsl_regs.h``, with its offsets,
+``_SHIFT`` and ``_MASK`` pairs and reset values (per build where the header
+has two), and requires every field of the reference to appear in the header
+at the same offset and bits with the same reset and access type, and every
+header field to appear in the reference. It then runs the same port checks
+as ``top_regs_doc`` with the header's offsets, masks and reset values. A
+``#define`` whose name runs into its value is reported as malformed.
+
+Per-port counters
+-----------------
+
+``top_counters`` checks the counter blocks against the reference model,
+which keeps every completed burst with its port, direction, bytes
+(``(len + 1) << size``) and latency (address handshake to last R beat, or
+to B). A CNT_CTRL write acts at the end of its access phase, so the model
+counts a burst in a window when it completes at or after the cycle of the
+START write and before the cycle of the SNAPSHOT or STOP write. The test
+uses full-width INCR bursts of 1 to 16 beats from every port on every
+channel, and compares bursts, bytes, summed and worst latency of every port
+and direction for three windows: one opened and read while idle, one read
+while traffic runs and again after STOP, and one ended by START and
+SNAPSHOT together, with BREADY and RREADY backpressure on port 1.
+
+Main-path tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - test
+     - what it checks
+     - cover points
+   * - ``top_mp_starve``
+     - QOS weights 1, 15 and 15 and a starvation limit of 64 cycles, the
+       audio DMA running and ports 2 and 3 saturating channel 0, while port
+       1 keeps two reads outstanding. No port 1 read may wait more than
+       3,000 cycles, and the worst is printed
+     - urgency of a starved best-effort port reaching the scheduler
+   * - ``top_mp_fwd_stream``
+     - one port writes and reads one 64-byte block back to back, so that
+       its reads are forwarded without a break, while another port reads a
+       different row of the channel. That read must complete within 1,000
+       cycles
+     - forwarded reads beside a waiting DRAM read
+   * - ``top_mp_audio_rready``
+     - audio reads of 16 beats (FIXED, its largest AXI length), 128 and
+       256 beats (INCR) with RREADY held low, while a best-effort port runs
+       48 bursts on the same channel, which must all complete before the
+       audio read may finish
+     - audio read buffer full, every channel
+
+Maintenance tests
+-----------------
+
+These tests exercise refresh, power states, power-up, training and the PHY
+windows. Each is a line of ``dv/lists/top_maint.list`` named
+``top_maint_<test>_<build>``, and each runs on both builds (``util_mix`` on
+the large build only). They always run the power-up sequence and the
+device models' refresh accounting, whatever the plusargs.
+
+Power-up in the testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``+POWER_UP``, or in any maintenance test, the harness powers off
+every PHY and device model before the resets end, so the controller must
+run the whole power-up sequence. After the resets the environment programs
+over APB the refresh, temperature table, power, initialization and PHY
+window settings and the initialization MRW table, enables every interrupt,
+writes INIT_CTRL.START and polls INIT_STATUS until DONE or FAILED. The
+waits are shortened to 8, 20 and 4 reference ticks (tINIT1, tINIT3 and
+tINIT5), and the device models check the sequence against exactly these
+values. When initialization is done, the device models start their refresh
+accounting at zero debt with the programmed tREFI and limits, as the
+controller does. ``+REFRESH_CHECK`` turns on the accounting at the end of
+reset for a test that skips the power-up.
+
+Without ``+POWER_UP`` a controller reset in mid-traffic still closes every
+bank of the device models for the controller, as before. With it, the
+testbench only drops the data in flight, and the controller must run the
+power-up sequence again after firmware writes INIT_CTRL.START. A test does
+this by calling ``power_up`` after ``controller_reset``, or by passing
+``reinit`` to ``controller_reset``, which then runs it in the background so
+that an access can still be presented in the first cycle after the reset.
+Register accesses take a lock, so the background power-up and a test can
+share the APB port.
+
+The temperature table that the environment loads maps the LPDDR4 MR4
+refresh-rate codes 1 to 6 to the shifts -2, -1, 0, 1, 2 and 2, and marks
+code 7 out of range. A test changes the MR4 code with
+``device_temperature``, which also gives the device models the shift that
+the table selects.
+
+The environment offers these tasks to every test class: ``power_up``,
+``wait_init``, ``program_maintenance`` (and its parts), ``device_power_off``,
+``device_refresh_start``, ``device_temperature``, ``phy_setup``,
+``phy_request_update``, ``phy_request_master``, ``switch_to`` (a switch
+whose timing set the device models take at the clock-generator ack),
+``program_point``, ``commit_timing``, ``read_debt``, ``read_irq_status``,
+``clear_irq`` and ``read_error_info``. A derived class chooses settings
+before ``start`` by overriding ``configure_maintenance``.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked
+   * - ``refresh_temps``, ``refresh_allbank``
+     - per-bank or all-bank refresh, temperature polled every 100 ticks,
+       escalation after 50 ticks, the MR4 code stepped through 3, 5, 1, 4, 2, 6 and 3, 30 us each,
+       random traffic
+     - no device violation, REF_STATUS shows each code and the shift the
+       table gives, REFPB and REFAB counts printed
+   * - ``refresh_limits_low``, ``refresh_limits_high``
+     - all-bank refresh with both limits at 8 or at 127, idle until the
+       pull-in limit, then saturating traffic until the postponement limit
+     - no device violation, the lowest and highest device debt printed
+       against the limits
+   * - ``refresh_power``
+     - power-down after 16 idle cycles and self-refresh after 24 idle
+       ticks, 24 traffic bursts with idle gaps from 0.3 to 6 us, then eight
+       short self-refresh periods each ended by one read
+     - no device violation (a full refresh round between every exit and
+       the next entry included), at least eight SRE
+   * - ``refresh_ref_reset``
+     - two 5 us resets of the reference domain alone in random traffic
+     - no device violation
+   * - ``min_spacing_low``, ``min_spacing_high``
+     - a switch to point 1 with tRFCab, tRFCpb, tpbR2pbR, tXP, tCKE, tXSR,
+       tSR, tMRW, tMRD, tMRR, tZQCAL and tZQLAT at 4 or at their largest
+       encodable value and a four-entry MRW table with no waits, then
+       all-bank and per-bank refresh in traffic, idle pull-in, and reads
+       at varied times with short power-down and self-refresh timers,
+       polls every 60 and calibrations every 300 ticks
+     - no device violation, and every one of these rules met exactly at its
+       minimum at least once
+   * - ``audio_latency``, ``util_seq``, ``util_mix``
+     - the main-path measurements (``r6_audio_latency``, ``util_seq`` and
+       ``util_mix``) after power-up, with refresh on
+     - as in the main-path tests, and no device violation
+   * - ``audio_refpb_bank``
+     - 400 audio reads on bank 5 with random gaps, best-effort reads on the
+       other banks
+     - no REFPB to bank 5 while an audio read is outstanding and the debt
+       is below the limit, audio latency at most 150 cycles
+   * - ``sr_audio_entry``
+     - self-refresh after 24 idle ticks. A first write measures when the
+       entry comes, then one audio read per attempt arrives one cycle later
+       each time across that point
+     - at least one read accepted in the cycle in which the entry was
+       decided, every read returns the data written, and each within 150
+       cycles plus tSR and tXSR
+   * - ``polling_saturated``
+     - temperature polled every 200 ticks, ZQ every 1,000, escalation after
+       50, 300 us of saturating traffic on every port
+     - each rank's longest poll and calibration interval within its
+       interval plus the escalation wait plus 400 cycles
+   * - ``power_up``, ``power_up_switch``
+     - power-up, random traffic, then (after a switch to point 1 through
+       self-refresh for ``power_up_switch``) a controller reset alone with
+       a write presented in the first cycle after it, power-up again, then
+       a reference reset alone with an audio write as it ends
+     - two complete power-up sequences per device model, no violation,
+       both writes read back
+   * - ``power_up_full``
+     - the reset values of INIT_TIMES0 and INIT_TIMES1 (tINIT1 200 us,
+       tINIT3 2 ms, tINIT5 2 us)
+     - initialization takes at least the full waits, the device model
+       checks them, then one write
+   * - ``training_pass``
+     - all eight training steps and a four-entry initialization MRW table
+     - INIT_STATUS DONE, INIT_DONE interrupt and the output raised, eight
+       steps run per channel, an access in the first cycle after
+   * - ``training_fail``
+     - for each step 0 to 7 in turn, a controller reset and power-up with
+       that step failing
+     - INIT_STATUS FAILED, TRAIN_FAIL and INIT_DONE in IRQ_STATUS, the
+       output raised, the step in the TRAIN_FAIL capture, and a write and a
+       read answered with SLVERR
+   * - ``training_timeout``
+     - training step 2 never completes, timeout 200 ticks
+     - FAILED, INIT_TIMEOUT, SLVERR
+   * - ``phy_error``
+     - a PHY error on channel 0 after traffic
+     - PHY in IRQ_STATUS, the output raised, SLVERR
+   * - ``update_windows``
+     - PHY update windows of 40 ns every 8 us and controller updates every
+       400 ticks for 80 us, saturating traffic and the audio DMA, then one
+       PHY update of 400 ns
+     - at least five updates, no grant longer than UPDATE_MAX, the long
+       one cut with a WINDOW error, no audio underrun, audio latency at
+       most 150 cycles, no device violation
+   * - ``update_debt_limit``
+     - all-bank refresh with a postponement limit of 16 under saturating
+       traffic, and four PHY updates, each requested once a rank's device
+       debt is within three units of the limit
+     - each granted and closed within 20,000 cycles, no device violation,
+       the debt at each request printed
+
+The reference model does not predict SLVERR after a failure, so the
+failure tests check those responses themselves and take back the model's
+errors for them.
+
+A unit testbench checks ``bsl_refresh`` against its own debt model
+(``dv/unit/refresh``, ``dv/lists/unit_refresh.list``). It counts debt in
+quarter-sixteenths of a reference tick, so every rate shift divides
+exactly, and keeps the owed fraction of a unit across a rate change. A
+scheduler model acknowledges after a random wait, at once at the limit,
+and holds postponable and background requests on a target with queued
+work. The test runs with one and two ranks and both limits at 8 and at 127,
+and checks the debt shown against the model (within one unit, and from 16
+cycles after a rate change, which the unit may take a few cycles to apply),
+the limits, the priority
+classes, rounds that cover every bank before a repeat and prefer idle
+banks, polls within their interval and escalation wait, the shift that
+each MR4 readout selects (a range error and a miss included), ZQ start and
+latch without overlap between ranks, the debt held in self-refresh and the
+round owed after SRX, no request while disabled, and the payment before a
+switch.
+
 Measurements
 ------------
 
@@ -387,6 +763,11 @@ Measurements
    * - worst audio read latency with the other ports saturating
      - at most 150 cycles
      - ``top_r6_audio_latency``
+   * - switch blackout, from the last traffic command before the clock
+       change to the first after it, with the nominal sets and 8 MRW entries
+       at 40 MHz
+     - at most 4 us
+     - ``top_sw_blackout_idle``, ``top_sw_blackout_sr``, ``top_sw_underrun``
 
 Each measurement prints one line that starts with ``MEASURE`` and gives the
 value, the target and whether it was met. A missed target fails neither the

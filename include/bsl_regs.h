@@ -324,7 +324,7 @@
 
 /* Refresh, temperature polling and ZQ calibration */
 #define BSL_REF_CTRL_OFFSET                 0x200u
-#define BSL_REF_CTRL_RESET                  0x00C0000Fu
+#define BSL_REF_CTRL_RESET                  0x00BF000Fu
 #define BSL_REF_CTRL_ENABLE_SHIFT           0
 #define BSL_REF_CTRL_ENABLE_MASK            0x00000001u
 #define BSL_REF_CTRL_PER_BANK_SHIFT         1

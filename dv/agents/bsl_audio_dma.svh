@@ -20,6 +20,7 @@ class bsl_audio_dma;
   real             play_level;
   real             play_requested;
   bit              play_started;
+  bit              play_empty;
   real             capture_capacity;
   real             capture_level;
   int              play_offset;
@@ -103,9 +104,14 @@ class bsl_audio_dma;
       if (play_started) begin
         play_level -= play_rate * elapsed;
         if (play_level < 0) begin
-          underruns++;
-          $error("%s: playback FIFO underrun at cycle %0d", name, axi.vif.cycle);
+          if (!play_empty) begin
+            underruns++;
+            $error("%s: playback FIFO underrun at cycle %0d", name, axi.vif.cycle);
+          end
+          play_empty = 1;
           play_level = 0;
+        end else begin
+          play_empty = 0;
         end
       end
       if (play_level + play_requested + burst_bytes <= play_capacity) begin

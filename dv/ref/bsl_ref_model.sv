@@ -6,6 +6,7 @@ package bsl_ref_pkg;
 
   localparam longint unsigned NEVER = 64'hffff_ffff_ffff_ffff;
   localparam int AUDIO_LATENCY_BOUND = 150;
+  localparam int STAT_PORTS = 4;
 
   // The merged bytes of one burst in one 16-byte row
   class bsl_write_record;
@@ -143,6 +144,20 @@ package bsl_ref_pkg;
     longint unsigned audio_worst;
     longint unsigned audio_total;
     int              audio_reads;
+    longint unsigned exempt_from[$];
+    longint unsigned exempt_to[$];
+    int              audio_exempt;
+    longint unsigned audio_exempt_worst;
+
+    // Completed bursts for the per-port counters, and the firmware window
+    bsl_axi_txn      completed[$];
+    longint unsigned stat_from;
+    longint unsigned stat_to;
+    bit              stat_open;
+    longint unsigned stat_bursts[STAT_PORTS][2];
+    longint unsigned stat_bytes[STAT_PORTS][2];
+    longint unsigned stat_latency_sum[STAT_PORTS][2];
+    longint unsigned stat_latency_max[STAT_PORTS][2];
 
     function new(longint unsigned capacity);
       this.capacity = capacity;
@@ -271,6 +286,7 @@ package bsl_ref_pkg;
       writes_checked++;
       t.bresp = resp;
       t.done_cycle = cycle;
+      if (stat_open) completed.push_back(t);
       if (resp != t.expected)
         fail($sformatf("B response %s, expected %s (%s)", resp.name(), t.expected.name(), t.describe()));
       foreach (t.records[i]) t.records[i].b_t = cycle;
@@ -332,6 +348,7 @@ package bsl_ref_pkg;
         fail($sformatf("R out of order for ID %0d on port %0d (%s)", t.id, t.port, t.describe()));
       reads_checked++;
       t.done_cycle = cycle;
+      if (stat_open) completed.push_back(t);
       if (t.rdata.size() != t.len + 1)
         fail($sformatf("%0d R beats, expected %0d (%s)", t.rdata.size(), t.len + 1, t.describe()));
       foreach (t.rresp[i]) begin
@@ -364,8 +381,68 @@ package bsl_ref_pkg;
       if (t.port == 0 && t.expected == RESP_OKAY) audio_latency(cycle - t.accept_cycle, t);
     endfunction
 
+    // Counter control acting at the end of the given cycle. A burst that
+    // completes in that cycle counts after the write, so the snapshot leaves
+    // it out and a new window takes it.
+    function void stat_control(longint unsigned cycle, bit start, bit stop, bit snapshot);
+      if (snapshot) stat_snapshot(cycle);
+      if (start) begin
+        bsl_axi_txn keep[$];
+        foreach (completed[i]) if (completed[i].done_cycle >= cycle) keep.push_back(completed[i]);
+        completed = keep;
+        stat_from = cycle;
+        stat_to = NEVER;
+        stat_open = 1;
+      end
+      if (stop && stat_open && stat_to == NEVER) stat_to = cycle;
+    endfunction
+
+    function void stat_snapshot(longint unsigned cycle);
+      for (int p = 0; p < STAT_PORTS; p++) begin
+        for (int d = 0; d < 2; d++) begin
+          stat_bursts[p][d] = 0;
+          stat_bytes[p][d] = 0;
+          stat_latency_sum[p][d] = 0;
+          stat_latency_max[p][d] = 0;
+        end
+      end
+      foreach (completed[i]) begin
+        bsl_axi_txn t;
+        longint unsigned latency;
+        int d;
+        t = completed[i];
+        if (t.done_cycle < stat_from || t.done_cycle >= cycle || t.done_cycle >= stat_to) continue;
+        d = t.write ? 1 : 0;
+        latency = t.done_cycle - t.accept_cycle;
+        stat_bursts[t.port][d]++;
+        stat_bytes[t.port][d] += longint'(t.len + 1) << t.size;
+        stat_latency_sum[t.port][d] += latency;
+        if (latency > stat_latency_max[t.port][d]) stat_latency_max[t.port][d] = latency;
+      end
+    endfunction
+
+    // Switch windows, outside which the audio bound applies
+    function void exempt_begin(longint unsigned cycle);
+      exempt_from.push_back(cycle);
+      exempt_to.push_back(NEVER);
+    endfunction
+
+    function void exempt_end(longint unsigned cycle);
+      if (exempt_to.size() > 0) exempt_to[$] = cycle;
+    endfunction
+
+    function bit exempt(bsl_axi_txn t);
+      foreach (exempt_from[i]) if (t.accept_cycle <= exempt_to[i] && t.done_cycle >= exempt_from[i]) return 1;
+      return 0;
+    endfunction
+
     // Audio read latency, address accepted to last data
     function void audio_latency(longint unsigned cycles, bsl_axi_txn t);
+      if (exempt(t)) begin
+        audio_exempt++;
+        if (cycles > audio_exempt_worst) audio_exempt_worst = cycles;
+        return;
+      end
       audio_reads++;
       audio_total += cycles;
       if (cycles > audio_worst) audio_worst = cycles;
@@ -415,6 +492,9 @@ package bsl_ref_pkg;
       if (audio_reads > 0)
         $display("ref: audio reads %0d, latency worst %0d mean %0d cycles (bound %0d)", audio_reads,
                  audio_worst, audio_total / audio_reads, audio_bound);
+      if (audio_exempt > 0)
+        $display("ref: audio reads in switch windows %0d, latency worst %0d cycles (no bound)", audio_exempt,
+                 audio_exempt_worst);
     endfunction
   endclass
 

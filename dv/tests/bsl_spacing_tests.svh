@@ -11,18 +11,31 @@ class bsl_spacing_tests extends bsl_top_tests;
   int              hits_start[string];
   int              hits_total[string];
   int              row_next;
-
-  localparam logic [APB_ADDR_W-1:0] REG_TIMING_COMMIT = 12'h080;
+  string           no_rules[$];
 
   function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
     super.new(tb, apb_vif, axi_vifs);
     row_next = 200;
   endfunction
 
+  // Tests that switch operating points need initialization, so they run
+  // the power-up sequence, and refresh accounting with it
+  virtual function void configure_maintenance();
+    string base;
+    base = base_name(test_name);
+    super.configure_maintenance();
+    if (base == "timing_commit" || base == "min_spacing_4tck" || base == "max_spacing" ||
+        base == "burst_gap_4tck" || (base.len() > 14 && base.substr(0, 13) == "mixed_spacing_")) begin
+      power_up_mode = 1;
+      refresh_check_mode = 1;
+    end
+  endfunction
+
   // Select a test of this class by its base name
   virtual task run_more(string base, int cycles, output bit found);
     found = 1;
     if (base == "min_spacing_4tck") test_min_spacing_4tck();
+    else if (base == "timing_commit") test_timing_commit();
     else if (base == "max_spacing") test_max_spacing();
     else if (base == "burst_gap_4tck") test_burst_gap_4tck();
     else if (base.len() > 14 && base.substr(0, 13) == "mixed_spacing_") test_mixed_spacing(4);
@@ -81,12 +94,15 @@ class bsl_spacing_tests extends bsl_top_tests;
     return t;
   endfunction
 
-  // Program a set into point 0, commit it while idle and tell the device models
+  // Commit a set to point 0 while idle, then switch away and back so that it
+  // takes effect. The switch monitor hands the set to the device models at
+  // the clock change into point 0.
   task apply_timing(timing_t t, string label);
     logic [APB_DATA_W-1:0] words[9];
     logic [APB_DATA_W-1:0] data;
     drain();
     quiesce();
+    init_if_needed();
     note($sformatf("commit %s to point 0", label));
     program_timing(0, t);
     timing_words(t, words);
@@ -95,9 +111,10 @@ class bsl_spacing_tests extends bsl_top_tests;
       check(data == words[i], $sformatf("shadow TIMING%0d of point 0 reads 0x%08h, wrote 0x%08h", i, data, words[i]));
     end
     reg_write(REG_TIMING_COMMIT, 32'h1);
-    repeat (4) @(posedge tb.clk);
-    load_device_timing(t);
-    timing = t;
+    live_set[0] = t;
+    note("switch away and back, so that the committed set takes effect");
+    if (point_now == 0) run_switch(1);
+    run_switch(0);
     note($sformatf("rcd %0d rppb %0d ras %0d rc %0d rrd %0d faw %0d ccd %0d ccdmw %0d rtp %0d wr %0d wtr %0d rtw %0d",
                    t.rcd, t.rppb, t.ras, t.rc, t.rrd, t.faw, t.ccd, t.ccdmw, t.rtp, t.wr, t.wtr, t.rtw));
     note($sformatf("rank gaps rd-rd %0d wr-wr %0d rd-wr %0d wr-rd %0d, wrdata %0d rddata %0d",
@@ -337,7 +354,7 @@ class bsl_spacing_tests extends bsl_top_tests;
     timing_t t;
     apply_timing(timing_all_4(), "every field at 4 tCK");
     all_scenarios();
-    required_rules(rules, '{});
+    required_rules(rules, no_rules);
     require_hits(rules);
     t = timing_all_4();
     t.ras = 24;
@@ -479,7 +496,59 @@ class bsl_spacing_tests extends bsl_top_tests;
     end
     note("directed scenarios under the same set");
     all_scenarios();
-    require_hits('{});
+    require_hits(no_rules);
+    report_totals();
+  endtask
+
+  // A commit waits for the next switch into its point, and a commit of the
+  // set in force leaves the commands in flight alone
+  task test_timing_commit();
+    logic [APB_DATA_W-1:0] data;
+    string rules[$];
+    timing_t raised;
+    init_if_needed();
+    foreach (masters[p]) begin
+      masters[p].max_reads = 6;
+      masters[p].max_writes = 6;
+    end
+
+    note("commit the 4 tCK set to point 0, the point in force, under traffic");
+    for (int i = 0; i < 30; i++)
+      for (int p = 0; p < num_ports; p++) void'(random_burst(p, $urandom_range(1, 0), 33'h0_0050_0000, 16384, 8));
+    repeat (40) @(posedge tb.clk);
+    program_timing(0, timing_all_4());
+    reg_read(REG_TIMING_SET, data);
+    check(data == 32'h0404_0404, $sformatf("shadow TIMING0 of point 0 reads 0x%08h", data));
+    reg_write(REG_TIMING_COMMIT, 32'h1);
+    live_set[0] = timing_all_4();
+    note("commit a raised set to point 1 under the same traffic");
+    raised = timing_all_4();
+    raised.ras = 24;
+    raised.rc = 40;
+    raised.faw = 40;
+    raised.ccdmw = 16;
+    commit_set(1, raised);
+    for (int i = 0; i < 30; i++)
+      for (int p = 0; p < num_ports; p++) void'(random_burst(p, $urandom_range(1, 0), 33'h0_0050_0000, 16384, 8));
+    drain(40000);
+
+    note("the reset-default set is still in force, and every command met it");
+    test_min_spacing();
+
+    note("switch to point 1, whose committed set now takes effect");
+    run_switch(1);
+    spacing.clear();
+    foreach (rule_names[i]) hits_start[rule_names[i]] = rule_hits(rule_names[i]);
+    all_scenarios();
+    require_hits('{"ras", "rc", "faw", "ccdmw"});
+
+    note("back to point 0, where the 4 tCK set now takes effect");
+    run_switch(0);
+    spacing.clear();
+    foreach (rule_names[i]) hits_start[rule_names[i]] = rule_hits(rule_names[i]);
+    all_scenarios();
+    required_rules(rules, no_rules);
+    require_hits(rules);
     report_totals();
   endtask
 

@@ -4,6 +4,8 @@ class bsl_top_tests extends bsl_top_env;
 
   function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
     super.new(tb, apb_vif, axi_vifs);
+    switch_defaults();
+    switch_verbose = $test$plusargs("SWITCH_VERBOSE");
   endfunction
 
   // A list name such as top_smoke_large selects the test smoke
@@ -38,7 +40,6 @@ class bsl_top_tests extends bsl_top_env;
       "random_start":  test_random_start();
       "ref_reset":     test_ref_reset();
       "apb":           test_apb();
-      "timing_commit": test_timing_commit();
       "fixed_bursts":  test_fixed_bursts();
       "r1_audio_masked": test_r1_audio_masked();
       "r2_grouping":   test_r2_grouping();
@@ -320,7 +321,7 @@ class bsl_top_tests extends bsl_top_env;
       for (int i = 0; i < 40; i++)
         for (int p = 0; p < num_ports; p++) void'(random_burst(p, $urandom_range(1, 0), 33'h0_0020_0000, 8192, 8));
       repeat (50 + $urandom_range(200, 0)) @(posedge tb.clk);
-      controller_reset(100 + $urandom_range(20, 0));
+      controller_reset(100 + $urandom_range(20, 0), 1);
       released = tb.cycle;
       r = read_block(1, a, 64, 1);
       w = write_block(num_ports - 1, dram_addr(0, 0, 6, 34, 0), 64, 1);
@@ -343,8 +344,6 @@ class bsl_top_tests extends bsl_top_env;
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_BUILD = 12'h004;
   localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h014;
   localparam logic [APB_ADDR_W-1:0] REG_QUEUE = 12'h030;
   localparam logic [APB_ADDR_W-1:0] REG_TIMING_SET = 12'h100;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'hb51c_0100;
@@ -365,8 +364,8 @@ class bsl_top_tests extends bsl_top_env;
     reg_read(REG_TIMING_SET, data);
     check(data == 32'h361b_1717, $sformatf("TIMING0 of point 0 reads 0x%08h", data));
     reg_write(REG_ID, 32'h0, 1);
-    reg_read(12'h200, data, 1);
-    reg_read(12'h500, data, 1);
+    reg_read(12'h550, data, 1);
+    reg_read(12'ha00, data, 1);
     check(data == 0, "a refused read returns data");
     note("register traffic beside AXI traffic");
     for (int i = 0; i < 20; i++)
@@ -376,21 +375,6 @@ class bsl_top_tests extends bsl_top_env;
       check(data == ID_VALUE, "ID changes under traffic");
     end
     drain(40000);
-  endtask
-
-  // A committed set for the point in force waits for the next switch
-  task test_timing_commit();
-    logic [APB_DATA_W-1:0] data;
-    note("commit the smallest set to point 0, the point in force");
-    program_timing(0, timing_minimum());
-    reg_read(REG_TIMING_SET, data);
-    check(data == 32'h0404_0404, $sformatf("shadow TIMING0 of point 0 reads 0x%08h", data));
-    reg_write(12'h080, 32'h1);
-    note("traffic must still meet the reset-default set");
-    for (int i = 0; i < 30; i++)
-      for (int p = 0; p < num_ports; p++) void'(random_burst(p, $urandom_range(1, 0), 33'h0_0050_0000, 16384, 8));
-    drain(40000);
-    test_min_spacing();
   endtask
 
   // Reference reset alone in mid-traffic, the fault interrupt, and an access right after it
@@ -674,49 +658,57 @@ class bsl_top_tests extends bsl_top_env;
   endfunction
 
   // Each main-path constraint at exactly its programmed value
-  task test_min_spacing();
-    string names[$];
-    int q;
-    q = be_port(0);
-    spacing.clear();
+  // The directed sequences of the minimum-spacing test, on rows moved by row_offset
+  task min_spacing_sequences(int q, int row_offset);
     note("rcd, rrd and faw: reads to five closed banks");
-    for (int b = 0; b < 5; b++) void'(read_block(q, dram_addr(0, 0, b, 110, 0), 64, 1));
+    for (int b = 0; b < 5; b++) void'(read_block(q, dram_addr(0, 0, b, 110 + row_offset, 0), 64, 1));
     drain();
     note("ras, rppb and rc: a conflict right after an activate");
-    void'(read_block(q, dram_addr(0, 0, 5, 111, 0), 64, 1));
-    void'(read_block(q, dram_addr(0, 0, 5, 112, 0), 64, 1));
+    void'(read_block(q, dram_addr(0, 0, 5, 111 + row_offset, 0), 64, 1));
+    void'(read_block(q, dram_addr(0, 0, 5, 112 + row_offset, 0), 64, 1));
     drain();
     note("ccd and rtp: three hits, then a conflict");
-    for (int k = 0; k < 3; k++) void'(read_block(q, dram_addr(0, 0, 6, 113, 64 * k), 64, 1));
-    void'(read_block(q, dram_addr(0, 0, 6, 114, 0), 64, 1));
+    for (int k = 0; k < 3; k++) void'(read_block(q, dram_addr(0, 0, 6, 113 + row_offset, 64 * k), 64, 1));
+    void'(read_block(q, dram_addr(0, 0, 6, 114 + row_offset, 0), 64, 1));
     drain();
     note("wr: three writes, then a conflict");
-    for (int k = 0; k < 3; k++) void'(write_block(q, dram_addr(0, 0, 7, 115, 64 * k), 64, 1));
+    for (int k = 0; k < 3; k++) void'(write_block(q, dram_addr(0, 0, 7, 115 + row_offset, 64 * k), 64, 1));
     port_idle(q);
-    void'(read_block(q, dram_addr(0, 0, 7, 116, 0), 64, 1));
+    void'(read_block(q, dram_addr(0, 0, 7, 116 + row_offset, 0), 64, 1));
     drain();
     note("wtr: a write, then a row hit read queued behind it");
     begin
       bsl_axi_txn w;
-      w = write_block(q, dram_addr(0, 0, 1, 117, 0), 64, 1);
+      w = write_block(q, dram_addr(0, 0, 1, 117 + row_offset, 0), 64, 1);
       wait_done(w);
-      void'(read_block(q, dram_addr(0, 0, 1, 117, 64), 64, 2));
+      void'(read_block(q, dram_addr(0, 0, 1, 117 + row_offset, 64), 64, 2));
     end
     drain();
     note("rtw: a read and a write to one closed row, queued together");
-    void'(read_block(q, dram_addr(0, 0, 2, 117, 0), 64, 2));
-    void'(write_block(q, dram_addr(0, 0, 2, 117, 64), 64, 1));
+    void'(read_block(q, dram_addr(0, 0, 2, 117 + row_offset, 0), 64, 2));
+    void'(write_block(q, dram_addr(0, 0, 2, 117 + row_offset, 64), 64, 1));
     drain();
     note("ccdmw: two masked writes to one bank");
     begin
       logic [AXI_DATA_W-1:0] data[$];
       logic [AXI_STRB_W-1:0] strb[$];
       fill(2, data, strb, 0);
-      void'(masters[q].write(dram_addr(0, 0, 3, 118, 0), 1, 4, BURST_INCR, 1, data, strb));
+      void'(masters[q].write(dram_addr(0, 0, 3, 118 + row_offset, 0), 1, 4, BURST_INCR, 1, data, strb));
       fill(2, data, strb, 0);
-      void'(masters[q].write(dram_addr(0, 0, 3, 118, 32), 1, 4, BURST_INCR, 1, data, strb));
+      void'(masters[q].write(dram_addr(0, 0, 3, 118 + row_offset, 32), 1, 4, BURST_INCR, 1, data, strb));
     end
     drain();
+  endtask
+
+  task test_min_spacing();
+    string names[$];
+    int q;
+    q = be_port(0);
+    spacing.clear();
+
+    // Run the sequences three times on fresh rows, so that a refresh that
+    // falls into one of them leaves the others to bind
+    for (int k = 0; k < 3; k++) min_spacing_sequences(q, 10 * k);
     quiesce();
     foreach (spacing.commands[name]) note($sformatf("%0d %s commands", spacing.commands[name], name));
     names = '{"rcd", "rppb", "ras", "rc", "rrd", "faw", "ccd", "wtr", "rtw", "rtp", "wr", "ccdmw"};
@@ -845,5 +837,399 @@ class bsl_top_tests extends bsl_top_env;
     wait_done(big, 20000);
     drain();
   endtask
+
+  // Operating-point switch support
+
+  localparam logic [APB_ADDR_W-1:0] REG_SWITCH_TIMEOUT = 12'h388;
+  localparam int IRQ_HANDSHAKE = 6;
+  localparam int SWITCH_START = 8;
+
+  // Longer than the slowest clock period (25 ns at 40 MHz), shorter than any stretch
+  localparam real STRETCH_LEAST_NS = 60.0;
+
+  // Live sets and switch settings as firmware loaded them
+  timing_t         live_set[NUM_POINTS];
+  bit              point_sr[NUM_POINTS];
+  int              point_mrw[NUM_POINTS];
+  logic [APB_DATA_W-1:0] mrw_entry[NUM_POINTS][8];
+  int              point_now;
+
+  // Switch monitor state
+  bit              monitor_running;
+  int              switch_target;
+  bit              switch_running;
+  longint unsigned stretches;
+  int              stretch_violations;
+  real             last_traffic_ns;
+  longint unsigned last_traffic_cycle;
+  real             blackout_from_ns;
+  bit              blackout_open;
+  bit              blackout_measure;
+  real             blackout_last_ns;
+  real             blackout_worst_ns;
+  string           blackout_worst_what;
+  int              blackout_count;
+  string           switch_label;
+  longint unsigned requested_cycle;
+  longint unsigned switch_cycles;
+  bit              exempt_open;
+  bit              switch_verbose;
+  event            stretch_event;
+  int              prev_cycle_commands;
+  logic [NUM_BANKS-1:0] open_banks[MAX_CHANNELS][MAX_RANKS];
+  dfi_cmd_t        mrw_seen[MAX_CHANNELS][$];
+  logic [MAX_RANKS-1:0] sre_seen[MAX_CHANNELS];
+  logic [MAX_RANKS-1:0] srx_seen[MAX_CHANNELS];
+  bit              after_stretch;
+  longint unsigned mrw_cycle[MAX_CHANNELS][$];
+  bit              gap_watch;
+  real             gap_worst_ns;
+  real             gap_last_ns;
+  real             act_ns[MAX_CHANNELS][MAX_RANKS][$];
+  real             fifth_act_gap_ns;
+
+  function void switch_defaults();
+    for (int p = 0; p < NUM_POINTS; p++) begin
+      live_set[p] = TIMING_DEFAULT;
+      point_sr[p] = 0;
+      point_mrw[p] = 0;
+      for (int n = 0; n < 8; n++) mrw_entry[p][n] = '0;
+    end
+    point_now = 0;
+    for (int c = 0; c < MAX_CHANNELS; c++) begin
+      sre_seen[c] = '0;
+      srx_seen[c] = '0;
+      for (int r = 0; r < MAX_RANKS; r++) open_banks[c][r] = '0;
+    end
+    blackout_worst_ns = 0.0;
+    blackout_last_ns = -1.0;
+  endfunction
+
+  // Watch the clock and the command bus for every switch of the test
+  task start_switch_monitor();
+    if (monitor_running) return;
+    monitor_running = 1;
+    fork
+      switch_monitor();
+    join_none
+  endtask
+
+  task switch_monitor();
+    real edge_ns;
+    real period_ns;
+    edge_ns = -1.0;
+    forever begin
+      @(posedge tb.clk);
+      if (edge_ns >= 0.0 && tb.rst_n) begin
+        period_ns = $realtime / 1ns - edge_ns;
+        if (period_ns > STRETCH_LEAST_NS) stretched_cycle(edge_ns, period_ns);
+        sample_switch_commands(edge_ns, period_ns);
+      end
+      edge_ns = $realtime / 1ns;
+    end
+  endtask
+
+  // A cycle held high by the clock generator, and the one in which the request rose
+  function void stretched_cycle(real start_ns, real length_ns);
+    stretches++;
+    ->stretch_event;
+    if (prev_cycle_commands != 0) begin
+      stretch_violations++;
+      check(0, $sformatf("%0d command(s) in the cycle that requested the clock change", prev_cycle_commands));
+    end
+    for (int c = 0; c < num_channels; c++)
+      for (int r = 0; r < num_ranks; r++)
+        check(open_banks[c][r] == 0, $sformatf("channel %0d rank %0d has banks 0b%b open at the clock change",
+                                               c, r, open_banks[c][r]));
+    if (switch_running) begin
+      for (int c = 0; c < num_channels; c++) begin
+        mrw_seen[c].delete();
+        mrw_cycle[c].delete();
+        srx_seen[c] = '0;
+      end
+      after_stretch = 1;
+      blackout_from_ns = last_traffic_ns;
+      blackout_open = blackout_measure;
+    end
+    note($sformatf("clock held high for %0.1f ns", length_ns));
+  endfunction
+
+  function bit traffic_command(cmd_e c);
+    return c inside {CMD_ACT, CMD_RD, CMD_WR, CMD_MWR, CMD_PRE};
+  endfunction
+
+  function void sample_switch_commands(real start_ns, real length_ns);
+    int count;
+    count = 0;
+    for (int c = 0; c < num_channels; c++) begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        dfi_cmd_t cmd;
+        real at_ns;
+        int r;
+        cmd = tb.cmd[c][p];
+        if (cmd.cmd == CMD_NOP) continue;
+        count++;
+        at_ns = start_ns + real'(p) * length_ns / 4.0;
+        if (length_ns > STRETCH_LEAST_NS) begin
+          stretch_violations++;
+          check(0, $sformatf("%s on channel %0d in a stretched clock cycle", cmd.cmd.name(), c));
+        end
+        r = 0;
+        for (int k = MAX_RANKS - 1; k >= 0; k--) if (cmd.cs[k]) r = k;
+        if (switch_verbose && switch_running && !traffic_command(cmd.cmd))
+          note($sformatf("switch %s: %s channel %0d ranks 0b%b bank %0d at %0.1f ns", switch_label, cmd.cmd.name(), c,
+                         cmd.cs, cmd.bank, at_ns));
+        case (cmd.cmd)
+          CMD_ACT: begin
+            open_banks[c][r][cmd.bank] = 1'b1;
+            act_ns[c][r].push_back(at_ns);
+            if (act_ns[c][r].size() > 5) void'(act_ns[c][r].pop_front());
+          end
+          CMD_PRE: open_banks[c][r][cmd.bank] = 1'b0;
+          CMD_PREA: open_banks[c][r] = '0;
+          CMD_SRE: sre_seen[c] |= cmd.cs;
+          CMD_SRX: if (after_stretch) srx_seen[c] |= cmd.cs;
+          CMD_MRW: if (after_stretch) begin
+            mrw_seen[c].push_back(cmd);
+            mrw_cycle[c].push_back(tb.cycle - 1);
+          end
+          default: ;
+        endcase
+        if (traffic_command(cmd.cmd)) begin
+          if (gap_watch && gap_last_ns >= 0.0 && at_ns - gap_last_ns > gap_worst_ns) gap_worst_ns = at_ns - gap_last_ns;
+          gap_last_ns = at_ns;
+          if (blackout_open) close_blackout(at_ns);
+          last_traffic_ns = at_ns;
+          last_traffic_cycle = tb.cycle;
+        end
+      end
+    end
+    prev_cycle_commands = count;
+  endfunction
+
+  function void close_blackout(real at_ns);
+    real length_ns;
+    blackout_open = 0;
+    length_ns = at_ns - blackout_from_ns;
+    blackout_last_ns = length_ns;
+    blackout_count++;
+    note($sformatf("blackout of switch %s: %0.3f us from the last traffic command to the first after",
+                   switch_label, length_ns / 1000.0));
+    if (length_ns > blackout_worst_ns) begin
+      blackout_worst_ns = length_ns;
+      blackout_worst_what = switch_label;
+    end
+  endfunction
+
+  // Wait until no traffic command has reached the PHY for a while. Once the
+  // switch monitor runs, refresh and other maintenance commands are left out,
+  // because at 40 MHz a per-bank refresh falls due every 20 cycles.
+  task quiesce(int quiet_cycles = 64, int limit_cycles = 20000);
+    int waited;
+    if (!monitor_running) begin
+      super.quiesce(quiet_cycles, limit_cycles);
+      return;
+    end
+    waited = 0;
+    while (tb.cycle < last_traffic_cycle + quiet_cycles && waited < limit_cycles) begin
+      @(posedge tb.clk);
+      waited++;
+    end
+    if (waited >= limit_cycles) $fatal(1, "%s: traffic commands still issuing after %0d cycles", test_name, limit_cycles);
+  endtask
+
+  // Power-up through the registers, unless the harness did it already
+  task init_if_needed();
+    logic [APB_DATA_W-1:0] data;
+    real stop_at;
+    bit slverr;
+    apb.read(REG_INIT_STATUS, data, slverr);
+    if (slverr) begin
+      check(0, "INIT_STATUS is not mapped");
+      return;
+    end
+    if (data[1]) return;
+    if (!data[0]) begin
+      note("start initialization with short power-up waits");
+      reg_write(REG_INIT_TIMES0, {16'd40, 16'd8});
+      reg_write(REG_INIT_TIMES1, {16'd24576, 16'd4});
+      reg_write(REG_INIT_CTRL, 32'h1);
+    end
+    stop_at = tb.now_ns + 400000.0;
+    do begin
+      repeat (50) @(posedge tb.clk);
+      reg_read(REG_INIT_STATUS, data);
+    end while (!data[1] && !data[2] && tb.now_ns < stop_at);
+    check(data[1] && !data[2], $sformatf("initialization did not complete, INIT_STATUS 0x%08h", data));
+    reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_INIT_DONE);
+    note("initialization complete");
+  endtask
+
+  // Write a set into a point's shadow copy and commit it
+  task commit_set(int point, timing_t t);
+    program_timing(point, t);
+    reg_write(REG_TIMING_COMMIT, 32'h1 << point);
+    live_set[point] = t;
+  endtask
+
+  // Self-refresh choice and MRW table of a point
+  task set_point(int point, bit self_refresh, int mrw_count, int wait_max = 0);
+    point_sr[point] = self_refresh;
+    point_mrw[point] = mrw_count;
+    for (int n = 0; n < 8; n++) begin
+      mrw_entry[point][n] = {8'h0, 8'($urandom_range(wait_max, 0)), 8'($urandom()), 2'b0, 6'(1 + n + 8 * point)};
+      reg_write(REG_MRW_BASE + APB_ADDR_W'(32 * point + 4 * n), mrw_entry[point][n]);
+    end
+    reg_write(REG_POINT_CFG + APB_ADDR_W'(4 * point), {20'h0, 4'(mrw_count), 7'h0, self_refresh});
+  endtask
+
+  // Every field of a set converted to the clock of a point, at least 4 tCK,
+  // with the column gaps kept a BL16 burst apart
+  function timing_t timing_at_point(timing_t t, int point);
+    timing_t s;
+    s = t;
+    s.rcd = T_RCD_W'(scale(t.rcd, point, T_MIN));
+    s.rppb = T_RP_W'(scale(t.rppb, point, T_MIN));
+    s.rpab = T_RP_W'(scale(t.rpab, point, T_MIN));
+    s.ras = T_RAS_W'(scale(t.ras, point, T_MIN));
+    s.rc = T_RC_W'(scale(t.rc, point, T_MIN));
+    s.rrd = T_RRD_W'(scale(t.rrd, point, T_MIN));
+    s.faw = T_FAW_W'(scale(t.faw, point, T_MIN));
+    s.ccd = T_CCD_W'(scale(t.ccd, point, 8));
+    s.ccdmw = T_CCDMW_W'(scale(t.ccdmw, point, T_MIN));
+    s.rtp = T_RTP_W'(scale(t.rtp, point, T_MIN));
+    s.wr = T_WR_W'(scale(t.wr, point, T_MIN));
+    s.wtr = T_WTR_W'(scale(t.wtr, point, T_MIN));
+    s.rtw = T_RTW_W'(scale(t.rtw, point, T_MIN));
+    s.rd_rd_rank = T_RANK_W'(scale(t.rd_rd_rank, point, 8));
+    s.wr_wr_rank = T_RANK_W'(scale(t.wr_wr_rank, point, 8));
+    s.wr_rd_rank = T_RANK_W'(scale(t.wr_rd_rank, point, T_MIN));
+    s.rd_wr_rank = T_RANK_W'(scale(t.rd_wr_rank, point, T_MIN));
+    s.rfcab = T_RFCAB_W'(scale(t.rfcab, point, T_MIN));
+    s.rfcpb = T_RFCPB_W'(scale(t.rfcpb, point, T_MIN));
+    s.pbr2pbr = T_PBR2PBR_W'(scale(t.pbr2pbr, point, T_MIN));
+    s.xp = T_XP_W'(scale(t.xp, point, T_MIN));
+    s.cke = T_CKE_W'(scale(t.cke, point, T_MIN));
+    s.xsr = T_XSR_W'(scale(t.xsr, point, T_MIN));
+    s.sr = T_SR_W'(scale(t.sr, point, T_MIN));
+    s.mrw = T_MRW_W'(scale(t.mrw, point, 10));
+    s.mrd = T_MRD_W'(scale(t.mrd, point, 10));
+    s.mrr = T_MRR_W'(scale(t.mrr, point, 8));
+    s.zqcal = T_ZQCAL_W'(scale(t.zqcal, point, T_MIN));
+    s.zqlat = T_ZQLAT_W'(scale(t.zqlat, point, T_MIN));
+    return s;
+  endfunction
+
+  function int scale(int value, int point, int least);
+    int v;
+    v = (value + (1 << point) - 1) >> point;
+    return (v < least) ? least : v;
+  endfunction
+
+  // Commit the nominal set of every point, converted to its clock
+  task commit_nominal_sets();
+    for (int p = 0; p < NUM_POINTS; p++) commit_set(p, timing_at_point(TIMING_DEFAULT, p));
+  endtask
+
+  // Run one switch through the registers and check its outcome
+  task run_switch(int target, bit measure_blackout = 0, real limit_ns = 20000.0);
+    logic [APB_DATA_W-1:0] data;
+    longint unsigned stretches_before;
+    real stop_at;
+    real started_ns;
+    bit moves;
+    start_switch_monitor();
+    moves = (target != point_now);
+    switch_label = $sformatf("%0d->%0d%s", point_now, target, point_sr[target] ? " through self-refresh" : "");
+    switch_target = target;
+    stretches_before = stretches;
+    for (int c = 0; c < num_channels; c++) sre_seen[c] = '0;
+    after_stretch = 0;
+    blackout_measure = measure_blackout && moves;
+    blackout_open = 0;
+    switch_running = 1;
+    if (moves) begin
+      tb.dev_timing_next <= live_set[target];
+      tb.dev_timing_at_switch <= 1'b1;
+    end
+    if (!exempt_open) model.exempt_begin(tb.cycle);
+    exempt_open = 1;
+    started_ns = tb.now_ns;
+    note($sformatf("switch %s requested", switch_label));
+    reg_write(REG_SWITCH_CTRL, (32'h1 << SWITCH_START) | APB_DATA_W'(target));
+    requested_cycle = tb.cycle;
+
+    // Wait for the switch to release traffic
+    stop_at = tb.now_ns + limit_ns;
+    do begin
+      bit slverr;
+      apb.read(REG_SWITCH_STATUS, data, slverr);
+      check(!slverr, "read of SWITCH_STATUS refused");
+      if (slverr) break;
+    end while (data[0] && tb.now_ns < stop_at);
+    switch_cycles = tb.cycle - requested_cycle;
+    switch_running = 0;
+    tb.dev_timing_at_switch <= 1'b0;
+
+    // The audio bound holds at 320 MHz outside switch windows
+    if (target == 0) begin
+      model.exempt_end(tb.cycle);
+      exempt_open = 0;
+    end
+    check(!data[0], $sformatf("switch %s still busy after %0.1f us", switch_label, limit_ns / 1000.0));
+    check(data[5:4] == 2'(target), $sformatf("SWITCH_STATUS.POINT reads %0d after a switch to %0d",
+                                             data[5:4], target));
+    note($sformatf("switch %s released traffic after %0.3f us", switch_label, (tb.now_ns - started_ns) / 1000.0));
+    check(stretches - stretches_before == (moves ? 1 : 0),
+          $sformatf("switch %s held the clock %0d times", switch_label, stretches - stretches_before));
+
+    // Check the interrupt and the switch's own commands
+    reg_read(REG_IRQ_STATUS, data);
+    check(data[IRQ_SWITCH_DONE], $sformatf("IRQ_STATUS.SWITCH_DONE not set after switch %s", switch_label));
+    reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_SWITCH_DONE);
+    repeat (4) @(posedge tb.clk);
+    if (moves && stretches != stretches_before) check_switch_commands(target);
+    point_now = target;
+    timing = live_set[target];
+  endtask
+
+  // MRW table played in order to every rank, self-refresh around the clock change
+  function void check_switch_commands(int target);
+    logic [MAX_RANKS-1:0] all_ranks;
+    all_ranks = MAX_RANKS'((1 << num_ranks) - 1);
+    for (int c = 0; c < num_channels; c++) begin
+      check(mrw_seen[c].size() == point_mrw[target],
+            $sformatf("channel %0d: %0d MRW after the clock change, table of point %0d has %0d", c,
+                      mrw_seen[c].size(), target, point_mrw[target]));
+      for (int n = 0; n < mrw_seen[c].size() && n < point_mrw[target]; n++) begin
+        check(mrw_seen[c][n].mr_addr == mrw_entry[target][n][5:0] && mrw_seen[c][n].mr_data == mrw_entry[target][n][15:8],
+              $sformatf("channel %0d MRW %0d wrote MR%0d = 0x%02h, table has MR%0d = 0x%02h", c, n,
+                        mrw_seen[c][n].mr_addr, mrw_seen[c][n].mr_data, mrw_entry[target][n][5:0],
+                        mrw_entry[target][n][15:8]));
+        check(mrw_seen[c][n].cs == all_ranks, $sformatf("channel %0d MRW %0d selects ranks 0b%b", c, n, mrw_seen[c][n].cs));
+        if (n > 0 && n < mrw_cycle[c].size())
+          check(mrw_cycle[c][n] - mrw_cycle[c][n - 1] >= longint'(mrw_entry[target][n - 1][23:16]),
+                $sformatf("channel %0d MRW %0d follows the one before by %0d cycles, its wait is %0d", c, n,
+                          mrw_cycle[c][n] - mrw_cycle[c][n - 1], mrw_entry[target][n - 1][23:16]));
+      end
+      if (point_sr[target]) begin
+        check(sre_seen[c] == all_ranks, $sformatf("channel %0d: ranks 0b%b entered self-refresh for the switch", c, sre_seen[c]));
+        check(srx_seen[c] == all_ranks, $sformatf("channel %0d: ranks 0b%b left self-refresh after the switch", c, srx_seen[c]));
+      end
+    end
+  endfunction
+
+  // Worst blackout of the test, against the requirement where the test runs
+  // the nominal sets and tables
+  function void report_blackout(bit against_target = 1);
+    if (blackout_count == 0) begin
+      note("no blackout measured");
+      return;
+    end
+    note($sformatf("worst blackout %0.3f us over %0d switches, switch %s", blackout_worst_ns / 1000.0,
+                   blackout_count, blackout_worst_what));
+    if (against_target)
+      measure("switch blackout, last command before to first after", blackout_worst_ns / 1000.0, "us", "<=", 4.0);
+  endfunction
 
 endclass
