@@ -36,6 +36,7 @@ rtl/backend/bsl_sched_cand.sv
 rtl/backend/bsl_sched_pick.sv
 rtl/backend/bsl_sched_entry.sv
 rtl/backend/bsl_sched_bank.sv
+rtl/backend/bsl_sched_land.sv
 rtl/backend/bsl_sched.sv
 rtl/backend/bsl_dp_wdb.sv
 rtl/backend/bsl_dp_wr_align.sv

@@ -29,6 +29,8 @@ There is one scheduler per channel. Its submodules are listed below.
      - per-entry row-hit flags, write progress, age and dependency chains
    * - ``bsl_sched_bank``
      - open row per bank, rank sleep state, page predictors and idle timers
+   * - ``bsl_sched_land``
+     - write data landing records and per-entry read holds
    * - ``bsl_sched_pkg``
      - candidate type and priority classes
 
@@ -279,6 +281,20 @@ such read remains. A waiting read therefore waits for the return cycles of
 FWDs already decided (at most ``fwd_hold_r`` cycles) and then gets its own.
 FWDs of the audio class are not blocked.
 
+Write data landing
+------------------
+
+A RD must not reach the DRAM before the data of an earlier write to the same
+bytes, and ``wtr`` may be shorter than ``wrdata`` plus the burst. When a
+write retires at phase ``p``, ``bsl_sched_land`` counts
+``floor((p + wrdata + N - 1) / 4)`` cycles (``N`` is 8 tCK for BL16 and 16 for
+BL32, at most 20 cycles) in which no overlapping RD is decided. Reads that
+had a dependency on the write take the count at once. The write's address is
+also kept in one of ten records, and a read admitted in the retire cycle or
+during the count takes what is left of it. Ten records are enough because
+two write column commands are at least 8 tCK apart. A read held here counts
+as unable to issue for grouping, as a read with a dependency does.
+
 Page policy
 -----------
 
@@ -416,6 +432,9 @@ The assertions sit at the end of ``bsl_sched`` and ``bsl_sched_bank`` inside
      - no RD or MRR while ``fwd_hold_r`` is set
    * - ``a_fwd_hold_range``
      - ``fwd_hold_r`` stays low enough that the next FWD cannot wrap it
+   * - ``a_record_landed``, ``a_hold_range``, ``a_held_read_waits``
+     - a landing record is reused only after its count has run out, a count
+       is at most 20 cycles, and no held read retires (in ``bsl_sched_land``)
    * - ``a_fwd_block``
      - no best-effort FWD while ``fwd_block_r`` is set
 
@@ -460,6 +479,9 @@ The checks come from the specification, not from the RTL:
   command to a sleeping rank.
 * Each column operation matches its entry (operation, burst length, half,
   column, last flag, slots) and its datapath readiness.
+* No RD is decided before the data of an earlier WR or MWR to the same block
+  half has reached the DFI, by the rule of the specification. The idle-cycle
+  and missed-command checks leave such a read out while it waits.
 * The audio rule as stated above, and no ``MPRI_POSTPONED`` refresh acknowledged
   on an audio entry's rank or bank.
 * No RD or MRR inside the hold of a FWD, from the testbench's own copy of the

@@ -9,6 +9,7 @@ module bsl_sched
   input  logic                                         i_clk,
   input  logic                                         i_rst_n,
   input  ctrl_cfg_t                                    i_cfg,
+  input  logic        [T_WRDATA_W-1:0]                 i_wrdata,
 
   // Queue
   input  logic        [QUEUE_DEPTH-1:0]                i_q_valid,
@@ -73,6 +74,7 @@ module bsl_sched
   logic                                                  aged_read_can_issue;
   logic                                                  aged_write_can_issue;
   logic        [QIDX_W:0]                                write_count;
+  logic        [QUEUE_DEPTH-1:0]                         land_hold;
 
   // Decisions
   logic        [NUM_CAND-1:0]                            first;
@@ -126,6 +128,7 @@ module bsl_sched
     .i_inflight_full       (i_inflight_full),
     .i_fwd_ready           (i_fwd_ready),
     .i_read_hold           (fwd_hold_r != '0),
+    .i_land_hold           (land_hold),
     .i_fwd_block           (fwd_block_r),
     .i_hold_queue          (i_hold_queue),
     .i_maint_req           (i_maint_req),
@@ -175,6 +178,22 @@ module bsl_sched
     .o_aged       (aged),
     .o_audio_class(audio_class),
     .o_reach      (reach)
+  );
+
+  bsl_sched_land u_land (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_wrdata      (i_wrdata),
+    .i_q_valid     (i_q_valid),
+    .i_q_entry     (i_q_entry),
+    .i_q_dep       (i_q_dep),
+    .i_new_valid   (i_new_valid),
+    .i_new_idx     (i_new_idx),
+    .i_new_entry   (i_new_entry),
+    .i_retire_valid(o_retire_valid),
+    .i_retire_idx  (o_retire_idx),
+    .i_dp_cmd      (o_dp_cmd),
+    .o_hold        (land_hold)
   );
 
   bsl_sched_bank #(

@@ -33,6 +33,7 @@ module bsl_sched_cand
   input  logic                                           i_inflight_full,
   input  logic                                           i_fwd_ready,
   input  logic                                           i_read_hold,
+  input  logic        [QUEUE_DEPTH-1:0]                  i_land_hold,
   input  logic                                           i_fwd_block,
   input  logic                                           i_hold_queue,
   input  maint_req_t  [NUM_MAINT-1:0]                    i_maint_req,
@@ -234,7 +235,7 @@ module bsl_sched_cand
         cand.cmd.bl32 = entry.len64;
         cand.half = entry.len64 ? 1'b0 : half;
         cand.legal = entry.len64 ? legal_rd32 : legal_rd16;
-        col_ready = !i_inflight_full;
+        col_ready = !i_inflight_full && !i_land_hold[e];
         held = i_read_hold;
       end else if (full64) begin
         cand.dp_op = DP_WR;

@@ -169,6 +169,7 @@ module bsl_channel
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_cfg          (i_ctrl_cfg),
+    .i_wrdata       (timing.wrdata),
     .i_q_valid      (q_valid),
     .i_q_entry      (q_entry),
     .i_q_dep        (q_dep),

@@ -89,6 +89,7 @@ module tb_sched
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_cfg          (cfg),
+    .i_wrdata       (timing_out.wrdata),
     .i_q_valid      (q_valid),
     .i_q_entry      (q_entry),
     .i_q_dep        (q_dep),
@@ -181,6 +182,9 @@ module tb_sched
   int        blk_bank[NUM_BLOCKS];
   int        blk_row[NUM_BLOCKS];
   int        blk_col[NUM_BLOCKS];
+
+  // Last decision cycle of a RD that would pass write data of a block half
+  longint    land_until[NUM_BLOCKS][2];
 
   // Write data slots
   bit        slot_used[WDB_SLOTS];
@@ -297,6 +301,14 @@ module tb_sched
       reach = grown;
     end
     return reach;
+  endfunction
+
+  // A RD decided in the cycle would reach the DRAM before the data of a write
+  function automatic bit landing(int e, longint at);
+    for (int h = 0; h < 2; h++) begin
+      if (qm_halves[e][h] && at <= land_until[qm_block[e]][h]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit entry_on(int e, int rank, int bank);
@@ -580,6 +592,18 @@ module tb_sched
       if (op inside {DP_WR, DP_MWR, DP_FWD} && dp_cmd.wslot != x.wslot) fail("wrong write slot");
       if (dp_cmd.port != x.port || dp_cmd.rslot != x.rslot) fail("wrong port or read slot");
       if (op == DP_RD && inflight_full) fail("read issued while the in-flight tracker is full");
+      if (op == DP_RD && landing(col_entry, cycle)) begin
+        fail($sformatf("entry %0d: RD decided before the write data of its block reached the DRAM", col_entry));
+      end
+      if (op inside {DP_WR, DP_MWR}) begin
+        longint land_end;
+        land_end = cycle + (longint'(dp_cmd.phase) + longint'(timing_out.wrdata) + (bl32 ? 15 : 7)) / 4;
+        for (int h = 0; h < 2; h++) begin
+          if ((bl32 || half == h) && land_end > land_until[qm_block[col_entry]][h]) begin
+            land_until[qm_block[col_entry]][h] = land_end;
+          end
+        end
+      end
       if (op inside {DP_WR, DP_MWR, DP_FWD} && !wslot_ready[x.wslot]) fail("write slot not ready");
       if (op == DP_FWD && !fwd_ready) fail("forward issued while not ready");
       if (op == DP_RD && rm_hold != 0) fail("read decided in a cycle held for a forward");
@@ -766,7 +790,8 @@ module tb_sched
           end
           candidate = prev_valid[col_entry] && prev_dep[col_entry] == 0
               && (x.audio || (!writes_seen && !younger && !prev_audio_bank[r][b]))
-              && (x.write ? prev_wslot_ready[x.wslot] : (!prev_inflight_full && rm_hold_prev == 0));
+              && (x.write ? prev_wslot_ready[x.wslot]
+                  : (!prev_inflight_full && rm_hold_prev == 0 && !landing(col_entry, cycle - 1)));
         end
         if (candidate) begin
           longint e;
@@ -1515,7 +1540,7 @@ module tb_sched
           if (qm_valid[a] && qm_entry[a].audio && qm_older[e][a]) return 1'b0;
         end
       end
-      if (x.write ? !wslot_ready[x.wslot] : (inflight_full || rm_hold != 0)) return 1'b0;
+      if (x.write ? !wslot_ready[x.wslot] : (inflight_full || rm_hold != 0 || landing(e, cycle))) return 1'b0;
       expect_col(e, op, cmd, bl32, half, last, column);
       c.cmd = cmd;
       c.bl32 = bl32;
@@ -1923,6 +1948,9 @@ module tb_sched
     for (int s = 0; s < WDB_SLOTS; s++) begin
       slot_used[s] = 1'b0;
       slot_ready_at[s] = 0;
+    end
+    for (int i = 0; i < NUM_BLOCKS; i++) begin
+      land_until[i] = '{-1, -1};
     end
     for (int r = 0; r < MAX_RANKS; r++) begin
       awake_model[r] = (r < NUM_RANKS);
