@@ -44,6 +44,7 @@ rtl/backend/bsl_dp_fwd.sv
 rtl/backend/bsl_dp_tracker.sv
 rtl/backend/bsl_dp_rd_capture.sv
 rtl/backend/bsl_datapath.sv
+rtl/maint/bsl_refresh_rank.sv
 rtl/maint/bsl_refresh.sv
 rtl/maint/bsl_power_pkg.sv
 rtl/maint/bsl_power.sv

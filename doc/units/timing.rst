@@ -101,7 +101,7 @@ Counters per bank (eight per rank):
    * - ``rfcpb``
      - 11
      - REFPB to the bank
-     - ACT to the bank
+     - ACT and REFPB to the bank
    * - ``rtp`` (+BL)
      - 9
      - RD to the bank
@@ -121,6 +121,11 @@ Counters per bank (eight per rank):
 
 ``rrd`` is kept per bank so that an ACT is never held by the ``rrd`` of an
 earlier ACT or REFPB to its own bank, which the table exempts.
+
+Per-bank refreshes of different banks of a rank are spaced by ``pbr2pbr``
+(and ``rrd`` and the window, since a REFPB counts as an activate). ``rfcpb``
+holds only the refreshed bank, for its next ACT and its next REFPB. An ACT to
+another bank after a REFPB waits for ``rrd`` alone.
 
 Counters per rank:
 
@@ -147,10 +152,6 @@ Counters per rank:
      - 9
      - PREA
      - ACT, REFPB, REFAB, SRE, PDE
-   * - ``rfcpb_rank``
-     - 11
-     - REFPB
-     - REFPB
    * - ``pbr2pbr``
      - 10
      - REFPB
@@ -423,12 +424,19 @@ the four BL16 and BL32 pairs of tCCD, and the shifts used.
        a switch about every 25 cycles, so windows straddle the swap
    * - ``timing_one_rank``
      - the one-rank build with random sets and switches
+   * - ``timing_refpb``
+     - a directed test of the refresh spacing. It issues one REFPB from
+       each phase and finds the first legal tCK of a REFPB and an ACT to the
+       same bank and to another bank, with ``pbr2pbr`` at 4 and 127 against
+       ``rfcpb`` at 255, and ``rrd`` at 31 against ``rfcpb`` at 4. The
+       expected tCK are written from the constraint table, not taken from
+       the reference model.
 
 Each test fails on any mismatch, on any assertion, and when it did not reach
 what it is for (every shift in ``timing_swap``, a window that crossed a swap
 in ``timing_faw_swap``, all four tCCD burst pairs in the random tests).
 Every test passes in the simulator and in the coverage simulator. Over the seven
-two-rank tests, the coverage simulator counts every line of the unit's RTL as covered.
+random two-rank tests, the coverage simulator counts every line of the unit's RTL as covered.
 
 A bounded proof of depth 30 (``dv/unit/timing/formal``, run from the
 repository root with ``sby -f dv/unit/timing/formal/bsl_timing_counter.sby``)

@@ -368,7 +368,7 @@ module bsl_timing_bank
     assign o_column_legal[b] = rcd_legal;
     assign o_mwr_legal[b] = rcd_legal & ccdmw_legal;
     assign o_pre_legal[b] = ras_legal & rtp_legal & wr_legal;
-    assign o_refpb_legal[b] = rppb_legal & rrd_legal;
+    assign o_refpb_legal[b] = rppb_legal & rfcpb_legal & rrd_legal;
   end
 
 endmodule

@@ -42,7 +42,6 @@ module bsl_timing_rank
 
   logic        [1:0][T_RP_W + RESCALE_BITS-1:0]      rppb_value;
   logic        [1:0][T_RP_W + RESCALE_BITS-1:0]      rpab_value;
-  logic        [1:0][T_RFCPB_W + RESCALE_BITS-1:0]   rfcpb_value;
   logic        [1:0][T_FAW_W + RESCALE_BITS-1:0]     faw_value;
   logic        [1:0][T_PPD_W + RESCALE_BITS-1:0]     ppd_value;
   logic        [1:0][T_PBR2PBR_W + RESCALE_BITS-1:0] pbr2pbr_value;
@@ -58,7 +57,6 @@ module bsl_timing_rank
   logic        [1:0][T_ZQLAT_W + RESCALE_BITS-1:0]   zqlat_value;
   phase_mask_t [1:0]                                 rppb_value_legal;
   phase_mask_t [1:0]                                 rpab_value_legal;
-  phase_mask_t [1:0]                                 rfcpb_value_legal;
   phase_mask_t [1:0]                                 ppd_value_legal;
   phase_mask_t [1:0]                                 pbr2pbr_value_legal;
   phase_mask_t [1:0]                                 rfcab_value_legal;
@@ -77,7 +75,6 @@ module bsl_timing_rank
   phase_mask_t ppd_legal;
   phase_mask_t closed_legal;
   phase_mask_t rpab_legal;
-  phase_mask_t rfcpb_rank_legal;
   phase_mask_t pbr2pbr_legal;
   phase_mask_t rfcab_legal;
   phase_mask_t xp_legal;
@@ -147,17 +144,6 @@ module bsl_timing_rank
     .i_bl32 (slot_bl32),
     .o_value(rpab_value),
     .o_legal(rpab_value_legal)
-  );
-
-  bsl_timing_load #(
-    .FIELD_W(T_RFCPB_W),
-    .BURST  (1'b0)
-  ) u_rfcpb_load (
-    .i_time (i_timing.rfcpb),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
-    .o_value(rfcpb_value),
-    .o_legal(rfcpb_value_legal)
   );
 
   bsl_timing_load #(
@@ -356,24 +342,6 @@ module bsl_timing_rank
     .i_swap      (i_swap),
     .i_shift     (i_shift),
     .o_legal_nxt (rpab_legal)
-  );
-
-  bsl_timing_counter #(
-    .FIELD_W(T_RFCPB_W),
-    .BURST  (1'b0)
-  ) u_rfcpb_rank (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_time      (i_timing.rfcpb),
-    .i_load_value(rfcpb_value),
-    .i_load_legal(rfcpb_value_legal),
-    .i_load      (refpb_load),
-    .i_phase     (slot_phase),
-    .i_bl32      (slot_bl32),
-    .i_freeze    (i_freeze),
-    .i_swap      (i_swap),
-    .i_shift     (i_shift),
-    .o_legal_nxt (rfcpb_rank_legal)
   );
 
   bsl_timing_counter #(
@@ -624,7 +592,7 @@ module bsl_timing_rank
       o_legal_nxt.bank[b].wr32 = common_legal & column_legal[b];
       o_legal_nxt.bank[b].mwr = common_legal & mwr_legal[b];
       o_legal_nxt.bank[b].pre = common_legal & ppd_legal & pre_legal[b];
-      o_legal_nxt.bank[b].refpb = row_legal & refpb_legal[b] & rfcpb_rank_legal & pbr2pbr_legal;
+      o_legal_nxt.bank[b].refpb = row_legal & refpb_legal[b] & pbr2pbr_legal;
     end
   end
 

@@ -23,6 +23,7 @@ module bsl_refresh
 
   // Channel and power state
   input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] i_bank_queued,
+  input  logic                                   i_audio_pending,
   input  logic        [MAX_RANKS-1:0]            i_rank_sr,
   input  logic        [MAX_RANKS-1:0]            i_srx,
   input  logic        [MAX_RANKS-1:0]            i_sr_want,
@@ -40,14 +41,452 @@ module bsl_refresh
   output err_event_t                             o_err_miss
 );
 
-  // Interim outputs until the unit is built
-  assign o_switch_ready = 1'b1;
-  assign o_window_ready = 1'b1;
-  assign o_round_done = '1;
-  assign o_wake = '0;
-  assign o_req = '0;
-  assign o_status = '0;
-  assign o_err_range = '0;
-  assign o_err_miss = '0;
+  localparam logic [MAX_RANKS-1:0] RANK_MASK = MAX_RANKS'((1 << NUM_RANKS) - 1);
+  localparam int NUM_SOURCES = 2 * MAX_RANKS + 1;
+  localparam int ZQ_SOURCE = 2 * MAX_RANKS;
+  localparam int WAIT_W = 16;
+  localparam int ZQ_COUNT_W = 28;
+  localparam int REFI_UNIT_MIN = 64;
+  localparam logic [MR_ADDR_W-1:0] MR_TEMPERATURE = MR_ADDR_W'(4);
+
+  // Start and request state
+  logic                                started_r;
+  logic                                started_nxt;
+  maint_req_t                          req_r;
+  maint_req_t                          req_nxt;
+  logic        [WAIT_W-1:0]            wait_r;
+  logic        [WAIT_W-1:0]            wait_nxt;
+  logic        [RANK_W-1:0]            last_rank_r;
+  logic        [RANK_W-1:0]            last_rank_nxt;
+
+  // ZQ calibration, one rank after another
+  logic        [ZQ_COUNT_W-1:0]        zq_count_r;
+  logic        [ZQ_COUNT_W-1:0]        zq_count_nxt;
+  logic                                zq_busy_r;
+  logic                                zq_busy_nxt;
+  logic        [RANK_W-1:0]            zq_rank_r;
+  logic        [RANK_W-1:0]            zq_rank_nxt;
+  logic                                zq_latch_r;
+  logic                                zq_latch_nxt;
+  logic        [WAIT_W-1:0]            zq_age_r;
+  logic        [WAIT_W-1:0]            zq_age_nxt;
+  logic        [WAIT_W-1:0]            zq_step_age_r;
+  logic        [WAIT_W-1:0]            zq_step_age_nxt;
+
+  // Temperature readout
+  logic        [MAX_RANKS-1:0]         mrr_wait_r;
+  logic        [MAX_RANKS-1:0]         mrr_wait_nxt;
+  logic        [MAX_RANKS-1:0][WAIT_W-1:0] mrr_age_r;
+  logic        [MAX_RANKS-1:0][WAIT_W-1:0] mrr_age_nxt;
+  logic                                readout;
+  logic        [MAX_RANKS-1:0][MR_DATA_W-1:0] temperature_r;
+  logic        [MAX_RANKS-1:0][MR_DATA_W-1:0] temperature_nxt;
+  err_event_t                          err_range_r;
+  err_event_t                          err_range_nxt;
+  err_event_t                          err_miss_r;
+  err_event_t                          err_miss_nxt;
+  logic                                switch_ready_r;
+  logic                                window_ready_r;
+  logic        [1:0]                   audio_seen_r;
+
+  // Per-rank views
+  maint_req_t  [MAX_RANKS-1:0]         rank_cand;
+  maint_req_t  [MAX_RANKS-1:0]         rank_cand_paid;
+  logic        [MAX_RANKS-1:0][DEBT_W-1:0] rank_debt;
+  refresh_shift_t [MAX_RANKS-1:0]      rank_shift;
+  logic        [MAX_RANKS-1:0]         rank_round_done;
+  logic        [MAX_RANKS-1:0]         rank_wake;
+  logic        [MAX_RANKS-1:0]         rank_switch_ok;
+  logic        [MAX_RANKS-1:0]         rank_window_ok;
+  logic        [MAX_RANKS-1:0]         temp_due;
+  logic        [MAX_RANKS-1:0]         temp_taken;
+  logic        [MAX_RANKS-1:0]         paid;
+  logic        [MAX_RANKS-1:0]         shift_load;
+
+  // Decisions of this cycle
+  maint_req_t  [NUM_SOURCES-1:0]       source;
+  maint_req_t  [NUM_SOURCES-1:0]       source_next;
+  maint_req_t                          best;
+  maint_req_t                          best_other;
+  logic                                held;
+  logic                                drop;
+  logic                                escalate;
+  logic                                audio_hold;
+  logic        [RANK_W-1:0]            first_rank;
+  logic                                ack_refresh;
+  logic                                ack_mrr;
+  logic                                ack_zq;
+  logic                                zq_skip;
+  logic                                table_hit;
+  logic                                table_range;
+  refresh_shift_t                      table_shift;
+
+  function automatic logic is_refresh(cmd_e cmd);
+    return (cmd == CMD_REFPB) || (cmd == CMD_REFAB);
+  endfunction
+
+  function automatic logic is_zq(cmd_e cmd);
+    return (cmd == CMD_ZQSTART) || (cmd == CMD_ZQLATCH);
+  endfunction
+
+  // Add the ticks of this cycle to a wait, saturating
+  function automatic logic [WAIT_W-1:0] age_add(logic [WAIT_W-1:0] age, logic [3:0] ticks);
+    logic [WAIT_W:0] sum;
+    sum = {1'b0, age} + (WAIT_W + 1)'(ticks);
+    return sum[WAIT_W] ? '1 : sum[WAIT_W-1:0];
+  endfunction
+
+  // Start counting when initialization completes
+  assign started_nxt = started_r || i_enable;
+
+  // Debt, round and temperature timer of each rank
+  for (genvar r = 0; r < MAX_RANKS; r++) begin : g_rank
+    if (r < NUM_RANKS) begin : g_used
+      bsl_refresh_rank #(
+        .RANK(r)
+      ) u_rank (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_cfg        (i_cfg),
+        .i_started    (started_r),
+        .i_enable     (i_enable),
+        .i_ref_ticks  (i_ref_ticks),
+        .i_in_sr      (i_rank_sr[r]),
+        .i_bank_queued(i_bank_queued[r]),
+        .i_srx        (i_srx[r]),
+        .i_sr_want    (i_sr_want[r]),
+        .i_pay_switch (i_pay_switch),
+        .i_pay_window (i_pay_window),
+        .i_shift_load (shift_load[r]),
+        .i_shift      (table_shift),
+        .i_paid       (paid[r]),
+        .i_paid_all   (req_r.cmd == CMD_REFAB),
+        .i_paid_bank  (req_r.bank),
+        .i_temp_taken (temp_taken[r]),
+        .o_temp_due   (temp_due[r]),
+        .o_cand       (rank_cand[r]),
+        .o_cand_paid  (rank_cand_paid[r]),
+        .o_debt       (rank_debt[r]),
+        .o_shift      (rank_shift[r]),
+        .o_round_done (rank_round_done[r]),
+        .o_wake       (rank_wake[r]),
+        .o_switch_ok  (rank_switch_ok[r]),
+        .o_window_ok  (rank_window_ok[r])
+      );
+    end else begin : g_unused
+      assign temp_due[r] = 1'b0;
+      assign rank_cand[r] = '0;
+      assign rank_cand_paid[r] = '0;
+      assign rank_debt[r] = '0;
+      assign rank_shift[r] = '0;
+      assign rank_round_done[r] = 1'b1;
+      assign rank_wake[r] = 1'b0;
+      assign rank_switch_ok[r] = 1'b1;
+      assign rank_window_ok[r] = 1'b1;
+    end
+  end
+
+  // Decode the acknowledge
+  always_comb begin
+    ack_refresh = i_ack && is_refresh(req_r.cmd);
+    ack_mrr = i_ack && (req_r.cmd == CMD_MRR);
+    ack_zq = i_ack && is_zq(req_r.cmd);
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      paid[r] = ack_refresh && req_r.cs[r];
+      temp_taken[r] = ack_mrr && req_r.cs[r];
+    end
+  end
+
+  // Hold back postponable refresh from the acceptance of an audio request
+  // until two cycles after the arbiter takes it, when its entry is in the
+  // queue. The scheduler keeps such refresh off the audio bank from then on,
+  // but cannot see the request before.
+  assign audio_hold = i_audio_pending || (audio_seen_r != '0);
+
+  // List the requests of every source. The refresh of the rank served
+  // last comes second, so that two ranks at their limit take turns. The
+  // second list is what the sources will ask for once the held request is
+  // acknowledged.
+  always_comb begin
+    first_rank = (NUM_RANKS > 1) ? last_rank_r + 1'b1 : '0;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      logic [RANK_W-1:0] rank;
+      rank = RANK_W'(first_rank + RANK_W'(r));
+      source[r] = rank_cand[rank];
+      source_next[r] = (is_refresh(req_r.cmd) && req_r.cs[rank]) ? rank_cand_paid[rank]
+                                                                  : rank_cand[rank];
+      if (audio_hold && (source[r].prio <= MPRI_POSTPONED)) begin
+        source[r].valid = 1'b0;
+      end
+      if (audio_hold && (source_next[r].prio <= MPRI_POSTPONED)) begin
+        source_next[r].valid = 1'b0;
+      end
+      source[MAX_RANKS+r] = '0;
+      source[MAX_RANKS+r].valid = i_enable && i_cfg.temp_enable && temp_due[r]
+          && !mrr_wait_r[r] && !i_rank_sr[r] && RANK_MASK[r];
+      source[MAX_RANKS+r].cmd = CMD_MRR;
+      source[MAX_RANKS+r].cs = MAX_RANKS'(1) << r;
+      source[MAX_RANKS+r].mr_addr = MR_TEMPERATURE;
+      source[MAX_RANKS+r].prio = (mrr_age_r[r] >= i_cfg.escalate_wait) ? MPRI_LIMIT
+                                                                        : MPRI_BACKGROUND;
+    end
+    source[ZQ_SOURCE] = '0;
+    source[ZQ_SOURCE].valid = i_enable && i_cfg.zq_enable && zq_busy_r && !i_rank_sr[zq_rank_r];
+    source[ZQ_SOURCE].cmd = zq_latch_r ? CMD_ZQLATCH : CMD_ZQSTART;
+    source[ZQ_SOURCE].cs = MAX_RANKS'(1) << zq_rank_r;
+    if (zq_latch_r) begin
+      source[ZQ_SOURCE].prio = (zq_step_age_r >= i_cfg.escalate_wait) ? MPRI_LIMIT
+                                                                       : MPRI_BACKGROUND;
+    end else begin
+      source[ZQ_SOURCE].prio = (zq_age_r >= i_cfg.escalate_wait) ? MPRI_LIMIT : MPRI_BACKGROUND;
+    end
+    for (int s = MAX_RANKS; s < NUM_SOURCES; s++) begin
+      source_next[s] = source[s];
+    end
+  end
+
+  // Take the highest class, the first source on a tie. The second choice is
+  // made from the sources as they will be after an acknowledge, so that the
+  // next request can follow an acknowledge at once. It leaves out an MRR or
+  // ZQ step like the one held, which the acknowledge ends.
+  always_comb begin
+    best = '0;
+    best_other = '0;
+    for (int s = NUM_SOURCES - 1; s >= 0; s--) begin
+      logic same;
+      same = req_r.valid && (source_next[s].cs == req_r.cs)
+          && (((source_next[s].cmd == CMD_MRR) && (req_r.cmd == CMD_MRR))
+          || (is_zq(source_next[s].cmd) && is_zq(req_r.cmd)));
+      if (source[s].valid && (!best.valid || (source[s].prio >= best.prio))) begin
+        best = source[s];
+      end
+      if (source_next[s].valid && !same
+          && (!best_other.valid || (source_next[s].prio >= best_other.prio))) begin
+        best_other = source_next[s];
+      end
+    end
+  end
+
+  // Count how long temperature polls and the ZQ sequence have been due. A ZQ
+  // start counts from the start of the sequence, so that the second rank
+  // keeps its interval. A latch counts from its own start, so that it does
+  // not block the rank at LIMIT while the calibration is still running.
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      mrr_age_nxt[r] = (temp_due[r] && !temp_taken[r]) ? age_add(mrr_age_r[r], i_ref_ticks) : '0;
+    end
+    zq_age_nxt = zq_busy_r ? age_add(zq_age_r, i_ref_ticks) : '0;
+    zq_step_age_nxt = (zq_busy_r && !ack_zq) ? age_add(zq_step_age_r, i_ref_ticks) : '0;
+  end
+
+  // Note the rank of each refresh
+  always_comb begin
+    last_rank_nxt = last_rank_r;
+    for (int r = MAX_RANKS - 1; r >= 0; r--) begin
+      if (paid[r]) begin
+        last_rank_nxt = RANK_W'(r);
+      end
+    end
+  end
+
+  // Hold, replace, escalate or drop the request
+  always_comb begin
+    held = req_r.valid && !i_ack;
+    drop = held && (!i_enable || ((req_r.cs & i_rank_sr) != '0)
+        || (is_refresh(req_r.cmd) && !i_cfg.enable)
+        || ((req_r.cmd == CMD_MRR) && !i_cfg.temp_enable)
+        || (is_zq(req_r.cmd) && !i_cfg.zq_enable)
+        || (is_refresh(req_r.cmd) && (req_r.prio <= MPRI_POSTPONED) && audio_hold));
+    escalate = held && is_refresh(req_r.cmd) && (wait_r >= i_cfg.escalate_wait)
+        && (req_r.prio == MPRI_BACKGROUND);
+    req_nxt = req_r;
+    wait_nxt = wait_r;
+    if (!i_enable) begin
+      req_nxt = '0;
+      wait_nxt = '0;
+    end else if (i_ack) begin
+      req_nxt = best_other;
+      wait_nxt = '0;
+    end else if (!req_r.valid || drop || (best.valid && (best.prio > req_r.prio))) begin
+      req_nxt = best;
+      wait_nxt = '0;
+    end else begin
+      if (escalate) begin
+        req_nxt.prio = MPRI_DRAIN;
+      end
+      wait_nxt = age_add(wait_r, i_ref_ticks);
+    end
+  end
+
+  // Step the ZQ sequence
+  always_comb begin
+    logic [ZQ_COUNT_W:0] next_count;
+    logic                rank_done;
+    next_count = {1'b0, zq_count_r} + (ZQ_COUNT_W + 1)'(i_ref_ticks);
+    zq_count_nxt = zq_count_r;
+    zq_busy_nxt = zq_busy_r;
+    zq_rank_nxt = zq_rank_r;
+    zq_latch_nxt = zq_latch_r;
+    zq_skip = zq_busy_r && i_rank_sr[zq_rank_r] && !ack_zq;
+    rank_done = (ack_zq && (req_r.cmd == CMD_ZQLATCH)) || zq_skip;
+    if (ack_zq && (req_r.cmd == CMD_ZQSTART)) begin
+      zq_latch_nxt = 1'b1;
+    end
+    if (rank_done) begin
+      zq_latch_nxt = 1'b0;
+      if (zq_rank_r == RANK_W'(NUM_RANKS - 1)) begin
+        zq_busy_nxt = 1'b0;
+        zq_rank_nxt = '0;
+      end else begin
+        zq_rank_nxt = zq_rank_r + 1'b1;
+      end
+    end
+    if (started_r && !zq_busy_r) begin
+      if (next_count >= (ZQ_COUNT_W + 1)'(i_cfg.zq_interval)) begin
+        zq_count_nxt = '0;
+        zq_busy_nxt = 1'b1;
+        zq_rank_nxt = '0;
+        zq_latch_nxt = 1'b0;
+      end else begin
+        zq_count_nxt = next_count[ZQ_COUNT_W-1:0];
+      end
+    end else if (started_r && !next_count[ZQ_COUNT_W]) begin
+      zq_count_nxt = next_count[ZQ_COUNT_W-1:0];
+    end
+    if (!i_cfg.zq_enable) begin
+      zq_count_nxt = '0;
+      zq_busy_nxt = 1'b0;
+      zq_rank_nxt = '0;
+      zq_latch_nxt = 1'b0;
+    end
+  end
+
+  // Take the first readout of a rank after its MRR. It is looked up in the
+  // cycle it arrives, so that the new multiplier applies from the next tick.
+  assign readout = i_mrr.valid && mrr_wait_r[i_mrr.rank];
+
+  // Look the readout up in the temperature table, first match wins
+  always_comb begin
+    table_hit = 1'b0;
+    table_range = 1'b0;
+    table_shift = '0;
+    for (int e = TEMP_ENTRIES - 1; e >= 0; e--) begin
+      if (i_temp_table[e].valid
+          && (((i_mrr.data ^ i_temp_table[e].match) & i_temp_table[e].mask) == '0)) begin
+        table_hit = 1'b1;
+        table_range = i_temp_table[e].out_of_range;
+        table_shift = i_temp_table[e].shift;
+      end
+    end
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      shift_load[r] = readout && table_hit && (i_mrr.rank == RANK_W'(r));
+    end
+  end
+
+  // Keep the readout and report what the table made of it
+  always_comb begin
+    mrr_wait_nxt = mrr_wait_r;
+    temperature_nxt = temperature_r;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      if (temp_taken[r]) begin
+        mrr_wait_nxt[r] = 1'b1;
+      end
+    end
+    if (readout) begin
+      mrr_wait_nxt[i_mrr.rank] = 1'b0;
+      temperature_nxt[i_mrr.rank] = i_mrr.data;
+    end
+    err_range_nxt = '0;
+    err_range_nxt.valid = readout && table_hit && table_range;
+    err_range_nxt.port = PORT_W'(i_mrr.rank);
+    err_range_nxt.info = i_mrr.data;
+    err_miss_nxt = '0;
+    err_miss_nxt.valid = readout && !table_hit;
+    err_miss_nxt.port = PORT_W'(i_mrr.rank);
+    err_miss_nxt.info = i_mrr.data;
+    if (!i_cfg.temp_enable) begin
+      mrr_wait_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b0;
+      req_r <= '0;
+      wait_r <= '0;
+      last_rank_r <= '0;
+      zq_age_r <= '0;
+      zq_step_age_r <= '0;
+      mrr_age_r <= '0;
+      zq_count_r <= '0;
+      zq_busy_r <= 1'b0;
+      zq_rank_r <= '0;
+      zq_latch_r <= 1'b0;
+      mrr_wait_r <= '0;
+      temperature_r <= '0;
+      err_range_r <= '0;
+      err_miss_r <= '0;
+      switch_ready_r <= 1'b0;
+      window_ready_r <= 1'b0;
+      audio_seen_r <= '0;
+    end else begin
+      started_r <= started_nxt;
+      req_r <= req_nxt;
+      wait_r <= wait_nxt;
+      last_rank_r <= last_rank_nxt;
+      zq_age_r <= zq_age_nxt;
+      zq_step_age_r <= zq_step_age_nxt;
+      mrr_age_r <= mrr_age_nxt;
+      zq_count_r <= zq_count_nxt;
+      zq_busy_r <= zq_busy_nxt;
+      zq_rank_r <= zq_rank_nxt;
+      zq_latch_r <= zq_latch_nxt;
+      mrr_wait_r <= mrr_wait_nxt;
+      temperature_r <= temperature_nxt;
+      err_range_r <= err_range_nxt;
+      err_miss_r <= err_miss_nxt;
+      switch_ready_r <= &rank_switch_ok;
+      window_ready_r <= &rank_window_ok;
+      audio_seen_r <= {audio_seen_r[0], i_audio_pending};
+    end
+  end
+
+  // Wake a rank for a request that must not wait for its idle timer
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      o_wake[r] = !i_rank_sr[r] && (rank_wake[r] || (req_r.valid && req_r.cs[r]
+          && (!is_refresh(req_r.cmd) || (req_r.prio >= MPRI_DRAIN))));
+    end
+  end
+
+  // Outputs
+  assign o_req = req_r;
+  assign o_switch_ready = switch_ready_r;
+  assign o_window_ready = window_ready_r;
+  assign o_round_done = rank_round_done;
+  assign o_err_range = err_range_r;
+  assign o_err_miss = err_miss_r;
+
+  always_comb begin
+    o_status = '0;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      o_status.debt[r] = rank_debt[r];
+      o_status.shift[r] = rank_shift[r];
+      o_status.temperature[r] = temperature_r[r];
+    end
+  end
+
+  // Assertions
+  a_ack_needs_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ack |-> req_r.valid);
+  a_request_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (req_r.valid && !i_ack && i_enable && ((req_r.cs & i_rank_sr) == '0) && !audio_hold
+      && $stable(i_cfg)) |=> (req_r.valid && (req_r.prio >= $past(req_r.prio))));
+  a_one_rank: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_r.valid |-> ($onehot(req_r.cs) && ((req_r.cs & ~RANK_MASK) == '0)));
+  a_quiet_disabled: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_enable |=> !req_r.valid);
+  a_refi_unit_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cfg.enable |-> (i_cfg.refi_unit >= 16'(REFI_UNIT_MIN)));
 
 endmodule

@@ -250,6 +250,7 @@ module bsl_channel
     .o_switch_ready(o_switch_ready),
     .o_window_ready(o_window_ready),
     .i_bank_queued (bank_queued),
+    .i_audio_pending(i_audio_pending),
     .i_rank_sr     (rank_sr),
     .i_srx         (srx),
     .i_sr_want     (sr_want),

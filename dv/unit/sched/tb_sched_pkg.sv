@@ -193,7 +193,7 @@ package tb_sched_pkg;
         CMD_REFPB: begin
           e = rule(C_RPPB, pre[r][b], t.rppb, tck, apply, e);
           e = rule(C_RPAB, prea[r], t.rpab, tck, apply, e);
-          e = rule(C_RFCPB, refpb_any[r], t.rfcpb, tck, apply, e);
+          e = rule(C_RFCPB, refpb[r][b], t.rfcpb, tck, apply, e);
           e = rule(C_PBR2PBR, refpb_any[r], t.pbr2pbr, tck, apply, e);
           for (int o = 0; o < NUM_BANKS; o++) begin
             if (o != b) e = rule(C_RRD, act_like[r][o], t.rrd, tck, apply, e);

@@ -27,8 +27,7 @@ package bsl_timing_ref_pkg;
     R_CCDMW,
     R_RRD,
     R_PPD,
-    R_RFCPB_BANK,
-    R_RFCPB_RANK,
+    R_RFCPB,
     R_PBR2PBR,
     R_RFCAB,
     R_CCD_RD,
@@ -151,12 +150,12 @@ package bsl_timing_ref_pkg;
         from = precharges();
         to = precharges();
       end
-      R_RFCPB_BANK: begin
+      R_RFCPB: begin
         from = bit_of(CMD_REFPB);
-        to = bit_of(CMD_ACT);
+        to = activates();
         scope = SCOPE_BANK;
       end
-      R_RFCPB_RANK, R_PBR2PBR: begin
+      R_PBR2PBR: begin
         from = bit_of(CMD_REFPB);
         to = bit_of(CMD_REFPB);
       end
@@ -265,7 +264,7 @@ package bsl_timing_ref_pkg;
       R_CCDMW: return int'(t.ccdmw);
       R_RRD: return int'(t.rrd);
       R_PPD: return int'(t.ppd);
-      R_RFCPB_BANK, R_RFCPB_RANK: return int'(t.rfcpb);
+      R_RFCPB: return int'(t.rfcpb);
       R_PBR2PBR: return int'(t.pbr2pbr);
       R_RFCAB: return int'(t.rfcab);
       // Same-direction bursts stay a whole BL16 burst apart on the data bus

@@ -10,3 +10,4 @@ rtl/backend/bsl_timing.sv
 dv/unit/timing/bsl_timing_ref_pkg.sv
 dv/unit/timing/bsl_timing_tb.sv
 dv/unit/timing/bsl_timing_one_rank_tb.sv
+dv/unit/timing/bsl_timing_refpb_tb.sv

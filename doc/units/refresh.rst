@@ -1,0 +1,449 @@
+Refresh unit
+============
+
+``bsl_refresh`` keeps the refresh debt of every rank of one channel in
+reference time and asks the scheduler for the refreshes that pay it. It also
+polls the temperature of each rank by MRR of MR4 and runs the periodic ZQ
+calibration. It issues nothing itself: every command goes through the
+channel's maintenance request interface as ``o_req``, held until ``i_ack``,
+and the timing unit enforces every spacing, including ``rfcpb``,
+``pbr2pbr``, ``rfcab``, ``mrr``, ``zqcal`` and ``zqlat``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``bsl_refresh``
+     - one ``bsl_refresh_rank`` per rank, the ZQ sequence, the temperature
+       readout and table, the choice among requests and the request register
+   * - ``bsl_refresh_rank``
+     - the debt accumulator, the debt, the multiplier, the per-bank round,
+       the self-refresh round, the temperature poll timer and the refresh
+       request of one rank
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``i_cfg``, ``i_temp_table``
+     - in
+     - settings and the temperature table, from the register file
+   * - ``i_ref_ticks``
+     - in
+     - reference ticks that elapsed in this cycle
+   * - ``i_enable``
+     - in
+     - initialization complete and no switch blackout. While it is low no
+       request is made and a held request is withdrawn.
+   * - ``i_pay_switch``, ``i_pay_window``
+     - in
+     - pay the debt down before a switch or a PHY window
+   * - ``o_switch_ready``, ``o_window_ready``
+     - out
+     - every rank is at or below the switch or window threshold (registered)
+   * - ``i_bank_queued[r][b]``
+     - in
+     - the queue holds work for the bank
+   * - ``i_audio_pending``
+     - in
+     - the real-time port has accepted audio pieces for this channel that
+       the arbiter has not yet taken
+   * - ``i_rank_sr[r]``, ``i_srx[r]``, ``i_sr_want[r]``
+     - in
+     - rank in self-refresh, self-refresh exit decided, the power unit wants
+       self-refresh
+   * - ``o_round_done[r]``
+     - out
+     - the refresh round owed since the last self-refresh exit has issued
+   * - ``o_wake[r]``
+     - out
+     - the rank must leave power-down for a command that is due
+   * - ``o_req``, ``i_ack``
+     - out, in
+     - the request (registered) and its acknowledge in the decision cycle
+   * - ``i_mrr``
+     - in
+     - MRR readout from the datapath
+   * - ``o_status``
+     - out
+     - debt, multiplier shift and last readout per rank
+   * - ``o_err_range``, ``o_err_miss``
+     - out
+     - one-cycle error events of the temperature table
+
+Debt
+----
+
+Debt is counted per rank in per-bank units. It starts at zero on the first
+rise of ``i_enable`` after reset and then grows with reference time, also
+while ``i_enable`` is low. It holds while the rank is in self-refresh
+(``i_rank_sr``). An acknowledged REFPB pays one unit and a REFAB pays eight.
+Clearing ``enable`` in the settings clears the debt and its remainder.
+
+A unit falls due every ``refi_unit`` sixteenths of a reference tick at the
+normal rate, and every ``refi_unit * 2 ** -shift`` sixteenths at the
+multiplier in force. The accumulator avoids both the fraction and a divider
+by scaling the time instead of the unit: each reference tick adds ``16 * 2
+** shift`` and a unit costs ``refi_unit``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - shift
+     - multiplier
+     - added per tick
+   * - -2
+     - 0.25x
+     - 4
+   * - -1
+     - 0.5x
+     - 8
+   * - 0
+     - 1x
+     - 16
+   * - +1
+     - 2x
+     - 32
+   * - +2
+     - 4x
+     - 64
+
+Each cycle the accumulator adds ``i_ref_ticks`` times this value. When the
+sum reaches ``refi_unit``, one unit is added to the debt and ``refi_unit``
+is subtracted, so the remainder is kept exactly. At most one unit comes out
+per cycle. What a long cycle adds beyond that stays in the accumulator and
+comes out one unit per cycle in the cycles that follow. A change of
+multiplier applies from the next tick on and keeps the remainder, which is
+the fraction of a unit that has already elapsed.
+
+The default ``refi_unit`` of 192 gives one unit every 12 ticks (0.488 us,
+tREFI of 3.904 us over eight), and three ticks per unit at 4x. The smallest
+legal value is 64, at which a unit costs exactly one tick at 4x, so the debt
+never grows faster than one unit per tick. That is the limit of the
+arithmetic. Whether the device keeps up at such a rate depends on tREFI
+against ``pbr2pbr``. Because the controller clock is at least 40 MHz, a
+cycle carries at most 0.61 ticks on average, and the one-unit-per-cycle
+output always catches up. The accumulator is 18 bits wide and saturates, so
+a value below 64 cannot wrap it, but the counted debt then lags reference
+time. An assertion checks the range.
+
+A stretched cycle can carry up to 15 ticks, which at 4x and ``refi_unit`` 64
+is 15 units. They come out over the next 15 cycles (0.4 us at 40 MHz), while
+the remainder carries on. Such a cycle only comes in a switch, after the
+debt was paid down to ``switch_threshold``. You must therefore keep
+``switch_threshold`` plus the units of 15 ticks at the highest multiplier in
+use (5 with the defaults at 4x) below the limit level.
+
+The debt is a signed 8-bit count (``DEBT_W``). It saturates at +127, and it
+never falls below ``-pullin_limit`` because a refresh is only requested when
+paying it keeps the debt above that (below).
+
+Requests and priorities
+-----------------------
+
+The refresh request of a rank is made when paying it keeps the debt one unit
+inside the pull-in limit (``debt - pay >= 1 - pullin_limit``, with ``pay`` 1
+or 8) and the rank is not in self-refresh. The spare unit covers the few
+cycles in which a new multiplier is already in force in the device but not
+yet in the unit, between the MRR and its readout. Its class follows the
+first condition that holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - class
+   * - debt at or above the limit level (below)
+     - ``MPRI_LIMIT``, above audio
+   * - ``i_pay_switch`` and debt above ``switch_threshold``, or
+       ``i_pay_window`` and debt above ``window_threshold``
+     - ``MPRI_DRAIN``, above best-effort work, below audio
+   * - debt above 0, and a cold target (below) or a debt of at least half
+       ``postpone_limit``
+     - ``MPRI_POSTPONED``, below queued best-effort work, and not started on
+       the bank or rank of a pending audio entry
+   * - the rank has had no queued work for 8 ticks and has a cold target,
+       or the power unit wants self-refresh and the round after the last
+       exit is not done
+     - ``MPRI_BACKGROUND`` (pull-in)
+
+A bank is warm while it has queued work and for 8 to 16 ticks after, and
+cold otherwise. In per-bank mode a cold target is a cold bank not yet
+refreshed in the round, and in all-bank mode it is a rank with no warm bank.
+A bank that has just been used is likely to be used again, so refreshing it
+would hold the next access for ``rfcpb``. A small debt therefore waits for a
+cold bank, and pull-in waits for 8 ticks (0.33 us) of an idle rank, so that
+the short gap between two bursts is not taken for idle time. The idle time
+counts from the start of the debt, so the first refresh comes at least 8
+ticks after initialization. From half the postponement limit on, a postponed
+refresh goes to a warm bank with no queued work as well.
+
+While ``i_audio_pending`` is set, and for two cycles after, no refresh below
+``MPRI_DRAIN`` is requested and a held one is withdrawn. In those cycles an
+accepted audio request is on its way to the queue, where the scheduler
+cannot yet see its bank. From the cycle in which its entry is in the queue
+the scheduler keeps ``MPRI_POSTPONED`` refresh off the audio bank or rank.
+
+The request and the debt are registered, so a request reaches the scheduler
+one cycle after the state that made it. To keep the debt within the
+postponement limit all the same, the limit level is two units below it:
+``postpone_limit - 2``, or 1 when ``postpone_limit`` is 2 or less. A refresh
+at that level is not postponable any longer, so it may pass audio. The two
+units give the scheduler at least 0.24 us at 4x with the nominal tREFI (two
+times 122 ns) to close the bank and issue. Every class below the limit level
+ranks below audio, and the scheduler does not start ``MPRI_POSTPONED``
+refresh on the audio entry's bank or rank.
+
+In per-bank mode (``per_bank`` set) a REFPB pays one unit. In all-bank mode
+a REFAB pays eight, so a REFAB is only requested while the debt is at least
+``9 - pullin_limit``. You must program ``postpone_limit + pullin_limit`` of
+at least 11 in all-bank mode, or a REFAB at the limit level would break the
+pull-in limit and is not requested.
+
+Per-bank rounds
+---------------
+
+Per-bank refreshes go in rounds. A round refreshes each of the eight banks
+once, in any order, and no bank is refreshed twice in one round. The unit
+keeps the banks of the current round in a mask. The next bank is the lowest
+bank not yet in the round that is cold, else the lowest that has no queued
+work, else the lowest not yet in the round. The bank is chosen when the
+request is made. A per-bank refresh that would fall on a bank with queued
+work, such as the bank of an audio entry, therefore goes to another bank of
+the round while there is one.
+
+A REFAB ends the round, and so does a self-refresh exit, since the device
+refreshes every bank in self-refresh.
+
+Self-refresh round
+------------------
+
+A self-refresh exit (``i_srx[r]``) drops ``o_round_done[r]`` and starts a
+new round. ``o_round_done[r]`` rises again when that round completes (eight
+REFPBs, one per bank) or when one REFAB issues on the rank. The power unit
+does not enter self-refresh while it is low. While ``i_sr_want[r]`` is set
+and the round is not done, the rank requests refresh at ``MPRI_BACKGROUND``
+or the class its debt gives, still within the pull-in limit. With the
+default limits a full round fits (32 units of pull-in against 8).
+
+Choice among requests
+---------------------
+
+The unit has one request register. Each cycle it takes the candidate of the
+highest class from these sources, the first in this order on a tie: the
+refresh of each rank, starting with the rank after the one that was
+refreshed last, then the MRR of rank 0, the MRR of rank 1, and the ZQ
+sequence. Two ranks at their limit level therefore take turns.
+
+A request is held until it is acknowledged. In the acknowledge cycle the
+next request is chosen from the sources as they will be after the
+acknowledge. The refresh of the acknowledged rank is rebuilt from its debt
+less the payment and its round with the bank added, and an acknowledged MRR
+or ZQ step is left out. The next request is presented in the cycle after the
+decision, so back-to-back refreshes of one rank can meet ``pbr2pbr`` or
+``rfcab`` at their smallest value.
+
+A held request is replaced when a candidate of a higher class appears, which
+may name another rank, bank or command. It is withdrawn, and replaced by the
+best remaining candidate, when ``i_enable`` falls (then with nothing), when
+its rank enters self-refresh (the scheduler cannot acknowledge it then),
+when its enable bit in the settings is cleared, or when it is a refresh
+below ``MPRI_DRAIN`` and an audio request is on its way to the queue.
+
+Escalation
+----------
+
+ZQ, MRR and pull-in refresh are ``MPRI_BACKGROUND`` and can wait forever
+under unbroken traffic or behind other refreshes. An MRR counts the
+reference ticks since its poll fell due, and a ZQ start the ticks since the
+sequence fell due, so that the second rank keeps its interval too. A ZQ
+latch counts from the acknowledge of its start instead, because a latch at
+``MPRI_LIMIT`` closes the rank to every other command while it waits for
+``zqcal``. After ``escalate_wait`` ticks the request is made at
+``MPRI_LIMIT``, which replaces any held request of a lower class. A held
+``MPRI_BACKGROUND`` refresh (pull-in or the self-refresh round) counts the
+ticks it has been held and is raised in place to ``MPRI_DRAIN`` after
+``escalate_wait``, so that a refresh that could still be postponed never
+passes audio. A postponed refresh does not escalate by time, because its
+debt takes it to the limit level. The default of 2,048 ticks is 83 us,
+against 4 ms for temperature polling and 100 ms for ZQ calibration.
+
+Temperature polling
+-------------------
+
+Each rank has an interval timer on reference time. Every ``temp_interval``
+ticks (4 ms by default), from the first rise of ``i_enable``, the rank owes
+an MRR of MR4. The timer restarts when the poll falls due, so a late poll
+does not move the next one. The request is ``MPRI_BACKGROUND``, with chip
+select of the rank and ``mr_addr`` 4.
+
+The first readout for that rank on ``i_mrr`` after the acknowledge is looked
+up in the table in the cycle it arrives. The first valid entry for which
+``(data & mask) == (match & mask)`` gives the new shift, which applies to
+the debt from the next cycle on. An entry marked ``out_of_range`` still
+gives its shift and also raises ``o_err_range``. No matching entry raises
+``o_err_miss`` and keeps the shift. Both events carry the readout in
+``info``, the rank in ``port`` and 0 in ``addr``. The last readout of each
+rank is kept for ``o_status`` whatever the table gives. The controller does
+not interpret the value in any other way.
+
+A rank in self-refresh is not polled until it leaves. With the reset table,
+which has no valid entry, every readout raises ``o_err_miss``.
+
+ZQ calibration
+--------------
+
+Every rank of a channel shares one calibration resistor, so ranks are
+calibrated one at a time. Every ``zq_interval`` ticks (100 ms by default)
+one sequence runs in this order:
+
+#. ZQ start to rank 0.
+#. ZQ latch to rank 0, requested as soon as the start is acknowledged. The
+   timing unit holds it for ``zqcal`` after the start.
+#. ZQ start to rank 1, after the latch of rank 0 is acknowledged.
+#. ZQ latch to rank 1.
+
+The one-rank build runs the first two steps only. A rank in self-refresh is
+skipped. If it enters self-refresh between its start and its latch, the
+latch is dropped, since the device discards the calibration in self-refresh.
+The interval timer restarts when the sequence begins.
+
+Wake and power-down
+-------------------
+
+``o_wake[r]`` asks the power unit to bring the rank out of power-down. It is
+set for MRR and ZQ requests, for refresh requests at ``MPRI_DRAIN`` and
+above, while the switch or window payment needs the rank, and while the
+self-refresh round is wanted. It is also set from the moment the debt
+reaches the limit level until it falls to 0, so a rank that sleeps is woken
+once per ``postpone_limit`` units and then pays its debt and pulls in,
+instead of waking for every unit. It is never set for a rank in
+self-refresh.
+
+Switch and PHY windows
+----------------------
+
+``o_switch_ready`` is set when the debt of every rank is at or below
+``switch_threshold``, and ``o_window_ready`` likewise for
+``window_threshold``. A rank in self-refresh counts as ready, because its
+debt does not grow there. Both are registered, one cycle after the debt.
+While ``i_pay_switch`` or ``i_pay_window`` is set, a rank above its
+threshold requests at ``MPRI_DRAIN``.
+
+Settings
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+     - range
+   * - ``enable``
+     - refresh on. Clearing it clears the debt.
+     -
+   * - ``per_bank``
+     - REFPB rounds, else REFAB
+     -
+   * - ``refi_unit``
+     - sixteenths of a tick per unit at 1x
+     - 64 or more
+   * - ``postpone_limit``, ``pullin_limit``
+     - debt limits in units
+     - sum at least 11 in all-bank mode
+   * - ``temp_enable``, ``temp_interval``
+     - MR4 polling and its interval in ticks
+     -
+   * - ``zq_enable``, ``zq_interval``
+     - ZQ calibration and its interval in ticks
+     -
+   * - ``escalate_wait``
+     - ticks before a background request escalates
+     -
+   * - ``switch_threshold``, ``window_threshold``
+     - debt to reach before a switch or a PHY window
+     -
+
+Assertions
+----------
+
+Every assertion is disabled during reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - assertion
+     - checks
+   * - ``bsl_refresh``
+     - ``a_ack_needs_request``
+     - an acknowledge comes only for a valid request
+   * - ``bsl_refresh``
+     - ``a_request_held``
+     - a request that is not acknowledged or withdrawn stays valid and its
+       class does not fall (checked while the settings are stable and no
+       audio request is on its way)
+   * - ``bsl_refresh``
+     - ``a_one_rank``
+     - a request names exactly one rank of the build
+   * - ``bsl_refresh``
+     - ``a_quiet_disabled``
+     - no request in the cycle after ``i_enable`` is low
+   * - ``bsl_refresh``
+     - ``a_refi_unit_range``
+     - ``refi_unit`` is at least 64 while refresh is on
+   * - ``bsl_refresh_rank``
+     - ``a_pullin_limit``
+     - the debt stays at or above ``-pullin_limit``
+   * - ``bsl_refresh_rank``
+     - ``a_round_never_full``
+     - the round mask is cleared when the eighth bank is refreshed
+   * - ``bsl_refresh_rank``
+     - ``a_shift_range``
+     - a shift from the table is within -2 to +2
+
+Verification
+------------
+
+A verifier's model of the unit needs these rules, each given once above: the
+accumulator (``16 * 2 ** shift`` per tick against ``refi_unit``, one unit
+per cycle at most), the limit level of ``postpone_limit - 2`` and the spare
+unit of pull-in, the class table with its warm banks and idle time, the
+hold-back while audio is on its way, the round and bank choice, the tie
+order among sources, the next request after an acknowledge, and the
+escalation targets. Reference time is the ``i_ref_ticks`` sum. The device
+model's refresh accounting checks the same limits in real time and lets a
+readout's new multiplier start at the MRR command, where the unit starts it
+a read latency and one cycle later.
+
+Every top-level test runs with refresh on, as ``REFRESH_CFG_DEFAULT``
+enables it at reset, in per-bank mode, and all of them pass with no
+device-model violation. The top-level maintenance tests of refresh
+(temperature steps in both modes, the smallest and largest limits, power
+states, a reset of the reference domain, the audio bank, the self-refresh
+entry and polling under saturation) run with the device model's refresh
+accounting on and pass. The unit testbench (``dv/unit/refresh``) checks the
+unit against an independent model of these rules. The timing unit's
+``timing_refpb`` test checks the per-bank refresh spacings that the unit
+relies on.
+
+Limitations
+-----------
+
+* The scheduler keeps only ``MPRI_POSTPONED`` refresh off the bank or rank
+  of a pending audio entry. A drain refresh, or an escalated pull-in, to a
+  closed bank can therefore start on the audio entry's bank in a cycle in
+  which the audio command is not yet legal.
+* A held ``MPRI_POSTPONED`` REFPB keeps its bank if work for that bank is
+  queued after the request was made. It then waits for the bank to drain or
+  for the debt to reach the limit level, and holds back the other refresh,
+  MRR and ZQ requests of the channel at its class or below meanwhile.
+* The first readout of a rank after its MRR is acknowledged is taken as the
+  temperature. An MRR of the same rank issued just before it by another
+  unit would be taken in its place.

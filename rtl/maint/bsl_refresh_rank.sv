@@ -1,0 +1,394 @@
+// Refresh debt of one rank
+
+module bsl_refresh_rank
+  import bsl_pkg::*;
+  import bsl_cfg_pkg::*;
+#(
+  parameter int RANK = 0
+) (
+  input  logic                        i_clk,
+  input  logic                        i_rst_n,
+
+  // Settings and reference time
+  input  refresh_cfg_t                i_cfg,
+  input  logic                        i_started,
+  input  logic                        i_enable,
+  input  logic        [3:0]           i_ref_ticks,
+
+  // Rank state
+  input  logic                        i_in_sr,
+  input  logic        [NUM_BANKS-1:0] i_bank_queued,
+  input  logic                        i_srx,
+  input  logic                        i_sr_want,
+  input  logic                        i_pay_switch,
+  input  logic                        i_pay_window,
+
+  // Multiplier from the temperature table
+  input  logic                        i_shift_load,
+  input  refresh_shift_t              i_shift,
+
+  // Refresh acknowledged on this rank
+  input  logic                        i_paid,
+  input  logic                        i_paid_all,
+  input  logic        [BANK_W-1:0]    i_paid_bank,
+
+  // Temperature poll
+  input  logic                        i_temp_taken,
+  output logic                        o_temp_due,
+
+  output maint_req_t                  o_cand,
+  output maint_req_t                  o_cand_paid,
+  output logic signed [DEBT_W-1:0]    o_debt,
+  output refresh_shift_t              o_shift,
+  output logic                        o_round_done,
+  output logic                        o_wake,
+  output logic                        o_switch_ok,
+  output logic                        o_window_ok
+);
+
+  // A tick adds 16 sixteenths scaled by the multiplier, which is a whole
+  // number from 4 (0.25x) to 64 (4x), and a unit costs refi_unit of them.
+  localparam int ACC_W = 18;
+  localparam int INC_W = 10;
+  localparam int WIDE_W = DEBT_W + 2;
+  localparam int LIMIT_LEAD = 2;
+  localparam int PULLIN_LEAD = 1;
+  localparam int IDLE_W = 4;
+  localparam logic [IDLE_W-1:0] PULLIN_IDLE_TICKS = IDLE_W'(8);
+  localparam logic [IDLE_W-1:0] WARM_TICKS = IDLE_W'(8);
+  localparam logic [ACC_W-1:0] ACC_MAX = '1;
+  localparam logic signed [DEBT_W-1:0] DEBT_MAX = {1'b0, {(DEBT_W - 1) {1'b1}}};
+
+  logic        [ACC_W-1:0]     acc_r;
+  logic        [ACC_W-1:0]     acc_nxt;
+  logic signed [DEBT_W-1:0]    debt_r;
+  logic signed [DEBT_W-1:0]    debt_nxt;
+  refresh_shift_t              shift_r;
+  refresh_shift_t              shift_nxt;
+  logic        [NUM_BANKS-1:0] round_r;
+  logic        [NUM_BANKS-1:0] round_nxt;
+  logic                        round_done_r;
+  logic                        round_done_nxt;
+  logic                        wake_r;
+  logic                        wake_nxt;
+  logic        [23:0]          temp_count_r;
+  logic        [23:0]          temp_count_nxt;
+  logic                        temp_due_r;
+  logic                        temp_due_nxt;
+  logic        [IDLE_W-1:0]    idle_r;
+  logic        [IDLE_W-1:0]    idle_nxt;
+  logic        [IDLE_W-1:0]    warm_count_r;
+  logic        [IDLE_W-1:0]    warm_count_nxt;
+  logic        [NUM_BANKS-1:0] warm_now_r;
+  logic        [NUM_BANKS-1:0] warm_now_nxt;
+  logic        [NUM_BANKS-1:0] warm_old_r;
+  logic        [NUM_BANKS-1:0] warm_old_nxt;
+
+  logic                        counting;
+  logic        [INC_W-1:0]     increment;
+  logic        [ACC_W:0]       acc_sum;
+  logic                        unit_due;
+  logic signed [WIDE_W-1:0]    debt_wide;
+  logic signed [WIDE_W-1:0]    pay;
+  logic signed [WIDE_W-1:0]    limit_level;
+  logic signed [WIDE_W-1:0]    pullin;
+  logic signed [WIDE_W-1:0]    pullin_floor;
+  logic signed [WIDE_W-1:0]    switch_level;
+  logic signed [WIDE_W-1:0]    window_level;
+  logic signed [WIDE_W-1:0]    paid_units;
+  logic signed [WIDE_W-1:0]    warm_level;
+  logic                        rank_idle;
+  logic                        idle_long;
+  logic        [NUM_BANKS-1:0] warm;
+  logic        [NUM_BANKS-1:0] round_paid;
+
+  // The rank now, and as it will be once the held refresh is paid
+  logic signed [WIDE_W-1:0]         view_debt       [2];
+  logic        [1:0][NUM_BANKS-1:0] view_round;
+  logic        [1:0]                view_round_done;
+  logic        [1:0]                view_at_limit;
+  logic        [1:0]                view_drain;
+  logic        [1:0]                view_round_want;
+  maint_req_t  [1:0]                view_cand;
+
+  // Scale the elapsed ticks by the multiplier in force
+  always_comb begin
+    case (shift_r)
+      -3'sd2:  increment = INC_W'({i_ref_ticks, 2'b00});
+      -3'sd1:  increment = INC_W'({i_ref_ticks, 3'b000});
+      3'sd0:   increment = INC_W'({i_ref_ticks, 4'b0000});
+      3'sd1:   increment = INC_W'({i_ref_ticks, 5'b00000});
+      3'sd2:   increment = INC_W'({i_ref_ticks, 6'b000000});
+      default: increment = (shift_r < 0) ? INC_W'({i_ref_ticks, 2'b00})
+                                          : INC_W'({i_ref_ticks, 6'b000000});
+    endcase
+  end
+
+  // Add reference time and take out at most one unit per cycle. The remainder
+  // stays in the accumulator, so no time is lost, and a unit that is owed
+  // after a long stretched cycle comes out in the cycles that follow.
+  assign counting = i_started && i_cfg.enable && !i_in_sr;
+
+  always_comb begin
+    acc_sum = {1'b0, acc_r} + (ACC_W + 1)'(increment);
+    unit_due = counting && (acc_sum >= (ACC_W + 1)'(i_cfg.refi_unit));
+    if (!counting) begin
+      acc_nxt = acc_r;
+    end else if (unit_due) begin
+      acc_nxt = ACC_W'(acc_sum - (ACC_W + 1)'(i_cfg.refi_unit));
+    end else if (acc_sum > (ACC_W + 1)'(ACC_MAX)) begin
+      acc_nxt = ACC_MAX;
+    end else begin
+      acc_nxt = ACC_W'(acc_sum);
+    end
+    if (!i_cfg.enable) begin
+      acc_nxt = '0;
+    end
+  end
+
+  // Settle the debt
+  always_comb begin
+    logic signed [WIDE_W-1:0] sum;
+    sum = WIDE_W'(debt_r);
+    if (unit_due && (debt_r != DEBT_MAX)) begin
+      sum = sum + WIDE_W'(1);
+    end
+    if (i_paid) begin
+      sum = sum - (i_paid_all ? WIDE_W'(NUM_BANKS) : WIDE_W'(1));
+    end
+    debt_nxt = DEBT_W'(sum);
+    if (!i_cfg.enable) begin
+      debt_nxt = '0;
+    end
+  end
+
+  // Take a new multiplier from the table
+  assign shift_nxt = i_shift_load ? i_shift : shift_r;
+
+  // Derive the levels from the settings
+  always_comb begin
+    debt_wide = WIDE_W'(debt_r);
+    pay = i_cfg.per_bank ? WIDE_W'(1) : WIDE_W'(NUM_BANKS);
+    paid_units = i_paid_all ? WIDE_W'(NUM_BANKS) : WIDE_W'(1);
+    pullin_floor = -$signed(WIDE_W'({1'b0, i_cfg.pullin_limit}));
+    if (i_cfg.pullin_limit > LIMIT_W'(PULLIN_LEAD)) begin
+      pullin = WIDE_W'({1'b0, i_cfg.pullin_limit}) - WIDE_W'(PULLIN_LEAD);
+    end else begin
+      pullin = '0;
+    end
+    switch_level = WIDE_W'({1'b0, i_cfg.switch_threshold});
+    window_level = WIDE_W'({1'b0, i_cfg.window_threshold});
+    if (i_cfg.postpone_limit > LIMIT_W'(LIMIT_LEAD)) begin
+      limit_level = WIDE_W'({1'b0, i_cfg.postpone_limit}) - WIDE_W'(LIMIT_LEAD);
+    end else begin
+      limit_level = WIDE_W'(1);
+    end
+    if (i_cfg.postpone_limit > LIMIT_W'(1)) begin
+      warm_level = WIDE_W'({1'b0, i_cfg.postpone_limit >> 1});
+    end else begin
+      warm_level = WIDE_W'(1);
+    end
+    rank_idle = (i_bank_queued == '0);
+    idle_long = rank_idle && (idle_r >= PULLIN_IDLE_TICKS);
+  end
+
+  // Time how long the rank has had no queued work since counting started.
+  // Pull-in waits for a few ticks of it, so that a short gap between bursts
+  // does not give a bank to a refresh just before the next burst needs it.
+  always_comb begin
+    logic [IDLE_W:0] next_idle;
+    next_idle = {1'b0, idle_r} + (IDLE_W + 1)'(i_ref_ticks);
+    if (!rank_idle || !i_started) begin
+      idle_nxt = '0;
+    end else if (next_idle[IDLE_W]) begin
+      idle_nxt = '1;
+    end else begin
+      idle_nxt = next_idle[IDLE_W-1:0];
+    end
+  end
+
+  // Remember which banks had queued work in the last 8 to 16 ticks
+  always_comb begin
+    logic [IDLE_W:0] next_count;
+    next_count = {1'b0, warm_count_r} + (IDLE_W + 1)'(i_ref_ticks);
+    warm_now_nxt = warm_now_r | i_bank_queued;
+    warm_old_nxt = warm_old_r;
+    warm_count_nxt = next_count[IDLE_W-1:0];
+    if (next_count >= (IDLE_W + 1)'(WARM_TICKS)) begin
+      warm_old_nxt = warm_now_r | i_bank_queued;
+      warm_now_nxt = i_bank_queued;
+      warm_count_nxt = '0;
+    end
+    warm = warm_now_r | warm_old_r | i_bank_queued;
+  end
+
+  // Set up the view after payment. The scheduler acknowledges the held
+  // request in its decision cycle, and the next refresh of this rank is
+  // chosen from this view in that cycle, so that back-to-back refreshes can
+  // meet their smallest spacing.
+  always_comb begin
+    round_paid = round_r | (NUM_BANKS'(1) << i_paid_bank);
+    view_debt[0] = debt_wide;
+    view_round[0] = round_r;
+    view_round_done[0] = round_done_r;
+    view_debt[1] = debt_wide - paid_units;
+    view_round[1] = (i_paid_all || (round_paid == '1)) ? '0 : round_paid;
+    view_round_done[1] = round_done_r || i_paid_all || (round_paid == '1);
+  end
+
+  // Build the refresh request of each view. The next bank of the round is a
+  // bank with no recent work, then one with no queued work, then any.
+  always_comb begin
+    for (int v = 0; v < 2; v++) begin
+      logic                 allowed;
+      logic                 owed;
+      logic                 warm_ok;
+      logic                 cold_target;
+      logic                 pull_in;
+      logic [NUM_BANKS-1:0] avail;
+      logic [NUM_BANKS-1:0] avail_cold;
+      logic [NUM_BANKS-1:0] avail_idle;
+      logic [NUM_BANKS-1:0] choose_from;
+      logic [BANK_W-1:0]    pick;
+      allowed = (view_debt[v] + pullin) >= pay;
+      view_at_limit[v] = view_debt[v] >= limit_level;
+      view_drain[v] = (i_pay_switch && (view_debt[v] > switch_level))
+          || (i_pay_window && (view_debt[v] > window_level));
+      owed = view_debt[v] > 0;
+      warm_ok = view_debt[v] >= warm_level;
+      view_round_want[v] = i_sr_want && !view_round_done[v];
+
+      avail = ~view_round[v];
+      avail_cold = avail & ~warm;
+      avail_idle = avail & ~i_bank_queued;
+      if (avail_cold != '0) begin
+        choose_from = avail_cold;
+      end else if (avail_idle != '0) begin
+        choose_from = avail_idle;
+      end else begin
+        choose_from = avail;
+      end
+      cold_target = i_cfg.per_bank ? (avail_cold != '0) : (warm == '0);
+      pick = '0;
+      for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+        if (choose_from[b]) begin
+          pick = BANK_W'(b);
+        end
+      end
+      pull_in = idle_long && cold_target;
+
+      view_cand[v] = '0;
+      view_cand[v].valid = i_enable && i_cfg.enable && !i_in_sr && allowed
+          && (view_at_limit[v] || view_drain[v] || (owed && (cold_target || warm_ok)) || pull_in
+          || view_round_want[v]);
+      view_cand[v].cmd = i_cfg.per_bank ? CMD_REFPB : CMD_REFAB;
+      view_cand[v].cs = MAX_RANKS'(1) << RANK;
+      view_cand[v].bank = i_cfg.per_bank ? pick : '0;
+      if (view_at_limit[v]) begin
+        view_cand[v].prio = MPRI_LIMIT;
+      end else if (view_drain[v]) begin
+        view_cand[v].prio = MPRI_DRAIN;
+      end else if (owed) begin
+        view_cand[v].prio = MPRI_POSTPONED;
+      end else begin
+        view_cand[v].prio = MPRI_BACKGROUND;
+      end
+    end
+  end
+
+  assign o_cand = view_cand[0];
+  assign o_cand_paid = view_cand[1];
+
+  // Track the round and the round owed after a self-refresh exit
+  always_comb begin
+    round_nxt = round_r;
+    round_done_nxt = round_done_r;
+    if (i_srx) begin
+      round_nxt = '0;
+      round_done_nxt = 1'b0;
+    end else if (i_paid && i_paid_all) begin
+      round_nxt = '0;
+      round_done_nxt = 1'b1;
+    end else if (i_paid) begin
+      round_nxt = (round_paid == '1) ? '0 : round_paid;
+      round_done_nxt = round_done_r || (round_paid == '1);
+    end
+  end
+
+  // Keep a sleeping rank awake from its limit until its debt is paid
+  always_comb begin
+    wake_nxt = wake_r;
+    if (!i_cfg.enable || (debt_wide <= 0)) begin
+      wake_nxt = 1'b0;
+    end else if (view_at_limit[0]) begin
+      wake_nxt = 1'b1;
+    end
+  end
+
+  // Count the temperature poll interval
+  always_comb begin
+    logic [24:0] next_count;
+    next_count = {1'b0, temp_count_r} + 25'(i_ref_ticks);
+    temp_count_nxt = temp_count_r;
+    temp_due_nxt = temp_due_r && !i_temp_taken;
+    if (!i_cfg.temp_enable) begin
+      temp_count_nxt = '0;
+      temp_due_nxt = 1'b0;
+    end else if (i_started) begin
+      if (!temp_due_r && (next_count >= 25'(i_cfg.temp_interval))) begin
+        temp_count_nxt = '0;
+        temp_due_nxt = 1'b1;
+      end else if (next_count[24] == 1'b0) begin
+        temp_count_nxt = next_count[23:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_r <= '0;
+      debt_r <= '0;
+      shift_r <= '0;
+      round_r <= '0;
+      round_done_r <= 1'b1;
+      wake_r <= 1'b0;
+      temp_count_r <= '0;
+      temp_due_r <= 1'b0;
+      idle_r <= '0;
+      warm_count_r <= '0;
+      warm_now_r <= '0;
+      warm_old_r <= '0;
+    end else begin
+      acc_r <= acc_nxt;
+      debt_r <= debt_nxt;
+      shift_r <= shift_nxt;
+      round_r <= round_nxt;
+      round_done_r <= round_done_nxt;
+      wake_r <= wake_nxt;
+      temp_count_r <= temp_count_nxt;
+      temp_due_r <= temp_due_nxt;
+      idle_r <= idle_nxt;
+      warm_count_r <= warm_count_nxt;
+      warm_now_r <= warm_now_nxt;
+      warm_old_r <= warm_old_nxt;
+    end
+  end
+
+  // Outputs
+  assign o_debt = debt_r;
+  assign o_shift = shift_r;
+  assign o_round_done = round_done_r;
+  assign o_temp_due = temp_due_r;
+  assign o_wake = i_cfg.enable && !i_in_sr && (wake_r || view_drain[0] || view_round_want[0]);
+  assign o_switch_ok = !i_cfg.enable || i_in_sr || (debt_wide <= switch_level);
+  assign o_window_ok = !i_cfg.enable || i_in_sr || (debt_wide <= window_level);
+
+  // Assertions
+  a_round_never_full: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      round_r != '1);
+  a_pullin_limit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cfg.enable |-> (debt_wide >= pullin_floor));
+  a_shift_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_shift_load |-> ((i_shift >= -3'sd2) && (i_shift <= 3'sd2)));
+
+endmodule
