@@ -34,7 +34,10 @@ Ports
      - reference ticks elapsed in this cycle
    * - ``o_ready``
      - out
-     - initialization is complete and no PHY window holds a channel
+     - initialization is complete
+   * - ``o_pause``
+     - out
+     - per channel, a PHY window holds the channel from its drain to its end
    * - ``o_fail``
      - out
      - a failure was seen, so the ports answer every new request with SLVERR
@@ -69,7 +72,8 @@ Ports
      - PHY error level, per channel
    * - ``i_chan_status``
      - in
-     - audio queued, reads in flight and open banks of each channel
+     - audio queued, reads in flight, write data buffered and open banks of
+       each channel
    * - ``o_hold_queue``
      - out
      - stop queue commands on the channel, maintenance commands go on
@@ -246,8 +250,9 @@ due. A window outside a switch goes through these phases.
      - ``o_pay_refresh``. Queue traffic, audio included, keeps issuing
      - ``i_refresh_ready``, the debt is at or below the window threshold
    * - drain
-     - ``o_hold_queue``, ``o_ready`` low
-     - 24 cycles have passed and no read is in flight
+     - ``o_hold_queue``, ``o_pause``
+     - no read is in flight, and 24 cycles have passed, or 12 cycles if the
+       write data buffer is empty
    * - close (PHY master only)
      - PREA requests at WINDOW class, one rank at a time, ``o_wake`` for all
        ranks
@@ -266,15 +271,21 @@ due. A window outside a switch goes through these phases.
 
 Until the grant, only queue traffic is held, so the refresh that the pay phase
 waits for always runs. Refresh that has been paid is then paused with the
-queue. The top uses ``o_ready`` both to hold admission and to pause refresh and
-power requests, which is why ``o_ready`` is low from the drain to the end of a
-window. Admission resumes in the cycle after the window ends.
+queue. The top uses ``o_pause`` of a channel both to hold its admission and to
+pause its refresh and power requests, from the drain to the end of the
+window. Admission resumes in the cycle after the window ends. The other
+channel of the large build runs on.
 
-The drain is a fixed 24 cycles rather than a watch on the write data, because
-no channel status shows write data in flight. It covers a write decided in the
-last cycle before the hold at the largest write latency (63 tCK) and a BL32
-burst, and also the power unit leaving power-down when refresh and power are
-paused. Reads and MRR data are covered by the in-flight status. A switch that
+The drain must let out everything that was decided before the hold. A write
+decided in the last cycle before it takes 24 cycles at the largest write
+latency (63 tCK) and a BL32 burst. The write data buffer keeps every slot until
+its last beat has reached the DFI outputs, and it also holds the data of writes
+still in the queue. When the buffer is empty, no write is in flight, and the
+drain ends after 12 cycles. Those cover a power-state exit that was requested
+before the pause, which waits at most tCKE or tSR at their largest encoding
+(31 tCK, eight cycles) and is on the DFI bus two cycles after its decision.
+When writes are queued, the buffer is not empty and the drain runs the full 24
+cycles. Reads and MRR data are covered by the in-flight status. A switch that
 starts during the pay or drain phase, or during close or quiet while no
 precharge is pending, takes the channel first: the window releases the queue
 and starts again after the switch.
@@ -288,13 +299,18 @@ alone, which is the update window of the audio budget. The grant is not
 withdrawn on an overrun, because the PHY still drives the DRAM bus. The audio
 latency bound assumes that update windows stay within ``update_max``.
 
-**Controller updates.** With ``ctrlupd_enable`` set, an update falls due every
-``ctrlupd_interval`` reference ticks. It starts only while the channel has no
-audio entry queued, and gives up before the drain if one arrives during the
-pay phase. ``o_ctrlupd_req`` stays high for exactly ``update_max`` cycles
-whether or not the PHY acknowledges. If ``i_ctrlupd_ack`` is still high
-``timeout`` ticks after the request falls, the unit reports an overrun and
-releases the channel.
+**Controller updates.** With ``ctrlupd_enable`` set, an update falls due
+``ctrlupd_interval`` reference ticks after initialization completes, and again
+that many ticks after each request (the first cycle of ``o_ctrlupd_req``). The
+count restarts at each request and keeps running through windows and switches,
+so two requests are at least ``ctrlupd_interval`` ticks apart. On a channel
+that nothing else holds, the request follows the due point within one
+reference tick, the pay phase, the drain and two cycles. An update starts only
+while the channel has no audio entry queued, and gives up before the drain if
+one arrives during the pay phase. ``o_ctrlupd_req`` stays high for exactly
+``update_max`` cycles whether or not the PHY acknowledges. If
+``i_ctrlupd_ack`` is still high ``timeout`` ticks after the request falls, the
+unit reports an overrun and releases the channel.
 
 **PHY master.** A PHY master request outside a switch waits up to
 ``master_defer`` reference ticks for one, then runs alone through the phases
@@ -331,6 +347,12 @@ tables. The stand-ins check that no command reaches the DFI bus during DRAM
 reset, PHY start, training or a granted window, that no read or write data is
 in flight at a grant outside a switch, that the queue is held only after the
 refresh has been paid, and that a PHY master alone finds every bank closed.
+They also check that every drain lasts at least 12 cycles, that a controller
+update is requested no earlier than its interval and no later than the bound
+above, and that the power stand-in's exit, decided up to eight cycles into the
+pause, never reaches a granted window. The write data buffer stand-in stays
+busy while a write is in flight and, at random, while one is queued, so both
+drain lengths occur.
 
 .. list-table::
    :header-rows: 1
@@ -354,7 +376,7 @@ refresh has been paid, and that a PHY master alone finds every bank closed.
        channels at once
    * - ``init_ctrlupd``
      - controller updates held off while audio is queued, then at their
-       interval, and one the PHY never acknowledges
+       interval with the spacing timed, and one the PHY never acknowledges
    * - ``init_master_switch``
      - PHY master requests before and during a switch
    * - ``init_master_alone``

@@ -22,6 +22,7 @@ module bsl_init
     output err_event_t                          o_err_phy,
     output err_event_t                          o_err_window,
     output logic                                o_ready,
+    output logic         [ NUM_CHANNELS-1:0]    o_pause,
     output logic                                o_fail,
 
     // Boot point through the switch unit, CKE through the power units
@@ -504,7 +505,8 @@ module bsl_init
 
   // Traffic runs once the DRAM is initialized and no PHY window holds it.
   // A window also pauses refresh and power requests through this flag.
-  assign o_ready = done_r && (win_pause == '0);
+  assign o_ready = done_r;
+  assign o_pause = win_pause;
   assign o_fail = fail_r;
   assign o_window_busy = (win_busy != '0);
 

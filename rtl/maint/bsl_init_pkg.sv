@@ -48,4 +48,11 @@ package bsl_init_pkg;
   // the DFI pipeline
   localparam int QUIET_CYCLES = DECISION_TO_DFI + 2;
 
+  // Cycles that a drain lasts at least, so that a power-state exit requested
+  // before the pause has left the DFI pipeline. The exit waits at most tCKE
+  // or tSR at their largest encoding.
+  localparam int EXIT_WAIT_W = (T_CKE_W > T_SR_W) ? T_CKE_W : T_SR_W;
+  localparam int EXIT_TAIL_CYCLES = ((1 << EXIT_WAIT_W) - 1 + NUM_PHASES - 1) / NUM_PHASES
+      + DECISION_TO_DFI + 2;
+
 endpackage

@@ -81,6 +81,7 @@ module bsl_init_window
   logic                           back_off;
   logic          [ MAX_RANKS-1:0] open_ranks;
   logic          [    RANK_W-1:0] close_rank;
+  logic                           drained;
 
   // Window limits
   assign alone_max = (LENGTH_W'(i_cfg.update_max) < i_cfg.master_max) ?
@@ -120,6 +121,15 @@ module bsl_init_window
       end
     end
   end
+
+  // End the drain early once no write data is buffered
+  //
+  // With the write data buffer empty no write can be in flight, so only a
+  // power-state exit requested before the pause is left to wait for.
+  // Queued writes keep the buffer busy, and the drain then runs in full.
+  assign drained = i_chan_status.inflight_empty && ((settle_r == '0)
+      || (i_chan_status.wdb_empty
+      && (settle_r <= DRAIN_W'(WRITE_TAIL_CYCLES + 1 - EXIT_TAIL_CYCLES))));
 
   // Defer a PHY master request, waiting for a switch
   assign defer_done = (defer_r >= DEFER_W'(i_cfg.master_defer));
@@ -211,7 +221,7 @@ module bsl_init_window
       WSTATE_DRAIN: begin
         if (back_off) begin
           state_nxt = WSTATE_IDLE;
-        end else if ((settle_r == '0) && i_chan_status.inflight_empty) begin
+        end else if (drained) begin
           state_nxt = (kind_r == WINDOW_MASTER) ? WSTATE_CLOSE : WSTATE_GRANT;
         end
       end
@@ -359,6 +369,13 @@ module bsl_init_window
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant_any && !grant_d && !in_switch_r |-> o_hold_queue && i_chan_status.inflight_empty)
   else $error("PHY window granted with the queue running or reads in flight");
+
+  // A drain ends before its full length only with no write data buffered
+  a_drain_short :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == WSTATE_DRAIN) && (state_nxt != WSTATE_DRAIN) && !back_off && (settle_r != '0)
+    |-> i_chan_status.wdb_empty)
+  else $error("drain ended early with write data buffered");
 
   // A PHY master outside a switch finds every bank closed
   a_master_closed :

@@ -145,6 +145,7 @@ module bsl_top
 
   // Initialization unit
   logic                                          init_ready;
+  logic            [NUM_CHANNELS-1:0]            init_pause;
   logic                                          init_fail;
   logic                                          boot_req;
   logic                                          cke_req;
@@ -166,7 +167,7 @@ module bsl_top
   logic            [NUM_CHANNELS-1:0]            switch_ready;
   logic            [NUM_CHANNELS-1:0]            window_ready;
   logic            [NUM_CHANNELS-1:0]            all_sr;
-  logic                                          maint_enable;
+  logic            [NUM_CHANNELS-1:0]            maint_enable;
   err_event_t      [NUM_ERR-1:0]                 err;
 
   // Registers
@@ -285,6 +286,7 @@ module bsl_top
     .o_err_phy          (init_err_phy),
     .o_err_window       (init_err_window),
     .o_ready            (init_ready),
+    .o_pause            (init_pause),
     .o_fail             (init_fail),
     .o_boot_req         (boot_req),
     .i_boot_done        (boot_done),
@@ -320,7 +322,8 @@ module bsl_top
   assign o_phy_init_start = freq_phy_init_start | init_phy_init_start;
 
   // Refresh and power run once the DRAM is initialized, outside a blackout
-  assign maint_enable = init_ready && !freq_pause;
+  // and outside a PHY window of their channel
+  assign maint_enable = {NUM_CHANNELS{init_ready && !freq_pause}} & ~init_pause;
 
   // Ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -402,8 +405,8 @@ module bsl_top
       .i_temp_table      (temp_table),
       .i_power_cfg       (power_cfg),
       .i_ref_ticks       (ref_ticks),
-      .i_maint_enable    (maint_enable),
-      .i_hold_admit      (freq_hold_admit || !init_ready),
+      .i_maint_enable    (maint_enable[c]),
+      .i_hold_admit      (freq_hold_admit || !init_ready || init_pause[c]),
       .i_hold_queue      (freq_hold_queue || init_hold_queue[c]),
       .i_audio_wake      (audio_wake[c]),
       .i_pay_switch      (freq_pay_refresh),

@@ -26,6 +26,15 @@ module tb_init;
   localparam int MAX_ERRORS = 20;
   localparam logic [MAX_RANKS-1:0] RANK_MASK = MAX_RANKS'((1 << NUM_RANKS) - 1);
 
+  // Drain lengths, and the latest power-state exit after a pause
+  localparam int DRAIN_CYCLES = 24;
+  localparam int SHORT_DRAIN_CYCLES = 12;
+  localparam int EXIT_CYCLES = 8;
+
+  // Cycles from the interval to the request of a controller update, besides
+  // the refresh payment, on top of one reference tick
+  localparam int CTRLUPD_LATE_CYCLES = DRAIN_CYCLES + 2;
+
   typedef struct {
     cmd_e                 cmd;
     logic [MAX_RANKS-1:0] cs;
@@ -47,6 +56,8 @@ module tb_init;
   err_event_t                                            err_phy;
   err_event_t                                            err_window;
   logic                                                  ready;
+  logic                                                  done_ready;
+  logic                    [NUM_CHANNELS-1:0]            pause;
   logic                                                  fail;
   logic                                                  boot_req;
   logic                                                  boot_done = 1'b0;
@@ -94,7 +105,8 @@ module tb_init;
       .o_err_train        (err_train),
       .o_err_phy          (err_phy),
       .o_err_window       (err_window),
-      .o_ready            (ready),
+      .o_ready            (done_ready),
+      .o_pause            (pause),
       .o_fail             (fail),
       .o_boot_req         (boot_req),
       .i_boot_done        (boot_done),
@@ -125,6 +137,9 @@ module tb_init;
       .i_switch_quiet     (switch_quiet),
       .o_window_busy      (window_busy)
   );
+
+  // Traffic runs once initialization is done and no window holds a channel
+  assign ready = done_ready && (pause == '0);
 
   // Test settings
   string                         test_name;
@@ -166,6 +181,17 @@ module tb_init;
   int                            queue_cmds_in_pay    [NUM_CHANNELS];
   int                            prea_count           [NUM_CHANNELS];
   longint                        power_exit_at        [NUM_CHANNELS];
+  bit                            write_queued         [NUM_CHANNELS];
+  longint                        drain_start          [NUM_CHANNELS];
+  int                            short_drains         [NUM_CHANNELS];
+  int                            full_drains          [NUM_CHANNELS];
+
+  // Controller update interval, in reference ticks from the last request
+  longint                        update_mark          [NUM_CHANNELS];
+  longint                        update_due           [NUM_CHANNELS];
+  bit                            update_clean         [NUM_CHANNELS];
+  int                            update_pay           [NUM_CHANNELS];
+  int                            update_spacings      [NUM_CHANNELS];
 
   // PHY stand-ins
   longint                        phy_ready_at         [NUM_CHANNELS];
@@ -197,6 +223,8 @@ module tb_init;
   logic       [NUM_CHANNELS-1:0] hold_d = '0;
   logic       [NUM_CHANNELS-1:0] start_d = '0;
   logic       [NUM_CHANNELS-1:0] grant_d = '0;
+  logic       [NUM_CHANNELS-1:0] ctrlupd_d = '0;
+  logic       [NUM_CHANNELS-1:0] update_timer_d = '0;
   logic       [NUM_CHANNELS-1:0] reset_n_d = '0;
   logic                          cke_req_d = 1'b0;
 
@@ -218,6 +246,11 @@ module tb_init;
     return int'($urandom % 100) < percent;
   endfunction
 
+  // Controller cycles per reference tick, rounded up
+  function automatic int tick_cycles();
+    return real_ticks ? (CLK_KHZ + REF_KHZ - 1) / REF_KHZ : tick_every;
+  endfunction
+
   // Clear every stand-in at a controller reset
   task automatic clear_state();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -231,6 +264,15 @@ module tb_init;
       queue_cmds_in_pay[c] = 0;
       prea_count[c] = 0;
       power_exit_at[c] = -1;
+      write_queued[c] = 1'b0;
+      drain_start[c] = -1;
+      short_drains[c] = 0;
+      full_drains[c] = 0;
+      update_mark[c] = -1;
+      update_due[c] = -1;
+      update_clean[c] = 1'b0;
+      update_pay[c] = 0;
+      update_spacings[c] = 0;
       phy_ready_at[c] = -1;
       train_state[c] = 0;
       ctrlupd_count[c] = 0;
@@ -417,6 +459,7 @@ module tb_init;
           kind = int'($urandom % 3);
           if (kind == 0) read_end[c] = cycle + READ_CYCLES;
           if (kind == 1) write_end[c] = cycle + WRITE_CYCLES;
+          write_queued[c] = chance(20);
           if (kind == 2) open_ranks[c] = open_ranks[c] | MAX_RANKS'(1 << ($urandom % NUM_RANKS));
           dfi_due[c].push_back(cycle + DECISION_TO_DFI);
           if (pay_refresh[c]) queue_cmds_in_pay[c]++;
@@ -433,8 +476,10 @@ module tb_init;
         end
         refresh_ready[c] <= (debt[c] <= WINDOW_THRESHOLD);
 
-        // A rank in power-down leaves it some cycles after the enable falls
-        if (maint_on_d && !(ready && !switch_busy) && chance(50)) power_exit_at[c] = cycle + 6;
+        // A rank in power-down leaves it at most EXIT_CYCLES after the enable falls
+        if (maint_on_d && !(ready && !switch_busy) && chance(50)) begin
+          power_exit_at[c] = cycle + 1 + longint'($urandom % EXIT_CYCLES);
+        end
         if (cycle == power_exit_at[c]) dfi_due[c].push_back(cycle + DECISION_TO_DFI);
 
         if (verbose) begin
@@ -465,7 +510,7 @@ module tb_init;
         chan_status[c].audio_queued <= audio_queued;
         chan_status[c].queue_empty <= !traffic_on;
         chan_status[c].inflight_empty <= (read_end[c] < cycle + 1);
-        chan_status[c].wdb_empty <= 1'b1;
+        chan_status[c].wdb_empty <= (write_end[c] < cycle + 1) && !write_queued[c];
         chan_status[c].banks_closed <= ~open_ranks[c];
       end
       pay_d[c] <= pay_refresh[c];
@@ -532,10 +577,17 @@ module tb_init;
         end
 
         // Grants find no data in flight, and a PHY master finds every bank closed
+        if (hold_queue[c] && !hold_d[c] && !switch_busy) drain_start[c] = cycle;
         if ((phyupd_ack[c] || phymstr_ack[c] || ctrlupd_req[c]) && !grant_d[c]) begin
           grant_count[c]++;
           // Outside the quiet part of a switch a grant follows a drain
           if (!switch_quiet) begin
+            check(drain_start[c] >= 0 && cycle - drain_start[c] >= SHORT_DRAIN_CYCLES, $sformatf(
+                  "channel %0d: drain of %0d cycles", c, cycle - drain_start[c]));
+            if (!phymstr_ack[c]) begin
+              if (cycle - drain_start[c] < DRAIN_CYCLES) short_drains[c]++;
+              else full_drains[c]++;
+            end
             check(hold_d[c], $sformatf("channel %0d: granted without a drain", c));
             check(read_end[c] < cycle, $sformatf("channel %0d: granted with a read in flight", c));
             check(write_end[c] < cycle, $sformatf(
@@ -550,6 +602,68 @@ module tb_init;
         grant_d[c] <= phyupd_ack[c] || phymstr_ack[c] || ctrlupd_req[c];
         if (phyupd_ack[c]) window_length[c]++;
       end
+    end
+  end
+
+  // Controller update spacing against the programmed interval
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_interval
+    always @(posedge clk) begin
+      bit     timer_on;
+      longint ticks_before;
+      longint spacing;
+      longint late;
+      if (!rst_n) begin
+        update_mark[c] = -1;
+        update_due[c]  = -1;
+      end else begin
+        timer_on = status.done && cfg.ctrlupd_enable;
+        ticks_before = ticks_total - cycle_ticks;
+
+        // Start counting when the timer is enabled
+        if (!timer_on) begin
+          update_mark[c] = -1;
+          update_due[c]  = -1;
+        end else if (!update_timer_d[c]) begin
+          update_mark[c] = ticks_before;
+          update_due[c]  = -1;
+        end
+
+        // Check each request against the interval
+        if (ctrlupd_req[c] && !ctrlupd_d[c]) begin
+          spacing = ticks_before - update_mark[c];
+          check(update_mark[c] >= 0 && spacing >= longint'(cfg.ctrlupd_interval), $sformatf(
+                "channel %0d: controller update after %0d ticks, below the interval", c, spacing));
+          if (update_due[c] >= 0 && update_clean[c]) begin
+            late = cycle - update_due[c] - update_pay[c];
+            check(late <= longint'(tick_cycles() + CTRLUPD_LATE_CYCLES), $sformatf(
+                  "channel %0d: controller update %0d cycles after its interval", c, late));
+            update_spacings[c]++;
+          end
+          update_mark[c] = ticks_before;
+          update_due[c]  = -1;
+        end else if (update_mark[c] >= 0 && update_due[c] < 0
+            && ticks_before - update_mark[c] >= longint'(cfg.ctrlupd_interval)) begin
+          update_due[c]   = cycle;
+          update_clean[c] = 1'b1;
+          update_pay[c]   = 0;
+        end
+
+        // Time the lateness only on a channel that nothing else holds
+        if (update_due[c] >= 0) begin
+          if (audio_queued || switch_busy || phyupd_req[c] || phymstr_req[c] || ctrlupd_ack[c]) begin
+            update_clean[c] = 1'b0;
+          end
+          if (pay_refresh[c]) update_pay[c]++;
+          late = cycle - update_due[c] - update_pay[c];
+          if (update_clean[c] && late > longint'(tick_cycles() + CTRLUPD_LATE_CYCLES)) begin
+            check(0, $sformatf(
+                  "channel %0d: no controller update %0d cycles after its interval", c, late));
+            update_clean[c] = 1'b0;
+          end
+        end
+        update_timer_d[c] <= timer_on;
+      end
+      ctrlupd_d[c] <= ctrlupd_req[c];
     end
   end
 
@@ -875,6 +989,10 @@ module tb_init;
     audio_queued = 1'b0;
     wait_cycles(3000);
     check(ctrlupd_count[0] >= 3, $sformatf("%0d controller updates", ctrlupd_count[0]));
+    check(update_spacings[0] >= 2, $sformatf(
+          "%0d controller update spacings timed", update_spacings[0]));
+    $display("tb_init: cycle %0d: %0d controller update spacings timed on channel 0", cycle,
+             update_spacings[0]);
 
     // A PHY that never acknowledges still gets its window closed
     ctrlupd_delay[0] = 1_000_000;
@@ -1005,7 +1123,10 @@ module tb_init;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       $display("tb_init: channel %0d: %0d grants, %0d controller updates, %0d PREA", c,
                grant_count[c], ctrlupd_count[c], prea_count[c]);
+      $display("tb_init: channel %0d: %0d short and %0d full drains, %0d update spacings timed", c,
+               short_drains[c], full_drains[c], update_spacings[c]);
       check(grant_count[c] > 40, "too few windows granted");
+      check(short_drains[c] > 0 && full_drains[c] > 0, "drains of one length only");
     end
   endtask
 
