@@ -2,6 +2,7 @@
 """Deliberate test bugs: draw one-line RTL faults and run them against their tests."""
 
 import argparse
+import concurrent.futures
 import os
 import random
 import re
@@ -151,12 +152,59 @@ def draw(args):
     write_table(rows)
 
 
+def run_one(row, root):
+    """Apply one row to a copy of the tree and run its test; return the verdict."""
+    work = os.path.join(root, "build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    for folder in ("rtl", "dv", "tools"):
+        shutil.copytree(os.path.join(root, folder), os.path.join(work, folder))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    notes = []
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        # Follow a line that edits above it have moved a little
+        near = sorted((abs(index + 1 - number), index + 1) for index, text in enumerate(lines)
+                      if text.strip() == row["old"] and abs(index + 1 - number) <= MOVE_LIMIT)
+        if not near or (len(near) > 1 and near[0][0] == near[1][0]):
+            return "GONE", [f"line {number} of {row['file']} no longer holds the old text"]
+        notes.append(f"moved from line {number} to {near[0][1]}; update the table")
+        number = near[0][1]
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    test_lines = []
+    for listing in sorted(os.listdir(os.path.join(work, "dv", "lists"))):
+        with open(os.path.join(work, "dv", "lists", listing)) as handle:
+            for line in handle:
+                words = line.split()
+                if words and words[0] == "xfail":
+                    words = words[1:]
+                if words and words[0] == row["test"]:
+                    test_lines.append(" ".join(words))
+    if not test_lines:
+        return "NO TEST", notes + [f"{row['test']} is not in any list"]
+    with open(os.path.join(work, "mutant.list"), "w") as handle:
+        handle.write("\n".join(test_lines) + "\n")
+    result = subprocess.run(["tools/run_tests.sh", "mutant.list"], cwd=work,
+                            capture_output=True, text=True,
+                            env=dict(os.environ, OUT="build/test", JOBS="1"))
+    log_path = os.path.join(work, "build", "test", row["test"] + ".log")
+    log = open(log_path).read() if os.path.exists(log_path) else ""
+    if result.returncode == 0:
+        return "SURVIVED", notes
+    if re.search(r"^\S+\.s?vh?:\d+: error:", log, re.M):
+        return "NO BUILD", notes
+    return "KILLED", notes
+
+
 def run(args):
     rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units]
     root = os.getcwd()
-    survivors = 0
     waived = [row for row in rows if row["test"].startswith("waived:")]
     if len(waived) > 2:
         print(f"{len(waived)} rows are waived, and at most two may be")
@@ -167,58 +215,20 @@ def run(args):
     for row in equivalent:
         print(f"{row['id']} EQUIVALENT {row['unit']} {row['file']}:{row['line']} (proved by the prove command)")
     rows = [row for row in rows if row not in waived and row not in equivalent]
-    for row in rows:
-        work = os.path.join(root, "build", "mutants", row["id"])
-        shutil.rmtree(work, ignore_errors=True)
-        for folder in ("rtl", "dv", "tools"):
-            shutil.copytree(os.path.join(root, folder), os.path.join(work, folder))
-        target = os.path.join(work, row["file"])
-        with open(target) as handle:
-            lines = handle.readlines()
-        number = int(row["line"])
-        if number > len(lines) or lines[number - 1].strip() != row["old"]:
-            # Follow a line that edits above it have moved a little
-            near = sorted((abs(index + 1 - number), index + 1) for index, text in enumerate(lines)
-                          if text.strip() == row["old"] and abs(index + 1 - number) <= MOVE_LIMIT)
-            if not near or (len(near) > 1 and near[0][0] == near[1][0]):
-                print(f"{row['id']} GONE: line {number} of {row['file']} no longer holds the old text")
+    jobs = args.jobs or os.cpu_count() or 1
+    print(f"running {len(rows)} test bugs on {jobs} jobs", flush=True)
+    survivors = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {pool.submit(run_one, row, root): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            verdict, notes = future.result()
+            for note in notes:
+                print(f"{row['id']} {note}")
+            if verdict != "KILLED":
                 survivors += 1
-                continue
-            print(f"{row['id']} moved from line {number} to {near[0][1]}; update the table")
-            number = near[0][1]
-        indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-        lines[number - 1] = indent + row["new"] + "\n"
-        with open(target, "w") as handle:
-            handle.writelines(lines)
-        test_lines = []
-        for listing in sorted(os.listdir(os.path.join(work, "dv", "lists"))):
-            with open(os.path.join(work, "dv", "lists", listing)) as handle:
-                for line in handle:
-                    words = line.split()
-                    if words and words[0] == "xfail":
-                        words = words[1:]
-                    if words and words[0] == row["test"]:
-                        test_lines.append(" ".join(words))
-        if not test_lines:
-            print(f"{row['id']} NO TEST: {row['test']} is not in any list")
-            survivors += 1
-            continue
-        with open(os.path.join(work, "mutant.list"), "w") as handle:
-            handle.write("\n".join(test_lines) + "\n")
-        result = subprocess.run(["tools/run_tests.sh", "mutant.list"], cwd=work,
-                                capture_output=True, text=True,
-                                env=dict(os.environ, OUT="build/test", JOBS="1"))
-        log_path = os.path.join(work, "build", "test", row["test"] + ".log")
-        log = open(log_path).read() if os.path.exists(log_path) else ""
-        if result.returncode == 0:
-            verdict = "SURVIVED"
-            survivors += 1
-        elif re.search(r"^\S+\.s?vh?:\d+: error:", log, re.M):
-            verdict = "NO BUILD"
-            survivors += 1
-        else:
-            verdict = "KILLED"
-        print(f"{row['id']} {verdict} {row['unit']} {row['file']}:{row['line']} by {row['test']}")
+            print(f"{row['id']} {verdict} {row['unit']} {row['file']}:{row['line']} by {row['test']}",
+                  flush=True)
     print(f"{len(rows) - survivors} killed, {survivors} not killed, "
           f"{len(equivalent)} proved equivalent, {len(waived)} waived")
     return 1 if survivors else 0
@@ -271,6 +281,8 @@ def main():
     draw_parser.add_argument("files", nargs="+")
     run_parser = commands.add_parser("run", help="run rows against their tests")
     run_parser.add_argument("--units", nargs="*")
+    run_parser.add_argument("--jobs", type=int, default=0,
+                            help="test bugs run at once, all cores if 0")
     run_parser.add_argument("ids", nargs="*")
     prove_parser = commands.add_parser("prove", help="prove one row equivalent")
     prove_parser.add_argument("id")
