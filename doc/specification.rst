@@ -106,13 +106,16 @@ which is safe only because commands reach the DRAM in decision order.
 Write data reaches the DRAM ``wrdata`` tCK after its command and takes the
 length of its burst, and ``wtr`` may be shorter than that. A RD that
 overlaps a write whose last column command has been decided is therefore
-held until that write's data has landed. For a write decided in cycle ``t``
-at phase ``p``, such a RD is decided no earlier than cycle
+held until that write's data has landed. For a write whose last column
+command is decided in cycle ``t`` at phase ``p``, such a RD is decided no
+earlier than cycle
 ``t + 1 + floor((p + wrdata + N - 1) / 4)``, where ``N`` is 8 for BL16 and
 16 for BL32, so it reaches the DFI in a later cycle than the last write
 data phase. The hold applies to reads that depended on the write and to
 reads admitted in its retire cycle or after it. It is not a constraint of
-the timing unit and does not delay reads of other addresses.
+the timing unit and does not delay reads of other addresses. A read of either half of
+a 64-byte write sent as two BL16 commands is counted from the second
+command.
 
 Address decode
 ~~~~~~~~~~~~~~

@@ -289,11 +289,15 @@ bytes, and ``wtr`` may be shorter than ``wrdata`` plus the burst. When a
 write retires at phase ``p``, ``bsl_sched_land`` counts
 ``floor((p + wrdata + N - 1) / 4)`` cycles (``N`` is 8 tCK for BL16 and 16 for
 BL32, at most 20 cycles) in which no overlapping RD is decided. Reads that
-had a dependency on the write take the count at once. The write's address is
-also kept in one of ten records, and a read admitted in the retire cycle or
-during the count takes what is left of it. Ten records are enough because
-two write column commands are at least 8 tCK apart. A read held here counts
-as unable to issue for grouping, as a read with a dependency does.
+had a dependency on the write take the count at once. A 64-byte write sent as
+two BL16 commands is counted from the second, and the count covers both
+halves, so a read of the first half also waits for the second half's data.
+Such a read cannot be decided before the second command in any case, because
+its dependency clears only there. The write's address is also kept in one of
+ten records, and a read admitted in the retire cycle or during the count
+takes what is left of it. Ten records are enough because two write column
+commands are at least 8 tCK apart. A read held here counts as unable to
+issue for grouping, as a read with a dependency does.
 
 Page policy
 -----------
@@ -479,9 +483,10 @@ The checks come from the specification, not from the RTL:
   command to a sleeping rank.
 * Each column operation matches its entry (operation, burst length, half,
   column, last flag, slots) and its datapath readiness.
-* No RD is decided before the data of an earlier WR or MWR to the same block
-  half has reached the DFI, by the rule of the specification. The idle-cycle
-  and missed-command checks leave such a read out while it waits.
+* No RD that overlaps an earlier write is decided before that write's data
+  has reached the DFI, counted from the write's last column command as the
+  specification states. The idle-cycle and missed-command checks leave such a
+  read out while it waits.
 * The audio rule as stated above, and no ``MPRI_POSTPONED`` refresh acknowledged
   on an audio entry's rank or bank.
 * No RD or MRR inside the hold of a FWD, from the testbench's own copy of the
@@ -592,9 +597,14 @@ Results
        rrd at 4 tCK with 90% admission), before the urgent promotion and the
        forward turns
      - 48 of 48 pass
+   * - eight more seeds of ``sched_timing_min`` and three each of
+       ``sched_timing_random`` and ``sched_random_audio`` in the simulator,
+       with the urgent promotion, the forward turns and the write data landing
+     - 14 of 14 pass
 
-The other tests under the coverage simulator and the extra seeds were not
-run again after the urgent promotion and the forward turns.
+The other tests under the coverage simulator and the six seeds of eight
+configurations were not run again after the urgent promotion and the forward
+turns.
 
 ``sched_stub_random`` and ``sched_random`` decide exactly the same commands
 (6,378 in the simulator), so the testbench's constraint model and the

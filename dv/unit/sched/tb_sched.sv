@@ -183,7 +183,7 @@ module tb_sched
   int        blk_row[NUM_BLOCKS];
   int        blk_col[NUM_BLOCKS];
 
-  // Last decision cycle of a RD that would pass write data of a block half
+  // Last decision cycle of a RD held behind the data of a write to a block half
   longint    land_until[NUM_BLOCKS][2];
 
   // Write data slots
@@ -303,7 +303,7 @@ module tb_sched
     return reach;
   endfunction
 
-  // A RD decided in the cycle would reach the DRAM before the data of a write
+  // A RD decided in the cycle is still held behind the data of a write
   function automatic bit landing(int e, longint at);
     for (int h = 0; h < 2; h++) begin
       if (qm_halves[e][h] && at <= land_until[qm_block[e]][h]) return 1'b1;
@@ -593,13 +593,15 @@ module tb_sched
       if (dp_cmd.port != x.port || dp_cmd.rslot != x.rslot) fail("wrong port or read slot");
       if (op == DP_RD && inflight_full) fail("read issued while the in-flight tracker is full");
       if (op == DP_RD && landing(col_entry, cycle)) begin
-        fail($sformatf("entry %0d: RD decided before the write data of its block reached the DRAM", col_entry));
+        fail($sformatf("entry %0d: RD decided before the data of an overlapping write reached the DRAM", col_entry));
       end
-      if (op inside {DP_WR, DP_MWR}) begin
+      // Count the landing from the last column command over every half of the write.
+      // A read of the first half of a split write also waits for the second half's data.
+      if (op inside {DP_WR, DP_MWR} && last) begin
         longint land_end;
         land_end = cycle + (longint'(dp_cmd.phase) + longint'(timing_out.wrdata) + (bl32 ? 15 : 7)) / 4;
         for (int h = 0; h < 2; h++) begin
-          if ((bl32 || half == h) && land_end > land_until[qm_block[col_entry]][h]) begin
+          if (qm_halves[col_entry][h] && land_end > land_until[qm_block[col_entry]][h]) begin
             land_until[qm_block[col_entry]][h] = land_end;
           end
         end
