@@ -41,17 +41,21 @@ the step code.
    * - 3
      - ``PRECHARGE``
      - ``o_hold_queue`` as well, and a PREA at class ``MPRI_HOLD`` for each
-       rank that has an open bank, lowest rank first
+       rank that has an open bank, lowest rank first, requested only while
+       ``i_window_busy`` is low
      - every rank of every channel has its banks closed and no PREA is
-       pending
+       pending, and for a switch with self-refresh ``i_window_busy`` is low
    * - 4
      - ``SELF_REFRESH`` (only when the target's ``self_refresh`` is set)
      - ``o_sr_enter`` as well
      - every channel reports ``i_all_sr``
    * - 5
      - ``QUIET``
-     - ``o_pause`` and ``o_quiet`` as well, ``o_pay_refresh`` dropped
-     - three cycles have passed and ``i_window_busy`` is low
+     - ``o_pause`` as well and ``o_pay_refresh`` dropped, then ``o_quiet``
+       after the pause lead (3 cycles after ``SELF_REFRESH``, 11 cycles
+       otherwise)
+     - ``o_quiet`` has been set for three cycles and ``i_window_busy`` is
+       low
    * - 6
      - ``FREEZE``
      - ``o_timing_freeze`` as well, ``o_quiet`` dropped, and a one-cycle
@@ -90,6 +94,24 @@ drain and the precharge, so debt that grows meanwhile is paid too. The
 states that the drain and the precharge test come from registers, so each of
 these steps lasts at least three cycles (``SETTLE_CYCLES``) before it reads
 them.
+
+A PHY update or controller update window that initialization granted just
+before the switch started can still be open in the first steps. The drain
+simply waits for it, because initialization holds the queue. The unit
+requests no PREA and asks for no self-refresh entry while ``i_window_busy``
+is set, so none of its commands can reach the DRAM inside that window.
+
+``o_quiet`` tells initialization that the channel may be handed to a PHY
+master. It rises only once refresh and power have been paused long enough
+for their last command to have left the DFI registers. A request that was
+pending when ``o_pause`` rose can still be decided in that cycle, and its
+command reaches the DFI two cycles later, so the lead is three cycles
+(``PAUSE_CYCLES``). A switch without self-refresh waits eight cycles more
+(``EXIT_PAUSE_CYCLES`` is 11), because power holds a power-down or
+self-refresh exit that it asked for before the pause until the scheduler
+decides it, and tCKE or tSR at their largest encoding (31 tCK) can delay
+that by eight cycles. In a switch with self-refresh every rank is already in
+self-refresh with no exit pending when the pause starts.
 
 The switch reads the target's ``self_refresh`` and ``mrw_count`` when it
 starts, and each MRW table entry when it sends it. A ``mrw_count`` above 8
@@ -206,17 +228,31 @@ Neighbours
 
 The sequence relies on the other units as follows.
 
-* Refresh and power send no request from the first cycle after ``o_pause``
-  rises, except the self-refresh exit that ``o_sr_exit`` asks for. A request
-  that is still pending when ``o_timing_freeze`` rises trips the timing
-  unit's ``a_freeze_idle`` assertion.
+* Refresh and power make no new request from the first cycle after
+  ``o_pause`` rises, except the self-refresh exit that ``o_sr_exit`` asks
+  for and the exit of a rank that a switch request names. Power keeps an
+  exit that it requested before the pause until it is decided, which the
+  pause lead covers. The timing unit refuses every decision while
+  ``o_timing_freeze`` is set, and its ``a_freeze_idle`` assertion checks it.
+* While paused, power takes a rank out of power-down only for a request that
+  names it. A rank that is in power-down when a switch without self-refresh
+  starts stays there, with CKE low, through the clock change, and the first
+  MRW of the table, which names every rank, wakes it with a PDX after the
+  swap. With an empty table the rank wakes on its next work after the
+  release. The PREA step skips such a rank, because power enters power-down
+  only with every bank closed.
 * Power keeps every rank in self-refresh while ``o_sr_enter`` is set, even if
   an audio request arrives. It sends one SRX to every rank at once while
   ``o_sr_exit`` is set, and drops ``o_all_sr`` in the cycle after it.
 * Initialization grants a pending PHY master window only while ``o_quiet``
   is set, and raises ``i_window_busy`` at most one cycle after the grant.
   The unit drops ``o_quiet`` and then waits three more cycles, so a grant that
-  raced the fall of ``o_quiet`` is still seen before the clock request.
+  raced the fall of ``o_quiet`` is still seen before the clock request. A
+  PHY master request that arrives after ``o_quiet`` has fallen waits for the
+  next switch or runs alone after this one.
+* Initialization starts no PHY update or controller update window while
+  the switch is busy, and ``i_window_busy`` stays set while a window
+  granted before the switch is open.
 * The scheduler reports ``banks_closed`` and ``queue_empty`` from registers
   that follow the decision by at most one cycle.
 
@@ -284,9 +320,9 @@ waits are the device's constraints, the clock generator and the PHY.
      - 320 to 40 MHz
      - 40 to 320 MHz
    * - read data tail, PREA, tRPab, SRE of each rank, and the unit's settle,
-       quiet and freeze cycles (about 35 cycles at the old clock)
-     - 0.11 us
-     - 0.88 us
+       pause, quiet and freeze cycles (about 38 cycles at the old clock)
+     - 0.12 us
+     - 0.95 us
    * - clock stretch
      - 0.25 us
      - 0.25 us
@@ -304,13 +340,15 @@ waits are the device's constraints, the clock generator and the PHY.
      - 0.13 us
      - 0.03 us
    * - total
-     - 3.44 us
-     - 3.58 us
+     - 3.45 us
+     - 3.65 us
 
-A switch without self-refresh saves the SRE, SRX and tXSR. Each MRW wait
-adds its cycles at the new clock (25 ns each at 40 MHz), and a PHY master
-window inside the switch adds its length. Keep both within the 0.4 us that
-is left of the 4 us limit.
+A switch without self-refresh saves the SRE, SRX and tXSR (at least 0.3
+us) and adds the eight cycles of its longer pause lead at the old clock
+(0.03 us at 320 MHz, 0.2 us at 40 MHz), plus a PDX and tXP before the first
+MRW when a rank is in power-down. Each MRW wait adds its cycles at the new
+clock (25 ns each at 40 MHz), and a PHY master window inside the switch adds
+its length. Keep both within the 0.35 us that is left of the 4 us limit.
 
 Status
 ------
@@ -352,6 +390,13 @@ Every assertion is disabled during reset.
        held and refresh and power paused
    * - ``a_stretch_no_window``
      - no PHY master window is open during the clock handshake
+   * - ``a_quiet_paused``, ``a_quiet_in_step``
+     - ``o_quiet`` is set only in the quiet step, with the queue held, no
+       request and no freeze, and with ``o_pause`` set for at least three
+       cycles
+   * - ``a_req_no_window``, ``a_sr_enter_no_window``
+     - a request and the self-refresh entry start only in the cycle after
+       one with ``i_window_busy`` low
    * - ``a_clkgen_held``, ``a_clkgen_ack_expected``
      - the clock request and its point hold until the acknowledge, and the
        acknowledge rises only with a request
@@ -382,9 +427,13 @@ channel and a stand-in per channel for the queue, the scheduler, refresh and
 power. The stand-in admits and issues random traffic with the same status
 delay as the channel, acknowledges requests after a random wait, pays
 refresh while asked, stops refresh one cycle after ``o_pause`` and enters and
-leaves self-refresh. A PHY master stand-in grants windows while ``o_quiet``
-is set, some of them in its last cycle. Timing sets are committed at random
-times throughout.
+leaves self-refresh. Where a test asks for it, the stand-in also puts idle
+ranks into power-down and holds each wake until an exit that a random tCKE
+of up to eight cycles allows, as power does, and wakes a rank while paused
+only for a switch request that names it. A PHY master stand-in grants
+windows while ``o_quiet`` is set, some of them in its last cycle, and a PHY
+update stand-in keeps ``i_window_busy`` set from the start of a switch for
+a random time. Timing sets are committed at random times throughout.
 
 The checks are written from the sequence above. The testbench fails on any
 command decided while frozen, any command on the DFI in a cycle whose length
@@ -396,7 +445,12 @@ a load or swap outside a switch, a wrong shift, a swap before the clock has
 changed, a PHY started before the swap or at the wrong frequency, an SRX or
 MRW out of turn, an MRW with the wrong entry, the wrong chip selects or
 before its wait, a release before every entry has been sent, and any
-unexpected error.
+unexpected error. It also fails on ``o_quiet`` outside the quiet step of a
+switch or after fewer than three paused cycles, a PHY master grant outside
+the quiet step, any command decided while quiet or on the DFI inside a PHY
+master window, a PREA or SRE on the DFI inside a PHY update window, a
+switch request or self-refresh entry started while a window was busy, and
+a power-down entry after the first paused cycle.
 
 .. list-table::
    :header-rows: 1
@@ -429,9 +483,19 @@ unexpected error.
        blackout checked against 4 us
    * - ``freq_random_state``
      - ten random requests from random register contents
+   * - ``freq_window_late``
+     - a PHY master request 0 to 12 cycles after each freeze starts, which
+       must wait for the next switch
+   * - ``freq_update_window``
+     - a PHY update window of 1 to 80 cycles from the start of each of 24
+       switches, with and without self-refresh
+   * - ``freq_power_down``, ``freq_power_down_small``
+     - 40 and 30 switches with ranks entering and leaving power-down up to
+       the pause, some tables empty, and at least one exit decided in a
+       pause
 
 Every test passes in the simulator and in the coverage simulator (there
-without the random start state). Coverage has not been measured yet. The stand-ins have no tXSR or tMRW, so
-the blackouts measured here (2.5 to 3.0 us in ``freq_blackout``) are below
-the budget above. The blackout of the whole controller is measured at the
-top level.
+without the random start state). Coverage has not been measured yet. The
+stand-ins have no tXSR or tMRW, so the blackouts measured here (2.5 to 3.0
+us in ``freq_blackout``) are below the budget above. The blackout of the
+whole controller is measured at the top level.

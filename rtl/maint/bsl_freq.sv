@@ -318,26 +318,30 @@ module bsl_freq
       end
 
       // Close every rank that has an open bank, one PREA per rank
+      //
+      // A PHY update window granted just before the switch started may still
+      // be open here. Neither a PREA nor the self-refresh entry is asked for
+      // while a window is busy, so that no command lands inside it.
       STEP_PRECHARGE: begin
         for (int c = 0; c < NUM_CHANNELS; c++) begin
           if (i_ack[c]) begin
             prea_done_nxt[c] = prea_done_r[c] | req_r[c].cs;
           end
           needed[c] = rank_open[c] & ~prea_done_nxt[c];
-          if ((!req_r[c].valid || i_ack[c]) && needed[c] != '0) begin
+          if ((!req_r[c].valid || i_ack[c]) && needed[c] != '0 && !i_window_busy) begin
             req_nxt[c] = prea_request(lowest_rank(needed[c]));
           end
         end
         if (dwelt(dwell_r, SETTLE_CYCLES) && closed && req_r == '0) begin
-          dwell_nxt = '0;
-          if (sr_used_r) begin
-            step_nxt = STEP_SELF_REFRESH;
-            sr_enter_nxt = 1'b1;
-          end else begin
+          if (!sr_used_r) begin
             step_nxt = STEP_QUIET;
+            dwell_nxt = '0;
             pay_refresh_nxt = 1'b0;
             pause_nxt = 1'b1;
-            quiet_nxt = 1'b1;
+          end else if (!i_window_busy) begin
+            step_nxt = STEP_SELF_REFRESH;
+            dwell_nxt = '0;
+            sr_enter_nxt = 1'b1;
           end
         end
       end
@@ -349,13 +353,21 @@ module bsl_freq
           dwell_nxt = '0;
           pay_refresh_nxt = 1'b0;
           pause_nxt = 1'b1;
-          quiet_nxt = 1'b1;
         end
       end
 
-      // Let a pending PHY master window run
+      // Pause, then offer the channel to a PHY master
+      //
+      // o_quiet waits until the last refresh or power command has left the
+      // DFI registers. Without self-refresh that includes a power-down or
+      // self-refresh exit that power requested before the pause.
       STEP_QUIET: begin
-        if (dwelt(dwell_r, QUIET_CYCLES) && !i_window_busy) begin
+        if (!quiet_r) begin
+          if (dwelt(dwell_r, sr_used_r ? PAUSE_CYCLES : EXIT_PAUSE_CYCLES)) begin
+            dwell_nxt = '0;
+            quiet_nxt = 1'b1;
+          end
+        end else if (dwelt(dwell_r, QUIET_CYCLES) && !i_window_busy) begin
           step_nxt = STEP_FREEZE;
           dwell_nxt = '0;
           quiet_nxt = 1'b0;
@@ -601,8 +613,26 @@ module bsl_freq
   assign o_quiet = quiet_r;
 
 `ifndef SYNTHESIS
-  logic any_req;
+  logic                    any_req;
+  logic                    window_busy_d;
+  logic                    sr_enter_d;
+  logic [NUM_CHANNELS-1:0] req_held_d;
+
   assign any_req = (req_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_busy_d <= 1'b0;
+      sr_enter_d <= 1'b0;
+      req_held_d <= '0;
+    end else begin
+      window_busy_d <= i_window_busy;
+      sr_enter_d <= o_sr_enter;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        req_held_d[c] <= o_req[c].valid && !i_ack[c];
+      end
+    end
+  end
 
   // No command while the clock is stretched. The timing unit refuses every
   // decision while frozen, and the freeze covers the DFI registers ahead of
@@ -631,6 +661,19 @@ module bsl_freq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_clkgen_req && !boot_r |-> o_hold_admit && o_hold_queue && o_pause)
   else $error("clock requested while traffic may run");
+
+  // A PHY master is offered the channel only once refresh and power have
+  // been paused long enough for their last command to leave the DFI
+  a_quiet_paused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_quiet |-> o_pause && o_hold_queue && !o_timing_freeze && !any_req && $past(
+      o_pause, PAUSE_CYCLES
+  ))
+  else $error("quiet before refresh and power were paused");
+
+  a_quiet_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_quiet |-> step_r == STEP_QUIET)
+  else $error("quiet outside the quiet step");
 
   a_stretch_no_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -668,6 +711,12 @@ module bsl_freq
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack[c] |-> o_req[c].valid)
     else $error("acknowledge of channel %0d without a request", c);
 
+    // No switch command starts while a PHY window owns the channel
+    a_req_no_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req[c].valid && !req_held_d[c] |-> !window_busy_d)
+    else $error("request of channel %0d raised while a PHY window was busy", c);
+
     a_mrw_all_ranks :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_req[c].valid && o_req[c].cmd == CMD_MRW |-> o_req[c].cs == ALL_RANKS)
@@ -693,6 +742,11 @@ module bsl_freq
   a_hold_nested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold_queue |-> o_hold_admit)
   else $error("queue held while admission runs");
+
+  a_sr_enter_no_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sr_enter && !sr_enter_d |-> !window_busy_d)
+  else $error("self-refresh entry asked for while a PHY window was busy");
 
   a_sr_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_sr_enter && o_sr_exit))

@@ -2,6 +2,8 @@
 
 package bsl_freq_pkg;
 
+  import bsl_pkg::*;
+
   // Step codes, as the register file reports them in the switch status
   typedef enum logic [3:0] {
     STEP_IDLE         = 4'd0,
@@ -22,6 +24,18 @@ package bsl_freq_pkg;
   // Cycles a step waits before it trusts the registered channel status
   localparam int SETTLE_CYCLES = 3;
 
+  // Cycles of pause ahead of o_quiet. A refresh or power request can still be
+  // decided in the first paused cycle, and its command then needs two more
+  // cycles to leave the DFI registers.
+  localparam int PAUSE_CYCLES = 3;
+
+  // Pause ahead of o_quiet in a switch without self-refresh. Power holds a
+  // power-down or self-refresh exit that was asked for before the pause until
+  // it is decided, which tCKE or tSR at their largest can delay by eight cycles.
+  localparam int EXIT_WAIT_W = (T_CKE_W > T_SR_W) ? T_CKE_W : T_SR_W;
+  localparam int EXIT_PAUSE_CYCLES = ((1 << EXIT_WAIT_W) - 1 + NUM_PHASES - 1) / NUM_PHASES
+      + PAUSE_CYCLES;
+
   // Cycles the PHY master window is given to start after o_quiet rises
   localparam int QUIET_CYCLES = 3;
 
@@ -29,6 +43,6 @@ package bsl_freq_pkg;
   // registers and a PHY master grant that raced the fall of o_quiet.
   localparam int FREEZE_LEAD = 3;
 
-  localparam int DWELL_W = 2;
+  localparam int DWELL_W = 4;
 
 endpackage

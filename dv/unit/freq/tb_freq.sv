@@ -130,6 +130,8 @@ module tb_freq
   // Channels and PHYs
   logic                                   traffic = 1'b0;
   int                                     refresh_period = 40;
+  int                                     power_down_pct = 0;
+  int                                     wake_pct = 0;
   int                                     threshold = 2;
   int                                     max_ack_delay = 3;
   logic [NUM_CHANNELS-1:0]                cmd_valid;
@@ -140,6 +142,7 @@ module tb_freq
   logic [NUM_CHANNELS-1:0]                chan_drained;
   logic [NUM_CHANNELS-1:0]                chan_closed;
   logic [NUM_CHANNELS-1:0]                chan_any_sr;
+  logic [NUM_CHANNELS-1:0]                chan_any_pd;
   int                                     chan_debt           [NUM_CHANNELS];
   int                                     chan_errors         [NUM_CHANNELS];
   int                                     phy_errors          [NUM_CHANNELS];
@@ -158,6 +161,8 @@ module tb_freq
         .i_refresh_period(refresh_period),
         .i_threshold     (threshold),
         .i_max_ack_delay (max_ack_delay),
+        .i_power_down_pct(power_down_pct),
+        .i_wake_pct      (wake_pct),
         .i_hold_admit    (hold_admit),
         .i_hold_queue    (hold_queue),
         .i_pause         (pause),
@@ -177,6 +182,7 @@ module tb_freq
         .o_drained       (chan_drained[c]),
         .o_closed        (chan_closed[c]),
         .o_any_sr        (chan_any_sr[c]),
+        .o_any_pd        (chan_any_pd[c]),
         .o_debt          (chan_debt[c]),
         .o_errors        (chan_errors[c])
     );
@@ -200,29 +206,33 @@ module tb_freq
   end
 
   // PHY master window stand-in: granted after a number of quiet cycles
-  bit window_pending = 1'b0;
-  int window_delay = 0;
-  int window_cycles = 20;
-  int window_quiet = 0;
-  int window_left = 0;
-  int windows_granted = 0;
-  int windows_late = 0;
+  bit   in_switch = 1'b0;
+  bit   window_pending = 1'b0;
+  int   window_delay = 0;
+  int   window_cycles = 20;
+  int   window_quiet = 0;
+  int   window_left = 0;
+  int   windows_granted = 0;
+  int   windows_late = 0;
+  logic master_busy;
+  bit   grant_bad = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      window_busy <= 1'b0;
+      master_busy <= 1'b0;
       window_left  = 0;
       window_quiet = 0;
     end else if (window_left > 0) begin
       window_left--;
-      window_busy <= (window_left > 0);
+      master_busy <= (window_left > 0);
     end else if (window_pending && quiet) begin
       if (window_quiet >= window_delay) begin
         window_pending = 1'b0;
         window_left = window_cycles;
-        window_busy <= 1'b1;
+        master_busy <= 1'b1;
         windows_granted++;
         if (window_delay >= QUIET_CYCLES - 1) windows_late++;
+        grant_bad = timing_freeze || clkgen_req || clkgen_ack || !in_switch;
       end
       window_quiet++;
     end else begin
@@ -230,12 +240,34 @@ module tb_freq
     end
   end
 
+  // PHY update window stand-in: granted before a switch starts, so it runs on into the switch
+  int   update_cycles = 0;
+  int   update_left = 0;
+  int   updates_run = 0;
+  logic update_busy;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      update_busy <= 1'b0;
+      update_left = 0;
+    end else if (update_cycles > 0) begin
+      update_left   = update_cycles;
+      update_cycles = 0;
+      update_busy <= 1'b1;
+      updates_run++;
+    end else if (update_left > 0) begin
+      update_left--;
+      update_busy <= (update_left > 0);
+    end
+  end
+
+  assign window_busy = master_busy || update_busy;
+
   // Checker state
   string                         test_name;
   int                            errors = 0;
   int                            expected_point = 0;
   bit                            in_boot = 1'b0;
-  bit                            in_switch = 1'b0;
   bit                            expect_err = 1'b0;
   int                            err_seen = 0;
   err_event_t                    last_err;
@@ -246,12 +278,16 @@ module tb_freq
   bit                            sw_swap;
   bit                            sw_srx;
   bit                            sw_load;
-  int                            sw_mrw               [NUM_CHANNELS];
-  longint                        sw_mrw_cycle         [NUM_CHANNELS];
+  int                            sw_mrw                [NUM_CHANNELS];
+  longint                        sw_mrw_cycle          [NUM_CHANNELS];
   int                            switches_done = 0;
   int                            switches_sr = 0;
+  int                            switches_pd = 0;
+  int                            exits_paused = 0;
+  logic                          pause_d = 1'b0;
+  logic                          pause_dd = 1'b0;
   int                            mrw_total = 0;
-  int                            shifts_seen          [           7];
+  int                            shifts_seen           [           7];
   longint                        cycle = 0;
   realtime                       last_edge = 0.0;
   realtime                       last_length = 0.0;
@@ -261,11 +297,18 @@ module tb_freq
   realtime                       blackout_max = 0.0;
   realtime                       blackout_last = 0.0;
   logic       [NUM_CHANNELS-1:0] dfi_valid = '0;
+  cmd_e       [NUM_CHANNELS-1:0] dfi_cmd;
   logic                          freeze_d = 1'b0;
   logic                          hold_admit_d = 1'b0;
   logic                          hold_queue_d = 1'b0;
   logic                          clkgen_req_d = 1'b0;
   logic                          sr_enter_d = 1'b0;
+  logic                          quiet_d = 1'b0;
+  logic                          window_busy_d = 1'b0;
+  maint_req_t [NUM_CHANNELS-1:0] req_d = '0;
+  logic       [NUM_CHANNELS-1:0] ack_d = '0;
+  int                            paused_cycles = 0;
+  int                            window_prea_waits = 0;
   logic       [NUM_CHANNELS-1:0] phy_start_d = '0;
   timing_t    [  NUM_POINTS-1:0] set_d;
 
@@ -341,10 +384,55 @@ module tb_freq
           if (int'(clkgen_point) != sw_target) fail("clock request for the wrong point");
         end
         if (!freeze_d || !timing_freeze) fail("clock request without a frozen lead");
+        if (!in_boot && chan_any_pd != '0) switches_pd++;
         sw_clock = 1'b1;
       end
       if ((clkgen_req || clkgen_ack) && window_busy)
         fail("PHY master window across the clock change");
+
+      // The channel is quiet only after a pause lead, and only inside the quiet step
+      if (quiet) begin
+        if (!in_switch || timing_freeze || clkgen_req || clkgen_ack || !hold_queue || !pause) begin
+          fail("quiet outside the quiet step of a switch");
+        end
+        if (!quiet_d && paused_cycles < PAUSE_CYCLES) begin
+          fail($sformatf("quiet after %0d paused cycles", paused_cycles));
+        end
+      end
+      paused_cycles = pause ? paused_cycles + 1 : 0;
+      if (grant_bad) begin
+        fail("PHY master window granted outside the quiet step");
+        grant_bad = 1'b0;
+      end
+
+      // No command decided while quiet, and none on the DFI during a PHY window
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (cmd_valid[c] && quiet_d) begin
+          fail($sformatf("channel %0d: %s decided while quiet", c, cmd[c].name()));
+        end
+        if (dfi_valid[c] && master_busy) begin
+          fail($sformatf(
+               "channel %0d: %s on the DFI inside a PHY master window", c, dfi_cmd[c].name()));
+        end
+        if (dfi_valid[c] && update_busy && dfi_cmd[c] inside {CMD_PREA, CMD_SRE}) begin
+          fail($sformatf(
+               "channel %0d: %s on the DFI inside a PHY update window", c, dfi_cmd[c].name()));
+        end
+      end
+
+      // No switch request and no self-refresh entry starts while a PHY window is busy
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (req[c].valid && !(req_d[c].valid && !ack_d[c]) && window_busy_d) begin
+          fail($sformatf(
+               "channel %0d: %s requested while a PHY window was busy", c, req[c].cmd.name()));
+        end
+        if (update_busy && status.step == STEP_PRECHARGE && !chan_closed[c]) begin
+          window_prea_waits++;
+        end
+      end
+      if (sr_enter && !sr_enter_d && window_busy_d) begin
+        fail("self-refresh entry asked for while a PHY window was busy");
+      end
       if ((clkgen_req || clkgen_ack) && req != '0) fail("switch request during the clock change");
 
       // Timing set load and swap
@@ -386,6 +474,12 @@ module tb_freq
         if (!cmd_valid[c]) continue;
         case (cmd[c])
           CMD_SRE:  if (sw_clock) fail($sformatf("channel %0d: SRE after the clock request", c));
+          CMD_PDX:  if (pause_d && !sw_swap) exits_paused++;
+          CMD_PDE: begin
+            if (pause_d && pause_dd) begin
+              fail($sformatf("channel %0d: %s in the pause before the swap", c, cmd[c].name()));
+            end
+          end
           CMD_SRX: begin
             if (!in_switch || !sw_sr || !sw_swap)
               fail($sformatf("channel %0d: SRX out of turn", c));
@@ -439,11 +533,18 @@ module tb_freq
 
     // Pipeline of the decision-to-DFI registers
     dfi_valid <= cmd_valid;
+    dfi_cmd <= cmd;
     freeze_d <= timing_freeze;
     hold_admit_d <= hold_admit;
     hold_queue_d <= hold_queue;
     clkgen_req_d <= clkgen_req;
     sr_enter_d <= sr_enter;
+    quiet_d <= quiet;
+    pause_d <= pause;
+    pause_dd <= pause_d;
+    window_busy_d <= window_busy;
+    req_d <= req;
+    ack_d <= ack;
     phy_start_d <= phy_init_start;
     set_d <= timing_set;
     last_length = length;
@@ -675,6 +776,65 @@ module tb_freq
         if (windows_late == 0) fail("no window granted in the last quiet cycle");
       end
 
+      // PHY master requests that arrive once the freeze has started wait for the next switch
+      "freq_window_late": begin
+        int late_requests;
+        late_requests = 0;
+        for (int i = 0; i < count; i++) begin
+          int lead;
+          int granted_before;
+          lead = $urandom_range(12);
+          granted_before = windows_granted;
+          window_delay = $urandom_range(QUIET_CYCLES - 1);
+          window_cycles = $urandom_range(40, 1);
+          fork
+            switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+            begin
+              wait (timing_freeze);
+              repeat (lead) @(posedge clk);
+              if (!window_pending) late_requests++;
+              window_pending = 1'b1;
+            end
+          join
+          if (windows_granted - granted_before > 1)
+            fail("more than one PHY master window in a switch");
+          settle($urandom_range(30, 2));
+          if (!window_pending) fail("late PHY master window granted after the switch");
+        end
+        switch_to((expected_point + 1) % NUM_POINTS);
+        if (window_pending) fail("late PHY master window not granted in the next switch");
+        window_pending = 1'b0;
+        $display("%0d late requests, %0d windows granted", late_requests, windows_granted);
+        if (late_requests == 0) fail("no PHY master request arrived during a freeze");
+      end
+
+      // PHY update windows granted just before each switch run on into its first steps
+      "freq_update_window": begin
+        for (int i = 0; i < count; i++) begin
+          cfg.point[i%NUM_POINTS].self_refresh = 1'($urandom_range(1));
+          update_cycles = $urandom_range(80, 1);
+          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+          settle($urandom_range(20, 2));
+        end
+        $display("%0d update windows, %0d channel cycles of precharge held by one", updates_run,
+                 window_prea_waits);
+        if (window_prea_waits == 0) fail("no update window overlapped the precharge step");
+      end
+
+      // Ranks in power-down when a switch starts, woken by its MRW after the swap
+      "freq_power_down": begin
+        power_down_pct = 300;
+        wake_pct = 150;
+        for (int i = 0; i < count; i++) begin
+          if (i % 8 == 0) random_tables(4);
+          if (i % 4 == 0) cfg.point[i%NUM_POINTS].mrw_count = 4'd0;
+          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+          settle($urandom_range(60, 2));
+        end
+        if (switches_pd == 0) fail("no switch saw a rank in power-down");
+        if (exits_paused == 0) fail("no power-down exit was decided in a pause");
+      end
+
       // Clock generator that never acknowledges
       "freq_clkgen_timeout": begin
         switch_to(1);
@@ -769,6 +929,8 @@ module tb_freq
     for (int c = 0; c < NUM_CHANNELS; c++) errors += chan_errors[c] + phy_errors[c];
     $display("%s: %0d switches, %0d through self-refresh, %0d MRW, largest blackout %0.1f ns",
              test_name, switches_done, switches_sr, mrw_total, blackout_max);
+    $display("%s: %0d switches with a rank in power-down at the clock request, %0d exits paused",
+             test_name, switches_pd, exits_paused);
     $display("%s: shifts -3 to 3 seen %0d %0d %0d %0d %0d %0d %0d, %0d errors", test_name,
              shifts_seen[0], shifts_seen[1], shifts_seen[2], shifts_seen[3], shifts_seen[4],
              shifts_seen[5], shifts_seen[6], errors);

@@ -14,6 +14,8 @@ module tb_freq_channel
     input int   i_refresh_period,
     input int   i_threshold,
     input int   i_max_ack_delay,
+    input int   i_power_down_pct,
+    input int   i_wake_pct,
 
     // Switch unit
     input  logic         i_hold_admit,
@@ -39,6 +41,7 @@ module tb_freq_channel
     output logic o_drained,
     output logic o_closed,
     output logic o_any_sr,
+    output logic o_any_pd,
     output int   o_debt,
     output int   o_errors
 );
@@ -51,10 +54,13 @@ module tb_freq_channel
   bit                                  take;
   bit                                  admit;
   int                                  queue_count;
-  int                                  inflight    [$];
+  int                                  inflight    [        $];
   int                                  wdb_busy;
   logic [MAX_RANKS-1:0][NUM_BANKS-1:0] open;
   logic [MAX_RANKS-1:0]                rank_sr;
+  logic [MAX_RANKS-1:0]                rank_pd;
+  logic [MAX_RANKS-1:0]                exit_want;
+  int                                  exit_wait   [MAX_RANKS];
   int                                  debt;
   int                                  debt_clock;
   bit                                  pause_d;
@@ -63,6 +69,7 @@ module tb_freq_channel
   int                                  sr_delay;
   int                                  errors;
   logic                                ack_ready_r;
+  logic [MAX_RANKS-1:0]                rank_pd_r;
 
   function automatic logic [MAX_RANKS-1:0] lowest(logic [MAX_RANKS-1:0] ranks);
     for (int r = 0; r < MAX_RANKS; r++) begin
@@ -83,8 +90,9 @@ module tb_freq_channel
     $error("%0t: channel %0d: %s", $realtime, CHANNEL, message);
   endtask
 
-  // Acknowledge the switch request after a random wait, in its decision cycle
-  assign o_ack = i_rst_n && i_req.valid && ack_ready_r;
+  // Acknowledge the switch request after a random wait, in its decision cycle, once its
+  // ranks have left power-down
+  assign o_ack = i_rst_n && i_req.valid && ack_ready_r && ((i_req.cs & rank_pd_r) == '0);
 
   always @(posedge i_clk) begin : decide
     bit                   decided;
@@ -107,6 +115,9 @@ module tb_freq_channel
       wdb_busy = 0;
       open = '0;
       rank_sr = '0;
+      rank_pd = '0;
+      exit_want = '0;
+      foreach (exit_wait[r]) exit_wait[r] = 0;
       debt = 0;
       debt_clock = 0;
       pause_d = 1'b0;
@@ -124,6 +135,9 @@ module tb_freq_channel
         if ((i_req.cs & rank_sr) != '0) begin
           fail($sformatf("%s to a rank in self-refresh", i_req.cmd.name()));
         end
+        if ((i_req.cs & rank_pd) != '0) begin
+          fail($sformatf("%s to a rank in power-down", i_req.cmd.name()));
+        end
         if (i_req.cmd == CMD_PREA) begin
           open[rank_of(lowest(i_req.cs))] = '0;
         end
@@ -133,18 +147,34 @@ module tb_freq_channel
         req_wait++;
       end
 
-      // Power: self-refresh entry one rank at a time, one exit to every rank
+      // Power: a wake is held until its exit, which tCKE can delay by up to eight cycles.
+      // A switch request or self-refresh entry wakes a rank also while paused.
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        if (exit_wait[r] > 0) exit_wait[r]--;
+        if (rank_pd[r] && (i_sr_enter || i_req.valid && i_req.cs[r])) exit_want[r] = 1'b1;
+        if (!decided && rank_pd[r] && exit_want[r] && exit_wait[r] == 0) begin
+          decided = 1'b1;
+          cmd = CMD_PDX;
+          cs = MAX_RANKS'(1) << r;
+          rank_pd[r] = 1'b0;
+          exit_want[r] = 1'b0;
+        end
+      end
+
+      // Power: self-refresh entry one rank at a time, from power-down through an exit
       if (!decided && i_sr_enter && (rank_sr & ALL_RANKS) != ALL_RANKS) begin
         if (sr_delay == 0) begin
           logic [MAX_RANKS-1:0] rank;
           rank = lowest(ALL_RANKS & ~rank_sr);
-          if (open[rank_of(rank)] != '0) begin
-            fail("self-refresh entry with a bank open");
+          if ((rank & rank_pd) == '0) begin
+            if (open[rank_of(rank)] != '0) begin
+              fail("self-refresh entry with a bank open");
+            end
+            decided = 1'b1;
+            cs = rank;
+            cmd = CMD_SRE;
+            rank_sr = rank_sr | rank;
           end
-          decided = 1'b1;
-          cmd = CMD_SRE;
-          cs = rank;
-          rank_sr = rank_sr | rank;
           sr_delay = $urandom_range(4);
         end else begin
           sr_delay--;
@@ -173,41 +203,75 @@ module tb_freq_channel
           && (i_pay_refresh && debt > i_threshold || $urandom_range(
               99
           ) < 3)) begin
-        decided = 1'b1;
-        cmd = CMD_REFPB;
-        cs = MAX_RANKS'(1) << $urandom_range(NUM_RANKS - 1);
-        debt--;
+        int rank;
+        rank = $urandom_range(NUM_RANKS - 1);
+        if (rank_pd[rank]) begin
+          exit_want[rank] = 1'b1;
+        end else begin
+          decided = 1'b1;
+          cs = MAX_RANKS'(1) << rank;
+          cmd = CMD_REFPB;
+          debt--;
+        end
+      end
+
+      // Power: a wake for a rank in power-down, from a source that stops one cycle after the pause
+      if (!pause_d && $urandom_range(999) < i_wake_pct) begin
+        int rank;
+        rank = $urandom_range(NUM_RANKS - 1);
+        if (rank_pd[rank]) exit_want[rank] = 1'b1;
+      end
+
+      // Power: idle power-down entry of a rank with its banks closed, while not paused
+      if (!decided && !pause_d && !i_sr_enter && !i_pause && $urandom_range(
+              999
+          ) < i_power_down_pct) begin
+        int rank;
+        rank = $urandom_range(NUM_RANKS - 1);
+        if (!rank_pd[rank] && !rank_sr[rank] && open[rank] == '0
+            && !(i_req.valid && i_req.cs[rank])) begin
+          decided = 1'b1;
+          cmd = CMD_PDE;
+          cs = MAX_RANKS'(1) << rank;
+          rank_pd[rank] = 1'b1;
+          exit_want[rank] = 1'b0;
+          exit_wait[rank] = $urandom_range(8);
+        end
       end
       pause_d = i_pause;
 
-      // Queue traffic
+      // Queue traffic, which first wakes a rank in power-down
       if (!decided && !i_hold_queue && queue_count > 0 && $urandom_range(1) == 1) begin
         int rank;
         rank = $urandom_range(NUM_RANKS - 1);
-        decided = 1'b1;
-        cs = MAX_RANKS'(1) << rank;
-        case ($urandom_range(
-            3
-        ))
-          0: begin
-            cmd = CMD_ACT;
-            open[rank][$urandom_range(NUM_BANKS-1)] = 1'b1;
-          end
-          1: begin
-            cmd = CMD_PRE;
-            open[rank] = '0;
-          end
-          2: begin
-            cmd = CMD_RD;
-            inflight.push_back($urandom_range(12, 6));
-            queue_count--;
-          end
-          default: begin
-            cmd = CMD_WR;
-            wdb_busy = $urandom_range(6, 3);
-            queue_count--;
-          end
-        endcase
+        if (rank_pd[rank]) begin
+          exit_want[rank] = 1'b1;
+        end else begin
+          decided = 1'b1;
+          cs = MAX_RANKS'(1) << rank;
+          case ($urandom_range(
+              3
+          ))
+            0: begin
+              cmd = CMD_ACT;
+              open[rank][$urandom_range(NUM_BANKS-1)] = 1'b1;
+            end
+            1: begin
+              cmd = CMD_PRE;
+              open[rank] = '0;
+            end
+            2: begin
+              cmd = CMD_RD;
+              inflight.push_back($urandom_range(12, 6));
+              queue_count--;
+            end
+            default: begin
+              cmd = CMD_WR;
+              wdb_busy = $urandom_range(6, 3);
+              queue_count--;
+            end
+          endcase
+        end
       end
 
       // Retire read data and write data
@@ -223,6 +287,7 @@ module tb_freq_channel
 
     // Outputs
     ack_ready_r <= (req_wait >= req_delay);
+    rank_pd_r <= rank_pd;
     o_status.queue_empty <= (queue_count == 0) && !admit;
     o_status.audio_queued <= 1'b0;
     o_status.inflight_empty <= (inflight.size() == 0);
@@ -240,6 +305,7 @@ module tb_freq_channel
     o_drained <= queue_count == 0 && !take && !admit && inflight.size() == 0 && wdb_busy == 0;
     o_closed <= (open == '0);
     o_any_sr <= (rank_sr != '0);
+    o_any_pd <= (rank_pd != '0);
     o_debt <= debt;
     o_errors <= errors;
   end
