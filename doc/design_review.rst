@@ -240,3 +240,14 @@ A later reading of the main path's code found the following faults.
      - The constraints bound that path to one controller period and cut
        only its hold check and the other direction.
      - ``make synth``, which reads the constraints
+   * - C5
+     - A read depends on an older write to its bytes until the write's last
+       column command is decided, and ``wtr`` counts from that command. With
+       ``wtr`` shorter than the write latency plus the burst, the read
+       reaches the DRAM before the write data and returns old bytes. Found
+       by a top-level spacing test with a random timing set.
+     - high
+     - The scheduler holds a read that overlaps a decided write, by
+       address, until the write's data has reached the DRAM.
+     - ``sched_timing_min`` and ``sched_timing_random`` (the testbench
+       checks the landing rule), ``top_mixed_spacing_1_large``

@@ -5,11 +5,14 @@ The top-level testbench drives ``bsl_top`` through its AXI, APB and PHY
 ports and judges every response against one transaction-level reference
 model written from the interface specification. No expected value comes
 from the design. The same testbench builds for the small and the large
-build, and it runs in the simulator and in the coverage simulator.
+build and runs in the simulator. The coverage simulator reads it without
+error, but the tests are not run there yet.
 
-Power-up sequencing and refresh are not built yet. The device models
-therefore start initialized and idle, with refresh accounting off, and
-every measurement line printed by a test says so.
+Every top-level test starts from a controller reset with the device models
+powered off. The testbench programs the initialization settings with
+shortened waits over APB, starts initialization and waits for it to
+complete, and the device models check the power-up sequence and keep
+refresh accounting in real time from then on.
 
 Testbench
 ---------
@@ -657,7 +660,10 @@ Tests
        encodable value and a four-entry MRW table with no waits, then
        all-bank and per-bank refresh in traffic, idle pull-in, and reads
        at varied times with short power-down and self-refresh timers,
-       polls every 60 and calibrations every 300 ticks
+       polls every 60 and calibrations every 300 ticks, escalation after 8
+       ticks. Then audio reads one cycle later on each attempt across a
+       self-refresh entry, switches with traffic queued, and a controller
+       reset and power-up with the same MRW table
      - no device violation, and every one of these rules met exactly at its
        minimum at least once
    * - ``audio_latency``, ``util_seq``, ``util_mix``
@@ -727,22 +733,59 @@ The reference model does not predict SLVERR after a failure, so the
 failure tests check those responses themselves and take back the model's
 errors for them.
 
-A unit testbench checks ``bsl_refresh`` against its own debt model
-(``dv/unit/refresh``, ``dv/lists/unit_refresh.list``). It counts debt in
-quarter-sixteenths of a reference tick, so every rate shift divides
-exactly, and keeps the owed fraction of a unit across a rate change. A
-scheduler model acknowledges after a random wait, at once at the limit,
-and holds postponable and background requests on a target with queued
-work. The test runs with one and two ranks and both limits at 8 and at 127,
-and checks the debt shown against the model (within one unit, and from 16
-cycles after a rate change, which the unit may take a few cycles to apply),
-the limits, the priority
-classes, rounds that cover every bank before a repeat and prefer idle
-banks, polls within their interval and escalation wait, the shift that
-each MR4 readout selects (a range error and a miss included), ZQ start and
-latch without overlap between ranks, the debt held in self-refresh and the
-round owed after SRX, no request while disabled, and the payment before a
-switch.
+Three stimuli in ``min_spacing_low`` and ``min_spacing_high`` are chosen so
+that the specification forces an exact hit:
+
+* An audio read that arrives in the cycle of a self-refresh entry makes the
+  SRX follow at the first cycle that tSR allows.
+* An escalated ZQ latch closes a rank with queued work, so the next ACT
+  waits for exactly tZQLAT.
+* In power-up, ZQ start follows the last MRW of a table with no waits as
+  soon as tMRD allows.
+
+A controller reset brings back the reset timing sets, and point 0 keeps
+them until the first switch into it, so power-up always runs with tMRD at
+its reset value of 18 tCK. Outside power-up, an MRW comes only from a
+switch, and the release and the next request take at least two cycles
+after the last MRW. tMRD at 4 tCK (one cycle) therefore cannot bind, and
+``min_spacing_low`` takes its tMRD hit from the power-up at 18 tCK.
+
+Every top-level test also checks that no command is on the DFI in a cycle in
+which the clock-generator model holds the clock high, and counts those
+cycles. The final wait of a test ends once no command other than REFAB,
+REFPB, MRR, ZQ start, ZQ latch and the power-state commands has reached the
+PHY for 64 cycles, so refresh at a high rate does not keep it waiting.
+
+A unit testbench checks ``bsl_refresh`` against its own model of the
+refresh unit's specification (``dv/unit/refresh``,
+``dv/lists/unit_refresh.list``). The model keeps the accumulator exactly as
+specified (``16 * 2 ** shift`` per tick against ``refi_unit``, at most one
+unit per cycle, the remainder kept across a rate change) and applies a
+readout's shift from the cycle after the readout. Reference ticks are 0
+around the first enable, so its start is exact. A scheduler model
+acknowledges after a random wait, at once at the limit, never for a rank in
+self-refresh, and holds postponable and background requests on a target
+with queued work. Audio pieces on their way to the queue
+(``i_audio_pending``) come in random bursts. The test runs with one and two
+ranks and both limits at 8 and at 127, and checks:
+
+* the debt shown equals the model's in every cycle,
+* each request against the state of the cycle that built it: limit class
+  exactly when the debt less any payment just decided is at the limit
+  level (``postpone_limit - 2``, or 1), a limit request whenever a rank is
+  there, no refresh past the spare unit of pull-in, a plain pull-in that
+  stops eight units inside the limit, a postponed refresh only with debt,
+  an MRR or ZQ step no higher than drain class, no refresh below drain
+  class while audio is pending and two cycles after, and no request after
+  a cycle with ``i_enable`` low or for a rank in self-refresh,
+* the switch and window readiness, one cycle after the debt,
+* rounds that cover every bank before a repeat and prefer idle banks, polls
+  within their interval and escalation wait, the shift that each MR4
+  readout selects and the count of range and miss events, ZQ start and
+  latch without overlap between ranks, the debt held in self-refresh and
+  the round owed after SRX, the payment before a switch, and a stretched
+  cycle of 15 ticks at 4x while disabled, whose units come out one per
+  cycle.
 
 Measurements
 ------------
@@ -772,71 +815,36 @@ Measurements
 Each measurement prints one line that starts with ``MEASURE`` and gives the
 value, the target and whether it was met. A missed target fails neither the
 test nor the list; it goes into the known-issues list. The measurements are
-taken at 320 MHz with the reset-default timing set, without refresh.
+taken at 320 MHz with the reset-default timing set and refresh on.
 
-Not covered yet
----------------
+Cases of the review
+-------------------
 
-* The spacings that only maintenance commands start (rpab, rfcab, rfcpb,
-  pbr2pbr, xp, cke, sr, xsr, mrw, mrd, mrr, zqcal and zqlat) are
-  programmed by the spacing tests but not exercised, because the units that
-  issue those commands are not built. ``top_min_spacing`` and
-  ``top_r10_bl_pairs`` still run at the reset-default set.
-* Refresh, power states, the operating-point switch (R8, R11), the
-  refresh accounting across a reset of the reference domain alone (R7)
-  and PHY windows (R9), which wait for their units.
-
-Planned cases
--------------
-
-These cases wait for the units that they exercise. Each is a directed
-top-level test with a cycle watchdog, and the rule that it checks is already
-in the design specification.
+The cases of the plan's reviews and the corner cases of the requirements
+are covered by these tests. Each runs under a cycle watchdog.
 
 .. list-table::
    :header-rows: 1
 
    * - case
-     - stimulus
-     - expected
+     - tests
    * - switch under a stream of row hits (review S2)
-     - per-bank refresh at 0.25x, postponement limit 64, a switch requested
-       while one port streams row hits to bank 0
-     - the refresh debt falls below the switch threshold and the switch
-       starts within a bound
+     - ``top_sw_row_hits_small``, ``top_sw_row_hits_large``
    * - audio read before an update window (review S3)
-     - PHY update requested with the debt four units above the window
-       threshold, an audio read one cycle later
-     - the read completes within 150 cycles, and no postponable refresh
-       starts ahead of it
+     - ``top_maint_update_windows_*``, ``top_maint_update_debt_limit_*``
    * - PHY master window inside a switch (review S4)
-     - PHY master requests of 0.3 us and 7 us pending at a switch into
-       40 MHz, the audio DMA running
-     - blackout at most 4 us, the long window flagged as a PHY error, no
-       audio underrun
+     - ``init_master_switch``, ``freq_window``
    * - controller reset away from the boot point (review S5)
-     - reset of the controller domain alone while 320 MHz is in force and
-       the boot point is 40 MHz
-     - clock generator and PHY are taken to the boot point before the first
-       DRAM command, and the device model reports no violation
+     - ``top_maint_power_up_switch_small``, ``top_maint_power_up_switch_large``
    * - short self-refresh periods (review S6)
-     - repeated wake-ups of one read between self-refresh periods, and
-       back-to-back switches through self-refresh
-     - a full round of refresh between every exit and the next entry
+     - ``top_maint_refresh_power_*``, ``power_all``
    * - switch with refresh debt at its limit and an audio burst pending
-     - debt at the postponement limit, audio reads queued, switch started
-     - debt paid before the drain, no audio underrun, blackout at most 4 us
+     - ``top_sw_debt_audio_small``, ``top_sw_debt_audio_large``
    * - audio request in the cycle of self-refresh entry
-     - an audio AR in the cycle in which SRE issues
-     - the entry completes, the exit starts as soon as tSR allows
+     - ``top_maint_sr_audio_entry_small``, ``top_maint_sr_audio_entry_large``
    * - write and read of one address queued across a switch
-     - a write and a read of the same 64 bytes accepted just before a
-       switch
-     - the read returns the written data
+     - ``top_sw_raw_small``, ``top_sw_raw_large``
    * - four-activate window across the timing swap
-     - four ACTs just before a switch, the fifth just after
-     - the window holds in real time (unit test ``timing_faw_swap`` covers
-       the timing unit alone)
+     - ``top_sw_faw_small``, ``top_sw_faw_large``, ``timing_faw_swap``
    * - per-bank refresh due on the bank holding the audio page
-     - per-bank refresh at its postponement limit on the audio entry's bank
-     - the audio latency stays within its bound
+     - ``top_maint_audio_refpb_bank_small``, ``top_maint_audio_refpb_bank_large``

@@ -12,21 +12,23 @@ DMA. It is written in SystemVerilog for ASAP7 at 320 MHz.
        ^                                                         v   |
        |                                   bsl_datapath <---- bsl_timing
        +---- read data (per port, per channel buffer) ----+  write data, read capture, 16 read slots
+  bsl_refresh, bsl_power (per channel) --> maintenance requests --> bsl_sched
+  bsl_freq, bsl_init (shared) --> holds, clock-generator and PHY handshakes
   APB4 --> bsl_regs            24.576 MHz reference --> bsl_reftime
 ```
 
 ## Features
 
-Built and tested now:
-
 - AXI4 ports with INCR, WRAP and FIXED bursts, narrow and unaligned
   transfers, write strobes, DECERR and SLVERR, in-order read return per
-  port, and a 4 KB audio read buffer per channel reserved at acceptance.
+  port, and a 4 KB audio read buffer per channel reserved at acceptance,
+  which every read burst fits.
 - Admission with strict audio priority, weighted round-robin, starvation
-  timers and a queue reserve for audio.
+  timers, urgency carried into the scheduler and a queue reserve for audio.
 - An 8-entry queue per channel with a programmable address map, bank
-  hashing, hazard dependencies at 32-byte granularity and forwarding of
-  queued write data to reads.
+  hashing, hazard dependencies at 32-byte granularity, forwarding of queued
+  write data to reads, and a hold of reads until earlier write data has
+  reached the DRAM.
 - A scheduler with bank state per rank, an adaptive page policy,
   read/write grouping, the audio rule and placement of up to two commands a
   cycle.
@@ -34,12 +36,17 @@ Built and tested now:
   four-activate window and two live timing banks with rescaling.
 - A datapath with masked writes, read capture and realignment, a 16-slot
   in-flight tracker and forwarding.
-- APB4 registers for the address map, queue and arbiter settings, four
-  shadowed timing sets and the interrupt, with a C header.
-- The reference-time crossing with its fallback count.
-
-Not built yet: refresh, power states, the operating-point switch,
-initialization, training and PHY windows (see the known issues).
+- Refresh in reference time, all-bank or per-bank with postponement and
+  pull-in limits, MR4 temperature polling through a firmware table, and ZQ
+  calibration rank after rank.
+- Power-down and self-refresh on idle timers, with an early wake for audio.
+- Operating-point switches by clock stretching, with drain, refresh payment,
+  precharged idle or self-refresh, the PHY relock, the timing-bank swap and
+  the point's MRW table.
+- Power-up sequencing after every controller reset, PHY training steps, PHY
+  update, controller update and PHY master windows.
+- APB4 registers for every setting and table, status, error capture,
+  interrupts and per-port latency and bandwidth counters, with a C header.
 
 ## Builds
 
