@@ -848,3 +848,76 @@ are covered by these tests. Each runs under a cycle watchdog.
      - ``top_sw_faw_small``, ``top_sw_faw_large``, ``timing_faw_swap``
    * - per-bank refresh due on the bank holding the audio page
      - ``top_maint_audio_refpb_bank_small``, ``top_maint_audio_refpb_bank_large``
+
+Formal proofs
+-------------
+
+``make formal`` runs every proof under ``dv/formal`` with the prover and
+then runs the same properties as concurrent assertions in the simulator
+(``bsl_formal_tb``, 20,000 cycles of random stimulus that keeps to the
+proofs' assumptions). It prints one line per proof task with its mode, its
+depth and its result, and fails unless every task passes. A proof that
+times out, errs or is left undecided counts as a failure. Each proof sits in
+a wrapper module of its own that places the unit under test beside a model
+written from the specification. The prover sees each property as an
+immediate assertion, and the simulator sees it as a concurrent property of
+the same expression.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - scope
+     - depth
+     - result
+   * - the next-cycle legality of a timing counter equals the load formula
+       of the timing unit (``max(remaining - 4, p + T - 4)``, plus 8 tCK after
+       a BL32 command), through every load, freeze, swap and shift
+     - ``bsl_timing_counter`` with ``bsl_timing_load``, a 3-bit field, with
+       and without the burst length
+     - unbounded
+     - pass
+   * - every command issued is legal for the bank state that the device
+       sees (ACT and REFPB to a closed bank, RD, WR and MWR to an open bank
+       and its open row, REFAB, SRE, PDE, MRW and MRR with every bank of the
+       rank closed)
+     - ``bsl_sched`` with ``bsl_cmd_queue``, one rank, two banks and two rows
+       in use, free timing legality and maintenance requests
+     - see below
+     - see below
+   * - the scheduler's open flags and rows, the per-entry row match and
+       hit flags, and the reported closed ranks equal the device's bank
+       state
+     - the same
+     - see below
+     - see below
+   * - no command reaches the DFI in the cycle after the clock request or
+       its acknowledge, and no command is decided while the timing counters
+       are frozen or the clock handshake runs
+     - ``bsl_freq`` with a model of the channel: decisions from the queue,
+       from refresh and power, from initialization and from the switch's own
+       requests, two registers from decision to DFI
+     - unbounded
+     - pass
+
+The assumptions of each wrapper are written beside them with their reason.
+The ones that carry most weight are these:
+
+* The timing counter is loaded only with fields of at least 4, from one
+  slot at a time, never while frozen or swapping, and is never rescaled
+  past its width (the timing unit's own input rules).
+* In the bank-state proof the queue admits only into a free entry, the
+  settings are steady, and the default address map is used. Timing
+  legality, the queue hold and maintenance requests are left free, so the
+  proof holds for any timing set.
+* In the stretch proof the scheduler decides queue work only while the
+  queue is not held and after the boot, refresh and power raise nothing
+  after the first paused cycle except a power exit that was pending, which
+  is decided within eight cycles (tCKE and tSR at their largest), the
+  self-refresh exit of the switch and the wake that a switch MRW names,
+  initialization sends commands only before the pause, and a PHY window
+  opens inside a switch only around the quiet step.
+
+Two cover points of the stretch proof show that a clock handshake is
+reached after a power exit decided in the last allowed paused cycle. A
+relaxed exit bound of 16 paused cycles makes the proof fail, as it should.

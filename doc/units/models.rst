@@ -398,7 +398,10 @@ it holds the clock high from the next rising edge for the stretch time
 point and raises ``o_ack`` on the falling edge that ends the stretch. It
 drops ``o_ack`` at the first falling edge at which ``i_req`` is low. A
 request withdrawn before its ack is an error. ``get_point`` and
-``get_switch_count`` report the state. The 24.576 MHz reference clock is
+``get_switch_count`` report the state. ``o_busy`` is set from the sampled
+request until the acknowledge falls, and ``o_stretching`` while the clock is
+held high. The harness checks that no command is on the DFI in a cycle in
+which ``o_stretching`` is set. The 24.576 MHz reference clock is
 left to the harness.
 
 Self-test

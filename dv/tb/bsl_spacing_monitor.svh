@@ -8,7 +8,11 @@ class bsl_spacing_monitor;
   int               num_ranks;
   int               min_seen[string];
   int               commands[string];
-  longint unsigned  last_command_cycle;
+  longint unsigned  last_traffic_cycle;
+  int               refpb_count;
+  int               refab_count;
+  int               stretched_cycles;
+  int               stretched_commands;
 
   longint           last_act[MAX_CHANNELS][MAX_RANKS][NUM_BANKS];
   longint           last_pre[MAX_CHANNELS][MAX_RANKS][NUM_BANKS];
@@ -72,8 +76,34 @@ class bsl_spacing_monitor;
         @(posedge tb.clk);
         sample();
       end
+      forever begin
+        @(posedge tb.clk);
+        #1ps;
+        if (tb.clkgen_stretching) check_stretched();
+      end
     join_none
   endtask
+
+  // Refresh, calibration and power-state commands keep coming once traffic ends
+  function bit is_maintenance(cmd_e cmd);
+    return cmd inside {CMD_REFAB, CMD_REFPB, CMD_MRR, CMD_ZQSTART, CMD_ZQLATCH, CMD_SRE, CMD_SRX,
+                       CMD_PDE, CMD_PDX};
+  endfunction
+
+  // Sample the commands of a cycle in which the clock is held high
+  function void check_stretched();
+    if (!tb.rst_n) return;
+    stretched_cycles++;
+    for (int ch = 0; ch < num_channels; ch++) begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if (tb.cmd[ch][p].cmd != CMD_NOP) begin
+          stretched_commands++;
+          $error("cycle %0d: %s on channel %0d phase %0d in a stretched clock cycle", tb.cycle,
+                 tb.cmd[ch][p].cmd.name(), ch, p);
+        end
+      end
+    end
+  endfunction
 
   function void sample();
     dfi_cmd_t c;
@@ -85,7 +115,9 @@ class bsl_spacing_monitor;
       for (int p = 0; p < NUM_PHASES; p++) begin
         c = tb.cmd[ch][p];
         if (c.cmd == CMD_NOP) continue;
-        last_command_cycle = tb.cycle;
+        if (!is_maintenance(c.cmd)) last_traffic_cycle = tb.cycle;
+        if (c.cmd == CMD_REFPB) refpb_count++;
+        if (c.cmd == CMD_REFAB) refab_count++;
         n = 4 * longint'(tb.cycle) + p;
         b = int'(c.bank);
         r = 0;

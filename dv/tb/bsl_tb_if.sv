@@ -19,6 +19,10 @@ interface bsl_tb_if #(
   logic                                              irq;
   real                                               now_ns;
 
+  // Clock generator handshake state
+  logic                                              clkgen_busy;
+  logic                                              clkgen_stretching;
+
   // Data bus activity, cumulative phase counts per channel
   logic            [MAX_CHANNELS-1:0][63:0]          rd_phases;
   logic            [MAX_CHANNELS-1:0][63:0]          wr_phases;

@@ -88,6 +88,8 @@ class bsl_top_env;
 
   // Measurement window
   longint unsigned    window_start;
+  int                 window_refpb;
+  int                 window_refab;
   longint unsigned    window_rd[MAX_CHANNELS];
   longint unsigned    window_wr[MAX_CHANNELS];
 
@@ -678,6 +680,8 @@ class bsl_top_env;
   // Data bus utilization over a window
   function void window_open();
     window_start = tb.cycle;
+    window_refpb = spacing.refpb_count;
+    window_refab = spacing.refab_count;
     for (int c = 0; c < num_channels; c++) begin
       window_rd[c] = tb.rd_phases[c];
       window_wr[c] = tb.wr_phases[c];
@@ -699,25 +703,32 @@ class bsl_top_env;
     $display("MEASURE %s: %0.1f %s, target %s %0.1f %s, %s (power-up %s, device refresh accounting %s)",
              what, value, unit, relation, target, unit, met ? "met" : "MISSED",
              power_up_mode ? "run" : "skipped", refresh_check_mode ? "on" : "off");
+    note($sformatf("%0d REFPB and %0d REFAB issued so far, %0d and %0d since cycle %0d",
+                   spacing.refpb_count, spacing.refab_count, spacing.refpb_count - window_refpb,
+                   spacing.refab_count - window_refab, window_start));
   endfunction
 
-  // Wait until no command has reached the PHY for a while, so that queued
-  // writes have gone out and the device models have checked them
+  // Wait until no traffic command has reached the PHY for a while, so that
+  // queued writes have gone out and the device models have checked them.
+  // Refresh, polls, calibration and power-state commands are left out,
+  // because they never stop.
   task quiesce(int quiet_cycles = 64, int limit_cycles = 20000);
     int waited;
     waited = 0;
-    while (tb.cycle < spacing.last_command_cycle + quiet_cycles && waited < limit_cycles) begin
+    while (tb.cycle < spacing.last_traffic_cycle + quiet_cycles && waited < limit_cycles) begin
       @(posedge tb.clk);
       waited++;
     end
-    if (waited >= limit_cycles) $fatal(1, "%s: commands still issuing after %0d cycles", test_name, limit_cycles);
+    if (waited >= limit_cycles) begin
+      $fatal(1, "%s: traffic still issuing after %0d cycles", test_name, limit_cycles);
+    end
   endtask
 
   // Final checks and the PASS line
   task finish();
     int errors;
     quiesce();
-    errors = model.errors + checks_failed;
+    errors = model.errors + checks_failed + spacing.stretched_commands;
     foreach (masters[p]) errors += masters[p].errors;
     for (int c = 0; c < num_channels; c++) begin
       if (tb.dev_violations[c] != 0) begin
@@ -726,6 +737,8 @@ class bsl_top_env;
       end
     end
     model.report();
+    note($sformatf("%0d stretched clock cycles, %0d commands in them", spacing.stretched_cycles,
+                   spacing.stretched_commands));
     if (errors == 0) $display("PASS %s", test_name);
     else $fatal(1, "%s: %0d errors", test_name, errors);
   endtask

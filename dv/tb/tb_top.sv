@@ -30,10 +30,12 @@ module tb_top
   logic                clkgen_ack;
 
   bsl_clkgen_model u_clkgen (
-    .o_clk  (clk),
-    .i_req  (clkgen_req),
-    .i_point(clkgen_point),
-    .o_ack  (clkgen_ack)
+    .o_clk       (clk),
+    .i_req       (clkgen_req),
+    .i_point     (clkgen_point),
+    .o_ack       (clkgen_ack),
+    .o_busy      (tb_if.clkgen_busy),
+    .o_stretching(tb_if.clkgen_stretching)
   );
 
   initial begin

@@ -403,6 +403,7 @@ class bsl_maint_tests extends bsl_spacing_tests;
                      RULE_MRW, RULE_MRD, RULE_MRR, RULE_ZQCAL, RULE_ZQLAT};
     string names[$] = '{"rfcab", "rfcpb", "pbr2pbr", "xp", "cke", "sr", "xsr", "mrw", "mrd",
                         "mrr", "zqcal", "zqlat"};
+    int mrd_before;
     watch_commands();
     t = maint_timing(largest);
     for (int i = 0; i < 4; i++) entries.push_back('{mr_addr: 6'(10 + i), mr_data: 8'(i), wait_cycles: 8'd0});
@@ -416,6 +417,10 @@ class bsl_maint_tests extends bsl_spacing_tests;
     refresh_cfg.per_bank = 1'b0;
     refresh_cfg.temp_interval = 24'd60;
     refresh_cfg.zq_interval = 28'd300;
+
+    // Escalate soon, so that a ZQ latch closes a rank with queued work and
+    // the next ACT waits for exactly tZQLAT
+    refresh_cfg.escalate_wait = 16'd8;
     program_refresh();
     traffic_start(2);
     wait_ns(25000.0);
@@ -442,6 +447,9 @@ class bsl_maint_tests extends bsl_spacing_tests;
       repeat (k / 2) @(posedge tb.clk);
     end
 
+    // Audio reads around a self-refresh entry, so that SRX follows at tSR
+    sr_entry_sweep(RULE_SR);
+
     // Switch away and back twice with traffic queued, for MRW and tMRD
     traffic_start(0);
     for (int k = 0; k < 2; k++) begin
@@ -455,11 +463,77 @@ class bsl_maint_tests extends bsl_spacing_tests;
     program_power();
     drain();
     quiesce();
+
+    // Power up again with a table of no waits, so that ZQ start follows the
+    // last MRW as soon as tMRD allows. A controller reset brings back the
+    // reset timing sets, so this tMRD is the reset value.
+    mrd_before = hits(RULE_MRD);
+    init_mrw = entries;
+    controller_reset(16, 0);
+    load_device_timing(TIMING_DEFAULT);
+    timing = TIMING_DEFAULT;
+    power_up();
+    note($sformatf("mrd: %0d commands at exactly the minimum of %0d tCK in power-up",
+                   hits(RULE_MRD) - mrd_before, TIMING_DEFAULT.mrd));
     foreach (rules[i]) begin
       note($sformatf("%s: %0d commands at exactly the minimum of %0d tCK", names[i], hits(rules[i]),
-                     rule_value(names[i], t)));
+                     rule_value(names[i], names[i] == "mrd" && !largest ? TIMING_DEFAULT : t)));
       check(hits(rules[i]) > 0, $sformatf("%s never hit at its minimum", names[i]));
     end
+
+    // The power-up hit above is at the reset value, so tMRD must also have
+    // been hit while the test's own set was in force
+    note($sformatf("mrd: %0d commands at exactly the minimum of %0d tCK before power-up",
+                   mrd_before, t.mrd));
+    check(mrd_before > 0, $sformatf("mrd never hit at %0d tCK", t.mrd));
+  endtask
+
+  // One audio read per attempt, one cycle later each time across the
+  // self-refresh entry of channel 0 rank 0, until the rule has a new exact hit
+  task sr_entry_sweep(int rule);
+    int start_hits;
+    longint delay;
+    start_hits = hits(rule);
+    delay = -1;
+    for (int attempt = -1; attempt < 64 && hits(rule) == start_hits; attempt++) begin
+      bsl_axi_txn w;
+      bsl_axi_txn r;
+      logic [AXI_ADDR_W-1:0] a;
+      longint unsigned idle_from;
+      int sre_count;
+      a = dram_addr(0, 0, (attempt + 8) % 8, 52, 64 * ((attempt + 32) % 32));
+      w = write_block(0, a, 64, 2);
+      wait_done(w, 20000);
+      idle_from = tb.cycle;
+      sre_count = seen_sre[0][0].size();
+
+      // Measure the entry delay with no read
+      if (attempt < 0) begin
+        while (seen_sre[0][0].size() == sre_count && tb.cycle < idle_from + 20000) begin
+          @(posedge tb.clk);
+        end
+        check(seen_sre[0][0].size() > sre_count, "no self-refresh entry while idle");
+        if (seen_sre[0][0].size() == sre_count) return;
+        delay = longint'(seen_sre[0][0][sre_count] - idle_from) - DECISION_TO_DFI;
+        note($sformatf("self-refresh entry decided about %0d cycles after the write response",
+                       delay));
+        r = read_block(0, a, 64, 1);
+        wait_done(r, 20000);
+        continue;
+      end
+
+      // Arrive around the entry decision
+      while (tb.cycle < idle_from + longint'(delay) - 32 + attempt) @(posedge tb.clk);
+      r = read_block(0, a, 64, 1);
+      wait_done(r, 20000);
+      compare(w, r);
+      if (seen_sre[0][0].size() > sre_count) begin
+        note($sformatf("attempt %0d: audio read accepted at cycle %0d, SRE on the DFI at %0d",
+                       attempt, r.accept_cycle, seen_sre[0][0][sre_count]));
+      end
+    end
+    note($sformatf("%0d new exact hits from the self-refresh entry sweep",
+                   hits(rule) - start_hits));
   endtask
 
   function int rule_value(string name, timing_t t);

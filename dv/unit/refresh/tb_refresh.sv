@@ -27,6 +27,7 @@ module tb_refresh
   logic                                  switch_ready;
   logic                                  window_ready;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] bank_queued;
+  logic                                  audio_pending;
   logic        [MAX_RANKS-1:0]           rank_sr;
   logic        [MAX_RANKS-1:0]           srx;
   logic        [MAX_RANKS-1:0]           sr_want;
@@ -42,28 +43,29 @@ module tb_refresh
   bsl_refresh #(
     .NUM_RANKS(NUM_RANKS)
   ) u_dut (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n),
-    .i_cfg         (cfg),
-    .i_temp_table  (temp_table),
-    .i_ref_ticks   (ref_ticks),
-    .i_enable      (enable),
-    .i_pay_switch  (pay_switch),
-    .i_pay_window  (pay_window),
-    .o_switch_ready(switch_ready),
-    .o_window_ready(window_ready),
-    .i_bank_queued (bank_queued),
-    .i_rank_sr     (rank_sr),
-    .i_srx         (srx),
-    .i_sr_want     (sr_want),
-    .o_round_done  (round_done),
-    .o_wake        (wake),
-    .o_req         (req),
-    .i_ack         (ack),
-    .i_mrr         (mrr),
-    .o_status      (status),
-    .o_err_range   (err_range),
-    .o_err_miss    (err_miss)
+    .i_clk           (clk),
+    .i_rst_n         (rst_n),
+    .i_cfg           (cfg),
+    .i_temp_table    (temp_table),
+    .i_ref_ticks     (ref_ticks),
+    .i_enable        (enable),
+    .i_pay_switch    (pay_switch),
+    .i_pay_window    (pay_window),
+    .o_switch_ready  (switch_ready),
+    .o_window_ready  (window_ready),
+    .i_bank_queued   (bank_queued),
+    .i_audio_pending (audio_pending),
+    .i_rank_sr       (rank_sr),
+    .i_srx           (srx),
+    .i_sr_want       (sr_want),
+    .o_round_done    (round_done),
+    .o_wake          (wake),
+    .o_req           (req),
+    .i_ack           (ack),
+    .i_mrr           (mrr),
+    .o_status        (status),
+    .o_err_range     (err_range),
+    .o_err_miss      (err_miss)
   );
 
   initial begin
@@ -74,21 +76,29 @@ module tb_refresh
   // Stimulus knobs
   // The reference ticks per cycle of a 40 MHz point average 0.6
   int          tick_max;
-
-  // Units below the limit at which limit priority is accepted
-  int          limit_margin;
   int          ack_delay_max;
+  // Audio bursts start in this many of every thousand cycles
+  int          audio_per_mille;
   bit          model_on;
   logic [7:0]  code [MAX_RANKS];
 
   // Independent model
-  longint      frac [MAX_RANKS];
+  int          accumulator [MAX_RANKS];
   int          debt [MAX_RANKS];
   int          shift [MAX_RANKS];
-  bit          counting;
+  int          built_debt [MAX_RANKS];
+  int          prior_debt [MAX_RANKS];
+  bit          built_sr [MAX_RANKS];
+  bit          built_enable;
+  bit          built_audio;
+  int          audio_after;
   bit          enable_seen;
+  int          quiet_ticks;
+  int          stretch_ticks;
   logic [NUM_BANKS-1:0] round_banks [MAX_RANKS];
   bit          round_owed [MAX_RANKS];
+  bit          prior_round_owed [MAX_RANKS];
+  bit          built_round [MAX_RANKS];
   int          debt_low [MAX_RANKS];
   int          debt_high [MAX_RANKS];
   int          refab_count [MAX_RANKS];
@@ -99,29 +109,29 @@ module tb_refresh
   longint      longest_mrr_gap [MAX_RANKS];
   longint      ticks_total;
   int          zq_open;
-  int          range_events;
+  int          range_expected;
+  int          miss_expected;
+  int          range_seen;
+  int          miss_seen;
   int          limit_count;
-  int          miss_events;
+  int          audio_cycles;
   int          failures;
+  int          failures_shown;
   longint      cycle;
   longint      queued_changed;
   longint      srx_cycle;
-  longint      disabled_cycle;
-  longint      shift_changed [MAX_RANKS];
   longint      enabled_cycle;
-  longint      sr_cycle;
 
   // Scheduler model
   maint_req_t  prev_req;
   logic [MAX_RANKS-1:0][NUM_BANKS-1:0] seen_queued;
   longint      req_since;
-  bit          mrr_pending [$];
   int          mrr_rank [$];
   longint      mrr_due [$];
 
   task automatic fail(string text);
     failures++;
-    if (failures <= 30) $error("cycle %0d: %s", cycle, text);
+    if (failures <= failures_shown) $error("cycle %0d: %s", cycle, text);
   endtask
 
   function automatic int lowest_rank(logic [MAX_RANKS-1:0] cs);
@@ -142,18 +152,52 @@ module tb_refresh
     return -99;
   endfunction
 
-  function automatic longint unit_q(int rank);
-    return longint'(cfg.refi_unit) << (2 - shift[rank]);
+  // Accumulator step per reference tick, 16 * 2 ** shift
+  function automatic int tick_step(int rank);
+    return shift[rank] >= 0 ? 16 << shift[rank] : 16 >> -shift[rank];
+  endfunction
+
+  // Debt at which a refresh is no longer postponable
+  function automatic int limit_level();
+    return cfg.postpone_limit > 2 ? int'(cfg.postpone_limit) - 2 : 1;
+  endfunction
+
+  function automatic int refresh_pay();
+    return cfg.per_bank ? 1 : NUM_BANKS;
+  endfunction
+
+  function automatic bit is_refresh(maint_req_t r);
+    return r.valid && (r.cmd == CMD_REFAB || r.cmd == CMD_REFPB);
   endfunction
 
   function automatic bit rank_busy(int rank);
     return bank_queued[rank] != '0;
   endfunction
 
-  // Reference time
+  // Reference time, quiet around the first enable so that its cycle is clear
   always @(posedge clk) begin
-    if (!rst_n) ref_ticks <= '0;
-    else ref_ticks <= 4'($urandom_range(tick_max, 0));
+    if (!rst_n || quiet_ticks > 0) begin
+      ref_ticks <= '0;
+    end else if (stretch_ticks > 0) begin
+      ref_ticks <= 4'(stretch_ticks);
+      stretch_ticks = 0;
+    end else begin
+      ref_ticks <= 4'($urandom_range(tick_max, 0));
+    end
+  end
+
+  // Audio pieces on their way to the queue
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      audio_pending <= 1'b0;
+      audio_after = 0;
+    end else if (audio_after > 0) begin
+      audio_after--;
+      if (audio_after == 0) audio_pending <= 1'b0;
+    end else if ($urandom_range(999, 0) < audio_per_mille) begin
+      audio_pending <= 1'b1;
+      audio_after = $urandom_range(6, 1);
+    end
   end
 
   // Check one acknowledged command against the model and pay it
@@ -169,31 +213,22 @@ module tb_refresh
     end
     case (cmd.cmd)
       CMD_REFAB, CMD_REFPB: begin
-        if (rank_sr[rank] && cycle > sr_cycle + 2) begin
-          fail($sformatf("%s to rank %0d in self-refresh", cmd.cmd.name(), rank));
-        end
         if (cfg.per_bank != (cmd.cmd == CMD_REFPB)) begin
           fail($sformatf("%s in %s mode", cmd.cmd.name(), cfg.per_bank ? "per-bank" : "all-bank"));
         end
 
-        // Pull-in only on an idle rank, postponable class only with debt
+        // Pull-in only on a rank that has been idle
         if (cmd.prio == MPRI_BACKGROUND && seen_queued[rank] != '0 && debt[rank] <= 0
             && !sr_want[rank] && req_since > queued_changed + 2) begin
           fail($sformatf("pull-in %s on rank %0d with queued work, debt %0d", cmd.cmd.name(), rank,
                          debt[rank]));
         end
-        // The model may trail the unit by one unit, which the margin allows
         if (cmd.prio == MPRI_LIMIT) begin
           limit_count++;
           if (limit_count <= 3) begin
-            $display("cycle %0d: %s rank %0d at limit priority, model debt %0d, unit shows %0d",
-                     cycle, cmd.cmd.name(), rank, debt[rank], int'($signed(status.debt[rank])));
+            $display("cycle %0d: %s rank %0d at limit priority, model debt %0d", cycle,
+                     cmd.cmd.name(), rank, debt[rank]);
           end
-        end
-        if (cmd.prio == MPRI_LIMIT
-            && int'($signed(status.debt[rank])) < int'(cfg.postpone_limit) - limit_margin) begin
-          fail($sformatf("%s at limit priority with debt %0d of %0d (model %0d)", cmd.cmd.name(),
-                         int'($signed(status.debt[rank])), cfg.postpone_limit, debt[rank]));
         end
 
         // Rounds and the preference for an idle bank
@@ -216,17 +251,13 @@ module tb_refresh
             round_banks[rank] = '0;
             round_owed[rank] = 1'b0;
           end
-          debt[rank] -= 1;
           refpb_count[rank]++;
         end else begin
           round_banks[rank] = '0;
           round_owed[rank] = 1'b0;
-          debt[rank] -= NUM_BANKS;
           refab_count[rank]++;
         end
-        if (debt[rank] < -int'(cfg.pullin_limit) - 1) begin
-          fail($sformatf("rank %0d pulled in to %0d, limit %0d", rank, debt[rank], cfg.pullin_limit));
-        end
+        debt[rank] -= refresh_pay();
       end
       CMD_MRR: begin
         if (cmd.mr_addr != 6'd4) fail($sformatf("MRR of MR%0d", cmd.mr_addr));
@@ -251,12 +282,19 @@ module tb_refresh
     endcase
   endtask
 
+  // The scheduler cannot decide a command for a rank in self-refresh
+  function automatic bit target_asleep(maint_req_t r);
+    int rank;
+    rank = lowest_rank(r.cs);
+    return rank >= 0 && rank < NUM_RANKS && rank_sr[rank];
+  endfunction
+
   // The scheduler ranks postponable and background requests below queued
   // work on their target, so those go out only now and then while it waits
   function automatic bit target_busy(maint_req_t r);
     int rank;
     rank = lowest_rank(r.cs);
-    if (r.prio >= MPRI_DRAIN || rank < 0) return 1'b0;
+    if (rank < 0 || r.prio >= MPRI_DRAIN) return 1'b0;
     if (r.cmd == CMD_REFPB) return bank_queued[rank][r.bank];
     return rank_busy(rank);
   endfunction
@@ -276,7 +314,8 @@ module tb_refresh
   logic ack_lucky;
   int   ack_wait;
 
-  assign ack = req.valid && (ack_ready || req.prio >= MPRI_LIMIT) && (!target_busy(req) || ack_lucky);
+  assign ack = req.valid && !target_asleep(req) && (ack_ready || req.prio >= MPRI_LIMIT)
+               && (!target_busy(req) || ack_lucky);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -284,7 +323,6 @@ module tb_refresh
       ack_lucky <= 1'b0;
       ack_wait = 0;
     end else begin
-      if (ack) take_command(req);
       if (ack || !req.valid) ack_wait = $urandom_range(ack_delay_max, 0);
       else if (ack_wait > 0) ack_wait--;
       ack_ready <= ack_wait == 0 && !ack;
@@ -292,96 +330,206 @@ module tb_refresh
     end
   end
 
-  // MRR readout of the rank's code, and the shift it selects
+  // MRR readout of the rank's code
   always @(posedge clk) begin
     mrr <= '0;
     if (rst_n && mrr_due.size() != 0 && mrr_due[0] <= cycle) begin
       int rank;
-      int new_shift;
-      bit out_of_range;
       rank = mrr_rank.pop_front();
       void'(mrr_due.pop_front());
       mrr.valid <= 1'b1;
       mrr.rank <= RANK_W'(rank);
       mrr.data <= code[rank];
-      new_shift = table_shift(code[rank], out_of_range);
-      $display("cycle %0d: MR4 readout 0x%02h on rank %0d, table shift %0d, debt %0d", cycle,
-               code[rank], rank, new_shift, debt[rank]);
-      if (new_shift == -99) begin
-        miss_events++;
-      end else begin
-        if (out_of_range) range_events++;
-
-        // Keep the owed fraction of a unit, not the elapsed time, across a rate change
-        if (new_shift != shift[rank]) shift_changed[rank] = cycle;
-        if (new_shift > shift[rank]) frac[rank] = frac[rank] >>> (new_shift - shift[rank]);
-        else frac[rank] = frac[rank] <<< (shift[rank] - new_shift);
-        shift[rank] = new_shift;
-      end
     end
   end
 
-  // Model debt, fed by the same ticks
+  // Check the request on o_req against the state of the cycle that built it
+  task automatic check_request();
+    int rank;
+    int level;
+    level = limit_level();
+    rank = lowest_rank(req.cs);
+    if (!built_enable) begin
+      if (req.valid) begin
+        fail($sformatf("%s requested in the cycle after enable was low", req.cmd.name()));
+      end
+      return;
+    end
+    if (req.valid && rank >= 0 && rank < NUM_RANKS && built_sr[rank]) begin
+      fail($sformatf("%s requested for rank %0d in self-refresh", req.cmd.name(), rank));
+    end
+
+    // Polls and calibration escalate no higher than drain class
+    if (req.valid && !is_refresh(req) && req.prio > MPRI_DRAIN) begin
+      fail($sformatf("%s rank %0d at class %s", req.cmd.name(), rank, req.prio.name()));
+    end
+
+    // Class of a refresh, from the debt less any payment just decided
+    if (is_refresh(req) && rank >= 0 && rank < NUM_RANKS) begin
+      if (built_debt[rank] - refresh_pay() < 1 - int'(cfg.pullin_limit)) begin
+        fail($sformatf("%s rank %0d requested at debt %0d, pull-in limit %0d", req.cmd.name(),
+                       rank, built_debt[rank], cfg.pullin_limit));
+      end
+      if ((req.prio == MPRI_LIMIT) != (built_debt[rank] >= level)) begin
+        fail($sformatf("%s rank %0d at class %s with debt %0d, limit level %0d", req.cmd.name(),
+                       rank, req.prio.name(), built_debt[rank], level));
+      end
+      if (!built_round[rank] && built_debt[rank] <= 0
+          && built_debt[rank] - refresh_pay() < 8 - int'(cfg.pullin_limit)) begin
+        fail($sformatf("%s rank %0d at class %s pulled in at debt %0d, pull-in limit %0d",
+                       req.cmd.name(), rank, req.prio.name(), built_debt[rank],
+                       cfg.pullin_limit));
+      end
+      if (req.prio == MPRI_POSTPONED && built_debt[rank] <= 0) begin
+        fail($sformatf("%s rank %0d postponed with debt %0d", req.cmd.name(), rank,
+                       built_debt[rank]));
+      end
+      if (req.prio < MPRI_DRAIN && built_audio) begin
+        fail($sformatf("%s rank %0d at class %s while audio is on its way", req.cmd.name(), rank,
+                       req.prio.name()));
+      end
+    end
+
+    // A rank at the limit level must be asking at limit class
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (cfg.enable && !built_sr[r] && built_debt[r] >= level
+          && built_debt[r] - refresh_pay() >= 1 - int'(cfg.pullin_limit)
+          && !(is_refresh(req) && req.prio == MPRI_LIMIT)) begin
+        fail($sformatf("rank %0d at debt %0d, limit level %0d, but the request is %s %s", r,
+                       built_debt[r], level, req.valid ? req.cmd.name() : "none",
+                       req.valid ? req.prio.name() : ""));
+      end
+    end
+  endtask
+
+  // Model debt, fed by the same ticks, acknowledges and readouts
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
-      counting = 1'b0;
       enable_seen = 1'b0;
+      built_enable = 1'b0;
+      built_audio = 1'b0;
+      audio_cycles = 0;
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        accumulator[r] = 0;
+        debt[r] = 0;
+        built_debt[r] = 0;
+        prior_debt[r] = 0;
+        built_sr[r] = 1'b0;
+      end
     end else begin
+      if (model_on) check_request();
+
+      // Record what builds the next request
+      audio_cycles = audio_pending ? 3 : (audio_cycles > 0 ? audio_cycles - 1 : 0);
+      built_audio = audio_cycles > 0;
+      built_enable = enable;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        built_debt[r] = debt[r];
+        prior_debt[r] = debt[r];
+        built_sr[r] = rank_sr[r];
+        prior_round_owed[r] = round_owed[r];
+      end
+      if (ack && is_refresh(req)) built_debt[lowest_rank(req.cs)] -= refresh_pay();
+
+      // Start on the first enable, whose cycle carries no ticks
       if (enable && !enable_seen) begin
         enable_seen = 1'b1;
-        counting = 1'b1;
         for (int r = 0; r < MAX_RANKS; r++) begin
-          frac[r] = 0;
+          accumulator[r] = 0;
           debt[r] = 0;
         end
       end
-      if (counting) begin
+
+      // Grow at the rate in force, at most one unit per cycle
+      if (enable_seen) begin
         ticks_total += longint'(ref_ticks);
         for (int r = 0; r < NUM_RANKS; r++) begin
           if (rank_sr[r]) continue;
-          frac[r] += longint'(ref_ticks) * TICK_Q;
-          while (frac[r] >= unit_q(r)) begin
-            frac[r] -= unit_q(r);
-            debt[r]++;
+          accumulator[r] += int'(ref_ticks) * tick_step(r);
+          if (accumulator[r] >= int'(cfg.refi_unit)) begin
+            accumulator[r] -= int'(cfg.refi_unit);
+            if (debt[r] < 127) debt[r]++;
           end
-          if (debt[r] < debt_low[r]) debt_low[r] = debt[r];
-          if (debt[r] > debt_high[r]) debt_high[r] = debt[r];
+          if (accumulator[r] > 2 ** 18 - 1) accumulator[r] = 2 ** 18 - 1;
         end
       end
+
+      // Pay what the scheduler decides, and owe a round from each SRX
+      if (ack) take_command(req);
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (srx[r]) begin
+          round_owed[r] = 1'b1;
+          round_banks[r] = '0;
+        end
+        built_round[r] = round_owed[r] && (sr_want[r] || pay_switch);
+      end
+
+      // Apply a readout's shift from the next cycle on
+      if (mrr.valid) begin
+        int new_shift;
+        int rank;
+        bit out_of_range;
+        rank = int'(mrr.rank);
+        new_shift = table_shift(mrr.data, out_of_range);
+        $display("cycle %0d: MR4 readout 0x%02h on rank %0d, table shift %0d, debt %0d", cycle,
+                 mrr.data, rank, new_shift, debt[rank]);
+        if (new_shift == -99) begin
+          miss_expected++;
+        end else begin
+          if (out_of_range) range_expected++;
+          shift[rank] = new_shift;
+        end
+      end
+
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (debt[r] < debt_low[r]) debt_low[r] = debt[r];
+        if (debt[r] > debt_high[r]) debt_high[r] = debt[r];
+      end
+      if (err_miss.valid) miss_seen++;
+      if (err_range.valid) range_seen++;
+      if (quiet_ticks > 0) quiet_ticks--;
     end
   end
 
   // Checks every cycle
   always @(negedge clk) begin
     if (rst_n && model_on) begin
+      bit switch_expected;
+      bit window_expected;
+      switch_expected = 1'b1;
+      window_expected = 1'b1;
       for (int r = 0; r < NUM_RANKS; r++) begin
         int shown;
         shown = int'($signed(status.debt[r]));
-        // The unit may take a few cycles to apply a new rate, which at 4x with
-        // fast ticks is worth a unit or two, so the compare waits for it
-        if ((shown > debt[r] + 1 || shown < debt[r] - 1) && cycle > shift_changed[r] + 16) begin
+        if (shown != debt[r]) begin
           fail($sformatf("rank %0d debt shows %0d, model %0d", r, shown, debt[r]));
         end
-        if (debt[r] > int'(cfg.postpone_limit) + 1 && enable && cycle > enabled_cycle + 400) begin
+        if (debt[r] < -int'(cfg.pullin_limit)) begin
+          fail($sformatf("rank %0d debt %0d under the pull-in limit %0d", r, debt[r],
+                         cfg.pullin_limit));
+        end
+        if (debt[r] > int'(cfg.postpone_limit) && enable && cycle > enabled_cycle + 400) begin
           fail($sformatf("rank %0d debt %0d over the postponement limit %0d", r, debt[r],
                          cfg.postpone_limit));
         end
         if (round_owed[r] && round_done[r] && cycle > srx_cycle + 3) begin
           fail($sformatf("rank %0d reports its round done after SRX, banks %b", r, round_banks[r]));
         end
-      end
-      if (!enable && req.valid && cycle > disabled_cycle + 3) fail("request while disabled");
-      if (switch_ready && pay_switch) begin
-        for (int r = 0; r < NUM_RANKS; r++) begin
-          if (debt[r] > int'(cfg.switch_threshold) + 1) begin
-            fail($sformatf("switch ready with rank %0d debt %0d over %0d", r, debt[r],
-                           cfg.switch_threshold));
-          end
+        if (!built_sr[r]
+            && (prior_debt[r] > int'(cfg.switch_threshold) || prior_round_owed[r])) begin
+          switch_expected = 1'b0;
         end
+        if (!built_sr[r] && prior_debt[r] > int'(cfg.window_threshold)) window_expected = 1'b0;
       end
-      if (err_miss.valid && miss_events == 0) fail("temperature miss with no miss expected");
-      if (err_range.valid && range_events == 0) fail("temperature range error with none expected");
+
+      // Readiness is registered from the debt of the cycle before
+      if (switch_ready != switch_expected) begin
+        fail($sformatf("switch ready %0b, model %0b", switch_ready, switch_expected));
+      end
+      if (window_ready != window_expected) begin
+        fail($sformatf("window ready %0b, model %0b", window_ready, window_expected));
+      end
     end
   end
 
@@ -467,6 +615,7 @@ module tb_refresh
     zq_open = -1;
     mrr_rank.delete();
     mrr_due.delete();
+    quiet_ticks = 8;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
     enable <= 1'b1;
@@ -497,25 +646,29 @@ module tb_refresh
     report("postpone");
     check_poll_gaps("postpone");
     for (int r = 0; r < NUM_RANKS; r++) begin
-      if (debt_high[r] < int'(cfg.postpone_limit) - limit_margin) begin
-        fail($sformatf("rank %0d debt reached only %0d of limit %0d", r, debt_high[r],
-                       cfg.postpone_limit));
+      if (debt_high[r] < limit_level()) begin
+        fail($sformatf("rank %0d debt reached only %0d of limit level %0d", r, debt_high[r],
+                       limit_level()));
       end
     end
   endtask
 
   // Nothing queued: refresh is pulled in to the limit
   task automatic phase_pullin();
+    int reach;
     $display("phase pull-in: nothing queued");
     clear_stats();
     set_queued('0);
     run_cycles(40000);
     report("pull-in");
     check_poll_gaps("pull-in");
+    // Plain pull-in stops eight units inside the limit, the spare unit included
+    reach = (refresh_pay() == 1 ? 8 : 15) - int'(cfg.pullin_limit);
+    if (reach > 0) reach = 0;
     for (int r = 0; r < NUM_RANKS; r++) begin
-      if (debt_low[r] > -int'(cfg.pullin_limit) + 1) begin
-        fail($sformatf("rank %0d pulled in only to %0d of limit %0d", r, debt_low[r],
-                       cfg.pullin_limit));
+      if (debt_low[r] > reach) begin
+        fail($sformatf("rank %0d pulled in only to %0d, expected %0d with limit %0d", r, debt_low[r],
+                       reach, cfg.pullin_limit));
       end
     end
   endtask
@@ -537,7 +690,7 @@ module tb_refresh
         if (mrr_count[r] == 0) fail($sformatf("rank %0d not polled", r));
       end
     end
-    if (range_events == 0 || miss_events == 0) fail("range or miss case not reached");
+    if (range_expected == 0 || miss_expected == 0) fail("range or miss case not reached");
   endtask
 
   // Self-refresh holds the debt, and SRX owes a full round
@@ -547,7 +700,6 @@ module tb_refresh
     clear_stats();
     set_queued('0);
     rank_sr[0] <= 1'b1;
-    sr_cycle = cycle;
     repeat (20) @(posedge clk);
     held = debt[0];
     run_cycles(6000);
@@ -555,8 +707,6 @@ module tb_refresh
     rank_sr[0] <= 1'b0;
     srx[0] <= 1'b1;
     srx_cycle = cycle;
-    round_owed[0] = 1'b1;
-    round_banks[0] = '0;
     @(posedge clk);
     srx[0] <= 1'b0;
     sr_want[0] <= 1'b1;
@@ -573,7 +723,6 @@ module tb_refresh
     $display("phase disabled");
     start = debt[0];
     enable <= 1'b0;
-    disabled_cycle = cycle;
     run_cycles(1500);
     if (debt[0] <= start) fail("debt did not grow while disabled");
     enable <= 1'b1;
@@ -603,6 +752,44 @@ module tb_refresh
     run_cycles(2000);
   endtask
 
+  // A stretched clock cycle in a switch carries 15 ticks at 4x, which come
+  // out one unit per cycle
+  task automatic phase_stretch();
+    int start_debt;
+    int tick_saved;
+    $display("phase stretch: 15 ticks in one cycle at 4x while disabled");
+    for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h05;
+    set_queued('0);
+    run_cycles(6000);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (shift[r] != 2) fail($sformatf("rank %0d shift %0d before the stretch", r, shift[r]));
+    end
+    // Pay down at the real tick rate with prompt acknowledges
+    tick_saved = tick_max;
+    tick_max = 1;
+    ack_delay_max = 0;
+    pay_switch <= 1'b1;
+    for (int i = 0; i < 20000 && !switch_ready; i++) @(posedge clk);
+    if (!switch_ready) fail("switch never ready before the stretch");
+    enable <= 1'b0;
+    pay_switch <= 1'b0;
+    run_cycles(4);
+    start_debt = debt[0];
+    stretch_ticks = 15;
+    run_cycles(40);
+    $display("stretch: rank 0 debt from %0d to %0d", start_debt, debt[0]);
+    if (debt[0] < start_debt + 5 && debt[0] < 127) begin
+      fail($sformatf("debt grew only from %0d to %0d", start_debt, debt[0]));
+    end
+    enable <= 1'b1;
+    enabled_cycle = cycle;
+    tick_max = tick_saved;
+    ack_delay_max = ACK_DELAY_MAX;
+    for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h03;
+    run_cycles(6000);
+    report("stretch");
+  endtask
+
   initial begin
     refresh_cfg_t value;
     string name;
@@ -610,15 +797,14 @@ module tb_refresh
     limits = '{8, 127};
     cycle = 0;
     failures = 0;
+    failures_shown = 30;
+    void'($value$plusargs("failures_shown=%d", failures_shown));
     srx_cycle = 0;
-    disabled_cycle = 0;
-    for (int r = 0; r < MAX_RANKS; r++) shift_changed[r] = 0;
     enabled_cycle = 0;
-    sr_cycle = 0;
     model_on = 1'b0;
     tick_max = 1;
-    limit_margin = 1;
-    void'($value$plusargs("limit_margin=%d", limit_margin));
+    audio_per_mille = 20;
+    void'($value$plusargs("audio_per_mille=%d", audio_per_mille));
     ack_delay_max = ACK_DELAY_MAX;
     rst_n = 1'b0;
     enable = 1'b0;
@@ -630,8 +816,12 @@ module tb_refresh
     sr_want = '0;
     mrr = '0;
     ticks_total = 0;
-    range_events = 0;
-    miss_events = 0;
+    range_expected = 0;
+    miss_expected = 0;
+    range_seen = 0;
+    miss_seen = 0;
+    quiet_ticks = 0;
+    stretch_ticks = 0;
     for (int r = 0; r < MAX_RANKS; r++) code[r] = 8'h03;
     temp_table = rate_table();
     if ($value$plusargs("tick_max=%d", tick_max)) $display("ticks per cycle up to %0d", tick_max);
@@ -655,6 +845,7 @@ module tb_refresh
       phase_self_refresh();
       phase_disabled();
       phase_switch();
+      phase_stretch();
 
       // All-bank mode
       $display("all-bank mode");
@@ -668,7 +859,12 @@ module tb_refresh
       model_on = 1'b0;
     end
 
-    $display("%0d reference ticks in all", ticks_total);
+    $display("%0d reference ticks in all, %0d range and %0d miss events", ticks_total, range_seen,
+             miss_seen);
+    if (range_seen != range_expected || miss_seen != miss_expected) begin
+      fail($sformatf("%0d range and %0d miss events, table gives %0d and %0d", range_seen, miss_seen,
+                     range_expected, miss_expected));
+    end
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
     if (!$value$plusargs("test=%s", name)) name = "refresh";
     $display("PASS %s", name);
