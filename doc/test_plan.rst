@@ -747,8 +747,10 @@ A controller reset brings back the reset timing sets, and point 0 keeps
 them until the first switch into it, so power-up always runs with tMRD at
 its reset value of 18 tCK. Outside power-up, an MRW comes only from a
 switch, and the release and the next request take at least two cycles
-after the last MRW. tMRD at 4 tCK (one cycle) therefore cannot bind, and
-``min_spacing_low`` takes its tMRD hit from the power-up at 18 tCK.
+after the last MRW. tMRD at 4 tCK (one cycle) therefore never binds.
+``min_spacing_low`` still requires a tMRD hit while its own set is in
+force and fails for this reason, and the power-up hit at 18 tCK is counted
+apart.
 
 Every top-level test also checks that no command is on the DFI in a cycle in
 which the clock-generator model holds the clock high, and counts those
