@@ -433,8 +433,9 @@ Switch and initialization
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``bsl_freq`` asks every channel's refresh unit to pay its debt down to the
-switch threshold (``i_pay_switch``, class ``MPRI_DRAIN``) while traffic still
-runs, then holds admission, waits until every queue, write data buffer and
+switch threshold, and to finish the refresh round that each rank owes since
+its last self-refresh exit (``i_pay_switch``, class ``MPRI_DRAIN``), while
+traffic still runs. It then holds admission, waits until every queue, write data buffer and
 in-flight read is empty, holds the queues, precharges every rank and, if the
 target point's table entry says so, puts every rank into self-refresh through
 ``bsl_power``. From then until traffic resumes, refresh and power requests

@@ -43,10 +43,11 @@ Ports
        request is made and a held request is withdrawn.
    * - ``i_pay_switch``, ``i_pay_window``
      - in
-     - pay the debt down before a switch or a PHY window
+     - pay the debt down before a switch or a PHY window, and for a switch
+       also the round owed since the last self-refresh exit
    * - ``o_switch_ready``, ``o_window_ready``
      - out
-     - every rank is at or below the switch or window threshold (registered)
+     - every rank is ready for the switch or the window (registered, below)
    * - ``i_bank_queued[r][b]``
      - in
      - the queue holds work for the bank
@@ -122,8 +123,9 @@ comes out one unit per cycle in the cycles that follow. A change of
 multiplier applies from the next tick on and keeps the remainder, which is
 the fraction of a unit that has already elapsed.
 
-The default ``refi_unit`` of 192 gives one unit every 12 ticks (0.488 us,
-tREFI of 3.904 us over eight), and three ticks per unit at 4x. The smallest
+The default ``refi_unit`` of 191 gives one unit every 11.94 ticks
+(0.486 us, a tREFI of 3.886 us over eight, just under the nominal 3.904 us),
+and about three ticks per unit at 4x. The smallest
 legal value is 64, at which a unit costs exactly one tick at 4x, so the debt
 never grows faster than one unit per tick. That is the limit of the
 arithmetic. Whether the device keeps up at such a rate depends on tREFI
@@ -151,8 +153,20 @@ The refresh request of a rank is made when paying it keeps the debt one unit
 inside the pull-in limit (``debt - pay >= 1 - pullin_limit``, with ``pay`` 1
 or 8) and the rank is not in self-refresh. The spare unit covers the few
 cycles in which a new multiplier is already in force in the device but not
-yet in the unit, between the MRR and its readout. Its class follows the
-first condition that holds:
+yet in the unit, between the MRR and its readout.
+
+A plain pull-in, made while the debt is 0 or below and not for the round
+owed since the last self-refresh exit (below), stops eight units inside the
+limit, the spare unit included: ``debt - pay >= 8 - pullin_limit``. The
+debt holds in self-refresh, and an idle rank would otherwise have pulled in
+to the limit before it entered, so that the round owed after the exit could
+only follow reference time. From the plain pull-in floor seven refreshes of
+the round go back to back, and the eighth (or a REFAB) waits for one more
+unit. With ``pullin_limit`` of 8 or less there is no plain pull-in. The
+same units also absorb the time that the fallback count adds while the
+reference domain is in reset, since it rounds toward more refresh.
+
+The class of the request follows the first condition that holds:
 
 .. list-table::
    :header-rows: 1
@@ -161,7 +175,8 @@ first condition that holds:
      - class
    * - debt at or above the limit level (below)
      - ``MPRI_LIMIT``, above audio
-   * - ``i_pay_switch`` and debt above ``switch_threshold``, or
+   * - ``i_pay_switch`` and debt above ``switch_threshold``,
+       ``i_pay_switch`` and the round after the last exit not done, or
        ``i_pay_window`` and debt above ``window_threshold``
      - ``MPRI_DRAIN``, above best-effort work, below audio
    * - debt above 0, and a cold target (below) or a debt of at least half
@@ -190,15 +205,55 @@ accepted audio request is on its way to the queue, where the scheduler
 cannot yet see its bank. From the cycle in which its entry is in the queue
 the scheduler keeps ``MPRI_POSTPONED`` refresh off the audio bank or rank.
 
-The request and the debt are registered, so a request reaches the scheduler
-one cycle after the state that made it. To keep the debt within the
-postponement limit all the same, the limit level is two units below it:
-``postpone_limit - 2``, or 1 when ``postpone_limit`` is 2 or less. A refresh
-at that level is not postponable any longer, so it may pass audio. The two
-units give the scheduler at least 0.24 us at 4x with the nominal tREFI (two
-times 122 ns) to close the bank and issue. Every class below the limit level
-ranks below audio, and the scheduler does not start ``MPRI_POSTPONED``
-refresh on the audio entry's bank or rank.
+The limit level is ``postpone_limit - 2``, or 1 when ``postpone_limit`` is 2
+or less. Every class below it ranks below audio, and the scheduler does not
+start ``MPRI_POSTPONED`` refresh on the audio entry's bank or rank.
+
+Limit margin
+~~~~~~~~~~~~
+
+A refresh at the limit level is the only refresh that ranks above audio. The
+two units of margin are the time that such a refresh needs to reach the
+device. The device is over the limit when its debt reaches
+``postpone_limit + 1``, so a request raised at the level has three unit
+periods to land. At 4x with the nominal tREFI that is 366 ns (three times
+122 ns), and you must keep ``refi_unit`` at the highest multiplier in use
+large enough for the path below. The path is longest at 40 MHz, where a cycle
+is 25 ns. With the nominal 8 Gb values it is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles at 40 MHz
+   * - reference crossing, tick count and debt register, after the tick
+     - up to 5
+   * - request register
+     - 1
+   * - closing a bank that has just taken a BL32 write (``wr`` plus 8 tCK,
+       then ``rppb``), with ``pbr2pbr`` from the rank's last refresh
+       running alongside
+     - up to 4
+   * - decision to DFI registers
+     - 2
+   * - refresh of the other rank, when both ranks reach the level in the
+       same cycle (large build)
+     - up to 5
+
+One rank takes up to 12 cycles (300 ns). One unit of margin would leave
+244 ns at 4x, which is not enough, so the margin stays at two units in both
+builds. Two ranks that reach the level in the same cycle take up to 17 cycles
+(425 ns), which is within the device model's grace of two reference ticks for
+the counting delay but not within the three periods alone (see
+Limitations).
+
+For the audio rule this means that a refresh at the limit level counts as
+one that cannot be postponed, although its debt is still up to two units
+below ``postpone_limit``. Postponing it for an audio entry could put the
+device over the limit before it lands. An audio entry can therefore wait
+for one such refresh on its bank (``rfcpb``) or rank (``rfcab``). The audio
+latency budget of the specification counts one on the bank, for per-bank
+refresh.
 
 In per-bank mode (``per_bank`` set) a REFPB pays one unit. In all-bank mode
 a REFAB pays eight, so a REFAB is only requested while the debt is at least
@@ -227,10 +282,17 @@ Self-refresh round
 A self-refresh exit (``i_srx[r]``) drops ``o_round_done[r]`` and starts a
 new round. ``o_round_done[r]`` rises again when that round completes (eight
 REFPBs, one per bank) or when one REFAB issues on the rank. The power unit
-does not enter self-refresh while it is low. While ``i_sr_want[r]`` is set
-and the round is not done, the rank requests refresh at ``MPRI_BACKGROUND``
-or the class its debt gives, still within the pull-in limit. With the
-default limits a full round fits (32 units of pull-in against 8).
+does not enter self-refresh while it is low.
+
+While ``i_sr_want[r]`` or ``i_pay_switch`` is set and the round is not done,
+the rank requests the rest of the round back to back, down to one unit
+inside the pull-in limit rather than to the floor of a plain pull-in. For
+``i_sr_want[r]`` alone the class is ``MPRI_BACKGROUND`` or the class its
+debt gives. For ``i_pay_switch`` it is at least ``MPRI_DRAIN``, so the round
+is paid while traffic still runs and the switch's self-refresh entry after
+the drain does not wait for it. Plain pull-in leaves room for most of the
+round (above), so the round waits for reference time only for its last unit,
+or when an earlier round already used that room.
 
 Choice among requests
 ---------------------
@@ -260,19 +322,19 @@ Escalation
 ----------
 
 ZQ, MRR and pull-in refresh are ``MPRI_BACKGROUND`` and can wait forever
-under unbroken traffic or behind other refreshes. An MRR counts the
-reference ticks since its poll fell due, and a ZQ start the ticks since the
-sequence fell due, so that the second rank keeps its interval too. A ZQ
-latch counts from the acknowledge of its start instead, because a latch at
-``MPRI_LIMIT`` closes the rank to every other command while it waits for
-``zqcal``. After ``escalate_wait`` ticks the request is made at
-``MPRI_LIMIT``, which replaces any held request of a lower class. A held
+under unbroken traffic or behind other refreshes. After ``escalate_wait``
+ticks each of them is raised to ``MPRI_DRAIN``, above best-effort work and
+below audio, so that none of them passes audio. An MRR counts the reference
+ticks since its poll fell due, and a ZQ start the ticks since the sequence
+fell due, so that the second rank keeps its interval too. A ZQ latch counts
+from the acknowledge of its start instead, because an escalated latch closes
+the rank to best-effort work while it waits for ``zqcal``. An escalated MRR
+or ZQ step replaces any held request of a lower class. A held
 ``MPRI_BACKGROUND`` refresh (pull-in or the self-refresh round) counts the
-ticks it has been held and is raised in place to ``MPRI_DRAIN`` after
-``escalate_wait``, so that a refresh that could still be postponed never
-passes audio. A postponed refresh does not escalate by time, because its
-debt takes it to the limit level. The default of 2,048 ticks is 83 us,
-against 4 ms for temperature polling and 100 ms for ZQ calibration.
+ticks it has been held and is raised in place. A postponed refresh does not
+escalate by time, because its debt takes it to the limit level. The default
+of 2,048 ticks is 83 us, against 4 ms for temperature polling and 100 ms for
+ZQ calibration.
 
 Temperature polling
 -------------------
@@ -330,11 +392,12 @@ Switch and PHY windows
 ----------------------
 
 ``o_switch_ready`` is set when the debt of every rank is at or below
-``switch_threshold``, and ``o_window_ready`` likewise for
-``window_threshold``. A rank in self-refresh counts as ready, because its
-debt does not grow there. Both are registered, one cycle after the debt.
-While ``i_pay_switch`` or ``i_pay_window`` is set, a rank above its
-threshold requests at ``MPRI_DRAIN``.
+``switch_threshold`` and every rank has completed the round owed since its
+last self-refresh exit. ``o_window_ready`` is set when the debt of every
+rank is at or below ``window_threshold``. A rank in self-refresh counts as
+ready for both, because its debt does not grow there. Both are registered,
+one cycle after the debt. While ``i_pay_switch`` or ``i_pay_window`` is set,
+a rank that is not ready requests at ``MPRI_DRAIN``.
 
 Settings
 --------
@@ -413,11 +476,12 @@ Verification
 
 A verifier's model of the unit needs these rules, each given once above: the
 accumulator (``16 * 2 ** shift`` per tick against ``refi_unit``, one unit
-per cycle at most), the limit level of ``postpone_limit - 2`` and the spare
-unit of pull-in, the class table with its warm banks and idle time, the
-hold-back while audio is on its way, the round and bank choice, the tie
-order among sources, the next request after an acknowledge, and the
-escalation targets. Reference time is the ``i_ref_ticks`` sum. The device
+per cycle at most), the limit level of ``postpone_limit - 2``, the spare
+unit of pull-in and the floor of plain pull-in, the class
+table with its warm banks and idle time, the hold-back while audio is on its
+way, the round and bank choice, the round paid for ``i_sr_want`` and
+``i_pay_switch``, the tie order among sources, the next request after an
+acknowledge, and the escalation to ``MPRI_DRAIN``. Reference time is the ``i_ref_ticks`` sum. The device
 model's refresh accounting checks the same limits in real time and lets a
 readout's new multiplier start at the MRR command, where the unit starts it
 a read latency and one cycle later.
@@ -439,11 +503,16 @@ Limitations
 * The scheduler keeps only ``MPRI_POSTPONED`` refresh off the bank or rank
   of a pending audio entry. A drain refresh, or an escalated pull-in, to a
   closed bank can therefore start on the audio entry's bank in a cycle in
-  which the audio command is not yet legal.
+  which the audio command is not yet legal, and an escalated MRR or ZQ step
+  can start on its closed rank in the same way.
 * A held ``MPRI_POSTPONED`` REFPB keeps its bank if work for that bank is
   queued after the request was made. It then waits for the bank to drain or
   for the debt to reach the limit level, and holds back the other refresh,
   MRR and ZQ requests of the channel at its class or below meanwhile.
+* Two ranks that reach the limit level in the same cycle at 40 MHz and 4x
+  can take longer than the three unit periods of the margin (see Limit
+  margin). The device model's grace of two reference ticks covers the
+  excess at the nominal tREFI.
 * The first readout of a rank after its MRR is acknowledged is taken as the
   temperature. An MRR of the same rank issued just before it by another
   unit would be taken in its place.

@@ -113,6 +113,7 @@ module bsl_sched
     .i_new_valid           (i_new_valid),
     .i_new_rank            (i_new_entry.rank),
     .i_new_bank            (i_new_entry.bank),
+    .i_new_audio           (i_new_entry.audio),
     .i_open                (open),
     .i_hit                 (hit),
     .i_half_done           (half_done),

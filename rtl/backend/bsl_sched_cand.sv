@@ -14,6 +14,7 @@ module bsl_sched_cand
   input  logic                                           i_new_valid,
   input  logic        [RANK_W-1:0]                       i_new_rank,
   input  logic        [BANK_W-1:0]                       i_new_bank,
+  input  logic                                           i_new_audio,
 
   // Scheduler state
   input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     i_open,
@@ -97,6 +98,9 @@ module bsl_sched_cand
     end
     if (i_new_valid) begin
       o_bank_busy[rank_of(i_new_rank)][i_new_bank] = 1'b1;
+    end
+    if (i_new_valid && i_new_audio) begin
+      audio_bank[rank_of(i_new_rank)][i_new_bank] = 1'b1;
     end
     for (int r = 0; r < MAX_RANKS; r++) begin
       rank_busy[r] = |o_bank_busy[r];

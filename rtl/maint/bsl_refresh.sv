@@ -227,7 +227,7 @@ module bsl_refresh
       source[MAX_RANKS+r].cmd = CMD_MRR;
       source[MAX_RANKS+r].cs = MAX_RANKS'(1) << r;
       source[MAX_RANKS+r].mr_addr = MR_TEMPERATURE;
-      source[MAX_RANKS+r].prio = (mrr_age_r[r] >= i_cfg.escalate_wait) ? MPRI_LIMIT
+      source[MAX_RANKS+r].prio = (mrr_age_r[r] >= i_cfg.escalate_wait) ? MPRI_DRAIN
                                                                         : MPRI_BACKGROUND;
     end
     source[ZQ_SOURCE] = '0;
@@ -235,10 +235,10 @@ module bsl_refresh
     source[ZQ_SOURCE].cmd = zq_latch_r ? CMD_ZQLATCH : CMD_ZQSTART;
     source[ZQ_SOURCE].cs = MAX_RANKS'(1) << zq_rank_r;
     if (zq_latch_r) begin
-      source[ZQ_SOURCE].prio = (zq_step_age_r >= i_cfg.escalate_wait) ? MPRI_LIMIT
+      source[ZQ_SOURCE].prio = (zq_step_age_r >= i_cfg.escalate_wait) ? MPRI_DRAIN
                                                                        : MPRI_BACKGROUND;
     end else begin
-      source[ZQ_SOURCE].prio = (zq_age_r >= i_cfg.escalate_wait) ? MPRI_LIMIT : MPRI_BACKGROUND;
+      source[ZQ_SOURCE].prio = (zq_age_r >= i_cfg.escalate_wait) ? MPRI_DRAIN : MPRI_BACKGROUND;
     end
     for (int s = MAX_RANKS; s < NUM_SOURCES; s++) begin
       source_next[s] = source[s];
@@ -270,7 +270,7 @@ module bsl_refresh
   // Count how long temperature polls and the ZQ sequence have been due. A ZQ
   // start counts from the start of the sequence, so that the second rank
   // keeps its interval. A latch counts from its own start, so that it does
-  // not block the rank at LIMIT while the calibration is still running.
+  // not close the rank to best-effort work while the calibration still runs.
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
       mrr_age_nxt[r] = (temp_due[r] && !temp_taken[r]) ? age_add(mrr_age_r[r], i_ref_ticks) : '0;

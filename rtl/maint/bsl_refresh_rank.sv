@@ -53,6 +53,7 @@ module bsl_refresh_rank
   localparam int WIDE_W = DEBT_W + 2;
   localparam int LIMIT_LEAD = 2;
   localparam int PULLIN_LEAD = 1;
+  localparam int ROUND_RESERVE = NUM_BANKS - PULLIN_LEAD;
   localparam int IDLE_W = 4;
   localparam logic [IDLE_W-1:0] PULLIN_IDLE_TICKS = IDLE_W'(8);
   localparam logic [IDLE_W-1:0] WARM_TICKS = IDLE_W'(8);
@@ -109,6 +110,7 @@ module bsl_refresh_rank
   logic        [1:0]                view_at_limit;
   logic        [1:0]                view_drain;
   logic        [1:0]                view_round_want;
+  logic        [1:0]                view_round_due;
   maint_req_t  [1:0]                view_cand;
 
   // Scale the elapsed ticks by the multiplier in force
@@ -250,13 +252,20 @@ module bsl_refresh_rank
       logic [NUM_BANKS-1:0] avail_idle;
       logic [NUM_BANKS-1:0] choose_from;
       logic [BANK_W-1:0]    pick;
-      allowed = (view_debt[v] + pullin) >= pay;
-      view_at_limit[v] = view_debt[v] >= limit_level;
-      view_drain[v] = (i_pay_switch && (view_debt[v] > switch_level))
-          || (i_pay_window && (view_debt[v] > window_level));
       owed = view_debt[v] > 0;
       warm_ok = view_debt[v] >= warm_level;
-      view_round_want[v] = i_sr_want && !view_round_done[v];
+      view_round_want[v] = (i_sr_want || i_pay_switch) && !view_round_done[v];
+      view_round_due[v] = i_pay_switch && !view_round_done[v];
+      view_at_limit[v] = view_debt[v] >= limit_level;
+      view_drain[v] = (i_pay_switch && ((view_debt[v] > switch_level) || view_round_due[v]))
+          || (i_pay_window && (view_debt[v] > window_level));
+
+      // Stop plain pull-in a round of units, the spare one included, inside the limit
+      if (owed || view_round_want[v]) begin
+        allowed = (view_debt[v] + pullin) >= pay;
+      end else begin
+        allowed = (view_debt[v] + pullin) >= (pay + WIDE_W'(ROUND_RESERVE));
+      end
 
       avail = ~view_round[v];
       avail_cold = avail & ~warm;
@@ -380,7 +389,7 @@ module bsl_refresh_rank
   assign o_round_done = round_done_r;
   assign o_temp_due = temp_due_r;
   assign o_wake = i_cfg.enable && !i_in_sr && (wake_r || view_drain[0] || view_round_want[0]);
-  assign o_switch_ok = !i_cfg.enable || i_in_sr || (debt_wide <= switch_level);
+  assign o_switch_ok = !i_cfg.enable || i_in_sr || ((debt_wide <= switch_level) && round_done_r);
   assign o_window_ok = !i_cfg.enable || i_in_sr || (debt_wide <= window_level);
 
   // Assertions
