@@ -180,12 +180,13 @@ A controller-domain reset clears every queue, buffer and state machine and
 drops every AXI ready and ``o_apb_pready`` for as long as it lasts. The
 responses of transactions that were outstanding when it started are lost, so
 reset the masters with the controller or make them discard what they have
-outstanding. Data already written to the DRAM stays. A write whose B has
-been returned can still wait in a queue, and is then lost as well. The first
+outstanding. The reset also drives ``o_dram_reset_n`` low, and power-up
+runs again once firmware starts initialization, so the DRAM's contents are
+lost. The first
 cycle after the reset is the one that starts at the first rising edge of
 ``i_clk`` that samples ``i_rst_n`` high. Every port holds its AW and AR
 ready high in that cycle, so an address offered in it is accepted at its
-end.
+end, and its burst waits in the port until initialization completes.
 
 A reset of the reference domain alone leaves traffic running. The controller
 counts reference time from its own clock while the reference is invalid,

@@ -84,61 +84,73 @@ listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-Measured at 320 MHz with the default timing set. Refresh and power-up
-sequencing are not built, so every figure was taken without refresh.
+Measured at 320 MHz with the reset-default timing set, refresh on (per-bank,
+the default), after power-up through the registers, with the device models
+checking every constraint, the power-up sequence and refresh accounting in
+real time.
 
 | figure | target | small build | large build | make target |
 |---|---|---|---|---|
-| data-bus utilization, 64-byte sequential reads, one port | at least 85% | 100.0% | 99.9% | `make test` (`top_util_seq_*`) |
-| data-bus utilization, random 2:1 read/write mix, three ports | at least 55% | not applicable | 70.8% | `make test` (`top_util_mix_large`) |
-| worst audio read latency, other ports saturating | at most 150 cycles | 53 cycles | 66 cycles | `make test` (`top_r6_audio_latency_*`) |
+| data-bus utilization, 64-byte sequential reads, one port | at least 85% | 98.0% | 99.9% | `make test` (`top_util_seq_*`, `top_maint_util_seq_*`) |
+| data-bus utilization, random 2:1 read/write mix, three ports | at least 55% | not applicable | 62.2% to 65.0% | `make test` (`top_util_mix_large`, `top_maint_util_mix_large`) |
+| worst audio read latency, other ports saturating | at most 150 cycles | 84 cycles | 73 cycles | `make test` (`top_r6_audio_latency_*`, `top_maint_audio_latency_*`) |
+| worst audio read latency with PHY update windows | at most 150 cycles | 90 cycles | 88 cycles | `make test` (`top_maint_update_windows_*`) |
+| switch blackout, worst of every pair of points, precharged idle or self-refresh, 100 random switches | at most 4 us | 3.6 us | 3.5 us | `make test` (`top_sw_blackout_*`, `top_sw_underrun_*`) |
+| audio DMA FIFO underruns over 100 random switches | none | none | none | `make test` (`top_sw_underrun_*`) |
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
-| deliberate test bugs caught | every one, at most two waived | 27 of 30 caught, 1 proved equivalent, 2 waived as equivalent | | `make mutants` |
-| full-size synthesis at the slow corner, 320 MHz | no negative slack | not run | met with 1 ps to spare by the synthesis estimate of the layout | `make synth` |
+| deliberate test bugs caught | every one, at most two waived | see `make mutants` | | `make mutants` |
+| full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 12 ps to spare, 120,399 cells | met with 20 ps to spare, 309,685 cells | `make synth` |
+
+Synthesis figures are the synthesis estimate of the layout (wires, clock
+tree and port buffers). The latest path of the large build runs from a queue
+entry register to the timing unit's registered legality bits, and that of
+the small build from the refresh unit's request register to the same bits.
+Neither build has been placed and routed.
 
 ## Known issues
 
 Each line is a known failure, a missed check or a feature not yet built,
 with its reason.
 
-- Refresh, temperature polling and ZQ calibration are not built, so every
-  test runs without refresh and the device model's refresh accounting is off.
-- Power-down and self-refresh are not built.
-- The operating-point switch is not built. The controller stays at the boot
-  point, and the clock-generator and PHY frequency handshakes stay idle.
-- Power-up sequencing and training are not built. `o_dram_reset_n` stays
-  high, the DRAM must be initialized when the controller reset ends, and a
-  controller reset in mid-traffic leaves banks open (the testbench closes
-  them, as power-up sequencing will).
-- PHY update, controller update and PHY master windows are not built, so
-  their requests are never acknowledged.
-- A commit of the timing set in force takes effect at once, because the
-  switch that should apply it does not exist yet. `top_timing_commit_small`
-  and `top_timing_commit_large` check the specified behaviour (effect at the
-  next switch) and fail.
-- The registers of refresh, power states, the switch, the PHY, the MRW and
-  temperature tables and the per-port counters are not built. Their address
-  ranges answer PSLVERR.
-- The coverage, formal and layout targets are not built yet. CI runs lint,
-  elaboration, the tests and the test bugs.
-- The timing margin at 320 MHz is 1 ps by the synthesis estimate, and the
-  design has not been placed and routed. The latest path runs from the
-  arbiter's admission register through the queue decode and the scheduler's
-  same-cycle hit bypass.
-- An unbroken stream of forwarded best-effort reads holds best-effort reads
-  from the DRAM for as long as it lasts, because each forward keeps return
-  cycles free. Audio reads are not held this way.
-- An audio read that needs more than 64 read-buffer slots on one channel (a
-  FIXED burst over 64 beats, or an unaligned INCR burst that touches all 64
-  blocks of its 4 KB page) waits for an empty read buffer, and its last
-  pieces can then wait for the audio master's RREADY.
-- The scheduler promotes aged best-effort entries, but not entries of ports
-  that the arbiter found urgent, because queue entries carry no urgency.
-- Maintenance commands below best-effort priority (ZQ, MRR, power-state
-  entry) can wait a long time under unbroken traffic. Refresh escalates to
-  its limit priority instead.
-- Per-bank refreshes of different banks of one rank are held `rfcpb` apart,
-  which is stricter than the device needs.
+- The coverage, formal and layout targets are not part of CI. Line and
+  branch coverage has not reached its target, no proof covers bank-state
+  consistency or the stretched clock yet, and the design has not been
+  placed and routed.
+- The timing margin at 320 MHz is 12 ps (small build) and 20 ps (large
+  build) by the synthesis estimate, before placement.
+- tMRD at its smallest value (4 tCK) is never hit exactly, because the
+  switch releases traffic at least two cycles after its last MRW and only
+  the switch sends MRW outside power-up, where the reset set is in force.
+  `top_maint_min_spacing_low_small` and `_large` fail for this reason.
+- Firmware cannot send its own MRW or MRR to the DRAM. Mode registers are
+  written only from the initialization and per-point tables.
+- A refresh takes the class that ranks above audio two units before the
+  postponement limit, so that it issues before the limit at every operating
+  point. Audio can therefore wait behind a refresh that had two units of
+  postponement left.
+- A refresh paid for a switch or a PHY window, a pull-in escalated past its
+  wait, or an escalated MRR or ZQ step can start on the bank or rank of a
+  pending audio entry.
+- With refresh turned off in its settings, the refresh round that a rank
+  owes after a self-refresh exit never completes, so a later self-refresh
+  entry, and a switch through self-refresh, wait forever.
+- The two-unit margin of the limit class holds for one rank at the slowest
+  point. When both ranks of a channel reach it in the same cycle at 40 MHz
+  and 4x, the second refresh can land up to 60 ns after its limit by
+  estimate.
+- When initialization fails, requests that the ports accepted before the
+  failure wait until the next controller reset.
+- A PHY that never drops its update or master request holds its channel.
+  Only the window error is raised.
+- An update window requested during a switch waits until the switch ends.
+- A channel with queued writes drains for 24 cycles before a PHY window is
+  granted, because no channel status shows write data in flight.
+- The power units treat a channel with any read or write data in flight as
+  busy, so traffic on one rank keeps the other out of power-down.
+- A read of either half of a write sent as two BL16 commands waits for the
+  second half's data too, a cycle or two longer than needed.
+- MRR reads are not part of the turn-taking between forwarded and DRAM
+  reads.
 - Audio priority passes along a dependency chain one link per cycle.
 - The ordering model's four-entry pipeline run is bounded at 9 cycles,
   because the full run takes over five minutes, and the pipeline model
@@ -149,6 +161,5 @@ with its reason.
 - The scheduler testbench checks the first-legal-phase rule across cycles
   for ACT, audio column commands and best-effort reads in runs without
   writes, not for every command.
-- The tests run in the simulator in CI. They also build and run in the
-  coverage simulator, where coverage will be measured, but CI does not run
-  them there yet.
+- The tests run in the simulator in CI. The coverage simulator reads the
+  testbenches, but CI does not run them there.
