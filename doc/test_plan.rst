@@ -884,15 +884,15 @@ the same expression.
        and its open row, REFAB, SRE, PDE, MRW and MRR with every bank of the
        rank closed)
      - ``bsl_sched`` with ``bsl_cmd_queue``, one rank, two banks and two rows
-       in use, free timing legality and maintenance requests
-     - see below
-     - see below
+       in use, free timing legality, queue hold and maintenance requests
+     - unbounded
+     - pass
    * - the scheduler's open flags and rows, the per-entry row match and
        hit flags, and the reported closed ranks equal the device's bank
-       state
+       state, and the queue's age order and dependencies stay consistent
      - the same
-     - see below
-     - see below
+     - unbounded
+     - pass
    * - no command reaches the DFI in the cycle after the clock request or
        its acknowledge, and no command is decided while the timing counters
        are frozen or the clock handshake runs
@@ -919,6 +919,10 @@ The ones that carry most weight are these:
   self-refresh exit of the switch and the wake that a switch MRW names,
   initialization sends commands only before the pause, and a PHY window
   opens inside a switch only around the quiet step.
+
+The bank-state proof needs the scheduler's own bank registers and entry
+flags among its assertions, because the command check alone is not
+inductive. It takes about ten minutes, and the other proofs take seconds.
 
 Two cover points of the stretch proof show that a clock handshake is
 reached after a power exit decided in the last allowed paused cycle. A

@@ -438,11 +438,10 @@ in ``timing_faw_swap``, all four tCCD burst pairs in the random tests).
 Every test passes in the simulator and in the coverage simulator. Over the seven
 random two-rank tests, the coverage simulator counts every line of the unit's RTL as covered.
 
-A bounded proof of depth 30 (``dv/unit/timing/formal``, run from the
-repository root with ``sby -f dv/unit/timing/formal/bsl_timing_counter.sby``)
-checks one burst-dependent counter with a 3-bit field against the load
-formula written out directly, over every load, freeze, swap and shift that
-the input rules allow. It passes.
+An unbounded proof (``make formal``) checks one counter with a 3-bit field,
+with and without the burst length, against the load formula written out
+directly, over every load, freeze, swap and shift that the input rules
+allow. It passes.
 
 Synthesis of the unit alone (two ranks) at the slow corner, with ``i_issue``
 arriving 1.5 ns into the 3.125 ns cycle, gives about 45,800 cells and 2,744

@@ -2,7 +2,9 @@
 
 module bsl_timing_counter_formal
   import bsl_pkg::*;
-(
+#(
+  parameter bit BURST = 1'b1
+) (
   input logic                    clk,
   input logic                    rst_n,
   input logic [2:0]              time_value,
@@ -15,7 +17,7 @@ module bsl_timing_counter_formal
 );
 
   localparam int FIELD_W = 3;
-  localparam int COUNT_W = FIELD_W + RESCALE_BITS + 1;
+  localparam int COUNT_W = FIELD_W + RESCALE_BITS + (BURST ? 1 : 0);
   localparam int REF_W = 16;
 
   logic        [1:0][COUNT_W-1:0] value;
@@ -27,10 +29,11 @@ module bsl_timing_counter_formal
   logic        [REF_W-1:0]        expected_nxt;
   logic        [REF_W-1:0]        load_end;
   logic                           started = 1'b0;
+  phase_mask_t                    expected_legal;
 
   bsl_timing_load #(
     .FIELD_W(FIELD_W),
-    .BURST  (1'b1)
+    .BURST  (BURST)
   ) u_load (
     .i_time (time_value),
     .i_phase(phase),
@@ -41,7 +44,7 @@ module bsl_timing_counter_formal
 
   bsl_timing_counter #(
     .FIELD_W(FIELD_W),
-    .BURST  (1'b1)
+    .BURST  (BURST)
   ) u_counter (
     .i_clk       (clk),
     .i_rst_n     (rst_n),
@@ -71,7 +74,7 @@ module bsl_timing_counter_formal
     endcase
     expected_nxt = swap ? expected_scaled : expected_base;
     for (int s = 0; s < 2; s++) begin
-      load_end = REF_W'(time_value) + REF_W'(phase[s]) + (bl32[s] ? REF_W'(8) : '0) - REF_W'(4);
+      load_end = REF_W'(time_value) + REF_W'(phase[s]) + ((BURST && bl32[s]) ? REF_W'(8) : '0) - REF_W'(4);
       if (!swap && load[s] && load_end > expected_nxt) expected_nxt = load_end;
     end
   end
@@ -85,19 +88,34 @@ module bsl_timing_counter_formal
     end
   end
 
-  // Keep to the unit's input rules and compare every phase
-  always_comb begin
+  // Keep to the unit's input rules
+  always_ff @(posedge clk) begin
     if (!started) assume (!rst_n);
-    assume (time_value >= 3'(T_MIN));
-    assume (!((freeze || swap) && load != '0));
-    assume (!(load[0] && load[1]));
-    assume (shift != -3'sd4);
-    assume (!swap || expected_scaled < (1 << COUNT_W));
     if (rst_n) begin
-      for (int q = 0; q < NUM_PHASES; q++) begin
-        assert (legal_nxt[q] == (expected_nxt <= REF_W'(q)));
-      end
+      assume (time_value >= 3'(T_MIN));
+      assume (!((freeze || swap) && load != '0));
+      assume (!(load[0] && load[1]));
+      assume (shift != -3'sd4);
+      assume (!swap || expected_scaled < (1 << COUNT_W));
     end
   end
+
+  // Compare every phase
+  always_comb begin
+    for (int q = 0; q < NUM_PHASES; q++) begin
+      expected_legal[q] = (expected_nxt <= REF_W'(q));
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      assert (legal_nxt == expected_legal);
+    end
+  end
+`else
+  f_counter_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) legal_nxt == expected_legal);
+`endif
 
 endmodule
