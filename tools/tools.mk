@@ -4,6 +4,7 @@ SIM        ?= poppy sim --timescale 1ns/1ps
 VERILATOR  ?= verilator
 SLANG      ?= slang
 GATESYN    ?= gatesyn
+SBY        ?= sby
 
 # Lint: every warning is an error, and each waiver in lint_waivers.vlt
 # carries its reason
@@ -18,3 +19,10 @@ RUN_TESTS = SIM="$(SIM)" tools/run_tests.sh
 
 # Full-size synthesis at the slow corner
 SYNTH = SYNTH_THREADS=$(shell nproc) $(GATESYN) tools/synth.tcl
+
+# Coverage: every test list rebuilt in the coverage simulator with line and
+# branch coverage, merged over the RTL and checked against its target
+COVERAGE = python3 tools/coverage.py --verilator $(VERILATOR) --exclusions dv/coverage_exclusions.txt
+
+# Formal proofs: every proof under dv/formal, one line per task
+FORMAL = SBY="$(SBY)" SIM="$(SIM)" tools/formal.sh

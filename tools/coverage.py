@@ -1,0 +1,368 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL in Verilator."""
+
+import argparse
+import collections
+import concurrent.futures
+import glob
+import os
+import re
+import subprocess
+import sys
+import time
+
+TARGET = 90.0
+
+# Compile the top-level testbench optimized. The unit testbenches inline all
+# their stimulus into one function that the compiler takes many minutes to
+# optimize, and their tests run in seconds, so they are compiled without.
+OPTIMIZED = r"^dv/tb/"
+
+# Units by file name, first match wins
+UNITS = [
+    ("axi_port", r"bsl_axi_(?!pkg)"),
+    ("qos_arb", r"bsl_qos_arb"),
+    ("cmd_queue", r"bsl_(cmd_queue|queue_decode)"),
+    ("sched", r"bsl_sched"),
+    ("timing", r"bsl_timing"),
+    ("refresh", r"bsl_refresh"),
+    ("power", r"bsl_power"),
+    ("freq", r"bsl_freq"),
+    ("init", r"bsl_init"),
+    ("datapath", r"bsl_(dp_|datapath)"),
+    ("regs", r"bsl_regs"),
+    ("reftime", r"bsl_reftime"),
+    ("common", r"rtl/(common|pkg)/"),
+    ("top", r"rtl/top/"),
+]
+
+
+def log(message):
+    print(message, flush=True)
+
+
+def unit_of(path):
+    for unit, pattern in UNITS:
+        if re.search(pattern, path):
+            return unit
+    return "other"
+
+
+def read_lists(paths):
+    tests = []
+    for path in paths:
+        with open(path) as handle:
+            for line in handle:
+                words = line.split()
+                if not words or words[0].startswith("#"):
+                    continue
+                expect = "pass"
+                if words[0] == "xfail":
+                    expect = "xfail"
+                    words = words[1:]
+                if len(words) < 4:
+                    sys.exit(f"coverage: cannot parse a line of {path}: {line.strip()}")
+                name, flist, top, seed = words[:4]
+                tests.append(dict(name=name, flist=flist, top=top, seed=seed,
+                                  args=words[4:], expect=expect))
+    return tests
+
+
+def build_name(flist, top):
+    stem = os.path.splitext(os.path.basename(flist))[0]
+    return f"{top}.{stem}"
+
+
+def build(key, out, verilator, flags):
+    flist, top = key
+    folder = os.path.join(out, "obj", build_name(flist, top))
+    logfile = os.path.join(out, "build", build_name(flist, top) + ".log")
+    level = "-O1" if re.match(OPTIMIZED, flist) else "-O0"
+    command = [verilator] + flags + ["-MAKEFLAGS", f"OPT_FAST={level} OPT_SLOW=-O0 OPT_GLOBAL=-O1",
+                                     "-Mdir", folder, "--top-module", top, "-f", flist]
+    start = time.time()
+    with open(logfile, "w") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        rc = subprocess.call(command, stdout=handle, stderr=subprocess.STDOUT)
+    binary = os.path.join(folder, "V" + top)
+    ok = rc == 0 and os.path.exists(binary)
+    return key, (binary if ok else None), logfile, time.time() - start
+
+
+def run(test, binary, out, timeout):
+    name = test["name"]
+    folder = os.path.join(out, "run", name)
+    os.makedirs(folder, exist_ok=True)
+    data = os.path.abspath(os.path.join(folder, "coverage.dat"))
+    if os.path.exists(data):
+        os.remove(data)
+    logfile = os.path.join(folder, "run.log")
+    args = list(test["args"]) + [f"+verilator+seed+{test['seed']}",
+                                  f"+verilator+coverage+file+{data}"]
+    # Start from random register contents where the list asks for it
+    if any(arg.startswith("+random_state=") for arg in test["args"]):
+        args.append("+verilator+rand+reset+2")
+    start = time.time()
+    verdict = "FAIL"
+    if binary is None:
+        note = "not built"
+    else:
+        with open(logfile, "w") as handle:
+            try:
+                rc = subprocess.call([os.path.abspath(binary)] + args, stdout=handle,
+                                     stderr=subprocess.STDOUT, timeout=timeout)
+                note = f"exit {rc}"
+            except subprocess.TimeoutExpired:
+                rc, note = None, f"timed out after {timeout}s"
+        with open(logfile, errors="replace") as handle:
+            passed = re.search(rf"^PASS {re.escape(name)}$", handle.read(), re.M)
+        if rc == 0 and passed and os.path.exists(data):
+            verdict, note = "PASS", ""
+        elif rc == 0 and passed:
+            note = "no coverage data"
+        elif rc == 0:
+            note = "no PASS line"
+    if test["expect"] == "xfail":
+        verdict = "XPASS" if verdict == "PASS" else "XFAIL"
+    return test, verdict, note, time.time() - start, data
+
+
+def parse_points(path):
+    """Coverage points of rtl/ merged over instances, by source position."""
+    points = collections.defaultdict(int)
+    lines = {}
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            match = re.match(r"C '(.*)' (\d+)$", line.rstrip("\n"))
+            if not match:
+                continue
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+            source = fields.get("f", "")
+            if not source.startswith("rtl/"):
+                continue
+            key = (fields.get("t"), source, int(fields.get("l", 0)), fields.get("n"), fields.get("o"))
+            points[key] += int(match.group(2))
+            if key[0] == "line":
+                lines[key] = fields.get("S", str(key[2]))
+    return points, lines
+
+
+def expand(spans):
+    numbers = set()
+    for span in spans.split(","):
+        if "-" in span:
+            low, high = span.split("-")
+            numbers.update(range(int(low), int(high) + 1))
+        elif span:
+            numbers.add(int(span))
+    return numbers
+
+
+def resolve(place, where):
+    """Source lines that one exclusion names, by number or by text."""
+    match = re.match(r"(\S+?):(?:(\d+)(?:-(\d+))?|/(.+?)/(?:\.\./(.+?)/)?)$", place)
+    if not match:
+        sys.exit(f"coverage: {where}: cannot read the place {place}")
+    files = sorted(glob.glob(match.group(1)))
+    if not files:
+        sys.exit(f"coverage: {where}: no file matches {match.group(1)}")
+    numbers = {}
+    for source in files:
+        if match.group(2):
+            low = int(match.group(2))
+            numbers[source] = set(range(low, int(match.group(3) or low) + 1))
+            continue
+        with open(source) as handle:
+            text = handle.read().splitlines()
+        chosen = set()
+        first = None
+        for number, line in enumerate(text, 1):
+            if first is None and re.search(match.group(4), line):
+                first = number
+                if not match.group(5):
+                    chosen.add(number)
+                    first = None
+            elif first is not None and re.search(match.group(5), line):
+                chosen.update(range(first, number + 1))
+                first = None
+        numbers[source] = chosen
+    return numbers
+
+
+def read_exclusions(path):
+    rules = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = re.match(r"(\S+)\s+(line|branch|both)\s+(\S.*)$", text)
+            if not match:
+                sys.exit(f"coverage: {path}:{number}: expected 'PLACE line|branch|both REASON'")
+            where = f"{path}:{number}"
+            rules.append(dict(lines=resolve(match.group(1), where), kind=match.group(2),
+                              reason=match.group(3), where=where, used=0))
+    return rules
+
+
+def excluded(rules, kind, source, number):
+    for rule in rules:
+        if number in rule["lines"].get(source, ()) and rule["kind"] in (kind, "both"):
+            rule["used"] += 1
+            return True
+    return False
+
+
+def summarize(points, lines, rules):
+    # Count a source line once, hit if any block holding it was hit
+    line_hits = {}
+    for key, spans in lines.items():
+        for number in expand(spans):
+            position = (key[1], number)
+            line_hits[position] = line_hits.get(position, False) or points[key] > 0
+    table = collections.defaultdict(lambda: [0, 0, 0, 0])
+    missed = collections.defaultdict(list)
+    for (source, number), hit in line_hits.items():
+        if excluded(rules, "line", source, number):
+            continue
+        row = table[unit_of(source)]
+        row[0] += hit
+        row[1] += 1
+        if not hit:
+            missed[source].append(f"{number}")
+    for key, count in points.items():
+        kind, source, number, _, label = key
+        if kind != "branch" or excluded(rules, "branch", source, number):
+            continue
+        row = table[unit_of(source)]
+        row[2] += count > 0
+        row[3] += 1
+        if count == 0:
+            missed[source].append(f"{number}:{label}")
+    return table, missed
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("lists", nargs="+", help="test list files")
+    parser.add_argument("--out", default="build/coverage")
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "3")))
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds per test")
+    parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
+    parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
+    options = parser.parse_args()
+
+    out = options.out
+    for folder in ("obj", "build", "run"):
+        os.makedirs(os.path.join(out, folder), exist_ok=True)
+    root = os.getcwd()
+    flags = ["--binary", "--timing", "--assert", "--coverage-line",
+             "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+             "--x-initial", "unique", "-j", "1",
+             "-CFLAGS", f"-I{root}",
+             os.path.join(root, "tools", "coverage.vlt")]
+    rules = read_exclusions(options.exclusions)
+    tests = read_lists(options.lists)
+    keys = sorted({(test["flist"], test["top"]) for test in tests})
+    log(f"coverage: {len(tests)} tests on {len(keys)} testbench builds, {options.jobs} jobs, output in {out}")
+
+    # Build each testbench once per file list, and run its tests once built
+    results = []
+    started = time.time()
+    by_build = collections.defaultdict(list)
+    for test in tests:
+        by_build[(test["flist"], test["top"])].append(test)
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        pending = {pool.submit(build, key, out, options.verilator, flags) for key in keys}
+        while pending:
+            done, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for job in done:
+                outcome = job.result()
+                if len(outcome) == 4:
+                    key, binary, logfile, took = outcome
+                    state = "built" if binary else f"BUILD FAILED, see {logfile}"
+                    log(f"coverage: {build_name(*key)} {state} ({took:.0f}s)")
+                    pending |= {pool.submit(run, test, binary, out, options.timeout) for test in by_build[key]}
+                else:
+                    test, verdict, note, took, data = outcome
+                    results.append((test, verdict, data))
+                    log(f"{verdict} {test['name']} ({took:.0f}s){' ' + note if note else ''}")
+    with open(os.path.join(out, "results.txt"), "w") as handle:
+        for test, verdict, _ in sorted(results, key=lambda item: item[0]["name"]):
+            handle.write(f"{verdict} {test['name']}\n")
+
+    # Merge the data of the passing tests
+    merged = os.path.join(out, "merged.dat")
+    inputs = [data for _, verdict, data in results if verdict in ("PASS", "XPASS")]
+    if not inputs:
+        sys.exit("coverage: no test passed, so there is no coverage to report")
+    rc = subprocess.call([options.verilator + "_coverage", "--write", merged] + inputs)
+    if rc != 0 or not os.path.exists(merged):
+        sys.exit("coverage: merging the coverage data failed")
+    subprocess.call([options.verilator + "_coverage", "--annotate", os.path.join(out, "annotated"),
+                     "--annotate-min", "1", merged], stdout=subprocess.DEVNULL)
+
+    points, lines = parse_points(merged)
+    if not points:
+        sys.exit("coverage: the merged data holds no point of rtl/")
+    table, missed = summarize(points, lines, rules)
+    with open(os.path.join(out, "missed.txt"), "w") as handle:
+        for source in sorted(missed):
+            handle.write(f"{source}: {' '.join(missed[source])}\n")
+
+    # Report per unit and in total
+    log("")
+    log(f"{'unit':<12}{'lines':>16}{'':>9}{'branches':>16}{'':>9}")
+    total = [0, 0, 0, 0]
+    for unit in sorted(table):
+        row = table[unit]
+        total = [a + b for a, b in zip(total, row)]
+        log(f"{unit:<12}{row[0]:>8}/{row[1]:<7}{percent(row[0], row[1]):>7.1f}%"
+            f"{row[2]:>8}/{row[3]:<7}{percent(row[2], row[3]):>7.1f}%")
+    line_total = percent(total[0], total[1])
+    branch_total = percent(total[2], total[3])
+    log(f"{'total':<12}{total[0]:>8}/{total[1]:<7}{line_total:>7.1f}%"
+        f"{total[2]:>8}/{total[3]:<7}{branch_total:>7.1f}%")
+    log(f"coverage: {sum(rule['used'] for rule in rules)} points excluded by {len(rules)} rules "
+        f"in {options.exclusions}, missed points in {os.path.join(out, 'missed.txt')}")
+    for rule in rules:
+        if rule["used"] == 0:
+            log(f"coverage: {rule['where']} excludes nothing")
+
+    failed = [test["name"] for test, verdict, _ in results if verdict in ("FAIL", "XPASS")]
+    xfailed = [test["name"] for test, verdict, _ in results if verdict == "XFAIL"]
+    log(f"coverage: {len(inputs)} tests merged, {len(failed)} failed, {len(xfailed)} known failures not merged")
+    for name in failed:
+        log(f"coverage: failed {name}")
+    # Gather the cover bins that the reference model prints
+    bins = collections.Counter()
+    for _, verdict, data in results:
+        if verdict != "PASS":
+            continue
+        with open(os.path.join(os.path.dirname(data), "run.log"), errors="replace") as handle:
+            for match in re.finditer(r"^ref: cover (.+): (\d+)$", handle.read(), re.M):
+                bins[match.group(1)] += int(match.group(2))
+    with open(os.path.join(out, "cover_bins.txt"), "w") as handle:
+        for name in sorted(bins):
+            handle.write(f"{bins[name]:>10} {name}\n")
+    log(f"coverage: {len(bins)} reference model cover bins hit, listed in {os.path.join(out, 'cover_bins.txt')}")
+
+    # Judge the run, with the cover points failing until they can be checked
+    problems = [f"{len(failed)} tests failed"] if failed else []
+    for label, value in (("lines", line_total), ("branches", branch_total)):
+        log(f"coverage: {label} {value:.1f}% against {TARGET:.0f}%")
+        if value < TARGET:
+            problems.append(f"{label} under {TARGET:.0f}%")
+    problems.append("the test plan's cover points are not coded as a checked list")
+    log(f"coverage: wall time {time.time() - started:.0f}s")
+    log("coverage: target " + ("met" if not problems else "MISSED, " + ", ".join(problems)))
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
