@@ -5,11 +5,11 @@ include tools/tools.mk
 BUILDS := small large
 TEST_LISTS ?= $(sort $(wildcard dv/lists/*.list))
 
-.PHONY: all ci lint test elab synth model mutants
+.PHONY: all ci lint test elab synth model mutants formal coverage
 
 all: ci
 
-ci: lint elab test mutants
+ci: lint elab test mutants formal
 
 lint:
 	@for build in $(BUILDS); do \
@@ -30,11 +30,17 @@ elab:
 test:
 	@$(RUN_TESTS) $(TEST_LISTS)
 
+coverage:
+	@$(COVERAGE) $(TEST_LISTS)
+
 synth:
 	@$(SYNTH)
 
 model:
 	@$(MAKE) -C model
+
+formal:
+	@$(FORMAL)
 
 mutants:
 	@python3 dv/mutants/mutants.py run
