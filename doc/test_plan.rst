@@ -5,8 +5,8 @@ The top-level testbench drives ``bsl_top`` through its AXI, APB and PHY
 ports and judges every response against one transaction-level reference
 model written from the interface specification. No expected value comes
 from the design. The same testbench builds for the small and the large
-build and runs in the simulator. The coverage simulator reads it without
-error, but the tests are not run there yet.
+build and runs in the simulator, and ``make coverage`` runs every list in
+the coverage simulator as well.
 
 Every top-level test starts from a controller reset with the device models
 powered off. The testbench programs the initialization settings with

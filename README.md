@@ -64,12 +64,15 @@ The test command, which CI runs, is `make ci`. It runs:
 | `make lint` | both linters on both builds, every waiver with its reason |
 | `make elab` | elaboration of both builds with no latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test of `dv/lists/*.list` in the simulator |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test, in parallel |
+| `make formal` | the proofs of `dv/formal` (timing counters, bank-state consistency, no command while the clock is stretched), then the same properties as concurrent assertions in the simulator |
 
-Outside CI: `make model` (the ordering models, with the Debian package
-`rumur`), `make synth` (full-size synthesis and timing at the slow corner,
-`SYNTH_BUILD=small|large`, `SYNTH_TOP=bsl_top|bsl_channel`). The tools behind each target, and their versions, are
-listed in [tools/README.rst](tools/README.rst).
+Outside CI: `make coverage` (line and branch coverage of the RTL in the
+coverage simulator over every test list), `make model` (the ordering
+models, with the Debian package `rumur`), `make synth` (full-size synthesis
+and timing at the slow corner, `SYNTH_BUILD=small|large`,
+`SYNTH_TOP=bsl_top|bsl_channel`). The tools behind each target, and their
+versions, are listed in [tools/README.rst](tools/README.rst).
 
 ## Documents
 
@@ -98,25 +101,37 @@ real time.
 | switch blackout, worst of every pair of points, precharged idle or self-refresh, 100 random switches | at most 4 us | 3.6 us | 3.5 us | `make test` (`top_sw_blackout_*`, `top_sw_underrun_*`) |
 | audio DMA FIFO underruns over 100 random switches | none | none | none | `make test` (`top_sw_underrun_*`) |
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
-| deliberate test bugs caught | every one, at most two waived | see `make mutants` | | `make mutants` |
-| full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 12 ps to spare, 120,399 cells | met with 20 ps to spare, 309,685 cells | `make synth` |
+| deliberate test bugs caught | every one, at most two waived | 44 of 47 caught, 1 proved equivalent, 2 waived as equivalent | | `make mutants` |
+| full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 11 ps to spare, 121,064 cells | met with 1 ps to spare, 306,568 cells | `make synth` |
+| line and branch coverage of the RTL | at least 90% each, and the test plan's cover points | 99.4% of lines, 98.6% of branches over both builds; cover points not checked | | `make coverage` |
 
 Synthesis figures are the synthesis estimate of the layout (wires, clock
-tree and port buffers). The latest path of the large build runs from a queue
-entry register to the timing unit's registered legality bits, and that of
-the small build from the refresh unit's request register to the same bits.
-Neither build has been placed and routed.
+tree and port buffers). The latest path of the large build runs from the
+scheduler's open-bank flags to the write data buffer's reference counts,
+and that of the small build from a queue entry register to the timing
+unit's registered legality bits. Neither build has been placed and routed.
+The coverage simulator counts statements in procedural blocks only, not
+continuous assignments or expressions, so its figures overstate coverage.
 
 ## Known issues
 
 Each line is a known failure, a missed check or a feature not yet built,
 with its reason.
 
-- The coverage, formal and layout targets are not part of CI. Line and
-  branch coverage has not reached its target, no proof covers bank-state
-  consistency or the stretched clock yet, and the design has not been
-  placed and routed.
-- The timing margin at 320 MHz is 12 ps (small build) and 20 ps (large
+- `make coverage` runs outside CI and fails: three tests fail in the
+  coverage simulator, whose random streams differ from the simulator's
+  (`refresh_fast_ticks`, where a debt of 9 passed the limit of 8 with two
+  reference ticks a cycle, and `top_sw_row_hits_small` and `_large`, where
+  best-effort reads did not complete after four switches, a possible hang
+  under investigation), and the test plan's cover points are prose that
+  the target cannot check.
+- The design has not been placed and routed (no `make pnr`).
+- The bank-state proof covers one rank, two banks and two rows with the
+  default address map. The stretched-clock proof runs the switch unit
+  against a model of the channel, and one of its assumptions (the
+  initialization unit sends no command once a switch has paused traffic)
+  rests on a reading of that unit, not on the specification.
+- The timing margin at 320 MHz is 11 ps (small build) and 1 ps (large
   build) by the synthesis estimate, before placement.
 - tMRD at its smallest value (4 tCK) is never hit exactly, because the
   switch releases traffic at least two cycles after its last MRW and only
@@ -161,5 +176,3 @@ with its reason.
 - The scheduler testbench checks the first-legal-phase rule across cycles
   for ACT, audio column commands and best-effort reads in runs without
   writes, not for every command.
-- The tests run in the simulator in CI. The coverage simulator reads the
-  testbenches, but CI does not run them there.
