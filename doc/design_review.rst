@@ -67,10 +67,10 @@ First review
      - Registered per-phase legality, next-cycle bits precomputed for each
        issue phase, and the second command picked in parallel for each
        phase of the first.
-     - ``make synth`` of the large build at 320 MHz, slow corner: met
-       with 1 ps to spare by the synthesis estimate of the layout. The
-       latest path runs from the admission register through the queue
-       decode and the same-cycle hit bypass into the row-hit flags
+     - ``make synth`` of the large build with every unit at 320 MHz, slow
+       corner: met with 1 ps to spare by the synthesis estimate of the
+       layout. The latest path runs from the scheduler's open-bank flags to
+       the write data buffer's reference counts
    * - R6
      - With one reserved entry, an audio read waits for the entry of an
        audio write while a best-effort ACT opens another row in its bank,
