@@ -120,8 +120,9 @@ with its reason.
 
 - `make coverage` runs outside CI and fails: three tests fail in the
   coverage simulator, whose random streams differ from the simulator's
-  (`refresh_fast_ticks`, where a debt of 9 passed the limit of 8 with two
-  reference ticks a cycle, and `top_sw_row_hits_small` and `_large`, where
+  (`refresh_fast_ticks`, where a debt of 9 passed the limit of 8 with up to
+  two reference ticks a cycle, a rate above the 0.61 ticks a cycle that the
+  refresh unit's limit margin is sized for, and `top_sw_row_hits_small` and `_large`, where
   best-effort reads did not complete after four switches, a possible hang
   under investigation), and the test plan's cover points are prose that
   the target cannot check.
