@@ -36,6 +36,13 @@ class bsl_maint_tests extends bsl_spacing_tests;
   bit              traffic_on;
   int              traffic_gap;
 
+  // Audio read watch of test_audio_refpb_bank. Variables that a forked process
+  // shares with its task are class members, because some simulators give a
+  // fork..join_none its own copy of the task's locals.
+  bit              refpb_watch_stop;
+  bit              refpb_watch_waiting;
+  bsl_axi_txn      refpb_watch_read;
+
   // Device refresh debt extremes since the last clear
   int              debt_low;
   int              debt_high;
@@ -562,34 +569,31 @@ class bsl_maint_tests extends bsl_spacing_tests;
   task test_audio_refpb_bank();
     int audio_bank;
     int on_bank_while_queued;
-    bsl_axi_txn audio_read;
-    bit waiting;
-    bit stop;
     audio_bank = 5;
     watch_commands();
     watch_debt();
-    stop = 0;
-    waiting = 0;
-    audio_read = null;
+    refpb_watch_stop = 0;
+    refpb_watch_waiting = 0;
+    refpb_watch_read = null;
     on_bank_while_queued = 0;
     note($sformatf("audio reads on bank %0d, best-effort traffic elsewhere", audio_bank));
     fork
-      while (!stop) begin
+      while (!refpb_watch_stop) begin
         @(posedge tb.clk);
-        if (audio_read != null && audio_read.accepted && !waiting
-            && tb.cycle == audio_read.accept_cycle + 4 + DECISION_TO_DFI) begin
-          waiting = 1;
+        if (refpb_watch_read != null && refpb_watch_read.accepted && !refpb_watch_waiting
+            && tb.cycle == refpb_watch_read.accept_cycle + 4 + DECISION_TO_DFI) begin
+          refpb_watch_waiting = 1;
         end
         for (int phase = 0; phase < NUM_PHASES; phase++) begin
           dfi_cmd_t cmd;
           cmd = tb.cmd[0][phase];
           if (!cmd.cs[0] || cmd.bank != audio_bank) continue;
-          if (cmd.cmd == CMD_RD) waiting = 0;
-          if (cmd.cmd == CMD_REFPB && waiting
+          if (cmd.cmd == CMD_RD) refpb_watch_waiting = 0;
+          if (cmd.cmd == CMD_REFPB && refpb_watch_waiting
               && tb.dev_refresh_debt[0][0] < int'(refresh_cfg.postpone_limit)) begin
             on_bank_while_queued++;
             note($sformatf("REFPB to the audio bank while the read accepted at cycle %0d waits, device debt %0d",
-                           audio_read.accept_cycle, tb.dev_refresh_debt[0][0]));
+                           refpb_watch_read.accept_cycle, tb.dev_refresh_debt[0][0]));
           end
         end
       end
@@ -597,13 +601,13 @@ class bsl_maint_tests extends bsl_spacing_tests;
     for (int k = 0; k < 400; k++) begin
       bsl_axi_txn r;
       r = read_block(0, dram_addr(0, 0, audio_bank, 70 + k % 4, 64 * (k % 32)), 64, 1);
-      audio_read = r;
+      refpb_watch_read = r;
       if (k % 8 == 0) void'(read_block(be_port(k), dram_addr(0, 0, (audio_bank + 1 + k % 7) % 8, 80, 0), 64, 2));
       wait_done(r, 5000);
-      waiting = 0;
+      refpb_watch_waiting = 0;
       repeat ($urandom_range(30, 4)) @(posedge tb.clk);
     end
-    stop = 1;
+    refpb_watch_stop = 1;
     drain();
     note($sformatf("%0d REFPB on the audio bank, %0d of them while an audio read waited below the limit",
                    refpb_bank[0][0][audio_bank], on_bank_while_queued));

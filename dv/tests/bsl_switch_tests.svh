@@ -13,6 +13,9 @@ class bsl_switch_tests extends bsl_maint_tests;
   bit              traffic_running;
   int              traffic_rows;
 
+  // Row-hit stream switch, a member because its fork reads it
+  bit              row_hits_streaming;
+
   function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
     super.new(tb, apb_vif, axi_vifs);
     traffic_rows = 256;
@@ -297,14 +300,13 @@ class bsl_switch_tests extends bsl_maint_tests;
   // Switch under a steady stream of row hits to one bank at four times the refresh rate
   task test_sw_row_hits();
     longint unsigned started;
-    bit streaming;
     switch_setup(0, 0, 0);
     note("per-bank refresh, postponement limit 64, MR4 readout of tREFI x0.25 (rate shift 2)");
     device_temperature(8'h05);
     wait_ns(10000.0);
-    streaming = 1;
+    row_hits_streaming = 1;
     fork
-      while (streaming) begin
+      while (row_hits_streaming) begin
         if (masters[1].ar_q.size() < 4) void'(read_block(1, dram_addr(0, 0, 0, 170, 64 * $urandom_range(31, 0)), 64, 1));
         @(posedge tb.clk);
       end
@@ -316,7 +318,7 @@ class bsl_switch_tests extends bsl_maint_tests;
       note($sformatf("switch under row hits completed in %0d cycles", tb.cycle - started));
       wait_ns(5000.0);
     end
-    streaming = 0;
+    row_hits_streaming = 0;
     drain(40000);
     report_blackout(0);
     note("back to the nominal rate before the final checks");

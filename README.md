@@ -118,14 +118,16 @@ continuous assignments or expressions, so its figures overstate coverage.
 Each line is a known failure, a missed check or a feature not yet built,
 with its reason.
 
-- `make coverage` runs outside CI and fails: three tests fail in the
-  coverage simulator, whose random streams differ from the simulator's
-  (`refresh_fast_ticks`, where a debt of 9 passed the limit of 8 with up to
-  two reference ticks a cycle, a rate above the 0.61 ticks a cycle that the
-  refresh unit's limit margin is sized for, and `top_sw_row_hits_small` and `_large`, where
-  best-effort reads did not complete after four switches, a possible hang
-  under investigation), and the test plan's cover points are prose that
-  the target cannot check.
+- `make coverage` runs outside CI and fails: `refresh_fast_ticks` fails in
+  the coverage simulator, whose random stream differs from the simulator's
+  (a debt of 9 passed the limit of 8 with up to two reference ticks a
+  cycle, a rate above the 0.61 ticks a cycle that the refresh unit's limit
+  margin is sized for), and the test plan's cover points are prose that the
+  target cannot check. `top_sw_row_hits_*` also failed there before its
+  stream flag and the watcher of `top_maint_audio_refpb_bank_*` moved to
+  class members, because the coverage simulator gives a forked process its
+  own copy of a task's locals; the coverage run was not repeated after
+  that change.
 - The design has not been placed and routed (no `make pnr`).
 - The bank-state proof covers one rank, two banks and two rows with the
   default address map. The stretched-clock proof runs the switch unit
