@@ -8,8 +8,8 @@ SBY        ?= sby
 
 # Lint: every warning is an error, and each waiver in lint_waivers.vlt
 # carries its reason
-LINT_VERILATOR = $(VERILATOR) --lint-only -Wall tools/lint_waivers.vlt --top-module bsl_top -f
-LINT_SLANG     = $(SLANG) --top bsl_top -Werror -q -f
+LINT_FIRST = $(VERILATOR) --lint-only -Wall tools/lint_waivers.vlt --top-module bsl_top -f
+LINT_SECOND = $(SLANG) --top bsl_top -Werror -q -f
 
 # Elaboration: no latch, loop, undriven or multiply driven net
 ELAB = $(GATESYN) lint --top bsl_top --rules chip --no-latches -f
