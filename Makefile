@@ -14,9 +14,9 @@ ci: lint elab test mutants formal
 lint:
 	@for build in $(BUILDS); do \
 	  echo "lint: $$build build, first linter"; \
-	  $(LINT_VERILATOR) rtl/bsl_$$build.f || exit 1; \
+	  $(LINT_FIRST) rtl/bsl_$$build.f || exit 1; \
 	  echo "lint: $$build build, second linter"; \
-	  $(LINT_SLANG) rtl/bsl_$$build.f || exit 1; \
+	  $(LINT_SECOND) rtl/bsl_$$build.f || exit 1; \
 	done
 	@echo "lint: clean"
 
