@@ -386,7 +386,8 @@ self-refresh round is wanted. It is also set from the moment the debt
 reaches the limit level until it falls to 0, so a rank that sleeps is woken
 once per ``postpone_limit`` units and then pays its debt and pulls in,
 instead of waking for every unit. It is never set for a rank in
-self-refresh.
+self-refresh, nor while ``i_enable`` is low, so that no power-down exit
+lands in a switch or a PHY window.
 
 Switch and PHY windows
 ----------------------

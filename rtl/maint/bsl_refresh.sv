@@ -451,10 +451,12 @@ module bsl_refresh
     end
   end
 
-  // Wake a rank for a request that must not wait for its idle timer
+  // Wake a rank for a request that must not wait for its idle timer. A
+  // paused unit wakes nothing, so that no exit lands in a switch or a PHY
+  // window.
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
-      o_wake[r] = !i_rank_sr[r] && (rank_wake[r] || (req_r.valid && req_r.cs[r]
+      o_wake[r] = i_enable && !i_rank_sr[r] && (rank_wake[r] || (req_r.valid && req_r.cs[r]
           && (!is_refresh(req_r.cmd) || (req_r.prio >= MPRI_DRAIN))));
     end
   end

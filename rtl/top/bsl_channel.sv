@@ -264,11 +264,9 @@ module bsl_channel
     .o_err_miss    (o_err_temp_miss)
   );
 
-  // Wake a rank for every request that names it. A refresh that falls due
-  // while refresh is paused waits, so that no exit lands in a switch or a
-  // PHY window.
+  // Wake a rank for every request that names it
   always_comb begin
-    power_wake = (refresh_wake & {MAX_RANKS{i_maint_enable}}) | i_wake;
+    power_wake = refresh_wake | i_wake;
     if (i_freq_req.valid) begin
       power_wake = power_wake | i_freq_req.cs;
     end
