@@ -169,9 +169,8 @@ ZQ start and latch on each rank in turn, and each enabled training step.
 The ports accept requests meanwhile and hold them until initialization
 completes. A failed training step, a handshake that outlasts the programmed
 timeout or a rising ``i_phy_error`` stops initialization, sets the error
-status and the interrupt, and every request whose address handshake comes
-later is answered with SLVERR without a DRAM access. Firmware recovers with
-a controller reset and a new initialization.
+status and the interrupt, and is a fatal error (see Fatal errors below).
+Firmware recovers with a controller reset and a new initialization.
 
 Resets
 ------
@@ -180,7 +179,8 @@ A controller-domain reset clears every queue, buffer and state machine and
 drops every AXI ready and ``o_apb_pready`` for as long as it lasts. The
 responses of transactions that were outstanding when it started are lost, so
 reset the masters with the controller or make them discard what they have
-outstanding. The reset also drives ``o_dram_reset_n`` low, and power-up
+outstanding. The reset is also the only way out of the failed state that a
+fatal error leaves (see Fatal errors). The reset also drives ``o_dram_reset_n`` low, and power-up
 runs again once firmware starts initialization, so the DRAM's contents are
 lost. The first
 cycle after the reset is the one that starts at the first rising edge of
@@ -229,8 +229,7 @@ Responses
        type, or INCR burst crossing a 4 KB boundary
      - SLVERR on every R beat, or one SLVERR B
      - none
-   * - a request whose address handshake comes after a training failure,
-       an initialization timeout or a PHY error
+   * - a request whose address handshake comes after a fatal error
      - SLVERR
      - none
    * - every other request
@@ -296,6 +295,75 @@ cycles at 320 MHz with the other ports saturating, outside operating-point
 switch windows, with per-bank refresh, and for bursts that fit its queue
 reserve (``rt_reserved`` pieces per channel), while the audio master holds
 RREADY high. All-bank refresh with a same-address chain can exceed it.
+
+Fatal errors
+~~~~~~~~~~~~
+
+The errors below are fatal. Each sets its bit in IRQ_STATUS as usual, and
+each puts every port of the controller into a failed state that lasts until
+the next controller reset. Other errors (a PHY window that overruns, a
+temperature readout outside the table, a reference fault) are not fatal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - error
+     - IRQ_STATUS bit
+     - cycle ``t`` in which it is detected
+   * - initialization timeout
+     - INIT_TIMEOUT
+     - the cycle in which a power-up handshake or training step has taken
+       the programmed initialization timeout
+   * - training failure
+     - TRAIN_FAIL
+     - the cycle in which ``i_phy_train_done`` and ``i_phy_train_fail`` are
+       sampled high
+   * - PHY error, during or after initialization
+     - PHY
+     - the first cycle in which ``i_phy_error`` is sampled high after being
+       low
+   * - switch handshake timeout, in a switch or in the boot sequence after
+       a reset
+     - HANDSHAKE
+     - the cycle in which the clock-generator or PHY relock handshake has
+       taken the programmed switch timeout
+
+You see the following on every port, with ``t`` the cycle of detection from
+the table:
+
+* Every AR or AW handshake in cycle ``t + 1`` or later is answered with
+  SLVERR and makes no DRAM access, as in the response table above. It raises
+  the SLVERR error event like any refused burst.
+* From cycle ``t + 2`` on, every R beat and every B that a port presents
+  carries SLVERR. An R beat or a B that was already valid in cycle ``t + 1``
+  and not yet accepted keeps its response and data until its handshake.
+* Every burst accepted before ``t + 1`` still completes in full. A read
+  returns all its ``len + 1`` beats with RLAST on the last one, so a read
+  that was being returned can end with OKAY beats followed by SLVERR beats.
+  A write has every W beat taken, including the beats of a write whose AW
+  was accepted and none of whose data had arrived, and gets one B after its
+  last W beat.
+* R bursts keep AR order and B responses keep AW order, as without a
+  failure. Once a port has presented an R beat or a B with SLVERR because of
+  the failure, every later R beat or B of that port carries SLVERR.
+* No response waits for the channel or the DRAM, whose queue may never drain
+  after a fatal error. While the master holds RREADY and BREADY high and
+  offers a W beat in every cycle in which one is outstanding, the last
+  response of a port comes at most ``2 * N + 200`` cycles after ``t + 2``,
+  where ``N`` is the number of R beats and W beats that the port has still
+  to transfer, counting every burst that the master offers after ``t``.
+* No read data that a channel returns after ``t + 1`` reaches an R beat. The
+  data of an SLVERR beat is not defined.
+* A write accepted before ``t + 1`` that is answered with SLVERR may have
+  been written to the DRAM in whole, in part or not at all. A channel that
+  still runs, as after a PHY error outside initialization, can perform the
+  pieces already in its queue, and a port hands it no further piece.
+
+A burst accepted before ``t + 1`` raises only the error event of its own
+address checks, if any. The registers keep working in the failed state, so
+firmware can read the cause before it resets the controller. After the
+controller reset every port works normally again, and, as for any reset,
+the responses of transactions outstanding at the reset are lost.
 
 DFI-style command and data
 --------------------------

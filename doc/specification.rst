@@ -475,3 +475,10 @@ The rules that these units keep are:
   refresh that the device may lose at the exit.
 * No command is issued while the controller clock is stretched, from the
   clock-generator request to its acknowledge.
+* A fatal error (initialization timeout, training failure, PHY error or
+  switch handshake timeout) puts every port into a failed state until the
+  next controller reset. The top drives each port's ``i_fail`` from the
+  initialization unit's failure flag and the switch unit's timeout event.
+  A failed port answers every burst that it holds or later accepts with
+  SLVERR and never waits for its channel, because a channel's queue may
+  never drain after such an error.

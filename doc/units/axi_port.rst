@@ -250,21 +250,49 @@ A burst with an error makes no piece. A read gets ``len + 1`` R beats with
 the error response and zero data, and a write gets one B after its W beats,
 in AW order with the other writes.
 
-``i_fail`` is sampled in the cycle of the address handshake and travels with
-the burst. Every burst whose AR or AW handshake comes in a cycle with
-``i_fail`` set is answered with SLVERR and makes no DRAM access. A burst
-accepted before that keeps its own result, so pieces already made, queued or
-in flight are completed once and returned in order. Clearing ``i_fail``
-affects only later handshakes. The initialization unit drives it on a
-training failure, a PHY error or a timeout, and firmware recovers with a
-controller reset.
+``i_fail`` reports a fatal error. The top drives it from the initialization
+unit's failure flag (initialization timeout, training failure, PHY error) and
+from the switch unit's timeout event, which is a single-cycle pulse, so the
+port keeps its own copy. The port enters its failed state in the cycle after
+it first sees ``i_fail`` high and leaves it only with ``i_rst_n``. A burst
+whose AR or AW handshake comes in a cycle with ``i_fail`` high or in the
+failed state is refused with SLVERR at the check, like any other refused
+burst.
+
+In the failed state the port completes every burst that it holds without the
+channel:
+
+* Every head is dropped and ``o_piece_valid`` stays low, so the channel takes
+  no further piece. A write stream that started before stays on ``o_wbeat``
+  until its last row, because the channel expects the whole piece.
+* Read pieces still leave the splitter and take a read buffer slot in order,
+  but they skip the piece FIFOs, which are emptied. The R walk treats every
+  row as returned and issues every beat with SLVERR and zero data, one beat
+  a cycle, and frees each slot at the end of its piece as usual.
+* ``i_rret`` is ignored, so a beat that the channel returns late writes
+  neither the read buffer nor its row flags.
+* W beats are taken and complete their pieces as usual. Each complete piece
+  is dropped from the complete-piece FIFO at one a cycle (the piece in a head
+  register first), which frees its write buffer slot and, for the last piece
+  of a burst, marks the burst done.
+* An R beat or a B that leaves the output in the failed state carries SLVERR,
+  except one that was shown before and is still waiting for its ready, which
+  stays as it was.
+* On the real-time port, read bursts pass the acceptance tests, no write
+  piece is released, and ``o_audio_pending`` and ``o_audio_wake`` are low.
+
+Pieces of one burst can therefore be split between the channel and the
+drop, and a burst can get OKAY beats for the rows shown before the failure
+and SLVERR beats after them. Every burst gets exactly its ``len + 1`` R beats
+or its one B, in order. A burst refused at its handshake raises an error
+event, and one answered with SLVERR by the failed state raises none.
 
 .. list-table::
    :header-rows: 1
 
    * - condition, in priority order
      - response
-   * - ``i_fail`` set when the burst is checked
+   * - ``i_fail`` set at the address handshake, or the port failed
      - SLVERR
    * - start address at or above the capacity of the address map
      - DECERR
