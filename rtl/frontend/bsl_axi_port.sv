@@ -59,6 +59,8 @@ module bsl_axi_port
   localparam int OPEN_W = 10;
 
   logic                                         run_r;
+  logic                                         failed_r;
+  logic                                         fail_seen;
 
   // Completion statistics and error events
   logic                                         rd_stamps_full;
@@ -108,6 +110,10 @@ module bsl_axi_port
   logic                                         stream_ending;
   logic                                         wr_open;
   logic                                         wr_released;
+  logic                                         drop_head;
+  logic                                         wq_drop;
+  logic                                         drop_valid;
+  wpiece_t                                      drop_piece;
 
   // Heads
   logic      [NUM_CHANNELS-1:0]                 head_valid_r;
@@ -129,6 +135,17 @@ module bsl_axi_port
     end
   end
 
+  // Hold a fatal error until reset, since the switch unit reports it as a pulse
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      failed_r <= 1'b0;
+    end else if (i_fail) begin
+      failed_r <= 1'b1;
+    end
+  end
+
+  assign fail_seen = i_fail || failed_r;
+
   // Check and split reads
   bsl_axi_addr #(
     .NUM_CHANNELS(NUM_CHANNELS),
@@ -138,7 +155,7 @@ module bsl_axi_port
     .i_rst_n   (i_rst_n),
     .i_run     (run_r && !rd_stamps_full),
     .i_amap    (i_amap),
-    .i_fail    (i_fail),
+    .i_fail    (fail_seen),
     .i_ax_valid(i_ar_valid),
     .o_ax_ready(o_ar_ready),
     .i_ax      (i_ar),
@@ -194,6 +211,7 @@ module bsl_axi_port
   ) u_rdata (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
+    .i_fail       (failed_r),
     .i_alloc_valid(rp_fire),
     .i_alloc      (rp),
     .o_slot_next  (slot_next),
@@ -207,7 +225,7 @@ module bsl_axi_port
   );
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_read_fifo
-    assign pfifo_push[c] = rp_fire && !rp.error && (rp.chan == 1'(c));
+    assign pfifo_push[c] = rp_fire && !rp.error && !failed_r && (rp.chan == 1'(c));
 
     always_comb begin
       pfifo_in[c] = '0;
@@ -243,7 +261,7 @@ module bsl_axi_port
     .i_rst_n   (i_rst_n),
     .i_run     (run_r && !wr_stamps_full),
     .i_amap    (i_amap),
-    .i_fail    (i_fail),
+    .i_fail    (fail_seen),
     .i_ax_valid(i_aw_valid),
     .o_ax_ready(o_aw_ready),
     .i_ax      (i_aw),
@@ -273,6 +291,7 @@ module bsl_axi_port
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_run          (run_r),
+    .i_fail         (failed_r),
     .i_resp_push    (aw_take),
     .i_resp_id      (aw_burst.id),
     .i_resp_code    (aw_burst.resp),
@@ -292,6 +311,8 @@ module bsl_axi_port
     .i_stream_start (stream_start),
     .i_stream       (wr_head_r),
     .o_stream_ending(stream_ending),
+    .i_drop_valid   (drop_valid),
+    .i_drop         (drop_piece),
     .o_wbeat_valid  (o_wbeat_valid),
     .o_wbeat        (o_wbeat)
   );
@@ -316,19 +337,22 @@ module bsl_axi_port
     logic read_ready;
     logic write_ready;
 
-    assign head_take[c] = head_valid_r[c] && i_piece_take[c];
+    assign head_take[c] = o_piece_valid[c] && i_piece_take[c];
     assign head_free = !head_valid_r[c] || i_piece_take[c];
-    assign read_ready = !pfifo_empty[c];
-    assign write_ready = wr_open && (wq_chan == 1'(c));
+    assign read_ready = !pfifo_empty[c] && !failed_r;
+    assign write_ready = wr_open && (wq_chan == 1'(c)) && !failed_r;
     assign load_write[c] = head_free && write_ready && (!read_ready || prefer_write_r[c]);
     assign load_read[c] = head_free && read_ready && !load_write[c];
-    assign pfifo_pop[c] = load_read[c];
+    assign pfifo_pop[c] = load_read[c] || (failed_r && !pfifo_empty[c]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         head_valid_r[c] <= 1'b0;
         head_write_r[c] <= 1'b0;
         prefer_write_r[c] <= 1'b0;
+      end else if (failed_r) begin
+        head_valid_r[c] <= 1'b0;
+        head_write_r[c] <= 1'b0;
       end else if (head_free) begin
         head_valid_r[c] <= load_read[c] || load_write[c];
         head_write_r[c] <= load_write[c];
@@ -347,16 +371,22 @@ module bsl_axi_port
     end
   end
 
-  assign wq_pop = |load_write;
   assign stream_start = |(head_take & head_write_r);
 
   always_ff @(posedge i_clk) begin
-    if (wq_pop) begin
+    if (|load_write) begin
       wr_head_r <= wq;
     end
   end
 
-  assign o_piece_valid = head_valid_r;
+  // Drop complete write pieces once failed, the one in a head register first
+  assign drop_head = failed_r && |(head_valid_r & head_write_r);
+  assign wq_drop = failed_r && wq_valid && !drop_head;
+  assign wq_pop = |load_write || wq_drop;
+  assign drop_valid = drop_head || wq_drop;
+  assign drop_piece = drop_head ? wr_head_r : wq;
+
+  assign o_piece_valid = head_valid_r & ~{NUM_CHANNELS{failed_r}};
 
   // Levels and flags that flow control does not need
   logic unused_levels;
@@ -423,7 +453,7 @@ module bsl_axi_port
     // Test the queue only after pending has stopped best-effort takes for a cycle
     assign rd_wait = ar_valid && (ar_burst.resp == RESP_OKAY) && rd_slots_ok;
     assign rd_settled = ((pending_r | ~ar_burst.touch[NUM_CHANNELS-1:0]) == '1);
-    assign rd_gate = (ar_burst.resp != RESP_OKAY) ||
+    assign rd_gate = failed_r || (ar_burst.resp != RESP_OKAY) ||
                      (rd_settled && rd_slots_ok && rd_queue_ok && !rsplit_busy);
     assign rd_accept = ar_take && (ar_burst.resp == RESP_OKAY);
 
@@ -438,7 +468,8 @@ module bsl_axi_port
       end
     end
     assign wr_settled = |(pending_r & (NUM_CHANNELS'(1) << wq_chan));
-    assign wr_release = wr_wait && wr_settled && wr_queue_ok && !rsplit_busy && !rd_accept;
+    assign wr_release = wr_wait && wr_settled && wr_queue_ok && !rsplit_busy && !rd_accept &&
+                        !failed_r;
     assign wr_released = released_r;
 
     always_ff @(posedge i_clk) begin
@@ -470,9 +501,10 @@ module bsl_axi_port
 
     // Hold pending from acceptance until the last piece is taken
     for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_pending
-      assign o_audio_pending[c] = open_nonzero[c] || (rsplit_busy && touch_r[c]) ||
-                                  (rd_wait && ar_burst.touch[c]) ||
-                                  (wr_wait && wq_chan == 1'(c));
+      assign o_audio_pending[c] = !failed_r &&
+                                  (open_nonzero[c] || (rsplit_busy && touch_r[c]) ||
+                                   (rd_wait && ar_burst.touch[c]) ||
+                                   (wr_wait && wq_chan == 1'(c)));
     end
 
     // Wake the channel of any audio address
@@ -483,8 +515,8 @@ module bsl_axi_port
                        addr_bit(i_ar.addr, i_amap.chan_pos);
       assign aw_chan = (NUM_CHANNELS > 1) && i_amap.two_channels &&
                        addr_bit(i_aw.addr, i_amap.chan_pos);
-      assign o_audio_wake[c] = (i_ar_valid && ar_chan == 1'(c)) ||
-                               (i_aw_valid && aw_chan == 1'(c));
+      assign o_audio_wake[c] = !failed_r && ((i_ar_valid && ar_chan == 1'(c)) ||
+                                             (i_aw_valid && aw_chan == 1'(c)));
     end
 
 `ifndef SYNTHESIS
@@ -546,13 +578,21 @@ module bsl_axi_port
     a_head_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      o_piece_valid[c] && !i_piece_take[c]
-                     |=> o_piece_valid[c] && $stable(o_piece[c]))
+                     |=> failed_r || (o_piece_valid[c] && $stable(o_piece[c])))
     else $error("head piece changed before it was taken");
 
     a_take_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_piece_take[c] |-> o_piece_valid[c])
     else $error("take of an empty head");
   end
+
+  a_no_piece_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) failed_r |-> o_piece_valid == '0)
+  else $error("piece shown after a fatal error");
+
+  a_drop_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_valid |-> !stream_start)
+  else $error("write piece dropped while one is taken");
 
   a_stream_after_stream :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stream_start |-> stream_ending)

@@ -11,6 +11,7 @@ module bsl_axi_rdata
 ) (
   input  logic                                      i_clk,
   input  logic                                      i_rst_n,
+  input  logic                                      i_fail,
 
   // Allocation in request order
   input  logic                                      i_alloc_valid,
@@ -50,6 +51,7 @@ module bsl_axi_rdata
   rjob_t                                info_r     [NUM_CHANNELS][SLOTS];
   logic  [NUM_CHANNELS-1:0][ROWS-1:0]   row_valid_r;
   logic  [NUM_CHANNELS-1:0]             slot_free;
+  logic  [NUM_CHANNELS-1:0]             ret_mine;
 
   // Order and error FIFOs
   order_t                               order_in;
@@ -107,6 +109,8 @@ module bsl_axi_rdata
   logic  [OUT_COUNT_W-1:0]              out_count;
   logic                                 credit;
   logic                                 out_full;
+  logic                                 r_forced;
+  logic                                 r_plain_r;
   logic  [$clog2(ORDER_DEPTH+1)-1:0]    order_count;
   logic  [$clog2(MAX_READ_ERRORS+1)-1:0] error_count;
 
@@ -148,6 +152,12 @@ module bsl_axi_rdata
     .o_full (error_full),
     .o_count(error_count)
   );
+
+  // Take only this port's returns, and none once failed, because the channel
+  // may still return rows of slots that have been freed and given out again
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_mine
+    assign ret_mine[c] = i_rret[c].valid && i_rret[c].port == PORT_W'(PORT_ID) && !i_fail;
+  end
 
   // Hold the next job's channel in a register, off the FIFO read mux
   assign order_pop = !order_empty && (!order_ready_r || load);
@@ -228,7 +238,7 @@ module bsl_axi_rdata
         if (free) begin
           row_valid_r[c][{job_slot_r, 2'd0}+:ROWS_PER_SLOT] <= '0;
         end
-        if (i_rret[c].valid && i_rret[c].port == PORT_W'(PORT_ID)) begin
+        if (ret_mine[c]) begin
           row_valid_r[c][{i_rret[c].rslot[SLOT_W-1:0], i_rret[c].beat}] <= 1'b1;
         end
       end
@@ -239,7 +249,7 @@ module bsl_axi_rdata
       .WIDTH(AXI_DATA_W)
     ) u_buffer (
       .i_clk  (i_clk),
-      .i_we   (i_rret[c].valid && i_rret[c].port == PORT_W'(PORT_ID)),
+      .i_we   (ret_mine[c]),
       .i_waddr({i_rret[c].rslot[SLOT_W-1:0], i_rret[c].beat}),
       .i_wdata(i_rret[c].data),
       .i_re   (issue && !job_error_r && job_chan_r == CHAN_W'(c)),
@@ -260,7 +270,8 @@ module bsl_axi_rdata
   assign job_beats_m1 = job_error_r ? job_fault_r.beats_m1 : job_r.beats_m1;
   assign head_beats_m1 = order_head.error ? error_head.beats_m1 : head_job.beats_m1;
   assign credit = (32'(out_count) + 32'(mem_valid_r)) < R_OUT_DEPTH;
-  assign issue = job_valid_r && credit && (job_error_r || (row_ok && (!job_end || piece_ok)));
+  assign issue = job_valid_r && credit &&
+                 (job_error_r || i_fail || (row_ok && (!job_end || piece_ok)));
   assign load = order_ready_r && (!job_valid_r || (issue && job_end));
   assign error_pop = load && order_head.error;
 
@@ -283,7 +294,7 @@ module bsl_axi_rdata
       end
     end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (i_rret[c].valid && i_rret[c].port == PORT_W'(PORT_ID)) begin
+      if (ret_mine[c]) begin
         if (job_chan_r == CHAN_W'(c) && i_rret[c].rslot[SLOT_W-1:0] == job_slot_r) begin
           rows_stay[i_rret[c].beat] = 1'b1;
         end
@@ -358,9 +369,13 @@ module bsl_axi_rdata
     end else begin
       mem_valid_r <= issue;
       mem_chan_r <= job_chan_r;
-      mem_error_r <= job_error_r;
+      mem_error_r <= job_error_r || i_fail;
       mem_beat_r.id <= job_error_r ? job_fault_r.id : job_r.id;
-      mem_beat_r.resp <= job_error_r ? job_fault_r.resp : RESP_OKAY;
+      if (i_fail) begin
+        mem_beat_r.resp <= RESP_SLVERR;
+      end else begin
+        mem_beat_r.resp <= job_error_r ? job_fault_r.resp : RESP_OKAY;
+      end
       mem_beat_r.last <= job_end && (job_error_r || job_r.last);
       mem_beat_r.data <= '0;
     end
@@ -386,8 +401,26 @@ module bsl_axi_rdata
     .o_count(out_count)
   );
 
+  // Turn a queued beat into SLVERR once failed, unless it was shown before and
+  // still waits, which AXI requires to stay as it is
+  assign r_forced = i_fail && !r_plain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_plain_r <= 1'b0;
+    end else begin
+      r_plain_r <= o_r_valid && !i_r_ready && !r_forced;
+    end
+  end
+
   assign o_r_valid = !out_empty;
-  assign o_r = axi_r_t'(out_data);
+
+  always_comb begin
+    o_r = axi_r_t'(out_data);
+    if (r_forced) begin
+      o_r.resp = RESP_SLVERR;
+    end
+  end
 
   // FIFO levels that flow control does not need
   logic unused_levels;
@@ -412,6 +445,11 @@ module bsl_axi_rdata
                    i_alloc_valid && i_alloc.error |-> !error_full)
   else $error("read error FIFO overflow");
 
+  a_failed_slverr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   mem_valid_r && $past(i_fail) |-> mem_beat_r.resp == RESP_SLVERR)
+  else $error("beat issued after a fatal error without SLVERR");
+
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mem_valid_r |-> !out_full)
   else $error("R output FIFO overflow");
@@ -425,7 +463,7 @@ module bsl_axi_rdata
 
     a_return_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     i_rret[c].valid && i_rret[c].port == PORT_W'(PORT_ID)
+                     ret_mine[c]
                      |-> !row_valid_r[c][{i_rret[c].rslot[SLOT_W-1:0], i_rret[c].beat}])
     else $error("read data returned twice to one row");
   end

@@ -8,6 +8,7 @@ module bsl_axi_wdata
   input  logic                                          i_clk,
   input  logic                                          i_rst_n,
   input  logic                                          i_run,
+  input  logic                                          i_fail,
 
   // Write responses, one entry per burst in AW order
   input  logic                                          i_resp_push,
@@ -37,6 +38,10 @@ module bsl_axi_wdata
   input  logic                                          i_stream_start,
   input  wpiece_t                                       i_stream,
   output logic                                          o_stream_ending,
+
+  // Complete pieces dropped after a fatal error
+  input  logic                                          i_drop_valid,
+  input  wpiece_t                                       i_drop,
   output logic                                          o_wbeat_valid,
   output wbeat_t                                        o_wbeat
 );
@@ -59,6 +64,8 @@ module bsl_axi_wdata
   logic [WRITE_IDX_W-1:0] resp_rd_r;
   logic [WRITE_IDX_W:0]   resp_count_r;
   logic                   b_fire;
+  logic                   b_forced;
+  logic                   b_plain_r;
 
   // Plan
   logic                   plan_push;
@@ -122,8 +129,19 @@ module bsl_axi_wdata
   assign o_resp_full = (resp_count_r == (WRITE_IDX_W + 1)'(MAX_WRITES));
   assign o_b_valid = (resp_count_r != '0) && resp_done_r[resp_rd_r];
   assign o_b.id = resp_id_r[resp_rd_r];
-  assign o_b.resp = resp_code_r[resp_rd_r];
+  assign o_b.resp = b_forced ? RESP_SLVERR : resp_code_r[resp_rd_r];
   assign b_fire = o_b_valid && i_b_ready;
+
+  // Answer SLVERR once failed, except for a B already shown and still waiting
+  assign b_forced = i_fail && !b_plain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_plain_r <= 1'b0;
+    end else begin
+      b_plain_r <= o_b_valid && !i_b_ready && !b_forced;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (i_resp_push) begin
@@ -153,6 +171,9 @@ module bsl_axi_wdata
       end
       if (out_valid_r && out_final_r) begin
         resp_done_r[out_idx_r] <= 1'b1;
+      end
+      if (i_drop_valid && i_drop.last) begin
+        resp_done_r[i_drop.write_idx] <= 1'b1;
       end
     end
   end
@@ -222,6 +243,9 @@ module bsl_axi_wdata
       end
       if (final_read) begin
         slot_free_r[read_slot] <= 1'b1;
+      end
+      if (i_drop_valid) begin
+        slot_free_r[i_drop.slot] <= 1'b1;
       end
     end
   end
@@ -364,6 +388,9 @@ module bsl_axi_wdata
       if (final_read) begin
         row_valid_r[{read_slot, 2'd0}+:ROWS_PER_SLOT] <= '0;
       end
+      if (i_drop_valid) begin
+        row_valid_r[{i_drop.slot, 2'd0}+:ROWS_PER_SLOT] <= '0;
+      end
       if (flush) begin
         row_valid_r[{head.slot, row}] <= 1'b1;
       end
@@ -416,6 +443,15 @@ module bsl_axi_wdata
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_stream_start |-> !slot_free_r[i_stream.slot])
   else $error("stream of a free slot");
+
+  a_drop_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop_valid |-> i_fail)
+  else $error("write piece dropped without a fatal error");
+
+  a_drop_slot_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_drop_valid |-> !slot_free_r[i_drop.slot])
+  else $error("drop of a free slot");
 
   a_done_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) complete |-> !done_full)

@@ -115,6 +115,7 @@ module bsl_top
   port_stat_t [NUM_PORTS-1:0]                    port_stat;
   err_event_t [NUM_PORTS-1:0]                    port_err_decerr;
   err_event_t [NUM_PORTS-1:0]                    port_err_slverr;
+  logic                                          port_fail;
 
   // Channel status
   chan_status_t    [NUM_CHANNELS-1:0]            chan_status;
@@ -325,6 +326,9 @@ module bsl_top
   // and outside a PHY window of their channel
   assign maint_enable = {NUM_CHANNELS{init_ready && !freq_pause}} & ~init_pause;
 
+  // Fatal errors fail every port until reset, the ports hold the switch timeout pulse
+  assign port_fail = init_fail || freq_err.valid;
+
   // Ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     bsl_axi_port #(
@@ -335,7 +339,7 @@ module bsl_top
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_amap         (amap),
-      .i_fail         (init_fail),
+      .i_fail         (port_fail),
       .i_aw_valid     (i_axi_aw_valid[p]),
       .o_aw_ready     (o_axi_aw_ready[p]),
       .i_aw           (i_axi_aw[p]),
