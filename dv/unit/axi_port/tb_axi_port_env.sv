@@ -15,6 +15,7 @@ module tb_axi_port_env #(
   localparam int QUEUE_ENTRIES = QUEUE_DEPTH;
   localparam int RT_RESERVED = 2;
   localparam int BIG_BURST = 4;
+  localparam logic [127:0] POISON = 128'h0bad_f00d_dead_beef_5a5a_c3c3_0f0f_9669;
 
   // Expected piece, from the splitting rules
   typedef struct {
@@ -36,6 +37,8 @@ module tb_axi_port_env #(
     logic                  last;
     int                    burst;
     int                    pieces;
+    int                    w_start;
+    int                    w_end;
   } exp_r_t;
 
   typedef struct {
@@ -165,6 +168,20 @@ module tb_axi_port_env #(
   int    w_count = 0;
   int    errors = 0;
   bit    verbose = 1'b0;
+  int    bready_pct = 80;
+
+  // Fatal error: the cycle whose handshakes first see the failure, whether the
+  // channel keeps returning data after it, and a W stop for mid-burst cases
+  int    fail_cycle = -1;
+  bit    fail_live = 1'b0;
+  int    w_limit = -1;
+  int    w_queued = 0;
+  int    w_count_prev = 0;
+  int    rd_beats_queued = 0;
+  int    r_shown = 0;
+  bit    r_waiting = 1'b0;
+  int    b_shown = 0;
+  bit    b_waiting = 1'b0;
 
   // Write data by AW order, kept apart from the W queue that the driver pops
   typedef axi_w_t beat_list_t[$];
@@ -178,6 +195,7 @@ module tb_axi_port_env #(
   axi_ax_t       ar_todo[$];
   axi_ax_t       aw_todo[$];
   axi_w_t        w_todo[$];
+  int            aw_w_end[$];
   exp_r_t        exp_r[$];
   exp_r_t        exp_b[$];
   exp_piece_t    exp_rd[NUM_CHANNELS][$];
@@ -212,6 +230,11 @@ module tb_axi_port_env #(
   function automatic void fail_check(string what);
     $error("%0t: %s", $time, what);
     errors++;
+  endfunction
+
+  // The port shows the failure from the cycle after i_fail is first sampled
+  function automatic bit failed_at(int when);
+    return fail_cycle >= 0 && when > fail_cycle;
   endfunction
 
   // Read data of a 16-byte row
@@ -474,7 +497,8 @@ module tb_axi_port_env #(
         aw_valid <= 1'b1;
         aw <= aw_todo[0];
       end
-      if (!w_valid && w_todo.size() > 0 && $urandom_range(0, 99) < valid_pct + 15) begin
+      if (!w_valid && w_todo.size() > 0 && (w_limit < 0 || w_count < w_limit) &&
+          $urandom_range(0, 99) < valid_pct + 15) begin
         w_valid <= 1'b1;
         w <= w_todo[0];
       end
@@ -484,7 +508,7 @@ module tb_axi_port_env #(
     end else begin
       r_ready <= ($urandom_range(0, 99) < rready_pct);
     end
-    b_ready <= ($urandom_range(0, 99) < 80);
+    b_ready <= ($urandom_range(0, 99) < bready_pct);
   end
 
   // Handshakes and checks on the rising edge
@@ -493,6 +517,14 @@ module tb_axi_port_env #(
       if (rready_hold > 0) begin
         rready_hold <= rready_hold - 1;
       end
+
+      // Note the cycle in which each R beat and B was first shown
+      if (r_valid && !r_waiting) r_shown = cycle;
+      if (b_valid && !b_waiting) b_shown = cycle;
+      r_waiting = r_valid && !r_ready;
+      b_waiting = b_valid && !b_ready;
+      w_count_prev = w_count;
+
       if (ar_valid && ar_ready) begin
         accept_read(ar);
         void'(ar_todo.pop_front());
@@ -584,6 +616,8 @@ module tb_axi_port_env #(
     e.data = '0;
     e.burst = write_bursts;
     e.pieces = 0;
+    e.w_end = aw_w_end.pop_front();
+    e.w_start = e.w_end - int'(ax.len) - 1;
     if (resp == RESP_OKAY) begin
       make_pieces(ax, aw_data_front(), 1'b1, pieces);
       foreach (pieces[p]) begin
@@ -670,6 +704,14 @@ module tb_axi_port_env #(
     r_beats++;
     if (r_first < 0) r_first = cycle;
     r_last = cycle;
+    if (r.data === POISON) begin
+      fail_check("R beat carries data returned after the failure");
+    end
+
+    // Every beat shown after the failure reached the port is SLVERR
+    if (failed_at(r_shown)) begin
+      e.resp = RESP_SLVERR;
+    end
     if (r.id !== e.id || r.resp !== e.resp || r.last !== e.last ||
         (e.resp == RESP_OKAY && r.data !== e.data)) begin
       fail_check($sformatf({"R beat: got id %0d resp %0d last %0d data %h, ",
@@ -686,12 +728,22 @@ module tb_axi_port_env #(
     end
     e = exp_b.pop_front();
     b_count++;
+    if (failed_at(b_shown)) begin
+      e.resp = RESP_SLVERR;
+    end
+    if (w_count_prev < e.w_end) begin
+      fail_check($sformatf("B of write %0d before its last W beat", e.burst));
+    end
     if (b.id !== e.id || b.resp !== e.resp) begin
       fail_check($sformatf("B: got id %0d resp %0d, expected id %0d resp %0d", b.id, b.resp,
                            e.id, e.resp));
     end
-    if (wr_taken[e.burst] != e.pieces || wr_stream_end[e.burst] >= cycle) begin
+    // A failure may drop the pieces that were not taken
+    if (fail_cycle < 0 && (wr_taken[e.burst] != e.pieces || wr_stream_end[e.burst] >= cycle)) begin
       fail_check($sformatf("B of write %0d before its data was streamed", e.burst));
+    end
+    if (fail_cycle >= 0 && wr_taken[e.burst] > e.pieces) begin
+      fail_check($sformatf("write %0d had more pieces taken than it has", e.burst));
     end
     wr_taken.delete(e.burst);
     wr_stream_end.delete(e.burst);
@@ -699,6 +751,9 @@ module tb_axi_port_env #(
 
   // Taken pieces against the expected ones
   task automatic check_pieces();
+    if (failed_at(cycle) && piece_valid != '0) begin
+      fail_check("piece shown after the failure");
+    end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (piece_valid[c] && piece_take[c]) begin
         exp_piece_t e;
@@ -807,8 +862,11 @@ module tb_axi_port_env #(
         end
         audio_waits++;
       end
-      if (audio_wake[c] !== ((ar_valid && channel_of(ar.addr) == c) ||
-                             (aw_valid && channel_of(aw.addr) == c))) begin
+      if (failed_at(cycle) && audio_pending[c]) begin
+        fail_check($sformatf("audio pending on channel %0d after the failure", c));
+      end
+      if (audio_wake[c] !== (!failed_at(cycle) && ((ar_valid && channel_of(ar.addr) == c) ||
+                                                   (aw_valid && channel_of(aw.addr) == c)))) begin
         fail_check($sformatf("audio wake wrong on channel %0d", c));
       end
     end
@@ -862,6 +920,9 @@ module tb_axi_port_env #(
   always @(negedge i_clk) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       rret[c] <= '0;
+      if (failed_at(cycle) && !fail_live) begin
+        ret_q[c].delete();
+      end
       if (!in_reset && ret_q[c].size() > 0 && ret_q[c][0].ready_at <= cycle &&
           $urandom_range(0, 99) < return_pct) begin
         rret_t beat;
@@ -872,7 +933,7 @@ module tb_axi_port_env #(
         beat.port = PORT_W'(PORT_ID);
         beat.rslot = ret_q[c][0].rslot;
         beat.beat = BEAT_W'(ret_q[c][0].next_row);
-        beat.data = row_data(row_addr);
+        beat.data = failed_at(cycle) ? POISON : row_data(row_addr);
         rret[c] <= beat;
         ret_q[c][0].next_row++;
         if (ret_q[c][0].next_row == 4 ||
@@ -886,6 +947,13 @@ module tb_axi_port_env #(
         other.rslot = RSLOT_W'($urandom);
         other.beat = BEAT_W'($urandom);
         other.data = {4{$urandom}};
+
+        // After the failure a live channel also returns stray rows to this port
+        if (failed_at(cycle) && fail_live) begin
+          other.port = PORT_W'(PORT_ID);
+          other.rslot = RSLOT_W'($urandom_range(0, RD_SLOTS - 1));
+          other.data = POISON;
+        end
         rret[c] <= other;
       end
     end
@@ -895,6 +963,7 @@ module tb_axi_port_env #(
   task automatic flush_all();
     ar_todo.delete();
     aw_todo.delete();
+    aw_w_end.delete();
     w_todo.delete();
     aw_data.delete();
     exp_r.delete();
@@ -919,6 +988,14 @@ module tb_axi_port_env #(
     in_reset = 1'b1;
     i_rst_n <= 1'b0;
     flush_all();
+    fail = 1'b0;
+    fail_cycle = -1;
+    w_limit = -1;
+    r_waiting = 1'b0;
+    b_waiting = 1'b0;
+    w_count_prev = w_count;
+    w_queued = w_count;
+    rd_beats_queued = r_beats;
     repeat (cycles) @(posedge i_clk);
     #0.5;
     i_rst_n <= 1'b1;
@@ -957,6 +1034,8 @@ module tb_axi_port_env #(
     foreach (beats[i]) begin
       w_todo.push_back(beats[i]);
     end
+    w_queued += beats.size();
+    aw_w_end.push_back(w_queued);
   endtask
 
   task automatic wait_done(int limit);
@@ -1012,6 +1091,7 @@ module tb_axi_port_env #(
 
   task automatic queue_read(axi_ax_t ax);
     ar_todo.push_back(ax);
+    rd_beats_queued += int'(ax.len) + 1;
   endtask
 
   // Test sequences
@@ -1022,31 +1102,16 @@ module tb_axi_port_env #(
         send_random(num_bursts, 1'b1);
         wait_done(400000);
         $display("%s: error bursts done, failing the port", test_name);
-        fail = 1'b1;
-        send_random(60, 1'b0);
+        fail_port();
+        send_random(60, 1'b1);
         wait_done(100000);
-        fail = 1'b0;
-        $display("%s: port recovered", test_name);
+        $display("%s: resetting the failed port", test_name);
+        reset_dut($urandom_range(1, 8));
         send_random(60, 1'b0);
         wait_done(100000);
       end
       "fail": begin
-        int refused_before;
-        send_random(num_bursts, 1'b1);
-        repeat ($urandom_range(300, 1500)) @(posedge i_clk);
-        @(negedge i_clk);
-        fail = 1'b1;
-        refused_before = refused;
-        $display("%s: port failed at cycle %0d with %0d reads and %0d writes outstanding",
-                 test_name, cycle, rd_stat_q.size() + ar_todo.size(),
-                 wr_stat_q.size() + aw_todo.size());
-        send_random(num_bursts / 2, 1'b0);
-        wait_done(400000);
-        $display("%s: %0d bursts refused since the failure", test_name, refused - refused_before);
-        @(negedge i_clk);
-        fail = 1'b0;
-        send_random(60, 1'b0);
-        wait_done(100000);
+        fail_in_flight();
       end
       "audio": begin
         send_random(num_bursts, 1'b0);
@@ -1085,6 +1150,132 @@ module tb_axi_port_env #(
         wait_done(400000);
       end
     endcase
+  endtask
+
+  // Raise i_fail for good and stop expecting pieces once the port has seen it
+  task automatic fail_port();
+    @(negedge i_clk);
+    fail = 1'b1;
+    fail_cycle = cycle;
+    @(negedge i_clk);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      exp_rd[c].delete();
+    end
+    exp_wr.delete();
+  endtask
+
+  // Fail with bursts of every kind in flight: a write stopped in mid-W, writes
+  // whose AW was taken before any of their data, and a long read partly returned
+  task automatic fail_in_flight();
+    axi_ax_t ax;
+    int      long_read_start;
+    int      wait_limit;
+    int      refused_before;
+    int      outstanding;
+    int      drain_start;
+    int      drain_bound;
+    int      cut;
+    int      no_data;
+    int      part_data;
+
+    fail_live = ($urandom_range(0, 1) == 1);
+    void'($value$plusargs("fail_live=%d", fail_live));
+    send_random(num_bursts, 1'b1);
+
+    // A 256-beat write that stops in the middle of its W beats
+    ax = '0;
+    ax.id = AXI_ID_W'(1);
+    ax.size = 3'd4;
+    ax.burst = BURST_INCR;
+    ax.addr = AXI_ADDR_W'(33'h0030_0000);
+    ax.len = 8'd255;
+    w_limit = w_queued + $urandom_range(1, 254);
+    queue_write_burst(ax);
+    ax.id = AXI_ID_W'(2);
+    ax.addr = AXI_ADDR_W'(33'h0030_1000);
+    ax.len = 8'd63;
+    queue_write_burst(ax);
+
+    // A FIXED read, then a 256-beat read to be cut in its R beats
+    ax.id = AXI_ID_W'(3);
+    ax.burst = BURST_FIXED;
+    ax.addr = AXI_ADDR_W'(33'h0030_2010);
+    ax.len = 8'd31;
+    queue_read(ax);
+    long_read_start = rd_beats_queued;
+    ax.id = AXI_ID_W'(4);
+    ax.burst = BURST_INCR;
+    ax.addr = AXI_ADDR_W'(33'h0030_3000);
+    ax.len = 8'd255;
+    queue_read(ax);
+
+    // More bursts behind them, whose writes wait for their W beats
+    send_random(40, 1'b1);
+
+    // Hold R once the long read is partly returned, until W reaches its stop
+    cut = $urandom_range(1, 200);
+    wait_limit = cycle + 400000;
+    while (!(w_count == w_limit && r_beats > long_read_start + cut &&
+             r_beats < long_read_start + 256) && cycle < wait_limit) begin
+      if (r_beats > long_read_start + cut && r_beats < long_read_start + 256) begin
+        rready_hold = 1000000;
+      end
+      @(negedge i_clk);
+    end
+    if (cycle >= wait_limit) begin
+      fail_check("the mid-burst state before the failure was never reached");
+    end
+    // Count the mid-burst cases that the failure meets
+    no_data = 0;
+    part_data = 0;
+    foreach (exp_b[i]) begin
+      if (w_count <= exp_b[i].w_start) no_data++;
+      else if (w_count < exp_b[i].w_end) part_data++;
+    end
+    $display("%s: failing at cycle %0d, %0d R beats and %0d W beats outstanding", test_name,
+             cycle, exp_r.size(), w_todo.size());
+    $display("%s: %0d writes without data, %0d in mid-W, long read at beat %0d, channel %s",
+             test_name, no_data, part_data, r_beats - long_read_start,
+             fail_live ? "live" : "stuck");
+    if (no_data == 0 || part_data == 0) begin
+      fail_check("no write between AW and W or in mid-W at the failure");
+    end
+    refused_before = refused;
+    fail_port();
+    rready_hold = 0;
+    w_limit = -1;
+    send_random(num_bursts / 4, 1'b1);
+
+    // Keep the backpressure for a while, then drain at full speed against the bound
+    repeat ($urandom_range(0, 300)) @(posedge i_clk);
+    @(negedge i_clk);
+    valid_pct = 100;
+    rready_pct = 100;
+    bready_pct = 100;
+    outstanding = exp_r.size() + w_todo.size();
+    foreach (ar_todo[i]) outstanding += int'(ar_todo[i].len) + 1;
+    drain_start = cycle;
+    drain_bound = 2 * outstanding + 200;
+    while ((exp_r.size() > 0 || exp_b.size() > 0 || ar_todo.size() > 0 || aw_todo.size() > 0) &&
+           cycle - drain_start <= drain_bound) begin
+      @(negedge i_clk);
+    end
+    $display("%s: %0d beats answered in %0d cycles after the failure, bound %0d", test_name,
+             outstanding, cycle - drain_start, drain_bound);
+    if (cycle - drain_start > drain_bound) begin
+      fail_check("responses after the failure slower than the bound");
+    end
+    wait_done(100000);
+    $display("%s: %0d bursts refused since the failure", test_name, refused - refused_before);
+
+    // Clean traffic after a reset
+    valid_pct = 70;
+    rready_pct = 80;
+    bready_pct = 80;
+    reset_dut($urandom_range(1, 8));
+    $display("%s: reset after the failure, clean traffic", test_name);
+    send_random(num_bursts / 2, 1'b1);
+    wait_done(400000);
   endtask
 
   // Back-to-back bursts with no backpressure: one R and one W beat per cycle
