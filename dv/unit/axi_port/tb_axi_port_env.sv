@@ -175,6 +175,7 @@ module tb_axi_port_env #(
   int    fail_cycle = -1;
   bit    fail_live = 1'b0;
   int    w_limit = -1;
+  bit    hold_writes = 1'b0;
   int    w_queued = 0;
   int    w_count_prev = 0;
   int    rd_beats_queued = 0;
@@ -265,7 +266,7 @@ module tb_axi_port_env #(
   function automatic axi_resp_e burst_resp(axi_ax_t ax);
     longint unsigned aligned;
     longint unsigned bytes;
-    if (fail) return RESP_SLVERR;
+    if (fail_cycle >= 0 && cycle >= fail_cycle) return RESP_SLVERR;
     if (capacity_bits() < AXI_ADDR_W && (ax.addr >> capacity_bits()) != 0) return RESP_DECERR;
     if (ax.size > 4 || ax.burst == BURST_RSVD) return RESP_SLVERR;
     if (ax.burst == BURST_WRAP && !(ax.len inside {1, 3, 7, 15})) return RESP_SLVERR;
@@ -876,7 +877,8 @@ module tb_axi_port_env #(
   always @(negedge i_clk) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       bit take;
-      take = piece_valid[c] && ($urandom_range(0, 99) < take_pct);
+      take = piece_valid[c] && ($urandom_range(0, 99) < take_pct) &&
+             !(hold_writes && piece[c].write);
       if (AUDIO && q_free[c] - admit_inflight[c] <= 0) begin
         take = 1'b0;
       end
@@ -1101,8 +1103,8 @@ module tb_axi_port_env #(
         error_pct = 35;
         send_random(num_bursts, 1'b1);
         wait_done(400000);
-        $display("%s: error bursts done, failing the port", test_name);
-        fail_port();
+        $display("%s: error bursts done, failing the port with a write in its head", test_name);
+        fail_with_write_head();
         send_random(60, 1'b1);
         wait_done(100000);
         $display("%s: resetting the failed port", test_name);
@@ -1152,16 +1154,51 @@ module tb_axi_port_env #(
     endcase
   endtask
 
+  function automatic logic [NUM_CHANNELS-1:0] write_heads();
+    logic [NUM_CHANNELS-1:0] heads;
+    for (int c = 0; c < NUM_CHANNELS; c++) heads[c] = piece[c].write;
+    return heads;
+  endfunction
+
   // Raise i_fail for good and stop expecting pieces once the port has seen it
+  // A switch timeout reaches the port as a single-cycle pulse
   task automatic fail_port();
+    bit pulse;
+    pulse = ($urandom_range(0, 1) == 1);
+    void'($value$plusargs("fail_pulse=%d", pulse));
     @(negedge i_clk);
     fail = 1'b1;
     fail_cycle = cycle;
     @(negedge i_clk);
+    if (pulse) fail = 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       exp_rd[c].delete();
     end
     exp_wr.delete();
+  endtask
+
+  // Fail while the only write waits in a head register, so that only the
+  // head's drop can answer it
+  task automatic fail_with_write_head();
+    axi_ax_t ax;
+    int      wait_limit;
+    ax = '0;
+    ax.id = AXI_ID_W'(5);
+    ax.size = 3'd4;
+    ax.burst = BURST_INCR;
+    ax.addr = AXI_ADDR_W'(33'h0030_4000);
+    ax.len = 8'd3;
+    hold_writes = 1'b1;
+    queue_write_burst(ax);
+    wait_limit = cycle + 2000;
+    while ((piece_valid & write_heads()) == '0 && cycle < wait_limit) begin
+      @(negedge i_clk);
+    end
+    if ((piece_valid & write_heads()) == '0) begin
+      fail_check("the write never reached a head");
+    end
+    fail_port();
+    hold_writes = 1'b0;
   endtask
 
   // Fail with bursts of every kind in flight: a write stopped in mid-W, writes
