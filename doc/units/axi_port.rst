@@ -405,13 +405,15 @@ simulator and in the coverage simulator.
        1 to 256 beats and six start offsets, then random bursts with narrow,
        unaligned, exclusive and partly strobed transfers
    * - ``error``
-     - DECERR and each SLVERR case mixed into random traffic, then
-       ``i_fail`` set and cleared
+     - DECERR and each SLVERR case mixed into random traffic, then a
+       failure while a one-piece write waits in a head register and no other
+       write is outstanding, more bursts, a reset and clean traffic
    * - ``fail``
-     - ``i_fail`` raised in mid-traffic with over 300 bursts in flight, then
-       more traffic, then cleared. Every burst is checked against the value
-       of ``i_fail`` at its own handshake, and every piece of an earlier
-       burst must appear exactly once
+     - a failure in mid-traffic, with random bursts in flight, a 256-beat
+       write stopped in the middle of its W beats, writes whose AW was taken
+       before any of their data and a 256-beat read held after 2 to 201 of
+       its R beats. More bursts follow, then a drain at full speed against
+       the interface bound, then a reset and clean traffic
    * - ``audio``
      - random traffic on the real-time port, then RREADY held low for 4,000
        cycles while audio reads keep arriving, among them FIXED reads of 256
@@ -432,10 +434,20 @@ In every mode the testbench also checks ``o_stat`` on each R and B
 handshake against the cycle of the burst's own address handshake, and each
 error event against the refused bursts in request order.
 
-The unit list registers 19 tests over the seven modes and the four
+After a failure the testbench expects, from its own model of the rules in
+the interface specification, SLVERR on every R beat and B first shown in or
+after the cycle after ``i_fail`` was sampled, the model's response and data
+on the others, the full beat count and RLAST of every burst, each B after
+its last W beat, no head and no audio pending or wake, and the exact write
+beats of pieces taken before. The channel model either stops returning data
+or goes on returning rows, and stray rows to random slots of the port, with
+a marker pattern that must never reach R. ``i_fail`` is held high or pulsed
+for one cycle, each on half of the seeds unless the list sets it.
+
+The unit list registers 23 tests over the seven modes and the four
 configurations (one or two channels, with and without ``AUDIO``). All of
-them pass in the simulator. The ``fail``, ``audio`` and ``error`` modes of the
-two-channel real-time configuration also pass in the coverage simulator.
+them pass in the simulator. The ``fail`` and ``error`` modes have not been
+run in the coverage simulator since they were rewritten for fatal errors.
 
 On the real-time port the testbench also checks that a head is never shown
 without ``o_audio_pending``, that no piece of a burst of up to four pieces

@@ -45,6 +45,9 @@ DMA. It is written in SystemVerilog for ASAP7 at 320 MHz.
   the point's MRW table.
 - Power-up sequencing after every controller reset, PHY training steps, PHY
   update, controller update and PHY master windows.
+- Fatal errors (initialization timeout, training failure, PHY error,
+  switch handshake timeout) end every outstanding and later AXI burst with
+  SLVERR, without waiting for the channels, until a controller reset.
 - APB4 registers for every setting and table, status, error capture,
   interrupts and per-port latency and bandwidth counters, with a C header.
 
@@ -156,8 +159,6 @@ with its reason.
   point. When both ranks of a channel reach it in the same cycle at 40 MHz
   and 4x, the second refresh can land up to 60 ns after its limit by
   estimate.
-- When initialization fails, requests that the ports accepted before the
-  failure wait until the next controller reset.
 - A PHY that never drops its update or master request holds its channel.
   Only the window error is raised.
 - An update window requested during a switch waits until the switch ends.
