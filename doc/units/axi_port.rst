@@ -446,8 +446,9 @@ for one cycle, each on half of the seeds unless the list sets it.
 
 The unit list registers 23 tests over the seven modes and the four
 configurations (one or two channels, with and without ``AUDIO``). All of
-them pass in the simulator. The ``fail`` and ``error`` modes have not been
-run in the coverage simulator since they were rewritten for fatal errors.
+them pass in the simulator. The nine ``fail`` and ``error`` tests also pass
+in the coverage simulator, and the others have not been run there since the
+fatal-error changes.
 
 On the real-time port the testbench also checks that a head is never shown
 without ``o_audio_pending``, that no piece of a burst of up to four pieces
