@@ -326,7 +326,7 @@ module bsl_top
   // and outside a PHY window of their channel
   assign maint_enable = {NUM_CHANNELS{init_ready && !freq_pause}} & ~init_pause;
 
-  // Fatal errors fail every port until reset, the ports hold the switch timeout pulse
+  // Fail every port on a fatal error
   assign port_fail = init_fail || freq_err.valid;
 
   // Ports
