@@ -250,21 +250,49 @@ A burst with an error makes no piece. A read gets ``len + 1`` R beats with
 the error response and zero data, and a write gets one B after its W beats,
 in AW order with the other writes.
 
-``i_fail`` is sampled in the cycle of the address handshake and travels with
-the burst. Every burst whose AR or AW handshake comes in a cycle with
-``i_fail`` set is answered with SLVERR and makes no DRAM access. A burst
-accepted before that keeps its own result, so pieces already made, queued or
-in flight are completed once and returned in order. Clearing ``i_fail``
-affects only later handshakes. The initialization unit drives it on a
-training failure, a PHY error or a timeout, and firmware recovers with a
-controller reset.
+``i_fail`` reports a fatal error. The top drives it from the initialization
+unit's failure flag (initialization timeout, training failure, PHY error) and
+from the switch unit's timeout event, which is a single-cycle pulse, so the
+port keeps its own copy. The port enters its failed state in the cycle after
+it first sees ``i_fail`` high and leaves it only with ``i_rst_n``. A burst
+whose AR or AW handshake comes in a cycle with ``i_fail`` high or in the
+failed state is refused with SLVERR at the check, like any other refused
+burst.
+
+In the failed state the port completes every burst that it holds without the
+channel:
+
+* Every head is dropped and ``o_piece_valid`` stays low, so the channel takes
+  no further piece. A write stream that started before stays on ``o_wbeat``
+  until its last row, because the channel expects the whole piece.
+* Read pieces still leave the splitter and take a read buffer slot in order,
+  but they skip the piece FIFOs, which are emptied. The R walk treats every
+  row as returned and issues every beat with SLVERR and zero data, one beat
+  a cycle, and frees each slot at the end of its piece as usual.
+* ``i_rret`` is ignored, so a beat that the channel returns late writes
+  neither the read buffer nor its row flags.
+* W beats are taken and complete their pieces as usual. Each complete piece
+  is dropped from the complete-piece FIFO at one a cycle (the piece in a head
+  register first), which frees its write buffer slot and, for the last piece
+  of a burst, marks the burst done.
+* An R beat or a B that leaves the output in the failed state carries SLVERR,
+  except one that was shown before and is still waiting for its ready, which
+  stays as it was.
+* On the real-time port, read bursts pass the acceptance tests, no write
+  piece is released, and ``o_audio_pending`` and ``o_audio_wake`` are low.
+
+Pieces of one burst can therefore be split between the channel and the
+drop, and a burst can get OKAY beats for the rows shown before the failure
+and SLVERR beats after them. Every burst gets exactly its ``len + 1`` R beats
+or its one B, in order. A burst refused at its handshake raises an error
+event, and one answered with SLVERR by the failed state raises none.
 
 .. list-table::
    :header-rows: 1
 
    * - condition, in priority order
      - response
-   * - ``i_fail`` set when the burst is checked
+   * - ``i_fail`` set at the address handshake, or the port failed
      - SLVERR
    * - start address at or above the capacity of the address map
      - DECERR
@@ -377,13 +405,15 @@ simulator and in the coverage simulator.
        1 to 256 beats and six start offsets, then random bursts with narrow,
        unaligned, exclusive and partly strobed transfers
    * - ``error``
-     - DECERR and each SLVERR case mixed into random traffic, then
-       ``i_fail`` set and cleared
+     - DECERR and each SLVERR case mixed into random traffic, then a
+       failure while a one-piece write waits in a head register and no other
+       write is outstanding, more bursts, a reset and clean traffic
    * - ``fail``
-     - ``i_fail`` raised in mid-traffic with over 300 bursts in flight, then
-       more traffic, then cleared. Every burst is checked against the value
-       of ``i_fail`` at its own handshake, and every piece of an earlier
-       burst must appear exactly once
+     - a failure in mid-traffic, with random bursts in flight, a 256-beat
+       write stopped in the middle of its W beats, writes whose AW was taken
+       before any of their data and a 256-beat read held after 2 to 201 of
+       its R beats. More bursts follow, then a drain at full speed against
+       the interface bound, then a reset and clean traffic
    * - ``audio``
      - random traffic on the real-time port, then RREADY held low for 4,000
        cycles while audio reads keep arriving, among them FIXED reads of 256
@@ -404,10 +434,21 @@ In every mode the testbench also checks ``o_stat`` on each R and B
 handshake against the cycle of the burst's own address handshake, and each
 error event against the refused bursts in request order.
 
-The unit list registers 19 tests over the seven modes and the four
+After a failure the testbench expects, from its own model of the rules in
+the interface specification, SLVERR on every R beat and B first shown in or
+after the cycle after ``i_fail`` was sampled, the model's response and data
+on the others, the full beat count and RLAST of every burst, each B after
+its last W beat, no head and no audio pending or wake, and the exact write
+beats of pieces taken before. The channel model either stops returning data
+or goes on returning rows, and stray rows to random slots of the port, with
+a marker pattern that must never reach R. ``i_fail`` is held high or pulsed
+for one cycle, each on half of the seeds unless the list sets it.
+
+The unit list registers 23 tests over the seven modes and the four
 configurations (one or two channels, with and without ``AUDIO``). All of
-them pass in the simulator. The ``fail``, ``audio`` and ``error`` modes of the
-two-channel real-time configuration also pass in the coverage simulator.
+them pass in the simulator. The nine ``fail`` and ``error`` tests also pass
+in the coverage simulator, and the others have not been run there since the
+fatal-error changes.
 
 On the real-time port the testbench also checks that a head is never shown
 without ``o_audio_pending``, that no piece of a burst of up to four pieces
