@@ -151,7 +151,8 @@ is never withdrawn before its acknowledge.
      - The PHY raises ``i_phyupd_req`` or ``i_phymstr_req`` and holds it for
        the whole window. The controller acknowledges once no data is in
        flight (and, for a PHY master, every bank is closed) and holds the
-       acknowledge until the request falls.
+       acknowledge until the request falls or the window's maximum has
+       passed (see PHY windows below).
    * - controller update
      - The controller raises ``o_ctrlupd_req`` once no data is in flight,
        holds it for the programmed window length, and drops it. The PHY
@@ -172,6 +173,88 @@ timeout or a rising ``i_phy_error`` stops initialization, sets the error
 status and the interrupt, and every request whose address handshake comes
 later is answered with SLVERR without a DRAM access. Firmware recovers with
 a controller reset and a new initialization.
+
+Switches, PHY windows and power states
+--------------------------------------
+
+Operating-point switch
+~~~~~~~~~~~~~~~~~~~~~~
+
+A switch stops admission once refresh has been paid, drains every queue and
+holds the queues until the target point's MRW table has been sent. Admission
+opens again in the cycle after the cycle in which ``i_clkgen_ack`` is first
+seen high, so the requests that the ports accepted during the switch are
+queued while the PHY relocks. The queues are released in the cycle after the
+decision of the last MRW of the table, or after that entry's wait when it has
+one. A queued command can therefore start exactly tMRD after the last MRW,
+4 tCK at the smallest value. With an empty table the queues are released in
+the cycle after the PHY relock ends, or after the self-refresh exit has been
+decided when the point uses self-refresh.
+
+PHY windows
+~~~~~~~~~~~
+
+A PHY update, a PHY master window run outside a switch and a controller
+update each take one channel. The controller first pays the channel's
+refresh down to the window threshold while traffic runs. It then holds the
+channel's queue and admission, and pauses its refresh and power requests,
+which starts the drain. The drain lasts at least 12 cycles, counting its
+first cycle as cycle 0, and ends in the first cycle from cycle 11 on in which
+the channel status shows no read and no write data in flight
+(``inflight_empty`` and ``wdata_empty`` both set). For a PHY master, every
+rank with an open bank then gets a PREA, and the controller waits at least 4
+more cycles, until no read is in flight. The controller raises ``o_phyupd_ack``,
+``o_phymstr_ack`` or ``o_ctrlupd_req`` in the cycle after the drain (or that
+wait) ends. When write data is the last to leave, the acknowledge therefore
+rises two cycles after the cycle that carries the last phase with
+``o_dfi_wrdata_en`` set. Queued writes whose commands have not been decided
+do not delay the window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel status
+     - set when
+   * - ``inflight_empty``
+     - every RD and MRR decided has returned all its data, and no forwarded
+       read is waiting to return
+   * - ``wdata_empty``
+     - every WR and MWR decided has put its last data phase on
+       ``o_dfi_wrdata_en`` in an earlier cycle
+   * - ``wdb_empty``
+     - no slot of the write data buffer is allocated
+
+The status is also readable in the STATUS register (``CHn_INFLIGHT_EMPTY``,
+``CHn_WDATA_EMPTY``, ``CHn_WDB_EMPTY``).
+
+A window counts from its first granted cycle, cycle 0. Its maximum is
+PHY_UPDATE.UPDATE_MAX for a PHY update, PHY_MASTER.MAX for a PHY master
+inside a switch, and the smaller of the two for a PHY master alone. If the
+PHY still holds its request in the cycle whose number equals the maximum,
+the controller raises the WINDOW error once and takes the channel back. The
+acknowledge falls in the next cycle, and the queue, admission, refresh and
+power run again one cycle after that, as after a window that ends normally.
+The controller then ignores that request until the PHY has dropped it for at
+least one cycle, and a request that rises after that starts a new window. The
+PHY must stop driving the DRAM bus when the acknowledge falls. A PHY master
+window inside a switch that is taken back lets the switch go on.
+
+A controller update request stays high for exactly UPDATE_MAX cycles. If
+``i_ctrlupd_ack`` is still high INIT_TIMES1.TIMEOUT reference ticks after the
+request has fallen, the controller raises the WINDOW error and runs the channel
+again.
+
+Power-down and self-refresh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every rank has its own idle timers (PD_IDLE in controller cycles, SR_IDLE in
+reference ticks). A rank counts as idle in a cycle when the queue holds no
+entry for it, no RD or MRR to it is waiting for its data, no WR or MWR to it
+has data left to send, the real-time port shows no address for the channel,
+and no refresh or other maintenance command is due on it. Data in flight to
+the other rank of the channel does not count, so in the large build one rank
+can enter power-down or self-refresh while the other rank works. A forwarded
+read touches no rank and counts for none.
 
 Resets
 ------

@@ -201,6 +201,12 @@ The live state of the controller, sampled when you read it. The channel fields o
      - input
      - Channel 0 queue empty
    * -
+     - CH0_WDATA_EMPTY
+     - 14
+     - RO
+     - input
+     - Channel 0 has no write data in flight
+   * -
      - CH1_BANKS_CLOSED
      - 17:16
      - RO
@@ -227,6 +233,12 @@ The live state of the controller, sampled when you read it. The channel fields o
    * -
      - CH1_QUEUE_EMPTY
      - 21
+     - RO
+     - input
+     - Channel 1, as for channel 0
+   * -
+     - CH1_WDATA_EMPTY
+     - 22
      - RO
      - input
      - Channel 1, as for channel 0

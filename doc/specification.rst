@@ -343,6 +343,18 @@ Read data is captured by ``i_dfi_rddata_valid`` in the order of the RD and
 MRR commands, realigned to 128-bit beats and returned on ``o_rret``, one beat
 per cycle. FWD beats use the same return path. MRR data goes to ``o_mrr``.
 
+The datapath reports what is in flight, from registers:
+
+* ``o_inflight_empty``, no RD or MRR is waiting for its data and no FWD beat
+  is reserved,
+* ``o_wdata_empty``, every WR and MWR decided has put its last data phase on
+  the DFI outputs in an earlier cycle,
+* ``o_rank_busy``, per rank, a RD or MRR to the rank is waiting for its data
+  or a WR or MWR to it has data left to send. A FWD counts for no rank.
+
+The channel passes the first two with ``o_wdb_empty`` in its status
+(``chan_status_t``) and gives ``o_rank_busy`` to its power unit.
+
 Maintenance
 -----------
 
@@ -427,7 +439,10 @@ exchange:
 
 Any maintenance request of the switch or initialization unit that names a
 rank also wakes it. ``bsl_power`` tells the scheduler which ranks take
-commands (``i_rank_awake``).
+commands (``i_rank_awake``). It times each rank's idleness from that rank's
+own activity: queued entries for the rank, the datapath's ``o_rank_busy``
+for the rank, audio addresses at the port and wakes. Traffic on one rank
+therefore does not keep the other out of power-down.
 
 Switch and initialization
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -440,9 +455,13 @@ in-flight read is empty, holds the queues, precharges every rank and, if the
 target point's table entry says so, puts every rank into self-refresh through
 ``bsl_power``. From then until traffic resumes, refresh and power requests
 are paused (``i_maint_enable`` low), and debt keeps growing for ranks that
-are not in self-refresh. The unit then runs the clock-generator and PHY
-handshakes, swaps the timing bank, exits self-refresh on every rank at once,
-plays the target point's MRW table and releases traffic. A PHY master window
+are not in self-refresh. The unit then runs the clock-generator handshake
+and swaps the timing bank. It opens admission again in the swap cycle, so
+that requests held at the ports are queued during the PHY relock. It runs
+the PHY handshake, exits self-refresh on every rank at once, plays the target
+point's MRW table and releases the queues in the cycle after the last MRW is
+decided (or after its wait), so a queued command can issue exactly tMRD
+after it. A PHY master window
 that arrives during a switch is granted between the drain and the clock
 request (``o_quiet``, ``i_window_busy``), so it counts in the blackout.
 
@@ -454,7 +473,9 @@ of a channel, which ``bsl_power`` issues at its request. Refresh and power
 start when initialization completes. For a PHY update window it first asks
 refresh to pay the debt above the window threshold (``i_pay_window``, class
 ``MPRI_DRAIN``), so audio entries keep issuing, and holds the queue only
-after that.
+after that. It grants the window once at least 12 cycles have passed and the
+channel status shows no read and no write data in flight
+(``inflight_empty``, ``wdata_empty``).
 
 The rules that these units keep are:
 
@@ -464,7 +485,11 @@ The rules that these units keep are:
 * A PHY master window is granted for at most a programmed length. Inside a
   switch it is placed after the drain and counted in the blackout. Outside a
   switch it is deferred for up to a programmed time, waiting for a switch,
-  and then runs alone. A window that overruns raises an error.
+  and then runs alone.
+* A PHY update or PHY master window whose request is still high at its
+  maximum raises an error and is taken back. The request is then ignored
+  until the PHY drops it, so no PHY can hold a channel, or a switch, for
+  longer than the maximum.
 * After every controller reset, initialization takes the clock generator and
   the PHY to the boot point by their handshakes before it sends any DRAM
   command, because they may still run at the point in force before the

@@ -78,6 +78,12 @@ The port list is fixed by the channel. The table gives what each group does.
    * - ``o_inflight_full``, ``o_inflight_empty``
      - out
      - tracker full (registered); no read and no FWD in flight
+   * - ``o_wdata_empty``
+     - out
+     - no write data in flight, registered
+   * - ``o_rank_busy``
+     - out
+     - per rank, a read or write data in flight, registered
    * - ``o_fwd_ready``
      - out
      - a FWD may be decided in this cycle, registered
@@ -150,6 +156,16 @@ the smallest write latency.
    * - waiting writes
      - 16 entries, 9 at most in use at 63 tCK with BL16 writes every 8 tCK
 
+A write counts as in flight from the cycle after its decision up to and
+including the cycle that carries its last data phase, which is cycle
+``t + 2 + floor((p + wrdata + N - 1) / 4)`` with ``N`` of 8 (BL16) or 16
+(BL32). The datapath keeps one down-counter per rank for this, loaded at each
+decision with ``2 + floor((p + wrdata + N - 1) / 4)`` unless it holds more.
+``o_wdata_empty`` is set while every counter is zero, so it rises in the cycle
+after the last data phase. The PHY window drain reads it. The write data
+buffer cannot serve for this, because it also holds the data of writes that
+are still queued.
+
 Bursts may follow each other at tCCD, including BL16 after BL32 and any
 change of phase. The scheduler must never place two write bursts on the same
 tCK or on the read port at once. Both are checked by assertions.
@@ -183,6 +199,12 @@ current cycle's decision and release is 16, so the scheduler reads a flag
 that already includes its own decision. ``o_inflight_empty`` is set when the
 tracker is empty and no FWD beat is reserved.
 
+The tracker also counts its entries per rank. ``o_rank_busy[r]`` is set in
+the cycles in which rank ``r`` has an entry in the tracker or a write whose
+data is in flight (see write timing), so for reads it has the timing of
+``o_inflight_empty``. The power unit of the channel times each rank's
+idleness from it.
+
 Forwarding
 ----------
 
@@ -212,8 +234,8 @@ Reset
 
 Every control register is reset by ``i_rst_n``. In reset and in the first
 cycle after it, ``o_wdb_free_valid`` and ``o_fwd_ready`` are low,
-``o_inflight_full`` is high and both empty flags are high, so the
-datapath accepts no slot, read or forward. The data outputs carry no enable
+``o_inflight_full`` is high, every empty flag is high and ``o_rank_busy`` is
+low, so the datapath accepts no slot, read or forward. The data outputs carry no enable
 or valid. From the second cycle the flags follow the rules above. The
 buffer contents are not cleared.
 
@@ -241,13 +263,15 @@ Each module carries its own concurrent assertions.
        command queue or beat buffer overflow; buffered beats covered by the
        reservation
    * - ``bsl_dp_tracker``
-     - no push when full, no pop when empty
+     - no push when full, no pop when empty; the per-rank counts add up to
+       the tracker count
    * - ``bsl_dp_rd_capture``
      - read data never arrives with the tracker empty; no gap inside a beat
    * - ``bsl_datapath``
      - no two beats for ``o_rret`` in one cycle; no read-port collision;
        RD or MRR only while not full; column commands only on ready slots;
-       MRR rank within the build
+       MRR rank within the build; no write data phase while
+       ``o_wdata_empty`` is set
 
 Verification
 ------------

@@ -72,7 +72,7 @@ Ports
      - PHY error level, per channel
    * - ``i_chan_status``
      - in
-     - audio queued, reads in flight, write data buffered and open banks of
+     - audio queued, reads in flight, write data in flight and open banks of
        each channel
    * - ``o_hold_queue``
      - out
@@ -213,7 +213,7 @@ turns the check off.
      - ``o_err_window``
      - channel
      - window kind: 0 PHY update, 1 controller update, 2 PHY master
-     - none
+     - the channel is taken back (PHY update, PHY master)
 
 When several channels report in the same cycle, the event names the lowest
 one. After a failure, every request that reaches a port is answered with
@@ -251,8 +251,8 @@ due. A window outside a switch goes through these phases.
      - ``i_refresh_ready``, the debt is at or below the window threshold
    * - drain
      - ``o_hold_queue``, ``o_pause``
-     - no read is in flight, and 24 cycles have passed, or 12 cycles if the
-       write data buffer is empty
+     - 12 cycles have passed, and neither read nor write data is in flight
+       (``inflight_empty`` and ``wdata_empty``)
    * - close (PHY master only)
      - PREA requests at WINDOW class, one rank at a time, ``o_wake`` for all
        ranks
@@ -263,8 +263,9 @@ due. A window outside a switch goes through these phases.
    * - grant
      - ``o_phyupd_ack``, ``o_phymstr_ack`` or ``o_ctrlupd_req``, and
        ``o_window_busy``
-     - the PHY drops its request, or after ``update_max`` cycles for a
-       controller update
+     - the PHY drops its request, the window reaches its limit with the
+       request still high, or after ``update_max`` cycles for a controller
+       update
    * - end
      - the acknowledge is low
      - for a controller update, ``i_ctrlupd_ack`` is low
@@ -276,28 +277,34 @@ pause its refresh and power requests, from the drain to the end of the
 window. Admission resumes in the cycle after the window ends. The other
 channel of the large build runs on.
 
-The drain must let out everything that was decided before the hold. A write
-decided in the last cycle before it takes 24 cycles at the largest write
-latency (63 tCK) and a BL32 burst. The write data buffer keeps every slot until
-its last beat has reached the DFI outputs, and it also holds the data of writes
-still in the queue. When the buffer is empty, no write is in flight, and the
-drain ends after 12 cycles. Those cover a power-state exit that was requested
-before the pause, which waits at most tCKE or tSR at their largest encoding
-(31 tCK, eight cycles) and is on the DFI bus two cycles after its decision.
-When writes are queued, the buffer is not empty and the drain runs the full 24
-cycles. Reads and MRR data are covered by the in-flight status. A switch that
-starts during the pay or drain phase, or during close or quiet while no
-precharge is pending, takes the channel first: the window releases the queue
-and starts again after the switch.
+The drain must let out everything that was decided before the hold. The
+channel status shows it: ``inflight_empty`` covers RD and MRR data, and
+``wdata_empty`` rises in the cycle after the last write data phase of every
+WR and MWR decided has been on the DFI outputs. The status comes from
+registers that already count a decision of the cycle before the hold, so a
+drain that sees both set has nothing left in flight, and the grant follows in
+the next cycle. Writes still in the queue are held with it and do not delay
+the window. The drain lasts at least 12 cycles all the same. They cover a
+power-state exit that was requested before the pause, which waits at most
+tCKE or tSR at their largest encoding (31 tCK, eight cycles) and is on the
+DFI bus two cycles after its decision. A switch that starts during the pay or
+drain phase, or during close or quiet while no precharge is pending, takes
+the channel first: the window releases the queue and starts again after the
+switch.
 
-**Window length.** A window counts from the first cycle of its grant. It
-overruns when the PHY still holds its request in cycle ``limit`` of the window
-(counting from 0), and the unit then raises one ``o_err_window`` event. The
-limit is ``update_max`` for PHY updates, ``master_max`` for a PHY master inside
-a switch, and the smaller of ``update_max`` and ``master_max`` for a PHY master
-alone, which is the update window of the audio budget. The grant is not
-withdrawn on an overrun, because the PHY still drives the DRAM bus. The audio
-latency bound assumes that update windows stay within ``update_max``.
+**Window length.** A window counts from the first cycle of its grant. Its
+limit is ``update_max`` for PHY updates, ``master_max`` for a PHY master
+inside a switch, and the smaller of ``update_max`` and ``master_max`` for a
+PHY master alone, which is the update window of the audio budget. When the
+PHY still holds its request in cycle ``limit`` of the window (counting from
+0), the window overruns. The unit raises one ``o_err_window`` event and takes
+the channel back: the acknowledge falls in the next cycle, the window ends as
+it does when the PHY drops its request, and the queue runs again one cycle
+later. The unit then ignores that request, kind by kind, until it has seen it
+low, so a request held high forever costs one window and one error. A request
+that rises again after it has fallen starts a new window. A PHY master window
+inside a switch that is taken back drops ``o_window_busy``, and the switch
+goes on. The PHY must leave the DRAM bus when the acknowledge falls.
 
 **Controller updates.** With ``ctrlupd_enable`` set, an update falls due
 ``ctrlupd_interval`` reference ticks after initialization completes, and again
@@ -347,12 +354,16 @@ tables. The stand-ins check that no command reaches the DFI bus during DRAM
 reset, PHY start, training or a granted window, that no read or write data is
 in flight at a grant outside a switch, that the queue is held only after the
 refresh has been paid, and that a PHY master alone finds every bank closed.
-They also check that every drain lasts at least 12 cycles, that a controller
-update is requested no earlier than its interval and no later than the bound
-above, and that the power stand-in's exit, decided up to eight cycles into the
-pause, never reaches a granted window. The write data buffer stand-in stays
-busy while a write is in flight and, at random, while one is queued, so both
-drain lengths occur.
+They also check that every drain outside a switch ends exactly in the first
+cycle, from its twelfth on, in which the status shows no read and no write
+data in flight, that a controller update is requested no earlier than its
+interval and no later than the bound above, and that the power stand-in's
+exit, decided up to eight cycles into the pause, never reaches a granted
+window. The write data stand-in keeps ``wdata_empty`` low while a write is in
+flight, for up to 30 cycles after the hold, and ``wdb_empty`` low at random
+while writes are queued, which must not lengthen the drain. Each window that
+reaches its limit must drop its acknowledge in the next cycle with one error
+event, and no window of that kind may start while the request stays high.
 
 .. list-table::
    :header-rows: 1
@@ -383,6 +394,14 @@ drain lengths occur.
      - a PHY master run alone after its deferral, with banks open
    * - ``init_overrun``
      - a PHY update and a PHY master that overrun, and one that does not
+   * - ``init_stuck``
+     - a PHY update, a PHY master alone and a PHY master inside a switch
+       whose requests stay high, each taken back at its limit and ignored
+       until the PHY drops it, then a new window of each kind
+   * - ``init_drain``
+     - PHY updates with write data in flight for 0 to 30 cycles after the
+       hold and writes queued behind it, the grant timed against the
+       status
    * - ``init_windows_random_large``, ``init_windows_random_small``,
        ``init_windows_random_2``
      - random PHY update and PHY master requests on every channel, controller

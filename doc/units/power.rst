@@ -42,9 +42,10 @@ Ports
    * - ``i_bank_queued``
      - in
      - queued work per rank and bank
-   * - ``i_busy``
+   * - ``i_rank_busy``
      - in
-     - in-flight reads or write data on the channel
+     - per rank, a RD or MRR to the rank waits for its data, or a WR or MWR
+       to it has data left to send (the datapath's ``o_rank_busy``)
    * - ``i_audio_wake``
      - in
      - an audio address for this channel is valid at the audio port
@@ -108,9 +109,12 @@ asleep on the decision itself, which covers the decision cycle.
 Idle entry
 ----------
 
-A rank is quiet in a cycle when it has no queued work, the channel is not
-busy, the audio port shows no address for the channel and ``i_wake`` is low
-for the rank. Idle entry needs ``i_enable`` and no switch in progress.
+A rank is quiet in a cycle when it has no queued work, ``i_rank_busy`` is
+low for it, the audio port shows no address for the channel and ``i_wake``
+is low for the rank. Only the rank's own queue entries and data count, so a
+rank times its idleness and enters power-down or self-refresh while the
+other rank of the channel has traffic. A FWD counts for no rank. Idle entry
+needs ``i_enable`` and no switch in progress.
 
 The power-down timer counts consecutive quiet cycles while the rank is awake
 and restarts on any cycle that is not quiet. PDE is requested in the cycle
@@ -118,7 +122,7 @@ after the timer reaches ``pd_idle``, which is ``pd_idle + 1`` cycles after the
 first quiet cycle.
 
 The self-refresh timer adds ``i_ref_ticks`` in every cycle without traffic
-(queued work, busy or audio) while the rank is awake or in power-down. A
+for the rank (its queued work, ``i_rank_busy`` or audio) while the rank is awake or in power-down. A
 refresh wake does not restart it, so a rank that leaves power-down for a
 refresh keeps its progress toward self-refresh. Once the timer reaches
 ``sr_idle``:
@@ -339,7 +343,9 @@ checks, in every cycle:
 * that a woken rank is out within its exit time and a margin for stalls.
 
 Directed phases check the exact power-down entry time, each wake source,
-``i_busy``, the disabled unit (work and audio do not wake a rank, ``i_wake``
+``i_rank_busy`` of each rank (a busy rank stays awake while the other one
+enters power-down and self-refresh at its exact idle time), the disabled
+unit (work and audio do not wake a rank, ``i_wake``
 does), self-refresh through power-down, the refresh
 round after an exit, an audio wake in the SRE decision cycle (SRX exactly at
 the first cycle tSR allows) and one cycle before it (the entry is withdrawn),
