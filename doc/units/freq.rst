@@ -461,8 +461,8 @@ MRW out of turn, an MRW with the wrong entry, the wrong chip selects or
 before its wait, a release before every entry has been sent, and any
 unexpected error. It also fails when admission opens in any cycle but the
 swap cycle, and when the queue is released in any cycle but the one after
-the last entry's acknowledge and wait. It also fails on ``o_quiet`` outside the quiet step of a
-switch or after fewer than three paused cycles, a PHY master grant outside
+the last entry's acknowledge and wait. It also fails on ``o_quiet`` outside
+the quiet step of a switch or after fewer than three paused cycles, a PHY master grant outside
 the quiet step, any command decided while quiet or on the DFI inside a PHY
 master window, a PREA or SRE on the DFI inside a PHY update window, a
 switch request or self-refresh entry started while a window was busy, and
@@ -509,6 +509,10 @@ a power-down entry after the first paused cycle.
      - 40 and 30 switches with ranks entering and leaving power-down up to
        the pause, some tables empty, and at least one exit decided in a
        pause
+   * - ``freq_release``, ``freq_release_small``
+     - 40 and 30 switches with tables of 1 to 8 entries, every other one
+       with waits of up to 3 cycles, each release timed against the last
+       MRW acknowledge
 
 Every test passes in the simulator and in the coverage simulator (there
 without the random start state). Coverage has not been measured yet. The

@@ -401,6 +401,11 @@ module bsl_freq
           phy_freq_nxt = target_r;
           phy_init_start_nxt = '1;
           phy_low_nxt = '0;
+
+          // Admit again while the queue is held, so that the first queued
+          // command can issue at tMRD after the last MRW. A piece needs two
+          // cycles to become a queue entry.
+          hold_admit_nxt = 1'b0;
           phy_done_nxt = '0;
         end else if (timeout_hit) begin
           step_nxt = STEP_FAILED;
@@ -505,10 +510,9 @@ module bsl_freq
       end
     end
 
-    // Release traffic
+    // Release the queue
     if (resume) begin
       step_nxt = STEP_IDLE;
-      hold_admit_nxt = 1'b0;
       hold_queue_nxt = 1'b0;
       pause_nxt = 1'b0;
     end
@@ -738,10 +742,17 @@ module bsl_freq
     o_timing_swap |-> o_timing_shift >= -3 && o_timing_shift <= 3)
   else $error("timing shift out of range");
 
-  // Holds nest: the queue is held only with admission held
+  // Holds nest until the swap, after which admission runs ahead of the queue
   a_hold_nested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold_queue |-> o_hold_admit)
-  else $error("queue held while admission runs");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hold_queue && !o_hold_admit
+    |-> step_r inside {STEP_RELOCK, STEP_EXIT, STEP_MRW, STEP_MRW_WAIT, STEP_FAILED})
+  else $error("queue held while admission runs before the swap");
+
+  a_admit_at_swap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $fell(o_hold_admit) |-> o_timing_swap)
+  else $error("admission opened outside the swap cycle");
 
   a_sr_enter_no_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -280,6 +280,9 @@ module tb_freq
   bit                            sw_load;
   int                            sw_mrw                [NUM_CHANNELS];
   longint                        sw_mrw_cycle          [NUM_CHANNELS];
+  int                            sw_mrw_acks           [NUM_CHANNELS];
+  longint                        sw_mrw_ack_cycle      [NUM_CHANNELS];
+  int                            releases_timed = 0;
   int                            switches_done = 0;
   int                            switches_sr = 0;
   int                            switches_pd = 0;
@@ -512,8 +515,39 @@ module tb_freq
         endcase
       end
 
+      // Admission opens in the swap cycle, ahead of the queue
+      if (!hold_admit && hold_admit_d && !timing_swap) fail("admission opened outside the swap cycle");
+      if (timing_swap && hold_admit) fail("admission still held in the swap cycle");
+
+      // The queue is released in the cycle after the last MRW and its wait
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (ack[c] && req[c].valid && req[c].cmd == CMD_MRW) begin
+          sw_mrw_acks[c]++;
+          sw_mrw_ack_cycle[c] = cycle;
+        end
+      end
+      if (!hold_queue && hold_queue_d && in_switch && sw_count > 0) begin
+        longint last_ack;
+        longint due;
+        bit all_acked;
+        last_ack  = 0;
+        all_acked = 1'b1;
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (sw_mrw_acks[c] != sw_count) all_acked = 1'b0;
+          if (sw_mrw_ack_cycle[c] > last_ack) last_ack = sw_mrw_ack_cycle[c];
+        end
+        due = last_ack + 1 + longint'(mrw_table[sw_target][sw_count-1].wait_cycles);
+        if (!all_acked) begin
+          fail("queue released before every MRW was acknowledged");
+        end else if (cycle != due) begin
+          fail($sformatf("queue released %0d cycles after the last MRW, expected %0d",
+                         cycle - last_ack, due - last_ack));
+        end
+        releases_timed++;
+      end
+
       // Resume
-      if (!hold_admit && hold_admit_d) begin
+      if (!hold_queue && hold_queue_d && in_switch) begin
         if (!sw_swap) fail("traffic resumed without a swap");
         if (sw_sr && chan_any_sr != '0) fail("traffic resumed in self-refresh");
         for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -643,7 +677,11 @@ module tb_freq
     sw_swap = 1'b0;
     sw_srx = 1'b0;
     sw_load = 1'b0;
-    for (int c = 0; c < NUM_CHANNELS; c++) sw_mrw[c] = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      sw_mrw[c] = 0;
+      sw_mrw_acks[c] = 0;
+      sw_mrw_ack_cycle[c] = 0;
+    end
     in_switch = !same;
     @(posedge clk);
     start  <= 1'b1;
@@ -737,6 +775,25 @@ module tb_freq
           if (i % 10 == 0) random_tables(8);
           switch_to($urandom_range(NUM_POINTS - 1));
           settle($urandom_range(100));
+        end
+      end
+
+      // Release timed against the last MRW, with and without a last wait
+      "freq_release", "freq_release_small": begin
+        for (int i = 0; i < count; i++) begin
+          int to;
+          to = (expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS;
+          max_ack_delay = $urandom_range(3);
+          cfg.point[to].self_refresh = 1'($urandom_range(1));
+          cfg.point[to].mrw_count = 4'($urandom_range(1, MRW_ENTRIES));
+          for (int e = 0; e < MRW_ENTRIES; e++) begin
+            mrw_table[to][e].wait_cycles = (i % 2 == 0) ? 8'd0 : 8'($urandom_range(3));
+          end
+          switch_to(to);
+          settle($urandom_range(30, 5));
+        end
+        if (releases_timed != switches_done) begin
+          fail($sformatf("%0d of %0d releases timed", releases_timed, switches_done));
         end
       end
 
@@ -875,8 +932,9 @@ module tb_freq
         settle(100);
         if (last_err.info[3:0] != STEP_RELOCK) fail("timeout not reported in the relock step");
         if (int'(last_err.port) != NUM_CHANNELS - 1) fail("timeout names the wrong channel");
-        if (status.step != STEP_FAILED || !hold_admit || !hold_queue || !pause) begin
-          fail("failed state does not hold the controller");
+        // Admission has opened at the swap, so only the queue stays held
+        if (status.step != STEP_FAILED || hold_admit || !hold_queue || !pause) begin
+          fail("failed state after the swap does not hold the queue with admission open");
         end
         disable fork;
         expect_err = 1'b0;
@@ -929,6 +987,7 @@ module tb_freq
     for (int c = 0; c < NUM_CHANNELS; c++) errors += chan_errors[c] + phy_errors[c];
     $display("%s: %0d switches, %0d through self-refresh, %0d MRW, largest blackout %0.1f ns",
              test_name, switches_done, switches_sr, mrw_total, blackout_max);
+    $display("%s: %0d queue releases timed against the last MRW", test_name, releases_timed);
     $display("%s: %0d switches with a rank in power-down at the clock request, %0d exits paused",
              test_name, switches_pd, exits_paused);
     $display("%s: shifts -3 to 3 seen %0d %0d %0d %0d %0d %0d %0d, %0d errors", test_name,
