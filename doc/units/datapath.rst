@@ -282,7 +282,7 @@ strobes, decides WR, MWR, RD, MRR and FWD operations at random phases with
 legal spacing, returns read data at ``rddata`` and checks every write data
 phase at its exact tCK, every returned beat, every MRR readout, the slot
 offers, ``o_wslot_ready`` and each flag against its own model in every
-cycle. Each test ends by draining and checking that every slot is free.
+cycle, including ``o_wdata_empty`` and ``o_rank_busy`` of both ranks. Each test ends by draining and checking that every slot is free.
 The tests run in the simulator and in the coverage simulator with assertions on.
 
 .. list-table::
@@ -309,6 +309,9 @@ The tests run in the simulator and in the coverage simulator with assertions on.
    * - ``dp_reset``
      - three resets in mid-traffic, with the testbench driving traffic from
        the first cycle after each
+   * - ``dp_status``
+     - sparse traffic with long gaps on two ranks, so that the write data
+       status and each rank's busy flag rise and fall often
 
 .. list-table::
    :header-rows: 1

@@ -377,3 +377,7 @@ switches, and a reset under traffic is followed by a second power-up.
    * - ``power_random_seed_7``
      - two ranks
      - random phase, another seed
+   * - ``power_rank_busy``
+     - two ranks
+     - the per-rank phase alone: each rank idle beside the other with data
+       in flight, self-refresh beside a busy rank, both busy

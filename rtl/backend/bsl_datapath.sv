@@ -27,6 +27,8 @@ module bsl_datapath
   output logic                             o_fwd_ready,
   output logic                             o_inflight_empty,
   output logic                             o_wdb_empty,
+  output logic                             o_wdata_empty,
+  output logic     [MAX_RANKS-1:0]         o_rank_busy,
 
   // DFI data
   output logic     [NUM_PHASES-1:0]        o_dfi_wrdata_en,
@@ -41,6 +43,10 @@ module bsl_datapath
 );
 
   localparam int WDB_ROW_W = WSLOT_W + BEAT_W;
+  localparam int TAIL_SUM_W = T_WRDATA_W + 2;
+  localparam int TAIL_MAX = DECISION_TO_DFI
+      + (NUM_PHASES - 1 + (1 << T_WRDATA_W) - 1 + 16 - 1) / NUM_PHASES;
+  localparam int TAIL_W = $clog2(TAIL_MAX + 1);
 
   // Command decode
   logic                       wr_push;
@@ -79,6 +85,13 @@ module bsl_datapath
   logic                       fwd_take;
   logic                       fwd_idle;
   rret_t                      rret_nxt;
+
+  // Data in flight per rank
+  logic  [     MAX_RANKS-1:0] read_busy;
+  logic  [    TAIL_SUM_W-1:0] tail_sum;
+  logic  [        TAIL_W-1:0] tail_load;
+  logic  [     MAX_RANKS-1:0][TAIL_W-1:0] write_tail_r;
+  logic  [     MAX_RANKS-1:0][TAIL_W-1:0] write_tail_nxt;
 
   // Split the decision by operation
   always_comb begin
@@ -183,6 +196,7 @@ module bsl_datapath
     .i_rank      (i_dp_cmd.rank),
     .o_full      (o_inflight_full),
     .o_empty     (tracker_empty),
+    .o_rank_busy (read_busy),
     .o_head_valid(head_valid),
     .o_head_port (head_port),
     .o_head_rslot(head_rslot),
@@ -232,6 +246,38 @@ module bsl_datapath
 
   assign o_inflight_empty = tracker_empty && fwd_idle;
 
+  // Count each rank's write data down to the cycle of its last DFI phase
+  //
+  // Writes leave in decision order at one latency, so a later write never
+  // ends before an earlier one and one counter per rank is enough.
+  always_comb begin
+    tail_sum = TAIL_SUM_W'(i_dp_cmd.phase) + TAIL_SUM_W'(i_timing.wrdata)
+        + (i_dp_cmd.bl32 ? TAIL_SUM_W'(15) : TAIL_SUM_W'(7));
+    tail_load = TAIL_W'(DECISION_TO_DFI) + TAIL_W'(tail_sum >> PHASE_W);
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      write_tail_nxt[r] = (write_tail_r[r] != '0) ? write_tail_r[r] - 1'b1 : '0;
+      if (wr_push && (i_dp_cmd.rank == RANK_W'(r)) && (tail_load > write_tail_nxt[r])) begin
+        write_tail_nxt[r] = tail_load;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_tail_r <= '0;
+    end else begin
+      write_tail_r <= write_tail_nxt;
+    end
+  end
+
+  always_comb begin
+    o_wdata_empty = 1'b1;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      o_rank_busy[r] = read_busy[r] || (write_tail_r[r] != '0);
+      o_wdata_empty = o_wdata_empty && (write_tail_r[r] == '0);
+    end
+  end
+
 `ifndef SYNTHESIS
   a_one_return :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(phy_beat.valid && fwd_take))
@@ -253,6 +299,10 @@ module bsl_datapath
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_push || fwd_push |-> o_wslot_ready[i_dp_cmd.wslot])
   else $error("column command on slot %0d before its data is in", i_dp_cmd.wslot);
+
+  a_wdata_covered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dfi_wrdata_en != '0 |-> !o_wdata_empty)
+  else $error("write data on the DFI while the status shows none in flight");
 
   a_rank_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

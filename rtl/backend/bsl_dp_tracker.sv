@@ -16,6 +16,7 @@ module bsl_dp_tracker
   input  logic [ RANK_W-1:0] i_rank,
   output logic               o_full,
   output logic               o_empty,
+  output logic [MAX_RANKS-1:0] o_rank_busy,
 
   // Oldest read
   output logic               o_head_valid,
@@ -43,6 +44,9 @@ module bsl_dp_tracker
   logic [       COUNT_W-1:0]              count_nxt;
   logic                                   full_r;
   logic                                   empty_r;
+  logic [     MAX_RANKS-1:0][COUNT_W-1:0] rank_count_r;
+  logic [     MAX_RANKS-1:0][COUNT_W-1:0] rank_count_nxt;
+  logic [     MAX_RANKS-1:0]              rank_busy_r;
 
   // Write the entry in the decision cycle
   always_ff @(posedge i_clk) begin
@@ -81,6 +85,27 @@ module bsl_dp_tracker
     end
   end
 
+  // Count entries per rank, with the same timing as the empty flag
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      rank_count_nxt[r] = rank_count_r[r]
+          + COUNT_W'(i_push && (i_rank == RANK_W'(r)))
+          - COUNT_W'(i_pop && (rank_r[rptr_r] == RANK_W'(r)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rank_count_r <= '0;
+      rank_busy_r  <= '0;
+    end else begin
+      rank_count_r <= rank_count_nxt;
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        rank_busy_r[r] <= (rank_count_nxt[r] != '0);
+      end
+    end
+  end
+
   assign o_full = full_r;
   assign o_empty = empty_r;
   assign o_head_valid = (count_r != '0);
@@ -90,6 +115,7 @@ module bsl_dp_tracker
   assign o_head_half = half_r[rptr_r];
   assign o_head_mrr = mrr_r[rptr_r];
   assign o_head_rank = rank_r[rptr_r];
+  assign o_rank_busy = rank_busy_r;
 
 `ifndef SYNTHESIS
   a_no_overflow :
@@ -99,6 +125,18 @@ module bsl_dp_tracker
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> count_r != '0)
   else $error("in-flight tracker popped while empty");
+
+  logic [COUNT_W:0] rank_total;
+  always_comb begin
+    rank_total = '0;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      rank_total = rank_total + (COUNT_W + 1)'(rank_count_r[r]);
+    end
+  end
+
+  a_rank_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rank_total == (COUNT_W + 1)'(count_r))
+  else $error("per-rank read counts differ from the tracker count");
 
   a_push_not_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !full_r)

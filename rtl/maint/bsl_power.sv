@@ -21,7 +21,7 @@ module bsl_power
 
   // Activity and wake requests
   input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] i_bank_queued,
-  input  logic                                   i_busy,
+  input  logic        [MAX_RANKS-1:0]            i_rank_busy,
   input  logic                                   i_audio_wake,
   input  logic        [MAX_RANKS-1:0]            i_wake,
 
@@ -84,7 +84,7 @@ module bsl_power
   // an exit for traffic could land inside the stretch.
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
-      traffic[r] = (|i_bank_queued[r]) || i_busy || i_audio_wake;
+      traffic[r] = (|i_bank_queued[r]) || i_rank_busy[r] || i_audio_wake;
       wake_any[r] = i_wake[r] || (i_enable && ((|i_bank_queued[r]) || i_audio_wake));
       quiet[r] = !traffic[r] && !i_wake[r];
       pd_due[r] = i_cfg.pd_enable && (pd_count_r[r] >= i_cfg.pd_idle);

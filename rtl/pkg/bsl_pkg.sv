@@ -418,6 +418,7 @@ package bsl_pkg;
 
   // Channel state reported to the maintenance units
   typedef struct packed {
+    logic                 wdata_empty;
     logic                 queue_empty;
     logic                 audio_queued;
     logic                 inflight_empty;

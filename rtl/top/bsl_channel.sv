@@ -103,6 +103,8 @@ module bsl_channel
   logic                              fwd_ready;
   logic                              inflight_empty;
   logic                              wdb_empty;
+  logic                              wdata_empty;
+  logic        [MAX_RANKS-1:0]       rank_busy;
   chan_status_t                      sched_status;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] bank_queued;
   mrr_data_t                         mrr;
@@ -227,6 +229,8 @@ module bsl_channel
     .o_fwd_ready       (fwd_ready),
     .o_inflight_empty  (inflight_empty),
     .o_wdb_empty       (wdb_empty),
+    .o_wdata_empty     (wdata_empty),
+    .o_rank_busy       (rank_busy),
     .o_dfi_wrdata_en   (o_dfi_wrdata_en),
     .o_dfi_wrdata      (o_dfi_wrdata),
     .o_dfi_wrdata_mask (o_dfi_wrdata_mask),
@@ -286,7 +290,7 @@ module bsl_channel
     .i_cke_req    (i_cke_req),
     .o_cke_done   (o_cke_done),
     .i_bank_queued(bank_queued),
-    .i_busy       (!inflight_empty || !wdb_empty),
+    .i_rank_busy  (rank_busy),
     .i_audio_wake (i_audio_wake),
     .i_wake       (power_wake),
     .i_sr_enter   (i_sr_enter),
@@ -313,6 +317,7 @@ module bsl_channel
     o_status = sched_status;
     o_status.inflight_empty = inflight_empty;
     o_status.wdb_empty = wdb_empty;
+    o_status.wdata_empty = wdata_empty;
   end
 
 endmodule

@@ -74,6 +74,8 @@ module tb_datapath;
   logic                      fwd_ready;
   logic                      inflight_empty;
   logic                      wdb_empty;
+  logic                      wdata_empty;
+  logic      [MAX_RANKS-1:0] rank_busy;
   logic      [NUM_PHASES-1:0] wrdata_en;
   logic      [DFI_DATA_W-1:0] wrdata;
   logic      [DFI_MASK_W-1:0] wrdata_mask;
@@ -102,6 +104,8 @@ module tb_datapath;
     .o_fwd_ready       (fwd_ready),
     .o_inflight_empty  (inflight_empty),
     .o_wdb_empty       (wdb_empty),
+    .o_wdata_empty     (wdata_empty),
+    .o_rank_busy       (rank_busy),
     .o_dfi_wrdata_en   (wrdata_en),
     .o_dfi_wrdata      (wrdata),
     .o_dfi_wrdata_mask (wrdata_mask),
@@ -180,6 +184,13 @@ module tb_datapath;
   int                    fwd_reserved;
   int                    mrr_retire;
 
+  // Data in flight per rank: reads waiting for data, and the cycle of the
+  // last write data phase
+  int                    rank_reads  [MAX_RANKS];
+  int                    mrr_retire_rank[MAX_RANKS];
+  int                    write_end   [MAX_RANKS];
+  int                    read_rank   [int];
+
   // Statistics
   int                    n_wr;
   int                    n_mwr;
@@ -191,6 +202,8 @@ module tb_datapath;
   int                    n_full;
   int                    n_fwd_wait;
   int                    n_fwd_blocked;
+  int                    n_wdata_rise;
+  int                    n_rank_alone;
   int                    wr_window_first;
   int                    wr_window_last;
   int                    wr_window_count;
@@ -290,6 +303,13 @@ module tb_datapath;
         pct_earliest = 100;
         pct_alloc = 20;
       end
+      "status": begin
+        pct_alloc = 30;
+        pct_write = 30;
+        pct_read = 20;
+        pct_gap = 80;
+        pct_earliest = 30;
+      end
       "reset": begin
         reset_cycles.push_back(urange(900, 1300));
         reset_cycles.push_back(urange(2500, 3000));
@@ -341,6 +361,12 @@ module tb_datapath;
     inflight = 0;
     fwd_reserved = 0;
     mrr_retire = 0;
+    read_rank.delete();
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      rank_reads[r] = 0;
+      mrr_retire_rank[r] = 0;
+      write_end[r] = -1;
+    end
   endtask
 
   // Check the outputs held in reset
@@ -348,6 +374,7 @@ module tb_datapath;
     if (wrdata_en != '0 || rret.valid || mrr.valid) fail("data output while in reset");
     if (wdb_free_valid || !inflight_full || fwd_ready) fail("a flag offers work while in reset");
     if (!inflight_empty || !wdb_empty || wslot_ready != '0) fail("state left over in reset");
+    if (!wdata_empty || rank_busy != '0) fail("data in flight shown in reset");
   endtask
 
   // Check write data phase by phase
@@ -383,6 +410,10 @@ module tb_datapath;
   task automatic check_returns();
     inflight -= mrr_retire;
     mrr_retire = 0;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      rank_reads[r] -= mrr_retire_rank[r];
+      mrr_retire_rank[r] = 0;
+    end
     if (rret.valid) begin
       int key = rret_key(int'(rret.port), int'(rret.rslot), int'(rret.beat));
       int rkey = read_key(int'(rret.port), int'(rret.rslot));
@@ -407,7 +438,11 @@ module tb_datapath;
         if (beats_left[rkey] == 0) begin
           beats_left.delete(rkey);
           rslot_busy[rret.port][rret.rslot] = 1'b0;
-          if (!exp_rret[key].fwd) inflight--;
+          if (!exp_rret[key].fwd) begin
+            inflight--;
+            rank_reads[read_rank[rkey]]--;
+            read_rank.delete(rkey);
+          end
         end
         exp_rret.delete(key);
       end
@@ -422,6 +457,7 @@ module tb_datapath;
                          mrr.data, expected.rank, expected.data));
         end
         mrr_retire++;
+        mrr_retire_rank[expected.rank]++;
       end
     end
   endtask
@@ -455,8 +491,8 @@ module tb_datapath;
   // Check the flags against the model
   task automatic check_flags();
     if ($isunknown({wrdata_en, rret.valid, rret.port, rret.rslot, rret.beat, mrr, wdb_free_valid,
-                    wdb_free_slot, wslot_ready, inflight_full, fwd_ready, inflight_empty, wdb_empty
-                   })) begin
+                    wdb_free_slot, wslot_ready, inflight_full, fwd_ready, inflight_empty, wdb_empty,
+                    wdata_empty, rank_busy})) begin
       fail("a control output is unknown");
     end
     if (inflight_full !== (inflight == INFLIGHT_SLOTS)) begin
@@ -469,6 +505,20 @@ module tb_datapath;
       fail($sformatf("in-flight empty is %b with %0d reads and %0d forwarded beats", inflight_empty,
                      inflight, fwd_reserved));
     end
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      bit expect_busy;
+      expect_busy = (rank_reads[r] != 0) || (write_end[r] >= cyc);
+      if (rank_busy[r] !== expect_busy) begin
+        fail($sformatf("rank %0d busy is %b with %0d reads and write data up to cycle %0d", r,
+                       rank_busy[r], rank_reads[r], write_end[r]));
+      end
+    end
+    if (wdata_empty !== (write_end[0] < cyc && write_end[MAX_RANKS-1] < cyc)) begin
+      fail($sformatf("write data empty is %b with write data up to cycles %0d and %0d",
+                     wdata_empty, write_end[0], write_end[MAX_RANKS-1]));
+    end
+    if (wdata_empty && (write_end[0] == cyc - 1 || write_end[MAX_RANKS-1] == cyc - 1)) n_wdata_rise++;
+    if (rank_busy[0] != rank_busy[MAX_RANKS-1]) n_rank_alone++;
     if (inflight_full) n_full++;
     if (!fwd_ready) n_fwd_blocked++;
   endtask
@@ -628,7 +678,10 @@ module tb_datapath;
     wcmd_t cmd = slot_cmd[s][slot_next[s]];
     int start = NUM_PHASES * (cyc + DECISION_TO_DFI) + p + wrdata_tck;
     int len = cmd.bl32 ? 16 : 8;
+    int rank = urange(0, NUM_RANKS - 1);
     slot_next[s]++;
+    dp_cmd.rank = RANK_W'(rank);
+    if ((start + len - 1) / NUM_PHASES > write_end[rank]) write_end[rank] = (start + len - 1) / NUM_PHASES;
     dp_cmd.op = cmd.op;
     dp_cmd.phase = PHASE_W'(p);
     dp_cmd.bl32 = cmd.bl32;
@@ -697,9 +750,11 @@ module tb_datapath;
         exp_rret[rret_key(port, rslot, beat)] = '{data: beats[beat], fwd: 1'b0};
       end
       beats_left[read_key(port, rslot)] = len / NUM_PHASES;
+      read_rank[read_key(port, rslot)] = rank;
       n_rd++;
     end
     inflight++;
+    rank_reads[rank]++;
     rd_next_tck = NUM_PHASES * cyc + p + spacing(bl32);
   endtask
 
@@ -917,6 +972,8 @@ module tb_datapath;
     measure_rd = 1'b0;
     wr_window_count = 0;
     rd_window_count = 0;
+    n_wdata_rise = 0;
+    n_rank_alone = 0;
     configure();
     clear_models();
     drive_idle();
@@ -937,6 +994,11 @@ module tb_datapath;
       if (rd_window_count < 1000 || rd_window_count != rd_window_last - rd_window_first + 1) begin
         fail("return path not fully used while reads ran alone");
       end
+    end
+    $display("%s: write data status rose %0d times, one rank busy alone %0d cycles", test_name,
+             n_wdata_rise, n_rank_alone);
+    if (mode == "status" && (n_wdata_rise < 20 || n_rank_alone < 100)) begin
+      fail("too few status edges");
     end
     if (mode == "tracker_full" && n_full == 0) fail("the tracker never filled");
     if ((mode == "fwd" || mode == "fwd_starve") && n_fwd_blocked == 0) begin

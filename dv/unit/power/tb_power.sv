@@ -34,7 +34,7 @@ module tb_power
   logic                                   cke_req;
   logic                                   cke_done;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] bank_queued;
-  logic                                   busy;
+  logic        [MAX_RANKS-1:0]            busy;
   logic                                   audio_wake;
   logic        [MAX_RANKS-1:0]            wake;
   logic        [MAX_RANKS-1:0]            refresh_wake;
@@ -61,7 +61,7 @@ module tb_power
     .i_cke_req    (cke_req),
     .o_cke_done   (cke_done),
     .i_bank_queued(bank_queued),
-    .i_busy       (busy),
+    .i_rank_busy  (busy),
     .i_audio_wake (audio_wake),
     .i_wake       (wake | refresh_wake),
     .i_sr_enter   (sr_enter),
@@ -189,7 +189,7 @@ module tb_power
 
 
   function automatic logic rank_traffic(int k);
-    return (|bank_queued[k]) || busy || audio_wake;
+    return (|bank_queued[k]) || busy[k] || audio_wake;
   endfunction
 
   // Checkers
@@ -324,7 +324,7 @@ module tb_power
   // Drive helpers, on the falling edge
   task automatic idle_inputs();
     bank_queued <= '0;
-    busy <= 1'b0;
+    busy <= '0;
     audio_wake <= 1'b0;
     wake <= '0;
     sr_enter <= 1'b0;
@@ -434,9 +434,9 @@ module tb_power
     $display("tb_power: %s: queued work and refresh wake their ranks", test);
 
     // Busy data holds every rank awake
-    busy <= 1'b1;
+    busy <= ALL_RANKS;
     expect_no_command(60, "busy data");
-    busy <= 1'b0;
+    busy <= '0;
 
     // While disabled, queued work and audio leave a rank in power-down and
     // only a maintenance wake takes it out
@@ -463,6 +463,75 @@ module tb_power
     end
     expect_no_command(60, "power-down off");
     $display("tb_power: %s: busy holds the ranks awake, disable holds them asleep", test);
+  endtask
+
+  // Wake every rank with queued work and leave it awake
+  task automatic wake_all();
+    bank_queued <= '0;
+    for (int k = 0; k < NUM_RANKS; k++) bank_queued[k] <= '1;
+    for (int n = 0; n < 4 * (cycles_of(t_sr) + cycles_of(t_cke) + cycles_of(t_xsr)) + 40; n++) begin
+      @(negedge clk);
+      if ((model[0] == MODEL_AWAKE) && (model[NUM_RANKS-1] == MODEL_AWAKE)) break;
+    end
+    for (int k = 0; k < NUM_RANKS; k++) begin
+      if (model[k] != MODEL_AWAKE) fail($sformatf("rank %0d not woken by queued work", k));
+    end
+  endtask
+
+  // Data in flight on one rank keeps that rank awake only
+  task automatic idle_beside_busy(int idle_rank);
+    longint start;
+    longint at;
+    int     busy_rank;
+    busy_rank = 1 - idle_rank;
+    wake_all();
+    busy <= '0;
+    busy[busy_rank] <= 1'b1;
+    bank_queued <= '0;
+    start = cycle + 1;
+    wait_for_ack(CMD_PDE, MAX_RANKS'(1) << idle_rank, int'(cfg.pd_idle) + 10,
+                 "idle rank beside a busy one", at);
+    if (at != start + longint'(cfg.pd_idle) + 1) begin
+      fail($sformatf("PDE to rank %0d after %0d quiet cycles, expected %0d", idle_rank, at - start,
+                     cfg.pd_idle + 1));
+    end
+    expect_no_command(int'(cfg.pd_idle) + 40, "a busy rank beside one in power-down");
+    if (model[busy_rank] != MODEL_AWAKE) fail($sformatf("busy rank %0d left awake state", busy_rank));
+    $display("tb_power: %s: rank %0d power-down after %0d cycles while rank %0d has data in flight",
+             test, idle_rank, at - start, busy_rank);
+  endtask
+
+  task automatic test_rank_busy();
+    longint at;
+    if (NUM_RANKS < 2) return;
+    stall_pct = 0;
+    cfg.pd_enable <= 1'b1;
+    cfg.pd_idle <= 12'd16;
+    cfg.sr_enable <= 1'b0;
+    enable <= 1'b1;
+    idle_beside_busy(1);
+    idle_beside_busy(0);
+
+    // Self-refresh of the idle rank while the other one stays busy
+    wake_all();
+    busy <= 2'b01;
+    bank_queued <= '0;
+    cfg.sr_enable <= 1'b1;
+    cfg.sr_idle <= 20'd30;
+    wait_for_ack(CMD_SRE, 2'b10, 2000, "self-refresh beside a busy rank", at);
+    if (model[0] != MODEL_AWAKE) fail("busy rank 0 left awake state");
+    $display("tb_power: %s: rank 1 self-refresh at cycle %0d while rank 0 is busy", test, at);
+
+    // Data in flight on both ranks keeps both awake
+    cfg.sr_enable <= 1'b0;
+    wake_all();
+    busy <= 2'b11;
+    bank_queued <= '0;
+    expect_no_command(int'(cfg.pd_idle) + 40, "data in flight on both ranks");
+    busy <= '0;
+    cfg.pd_enable <= 1'b0;
+    wake_all();
+    bank_queued <= '0;
   endtask
 
   // Idle self-refresh through power-down, then the round after the exit
@@ -644,7 +713,7 @@ module tb_power
         if ($urandom_range(99) < 3) bank_queued[k] <= NUM_BANKS'($urandom_range(1) << $urandom_range(7));
         if ($urandom_range(99) < 2) wake[k] <= 1'($urandom_range(99) < 30);
       end
-      busy <= ($urandom_range(99) < 3);
+      for (int k = 0; k < NUM_RANKS; k++) busy[k] <= ($urandom_range(99) < 3);
       audio_wake <= ($urandom_range(999) < 5);
       if ($urandom_range(999) < 2) enable <= !enable;
       if (!enable && ($urandom_range(99) < 10)) enable <= 1'b1;
@@ -727,6 +796,9 @@ module tb_power
     end
     if (test inside {"all", "switch"}) begin
       test_switch();
+    end
+    if (test inside {"all", "rank_busy"}) begin
+      test_rank_busy();
     end
     if (test inside {"all", "random"}) begin
       test_random(60000);

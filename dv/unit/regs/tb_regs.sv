@@ -338,6 +338,7 @@ module tb_regs #(
       if (field == $sformatf("STATUS.CH%0d_INFLIGHT_EMPTY", c)) return 32'(chan.inflight_empty);
       if (field == $sformatf("STATUS.CH%0d_AUDIO_QUEUED", c)) return 32'(chan.audio_queued);
       if (field == $sformatf("STATUS.CH%0d_QUEUE_EMPTY", c)) return 32'(chan.queue_empty);
+      if (field == $sformatf("STATUS.CH%0d_WDATA_EMPTY", c)) return 32'(chan.wdata_empty);
       if (field == $sformatf("POWER_STATUS.CH%0d_POWER_DOWN", c)) begin
         return (c < NUM_CHANNELS) ? 32'(power_status[c].power_down & ((1 << NUM_RANKS) - 1)) : '0;
       end
