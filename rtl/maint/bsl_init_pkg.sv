@@ -39,11 +39,6 @@ package bsl_init_pkg;
     WSTATE_SWITCH = 3'd7
   } window_state_e;
 
-  // Cycles from a queue hold until the last write beat of a command decided
-  // before it has left the controller, at the largest write latency
-  localparam int WRITE_TAIL_CYCLES = DECISION_TO_DFI
-      + ((1 << T_WRDATA_W) - 1 + 16 + NUM_PHASES - 1) / NUM_PHASES + 1;
-
   // Cycles from the last maintenance decision until its command has left
   // the DFI pipeline
   localparam int QUIET_CYCLES = DECISION_TO_DFI + 2;

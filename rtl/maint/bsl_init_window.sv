@@ -41,7 +41,7 @@ module bsl_init_window
     output window_kind_e o_overrun_kind
 );
 
-  localparam int DRAIN_W = $clog2(WRITE_TAIL_CYCLES + 1);
+  localparam int DRAIN_W = $clog2(EXIT_TAIL_CYCLES + 1);
   localparam int LENGTH_W = 16;
   localparam int DEFER_W = 17;
   localparam int INTERVAL_W = 25;
@@ -58,8 +58,10 @@ module bsl_init_window
   logic          [   DRAIN_W-1:0] settle_nxt;
   logic          [  LENGTH_W-1:0] length_r;
   logic          [  LENGTH_W-1:0] length_nxt;
-  logic                           overrun_seen_r;
-  logic                           overrun_seen_nxt;
+  logic                           phyupd_ignore_r;
+  logic                           phyupd_ignore_nxt;
+  logic                           master_ignore_r;
+  logic                           master_ignore_nxt;
   logic          [ TIMEOUT_W-1:0] end_ticks_r;
   logic          [ TIMEOUT_W-1:0] end_ticks_nxt;
   logic          [   DEFER_W-1:0] defer_r;
@@ -77,6 +79,8 @@ module bsl_init_window
   logic          [  LENGTH_W-1:0] alone_max;
   logic          [  LENGTH_W-1:0] limit;
   logic                           phy_holds;
+  logic                           phyupd_req;
+  logic                           master_req;
   logic                           withdrawn;
   logic                           back_off;
   logic          [ MAX_RANKS-1:0] open_ranks;
@@ -107,6 +111,10 @@ module bsl_init_window
   assign withdrawn = ((kind_r == WINDOW_PHYUPD) && !i_phyupd_req)
       || ((kind_r == WINDOW_MASTER) && !i_phymstr_req);
 
+  // Ignore a request whose window was taken back until the PHY drops it
+  assign phyupd_req = i_phyupd_req && !phyupd_ignore_r;
+  assign master_req = i_phymstr_req && !master_ignore_r;
+
   // A switch that starts before the grant takes the channel first. The
   // window gives up its hold while no precharge of its own is pending.
   assign back_off = (i_switch_busy || withdrawn) && !req_r.valid;
@@ -122,14 +130,10 @@ module bsl_init_window
     end
   end
 
-  // End the drain early once no write data is buffered
-  //
-  // With the write data buffer empty no write can be in flight, so only a
-  // power-state exit requested before the pause is left to wait for.
-  // Queued writes keep the buffer busy, and the drain then runs in full.
-  assign drained = i_chan_status.inflight_empty && ((settle_r == '0)
-      || (i_chan_status.wdb_empty
-      && (settle_r <= DRAIN_W'(WRITE_TAIL_CYCLES + 1 - EXIT_TAIL_CYCLES))));
+  // End the drain once read and write data have left and a power-state exit
+  // requested before the pause has reached the DFI
+  assign drained = (settle_r == '0) && i_chan_status.inflight_empty
+      && i_chan_status.wdata_empty;
 
   // Defer a PHY master request, waiting for a switch
   assign defer_done = (defer_r >= DEFER_W'(i_cfg.master_defer));
@@ -170,7 +174,8 @@ module bsl_init_window
     in_switch_nxt = in_switch_r;
     settle_nxt = (settle_r != '0) ? settle_r - 1'b1 : '0;
     length_nxt = length_r;
-    overrun_seen_nxt = overrun_seen_r;
+    phyupd_ignore_nxt = phyupd_ignore_r && i_phyupd_req;
+    master_ignore_nxt = master_ignore_r && i_phymstr_req;
     overrun_nxt = 1'b0;
     end_ticks_nxt = end_ticks_r;
     req_nxt = req_r;
@@ -182,18 +187,17 @@ module bsl_init_window
       WSTATE_IDLE: begin
         in_switch_nxt = 1'b0;
         length_nxt = '0;
-        overrun_seen_nxt = 1'b0;
         end_ticks_nxt = '0;
         if (!i_enable) begin
           state_nxt = WSTATE_IDLE;
-        end else if (i_phymstr_req && i_switch_busy) begin
+        end else if (master_req && i_switch_busy) begin
           kind_nxt  = WINDOW_MASTER;
           state_nxt = WSTATE_SWITCH;
         end else if (!i_switch_busy) begin
-          if (i_phyupd_req) begin
+          if (phyupd_req) begin
             kind_nxt  = WINDOW_PHYUPD;
             state_nxt = WSTATE_PAY;
-          end else if (i_phymstr_req && defer_done) begin
+          end else if (master_req && defer_done) begin
             kind_nxt  = WINDOW_MASTER;
             state_nxt = WSTATE_PAY;
           end else if (ctrlupd_due_r && !i_chan_status.audio_queued) begin
@@ -211,7 +215,7 @@ module bsl_init_window
           if ((kind_r == WINDOW_CTRLUPD) && i_chan_status.audio_queued) begin
             state_nxt = WSTATE_IDLE;
           end else begin
-            settle_nxt = DRAIN_W'(WRITE_TAIL_CYCLES);
+            settle_nxt = DRAIN_W'(EXIT_TAIL_CYCLES - 1);
             state_nxt  = WSTATE_DRAIN;
           end
         end
@@ -263,9 +267,15 @@ module bsl_init_window
           end
         end else if (!phy_holds) begin
           state_nxt = WSTATE_END;
-        end else if ((length_r == limit) && !overrun_seen_r) begin
+        end else if (length_r == limit) begin
+          // Take the channel back from a PHY that holds on past its limit
           overrun_nxt = 1'b1;
-          overrun_seen_nxt = 1'b1;
+          state_nxt = WSTATE_END;
+          if (kind_r == WINDOW_PHYUPD) begin
+            phyupd_ignore_nxt = 1'b1;
+          end else begin
+            master_ignore_nxt = 1'b1;
+          end
         end
       end
 
@@ -276,7 +286,7 @@ module bsl_init_window
         end else if (!i_ctrlupd_ack) begin
           state_nxt = WSTATE_IDLE;
         end else if ((i_cfg.timeout != '0) && (end_ticks_r >= TIMEOUT_W'(i_cfg.timeout))) begin
-          overrun_nxt = !overrun_seen_r;
+          overrun_nxt = 1'b1;
           state_nxt   = WSTATE_IDLE;
         end else begin
           end_ticks_nxt = end_ticks_r + TIMEOUT_W'(i_ref_ticks);
@@ -306,7 +316,8 @@ module bsl_init_window
       in_switch_r <= 1'b0;
       settle_r <= '0;
       length_r <= '0;
-      overrun_seen_r <= 1'b0;
+      phyupd_ignore_r <= 1'b0;
+      master_ignore_r <= 1'b0;
       overrun_r <= 1'b0;
       end_ticks_r <= '0;
       defer_r <= '0;
@@ -319,7 +330,8 @@ module bsl_init_window
       in_switch_r <= in_switch_nxt;
       settle_r <= settle_nxt;
       length_r <= length_nxt;
-      overrun_seen_r <= overrun_seen_nxt;
+      phyupd_ignore_r <= phyupd_ignore_nxt;
+      master_ignore_r <= master_ignore_nxt;
       overrun_r <= overrun_nxt;
       end_ticks_r <= end_ticks_nxt;
       defer_r <= defer_nxt;
@@ -370,12 +382,26 @@ module bsl_init_window
     grant_any && !grant_d && !in_switch_r |-> o_hold_queue && i_chan_status.inflight_empty)
   else $error("PHY window granted with the queue running or reads in flight");
 
-  // A drain ends before its full length only with no write data buffered
-  a_drain_short :
+  // A drain ends only with no data in flight and its least length passed
+  a_drain_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == WSTATE_DRAIN) && (state_nxt != WSTATE_DRAIN) && !back_off && (settle_r != '0)
-    |-> i_chan_status.wdb_empty)
-  else $error("drain ended early with write data buffered");
+    (state_r == WSTATE_DRAIN) && (state_nxt != WSTATE_DRAIN) && !back_off
+    |-> (settle_r == '0) && i_chan_status.wdata_empty && i_chan_status.inflight_empty)
+  else $error("drain ended with data in flight or too early");
+
+  // A window never outlasts its limit while the PHY holds on
+  a_taken_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == WSTATE_GRANT) && (kind_r != WINDOW_CTRLUPD) && (length_r == limit)
+    |=> (state_r != WSTATE_GRANT))
+  else $error("PHY window kept past its limit");
+
+  // An ignored request starts no window
+  a_ignored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == WSTATE_IDLE) && (state_nxt != WSTATE_IDLE)
+    |-> !((kind_nxt == WINDOW_PHYUPD) && phyupd_ignore_r) && !((kind_nxt == WINDOW_MASTER) && master_ignore_r))
+  else $error("window started for an ignored request");
 
   // A PHY master outside a switch finds every bank closed
   a_master_closed :

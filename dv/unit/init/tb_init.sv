@@ -27,13 +27,13 @@ module tb_init;
   localparam logic [MAX_RANKS-1:0] RANK_MASK = MAX_RANKS'((1 << NUM_RANKS) - 1);
 
   // Drain lengths, and the latest power-state exit after a pause
-  localparam int DRAIN_CYCLES = 24;
   localparam int SHORT_DRAIN_CYCLES = 12;
+  localparam int LONGEST_DRAIN_CYCLES = WRITE_CYCLES + 2;
   localparam int EXIT_CYCLES = 8;
 
   // Cycles from the interval to the request of a controller update, besides
   // the refresh payment, on top of one reference tick
-  localparam int CTRLUPD_LATE_CYCLES = DRAIN_CYCLES + 2;
+  localparam int CTRLUPD_LATE_CYCLES = LONGEST_DRAIN_CYCLES + 2;
 
   typedef struct {
     cmd_e                 cmd;
@@ -152,6 +152,7 @@ module tb_init;
   logic       [             7:0] train_fail_mask;
   int                            train_fail_channel;
   logic       [NUM_CHANNELS-1:0] phy_init_stuck;
+  int                            drain_write_max;
 
   // Progress and results
   longint                        cycle = 0;
@@ -183,8 +184,9 @@ module tb_init;
   longint                        power_exit_at        [NUM_CHANNELS];
   bit                            write_queued         [NUM_CHANNELS];
   longint                        drain_start          [NUM_CHANNELS];
-  int                            short_drains         [NUM_CHANNELS];
-  int                            full_drains          [NUM_CHANNELS];
+  longint                        drain_done           [NUM_CHANNELS];
+  int                            floor_drains         [NUM_CHANNELS];
+  int                            data_drains          [NUM_CHANNELS];
 
   // Controller update interval, in reference ticks from the last request
   longint                        update_mark          [NUM_CHANNELS];
@@ -266,8 +268,9 @@ module tb_init;
       power_exit_at[c] = -1;
       write_queued[c] = 1'b0;
       drain_start[c] = -1;
-      short_drains[c] = 0;
-      full_drains[c] = 0;
+      drain_done[c] = -1;
+      floor_drains[c] = 0;
+      data_drains[c] = 0;
       update_mark[c] = -1;
       update_due[c] = -1;
       update_clean[c] = 1'b0;
@@ -460,6 +463,7 @@ module tb_init;
           if (kind == 0) read_end[c] = cycle + READ_CYCLES;
           if (kind == 1) write_end[c] = cycle + WRITE_CYCLES;
           write_queued[c] = chance(20);
+          if (drain_write_max >= 0) write_queued[c] = 1'b1;
           if (kind == 2) open_ranks[c] = open_ranks[c] | MAX_RANKS'(1 << ($urandom % NUM_RANKS));
           dfi_due[c].push_back(cycle + DECISION_TO_DFI);
           if (pay_refresh[c]) queue_cmds_in_pay[c]++;
@@ -505,12 +509,19 @@ module tb_init;
         if (hold_queue[c] && !hold_d[c] && !switch_busy) begin
           check(pay_d[c] && refresh_ready_d[c], $sformatf(
                 "channel %0d: queue held before the refresh debt was paid", c));
+
+          // Leave write data in flight past the hold, with writes queued
+          if (drain_write_max >= 0) begin
+            write_end[c] = cycle + longint'($urandom % (drain_write_max + 1));
+            write_queued[c] = 1'b1;
+          end
         end
 
         chan_status[c].audio_queued <= audio_queued;
         chan_status[c].queue_empty <= !traffic_on;
         chan_status[c].inflight_empty <= (read_end[c] < cycle + 1);
         chan_status[c].wdb_empty <= (write_end[c] < cycle + 1) && !write_queued[c];
+        chan_status[c].wdata_empty <= (write_end[c] < cycle + 1);
         chan_status[c].banks_closed <= ~open_ranks[c];
       end
       pay_d[c] <= pay_refresh[c];
@@ -576,8 +587,18 @@ module tb_init;
           ctrlupd_ack[c] <= 1'b0;
         end
 
+        // Note the first cycle from the twelfth of a drain with no data in flight
+        if (hold_queue[c] && !hold_d[c] && !switch_busy) begin
+          drain_start[c] = cycle;
+          drain_done[c]  = -1;
+        end
+        if (hold_queue[c] && drain_start[c] >= 0 && drain_done[c] < 0
+            && cycle >= drain_start[c] + SHORT_DRAIN_CYCLES - 1
+            && chan_status[c].inflight_empty && chan_status[c].wdata_empty) begin
+          drain_done[c] = cycle;
+        end
+
         // Grants find no data in flight, and a PHY master finds every bank closed
-        if (hold_queue[c] && !hold_d[c] && !switch_busy) drain_start[c] = cycle;
         if ((phyupd_ack[c] || phymstr_ack[c] || ctrlupd_req[c]) && !grant_d[c]) begin
           grant_count[c]++;
           // Outside the quiet part of a switch a grant follows a drain
@@ -585,8 +606,11 @@ module tb_init;
             check(drain_start[c] >= 0 && cycle - drain_start[c] >= SHORT_DRAIN_CYCLES, $sformatf(
                   "channel %0d: drain of %0d cycles", c, cycle - drain_start[c]));
             if (!phymstr_ack[c]) begin
-              if (cycle - drain_start[c] < DRAIN_CYCLES) short_drains[c]++;
-              else full_drains[c]++;
+              check(drain_done[c] >= 0 && cycle == drain_done[c] + 1, $sformatf(
+                    "channel %0d: granted %0d cycles into the drain, status clear from cycle %0d",
+                    c, cycle - drain_start[c], drain_done[c] - drain_start[c]));
+              if (drain_done[c] == drain_start[c] + SHORT_DRAIN_CYCLES - 1) floor_drains[c]++;
+              else data_drains[c]++;
             end
             check(hold_d[c], $sformatf("channel %0d: granted without a drain", c));
             check(read_end[c] < cycle, $sformatf("channel %0d: granted with a read in flight", c));
@@ -1079,6 +1103,111 @@ module tb_init;
     check(!fail && ready, "an overrun stopped traffic");
   endtask
 
+  // A PHY that keeps its request high: the window is taken back at its limit,
+  // and the request is ignored until the PHY drops it
+  task automatic stuck_window(int c, bit master, int limit, bit in_switch);
+    longint grant_cycle;
+    int     events_before;
+    int     ack_cycles;
+    events_before = window_events;
+    if (master) phymstr_req[c] <= 1'b1;
+    else phyupd_req[c] <= 1'b1;
+    @(posedge clk);
+    while (!(master ? phymstr_ack[c] : phyupd_ack[c])) @(posedge clk);
+    grant_cycle = cycle;
+    ack_cycles  = 0;
+    while (master ? phymstr_ack[c] : phyupd_ack[c]) begin
+      ack_cycles++;
+      @(posedge clk);
+    end
+    $display("tb_init: cycle %0d: channel %0d %s taken back after %0d cycles", cycle, c,
+             master ? "PHY master" : "PHY update", ack_cycles);
+    check(ack_cycles == limit + 1, $sformatf(
+          "channel %0d: stuck window acknowledged for %0d cycles, limit %0d", c, ack_cycles, limit));
+    @(posedge clk);
+    if (!in_switch) check(!hold_queue[c] && !pause[c], "channel still held after the take-back");
+    wait_cycles(2);
+    check(window_events == events_before + 1 && last_window.port == PORT_W'(c)
+            && last_window.info == 8'(master ? WINDOW_MASTER : WINDOW_PHYUPD),
+          "take-back without exactly one window error");
+  endtask
+
+  // The request stays high and must start no window
+  task automatic ignored_for(int c, bit master, int cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      check(!(master ? phymstr_ack[c] : phyupd_ack[c]), "ignored request granted again");
+      if (!master) check(!hold_queue[c] || switch_busy, "ignored request holds the channel");
+    end
+  endtask
+
+  task automatic test_stuck();
+    int events;
+    short_settings();
+    cfg.update_max = 8'd16;
+    cfg.master_max = 16'd40;
+    cfg.master_defer = 16'd20;
+    power_up();
+    traffic_on = 1'b1;
+    wait_cycles(100);
+
+    // PHY update, then a new window once the request has fallen
+    stuck_window(0, 1'b0, int'(cfg.update_max), 1'b0);
+    ignored_for(0, 1'b0, 400);
+    check(ready, "traffic stopped behind an ignored PHY update");
+    phyupd_req[0] <= 1'b0;
+    wait_cycles(2);
+    events = window_events;
+    phyupd_window(0, 5);
+    check(window_events == events && grant_count[0] == 2, "no new PHY update window after the drop");
+
+    // PHY master alone, at the smaller limit, ignored through a switch
+    stuck_window(0, 1'b1, int'(cfg.update_max), 1'b0);
+    fork
+      ignored_for(0, 1'b1, 300);
+      begin
+        wait_cycles(50);
+        run_switch(20);
+      end
+    join
+    check(grant_count[0] == 3, "ignored PHY master granted inside a switch");
+    phymstr_req[0] <= 1'b0;
+    wait_cycles(2);
+
+    // PHY master inside a switch, taken back at its own limit so the switch ends
+    fork
+      begin
+        wait_cycles(3);
+        stuck_window(0, 1'b1, int'(cfg.master_max), 1'b1);
+      end
+      run_switch(25);
+    join
+    check(!switch_busy, "switch stuck behind a PHY master");
+    ignored_for(0, 1'b1, 200);
+    phymstr_req[0] <= 1'b0;
+    wait_cycles(2);
+    phymstr_window(0, 8);
+    wait_cycles(3);
+    check(grant_count[0] == 5 && window_events == 3, "no new PHY master window after the drop");
+    check(!fail && ready, "a take-back stopped traffic");
+  endtask
+
+  // Drains against the write data status, with writes queued behind them
+  task automatic test_drain();
+    short_settings();
+    drain_write_max = 30;
+    power_up();
+    traffic_on = 1'b1;
+    for (int round = 0; round < 40; round++) begin
+      wait_cycles(20 + int'($urandom % 60));
+      phyupd_window(0, 4);
+    end
+    $display("tb_init: cycle %0d: %0d drains at 12 cycles, %0d ended by write data", cycle,
+             floor_drains[0], data_drains[0]);
+    check(floor_drains[0] > 0 && data_drains[0] > 0, "drains of one kind only");
+    check(window_events == 0 && !fail, "errors in drains");
+  endtask
+
   // One channel's PHY: random update and master requests
   task automatic random_phy(int c, int count);
     for (int i = 0; i < count; i++) begin
@@ -1123,10 +1252,10 @@ module tb_init;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       $display("tb_init: channel %0d: %0d grants, %0d controller updates, %0d PREA", c,
                grant_count[c], ctrlupd_count[c], prea_count[c]);
-      $display("tb_init: channel %0d: %0d short and %0d full drains, %0d update spacings timed", c,
-               short_drains[c], full_drains[c], update_spacings[c]);
+      $display("tb_init: channel %0d: %0d drains at 12 cycles, %0d ended by data, %0d update spacings timed",
+               c, floor_drains[c], data_drains[c], update_spacings[c]);
       check(grant_count[c] > 40, "too few windows granted");
-      check(short_drains[c] > 0 && full_drains[c] > 0, "drains of one length only");
+      check(floor_drains[c] > 0 && data_drains[c] > 0, "drains of one length only");
     end
   endtask
 
@@ -1141,6 +1270,7 @@ module tb_init;
     train_fail_mask = '0;
     train_fail_channel = 0;
     phy_init_stuck = '0;
+    drain_write_max = -1;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       debt[c] = 0;
       ctrlupd_delay[c] = 2;
@@ -1159,6 +1289,8 @@ module tb_init;
     else if (has_prefix(test_name, "init_master_switch")) test_master_switch();
     else if (has_prefix(test_name, "init_master_alone")) test_master_alone();
     else if (has_prefix(test_name, "init_overrun")) test_overrun();
+    else if (has_prefix(test_name, "init_stuck")) test_stuck();
+    else if (has_prefix(test_name, "init_drain")) test_drain();
     else if (has_prefix(test_name, "init_windows_random")) test_windows_random();
     else check(0, $sformatf("unknown test %s", test_name));
 
