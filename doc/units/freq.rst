@@ -69,8 +69,8 @@ the step code.
      - ``RELOCK``
      - in its first cycle ``o_timing_swap`` with ``o_timing_shift``, the new
        ``o_point`` and ``o_phy_freq``, ``o_phy_init_start`` on every
-       channel, and ``o_clkgen_req`` and ``o_hold_admit`` dropped.
-       ``o_timing_freeze`` falls after that cycle.
+       channel, and ``o_clkgen_req`` dropped. ``o_timing_freeze`` falls
+       after that cycle.
      - ``i_clkgen_ack`` is low and every PHY has dropped and raised
        ``i_phy_init_complete``
    * - 9
@@ -80,12 +80,14 @@ the step code.
    * - 10, 11
      - ``MRW``, ``MRW_WAIT``
      - one MRW request per channel at class ``MPRI_HOLD`` for each table
-       entry, to every rank at once, then the entry's ``wait_cycles``
+       entry, to every rank at once, then the entry's ``wait_cycles``, and
+       ``o_hold_admit`` dropped ahead of the last entry
      - the last entry has been acknowledged on every channel and its wait
        has passed
    * -
      - release
-     - ``o_hold_queue`` and ``o_pause`` dropped
+     - ``o_hold_queue`` and ``o_pause`` dropped, and ``o_hold_admit`` if
+       the table is empty
      -
 
 Steps 1 to 3 run while traffic still runs or drains, so refresh is paid at
@@ -120,16 +122,25 @@ plays all eight entries. Entry ``k + 1`` is requested no earlier than
 acknowledged on the last channel. The wait after the last entry delays the
 release in the same way.
 
-Admission opens again in the swap cycle, while the queues stay held, so the
-requests that the ports accepted during the switch reach the queues during
-the PHY relock. The release drops ``o_hold_queue`` in the cycle after the
-last entry is acknowledged on the last channel, or ``wait_cycles`` cycles
-later when that entry has a wait. A queued command can then be decided in
-the first cycle after the last MRW, which is its first legal cycle when tMRD
-is 4 tCK. With an empty table the release follows the end of ``RELOCK`` or
-``EXIT`` by one cycle. Admission must open earlier than the release, because
-a piece taken in cycle ``t`` is a queue entry only from cycle ``t + 2``, and
-a table of one entry can be decided in the cycle after ``RELOCK`` ends.
+The release drops ``o_hold_queue`` in the cycle after the last entry is
+acknowledged on the last channel, or ``wait_cycles`` cycles later when that
+entry has a wait. A queued command can then be decided in the first cycle
+after the last MRW, which is its first legal cycle when tMRD is 4 tCK. With
+an empty table the release follows the end of ``RELOCK`` or ``EXIT`` by one
+cycle.
+
+Admission opens earlier than the release, while the queues stay held,
+because a piece taken in cycle ``t`` is a queue entry only from cycle
+``t + 2`` and an MRW can be decided in the first cycle of its request.
+``o_hold_admit`` falls in the first cycle of the request of the
+second-to-last entry, so the last entry is decided at least one cycle after
+admission opens. With a table of one entry, ``o_hold_admit`` falls in the
+cycle in which the request would have been raised, and the request follows
+one cycle later. Only a one-entry table lengthens the switch, by that cycle.
+Admission does not open as early as the swap, because queues filled during
+the PHY relock hold up the audio requests that arrive at the release. Run
+that way, ``top_sw_stretch_small`` saw audio reads of 178 cycles after a
+switch, over the 150-cycle bound.
 
 The clock generator handshake has four phases: the request rises with the
 point, the acknowledge rises, the request falls and the acknowledge falls.
@@ -304,11 +315,9 @@ cycle and goes to its failed state. A timeout of 0 turns the check off.
 
 In the failed state (step code 15) every output keeps the value that it had
 when the timeout fired, and the unit stays there until a controller reset.
-After a switch timeout the queue stays held, refresh and power stay paused,
-and every rank stays precharged or in self-refresh, so the DRAM sees no
-further command. Admission stays held after a timeout in the ``CLOCK``
-step. After one in the ``RELOCK`` step it is already open, so the queues
-fill with requests that wait for the reset. After a boot timeout ``o_boot_done`` stays low, so
+After a switch timeout, admission and the queue stay held, refresh and power
+stay paused, and every rank stays precharged or in self-refresh, so the DRAM
+sees no further command. After a boot timeout ``o_boot_done`` stays low, so
 initialization sends no command. A timeout in the ``CLOCK`` step keeps the
 timing counters frozen and the clock request raised. A timeout in the
 ``RELOCK`` step happens after the swap, so ``o_point`` already names the
@@ -423,9 +432,10 @@ Every assertion is disabled during reset.
    * - ``a_load_in_switch``, ``a_swap_frozen``, ``a_shift_range``
      - a timing set is loaded only in the freeze step, and swapped only in
        the frozen swap cycle with a shift of -3 to 3
-   * - ``a_hold_nested``
-     - the queue is held without admission held only from the ``RELOCK``
-       step to the release
+   * - ``a_hold_nested``, ``a_admit_lead``
+     - the queue is held without admission held only in the MRW steps, and
+       admission opens only with the second-to-last entry's request, ahead
+       of a one-entry table's request, or at the release
    * - ``a_sr_exclusive``
      - self-refresh entry and exit are never requested together
 
@@ -459,9 +469,10 @@ a load or swap outside a switch, a wrong shift, a swap before the clock has
 changed, a PHY started before the swap or at the wrong frequency, an SRX or
 MRW out of turn, an MRW with the wrong entry, the wrong chip selects or
 before its wait, a release before every entry has been sent, and any
-unexpected error. It also fails when admission opens in any cycle but the
-swap cycle, and when the queue is released in any cycle but the one after
-the last entry's acknowledge and wait. It also fails on ``o_quiet`` outside
+unexpected error. It also fails when admission opens in another cycle than
+the first of the second-to-last entry's request (or the cycle before a
+one-entry table's request), and when the queue is released in any cycle but
+the one after the last entry's acknowledge and wait. It also fails on ``o_quiet`` outside
 the quiet step of a switch or after fewer than three paused cycles, a PHY master grant outside
 the quiet step, any command decided while quiet or on the DFI inside a PHY
 master window, a PREA or SRE on the DFI inside a PHY update window, a

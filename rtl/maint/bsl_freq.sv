@@ -221,6 +221,7 @@ module bsl_freq
   always_comb begin
     logic [     COUNT_W-1:0]                count;
     logic                                   next_entry;
+    logic                                   raise;
     logic                                   resume;
     logic [NUM_CHANNELS-1:0][MAX_RANKS-1:0] needed;
 
@@ -261,6 +262,7 @@ module bsl_freq
 
     count = '0;
     next_entry = 1'b0;
+    raise = 1'b0;
     resume = 1'b0;
     needed = '0;
 
@@ -401,11 +403,6 @@ module bsl_freq
           phy_freq_nxt = target_r;
           phy_init_start_nxt = '1;
           phy_low_nxt = '0;
-
-          // Admit again while the queue is held, so that the first queued
-          // command can issue at tMRD after the last MRW. A piece needs two
-          // cycles to become a queue entry.
-          hold_admit_nxt = 1'b0;
           phy_done_nxt = '0;
         end else if (timeout_hit) begin
           step_nxt = STEP_FAILED;
@@ -441,6 +438,7 @@ module bsl_freq
           end else if (mrw_count_r != '0) begin
             step_nxt = STEP_MRW;
             mrw_pending_nxt = '1;
+            raise = 1'b1;
             req_nxt = {NUM_CHANNELS{mrw_request(i_mrw_table[target_r][0])}};
           end else begin
             resume = 1'b1;
@@ -461,6 +459,7 @@ module bsl_freq
           if (mrw_count_r != '0) begin
             step_nxt = STEP_MRW;
             mrw_pending_nxt = '1;
+            raise = 1'b1;
             req_nxt = {NUM_CHANNELS{mrw_request(i_mrw_table[target_r][0])}};
           end else begin
             resume = 1'b1;
@@ -470,6 +469,11 @@ module bsl_freq
 
       // Play the MRW table, each entry to every rank of every channel at once
       STEP_MRW: begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (mrw_pending_r[c] && !req_r[c].valid) begin
+            req_nxt[c] = mrw_request(mrw_entry);
+          end
+        end
         mrw_pending_nxt = mrw_pending_r & ~i_ack;
         if (mrw_pending_nxt == '0) begin
           if (mrw_entry.wait_cycles != '0) begin
@@ -504,15 +508,30 @@ module bsl_freq
       if ((MRW_IDX_W + 1)'(mrw_count_r) > mrw_index_nxt) begin
         step_nxt = STEP_MRW;
         mrw_pending_nxt = '1;
+        raise = 1'b1;
         req_nxt = {NUM_CHANNELS{mrw_request(i_mrw_table[target_r][mrw_index_nxt[MRW_IDX_W-1:0]])}};
       end else begin
         resume = 1'b1;
       end
     end
 
-    // Release the queue
+    // Open admission ahead of the last MRW
+    //
+    // A piece needs two cycles to become a queue entry, and the first command
+    // after the table may follow the last MRW by tMRD alone. Admission opens
+    // with the request of the second-to-last entry. A table of one entry
+    // holds its request back for the one cycle that admission needs.
+    if (raise && hold_admit_r && ((MRW_IDX_W + 1)'(mrw_count_r) <= mrw_index_nxt + (MRW_IDX_W + 1)'(2))) begin
+      hold_admit_nxt = 1'b0;
+      if ((MRW_IDX_W + 1)'(mrw_count_r) == mrw_index_nxt + 1'b1) begin
+        req_nxt = '0;
+      end
+    end
+
+    // Release traffic
     if (resume) begin
       step_nxt = STEP_IDLE;
+      hold_admit_nxt = 1'b0;
       hold_queue_nxt = 1'b0;
       pause_nxt = 1'b0;
     end
@@ -742,17 +761,18 @@ module bsl_freq
     o_timing_swap |-> o_timing_shift >= -3 && o_timing_shift <= 3)
   else $error("timing shift out of range");
 
-  // Holds nest until the swap, after which admission runs ahead of the queue
+  // Holds nest, except that admission runs ahead of the queue for the last
+  // MRW entry
   a_hold_nested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_hold_queue && !o_hold_admit
-    |-> step_r inside {STEP_RELOCK, STEP_EXIT, STEP_MRW, STEP_MRW_WAIT, STEP_FAILED})
-  else $error("queue held while admission runs before the swap");
+    o_hold_queue && !o_hold_admit |-> step_r inside {STEP_MRW, STEP_MRW_WAIT})
+  else $error("queue held while admission runs outside the MRW table");
 
-  a_admit_at_swap :
+  a_admit_lead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $fell(o_hold_admit) |-> o_timing_swap)
-  else $error("admission opened outside the swap cycle");
+    $fell(o_hold_admit) |-> (step_r == STEP_IDLE) || ((step_r == STEP_MRW)
+      && ((MRW_IDX_W + 1)'(mrw_count_r) <= mrw_index_r + (MRW_IDX_W + 1)'(2))))
+  else $error("admission opened outside the release or the last MRW's lead");
 
   a_sr_enter_no_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

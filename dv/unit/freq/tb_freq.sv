@@ -283,6 +283,8 @@ module tb_freq
   int                            sw_mrw_acks           [NUM_CHANNELS];
   longint                        sw_mrw_ack_cycle      [NUM_CHANNELS];
   int                            releases_timed = 0;
+  int                            admit_leads = 0;
+  longint                        admit_lead_cycle = -1;
   int                            switches_done = 0;
   int                            switches_sr = 0;
   int                            switches_pd = 0;
@@ -515,9 +517,37 @@ module tb_freq
         endcase
       end
 
-      // Admission opens in the swap cycle, ahead of the queue
-      if (!hold_admit && hold_admit_d && !timing_swap) fail("admission opened outside the swap cycle");
-      if (timing_swap && hold_admit) fail("admission still held in the swap cycle");
+      // Admission opens with the second-to-last MRW request, a cycle before
+      // the request of a one-entry table, or with the queue
+      if (admit_lead_cycle >= 0 && cycle == admit_lead_cycle + 1) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (!req[c].valid || req[c].cmd != CMD_MRW) begin
+            fail($sformatf("channel %0d: last MRW not requested in the cycle after admission opened", c));
+          end
+        end
+        admit_lead_cycle = -1;
+      end
+      if (!hold_admit && hold_admit_d && in_switch) begin
+        if (hold_queue) begin
+          if (sw_count == 0) fail("admission opened ahead of an empty table");
+          for (int c = 0; c < NUM_CHANNELS; c++) begin
+            if (sw_count > 0 && sw_mrw_acks[c] != ((sw_count > 1) ? sw_count - 2 : 0)) begin
+              fail($sformatf("channel %0d: admission opened after %0d of %0d MRW entries", c,
+                             sw_mrw_acks[c], sw_count));
+            end
+            if (sw_count > 1 && (!req[c].valid || req[c].cmd != CMD_MRW)) begin
+              fail($sformatf("channel %0d: admission opened without the second-to-last MRW", c));
+            end
+          end
+          if (sw_count == 1) begin
+            if (req != '0) fail("MRW requested in the cycle admission opened");
+            admit_lead_cycle = cycle;
+          end
+          admit_leads++;
+        end else if (sw_count != 0) begin
+          fail("admission held until the queue was released");
+        end
+      end
 
       // The queue is released in the cycle after the last MRW and its wait
       for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -792,8 +822,9 @@ module tb_freq
           switch_to(to);
           settle($urandom_range(30, 5));
         end
-        if (releases_timed != switches_done) begin
-          fail($sformatf("%0d of %0d releases timed", releases_timed, switches_done));
+        if (releases_timed != switches_done || admit_leads != switches_done) begin
+          fail($sformatf("%0d releases timed and %0d admission leads in %0d switches",
+                         releases_timed, admit_leads, switches_done));
         end
       end
 
@@ -932,9 +963,8 @@ module tb_freq
         settle(100);
         if (last_err.info[3:0] != STEP_RELOCK) fail("timeout not reported in the relock step");
         if (int'(last_err.port) != NUM_CHANNELS - 1) fail("timeout names the wrong channel");
-        // Admission has opened at the swap, so only the queue stays held
-        if (status.step != STEP_FAILED || hold_admit || !hold_queue || !pause) begin
-          fail("failed state after the swap does not hold the queue with admission open");
+        if (status.step != STEP_FAILED || !hold_admit || !hold_queue || !pause) begin
+          fail("failed state does not hold the controller");
         end
         disable fork;
         expect_err = 1'b0;
@@ -987,7 +1017,8 @@ module tb_freq
     for (int c = 0; c < NUM_CHANNELS; c++) errors += chan_errors[c] + phy_errors[c];
     $display("%s: %0d switches, %0d through self-refresh, %0d MRW, largest blackout %0.1f ns",
              test_name, switches_done, switches_sr, mrw_total, blackout_max);
-    $display("%s: %0d queue releases timed against the last MRW", test_name, releases_timed);
+    $display("%s: %0d queue releases timed against the last MRW, %0d admissions opened ahead of it",
+             test_name, releases_timed, admit_leads);
     $display("%s: %0d switches with a rank in power-down at the clock request, %0d exits paused",
              test_name, switches_pd, exits_paused);
     $display("%s: shifts -3 to 3 seen %0d %0d %0d %0d %0d %0d %0d, %0d errors", test_name,
