@@ -182,14 +182,16 @@ Operating-point switch
 
 A switch stops admission once refresh has been paid, drains every queue and
 holds the queues until the target point's MRW table has been sent. Admission
-opens again in the cycle after the cycle in which ``i_clkgen_ack`` is first
-seen high, so the requests that the ports accepted during the switch are
-queued while the PHY relocks. The queues are released in the cycle after the
-decision of the last MRW of the table, or after that entry's wait when it has
-one. A queued command can therefore start exactly tMRD after the last MRW,
-4 tCK at the smallest value. With an empty table the queues are released in
-the cycle after the PHY relock ends, or after the self-refresh exit has been
-decided when the point uses self-refresh.
+opens again in the cycle in which the second-to-last MRW of the table is
+requested, and the only MRW of a one-entry table is requested one cycle after
+admission opens. The requests that the ports accepted during the switch
+therefore start to enter the queues at least one cycle before the last MRW
+can be decided. The queues are released in the cycle after the decision of
+the last MRW, or after that entry's wait when it has one, so a queued
+command can start exactly tMRD after the last MRW, 4 tCK at the smallest
+value. With an empty table, admission and the queues are released together,
+in the cycle after the PHY relock ends, or after the self-refresh exit has
+been decided when the point uses self-refresh.
 
 PHY windows
 ~~~~~~~~~~~
@@ -206,7 +208,7 @@ rank with an open bank then gets a PREA, and the controller waits at least 4
 more cycles, until no read is in flight. The controller raises ``o_phyupd_ack``,
 ``o_phymstr_ack`` or ``o_ctrlupd_req`` in the cycle after the drain (or that
 wait) ends. When write data is the last to leave, the acknowledge therefore
-rises two cycles after the cycle that carries the last phase with
+rises in the cycle after the one that carries the last phase with
 ``o_dfi_wrdata_en`` set. Queued writes whose commands have not been decided
 do not delay the window.
 
@@ -219,8 +221,9 @@ do not delay the window.
      - every RD and MRR decided has returned all its data, and no forwarded
        read is waiting to return
    * - ``wdata_empty``
-     - every WR and MWR decided has put its last data phase on
-       ``o_dfi_wrdata_en`` in an earlier cycle
+     - no write data phase is due after the current cycle: every WR and MWR
+       decided has its last data phase on ``o_dfi_wrdata_en`` in this cycle
+       or an earlier one
    * - ``wdb_empty``
      - no slot of the write data buffer is allocated
 

@@ -347,8 +347,9 @@ The datapath reports what is in flight, from registers:
 
 * ``o_inflight_empty``, no RD or MRR is waiting for its data and no FWD beat
   is reserved,
-* ``o_wdata_empty``, every WR and MWR decided has put its last data phase on
-  the DFI outputs in an earlier cycle,
+* ``o_wdata_empty``, no write data phase is due after the current cycle,
+  because every WR and MWR decided has its last data phase on the DFI
+  outputs in this cycle or an earlier one,
 * ``o_rank_busy``, per rank, a RD or MRR to the rank is waiting for its data
   or a WR or MWR to it has data left to send. A FWD counts for no rank.
 
@@ -455,13 +456,14 @@ in-flight read is empty, holds the queues, precharges every rank and, if the
 target point's table entry says so, puts every rank into self-refresh through
 ``bsl_power``. From then until traffic resumes, refresh and power requests
 are paused (``i_maint_enable`` low), and debt keeps growing for ranks that
-are not in self-refresh. The unit then runs the clock-generator handshake
-and swaps the timing bank. It opens admission again in the swap cycle, so
-that requests held at the ports are queued during the PHY relock. It runs
-the PHY handshake, exits self-refresh on every rank at once, plays the target
-point's MRW table and releases the queues in the cycle after the last MRW is
-decided (or after its wait), so a queued command can issue exactly tMRD
-after it. A PHY master window
+are not in self-refresh. The unit then runs the clock-generator and PHY
+handshakes, swaps the timing bank, exits self-refresh on every rank at once
+and plays the target point's MRW table. It opens admission again with the
+request of the second-to-last MRW entry (a table of one entry holds its
+request back one cycle for this), so that requests held at the ports reach
+the queues before the release. It releases the queues in the cycle after
+the last MRW is decided (or after its wait), so a queued command can issue
+exactly tMRD after it. A PHY master window
 that arrives during a switch is granted between the drain and the clock
 request (``o_quiet``, ``i_window_busy``), so it counts in the blackout.
 

@@ -156,15 +156,16 @@ the smallest write latency.
    * - waiting writes
      - 16 entries, 9 at most in use at 63 tCK with BL16 writes every 8 tCK
 
-A write counts as in flight from the cycle after its decision up to and
-including the cycle that carries its last data phase, which is cycle
+A write counts as in flight from the cycle after its decision up to the
+cycle before the one that carries its last data phase, which is cycle
 ``t + 2 + floor((p + wrdata + N - 1) / 4)`` with ``N`` of 8 (BL16) or 16
 (BL32). The datapath keeps one down-counter per rank for this, loaded at each
-decision with ``2 + floor((p + wrdata + N - 1) / 4)`` unless it holds more.
-``o_wdata_empty`` is set while every counter is zero, so it rises in the cycle
-after the last data phase. The PHY window drain reads it. The write data
-buffer cannot serve for this, because it also holds the data of writes that
-are still queued.
+decision with ``1 + floor((p + wrdata + N - 1) / 4)`` unless it holds more.
+``o_wdata_empty`` is set while every counter is zero, so it rises in the
+cycle that carries the last data phase, and no write data phase follows
+while it stays set. The PHY window drain reads the flag. The write data buffer cannot
+serve for this, because it also holds the data of writes that are still
+queued.
 
 Bursts may follow each other at tCCD, including BL16 after BL32 and any
 change of phase. The scheduler must never place two write bursts on the same
@@ -270,8 +271,8 @@ Each module carries its own concurrent assertions.
    * - ``bsl_datapath``
      - no two beats for ``o_rret`` in one cycle; no read-port collision;
        RD or MRR only while not full; column commands only on ready slots;
-       MRR rank within the build; no write data phase while
-       ``o_wdata_empty`` is set
+       MRR rank within the build; no write data phase in the cycle after
+       one with ``o_wdata_empty`` set
 
 Verification
 ------------

@@ -279,11 +279,11 @@ channel of the large build runs on.
 
 The drain must let out everything that was decided before the hold. The
 channel status shows it: ``inflight_empty`` covers RD and MRR data, and
-``wdata_empty`` rises in the cycle after the last write data phase of every
-WR and MWR decided has been on the DFI outputs. The status comes from
-registers that already count a decision of the cycle before the hold, so a
-drain that sees both set has nothing left in flight, and the grant follows in
-the next cycle. Writes still in the queue are held with it and do not delay
+``wdata_empty`` rises in the cycle that carries the last write data phase of
+every WR and MWR decided. The status comes from registers that already count
+a decision of the cycle before the hold, so a drain that sees both set has
+nothing left in flight after that cycle, and the grant follows in the next
+one. Writes still in the queue are held with it and do not delay
 the window. The drain lasts at least 12 cycles all the same. They cover a
 power-state exit that was requested before the pause, which waits at most
 tCKE or tSR at their largest encoding (31 tCK, eight cycles) and is on the

@@ -44,7 +44,7 @@ module bsl_datapath
 
   localparam int WDB_ROW_W = WSLOT_W + BEAT_W;
   localparam int TAIL_SUM_W = T_WRDATA_W + 2;
-  localparam int TAIL_MAX = DECISION_TO_DFI
+  localparam int TAIL_MAX = DECISION_TO_DFI - 1
       + (NUM_PHASES - 1 + (1 << T_WRDATA_W) - 1 + 16 - 1) / NUM_PHASES;
   localparam int TAIL_W = $clog2(TAIL_MAX + 1);
 
@@ -249,11 +249,12 @@ module bsl_datapath
   // Count each rank's write data down to the cycle of its last DFI phase
   //
   // Writes leave in decision order at one latency, so a later write never
-  // ends before an earlier one and one counter per rank is enough.
+  // ends before an earlier one and one counter per rank is enough. The
+  // counter is zero from the cycle that carries the last phase.
   always_comb begin
     tail_sum = TAIL_SUM_W'(i_dp_cmd.phase) + TAIL_SUM_W'(i_timing.wrdata)
         + (i_dp_cmd.bl32 ? TAIL_SUM_W'(15) : TAIL_SUM_W'(7));
-    tail_load = TAIL_W'(DECISION_TO_DFI) + TAIL_W'(tail_sum >> PHASE_W);
+    tail_load = TAIL_W'(DECISION_TO_DFI - 1) + TAIL_W'(tail_sum >> PHASE_W);
     for (int r = 0; r < MAX_RANKS; r++) begin
       write_tail_nxt[r] = (write_tail_r[r] != '0) ? write_tail_r[r] - 1'b1 : '0;
       if (wr_push && (i_dp_cmd.rank == RANK_W'(r)) && (tail_load > write_tail_nxt[r])) begin
@@ -301,8 +302,8 @@ module bsl_datapath
   else $error("column command on slot %0d before its data is in", i_dp_cmd.wslot);
 
   a_wdata_covered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dfi_wrdata_en != '0 |-> !o_wdata_empty)
-  else $error("write data on the DFI while the status shows none in flight");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wdata_empty |=> o_dfi_wrdata_en == '0)
+  else $error("write data on the DFI after the status showed none in flight");
 
   a_rank_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

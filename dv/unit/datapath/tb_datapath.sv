@@ -507,17 +507,17 @@ module tb_datapath;
     end
     for (int r = 0; r < MAX_RANKS; r++) begin
       bit expect_busy;
-      expect_busy = (rank_reads[r] != 0) || (write_end[r] >= cyc);
+      expect_busy = (rank_reads[r] != 0) || (write_end[r] > cyc);
       if (rank_busy[r] !== expect_busy) begin
         fail($sformatf("rank %0d busy is %b with %0d reads and write data up to cycle %0d", r,
                        rank_busy[r], rank_reads[r], write_end[r]));
       end
     end
-    if (wdata_empty !== (write_end[0] < cyc && write_end[MAX_RANKS-1] < cyc)) begin
+    if (wdata_empty !== (write_end[0] <= cyc && write_end[MAX_RANKS-1] <= cyc)) begin
       fail($sformatf("write data empty is %b with write data up to cycles %0d and %0d",
                      wdata_empty, write_end[0], write_end[MAX_RANKS-1]));
     end
-    if (wdata_empty && (write_end[0] == cyc - 1 || write_end[MAX_RANKS-1] == cyc - 1)) n_wdata_rise++;
+    if (wdata_empty && (write_end[0] == cyc || write_end[MAX_RANKS-1] == cyc)) n_wdata_rise++;
     if (rank_busy[0] != rank_busy[MAX_RANKS-1]) n_rank_alone++;
     if (inflight_full) n_full++;
     if (!fwd_ready) n_fwd_blocked++;

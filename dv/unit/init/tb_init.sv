@@ -521,7 +521,7 @@ module tb_init;
         chan_status[c].queue_empty <= !traffic_on;
         chan_status[c].inflight_empty <= (read_end[c] < cycle + 1);
         chan_status[c].wdb_empty <= (write_end[c] < cycle + 1) && !write_queued[c];
-        chan_status[c].wdata_empty <= (write_end[c] < cycle + 1);
+        chan_status[c].wdata_empty <= (write_end[c] <= cycle + 1);
         chan_status[c].banks_closed <= ~open_ranks[c];
       end
       pay_d[c] <= pay_refresh[c];

@@ -476,6 +476,9 @@ module tb_power
     for (int k = 0; k < NUM_RANKS; k++) begin
       if (model[k] != MODEL_AWAKE) fail($sformatf("rank %0d not woken by queued work", k));
     end
+
+    // Let tXP and tXSR pass, so that an entry is legal when it falls due
+    wait_cycles(cycles_of(t_xp) + cycles_of(t_xsr) + 2);
   endtask
 
   // Data in flight on one rank keeps that rank awake only
