@@ -136,10 +136,6 @@ with its reason.
   rests on a reading of that unit, not on the specification.
 - The timing margin at 320 MHz is 11 ps (small build) and 1 ps (large
   build) by the synthesis estimate, before placement.
-- tMRD at its smallest value (4 tCK) is never hit exactly, because the
-  switch releases traffic at least two cycles after its last MRW and only
-  the switch sends MRW outside power-up, where the reset set is in force.
-  `top_maint_min_spacing_low_small` and `_large` fail for this reason.
 - Firmware cannot send its own MRW or MRR to the DRAM. Mode registers are
   written only from the initialization and per-point tables.
 - A refresh takes the class that ranks above audio two units before the
@@ -158,13 +154,10 @@ with its reason.
   estimate.
 - When initialization fails, requests that the ports accepted before the
   failure wait until the next controller reset.
-- A PHY that never drops its update or master request holds its channel.
-  Only the window error is raised.
 - An update window requested during a switch waits until the switch ends.
-- A channel with queued writes drains for 24 cycles before a PHY window is
-  granted, because no channel status shows write data in flight.
-- The power units treat a channel with any read or write data in flight as
-  busy, so traffic on one rank keeps the other out of power-down.
+- A PHY window is granted no earlier than 12 cycles into its drain, even
+  with no data in flight, because the power unit reports no status for a
+  power-down or self-refresh exit that it requested before the pause.
 - A read of either half of a write sent as two BL16 commands waits for the
   second half's data too, a cycle or two longer than needed.
 - MRR reads are not part of the turn-taking between forwarded and DRAM
