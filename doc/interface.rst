@@ -205,9 +205,9 @@ first cycle as cycle 0, and ends in the first cycle from cycle 11 on in which
 the channel status shows no read and no write data in flight
 (``inflight_empty`` and ``wdata_empty`` both set). For a PHY master, every
 rank with an open bank then gets a PREA, and the controller waits at least 4
-more cycles, until no read is in flight. The controller raises ``o_phyupd_ack``,
-``o_phymstr_ack`` or ``o_ctrlupd_req`` in the cycle after the drain (or that
-wait) ends. When write data is the last to leave, the acknowledge therefore
+more cycles, until no read is in flight. The controller raises
+``o_phyupd_ack``, ``o_phymstr_ack`` or ``o_ctrlupd_req`` in the cycle after
+the drain (or that wait) ends. When write data is the last to leave, the acknowledge therefore
 rises in the cycle after the one that carries the last phase with
 ``o_dfi_wrdata_en`` set. Queued writes whose commands have not been decided
 do not delay the window.
@@ -221,9 +221,9 @@ do not delay the window.
      - every RD and MRR decided has returned all its data, and no forwarded
        read is waiting to return
    * - ``wdata_empty``
-     - no write data phase is due after the current cycle: every WR and MWR
-       decided has its last data phase on ``o_dfi_wrdata_en`` in this cycle
-       or an earlier one
+     - no write data phase is due after the current cycle, because every WR
+       and MWR decided has its last data phase on ``o_dfi_wrdata_en`` in this
+       cycle or an earlier one
    * - ``wdb_empty``
      - no slot of the write data buffer is allocated
 

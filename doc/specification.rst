@@ -463,9 +463,9 @@ request of the second-to-last MRW entry (a table of one entry holds its
 request back one cycle for this), so that requests held at the ports reach
 the queues before the release. It releases the queues in the cycle after
 the last MRW is decided (or after its wait), so a queued command can issue
-exactly tMRD after it. A PHY master window
-that arrives during a switch is granted between the drain and the clock
-request (``o_quiet``, ``i_window_busy``), so it counts in the blackout.
+exactly tMRD after it. A PHY master window that arrives during a switch is
+granted between the drain and the clock request (``o_quiet``,
+``i_window_busy``), so it counts in the blackout.
 
 ``bsl_init`` runs after every controller reset. It asks ``bsl_freq`` to take
 the clock generator and the PHY to the boot point (``o_boot_req``), waits

@@ -283,11 +283,11 @@ channel status shows it: ``inflight_empty`` covers RD and MRR data, and
 every WR and MWR decided. The status comes from registers that already count
 a decision of the cycle before the hold, so a drain that sees both set has
 nothing left in flight after that cycle, and the grant follows in the next
-one. Writes still in the queue are held with it and do not delay
-the window. The drain lasts at least 12 cycles all the same. They cover a
-power-state exit that was requested before the pause, which waits at most
-tCKE or tSR at their largest encoding (31 tCK, eight cycles) and is on the
-DFI bus two cycles after its decision. A switch that starts during the pay or
+one. Writes still in the queue are held with it and do not delay the
+window. The drain still lasts at least 12 cycles, which cover a power-state
+exit that was requested before the pause. Such an exit waits at most tCKE or
+tSR at their largest encoding (31 tCK, eight cycles) and is on the DFI bus
+two cycles after its decision. A switch that starts during the pay or
 drain phase, or during close or quiet while no precharge is pending, takes
 the channel first: the window releases the queue and starts again after the
 switch.

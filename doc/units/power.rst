@@ -122,9 +122,9 @@ after the timer reaches ``pd_idle``, which is ``pd_idle + 1`` cycles after the
 first quiet cycle.
 
 The self-refresh timer adds ``i_ref_ticks`` in every cycle without traffic
-for the rank (its queued work, ``i_rank_busy`` or audio) while the rank is awake or in power-down. A
-refresh wake does not restart it, so a rank that leaves power-down for a
-refresh keeps its progress toward self-refresh. Once the timer reaches
+for the rank (its queued work, ``i_rank_busy`` or audio) while the rank is
+awake or in power-down. A refresh wake does not restart it, so a rank that
+leaves power-down for a refresh keeps its progress toward self-refresh. Once the timer reaches
 ``sr_idle``:
 
 * a rank in power-down is taken out with PDX at entry priority, because SRE
