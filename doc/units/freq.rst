@@ -80,12 +80,14 @@ the step code.
    * - 10, 11
      - ``MRW``, ``MRW_WAIT``
      - one MRW request per channel at class ``MPRI_HOLD`` for each table
-       entry, to every rank at once, then the entry's ``wait_cycles``
+       entry, to every rank at once, then the entry's ``wait_cycles``, and
+       ``o_hold_admit`` dropped ahead of the last entry
      - the last entry has been acknowledged on every channel and its wait
        has passed
    * -
      - release
-     - ``o_hold_admit``, ``o_hold_queue`` and ``o_pause`` dropped
+     - ``o_hold_queue`` and ``o_pause`` dropped, and ``o_hold_admit`` if
+       the table is empty
      -
 
 Steps 1 to 3 run while traffic still runs or drains, so refresh is paid at
@@ -119,6 +121,26 @@ plays all eight entries. Entry ``k + 1`` is requested no earlier than
 ``wait_cycles + 1`` cycles after the cycle in which entry ``k`` was
 acknowledged on the last channel. The wait after the last entry delays the
 release in the same way.
+
+The release drops ``o_hold_queue`` in the cycle after the last entry is
+acknowledged on the last channel, or ``wait_cycles`` cycles later when that
+entry has a wait. A queued command can then be decided in the first cycle
+after the last MRW, which is its first legal cycle when tMRD is 4 tCK. With
+an empty table the release follows the end of ``RELOCK`` or ``EXIT`` by one
+cycle.
+
+Admission opens earlier than the release, while the queues stay held,
+because a piece taken in cycle ``t`` is a queue entry only from cycle
+``t + 2`` and an MRW can be decided in the first cycle of its request.
+``o_hold_admit`` falls in the first cycle of the request of the
+second-to-last entry, so the last entry is decided at least one cycle after
+admission opens. With a table of one entry, ``o_hold_admit`` falls in the
+cycle in which the request would have been raised, and the request follows
+one cycle later. Only a one-entry table lengthens the switch, by that cycle.
+Admission does not open as early as the swap, because queues filled during
+the PHY relock hold up the audio requests that arrive at the release. Run
+that way, ``top_sw_stretch_small`` saw audio reads of 178 cycles after a
+switch, over the 150-cycle bound.
 
 The clock generator handshake has four phases: the request rises with the
 point, the acknowledge rises, the request falls and the acknowledge falls.
@@ -410,8 +432,10 @@ Every assertion is disabled during reset.
    * - ``a_load_in_switch``, ``a_swap_frozen``, ``a_shift_range``
      - a timing set is loaded only in the freeze step, and swapped only in
        the frozen swap cycle with a shift of -3 to 3
-   * - ``a_hold_nested``
-     - the queue is held only while admission is held
+   * - ``a_hold_nested``, ``a_admit_lead``
+     - the queue is held without admission held only in the MRW steps, and
+       admission opens only with the second-to-last entry's request, ahead
+       of a one-entry table's request, or at the release
    * - ``a_sr_exclusive``
      - self-refresh entry and exit are never requested together
 
@@ -445,8 +469,11 @@ a load or swap outside a switch, a wrong shift, a swap before the clock has
 changed, a PHY started before the swap or at the wrong frequency, an SRX or
 MRW out of turn, an MRW with the wrong entry, the wrong chip selects or
 before its wait, a release before every entry has been sent, and any
-unexpected error. It also fails on ``o_quiet`` outside the quiet step of a
-switch or after fewer than three paused cycles, a PHY master grant outside
+unexpected error. It also fails when admission opens in another cycle than
+the first of the second-to-last entry's request (or the cycle before a
+one-entry table's request), and when the queue is released in any cycle but
+the one after the last entry's acknowledge and wait. It also fails on ``o_quiet`` outside
+the quiet step of a switch or after fewer than three paused cycles, a PHY master grant outside
 the quiet step, any command decided while quiet or on the DFI inside a PHY
 master window, a PREA or SRE on the DFI inside a PHY update window, a
 switch request or self-refresh entry started while a window was busy, and
@@ -493,6 +520,10 @@ a power-down entry after the first paused cycle.
      - 40 and 30 switches with ranks entering and leaving power-down up to
        the pause, some tables empty, and at least one exit decided in a
        pause
+   * - ``freq_release``, ``freq_release_small``
+     - 40 and 30 switches with tables of 1 to 8 entries, every other one
+       with waits of up to 3 cycles, each release timed against the last
+       MRW acknowledge
 
 Every test passes in the simulator and in the coverage simulator (there
 without the random start state). Coverage has not been measured yet. The

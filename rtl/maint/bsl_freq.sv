@@ -221,6 +221,7 @@ module bsl_freq
   always_comb begin
     logic [     COUNT_W-1:0]                count;
     logic                                   next_entry;
+    logic                                   raise;
     logic                                   resume;
     logic [NUM_CHANNELS-1:0][MAX_RANKS-1:0] needed;
 
@@ -261,6 +262,7 @@ module bsl_freq
 
     count = '0;
     next_entry = 1'b0;
+    raise = 1'b0;
     resume = 1'b0;
     needed = '0;
 
@@ -436,6 +438,7 @@ module bsl_freq
           end else if (mrw_count_r != '0) begin
             step_nxt = STEP_MRW;
             mrw_pending_nxt = '1;
+            raise = 1'b1;
             req_nxt = {NUM_CHANNELS{mrw_request(i_mrw_table[target_r][0])}};
           end else begin
             resume = 1'b1;
@@ -456,6 +459,7 @@ module bsl_freq
           if (mrw_count_r != '0) begin
             step_nxt = STEP_MRW;
             mrw_pending_nxt = '1;
+            raise = 1'b1;
             req_nxt = {NUM_CHANNELS{mrw_request(i_mrw_table[target_r][0])}};
           end else begin
             resume = 1'b1;
@@ -465,6 +469,11 @@ module bsl_freq
 
       // Play the MRW table, each entry to every rank of every channel at once
       STEP_MRW: begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (mrw_pending_r[c] && !req_r[c].valid) begin
+            req_nxt[c] = mrw_request(mrw_entry);
+          end
+        end
         mrw_pending_nxt = mrw_pending_r & ~i_ack;
         if (mrw_pending_nxt == '0) begin
           if (mrw_entry.wait_cycles != '0) begin
@@ -499,9 +508,23 @@ module bsl_freq
       if ((MRW_IDX_W + 1)'(mrw_count_r) > mrw_index_nxt) begin
         step_nxt = STEP_MRW;
         mrw_pending_nxt = '1;
+        raise = 1'b1;
         req_nxt = {NUM_CHANNELS{mrw_request(i_mrw_table[target_r][mrw_index_nxt[MRW_IDX_W-1:0]])}};
       end else begin
         resume = 1'b1;
+      end
+    end
+
+    // Open admission ahead of the last MRW
+    //
+    // A piece needs two cycles to become a queue entry, and the first command
+    // after the table may follow the last MRW by tMRD alone. Admission opens
+    // with the request of the second-to-last entry. A table of one entry
+    // holds its request back for the one cycle that admission needs.
+    if (raise && hold_admit_r && ((MRW_IDX_W + 1)'(mrw_count_r) <= mrw_index_nxt + (MRW_IDX_W + 1)'(2))) begin
+      hold_admit_nxt = 1'b0;
+      if ((MRW_IDX_W + 1)'(mrw_count_r) == mrw_index_nxt + 1'b1) begin
+        req_nxt = '0;
       end
     end
 
@@ -738,10 +761,18 @@ module bsl_freq
     o_timing_swap |-> o_timing_shift >= -3 && o_timing_shift <= 3)
   else $error("timing shift out of range");
 
-  // Holds nest: the queue is held only with admission held
+  // Holds nest, except that admission runs ahead of the queue for the last
+  // MRW entry
   a_hold_nested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold_queue |-> o_hold_admit)
-  else $error("queue held while admission runs");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hold_queue && !o_hold_admit |-> step_r inside {STEP_MRW, STEP_MRW_WAIT})
+  else $error("queue held while admission runs outside the MRW table");
+
+  a_admit_lead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $fell(o_hold_admit) |-> (step_r == STEP_IDLE) || ((step_r == STEP_MRW)
+      && ((MRW_IDX_W + 1)'(mrw_count_r) <= mrw_index_r + (MRW_IDX_W + 1)'(2))))
+  else $error("admission opened outside the release or the last MRW's lead");
 
   a_sr_enter_no_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -280,6 +280,11 @@ module tb_freq
   bit                            sw_load;
   int                            sw_mrw                [NUM_CHANNELS];
   longint                        sw_mrw_cycle          [NUM_CHANNELS];
+  int                            sw_mrw_acks           [NUM_CHANNELS];
+  longint                        sw_mrw_ack_cycle      [NUM_CHANNELS];
+  int                            releases_timed = 0;
+  int                            admit_leads = 0;
+  longint                        admit_lead_cycle = -1;
   int                            switches_done = 0;
   int                            switches_sr = 0;
   int                            switches_pd = 0;
@@ -512,8 +517,67 @@ module tb_freq
         endcase
       end
 
+      // Admission opens with the second-to-last MRW request, a cycle before
+      // the request of a one-entry table, or with the queue
+      if (admit_lead_cycle >= 0 && cycle == admit_lead_cycle + 1) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (!req[c].valid || req[c].cmd != CMD_MRW) begin
+            fail($sformatf("channel %0d: last MRW not requested in the cycle after admission opened", c));
+          end
+        end
+        admit_lead_cycle = -1;
+      end
+      if (!hold_admit && hold_admit_d && in_switch) begin
+        if (hold_queue) begin
+          if (sw_count == 0) fail("admission opened ahead of an empty table");
+          for (int c = 0; c < NUM_CHANNELS; c++) begin
+            if (sw_count > 0 && sw_mrw_acks[c] != ((sw_count > 1) ? sw_count - 2 : 0)) begin
+              fail($sformatf("channel %0d: admission opened after %0d of %0d MRW entries", c,
+                             sw_mrw_acks[c], sw_count));
+            end
+            if (sw_count > 1 && (!req[c].valid || req[c].cmd != CMD_MRW)) begin
+              fail($sformatf("channel %0d: admission opened without the second-to-last MRW", c));
+            end
+          end
+          if (sw_count == 1) begin
+            if (req != '0) fail("MRW requested in the cycle admission opened");
+            admit_lead_cycle = cycle;
+          end
+          admit_leads++;
+        end else if (sw_count != 0) begin
+          fail("admission held until the queue was released");
+        end
+      end
+
+      // The queue is released in the cycle after the last MRW and its wait
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (ack[c] && req[c].valid && req[c].cmd == CMD_MRW) begin
+          sw_mrw_acks[c]++;
+          sw_mrw_ack_cycle[c] = cycle;
+        end
+      end
+      if (!hold_queue && hold_queue_d && in_switch && sw_count > 0) begin
+        longint last_ack;
+        longint due;
+        bit all_acked;
+        last_ack  = 0;
+        all_acked = 1'b1;
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (sw_mrw_acks[c] != sw_count) all_acked = 1'b0;
+          if (sw_mrw_ack_cycle[c] > last_ack) last_ack = sw_mrw_ack_cycle[c];
+        end
+        due = last_ack + 1 + longint'(mrw_table[sw_target][sw_count-1].wait_cycles);
+        if (!all_acked) begin
+          fail("queue released before every MRW was acknowledged");
+        end else if (cycle != due) begin
+          fail($sformatf("queue released %0d cycles after the last MRW, expected %0d",
+                         cycle - last_ack, due - last_ack));
+        end
+        releases_timed++;
+      end
+
       // Resume
-      if (!hold_admit && hold_admit_d) begin
+      if (!hold_queue && hold_queue_d && in_switch) begin
         if (!sw_swap) fail("traffic resumed without a swap");
         if (sw_sr && chan_any_sr != '0) fail("traffic resumed in self-refresh");
         for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -643,7 +707,11 @@ module tb_freq
     sw_swap = 1'b0;
     sw_srx = 1'b0;
     sw_load = 1'b0;
-    for (int c = 0; c < NUM_CHANNELS; c++) sw_mrw[c] = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      sw_mrw[c] = 0;
+      sw_mrw_acks[c] = 0;
+      sw_mrw_ack_cycle[c] = 0;
+    end
     in_switch = !same;
     @(posedge clk);
     start  <= 1'b1;
@@ -737,6 +805,26 @@ module tb_freq
           if (i % 10 == 0) random_tables(8);
           switch_to($urandom_range(NUM_POINTS - 1));
           settle($urandom_range(100));
+        end
+      end
+
+      // Release timed against the last MRW, with and without a last wait
+      "freq_release", "freq_release_small": begin
+        for (int i = 0; i < count; i++) begin
+          int to;
+          to = (expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS;
+          max_ack_delay = $urandom_range(3);
+          cfg.point[to].self_refresh = 1'($urandom_range(1));
+          cfg.point[to].mrw_count = 4'($urandom_range(1, MRW_ENTRIES));
+          for (int e = 0; e < MRW_ENTRIES; e++) begin
+            mrw_table[to][e].wait_cycles = (i % 2 == 0) ? 8'd0 : 8'($urandom_range(3));
+          end
+          switch_to(to);
+          settle($urandom_range(30, 5));
+        end
+        if (releases_timed != switches_done || admit_leads != switches_done) begin
+          fail($sformatf("%0d releases timed and %0d admission leads in %0d switches",
+                         releases_timed, admit_leads, switches_done));
         end
       end
 
@@ -929,6 +1017,8 @@ module tb_freq
     for (int c = 0; c < NUM_CHANNELS; c++) errors += chan_errors[c] + phy_errors[c];
     $display("%s: %0d switches, %0d through self-refresh, %0d MRW, largest blackout %0.1f ns",
              test_name, switches_done, switches_sr, mrw_total, blackout_max);
+    $display("%s: %0d queue releases timed against the last MRW, %0d admissions opened ahead of it",
+             test_name, releases_timed, admit_leads);
     $display("%s: %0d switches with a rank in power-down at the clock request, %0d exits paused",
              test_name, switches_pd, exits_paused);
     $display("%s: shifts -3 to 3 seen %0d %0d %0d %0d %0d %0d %0d, %0d errors", test_name,
