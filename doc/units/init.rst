@@ -216,11 +216,12 @@ turns the check off.
      - the channel is taken back (PHY update, PHY master)
 
 When several channels report in the same cycle, the event names the lowest
-one. After a failure, every request that reaches a port is answered with
-SLVERR. A PHY error after initialization leaves ``o_ready`` high, so requests
-already admitted still complete. A failure during initialization leaves
-``o_ready`` low, so requests held at the ports before it wait until the
-controller is reset.
+one. Each of these failures except the window error is fatal: every port
+then ends each burst that it holds with SLVERR, without waiting for the
+channel, and answers every later request with SLVERR, as the interface
+specification gives under Fatal errors. A PHY error after initialization
+leaves ``o_ready`` high, so pieces already in a channel queue can still
+reach the DRAM, although their bursts end with SLVERR.
 
 To recover from a failure:
 
