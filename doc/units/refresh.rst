@@ -138,9 +138,9 @@ time. An assertion checks the range.
 A stretched cycle can carry up to 15 ticks, which at 4x and ``refi_unit`` 64
 is 15 units. They come out over the next 15 cycles (0.4 us at 40 MHz), while
 the remainder carries on. Such a cycle only comes in a switch, after the
-debt was paid down to ``switch_threshold``. You must therefore keep
-``switch_threshold`` plus the units of 15 ticks at the highest multiplier in
-use (5 with the defaults at 4x) below the limit level.
+debt was paid down to ``switch_threshold``. The limit class (below) counts
+the accumulator as well as the debt, so it sees these units as soon as the
+ticks arrive, before they come out.
 
 The debt is a signed 8-bit count (``DEBT_W``). It saturates at +127, and it
 never falls below ``-pullin_limit`` because a refresh is only requested when
@@ -173,7 +173,7 @@ The class of the request follows the first condition that holds:
 
    * - condition
      - class
-   * - debt at or above the limit level (below)
+   * - debt of 1 or more and time left below the lead (below)
      - ``MPRI_LIMIT``, above audio
    * - ``i_pay_switch`` and debt above ``switch_threshold``,
        ``i_pay_switch`` and the round after the last exit not done, or
@@ -181,8 +181,7 @@ The class of the request follows the first condition that holds:
      - ``MPRI_DRAIN``, above best-effort work, below audio
    * - debt above 0, and a cold target (below) or a debt of at least half
        ``postpone_limit``
-     - ``MPRI_POSTPONED``, below queued best-effort work, and not started on
-       the bank or rank of a pending audio entry
+     - ``MPRI_POSTPONED``, below queued best-effort work
    * - the rank has had no queued work for 8 ticks and has a cold target,
        or the power unit wants self-refresh and the round after the last
        exit is not done
@@ -199,67 +198,113 @@ counts from the start of the debt, so the first refresh comes at least 8
 ticks after initialization. From half the postponement limit on, a postponed
 refresh goes to a warm bank with no queued work as well.
 
-While ``i_audio_pending`` is set, and for two cycles after, no refresh below
-``MPRI_DRAIN`` is requested and a held one is withdrawn. In those cycles an
-accepted audio request is on its way to the queue, where the scheduler
-cannot yet see its bank. From the cycle in which its entry is in the queue
-the scheduler keeps ``MPRI_POSTPONED`` refresh off the audio bank or rank.
+Only ``MPRI_LIMIT`` refresh may start on the bank or rank of an audio
+request. Every refresh below it, and every MRR and ZQ step, whether
+escalated or not, is kept off that bank or rank in two ways:
 
-The limit level is ``postpone_limit - 2``, or 1 when ``postpone_limit`` is 2
-or less. Every class below it ranks below audio, and the scheduler does not
-start ``MPRI_POSTPONED`` refresh on the audio entry's bank or rank.
+* While ``i_audio_pending`` is set, and for two cycles after, no refresh,
+  MRR or ZQ step below ``MPRI_LIMIT`` is requested and a held one is
+  withdrawn. In those cycles an accepted audio request is on its way to the
+  queue, where the scheduler cannot yet see its bank.
+* From the cycle in which its entry is in the queue (or is being admitted),
+  the scheduler decides no such REFPB on the audio entry's bank and no such
+  REFAB, MRR or ZQ step on its rank, nor the PRE or PREA that would close
+  them, until the entry's last column command has been decided.
 
-Limit margin
-~~~~~~~~~~~~
+Limit lead
+~~~~~~~~~~
 
-A refresh at the limit level is the only refresh that ranks above audio. The
-two units of margin are the time that such a refresh needs to reach the
-device. The device is over the limit when its debt reaches
-``postpone_limit + 1``, so a request raised at the level has three unit
-periods to land. At 4x with the nominal tREFI that is 366 ns (three times
-122 ns), and you must keep ``refi_unit`` at the highest multiplier in use
-large enough for the path below. The path is longest at 40 MHz, where a cycle
-is 25 ns. With the nominal 8 Gb values it is:
+The unit raises a refresh to ``MPRI_LIMIT`` only when the reference time
+left before its rank's debt would pass ``postpone_limit`` is shorter than
+the lead, the longest time that such a refresh can take to reach the
+device. Until then a refresh can be postponed, so audio never waits for it.
+
+The time left counts the debt and the fraction of the next unit that is in
+the accumulator. With ``k = postpone_limit + 1 - debt``, a multiplier shift
+``s`` and the accumulator ``acc``, it is ``(k * refi_unit - acc) / (16 * 2
+** s)`` reference ticks. The device is over the limit when it reaches 0.
+
+The lead is derived from the timing set in force, in tCK of the operating
+point in force, and from the settings:
 
 .. list-table::
    :header-rows: 1
 
-   * - step
-     - cycles at 40 MHz
-   * - reference crossing, tick count and debt register, after the tick
-     - up to 5
-   * - request register
-     - 1
-   * - closing a bank that has just taken a BL32 write (``wr`` plus 8 tCK,
-       then ``rppb``), with ``pbr2pbr`` from the rank's last refresh
-       running alongside
-     - up to 4
-   * - decision to DFI registers
-     - 2
-   * - refresh of the other rank, when both ranks reach the level in the
-       same cycle (large build)
-     - up to 5
+   * - term
+     - per-bank mode (tCK)
+     - all-bank mode (tCK)
+   * - ``close``
+     - ``max(ras, wr + 8, rtp + 8) + rppb``
+     - ``max(ras, wr + 8, rtp + 8) + max(rppb, rpab)``
+   * - ``wait``
+     - ``max(close, rfcpb, pbr2pbr, cke + xp, zqlat, mrd, mrr) + faw``
+     - ``max(close, rfcab, cke + xp, zqlat, mrd, mrr)``
+   * - ``path``
+     - ``R * (wait + 16) + 32``
+     - ``R * (wait + 16) + 32``
 
-One rank takes up to 12 cycles (300 ns). One unit of margin would leave
-244 ns at 4x, which is not enough, so the margin stays at two units in both
-builds. Two ranks that reach the level in the same cycle take up to 17 cycles
-(425 ns), which is within the device model's grace of two reference ticks for
-the counting delay but not within the three periods alone (see
-Limitations).
+``R`` is the number of ranks of the channel (1 in the small build, 2 in the
+large one). The lead, in sixteenths of a reference tick at operating point
+``p`` (controller clock ``320 / 2 ** p`` MHz), is::
 
-For the audio rule this means that a refresh at the limit level counts as
-one that cannot be postponed, although its debt is still up to two units
-below ``postpone_limit``. Postponing it for an audio entry could put the
-device over the limit before it lands. An audio entry can therefore wait
-for one such refresh on its bank (``rfcpb``) or rank (``rfcab``). The audio
-latency budget of the specification counts one on the bank, for per-bank
-refresh.
+   lead16 = ceil(5 * path * 2 ** p / 16) + 16
+   lead_ns = lead16 * 2.5431
+
+A tCK at point ``p`` is ``0.3072 * 2 ** p`` sixteenths of a tick, which the
+unit rounds up to ``5/16 * 2 ** p`` so that it needs only shifts and adds.
+The unit raises the class when ``4 * (k * refi_unit - acc)`` is below
+``lead16 * 2 ** (s + 2)``, and always once the debt has passed
+``postpone_limit``. It never raises a refresh with a debt of 0 or less.
+It compares for ``k`` up to 16 only, so the lead counts as at most 16
+units. For the verifier this means that a refresh, MRR or ZQ step that
+reaches the DFI on the bank or rank of a waiting audio request while the
+time left exceeds ``lead_ns`` (and 16 units) is an error.
+
+The terms cover the worst case, which is a large-build channel in which both
+ranks reach the lead in the same cycle:
+
+* ``close`` is the time to close the target bank (REFPB) or rank (REFAB)
+  that took a ACT, WR of BL32 or RD of BL32 in the cycle before the request
+  was visible. From then on the scheduler sends no other command to it.
+* ``wait`` is the longest spacing that the refresh can still meet: the
+  close, the same bank's or another bank's refresh (``rfcpb``,
+  ``pbr2pbr``, ``rfcab``), a power-down exit (``cke``, then ``xp``), a ZQ
+  latch, MRW or MRR on the rank, and for REFPB the four-activate window of
+  ACTs sent to other banks meanwhile. These run alongside each other.
+* 16 tCK per rank are four cycles: the request register, the wake of a rank
+  in power-down, and the rounding of the spacings to whole cycles and to
+  the CA bus.
+* ``R`` rank terms, because the unit has one request register. When both
+  ranks reach the lead together, the second rank's request is presented
+  only after the first is decided, and its bank may take new commands until
+  then.
+* 32 tCK are eight cycles: four of the reference crossing, one of the
+  accumulator, one because the class is raised in the first cycle in which
+  the time left is below the lead, and the two from decision to DFI.
+* 16 sixteenths are one tick, the most that the tick count can lag the
+  reference edges.
+
+With the reset-default timing set at 320 MHz and 1x, the lead is 181
+sixteenths (0.46 us, 0.95 units) in the large build and 104 sixteenths
+(0.26 us, 0.54 units) in the small build, in per-bank mode. In all-bank mode
+it is 261 and 144 sixteenths. At 40 MHz, a set with ``close`` of 27 and
+``wait`` of 34 tCK gives 346 sixteenths in the large build (0.88 us, 7.2
+units of 122 ns at 4x).
+
+The lead does not cover time in which the unit may not refresh at all. A
+switch and a PHY window are preceded by payment down to their thresholds,
+and you must keep ``switch_threshold`` (or ``window_threshold``), plus the
+units that accrue over the blackout (or the window), plus the lead in units,
+at or below ``postpone_limit``. The debt holds in self-refresh, and an idle
+rank has pulled in before it enters, so the exit (``xsr``) is not part of
+the lead. A rank that enters self-refresh with less than the lead plus
+``xsr`` left can pass its limit after the exit.
 
 In per-bank mode (``per_bank`` set) a REFPB pays one unit. In all-bank mode
 a REFAB pays eight, so a REFAB is only requested while the debt is at least
 ``9 - pullin_limit``. You must program ``postpone_limit + pullin_limit`` of
-at least 11 in all-bank mode, or a REFAB at the limit level would break the
-pull-in limit and is not requested.
+at least 8 plus the lead in units, rounded up, in all-bank mode, or a REFAB
+at the limit class would break the pull-in limit and is not requested.
 
 Per-bank rounds
 ---------------
