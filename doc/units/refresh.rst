@@ -256,9 +256,16 @@ The unit raises the class when ``4 * (k * refi_unit - acc)`` is below
 ``lead16 * 2 ** (s + 2)``, and always once the debt has passed
 ``postpone_limit``. It never raises a refresh with a debt of 0 or less.
 It compares for ``k`` up to 16 only, so the lead counts as at most 16
-units. For the verifier this means that a refresh, MRR or ZQ step that
-reaches the DFI on the bank or rank of a waiting audio request while the
-time left exceeds ``lead_ns`` (and 16 units) is an error.
+units.
+
+A refresh, MRR or ZQ step that reaches the DFI on the bank or rank of a
+waiting audio request while the time left exceeds ``lead_ns`` (or 16 units)
+is therefore an error. The unit counts ticks up to one tick and five cycles
+after their reference edges, so the time left in real time is never longer
+than the unit's. A check against the device model holds only when the
+model's tREFI is exactly ``refi_unit / 2`` reference ticks (3.886 us for
+191), the tREFI that the unit counts. With a longer tREFI in the model, its
+debt falls behind the unit's over a long run.
 
 The terms cover the worst case, which is a large-build channel in which both
 ranks reach the lead in the same cycle:
