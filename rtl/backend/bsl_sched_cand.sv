@@ -348,8 +348,10 @@ module bsl_sched_cand
       // the queue is held and that work cannot drain
       low = (maint_class(req.prio) < CLS_OTHER) && !i_hold_queue;
       below_audio = (maint_class(req.prio) < CLS_AUDIO) && !i_hold_queue;
-      audio_block = (req.prio == MPRI_POSTPONED)
-          && (((req.cmd == CMD_REFAB) && (|(ranks & audio_rank)))
+      // Keep refresh, MRR and ZQ below the limit class off audio work
+      audio_block = (req.prio < MPRI_LIMIT)
+          && ((((req.cmd == CMD_REFAB) || (req.cmd == CMD_MRR) || (req.cmd == CMD_ZQSTART)
+          || (req.cmd == CMD_ZQLATCH)) && (|(ranks & audio_rank)))
           || ((req.cmd == CMD_REFPB) && audio_bank[rank][req.bank]));
 
       // Combine the legal phases of every selected rank
