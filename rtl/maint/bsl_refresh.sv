@@ -15,6 +15,10 @@ module bsl_refresh
   input  logic        [3:0]                      i_ref_ticks,
   input  logic                                   i_enable,
 
+  // Timing set and operating point in force
+  input  timing_t                                i_timing,
+  input  logic        [POINT_W-1:0]              i_point,
+
   // Debt payment before a switch or a PHY window
   input  logic                                   i_pay_switch,
   input  logic                                   i_pay_window,
@@ -48,6 +52,12 @@ module bsl_refresh
   localparam int ZQ_COUNT_W = 28;
   localparam int REFI_UNIT_MIN = 64;
   localparam logic [MR_ADDR_W-1:0] MR_TEMPERATURE = MR_ADDR_W'(4);
+  localparam int SPAN_W = 10;
+  localparam int PATH_W = 12;
+  localparam int SCALED_W = 16;
+  localparam int RANK_CYCLES_TCK = 16;
+  localparam int CHANNEL_CYCLES_TCK = 32;
+  localparam int TICK_SIXTEENTHS = 16;
 
   // Start and request state
   logic                                started_r;
@@ -88,6 +98,10 @@ module bsl_refresh
   logic                                switch_ready_r;
   logic                                window_ready_r;
   logic        [1:0]                   audio_seen_r;
+  logic        [LEAD_W-1:0]            lead_r;
+  logic        [LEAD_W-1:0]            lead_nxt;
+  logic        [LEAD_STEPS-1:0][MULTIPLE_W-1:0] multiple_r;
+  logic        [LEAD_STEPS-1:0][MULTIPLE_W-1:0] multiple_nxt;
 
   // Per-rank views
   maint_req_t  [MAX_RANKS-1:0]         rank_cand;
@@ -129,6 +143,10 @@ module bsl_refresh
     return (cmd == CMD_ZQSTART) || (cmd == CMD_ZQLATCH);
   endfunction
 
+  function automatic logic [SPAN_W-1:0] larger(logic [SPAN_W-1:0] a, logic [SPAN_W-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
   // Add the ticks of this cycle to a wait, saturating
   function automatic logic [WAIT_W-1:0] age_add(logic [WAIT_W-1:0] age, logic [3:0] ticks);
     logic [WAIT_W:0] sum;
@@ -138,6 +156,42 @@ module bsl_refresh
 
   // Start counting when initialization completes
   assign started_nxt = started_r || i_enable;
+
+  // Derive the limit lead in sixteenths of a tick from the timing set in
+  // force. A tCK at point p is 0.3072 * 2 ** p sixteenths, taken up to
+  // 5/16 * 2 ** p so that the scaling is two shifts and an add.
+  always_comb begin
+    logic [SPAN_W-1:0]   close;
+    logic [SPAN_W-1:0]   spacing;
+    logic [SPAN_W-1:0]   span;
+    logic [PATH_W-1:0]   path;
+    logic [SCALED_W-1:0] scaled;
+    close = larger(SPAN_W'(i_timing.ras), larger(SPAN_W'(i_timing.wr) + SPAN_W'(8),
+        SPAN_W'(i_timing.rtp) + SPAN_W'(8)));
+    if (i_cfg.per_bank) begin
+      close = close + SPAN_W'(i_timing.rppb);
+      spacing = larger(SPAN_W'(i_timing.rfcpb), SPAN_W'(i_timing.pbr2pbr));
+    end else begin
+      close = close + larger(SPAN_W'(i_timing.rppb), SPAN_W'(i_timing.rpab));
+      spacing = SPAN_W'(i_timing.rfcab);
+    end
+    span = larger(larger(close, spacing), larger(SPAN_W'(i_timing.cke) + SPAN_W'(i_timing.xp),
+        larger(SPAN_W'(i_timing.zqlat), larger(SPAN_W'(i_timing.mrd), SPAN_W'(i_timing.mrr)))));
+    if (i_cfg.per_bank) begin
+      span = span + SPAN_W'(i_timing.faw);
+    end
+    path = PATH_W'(NUM_RANKS) * (PATH_W'(span) + PATH_W'(RANK_CYCLES_TCK))
+        + PATH_W'(CHANNEL_CYCLES_TCK);
+    scaled = (SCALED_W'({path, 2'b00}) + SCALED_W'(path)) << i_point;
+    lead_nxt = LEAD_W'((scaled + SCALED_W'(15)) >> 4) + LEAD_W'(TICK_SIXTEENTHS);
+  end
+
+  // List the first multiples of refi_unit for the limit compare
+  always_comb begin
+    for (int k = 0; k < LEAD_STEPS; k++) begin
+      multiple_nxt[k] = MULTIPLE_W'(i_cfg.refi_unit) * MULTIPLE_W'(k + 1);
+    end
+  end
 
   // Debt, round and temperature timer of each rank
   for (genvar r = 0; r < MAX_RANKS; r++) begin : g_rank
@@ -159,6 +213,8 @@ module bsl_refresh
         .i_pay_window (i_pay_window),
         .i_shift_load (shift_load[r]),
         .i_shift      (table_shift),
+        .i_lead       (lead_r),
+        .i_unit_multiple(multiple_r),
         .i_paid       (paid[r]),
         .i_paid_all   (req_r.cmd == CMD_REFAB),
         .i_paid_bank  (req_r.bank),
@@ -197,10 +253,10 @@ module bsl_refresh
     end
   end
 
-  // Hold back postponable refresh from the acceptance of an audio request
-  // until two cycles after the arbiter takes it, when its entry is in the
-  // queue. The scheduler keeps such refresh off the audio bank from then on,
-  // but cannot see the request before.
+  // Hold back every request below the limit class from the acceptance of an
+  // audio request until two cycles after the arbiter takes it, when its
+  // entry is in the queue. The scheduler keeps such requests off the audio
+  // bank or rank from then on, but cannot see the request before.
   assign audio_hold = i_audio_pending || (audio_seen_r != '0);
 
   // List the requests of every source. The refresh of the rank served
@@ -215,15 +271,15 @@ module bsl_refresh
       source[r] = rank_cand[rank];
       source_next[r] = (is_refresh(req_r.cmd) && req_r.cs[rank]) ? rank_cand_paid[rank]
                                                                   : rank_cand[rank];
-      if (audio_hold && (source[r].prio <= MPRI_POSTPONED)) begin
+      if (audio_hold && (source[r].prio < MPRI_LIMIT)) begin
         source[r].valid = 1'b0;
       end
-      if (audio_hold && (source_next[r].prio <= MPRI_POSTPONED)) begin
+      if (audio_hold && (source_next[r].prio < MPRI_LIMIT)) begin
         source_next[r].valid = 1'b0;
       end
       source[MAX_RANKS+r] = '0;
       source[MAX_RANKS+r].valid = i_enable && i_cfg.temp_enable && temp_due[r]
-          && !mrr_wait_r[r] && !i_rank_sr[r] && RANK_MASK[r];
+          && !mrr_wait_r[r] && !i_rank_sr[r] && RANK_MASK[r] && !audio_hold;
       source[MAX_RANKS+r].cmd = CMD_MRR;
       source[MAX_RANKS+r].cs = MAX_RANKS'(1) << r;
       source[MAX_RANKS+r].mr_addr = MR_TEMPERATURE;
@@ -231,7 +287,8 @@ module bsl_refresh
                                                                         : MPRI_BACKGROUND;
     end
     source[ZQ_SOURCE] = '0;
-    source[ZQ_SOURCE].valid = i_enable && i_cfg.zq_enable && zq_busy_r && !i_rank_sr[zq_rank_r];
+    source[ZQ_SOURCE].valid = i_enable && i_cfg.zq_enable && zq_busy_r && !i_rank_sr[zq_rank_r]
+        && !audio_hold;
     source[ZQ_SOURCE].cmd = zq_latch_r ? CMD_ZQLATCH : CMD_ZQSTART;
     source[ZQ_SOURCE].cs = MAX_RANKS'(1) << zq_rank_r;
     if (zq_latch_r) begin
@@ -296,7 +353,7 @@ module bsl_refresh
         || (is_refresh(req_r.cmd) && !i_cfg.enable)
         || ((req_r.cmd == CMD_MRR) && !i_cfg.temp_enable)
         || (is_zq(req_r.cmd) && !i_cfg.zq_enable)
-        || (is_refresh(req_r.cmd) && (req_r.prio <= MPRI_POSTPONED) && audio_hold));
+        || ((req_r.prio < MPRI_LIMIT) && audio_hold));
     escalate = held && is_refresh(req_r.cmd) && (wait_r >= i_cfg.escalate_wait)
         && (req_r.prio == MPRI_BACKGROUND);
     req_nxt = req_r;
@@ -429,6 +486,8 @@ module bsl_refresh
       switch_ready_r <= 1'b0;
       window_ready_r <= 1'b0;
       audio_seen_r <= '0;
+      lead_r <= '0;
+      multiple_r <= '0;
     end else begin
       started_r <= started_nxt;
       req_r <= req_nxt;
@@ -448,6 +507,8 @@ module bsl_refresh
       switch_ready_r <= &rank_switch_ok;
       window_ready_r <= &rank_window_ok;
       audio_seen_r <= {audio_seen_r[0], i_audio_pending};
+      lead_r <= lead_nxt;
+      multiple_r <= multiple_nxt;
     end
   end
 

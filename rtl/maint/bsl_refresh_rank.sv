@@ -27,6 +27,10 @@ module bsl_refresh_rank
   input  logic                        i_shift_load,
   input  refresh_shift_t              i_shift,
 
+  // Limit lead and the first multiples of refi_unit
+  input  logic        [LEAD_W-1:0]    i_lead,
+  input  logic        [LEAD_STEPS-1:0][MULTIPLE_W-1:0] i_unit_multiple,
+
   // Refresh acknowledged on this rank
   input  logic                        i_paid,
   input  logic                        i_paid_all,
@@ -51,7 +55,7 @@ module bsl_refresh_rank
   localparam int ACC_W = 18;
   localparam int INC_W = 10;
   localparam int WIDE_W = DEBT_W + 2;
-  localparam int LIMIT_LEAD = 2;
+  localparam int NEAR_W = MULTIPLE_W + 2;
   localparam int PULLIN_LEAD = 1;
   localparam int ROUND_RESERVE = NUM_BANKS - PULLIN_LEAD;
   localparam int IDLE_W = 4;
@@ -84,6 +88,8 @@ module bsl_refresh_rank
   logic        [NUM_BANKS-1:0] warm_now_nxt;
   logic        [NUM_BANKS-1:0] warm_old_r;
   logic        [NUM_BANKS-1:0] warm_old_nxt;
+  logic        [LEAD_STEPS-1:0] near_r;
+  logic        [LEAD_STEPS-1:0] near_nxt;
 
   logic                        counting;
   logic        [INC_W-1:0]     increment;
@@ -91,7 +97,7 @@ module bsl_refresh_rank
   logic                        unit_due;
   logic signed [WIDE_W-1:0]    debt_wide;
   logic signed [WIDE_W-1:0]    pay;
-  logic signed [WIDE_W-1:0]    limit_level;
+  logic signed [WIDE_W-1:0]    limit_next;
   logic signed [WIDE_W-1:0]    pullin;
   logic signed [WIDE_W-1:0]    pullin_floor;
   logic signed [WIDE_W-1:0]    switch_level;
@@ -112,6 +118,24 @@ module bsl_refresh_rank
   logic        [1:0]                view_round_want;
   logic        [1:0]                view_round_due;
   maint_req_t  [1:0]                view_cand;
+
+  // Raise a refresh to the limit class once its time left is below the lead
+  function automatic logic at_limit(logic signed [WIDE_W-1:0] debt,
+                                    logic signed [WIDE_W-1:0] limit,
+                                    logic        [LEAD_STEPS-1:0] near);
+    logic signed [WIDE_W-1:0] left;
+    logic        [WIDE_W-1:0] index;
+    left = limit - debt;
+    index = WIDE_W'(left - WIDE_W'(1));
+    if (debt < WIDE_W'(1)) begin
+      return 1'b0;
+    end else if (left <= 0) begin
+      return 1'b1;
+    end else if (left <= WIDE_W'(LEAD_STEPS)) begin
+      return near[index[$clog2(LEAD_STEPS)-1:0]];
+    end
+    return 1'b0;
+  endfunction
 
   // Scale the elapsed ticks by the multiplier in force
   always_comb begin
@@ -167,6 +191,26 @@ module bsl_refresh_rank
   // Take a new multiplier from the table
   assign shift_nxt = i_shift_load ? i_shift : shift_r;
 
+  // Compare the time left k units before the limit with the lead, for the
+  // next cycle. Bit k-1 is set when k * refi_unit - acc is below the lead
+  // at the multiplier then in force. Both sides are taken four times over,
+  // so that the lead scales by whole shifts at 0.25x and 0.5x too.
+  always_comb begin
+    logic [NEAR_W-1:0] lead_scaled;
+    logic [NEAR_W-1:0] acc_lead;
+    case (shift_nxt)
+      -3'sd2:  lead_scaled = NEAR_W'(i_lead);
+      -3'sd1:  lead_scaled = NEAR_W'({i_lead, 1'b0});
+      3'sd0:   lead_scaled = NEAR_W'({i_lead, 2'b00});
+      3'sd1:   lead_scaled = NEAR_W'({i_lead, 3'b000});
+      default: lead_scaled = NEAR_W'({i_lead, 4'b0000});
+    endcase
+    acc_lead = NEAR_W'({acc_nxt, 2'b00}) + lead_scaled;
+    for (int k = 0; k < LEAD_STEPS; k++) begin
+      near_nxt[k] = {i_unit_multiple[k], 2'b00} < acc_lead;
+    end
+  end
+
   // Derive the levels from the settings
   always_comb begin
     debt_wide = WIDE_W'(debt_r);
@@ -180,11 +224,7 @@ module bsl_refresh_rank
     end
     switch_level = WIDE_W'({1'b0, i_cfg.switch_threshold});
     window_level = WIDE_W'({1'b0, i_cfg.window_threshold});
-    if (i_cfg.postpone_limit > LIMIT_W'(LIMIT_LEAD)) begin
-      limit_level = WIDE_W'({1'b0, i_cfg.postpone_limit}) - WIDE_W'(LIMIT_LEAD);
-    end else begin
-      limit_level = WIDE_W'(1);
-    end
+    limit_next = WIDE_W'({1'b0, i_cfg.postpone_limit}) + WIDE_W'(1);
     if (i_cfg.postpone_limit > LIMIT_W'(1)) begin
       warm_level = WIDE_W'({1'b0, i_cfg.postpone_limit >> 1});
     end else begin
@@ -256,7 +296,7 @@ module bsl_refresh_rank
       warm_ok = view_debt[v] >= warm_level;
       view_round_want[v] = (i_sr_want || i_pay_switch) && !view_round_done[v];
       view_round_due[v] = i_pay_switch && !view_round_done[v];
-      view_at_limit[v] = view_debt[v] >= limit_level;
+      view_at_limit[v] = at_limit(view_debt[v], limit_next, near_r);
       view_drain[v] = (i_pay_switch && ((view_debt[v] > switch_level) || view_round_due[v]))
           || (i_pay_window && (view_debt[v] > window_level));
 
@@ -322,6 +362,12 @@ module bsl_refresh_rank
       round_nxt = (round_paid == '1) ? '0 : round_paid;
       round_done_nxt = round_done_r || (round_paid == '1);
     end
+
+    // Owe no round while refresh is off, since none could pay it
+    if (!i_cfg.enable) begin
+      round_nxt = '0;
+      round_done_nxt = 1'b1;
+    end
   end
 
   // Keep a sleeping rank awake from its limit until its debt is paid
@@ -367,6 +413,7 @@ module bsl_refresh_rank
       warm_count_r <= '0;
       warm_now_r <= '0;
       warm_old_r <= '0;
+      near_r <= '0;
     end else begin
       acc_r <= acc_nxt;
       debt_r <= debt_nxt;
@@ -380,13 +427,14 @@ module bsl_refresh_rank
       warm_count_r <= warm_count_nxt;
       warm_now_r <= warm_now_nxt;
       warm_old_r <= warm_old_nxt;
+      near_r <= near_nxt;
     end
   end
 
   // Outputs
   assign o_debt = debt_r;
   assign o_shift = shift_r;
-  assign o_round_done = round_done_r;
+  assign o_round_done = round_done_r || !i_cfg.enable;
   assign o_temp_due = temp_due_r;
   assign o_wake = i_cfg.enable && !i_in_sr && (wake_r || view_drain[0] || view_round_want[0]);
   assign o_switch_ok = !i_cfg.enable || i_in_sr || ((debt_wide <= switch_level) && round_done_r);

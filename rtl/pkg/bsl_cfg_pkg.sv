@@ -18,6 +18,12 @@ package bsl_cfg_pkg;
   localparam int DEBT_W = 8;
   localparam int LIMIT_W = 7;
 
+  // Limit lead in sixteenths of a reference tick, compared over this many
+  // units before the postponement limit
+  localparam int LEAD_W = 12;
+  localparam int LEAD_STEPS = 16;
+  localparam int MULTIPLE_W = 20;
+
   // Refresh rate as a shift of the debt rate, from -2 (0.25x) to +2 (4x)
   typedef logic signed [2:0] refresh_shift_t;
 

@@ -35,6 +35,7 @@ module bsl_channel
   input  temp_entry_t [TEMP_ENTRIES-1:0]        i_temp_table,
   input  power_cfg_t                            i_power_cfg,
   input  logic     [3:0]                        i_ref_ticks,
+  input  logic     [POINT_W-1:0]                i_point,
   input  logic                                  i_maint_enable,
 
   // Holds and requests of the switch and initialization units
@@ -245,6 +246,8 @@ module bsl_channel
     .i_temp_table  (i_temp_table),
     .i_ref_ticks   (i_ref_ticks),
     .i_enable      (i_maint_enable),
+    .i_timing      (timing),
+    .i_point       (i_point),
     .i_pay_switch  (i_pay_switch),
     .i_pay_window  (i_pay_window),
     .o_switch_ready(o_switch_ready),

@@ -405,6 +405,7 @@ module bsl_top
       .i_temp_table      (temp_table),
       .i_power_cfg       (power_cfg),
       .i_ref_ticks       (ref_ticks),
+      .i_point           (point),
       .i_maint_enable    (maint_enable[c]),
       .i_hold_admit      (freq_hold_admit || !init_ready || init_pause[c]),
       .i_hold_queue      (freq_hold_queue || init_hold_queue[c]),

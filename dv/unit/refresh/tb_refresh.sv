@@ -22,6 +22,8 @@ module tb_refresh
   temp_entry_t [TEMP_ENTRIES-1:0]        temp_table;
   logic        [3:0]                     ref_ticks;
   logic                                  enable;
+  timing_t                               timing;
+  logic        [POINT_W-1:0]             point;
   logic                                  pay_switch;
   logic                                  pay_window;
   logic                                  switch_ready;
@@ -49,6 +51,8 @@ module tb_refresh
     .i_temp_table    (temp_table),
     .i_ref_ticks     (ref_ticks),
     .i_enable        (enable),
+    .i_timing        (timing),
+    .i_point         (point),
     .i_pay_switch    (pay_switch),
     .i_pay_window    (pay_window),
     .o_switch_ready  (switch_ready),
@@ -87,6 +91,8 @@ module tb_refresh
   int          debt [MAX_RANKS];
   int          shift [MAX_RANKS];
   int          built_debt [MAX_RANKS];
+  int          built_acc [MAX_RANKS];
+  int          built_shift [MAX_RANKS];
   int          prior_debt [MAX_RANKS];
   bit          built_sr [MAX_RANKS];
   bit          built_enable;
@@ -157,9 +163,73 @@ module tb_refresh
     return shift[rank] >= 0 ? 16 << shift[rank] : 16 >> -shift[rank];
   endfunction
 
-  // Debt at which a refresh is no longer postponable
-  function automatic int limit_level();
-    return cfg.postpone_limit > 2 ? int'(cfg.postpone_limit) - 2 : 1;
+  function automatic int most(int a, int b);
+    return a > b ? a : b;
+  endfunction
+
+  // Lead of the limit class in sixteenths of a reference tick, from the
+  // timing set and point in force
+  function automatic int lead_sixteenths();
+    int close;
+    int span;
+    int path;
+    close = most(int'(timing.ras), most(int'(timing.wr) + 8, int'(timing.rtp) + 8));
+    if (cfg.per_bank) begin
+      close += int'(timing.rppb);
+      span = most(close, most(int'(timing.rfcpb), int'(timing.pbr2pbr)));
+    end else begin
+      close += most(int'(timing.rppb), int'(timing.rpab));
+      span = most(close, int'(timing.rfcab));
+    end
+    span = most(span, int'(timing.cke) + int'(timing.xp));
+    span = most(span, most(int'(timing.zqlat), most(int'(timing.mrd), int'(timing.mrr))));
+    if (cfg.per_bank) span += int'(timing.faw);
+    path = NUM_RANKS * (span + 16) + 32;
+    return (5 * path * (1 << point) + 15) / 16 + 16;
+  endfunction
+
+  // A refresh is no longer postponable once the time left before the debt
+  // passes the limit, k units less the accumulator, is below the lead
+  function automatic bit past_lead(int debt_value, int acc_value, int shift_value);
+    longint left;
+    longint lead;
+    int     k;
+    k = int'(cfg.postpone_limit) + 1 - debt_value;
+    if (debt_value < 1) return 1'b0;
+    if (k <= 0) return 1'b1;
+    if (k > 16) return 1'b0;
+    // Four times both sides, so that 0.25x stays whole
+    left = 4 * (longint'(k) * longint'(cfg.refi_unit) - longint'(acc_value));
+    lead = longint'(lead_sixteenths()) << (shift_value + 2);
+    return left < lead;
+  endfunction
+
+  // Nominal set at a point: the reset set, which is for 320 MHz, in longer
+  // tCK, never below the smallest encodable value
+  function automatic int slower(int value, int p);
+    int cycles;
+    cycles = (value + (1 << p) - 1) >> p;
+    return cycles < 4 ? 4 : cycles;
+  endfunction
+
+  function automatic timing_t point_timing(int p);
+    timing_t value;
+    value = TIMING_DEFAULT;
+    value.ras = 7'(slower(int'(value.ras), p));
+    value.wr = 7'(slower(int'(value.wr), p));
+    value.rtp = 5'(slower(int'(value.rtp), p));
+    value.rppb = 6'(slower(int'(value.rppb), p));
+    value.rpab = 6'(slower(int'(value.rpab), p));
+    value.rfcpb = 8'(slower(int'(value.rfcpb), p));
+    value.pbr2pbr = 7'(slower(int'(value.pbr2pbr), p));
+    value.rfcab = 9'(slower(int'(value.rfcab), p));
+    value.faw = 7'(slower(int'(value.faw), p));
+    value.cke = 5'(slower(int'(value.cke), p));
+    value.xp = 5'(slower(int'(value.xp), p));
+    value.zqlat = 6'(slower(int'(value.zqlat), p));
+    value.mrd = 5'(slower(int'(value.mrd), p));
+    value.mrr = 4'(slower(int'(value.mrr), p));
+    return value;
   endfunction
 
   function automatic int refresh_pay();
@@ -346,8 +416,6 @@ module tb_refresh
   // Check the request on o_req against the state of the cycle that built it
   task automatic check_request();
     int rank;
-    int level;
-    level = limit_level();
     rank = lowest_rank(req.cs);
     if (!built_enable) begin
       if (req.valid) begin
@@ -370,9 +438,11 @@ module tb_refresh
         fail($sformatf("%s rank %0d requested at debt %0d, pull-in limit %0d", req.cmd.name(),
                        rank, built_debt[rank], cfg.pullin_limit));
       end
-      if ((req.prio == MPRI_LIMIT) != (built_debt[rank] >= level)) begin
-        fail($sformatf("%s rank %0d at class %s with debt %0d, limit level %0d", req.cmd.name(),
-                       rank, req.prio.name(), built_debt[rank], level));
+      if ((req.prio == MPRI_LIMIT)
+          != past_lead(built_debt[rank], built_acc[rank], built_shift[rank])) begin
+        fail($sformatf("%s rank %0d at class %s with debt %0d, accumulator %0d, shift %0d, lead %0d",
+                       req.cmd.name(), rank, req.prio.name(), built_debt[rank], built_acc[rank],
+                       built_shift[rank], lead_sixteenths()));
       end
       if (!built_round[rank] && built_debt[rank] <= 0
           && built_debt[rank] - refresh_pay() < 8 - int'(cfg.pullin_limit)) begin
@@ -384,19 +454,21 @@ module tb_refresh
         fail($sformatf("%s rank %0d postponed with debt %0d", req.cmd.name(), rank,
                        built_debt[rank]));
       end
-      if (req.prio < MPRI_DRAIN && built_audio) begin
-        fail($sformatf("%s rank %0d at class %s while audio is on its way", req.cmd.name(), rank,
-                       req.prio.name()));
-      end
     end
 
-    // A rank at the limit level must be asking at limit class
+    // Nothing below the limit class while audio is on its way
+    if (req.valid && req.prio < MPRI_LIMIT && built_audio) begin
+      fail($sformatf("%s rank %0d at class %s while audio is on its way", req.cmd.name(), rank,
+                     req.prio.name()));
+    end
+
+    // A rank past its lead must be asking at limit class
     for (int r = 0; r < NUM_RANKS; r++) begin
-      if (cfg.enable && !built_sr[r] && built_debt[r] >= level
+      if (cfg.enable && !built_sr[r] && past_lead(built_debt[r], built_acc[r], built_shift[r])
           && built_debt[r] - refresh_pay() >= 1 - int'(cfg.pullin_limit)
           && !(is_refresh(req) && req.prio == MPRI_LIMIT)) begin
-        fail($sformatf("rank %0d at debt %0d, limit level %0d, but the request is %s %s", r,
-                       built_debt[r], level, req.valid ? req.cmd.name() : "none",
+        fail($sformatf("rank %0d at debt %0d, accumulator %0d, past its lead, but the request is %s %s",
+                       r, built_debt[r], built_acc[r], req.valid ? req.cmd.name() : "none",
                        req.valid ? req.prio.name() : ""));
       end
     end
@@ -426,6 +498,8 @@ module tb_refresh
       built_enable = enable;
       for (int r = 0; r < NUM_RANKS; r++) begin
         built_debt[r] = debt[r];
+        built_acc[r] = accumulator[r];
+        built_shift[r] = shift[r];
         prior_debt[r] = debt[r];
         built_sr[r] = rank_sr[r];
         prior_round_owed[r] = round_owed[r];
@@ -638,19 +712,16 @@ module tb_refresh
   // Every bank busy: debt climbs to the limit and refresh goes out at limit priority
   task automatic phase_postpone();
     logic [MAX_RANKS-1:0][NUM_BANKS-1:0] all;
+    int limit_start;
     all = '1;
+    limit_start = limit_count;
     $display("phase postpone: every bank queued");
     clear_stats();
     set_queued(all);
     run_cycles(40000);
     report("postpone");
     check_poll_gaps("postpone");
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      if (debt_high[r] < limit_level()) begin
-        fail($sformatf("rank %0d debt reached only %0d of limit level %0d", r, debt_high[r],
-                       limit_level()));
-      end
-    end
+    if (limit_count == limit_start) fail("no refresh at limit class");
   endtask
 
   // Nothing queued: refresh is pulled in to the limit
@@ -790,9 +861,42 @@ module tb_refresh
     report("stretch");
   endtask
 
+  // Refresh off: a self-refresh exit owes no round, and nothing is requested
+  task automatic phase_refresh_off();
+    refresh_cfg_t saved;
+    $display("phase refresh off: self-refresh exit with refresh off");
+    saved = cfg;
+    cfg.enable <= 1'b0;
+    set_queued('0);
+    run_cycles(4);
+    rank_sr[0] <= 1'b1;
+    run_cycles(20);
+    rank_sr[0] <= 1'b0;
+    srx[0] <= 1'b1;
+    @(posedge clk);
+    srx[0] <= 1'b0;
+    sr_want[0] <= 1'b1;
+    for (int i = 0; i < 200; i++) begin
+      @(negedge clk);
+      if (!round_done[0]) begin
+        fail("round owed after a self-refresh exit with refresh off");
+        break;
+      end
+      if (is_refresh(req)) begin
+        fail($sformatf("%s requested with refresh off", req.cmd.name()));
+        break;
+      end
+    end
+    if (!switch_ready) fail("switch not ready with refresh off");
+    sr_want[0] <= 1'b0;
+    cfg <= saved;
+    run_cycles(4);
+  endtask
+
   initial begin
     refresh_cfg_t value;
     string name;
+    int point_value;
     int limits[2];
     limits = '{8, 127};
     cycle = 0;
@@ -825,6 +929,10 @@ module tb_refresh
     for (int r = 0; r < MAX_RANKS; r++) code[r] = 8'h03;
     temp_table = rate_table();
     if ($value$plusargs("tick_max=%d", tick_max)) $display("ticks per cycle up to %0d", tick_max);
+    point_value = 3;
+    void'($value$plusargs("point=%d", point_value));
+    point = POINT_W'(point_value);
+    timing = point_timing(point_value);
 
     foreach (limits[i]) begin
       value = REFRESH_CFG_DEFAULT;
@@ -837,6 +945,8 @@ module tb_refresh
       $display("refresh unit test: %0d ranks, limits %0d, tREFI/8 of %0d sixteenths", NUM_RANKS,
                limits[i], value.refi_unit);
       reset_dut(value);
+      $display("point %0d, limit lead %0d sixteenths of a tick in per-bank mode", point_value,
+               lead_sixteenths());
       model_on = 1'b1;
       phase_mixed();
       phase_postpone();
@@ -846,12 +956,13 @@ module tb_refresh
       phase_disabled();
       phase_switch();
       phase_stretch();
+      model_on = 1'b0;
+      phase_refresh_off();
 
       // All-bank mode
-      $display("all-bank mode");
       value.per_bank = 1'b0;
-      model_on = 1'b0;
       reset_dut(value);
+      $display("all-bank mode, limit lead %0d sixteenths of a tick", lead_sixteenths());
       model_on = 1'b1;
       phase_mixed();
       phase_postpone();
