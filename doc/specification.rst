@@ -381,21 +381,27 @@ candidates. From the lowest:
      - below best-effort work, closes no bank with queued work
    * - ``MPRI_POSTPONED``
      - refresh owed but not at its limit
-     - below best-effort work, never on the audio entry's rank (REFAB) or
-       bank (REFPB)
+     - below best-effort work
    * - ``MPRI_DRAIN``
-     - refresh paid before a switch or a PHY window, and ZQ or MRR past
-       their programmed wait
+     - refresh paid before a switch or a PHY window, and ZQ, MRR or pull-in
+       past their programmed wait
      - above best-effort work, below audio, may close a bank with queued hits
    * - ``MPRI_EXIT``
      - power-down and self-refresh exit
      - above best-effort work, below audio
    * - ``MPRI_LIMIT``
-     - refresh at its postponement limit
+     - refresh whose time left before its postponement limit is below the
+       lead of the refresh unit's page
      - above audio
    * - ``MPRI_WINDOW``, ``MPRI_HOLD``
      - initialization, switch and PHY window commands
      - above everything, issued while the queue is held
+
+A REFPB below ``MPRI_LIMIT`` is never decided on the bank of an audio entry,
+and a REFAB, MRR, ZQSTART or ZQLATCH below ``MPRI_LIMIT`` never on its rank,
+from the entry's admission until its last column command. The refresh unit
+also withdraws such requests while an audio piece is on its way to the
+queue. Audio therefore waits only for refresh that cannot be postponed.
 
 ``i_hold_queue`` stops every queue command and leaves maintenance requests
 running. The arbiter stops admission while the switch holds it and until
@@ -422,7 +428,8 @@ exchange:
 * ``o_rank_sr``, the ranks in self-refresh, whose debt holds,
 * ``o_srx``, a pulse for each rank whose SRX was decided, after which the
   rank owes one REFAB, or eight REFPB that cover every bank, before it may
-  enter self-refresh again (``o_round_done``, ``o_sr_want``),
+  enter self-refresh again (``o_round_done``, ``o_sr_want``). While refresh
+  is off in its settings no round is owed and ``o_round_done`` stays set,
 * ``o_wake``, the ranks that a due command needs out of power-down.
 
 Any maintenance request of the switch or initialization unit that names a
@@ -472,6 +479,7 @@ The rules that these units keep are:
 * Self-refresh entry of a rank, for power saving or for a switch, waits until
   one all-bank refresh, or eight per-bank refreshes that cover every bank,
   have issued since the rank's last self-refresh exit. This covers the
-  refresh that the device may lose at the exit.
+  refresh that the device may lose at the exit. While refresh is off it
+  does not wait.
 * No command is issued while the controller clock is stretched, from the
   clock-generator request to its acknowledge.

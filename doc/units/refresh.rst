@@ -41,6 +41,9 @@ Ports
      - in
      - initialization complete and no switch blackout. While it is low no
        request is made and a held request is withdrawn.
+   * - ``i_timing``, ``i_point``
+     - in
+     - the timing set and the operating point in force, for the limit lead
    * - ``i_pay_switch``, ``i_pay_window``
      - in
      - pay the debt down before a switch or a PHY window, and for a switch
@@ -61,7 +64,8 @@ Ports
        self-refresh
    * - ``o_round_done[r]``
      - out
-     - the refresh round owed since the last self-refresh exit has issued
+     - the refresh round owed since the last self-refresh exit has issued,
+       or refresh is off
    * - ``o_wake[r]``
      - out
      - the rank must leave power-down for a command that is due
@@ -332,7 +336,11 @@ Self-refresh round
 ------------------
 
 A self-refresh exit (``i_srx[r]``) drops ``o_round_done[r]`` and starts a
-new round. ``o_round_done[r]`` rises again when that round completes (eight
+new round. While ``enable`` is clear in the settings no round is owed:
+``o_round_done[r]`` stays set through an exit, and a round that was owed
+when refresh was turned off is dropped, so self-refresh entry and a switch
+through self-refresh never wait for it. Turning refresh on again starts
+with no round owed. ``o_round_done[r]`` rises again when that round completes (eight
 REFPBs, one per bank) or when one REFAB issues on the rank. The power unit
 does not enter self-refresh while it is low.
 
@@ -353,7 +361,7 @@ The unit has one request register. Each cycle it takes the candidate of the
 highest class from these sources, the first in this order on a tie: the
 refresh of each rank, starting with the rank after the one that was
 refreshed last, then the MRR of rank 0, the MRR of rank 1, and the ZQ
-sequence. Two ranks at their limit level therefore take turns.
+sequence. Two ranks at the limit class therefore take turns.
 
 A request is held until it is acknowledged. In the acknowledge cycle the
 next request is chosen from the sources as they will be after the
@@ -384,7 +392,7 @@ the rank to best-effort work while it waits for ``zqcal``. An escalated MRR
 or ZQ step replaces any held request of a lower class. A held
 ``MPRI_BACKGROUND`` refresh (pull-in or the self-refresh round) counts the
 ticks it has been held and is raised in place. A postponed refresh does not
-escalate by time, because its debt takes it to the limit level. The default
+escalate by time, because time takes it to the limit class. The default
 of 2,048 ticks is 83 us, against 4 ms for temperature polling and 100 ms for
 ZQ calibration.
 
@@ -434,8 +442,9 @@ Wake and power-down
 ``o_wake[r]`` asks the power unit to bring the rank out of power-down. It is
 set for MRR and ZQ requests, for refresh requests at ``MPRI_DRAIN`` and
 above, while the switch or window payment needs the rank, and while the
-self-refresh round is wanted. It is also set from the moment the debt
-reaches the limit level until it falls to 0, so a rank that sleeps is woken
+self-refresh round is wanted. It is also set from the moment the rank's
+refresh reaches the limit class until its debt falls to 0, so a rank that
+sleeps is woken
 once per ``postpone_limit`` units and then pays its debt and pulls in,
 instead of waking for every unit. It is never set for a rank in
 self-refresh, nor while ``i_enable`` is low, so that no power-down exit
@@ -462,7 +471,7 @@ Settings
      - meaning
      - range
    * - ``enable``
-     - refresh on. Clearing it clears the debt.
+     - refresh on. Clearing it clears the debt and the round owed.
      -
    * - ``per_bank``
      - REFPB rounds, else REFAB
@@ -529,12 +538,13 @@ Verification
 
 A verifier's model of the unit needs these rules, each given once above: the
 accumulator (``16 * 2 ** shift`` per tick against ``refi_unit``, one unit
-per cycle at most), the limit level of ``postpone_limit - 2``, the spare
+per cycle at most), the limit class by time left and lead, the spare
 unit of pull-in and the floor of plain pull-in, the class
 table with its warm banks and idle time, the hold-back while audio is on its
 way, the round and bank choice, the round paid for ``i_sr_want`` and
 ``i_pay_switch``, the tie order among sources, the next request after an
-acknowledge, and the escalation to ``MPRI_DRAIN``. Reference time is the ``i_ref_ticks`` sum. The device
+acknowledge, the escalation to ``MPRI_DRAIN`` and the round with refresh
+off. Reference time is the ``i_ref_ticks`` sum. The device
 model's refresh accounting checks the same limits in real time and lets a
 readout's new multiplier start at the MRR command, where the unit starts it
 a read latency and one cycle later.
@@ -553,19 +563,20 @@ relies on.
 Limitations
 -----------
 
-* The scheduler keeps only ``MPRI_POSTPONED`` refresh off the bank or rank
-  of a pending audio entry. A drain refresh, or an escalated pull-in, to a
-  closed bank can therefore start on the audio entry's bank in a cycle in
-  which the audio command is not yet legal, and an escalated MRR or ZQ step
-  can start on its closed rank in the same way.
+* A refresh paid for a switch or a PHY window waits while audio entries
+  hold its bank (REFPB) or rank (REFAB). Under unbroken audio traffic to
+  every bank of a rank, the payment, and with it the switch or the window,
+  waits until the refresh reaches the limit class.
 * A held ``MPRI_POSTPONED`` REFPB keeps its bank if work for that bank is
   queued after the request was made. It then waits for the bank to drain or
-  for the debt to reach the limit level, and holds back the other refresh,
+  for the refresh to reach the limit class, and holds back the other refresh,
   MRR and ZQ requests of the channel at its class or below meanwhile.
-* Two ranks that reach the limit level in the same cycle at 40 MHz and 4x
-  can take longer than the three unit periods of the margin (see Limit
-  margin). The device model's grace of two reference ticks covers the
-  excess at the nominal tREFI.
+* The lead counts at most 16 units. A timing set, point and multiplier
+  whose lead is longer can let a refresh pass its limit.
+* The lead assumes that a new multiplier applies in the device and in the
+  unit at the same time. The unit takes it a read latency and one cycle
+  after the MRR, so a rise of the multiplier shortens the time left in
+  the device by that much before the unit sees it.
 * The first readout of a rank after its MRR is acknowledged is taken as the
   temperature. An MRR of the same rank issued just before it by another
   unit would be taken in its place.

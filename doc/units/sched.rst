@@ -197,8 +197,8 @@ These rules hold while an audio entry is in the queue:
 * The oldest audio entry on a bank owns it. Only the owner and the entries it
   waits for, directly or through a chain, issue commands to that bank. Page
   closes and maintenance precharges below the audio class leave it alone.
-* A ``MPRI_POSTPONED`` REFAB is not started on the audio entry's rank, nor a
-  ``MPRI_POSTPONED`` REFPB on its bank.
+* No REFPB below ``MPRI_LIMIT`` is started on the audio entry's bank, and no
+  REFAB, MRR, ZQSTART or ZQLATCH below ``MPRI_LIMIT`` on its rank.
 
 Note that when two audio entries need different rows of one bank, the younger
 waits for the older. Without the ownership rule the two could hold each other
