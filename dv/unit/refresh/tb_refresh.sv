@@ -536,8 +536,23 @@ module tb_refresh
           round_owed[r] = 1'b1;
           round_banks[r] = '0;
         end
+      end
+
+      // Refresh off clears the debt and owes no round
+      if (!cfg.enable) begin
+        for (int r = 0; r < MAX_RANKS; r++) begin
+          accumulator[r] = 0;
+          debt[r] = 0;
+          round_banks[r] = '0;
+          round_owed[r] = 1'b0;
+        end
+      end
+      for (int r = 0; r < NUM_RANKS; r++) begin
         built_round[r] = round_owed[r] && (sr_want[r] || pay_switch);
       end
+
+      // Self-refresh between ZQ start and latch drops the latch
+      if (zq_open >= 0 && rank_sr[zq_open]) zq_open = -1;
 
       // Apply a readout's shift from the next cycle on
       if (mrr.valid) begin
