@@ -445,6 +445,8 @@ module bsl_refresh_rank
       round_r != '1);
   a_pullin_limit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cfg.enable |-> (debt_wide >= pullin_floor));
+  a_no_round_off: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_cfg.enable |=> round_done_r);
   a_shift_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_shift_load |-> ((i_shift >= -3'sd2) && (i_shift <= 3'sd2)));
 
