@@ -768,26 +768,32 @@ around the first enable, so its start is exact. A scheduler model
 acknowledges after a random wait, at once at the limit, never for a rank in
 self-refresh, and holds postponable and background requests on a target
 with queued work. Audio pieces on their way to the queue
-(``i_audio_pending``) come in random bursts. The test runs with one and two
-ranks and both limits at 8 and at 127, and checks:
+(``i_audio_pending``) come in random bursts. The timing set is the reset
+set taken to the point's longer tCK, never below 4. The tests run with one
+and two ranks at 40 MHz, with two ranks at 320 MHz
+(``refresh_two_ranks_320``) and with up to two ticks a cycle at 40 MHz
+(``refresh_fast_ticks``), each with both limits at 8 and at 127, and
+check:
 
 * the debt shown equals the model's in every cycle,
 * each request against the state of the cycle that built it: limit class
-  exactly when the debt less any payment just decided is at the limit
-  level (``postpone_limit - 2``, or 1), a limit request whenever a rank is
-  there, no refresh past the spare unit of pull-in, a plain pull-in that
-  stops eight units inside the limit, a postponed refresh only with debt,
-  an MRR or ZQ step no higher than drain class, no refresh below drain
-  class while audio is pending and two cycles after, and no request after
-  a cycle with ``i_enable`` low or for a rank in self-refresh,
+  exactly when the time left before the limit, from the debt less any
+  payment just decided and the accumulator, is below the lead that the
+  model derives from the timing set and point, a limit request whenever a
+  rank is past its lead, no refresh past the spare unit of pull-in, a
+  plain pull-in that stops eight units inside the limit, a postponed
+  refresh only with debt, an MRR or ZQ step no higher than drain class,
+  no request below limit class while audio is pending and two cycles
+  after, and no request after a cycle with ``i_enable`` low or for a rank
+  in self-refresh,
 * the switch and window readiness, one cycle after the debt,
 * rounds that cover every bank before a repeat and prefer idle banks, polls
   within their interval and escalation wait, the shift that each MR4
   readout selects and the count of range and miss events, ZQ start and
   latch without overlap between ranks, the debt held in self-refresh and
-  the round owed after SRX, the payment before a switch, and a stretched
+  the round owed after SRX, the payment before a switch, a stretched
   cycle of 15 ticks at 4x while disabled, whose units come out one per
-  cycle.
+  cycle, and no round owed and no refresh after an SRX with refresh off.
 
 Measurements
 ------------

@@ -266,7 +266,8 @@ A refresh, MRR or ZQ step that reaches the DFI on the bank or rank of a
 waiting audio request while the time left exceeds ``lead_ns`` (or 16 units)
 is therefore an error. The unit counts ticks up to one tick and five cycles
 after their reference edges, so the time left in real time is never longer
-than the unit's. A check against the device model holds only when the
+than the unit's. This does not hold while the reference domain is in reset
+and for as long after as the fallback count has run ahead of real time. A check against the device model holds only when the
 model's tREFI is exactly ``refi_unit / 2`` reference ticks (3.886 us for
 191), the tREFI that the unit counts. With a longer tREFI in the model, its
 debt falls behind the unit's over a long run.
@@ -529,6 +530,9 @@ Every assertion is disabled during reset.
    * - ``bsl_refresh_rank``
      - ``a_round_never_full``
      - the round mask is cleared when the eighth bank is refreshed
+   * - ``bsl_refresh_rank``
+     - ``a_no_round_off``
+     - no round is owed in the cycle after refresh is off
    * - ``bsl_refresh_rank``
      - ``a_shift_range``
      - a shift from the table is within -2 to +2

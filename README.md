@@ -118,12 +118,9 @@ continuous assignments or expressions, so its figures overstate coverage.
 Each line is a known failure, a missed check or a feature not yet built,
 with its reason.
 
-- `make coverage` runs outside CI and fails: `refresh_fast_ticks` fails in
-  the coverage simulator, whose random stream differs from the simulator's
-  (a debt of 9 passed the limit of 8 with up to two reference ticks a
-  cycle, a rate above the 0.61 ticks a cycle that the refresh unit's limit
-  margin is sized for), and the test plan's cover points are prose that the
-  target cannot check. `top_sw_row_hits_*` also failed there before its
+- `make coverage` runs outside CI and fails: the test plan's cover points
+  are prose that the target cannot check. `top_sw_row_hits_*` also failed
+  there before its
   stream flag and the watcher of `top_maint_audio_refpb_bank_*` moved to
   class members, because the coverage simulator gives a forked process its
   own copy of a task's locals; the coverage run was not repeated after
@@ -173,6 +170,21 @@ with its reason.
 - The ordering model's four-entry pipeline run is bounded at 9 cycles,
   because the full run takes over five minutes, and the pipeline model
   leaves out one of its eleven request kinds.
+- The refresh limit lead counts at most 16 units. A timing set, point and
+  multiplier whose lead is longer can let a refresh pass its limit.
+- The refresh limit lead does not cover a rise of the temperature
+  multiplier between an MRR and its readout, during which the device already
+  counts at the new rate, nor a rank that enters self-refresh with less than
+  the lead plus tXSR left. Pull-in normally leaves an idle rank far from its
+  limit before it enters.
+- The lead does not cover a switch or a PHY window, which rely on payment
+  down to their thresholds. By estimate, with the reset settings at 4x, the
+  debt that accrues over a 4 us blackout without self-refresh (33 units)
+  plus `switch_threshold` passes the postponement limit of 32.
+- A refresh paid for a switch or a PHY window waits while audio entries
+  hold its bank or rank, so under unbroken audio traffic to every bank of a
+  rank the switch or window waits until that refresh reaches the limit
+  class.
 - The reference-time crossing rejects a step above 15 ticks (0.61 us), and
   its fallback count runs up to 63% fast at 40 MHz, where one controller
   cycle stands for one tick.
