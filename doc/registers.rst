@@ -1049,7 +1049,8 @@ The refresh mode, the periodic commands and the debt rate.
      - 0
      - RW
      - 0x1
-     - Refresh commands are issued
+     - Refresh commands are issued. Clearing it clears the debt, and no
+       refresh round is owed after a self-refresh exit while it is 0
    * -
      - PER_BANK
      - 1
@@ -1160,8 +1161,8 @@ How often each rank is calibrated. Ranks take turns.
 Escalation wait (REF_ESCALATE)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A temperature poll or ZQ calibration that has waited this long is raised to
-the priority of a refresh at its limit.
+A temperature poll, ZQ calibration or pulled-in refresh that has waited this
+long is raised above best-effort work. It stays below audio.
 
 .. list-table::
    :header-rows: 1
