@@ -376,8 +376,8 @@ A held request is replaced when a candidate of a higher class appears, which
 may name another rank, bank or command. It is withdrawn, and replaced by the
 best remaining candidate, when ``i_enable`` falls (then with nothing), when
 its rank enters self-refresh (the scheduler cannot acknowledge it then),
-when its enable bit in the settings is cleared, or when it is a refresh
-below ``MPRI_DRAIN`` and an audio request is on its way to the queue.
+when its enable bit in the settings is cleared, or when it is below
+``MPRI_LIMIT`` and an audio request is on its way to the queue.
 
 Escalation
 ----------
