@@ -266,17 +266,18 @@ A refresh, MRR or ZQ step that reaches the DFI on the bank or rank of a
 waiting audio request while the time left exceeds ``lead_ns`` (or 16 units)
 is therefore an error. The unit counts ticks up to one tick and five cycles
 after their reference edges, so the time left in real time is never longer
-than the unit's. This does not hold while the reference domain is in reset
-and for as long after as the fallback count has run ahead of real time. A check against the device model holds only when the
-model's tREFI is exactly ``refi_unit / 2`` reference ticks (3.886 us for
-191), the tREFI that the unit counts. With a longer tREFI in the model, its
-debt falls behind the unit's over a long run.
+than the unit's. This does not hold while the reference domain is in reset,
+nor after it for as long as the fallback count has run ahead of real time.
+A check against the device model holds only when the model's tREFI is
+exactly ``refi_unit / 2`` reference ticks (3.886 us for 191), the tREFI
+that the unit counts. With a longer tREFI in the model, its debt falls
+behind the unit's over a long run.
 
 The terms cover the worst case, which is a large-build channel in which both
 ranks reach the lead in the same cycle:
 
 * ``close`` is the time to close the target bank (REFPB) or rank (REFAB)
-  that took a ACT, WR of BL32 or RD of BL32 in the cycle before the request
+  that took an ACT, a WR of BL32 or a RD of BL32 in the cycle before the request
   was visible. From then on the scheduler sends no other command to it.
 * ``wait`` is the longest spacing that the refresh can still meet: the
   close, the same bank's or another bank's refresh (``rfcpb``,
