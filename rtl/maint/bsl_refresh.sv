@@ -124,6 +124,7 @@ module bsl_refresh
   maint_req_t                          best_other;
   logic                                held;
   logic                                drop;
+  logic                                repick;
   logic                                escalate;
   logic                                audio_hold;
   logic        [RANK_W-1:0]            first_rank;
@@ -253,10 +254,12 @@ module bsl_refresh
     end
   end
 
-  // Hold back every request below the limit class from the acceptance of an
+  // Hold back postponable refresh, MRR and ZQ from the acceptance of an
   // audio request until two cycles after the arbiter takes it, when its
   // entry is in the queue. The scheduler keeps such requests off the audio
-  // bank or rank from then on, but cannot see the request before.
+  // bank or rank from then on, but cannot see the request before. Drain
+  // refresh is not held back, because a busy audio port would hold off the
+  // payment before a switch for good.
   assign audio_hold = i_audio_pending || (audio_seen_r != '0);
 
   // List the requests of every source. The refresh of the rank served
@@ -271,10 +274,10 @@ module bsl_refresh
       source[r] = rank_cand[rank];
       source_next[r] = (is_refresh(req_r.cmd) && req_r.cs[rank]) ? rank_cand_paid[rank]
                                                                   : rank_cand[rank];
-      if (audio_hold && (source[r].prio < MPRI_LIMIT)) begin
+      if (audio_hold && (source[r].prio < MPRI_DRAIN)) begin
         source[r].valid = 1'b0;
       end
-      if (audio_hold && (source_next[r].prio < MPRI_LIMIT)) begin
+      if (audio_hold && (source_next[r].prio < MPRI_DRAIN)) begin
         source_next[r].valid = 1'b0;
       end
       source[MAX_RANKS+r] = '0;
@@ -346,14 +349,24 @@ module bsl_refresh
     end
   end
 
-  // Hold, replace, escalate or drop the request
+  // Hold, replace, escalate or drop the request. A held drain REFPB whose
+  // bank has taken queued work is built again, so that it can move to an
+  // idle bank instead of waiting behind audio work on its own.
   always_comb begin
     held = req_r.valid && !i_ack;
+    repick = 1'b0;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      if (req_r.cs[r] && i_bank_queued[r][req_r.bank]) begin
+        repick = held && (req_r.cmd == CMD_REFPB) && (req_r.prio == MPRI_DRAIN);
+      end
+    end
     drop = held && (!i_enable || ((req_r.cs & i_rank_sr) != '0)
         || (is_refresh(req_r.cmd) && !i_cfg.enable)
         || ((req_r.cmd == CMD_MRR) && !i_cfg.temp_enable)
         || (is_zq(req_r.cmd) && !i_cfg.zq_enable)
-        || ((req_r.prio < MPRI_LIMIT) && audio_hold));
+        || (audio_hold && (is_refresh(req_r.cmd) ? (req_r.prio < MPRI_DRAIN)
+                                                 : (req_r.prio < MPRI_LIMIT)))
+        || repick);
     escalate = held && is_refresh(req_r.cmd) && (wait_r >= i_cfg.escalate_wait)
         && (req_r.prio == MPRI_BACKGROUND);
     req_nxt = req_r;

@@ -456,8 +456,10 @@ module tb_refresh
       end
     end
 
-    // Nothing below the limit class while audio is on its way
-    if (req.valid && req.prio < MPRI_LIMIT && built_audio) begin
+    // No postponable refresh, and no MRR or ZQ below the limit class, while
+    // audio is on its way
+    if (req.valid && built_audio
+        && (is_refresh(req) ? req.prio < MPRI_DRAIN : req.prio < MPRI_LIMIT)) begin
       fail($sformatf("%s rank %0d at class %s while audio is on its way", req.cmd.name(), rank,
                      req.prio.name()));
     end
