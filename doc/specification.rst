@@ -400,8 +400,8 @@ candidates. From the lowest:
 A REFPB below ``MPRI_LIMIT`` is never decided on the bank of an audio entry,
 and a REFAB, MRR, ZQSTART or ZQLATCH below ``MPRI_LIMIT`` never on its rank,
 from the entry's admission until its last column command. The refresh unit
-also withdraws such requests while an audio piece is on its way to the
-queue. Audio therefore waits only for refresh that cannot be postponed.
+also withdraws such requests, except ``MPRI_DRAIN`` refresh, while an audio
+piece is on its way to the queue.
 
 ``i_hold_queue`` stops every queue command and leaves maintenance requests
 running. The arbiter stops admission while the switch holds it and until

@@ -783,9 +783,9 @@ check:
   rank is past its lead, no refresh past the spare unit of pull-in, a
   plain pull-in that stops eight units inside the limit, a postponed
   refresh only with debt, an MRR or ZQ step no higher than drain class,
-  no request below limit class while audio is pending and two cycles
-  after, and no request after a cycle with ``i_enable`` low or for a rank
-  in self-refresh,
+  no refresh below drain class and no MRR or ZQ step below limit class
+  while audio is pending and two cycles after, and no request after a
+  cycle with ``i_enable`` low or for a rank in self-refresh,
 * the switch and window readiness, one cycle after the debt,
 * rounds that cover every bank before a repeat and prefer idle banks, polls
   within their interval and escalation wait, the shift that each MR4

@@ -203,17 +203,26 @@ ticks after initialization. From half the postponement limit on, a postponed
 refresh goes to a warm bank with no queued work as well.
 
 Only ``MPRI_LIMIT`` refresh may start on the bank or rank of an audio
-request. Every refresh below it, and every MRR and ZQ step, whether
+entry. Every refresh below it, and every MRR and ZQ step, whether
 escalated or not, is kept off that bank or rank in two ways:
 
-* While ``i_audio_pending`` is set, and for two cycles after, no refresh,
-  MRR or ZQ step below ``MPRI_LIMIT`` is requested and a held one is
-  withdrawn. In those cycles an accepted audio request is on its way to the
-  queue, where the scheduler cannot yet see its bank.
 * From the cycle in which its entry is in the queue (or is being admitted),
   the scheduler decides no such REFPB on the audio entry's bank and no such
   REFAB, MRR or ZQ step on its rank, nor the PRE or PREA that would close
   them, until the entry's last column command has been decided.
+* While ``i_audio_pending`` is set, and for two cycles after, no refresh
+  below ``MPRI_DRAIN`` and no MRR or ZQ step below ``MPRI_LIMIT`` is
+  requested, and a held one is withdrawn. In those cycles an accepted audio
+  request is on its way to the queue, where the scheduler cannot yet see its
+  bank.
+
+Drain refresh, which pays for a switch or a PHY window or is a pull-in
+escalated past its wait, is not held back while audio is on its way. The
+audio port stays busy for long stretches at 40 MHz, and holding the payment
+back then kept the debt above ``switch_threshold`` for good, so the switch
+never started. A held drain REFPB whose bank takes queued work is built
+again in every such cycle, so it moves to another bank of the round that
+has no queued work, if there is one.
 
 Limit lead
 ~~~~~~~~~~
@@ -262,9 +271,11 @@ The unit raises the class when ``4 * (k * refi_unit - acc)`` is below
 It compares for ``k`` up to 16 only, so the lead counts as at most 16
 units.
 
-A refresh, MRR or ZQ step that reaches the DFI on the bank or rank of a
-waiting audio request while the time left exceeds ``lead_ns`` (or 16 units)
-is therefore an error. The unit counts ticks up to one tick and five cycles
+A refresh, MRR or ZQ step that reaches the DFI on the bank or rank of an
+audio entry in the queue while the time left exceeds ``lead_ns`` (or 16
+units) is therefore an error. The same holds for an audio request that the
+port has accepted and the queue has not yet taken, except for drain
+refresh. The unit counts ticks up to one tick and five cycles
 after their reference edges, so the time left in real time is never longer
 than the unit's. This does not hold while the reference domain is in reset,
 nor after it for as long as the fallback count has run ahead of real time.
@@ -377,8 +388,10 @@ A held request is replaced when a candidate of a higher class appears, which
 may name another rank, bank or command. It is withdrawn, and replaced by the
 best remaining candidate, when ``i_enable`` falls (then with nothing), when
 its rank enters self-refresh (the scheduler cannot acknowledge it then),
-when its enable bit in the settings is cleared, or when it is below
-``MPRI_LIMIT`` and an audio request is on its way to the queue.
+when its enable bit in the settings is cleared, when it is a refresh below
+``MPRI_DRAIN`` or an MRR or ZQ step below ``MPRI_LIMIT`` and an audio
+request is on its way to the queue, or when it is a drain REFPB whose bank
+has taken queued work (then with the rank's new candidate).
 
 Escalation
 ----------
@@ -568,10 +581,13 @@ relies on.
 Limitations
 -----------
 
+* A drain refresh can start on the bank or rank of an audio request that
+  the port has accepted and the queue has not yet taken (see Requests and
+  priorities). The audio request then waits for it.
 * A refresh paid for a switch or a PHY window waits while audio entries
   hold its bank (REFPB) or rank (REFAB). Under unbroken audio traffic to
   every bank of a rank, the payment, and with it the switch or the window,
-  waits until the refresh reaches the limit class.
+  waits until the traffic breaks.
 * A held ``MPRI_POSTPONED`` REFPB keeps its bank if work for that bank is
   queued after the request was made. It then waits for the bank to drain or
   for the refresh to reach the limit class, and holds back the other refresh,

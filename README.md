@@ -183,8 +183,12 @@ with its reason.
   plus `switch_threshold` passes the postponement limit of 32.
 - A refresh paid for a switch or a PHY window waits while audio entries
   hold its bank or rank, so under unbroken audio traffic to every bank of a
-  rank the switch or window waits until that refresh reaches the limit
-  class.
+  rank the switch or window waits until the traffic breaks.
+- A refresh paid for a switch or a PHY window, or a pull-in escalated past
+  its wait, can start on the bank or rank of an audio request that the port
+  has accepted and the queue has not yet taken. Holding these back too kept
+  `top_sw_stretch_small` from ever starting a switch at 40 MHz under audio
+  traffic.
 - The reference-time crossing rejects a step above 15 ticks (0.61 us), and
   its fallback count runs up to 63% fast at 40 MHz, where one controller
   cycle stands for one tick.
