@@ -568,13 +568,17 @@ readout's new multiplier start at the MRR command, where the unit starts it
 a read latency and one cycle later.
 
 Every top-level test runs with refresh on, as ``REFRESH_CFG_DEFAULT``
-enables it at reset, in per-bank mode, and all of them pass with no
-device-model violation. The top-level maintenance tests of refresh
-(temperature steps in both modes, the smallest and largest limits, power
-states, a reset of the reference domain, the audio bank, the self-refresh
-entry and polling under saturation) run with the device model's refresh
-accounting on and pass. The unit testbench (``dv/unit/refresh``) checks the
-unit against an independent model of these rules. The timing unit's
+enables it at reset, in per-bank mode. The top-level maintenance tests of
+refresh (temperature steps in both modes, the smallest and largest limits,
+power states, a reset of the reference domain, the audio bank, the
+self-refresh entry and polling under saturation) run with the device model's
+refresh accounting on. Since the limit lead replaced the fixed margin, these
+tests, the audio latency, PHY window and smoke tests, the scheduler unit
+tests and the switch tests with debt and audio, stretched clocks and
+underrun have been run and pass with no device-model violation. The rest of
+the top-level tests were not run again. The unit testbench
+(``dv/unit/refresh``) checks the unit against an independent model of these
+rules, in the simulator and in the coverage simulator. The timing unit's
 ``timing_refpb`` test checks the per-bank refresh spacings that the unit
 relies on.
 
