@@ -98,10 +98,12 @@ module bsl_refresh
   logic                                switch_ready_r;
   logic                                window_ready_r;
   logic        [1:0]                   audio_seen_r;
+  logic        [SPAN_W-1:0]            span_r;
+  logic        [SPAN_W-1:0]            span_nxt;
   logic        [LEAD_W-1:0]            lead_r;
   logic        [LEAD_W-1:0]            lead_nxt;
-  logic        [LEAD_STEPS-1:0][MULTIPLE_W-1:0] multiple_r;
-  logic        [LEAD_STEPS-1:0][MULTIPLE_W-1:0] multiple_nxt;
+  logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] multiple_r;
+  logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] multiple_nxt;
 
   // Per-rank views
   maint_req_t  [MAX_RANKS-1:0]         rank_cand;
@@ -159,14 +161,12 @@ module bsl_refresh
   assign started_nxt = started_r || i_enable;
 
   // Derive the limit lead in sixteenths of a tick from the timing set in
-  // force. A tCK at point p is 0.3072 * 2 ** p sixteenths, taken up to
-  // 5/16 * 2 ** p so that the scaling is two shifts and an add.
+  // force, over two cycles. The set and the point only change in a switch,
+  // while refresh is paused. A tCK at point p is 0.3072 * 2 ** p sixteenths,
+  // taken up to 5/16 * 2 ** p so that the scaling is two shifts and an add.
   always_comb begin
-    logic [SPAN_W-1:0]   close;
-    logic [SPAN_W-1:0]   spacing;
-    logic [SPAN_W-1:0]   span;
-    logic [PATH_W-1:0]   path;
-    logic [SCALED_W-1:0] scaled;
+    logic [SPAN_W-1:0] close;
+    logic [SPAN_W-1:0] spacing;
     close = larger(SPAN_W'(i_timing.ras), larger(SPAN_W'(i_timing.wr) + SPAN_W'(8),
         SPAN_W'(i_timing.rtp) + SPAN_W'(8)));
     if (i_cfg.per_bank) begin
@@ -176,12 +176,18 @@ module bsl_refresh
       close = close + larger(SPAN_W'(i_timing.rppb), SPAN_W'(i_timing.rpab));
       spacing = SPAN_W'(i_timing.rfcab);
     end
-    span = larger(larger(close, spacing), larger(SPAN_W'(i_timing.cke) + SPAN_W'(i_timing.xp),
+    span_nxt = larger(larger(close, spacing), larger(SPAN_W'(i_timing.cke) + SPAN_W'(i_timing.xp),
         larger(SPAN_W'(i_timing.zqlat), larger(SPAN_W'(i_timing.mrd), SPAN_W'(i_timing.mrr)))));
     if (i_cfg.per_bank) begin
-      span = span + SPAN_W'(i_timing.faw);
+      span_nxt = span_nxt + SPAN_W'(i_timing.faw);
     end
-    path = PATH_W'(NUM_RANKS) * (PATH_W'(span) + PATH_W'(RANK_CYCLES_TCK))
+  end
+
+  // Add the cycles and scale to the point in force
+  always_comb begin
+    logic [PATH_W-1:0]   path;
+    logic [SCALED_W-1:0] scaled;
+    path = PATH_W'(NUM_RANKS) * (PATH_W'(span_r) + PATH_W'(RANK_CYCLES_TCK))
         + PATH_W'(CHANNEL_CYCLES_TCK);
     scaled = (SCALED_W'({path, 2'b00}) + SCALED_W'(path)) << i_point;
     lead_nxt = LEAD_W'((scaled + SCALED_W'(15)) >> 4) + LEAD_W'(TICK_SIXTEENTHS);
@@ -189,7 +195,7 @@ module bsl_refresh
 
   // List the first multiples of refi_unit for the limit compare
   always_comb begin
-    for (int k = 0; k < LEAD_STEPS; k++) begin
+    for (int k = 0; k <= LEAD_STEPS; k++) begin
       multiple_nxt[k] = MULTIPLE_W'(i_cfg.refi_unit) * MULTIPLE_W'(k + 1);
     end
   end
@@ -499,6 +505,7 @@ module bsl_refresh
       switch_ready_r <= 1'b0;
       window_ready_r <= 1'b0;
       audio_seen_r <= '0;
+      span_r <= '0;
       lead_r <= '0;
       multiple_r <= '0;
     end else begin
@@ -520,6 +527,7 @@ module bsl_refresh
       switch_ready_r <= &rank_switch_ok;
       window_ready_r <= &rank_window_ok;
       audio_seen_r <= {audio_seen_r[0], i_audio_pending};
+      span_r <= span_nxt;
       lead_r <= lead_nxt;
       multiple_r <= multiple_nxt;
     end

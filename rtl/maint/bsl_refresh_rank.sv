@@ -29,7 +29,7 @@ module bsl_refresh_rank
 
   // Limit lead and the first multiples of refi_unit
   input  logic        [LEAD_W-1:0]    i_lead,
-  input  logic        [LEAD_STEPS-1:0][MULTIPLE_W-1:0] i_unit_multiple,
+  input  logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] i_unit_multiple,
 
   // Refresh acknowledged on this rank
   input  logic                        i_paid,
@@ -55,7 +55,7 @@ module bsl_refresh_rank
   localparam int ACC_W = 18;
   localparam int INC_W = 10;
   localparam int WIDE_W = DEBT_W + 2;
-  localparam int NEAR_W = MULTIPLE_W + 2;
+  localparam int NEAR_W = MULTIPLE_W + 3;
   localparam int PULLIN_LEAD = 1;
   localparam int ROUND_RESERVE = NUM_BANKS - PULLIN_LEAD;
   localparam int IDLE_W = 4;
@@ -90,6 +90,8 @@ module bsl_refresh_rank
   logic        [NUM_BANKS-1:0] warm_old_nxt;
   logic        [LEAD_STEPS-1:0] near_r;
   logic        [LEAD_STEPS-1:0] near_nxt;
+  logic signed [WIDE_W-1:0]    limit_r;
+  logic signed [WIDE_W-1:0]    limit_nxt;
 
   logic                        counting;
   logic        [INC_W-1:0]     increment;
@@ -97,7 +99,6 @@ module bsl_refresh_rank
   logic                        unit_due;
   logic signed [WIDE_W-1:0]    debt_wide;
   logic signed [WIDE_W-1:0]    pay;
-  logic signed [WIDE_W-1:0]    limit_next;
   logic signed [WIDE_W-1:0]    pullin;
   logic signed [WIDE_W-1:0]    pullin_floor;
   logic signed [WIDE_W-1:0]    switch_level;
@@ -194,10 +195,13 @@ module bsl_refresh_rank
   // Compare the time left k units before the limit with the lead, for the
   // next cycle. Bit k-1 is set when k * refi_unit - acc is below the lead
   // at the multiplier then in force. Both sides are taken four times over,
-  // so that the lead scales by whole shifts at 0.25x and 0.5x too.
+  // so that the lead scales by whole shifts at 0.25x and 0.5x too. The sum
+  // is compared before the unit is taken out of it, against one more
+  // multiple, so that the unit compare runs alongside.
   always_comb begin
-    logic [NEAR_W-1:0] lead_scaled;
-    logic [NEAR_W-1:0] acc_lead;
+    logic [NEAR_W-1:0]     lead_scaled;
+    logic [NEAR_W-1:0]     acc_lead;
+    logic [LEAD_STEPS+1:1] below;
     case (shift_nxt)
       -3'sd2:  lead_scaled = NEAR_W'(i_lead);
       -3'sd1:  lead_scaled = NEAR_W'({i_lead, 1'b0});
@@ -205,9 +209,12 @@ module bsl_refresh_rank
       3'sd1:   lead_scaled = NEAR_W'({i_lead, 3'b000});
       default: lead_scaled = NEAR_W'({i_lead, 4'b0000});
     endcase
-    acc_lead = NEAR_W'({acc_nxt, 2'b00}) + lead_scaled;
+    acc_lead = NEAR_W'({(counting ? acc_sum : {1'b0, acc_r}), 2'b00}) + lead_scaled;
+    for (int k = 1; k <= LEAD_STEPS + 1; k++) begin
+      below[k] = {i_unit_multiple[k-1], 2'b00} < acc_lead;
+    end
     for (int k = 0; k < LEAD_STEPS; k++) begin
-      near_nxt[k] = {i_unit_multiple[k], 2'b00} < acc_lead;
+      near_nxt[k] = unit_due ? below[k+2] : below[k+1];
     end
   end
 
@@ -224,7 +231,7 @@ module bsl_refresh_rank
     end
     switch_level = WIDE_W'({1'b0, i_cfg.switch_threshold});
     window_level = WIDE_W'({1'b0, i_cfg.window_threshold});
-    limit_next = WIDE_W'({1'b0, i_cfg.postpone_limit}) + WIDE_W'(1);
+    limit_nxt = WIDE_W'({1'b0, i_cfg.postpone_limit}) + WIDE_W'(1);
     if (i_cfg.postpone_limit > LIMIT_W'(1)) begin
       warm_level = WIDE_W'({1'b0, i_cfg.postpone_limit >> 1});
     end else begin
@@ -296,7 +303,7 @@ module bsl_refresh_rank
       warm_ok = view_debt[v] >= warm_level;
       view_round_want[v] = (i_sr_want || i_pay_switch) && !view_round_done[v];
       view_round_due[v] = i_pay_switch && !view_round_done[v];
-      view_at_limit[v] = at_limit(view_debt[v], limit_next, near_r);
+      view_at_limit[v] = at_limit(view_debt[v], limit_r, near_r);
       view_drain[v] = (i_pay_switch && ((view_debt[v] > switch_level) || view_round_due[v]))
           || (i_pay_window && (view_debt[v] > window_level));
 
@@ -414,6 +421,7 @@ module bsl_refresh_rank
       warm_now_r <= '0;
       warm_old_r <= '0;
       near_r <= '0;
+      limit_r <= '0;
     end else begin
       acc_r <= acc_nxt;
       debt_r <= debt_nxt;
@@ -428,6 +436,7 @@ module bsl_refresh_rank
       warm_now_r <= warm_now_nxt;
       warm_old_r <= warm_old_nxt;
       near_r <= near_nxt;
+      limit_r <= limit_nxt;
     end
   end
 

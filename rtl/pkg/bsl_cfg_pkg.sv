@@ -22,7 +22,7 @@ package bsl_cfg_pkg;
   // units before the postponement limit
   localparam int LEAD_W = 12;
   localparam int LEAD_STEPS = 16;
-  localparam int MULTIPLE_W = 20;
+  localparam int MULTIPLE_W = 21;
 
   // Refresh rate as a shift of the debt rate, from -2 (0.25x) to +2 (4x)
   typedef logic signed [2:0] refresh_shift_t;
