@@ -211,7 +211,7 @@ module bsl_refresh_rank
     endcase
     acc_lead = NEAR_W'({(counting ? acc_sum : {1'b0, acc_r}), 2'b00}) + lead_scaled;
     for (int k = 1; k <= LEAD_STEPS + 1; k++) begin
-      below[k] = {i_unit_multiple[k-1], 2'b00} < acc_lead;
+      below[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_lead;
     end
     for (int k = 0; k < LEAD_STEPS; k++) begin
       near_nxt[k] = unit_due ? below[k+2] : below[k+1];
