@@ -265,6 +265,8 @@ large one). The lead, in sixteenths of a reference tick at operating point
 
 A tCK at point ``p`` is ``0.3072 * 2 ** p`` sixteenths of a tick, which the
 unit rounds up to ``5/16 * 2 ** p`` so that it needs only shifts and adds.
+It derives the lead over two cycles, and the timing set and the point only
+change in a switch, while refresh is paused.
 The unit raises the class when ``4 * (k * refi_unit - acc)`` is below
 ``lead16 * 2 ** (s + 2)``, and always once the debt has passed
 ``postpone_limit``. It never raises a refresh with a debt of 0 or less.
