@@ -41,6 +41,9 @@ Ports
      - in
      - initialization complete and no switch blackout. While it is low no
        request is made and a held request is withdrawn.
+   * - ``i_timing``, ``i_point``
+     - in
+     - the timing set and the operating point in force, for the limit lead
    * - ``i_pay_switch``, ``i_pay_window``
      - in
      - pay the debt down before a switch or a PHY window, and for a switch
@@ -61,7 +64,8 @@ Ports
        self-refresh
    * - ``o_round_done[r]``
      - out
-     - the refresh round owed since the last self-refresh exit has issued
+     - the refresh round owed since the last self-refresh exit has issued,
+       or refresh is off
    * - ``o_wake[r]``
      - out
      - the rank must leave power-down for a command that is due
@@ -138,9 +142,9 @@ time. An assertion checks the range.
 A stretched cycle can carry up to 15 ticks, which at 4x and ``refi_unit`` 64
 is 15 units. They come out over the next 15 cycles (0.4 us at 40 MHz), while
 the remainder carries on. Such a cycle only comes in a switch, after the
-debt was paid down to ``switch_threshold``. You must therefore keep
-``switch_threshold`` plus the units of 15 ticks at the highest multiplier in
-use (5 with the defaults at 4x) below the limit level.
+debt was paid down to ``switch_threshold``. The limit class (below) counts
+the accumulator as well as the debt, so it sees these units as soon as the
+ticks arrive, before they come out.
 
 The debt is a signed 8-bit count (``DEBT_W``). It saturates at +127, and it
 never falls below ``-pullin_limit`` because a refresh is only requested when
@@ -173,7 +177,7 @@ The class of the request follows the first condition that holds:
 
    * - condition
      - class
-   * - debt at or above the limit level (below)
+   * - debt of 1 or more and time left below the lead (below)
      - ``MPRI_LIMIT``, above audio
    * - ``i_pay_switch`` and debt above ``switch_threshold``,
        ``i_pay_switch`` and the round after the last exit not done, or
@@ -181,8 +185,7 @@ The class of the request follows the first condition that holds:
      - ``MPRI_DRAIN``, above best-effort work, below audio
    * - debt above 0, and a cold target (below) or a debt of at least half
        ``postpone_limit``
-     - ``MPRI_POSTPONED``, below queued best-effort work, and not started on
-       the bank or rank of a pending audio entry
+     - ``MPRI_POSTPONED``, below queued best-effort work
    * - the rank has had no queued work for 8 ticks and has a cold target,
        or the power unit wants self-refresh and the round after the last
        exit is not done
@@ -199,67 +202,135 @@ counts from the start of the debt, so the first refresh comes at least 8
 ticks after initialization. From half the postponement limit on, a postponed
 refresh goes to a warm bank with no queued work as well.
 
-While ``i_audio_pending`` is set, and for two cycles after, no refresh below
-``MPRI_DRAIN`` is requested and a held one is withdrawn. In those cycles an
-accepted audio request is on its way to the queue, where the scheduler
-cannot yet see its bank. From the cycle in which its entry is in the queue
-the scheduler keeps ``MPRI_POSTPONED`` refresh off the audio bank or rank.
+Only ``MPRI_LIMIT`` refresh may start on the bank or rank of an audio
+entry. Every refresh below it, and every MRR and ZQ step, whether
+escalated or not, is kept off that bank or rank in two ways:
 
-The limit level is ``postpone_limit - 2``, or 1 when ``postpone_limit`` is 2
-or less. Every class below it ranks below audio, and the scheduler does not
-start ``MPRI_POSTPONED`` refresh on the audio entry's bank or rank.
+* From the cycle in which its entry is in the queue (or is being admitted),
+  the scheduler decides no such REFPB on the audio entry's bank and no such
+  REFAB, MRR or ZQ step on its rank, nor the PRE or PREA that would close
+  them, until the entry's last column command has been decided.
+* While ``i_audio_pending`` is set, and for two cycles after, no refresh
+  below ``MPRI_DRAIN`` and no MRR or ZQ step below ``MPRI_LIMIT`` is
+  requested, and a held one is withdrawn. In those cycles an accepted audio
+  request is on its way to the queue, where the scheduler cannot yet see its
+  bank.
 
-Limit margin
-~~~~~~~~~~~~
+Drain refresh, which pays for a switch or a PHY window or is a pull-in
+escalated past its wait, is not held back while audio is on its way. The
+audio port stays busy for long stretches at 40 MHz, and holding the payment
+back then kept the debt above ``switch_threshold`` for good, so the switch
+never started. A held drain REFPB whose bank takes queued work is built
+again in every such cycle, so it moves to another bank of the round that
+has no queued work, if there is one.
 
-A refresh at the limit level is the only refresh that ranks above audio. The
-two units of margin are the time that such a refresh needs to reach the
-device. The device is over the limit when its debt reaches
-``postpone_limit + 1``, so a request raised at the level has three unit
-periods to land. At 4x with the nominal tREFI that is 366 ns (three times
-122 ns), and you must keep ``refi_unit`` at the highest multiplier in use
-large enough for the path below. The path is longest at 40 MHz, where a cycle
-is 25 ns. With the nominal 8 Gb values it is:
+Limit lead
+~~~~~~~~~~
+
+The unit raises a refresh to ``MPRI_LIMIT`` only when the reference time
+left before its rank's debt would pass ``postpone_limit`` is shorter than
+the lead, the longest time that such a refresh can take to reach the
+device. Until then a refresh can be postponed, so audio never waits for it.
+
+The time left counts the debt and the fraction of the next unit that is in
+the accumulator. With ``k = postpone_limit + 1 - debt``, a multiplier shift
+``s`` and the accumulator ``acc``, it is ``(k * refi_unit - acc) / (16 * 2
+** s)`` reference ticks. The device is over the limit when it reaches 0.
+
+The lead is derived from the timing set in force, in tCK of the operating
+point in force, and from the settings:
 
 .. list-table::
    :header-rows: 1
 
-   * - step
-     - cycles at 40 MHz
-   * - reference crossing, tick count and debt register, after the tick
-     - up to 5
-   * - request register
-     - 1
-   * - closing a bank that has just taken a BL32 write (``wr`` plus 8 tCK,
-       then ``rppb``), with ``pbr2pbr`` from the rank's last refresh
-       running alongside
-     - up to 4
-   * - decision to DFI registers
-     - 2
-   * - refresh of the other rank, when both ranks reach the level in the
-       same cycle (large build)
-     - up to 5
+   * - term
+     - per-bank mode (tCK)
+     - all-bank mode (tCK)
+   * - ``close``
+     - ``max(ras, wr + 8, rtp + 8) + rppb``
+     - ``max(ras, wr + 8, rtp + 8) + max(rppb, rpab)``
+   * - ``wait``
+     - ``max(close, rfcpb, pbr2pbr, cke + xp, zqlat, mrd, mrr) + faw``
+     - ``max(close, rfcab, cke + xp, zqlat, mrd, mrr)``
+   * - ``path``
+     - ``R * (wait + 16) + 32``
+     - ``R * (wait + 16) + 32``
 
-One rank takes up to 12 cycles (300 ns). One unit of margin would leave
-244 ns at 4x, which is not enough, so the margin stays at two units in both
-builds. Two ranks that reach the level in the same cycle take up to 17 cycles
-(425 ns), which is within the device model's grace of two reference ticks for
-the counting delay but not within the three periods alone (see
-Limitations).
+``R`` is the number of ranks of the channel (1 in the small build, 2 in the
+large one). The lead, in sixteenths of a reference tick at operating point
+``p`` (controller clock ``320 / 2 ** p`` MHz), is::
 
-For the audio rule this means that a refresh at the limit level counts as
-one that cannot be postponed, although its debt is still up to two units
-below ``postpone_limit``. Postponing it for an audio entry could put the
-device over the limit before it lands. An audio entry can therefore wait
-for one such refresh on its bank (``rfcpb``) or rank (``rfcab``). The audio
-latency budget of the specification counts one on the bank, for per-bank
-refresh.
+   lead16 = ceil(5 * path * 2 ** p / 16) + 16
+   lead_ns = lead16 * 2.5431
+
+A tCK at point ``p`` is ``0.3072 * 2 ** p`` sixteenths of a tick, which the
+unit rounds up to ``5/16 * 2 ** p`` so that it needs only shifts and adds.
+It derives the lead over two cycles, and the timing set and the point only
+change in a switch, while refresh is paused.
+The unit raises the class when ``4 * (k * refi_unit - acc)`` is below
+``lead16 * 2 ** (s + 2)``, and always once the debt has passed
+``postpone_limit``. It never raises a refresh with a debt of 0 or less.
+It compares for ``k`` up to 16 only, so the lead counts as at most 16
+units.
+
+A refresh, MRR or ZQ step that reaches the DFI on the bank or rank of an
+audio entry in the queue while the time left exceeds ``lead_ns`` (or 16
+units) is therefore an error. The same holds for an audio request that the
+port has accepted and the queue has not yet taken, except for drain
+refresh. The unit counts ticks up to one tick and five cycles
+after their reference edges, so the time left in real time is never longer
+than the unit's. This does not hold while the reference domain is in reset,
+nor after it for as long as the fallback count has run ahead of real time.
+A check against the device model holds only when the model's tREFI is
+exactly ``refi_unit / 2`` reference ticks (3.886 us for 191), the tREFI
+that the unit counts. With a longer tREFI in the model, its debt falls
+behind the unit's over a long run.
+
+The terms cover the worst case, which is a large-build channel in which both
+ranks reach the lead in the same cycle:
+
+* ``close`` is the time to close the target bank (REFPB) or rank (REFAB)
+  that took an ACT, a WR of BL32 or a RD of BL32 in the cycle before the request
+  was visible. From then on the scheduler sends no other command to it.
+* ``wait`` is the longest spacing that the refresh can still meet: the
+  close, the same bank's or another bank's refresh (``rfcpb``,
+  ``pbr2pbr``, ``rfcab``), a power-down exit (``cke``, then ``xp``), a ZQ
+  latch, MRW or MRR on the rank, and for REFPB the four-activate window of
+  ACTs sent to other banks meanwhile. These run alongside each other.
+* 16 tCK per rank are four cycles: the request register, the wake of a rank
+  in power-down, and the rounding of the spacings to whole cycles and to
+  the CA bus.
+* ``R`` rank terms, because the unit has one request register. When both
+  ranks reach the lead together, the second rank's request is presented
+  only after the first is decided, and its bank may take new commands until
+  then.
+* 32 tCK are eight cycles: four of the reference crossing, one of the
+  accumulator, one because the class is raised in the first cycle in which
+  the time left is below the lead, and the two from decision to DFI.
+* 16 sixteenths are one tick, the most that the tick count can lag the
+  reference edges.
+
+With the reset-default timing set at 320 MHz and 1x, the lead is 181
+sixteenths (0.46 us, 0.95 units) in the large build and 104 sixteenths
+(0.26 us, 0.54 units) in the small build, in per-bank mode. In all-bank mode
+it is 261 and 144 sixteenths. At 40 MHz, a set with ``close`` of 27 and
+``wait`` of 34 tCK gives 346 sixteenths in the large build (0.88 us, 7.2
+units of 122 ns at 4x).
+
+The lead does not cover time in which the unit may not refresh at all. A
+switch and a PHY window are preceded by payment down to their thresholds,
+and you must keep ``switch_threshold`` (or ``window_threshold``), plus the
+units that accrue over the blackout (or the window), plus the lead in units,
+at or below ``postpone_limit``. The debt holds in self-refresh, and an idle
+rank has pulled in before it enters, so the exit (``xsr``) is not part of
+the lead. A rank that enters self-refresh with less than the lead plus
+``xsr`` left can pass its limit after the exit.
 
 In per-bank mode (``per_bank`` set) a REFPB pays one unit. In all-bank mode
 a REFAB pays eight, so a REFAB is only requested while the debt is at least
 ``9 - pullin_limit``. You must program ``postpone_limit + pullin_limit`` of
-at least 11 in all-bank mode, or a REFAB at the limit level would break the
-pull-in limit and is not requested.
+at least 8 plus the lead in units, rounded up, in all-bank mode, or a REFAB
+at the limit class would break the pull-in limit and is not requested.
 
 Per-bank rounds
 ---------------
@@ -280,7 +351,11 @@ Self-refresh round
 ------------------
 
 A self-refresh exit (``i_srx[r]``) drops ``o_round_done[r]`` and starts a
-new round. ``o_round_done[r]`` rises again when that round completes (eight
+new round. While ``enable`` is clear in the settings no round is owed:
+``o_round_done[r]`` stays set through an exit, and a round that was owed
+when refresh was turned off is dropped, so self-refresh entry and a switch
+through self-refresh never wait for it. Turning refresh on again starts
+with no round owed. ``o_round_done[r]`` rises again when that round completes (eight
 REFPBs, one per bank) or when one REFAB issues on the rank. The power unit
 does not enter self-refresh while it is low.
 
@@ -301,7 +376,7 @@ The unit has one request register. Each cycle it takes the candidate of the
 highest class from these sources, the first in this order on a tie: the
 refresh of each rank, starting with the rank after the one that was
 refreshed last, then the MRR of rank 0, the MRR of rank 1, and the ZQ
-sequence. Two ranks at their limit level therefore take turns.
+sequence. Two ranks at the limit class therefore take turns.
 
 A request is held until it is acknowledged. In the acknowledge cycle the
 next request is chosen from the sources as they will be after the
@@ -315,8 +390,10 @@ A held request is replaced when a candidate of a higher class appears, which
 may name another rank, bank or command. It is withdrawn, and replaced by the
 best remaining candidate, when ``i_enable`` falls (then with nothing), when
 its rank enters self-refresh (the scheduler cannot acknowledge it then),
-when its enable bit in the settings is cleared, or when it is a refresh
-below ``MPRI_DRAIN`` and an audio request is on its way to the queue.
+when its enable bit in the settings is cleared, when it is a refresh below
+``MPRI_DRAIN`` or an MRR or ZQ step below ``MPRI_LIMIT`` and an audio
+request is on its way to the queue, or when it is a drain REFPB whose bank
+has taken queued work (then with the rank's new candidate).
 
 Escalation
 ----------
@@ -332,7 +409,7 @@ the rank to best-effort work while it waits for ``zqcal``. An escalated MRR
 or ZQ step replaces any held request of a lower class. A held
 ``MPRI_BACKGROUND`` refresh (pull-in or the self-refresh round) counts the
 ticks it has been held and is raised in place. A postponed refresh does not
-escalate by time, because its debt takes it to the limit level. The default
+escalate by time, because time takes it to the limit class. The default
 of 2,048 ticks is 83 us, against 4 ms for temperature polling and 100 ms for
 ZQ calibration.
 
@@ -382,8 +459,9 @@ Wake and power-down
 ``o_wake[r]`` asks the power unit to bring the rank out of power-down. It is
 set for MRR and ZQ requests, for refresh requests at ``MPRI_DRAIN`` and
 above, while the switch or window payment needs the rank, and while the
-self-refresh round is wanted. It is also set from the moment the debt
-reaches the limit level until it falls to 0, so a rank that sleeps is woken
+self-refresh round is wanted. It is also set from the moment the rank's
+refresh reaches the limit class until its debt falls to 0, so a rank that
+sleeps is woken
 once per ``postpone_limit`` units and then pays its debt and pulls in,
 instead of waking for every unit. It is never set for a rank in
 self-refresh, nor while ``i_enable`` is low, so that no power-down exit
@@ -410,7 +488,7 @@ Settings
      - meaning
      - range
    * - ``enable``
-     - refresh on. Clearing it clears the debt.
+     - refresh on. Clearing it clears the debt and the round owed.
      -
    * - ``per_bank``
      - REFPB rounds, else REFAB
@@ -469,6 +547,9 @@ Every assertion is disabled during reset.
      - ``a_round_never_full``
      - the round mask is cleared when the eighth bank is refreshed
    * - ``bsl_refresh_rank``
+     - ``a_no_round_off``
+     - no round is owed in the cycle after refresh is off
+   * - ``bsl_refresh_rank``
      - ``a_shift_range``
      - a shift from the table is within -2 to +2
 
@@ -477,43 +558,52 @@ Verification
 
 A verifier's model of the unit needs these rules, each given once above: the
 accumulator (``16 * 2 ** shift`` per tick against ``refi_unit``, one unit
-per cycle at most), the limit level of ``postpone_limit - 2``, the spare
+per cycle at most), the limit class by time left and lead, the spare
 unit of pull-in and the floor of plain pull-in, the class
 table with its warm banks and idle time, the hold-back while audio is on its
 way, the round and bank choice, the round paid for ``i_sr_want`` and
 ``i_pay_switch``, the tie order among sources, the next request after an
-acknowledge, and the escalation to ``MPRI_DRAIN``. Reference time is the ``i_ref_ticks`` sum. The device
+acknowledge, the escalation to ``MPRI_DRAIN`` and the round with refresh
+off. Reference time is the ``i_ref_ticks`` sum. The device
 model's refresh accounting checks the same limits in real time and lets a
 readout's new multiplier start at the MRR command, where the unit starts it
 a read latency and one cycle later.
 
 Every top-level test runs with refresh on, as ``REFRESH_CFG_DEFAULT``
-enables it at reset, in per-bank mode, and all of them pass with no
-device-model violation. The top-level maintenance tests of refresh
-(temperature steps in both modes, the smallest and largest limits, power
-states, a reset of the reference domain, the audio bank, the self-refresh
-entry and polling under saturation) run with the device model's refresh
-accounting on and pass. The unit testbench (``dv/unit/refresh``) checks the
-unit against an independent model of these rules. The timing unit's
+enables it at reset, in per-bank mode. The top-level maintenance tests of
+refresh (temperature steps in both modes, the smallest and largest limits,
+power states, a reset of the reference domain, the audio bank, the
+self-refresh entry and polling under saturation) run with the device model's
+refresh accounting on. Since the limit lead replaced the fixed margin, these
+tests, the audio latency, PHY window and smoke tests, the scheduler unit
+tests and the switch tests with debt and audio, stretched clocks and
+underrun have been run and pass with no device-model violation. The rest of
+the top-level tests were not run again. The unit testbench
+(``dv/unit/refresh``) checks the unit against an independent model of these
+rules, in the simulator and in the coverage simulator. The timing unit's
 ``timing_refpb`` test checks the per-bank refresh spacings that the unit
 relies on.
 
 Limitations
 -----------
 
-* The scheduler keeps only ``MPRI_POSTPONED`` refresh off the bank or rank
-  of a pending audio entry. A drain refresh, or an escalated pull-in, to a
-  closed bank can therefore start on the audio entry's bank in a cycle in
-  which the audio command is not yet legal, and an escalated MRR or ZQ step
-  can start on its closed rank in the same way.
+* A drain refresh can start on the bank or rank of an audio request that
+  the port has accepted and the queue has not yet taken (see Requests and
+  priorities). The audio request then waits for it.
+* A refresh paid for a switch or a PHY window waits while audio entries
+  hold its bank (REFPB) or rank (REFAB). Under unbroken audio traffic to
+  every bank of a rank, the payment, and with it the switch or the window,
+  waits until the traffic breaks.
 * A held ``MPRI_POSTPONED`` REFPB keeps its bank if work for that bank is
   queued after the request was made. It then waits for the bank to drain or
-  for the debt to reach the limit level, and holds back the other refresh,
+  for the refresh to reach the limit class, and holds back the other refresh,
   MRR and ZQ requests of the channel at its class or below meanwhile.
-* Two ranks that reach the limit level in the same cycle at 40 MHz and 4x
-  can take longer than the three unit periods of the margin (see Limit
-  margin). The device model's grace of two reference ticks covers the
-  excess at the nominal tREFI.
+* The lead counts at most 16 units. A timing set, point and multiplier
+  whose lead is longer can let a refresh pass its limit.
+* The lead assumes that a new multiplier applies in the device and in the
+  unit at the same time. The unit takes it a read latency and one cycle
+  after the MRR, so a rise of the multiplier shortens the time left in
+  the device by that much before the unit sees it.
 * The first readout of a rank after its MRR is acknowledged is taken as the
   temperature. An MRR of the same rank issued just before it by another
   unit would be taken in its place.
