@@ -64,43 +64,61 @@ the DFI buses add ``[phase]``.
      - per port
      - AXI4 slave, 128-bit data, 33-bit address, 6-bit ID
        (``axi_ax_t``, ``axi_w_t``, ``axi_b_t``, ``axi_r_t``)
-   * - ``i_apb_*``, ``o_apb_*``
-     - both
-     - 12-bit address, 32-bit data
-     - APB4 register port on ``i_clk``
+   * - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``
+     - in
+     - 1 each
+     - APB4 select, enable and direction, on ``i_clk``
+   * - ``i_apb_paddr``
+     - in
+     - 12
+     - byte address, bits 1:0 ignored
+   * - ``i_apb_pwdata``, ``i_apb_pstrb``
+     - in
+     - 32, 4
+     - write data and byte strobes
+   * - ``i_apb_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``o_apb_pready``, ``o_apb_prdata``, ``o_apb_pslverr``
+     - out
+     - 1, 32, 1
+     - APB4 response (see the register reference for wait states and
+       PSLVERR)
    * - ``o_clkgen_req``, ``o_clkgen_point``, ``i_clkgen_ack``
-     - both
+     - out, out, in
      - 1, 2, 1
      - clock-generator handshake for an operating-point switch
    * - ``o_dram_reset_n``
      - out
-     - per channel
-     - DRAM reset
+     - 1 per channel
+     - DRAM reset, active low
    * - ``o_phy_init_start``, ``o_phy_freq``, ``i_phy_init_complete``
-     - both
-     - per channel
-     - PHY initialization and frequency handshake
+     - out, out, in
+     - 1, 2, 1 per channel
+     - PHY initialization and frequency handshake, ``o_phy_freq`` is the
+       operating point
    * - ``o_phy_train_req``, ``o_phy_train_step``, ``i_phy_train_done``,
        ``i_phy_train_fail``
-     - both
-     - per channel
+     - out, out, in, in
+     - 1, 3, 1, 1 per channel
      - training steps run by the PHY
    * - ``i_phyupd_req``, ``o_phyupd_ack``
-     - both
-     - per channel
+     - in, out
+     - 1 per channel
      - PHY-requested update window
    * - ``o_ctrlupd_req``, ``i_ctrlupd_ack``
-     - both
-     - per channel
+     - out, in
+     - 1 per channel
      - controller-requested update window
    * - ``i_phymstr_req``, ``o_phymstr_ack``
-     - both
-     - per channel
+     - in, out
+     - 1 per channel
      - PHY master window
    * - ``i_phy_error``
      - in
-     - per channel
-     - PHY error status
+     - 1 per channel
+     - PHY error status, taken on its rising edge
    * - ``o_dfi_cmd``
      - out
      - per channel and phase, ``dfi_cmd_t``
@@ -118,12 +136,68 @@ the DFI buses add ``[phase]``.
      - 1
      - level interrupt
 
+The AXI channels are packed structures. The fields below are listed from the
+most significant bit down. Fields marked ignored have no effect, and the
+response is never EXOKAY.
+
+.. list-table::
+   :header-rows: 1
+
+   * - structure
+     - fields and widths
+   * - ``axi_ax_t`` (AW and AR)
+     - ``id`` 6, ``addr`` 33, ``len`` 8, ``size`` 3, ``burst`` 2, ``lock`` 1,
+       ``cache`` 4, ``prot`` 3, ``qos`` 4. ``lock``, ``cache``, ``prot`` and
+       ``qos`` are ignored, and priority comes from the port number alone
+   * - ``axi_w_t``
+     - ``data`` 128, ``strb`` 16, ``last`` 1
+   * - ``axi_b_t``
+     - ``id`` 6, ``resp`` 2
+   * - ``axi_r_t``
+     - ``id`` 6, ``data`` 128, ``resp`` 2, ``last`` 1
+
+A command slot ``dfi_cmd_t`` holds the fields below, from the most
+significant bit down. The PHY must read only the fields that the command
+uses, because the others can carry any value (a RD carries the row of its
+entry, for example). Every field of a ``CMD_NOP`` slot is 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - width
+     - meaning
+   * - ``cmd``
+     - 5
+     - 0 NOP, 1 ACT, 2 RD, 3 WR, 4 MWR, 5 PRE, 6 PREA, 7 REFAB, 8 REFPB,
+       9 MRW, 10 MRR, 11 SRE, 12 SRX, 13 PDE, 14 PDX, 15 ZQSTART, 16 ZQLATCH
+   * - ``cs``
+     - 2
+     - chip-select mask, bit ``r`` for rank ``r`` (bit 1 is 0 in the small
+       build)
+   * - ``bank``
+     - 3
+     - bank
+   * - ``row``
+     - 17
+     - row, for ACT
+   * - ``col``
+     - 10
+     - column of the first 16-bit word, for RD, WR and MWR
+   * - ``bl32``
+     - 1
+     - BL32 burst
+   * - ``mr_addr``, ``mr_data``
+     - 6, 8
+     - mode register and value, for MRW and MRR
+
 Handshakes
 ----------
 
 Every handshake below is level-based: a request stays high until its
-acknowledge rises, falls after it, and the acknowledge then falls. A request
-is never withdrawn before its acknowledge.
+acknowledge rises, falls after it, and the acknowledge then falls. Outside a
+controller reset, a request is never withdrawn before its acknowledge. A
+controller reset drops every request at once (see Resets).
 
 .. list-table::
    :header-rows: 1
@@ -133,10 +207,13 @@ is never withdrawn before its acknowledge.
    * - clock generator
      - ``o_clkgen_req`` rises with ``o_clkgen_point`` set to the target
        point. The generator holds ``i_clk`` high across its divider change
-       and raises ``i_clkgen_ack``. The controller drops the request and
-       the generator drops the acknowledge. No command is driven on
-       ``o_dfi_cmd`` in the cycle after a cycle with the request or the
-       acknowledge high.
+       and raises ``i_clkgen_ack``. The controller drops the request in the
+       cycle after it samples the acknowledge, and in the same cycle raises
+       ``o_phy_init_start`` with ``o_phy_freq`` set to the target point on
+       every channel. The generator drops the acknowledge. The switch goes
+       on only when the acknowledge is low and every PHY has relocked. No
+       command is driven on ``o_dfi_cmd`` in the cycle after a cycle with
+       the request or the acknowledge high.
    * - PHY frequency and initialization
      - ``o_phy_freq`` changes only together with the rise of
        ``o_phy_init_start``. The PHY drops ``i_phy_init_complete`` while it
@@ -192,6 +269,14 @@ value. With an empty table, admission and the queues are released together,
 in the cycle after the PHY relock ends, or after the self-refresh exit has
 been decided when the point uses self-refresh.
 
+The ports keep accepting requests during a switch, up to their own limits,
+and hold them until admission opens. A write and a read to one address that
+meet across a switch keep the outcome given in Requests that meet, because
+the queues hold their entries through the switch. The APB port keeps
+working during a switch, except that no transfer advances while the clock
+generator holds ``i_clk`` high, and a second switch start is refused (see the
+register reference).
+
 PHY windows
 ~~~~~~~~~~~
 
@@ -209,7 +294,8 @@ more cycles, until no read is in flight. The controller raises
 the drain (or that wait) ends. When write data is the last to leave, the acknowledge therefore
 rises in the cycle after the one that carries the last phase with
 ``o_dfi_wrdata_en`` set. Queued writes whose commands have not been decided
-do not delay the window.
+do not delay the window. They stay queued, and the ports keep accepting
+requests for the channel and hold them until the window ends.
 
 .. list-table::
    :header-rows: 1
@@ -241,6 +327,27 @@ least one cycle, and a request that rises after that starts a new window. The
 PHY must stop driving the DRAM bus when the acknowledge falls. A PHY master
 window inside a switch that is taken back lets the switch go on.
 
+When several windows are wanted on one channel, a PHY update goes first,
+then a PHY master request whose deferral (PHY_MASTER.DEFER) has run out, then
+a controller update. A controller update is not started while the channel's
+queue holds an audio entry, and one whose refresh payment ends while the
+queue holds an audio entry gives up and is tried again later. No window is granted before initialization has
+completed, so a request raised earlier waits. A window and a switch meet as
+follows:
+
+* A PHY master request that is raised while a switch runs is granted inside
+  that switch, once its traffic has stopped.
+* Any other window request that is raised while a switch runs waits until
+  the switch has ended.
+* A switch that starts while a window is paying refresh or draining takes
+  the channel first. The window gives up, and it starts again from the
+  refresh payment after the switch while its request is still high.
+* A switch that reaches its clock step while a window is granted waits for
+  the window to end.
+
+A PHY update or PHY master request that falls before it has been granted is
+dropped, and the channel runs again as after a window.
+
 A controller update request stays high for exactly UPDATE_MAX cycles. If
 ``i_ctrlupd_ack`` is still high INIT_TIMES1.TIMEOUT reference ticks after the
 request has fallen, the controller raises the WINDOW error and runs the channel
@@ -258,6 +365,17 @@ the other rank of the channel does not count, so in the large build one rank
 can enter power-down or self-refresh while the other rank works. A forwarded
 read touches no rank and counts for none.
 
+A request for a rank in power-down or self-refresh is accepted as usual and
+wakes the rank, and its commands start once PDX and tXP, or SRX and tXSR,
+have passed. An address at the real-time port wakes every rank of its
+channel before its piece reaches the queue. A wake that arrives in the cycle
+in which an entry is decided does not cancel the entry. The exit then
+follows in the first cycle that tCKE or tSR allows, so an audio request that
+arrives in the cycle of a self-refresh entry waits for the entry, tSR, the
+exit and tXSR. The audio latency bound does not cover this wait, so keep
+self-refresh off while audio runs. During a switch, sleeping ranks are woken
+only by the switch's own sequence.
+
 Resets
 ------
 
@@ -273,12 +391,64 @@ cycle after the reset is the one that starts at the first rising edge of
 ``i_clk`` that samples ``i_rst_n`` high. Every port holds its AW and AR
 ready high in that cycle, so an address offered in it is accepted at its
 end, and its burst waits in the port until initialization completes.
+``o_apb_pready`` rises in the same cycle, so an APB access phase in it
+completes.
 
-A reset of the reference domain alone leaves traffic running. The controller
-counts reference time from its own clock while the reference is invalid,
-raises the reference-fault interrupt and resynchronizes when the reference
-counter restarts. No elapsed time is lost or invented by the jump of the
-counter.
+From the first rising edge of ``i_clk`` that samples ``i_rst_n`` low up to
+the first cycle after the reset, the outputs hold the values below. The AXI
+readies are low in every cycle in which ``i_rst_n`` is low as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outputs
+     - value
+   * - every AXI ready and valid, ``o_apb_pready``, ``o_apb_pslverr``,
+       ``o_apb_prdata``
+     - 0
+   * - ``o_clkgen_req``, ``o_clkgen_point``, ``o_phy_init_start``,
+       ``o_phy_freq``, ``o_phy_train_req``, ``o_phy_train_step``
+     - 0
+   * - ``o_phyupd_ack``, ``o_ctrlupd_req``, ``o_phymstr_ack``
+     - 0
+   * - ``o_dram_reset_n``
+     - 0, so the DRAM is held in reset
+   * - ``o_dfi_cmd``
+     - ``CMD_NOP`` with every field 0, in every phase
+   * - ``o_dfi_wrdata_en``
+     - 0
+   * - ``o_dfi_wrdata``, ``o_dfi_wrdata_mask``
+     - not reset, and not defined while ``o_dfi_wrdata_en`` is 0
+   * - ``o_irq``
+     - 0
+
+``o_dram_reset_n`` and the request outputs stay at these values after the
+reset until power-up and the boot handshake drive them. Because the reset
+drops every request at once, a reset can end a clock-generator, PHY,
+training or window handshake before its acknowledge. The clock generator and
+the PHY must then finish or abandon that handshake and drop their
+acknowledge. The boot handshake that follows takes an ``i_clkgen_ack`` that
+is still high as the answer to its own request and then waits for it to
+fall. Reset the PHY with the controller if it cannot abandon a handshake.
+
+A request at a port while ``i_rst_n`` is low is not accepted, because every
+ready is low. A master that keeps its valid high through the reset has its
+transfer accepted in the first cycle after it, as above.
+
+A reset of the reference domain alone leaves traffic, the ports and the
+registers running. The controller counts reference time from its own clock
+(REF_FALLBACK) while the reference is invalid, raises the reference-fault
+interrupt and resynchronizes when the reference counter restarts. The jump
+of the counter is never counted as elapsed time. Across the fault the counted
+time is never behind real time by more than one tick, and runs ahead by at
+most two ticks plus the rounding of REF_FALLBACK, so refresh is never owed
+unseen. Nothing at the ports marks the first cycle after a reference reset.
+
+A reset of the controller domain alone restarts the controller's side of
+the reference crossing. It follows the reference again three cycles after
+the reset, without a fault, when the reference runs. If the reference is still invalid 16 fallback ticks
+after the controller reset, for example because its own reset is held, the
+reference fault is raised.
 
 AXI behaviour
 -------------
@@ -296,8 +466,15 @@ bytes sit on their usual byte lanes.
 
 A read of both 32-byte halves of a 64-byte block reads the whole block once.
 A FIXED read reads its 16-byte row once and returns it on every beat. A
-port holds up to 32 read bursts and 32 write bursts outstanding, and keeps
-AR or AW ready low while it has 32 of that direction.
+WRAP burst with an unaligned address is served as if its address were
+aligned to its size. A port holds up to 32 read bursts and 16 write bursts
+outstanding, and keeps AR ready low while it has 32 reads, or AW ready low
+while it has 16 writes, that have not had their last R beat or their B.
+
+WREADY stays low until the AW of the burst has been accepted, so W beats
+are never taken ahead of their address. The port counts the beats of a
+write by its AWLEN and does not look at WLAST, which the master must still
+set on the last beat.
 
 Responses
 ~~~~~~~~~
@@ -308,11 +485,11 @@ Responses
    * - request
      - response
      - DRAM access
-   * - address range of the burst reaches the programmed capacity or beyond
+   * - start address at or above the programmed capacity
      - DECERR on every R beat, or one DECERR B
      - none
-   * - WRAP burst with a length other than 2, 4, 8 or 16, reserved burst
-       type, or INCR burst crossing a 4 KB boundary
+   * - size above 16 bytes, WRAP burst with a length other than 2, 4, 8 or
+       16, reserved burst type, or INCR burst crossing a 4 KB boundary
      - SLVERR on every R beat, or one SLVERR B
      - none
    * - a request whose address handshake comes after a fatal error
@@ -323,10 +500,12 @@ Responses
      - yes
 
 A read always returns exactly ``len + 1`` R beats, and a write one B after
-its last W beat has been accepted. The address range of a burst is the span
-of bytes that its beats address (for a WRAP burst, its whole wrap window). A
-burst that meets both an SLVERR and a DECERR condition gets SLVERR. The data
-of an error beat is not defined.
+its last W beat has been accepted. Because the capacity is a multiple of
+4 KB, a burst that starts below it and gets no SLVERR ends below it too. A
+burst that meets both a DECERR and an SLVERR condition gets DECERR, unless a
+fatal error has been detected (see Fatal errors). The data of an error beat
+is not defined. A write refused with DECERR or SLVERR still has all its W
+beats taken.
 
 The capacity is ``2 ** (5 + 6 + 3 + row bits + rank bits + channel bits)``
 bytes, where the row bits are 15, 16 or 17 for the 4, 8 and 16 Gb densities
@@ -372,6 +551,13 @@ address is as follows.
    * - a write with only some strobes set
      - bytes with their strobes clear keep the value of the newest older
        write in queue order
+   * - narrow or partly strobed writes to different bytes of one 16-byte
+       row or 32-byte piece (any ports)
+     - each byte takes the newest write to it in queue order, and no write
+       changes the bytes of the other
+   * - AR or AW handshakes on several ports in the same cycle
+     - as for requests from different ports outstanding at once. The
+       real-time port is admitted first
 
 The real-time port (port 0) has strict priority. Once one of its requests
 has been accepted, no best-effort request on the same channel passes it, and
@@ -444,6 +630,12 @@ the table:
   been written to the DRAM in whole, in part or not at all. A channel that
   still runs, as after a PHY error outside initialization, can perform the
   pieces already in its queue, and a port hands it no further piece.
+
+Fatal errors that are detected in the same cycle each set their bit, and
+the failed state starts from that cycle. A fatal error that is detected later
+changes nothing at the ports. When several ports raise DECERR or SLVERR in
+the same cycle, each of these bits is set once and the error capture holds
+the lowest-numbered port (see the register reference).
 
 A burst accepted before ``t + 1`` raises only the error event of its own
 address checks, if any. The registers keep working in the failed state, so
