@@ -20,13 +20,65 @@ set in these cases:
 * a write to INIT_CTRL with START set after initialization was started once
   since the controller reset.
 
-A refused write changes nothing and starts nothing, and a refused read
-returns 0. Bits that no field uses read 0 and ignore writes. Registers that
+A read returns the register as it stood in the cycle of the setup phase, and
+a write takes effect at the end of the access phase, so a read that follows
+a write sees it. A refused write changes nothing and starts nothing, and a
+refused read returns 0. Bits that no field uses read 0 and ignore writes. Registers that
 belong to a channel, rank or port that the build lacks are still mapped, and
 they read 0.
 
 Access types in the tables: RO is read-only, RW is read-write, W1C is
 cleared by writing 1, and WO is write-only and reads 0.
+
+Writes while the controller runs
+--------------------------------
+
+Apart from the start bits, no write is refused because a unit is busy. Every
+setting except the timing sets, POINT_CFG and CNT_CTRL is used by its unit
+as it stands in each cycle, from the cycle after the write. A new value
+therefore applies to the decisions that follow the write and never undoes a
+command already decided. The settings that behave otherwise are listed here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - effect of a write while the unit works
+   * - AMAP0, AMAP1
+     - The ports and the queues decode addresses with the new map at once,
+       so pieces already accepted can be placed with one map and checked
+       with the other. The outcome is not defined while any traffic is in
+       flight.
+   * - timing sets
+     - The write goes to the shadow set and has no effect until a commit
+       and the next switch into the point (see Timing sets).
+   * - QOS weights
+     - The port whose turn it is keeps the grants left from its old weight,
+       and the new weight applies from each port's next turn.
+   * - REF_CTRL.ENABLE cleared
+     - The debt of every rank, and the time counted towards its next unit, are cleared in the next
+       cycle, and a refresh that is waiting to be decided is withdrawn.
+   * - REF_CTRL.TEMP_ENABLE cleared
+     - A poll that is waiting is withdrawn, and the readout of an MRR
+       already decided is ignored.
+   * - REF_CTRL.ZQ_ENABLE cleared
+     - A calibration that is waiting is withdrawn, and one whose ZQSTART has
+       been decided gets no ZQLATCH. The interval starts from 0 when you set
+       the bit again.
+   * - POWER_CTRL enables cleared
+     - No rank enters the state from then on. A rank that is already in
+       power-down or self-refresh stays there until work wakes it.
+   * - POINT_CFG
+     - Taken when a switch starts, so a write during a switch applies to the
+       next switch into the point.
+   * - MRW_ENTRY of the target point, INIT_MRW_ENTRY
+     - Each entry is read when it is played, so a write during a switch or
+       an initialization changes the entries not yet played. Write the tables
+       before you start.
+   * - TEMP_ENTRY
+     - Used at the next readout.
+   * - CNT_CTRL
+     - Acts at the end of its access phase (see Per-port counters).
 
 Register space
 --------------
@@ -343,7 +395,8 @@ Interrupt enable (IRQ_ENABLE)
 
 The interrupt output is high while any bit is set in both IRQ_STATUS
 and IRQ_ENABLE. It is a level, so it stays high until you clear the status
-bit or the enable.
+bit or the enable. ``o_irq`` changes in the cycle after the event, or after
+the access phase of the write that clears a bit or changes an enable.
 
 .. list-table::
    :header-rows: 1
@@ -1086,7 +1139,8 @@ The refresh mode, the periodic commands and the debt rate.
      - 31:16
      - RW
      - 0xbf
-     - tREFI / 8 in sixteenths of a reference tick
+     - tREFI / 8 in sixteenths of a reference tick. It must be at least 64
+       while ENABLE is set
 
 Refresh limits (REF_LIMITS)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1442,7 +1496,7 @@ error. The reset value is about 42 us.
      - 15:0
      - RW
      - 0x400
-     - Reference ticks a switch handshake may take
+     - Reference ticks a switch handshake may take, 0 for no limit
 
 Point settings (POINT_CFG)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1469,7 +1523,8 @@ How a switch into point ``p`` runs, at ``0x390 + 0x4 * p``.
      - 11:8
      - RW
      - 0x0
-     - MRW table entries played after a switch into this point, 0 to 8
+     - MRW table entries played after a switch into this point, 0 to 8.
+       A larger value plays 8
 
 Initialization and PHY windows
 ------------------------------
@@ -1603,7 +1658,9 @@ INIT_TIMEOUT error and stops initialization. The reset value is 1 ms.
      - 31:16
      - RW
      - 0x6000
-     - Reference ticks an initialization handshake may take
+     - Reference ticks an initialization handshake may take, 0 for no
+       limit. Also the limit for the PHY to drop ``i_ctrlupd_ack`` after a
+       controller update
 
 Initialization steps (INIT_STEPS)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1624,7 +1681,8 @@ The MRW entries and training steps that initialization runs.
      - 4:0
      - RW
      - 0x0
-     - Initialization MRW table entries played, 0 to 16
+     - Initialization MRW table entries played, 0 to 16. A larger value
+       plays 16
    * -
      - TRAIN_ENABLE
      - 15:8
@@ -1714,7 +1772,9 @@ Error capture
 
 The first event of each error source is captured with its details, which
 hold until you clear the source's bit in IRQ_STATUS. An event of the same
-source in the cycle of the clear is captured. The capture of source ``e``
+source in the cycle of the clear is captured. When several ports or
+channels raise the same source in one cycle, the lowest-numbered port or
+channel is captured. The capture of source ``e``
 is a block of two words at ``0x500 + 0x8 * e``, with the offsets below given
 from the start of the block. The sources and what they capture are listed
 here, and a field that a source does not use reads 0.
