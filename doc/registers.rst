@@ -754,8 +754,11 @@ Timing commit (TIMING_COMMIT)
 Writing 1 to bit ``p`` copies shadow set ``p`` into live set ``p`` at the end of
 the write. A committed set takes effect at the next switch into its point,
 so a new set for the point in force needs a switch away and back. The timing
-unit takes the live set in the cycle in which the switch loads it, so do not
-commit the target set while that switch runs. You can commit several sets
+unit takes the live set in the cycle in which the switch loads it, after the
+drain and before the clock step. A commit of the target set during a switch
+is therefore used by that switch if it comes before the load and by the next
+switch into the point otherwise. Commit before you start the switch to
+avoid the race. You can commit several sets
 with one write. Point 0 is loaded by the handshake that follows a controller
 reset, before you can write anything, so it runs with the reset values until
 the first switch into it.
