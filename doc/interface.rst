@@ -223,7 +223,11 @@ controller reset drops every request at once (see Resets).
    * - training
      - ``o_phy_train_req`` rises with ``o_phy_train_step``. The PHY raises
        ``i_phy_train_done``, with ``i_phy_train_fail`` if the step failed.
-       The controller drops the request and the PHY drops both.
+       The controller drops the request and the PHY drops both. The steps
+       whose INIT_STEPS.TRAIN_ENABLE bit is set run in ascending order, on
+       every channel at once, with ``o_phy_train_step`` giving the step
+       number. The next step starts only when every channel has dropped
+       ``i_phy_train_done``.
    * - PHY update and PHY master
      - The PHY raises ``i_phyupd_req`` or ``i_phymstr_req`` and holds it for
        the whole window. The controller acknowledges once no data is in
@@ -600,7 +604,8 @@ temperature readout outside the table, a reference fault) are not fatal.
    * - PHY error, during or after initialization
      - PHY
      - the first cycle in which ``i_phy_error`` is sampled high after being
-       low
+       low, or the first cycle after a controller reset if it is high then.
+       Every later rise sets the bit again
    * - switch handshake timeout, in a switch or in the boot sequence after
        a reset
      - HANDSHAKE
