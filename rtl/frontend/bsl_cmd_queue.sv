@@ -90,6 +90,7 @@ module bsl_cmd_queue
   bsl_queue_decode #(
       .NUM_RANKS(NUM_RANKS)
   ) u_decode (
+      .i_clk (i_clk),
       .i_amap(i_amap),
       .i_addr(piece.addr),
       .o_rank(new_rank),

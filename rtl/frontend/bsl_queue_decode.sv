@@ -5,6 +5,7 @@ module bsl_queue_decode
 #(
     parameter int NUM_RANKS = 1
 ) (
+    input  logic                         i_clk,
     input  addr_map_t                    i_amap,
     input  logic      [PIECE_ADDR_W-1:0] i_addr,
     output logic      [      RANK_W-1:0] o_rank,
@@ -13,59 +14,81 @@ module bsl_queue_decode
     output logic      [       COL_W-1:0] o_col
 );
 
-  localparam int SHIFT_W = 64;
   localparam int PIECE_COL_W = COL_W - 4;
-  localparam int LOW_ROW_BITS = 15;
+  localparam int OFFSET_BITS = 5;
+  localparam int POS_W = AMAP_POS_W + 1;
 
-  logic [SHIFT_W-1:0] byte_addr;
-  logic [PIECE_COL_W-1:0] col_high_field;
-  logic [BANK_W-1:0] bank_field;
-  logic [ROW_W-1:0] row_field;
-  logic [PIECE_COL_W-1:0] col_low_mask;
-  logic [PIECE_COL_W-1:0] col_piece;
-  logic [ROW_W-1:0] row_mask;
-  logic [ROW_W-1:0] row;
-  logic unused_channel;
+  typedef logic [PIECE_ADDR_W-1:0] select_t;
+
+  select_t [PIECE_COL_W-1:0] col_select_nxt;
+  select_t [PIECE_COL_W-1:0] col_select_r;
+  select_t [     BANK_W-1:0] bank_select_nxt;
+  select_t [     BANK_W-1:0] bank_select_r;
+  select_t [     BANK_W-1:0] hash_select_nxt;
+  select_t [     BANK_W-1:0] hash_select_r;
+  select_t [      ROW_W-1:0] row_select_nxt;
+  select_t [      ROW_W-1:0] row_select_r;
+  select_t                   rank_select_nxt;
+  select_t                   rank_select_r;
+  logic                      unused_channel;
 
   // The port has already picked the channel
   assign unused_channel = ^{i_amap.two_channels, i_amap.chan_pos};
 
-  assign byte_addr = SHIFT_W'({i_addr, 5'b0});
+  // Piece address bits that land at byte address bit pos
+  function automatic select_t select_at(logic [POS_W-1:0] pos, logic enable);
+    select_t select;
+    for (int j = 0; j < PIECE_ADDR_W; j++) begin
+      select[j] = enable && (pos == POS_W'(j + OFFSET_BITS));
+    end
+    return select;
+  endfunction
 
-  // Extract each field from its programmed position
-  assign col_high_field = PIECE_COL_W'(byte_addr >> i_amap.col_high_pos);
-  assign bank_field = BANK_W'(byte_addr >> i_amap.bank_pos);
-  assign row_field = ROW_W'(byte_addr >> i_amap.row_pos);
-
-  // Join the two column groups
-  assign col_low_mask = ~(PIECE_COL_W'({PIECE_COL_W{1'b1}}) << i_amap.col_low_bits);
-  assign col_piece = (byte_addr[5+:PIECE_COL_W] & col_low_mask)
-      | PIECE_COL_W'(col_high_field << i_amap.col_low_bits);
-  assign o_col = {col_piece, 4'b0};
-
-  // Cut the row to the density
+  // Turn the map into one bit select per field bit
   always_comb begin
-    case (i_amap.density)
-      DENSITY_4GB: row_mask = ROW_W'({LOW_ROW_BITS{1'b1}});
-      DENSITY_8GB: row_mask = ROW_W'({(LOW_ROW_BITS + 1) {1'b1}});
-      default: row_mask = {ROW_W{1'b1}};
-    endcase
+    for (int i = 0; i < PIECE_COL_W; i++) begin
+      if (i < int'(i_amap.col_low_bits)) begin
+        col_select_nxt[i] = select_at(POS_W'(i + OFFSET_BITS), 1'b1);
+      end else begin
+        col_select_nxt[i] = select_at(POS_W'(i_amap.col_high_pos) + POS_W'(i)
+                                      - POS_W'(i_amap.col_low_bits), 1'b1);
+      end
+    end
+    for (int i = 0; i < ROW_W; i++) begin
+      row_select_nxt[i] = select_at(POS_W'(i_amap.row_pos) + POS_W'(i),
+                                    i < int'(row_bits(i_amap.density)));
+    end
+    for (int i = 0; i < BANK_W; i++) begin
+      bank_select_nxt[i] = select_at(POS_W'(i_amap.bank_pos) + POS_W'(i), 1'b1);
+      hash_select_nxt[i] = i_amap.bank_hash ? row_select_nxt[i] : '0;
+    end
+    rank_select_nxt = select_at(POS_W'(i_amap.rank_pos), i_amap.two_ranks && (NUM_RANKS > 1));
   end
-  assign row = row_field & row_mask;
-  assign o_row = row;
 
-  // Hash the bank with the low row bits
-  assign o_bank = bank_field ^ (i_amap.bank_hash ? row[BANK_W-1:0] : '0);
+  // Register the selects so that no shifter sits in the admission path.
+  // They load in every cycle, reset included, so they follow a changed map
+  // one cycle later and need no reset value of their own.
+  always_ff @(posedge i_clk) begin
+    col_select_r <= col_select_nxt;
+    bank_select_r <= bank_select_nxt;
+    hash_select_r <= hash_select_nxt;
+    row_select_r <= row_select_nxt;
+    rank_select_r <= rank_select_nxt;
+  end
 
-  // Rank bit only on a two-rank build with both ranks enabled
-  if (NUM_RANKS > 1) begin : g_rank
-    logic rank_bit;
-    assign rank_bit = byte_addr[i_amap.rank_pos];
-    assign o_rank   = i_amap.two_ranks ? RANK_W'(rank_bit) : '0;
-  end else begin : g_one_rank
-    logic unused_rank;
-    assign unused_rank = ^{i_amap.two_ranks, i_amap.rank_pos};
-    assign o_rank = '0;
+  // Gather each field bit from the piece address
+  always_comb begin
+    for (int i = 0; i < PIECE_COL_W; i++) begin
+      o_col[i+4] = |(i_addr & col_select_r[i]);
+    end
+    o_col[3:0] = '0;
+    for (int i = 0; i < ROW_W; i++) begin
+      o_row[i] = |(i_addr & row_select_r[i]);
+    end
+    for (int i = 0; i < BANK_W; i++) begin
+      o_bank[i] = (|(i_addr & bank_select_r[i])) ^ (|(i_addr & hash_select_r[i]));
+    end
+    o_rank = RANK_W'(|(i_addr & rank_select_r));
   end
 
 endmodule

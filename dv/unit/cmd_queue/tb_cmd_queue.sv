@@ -376,6 +376,14 @@ module tb_cmd_queue;
     return ready[$urandom_range(ready.size()-1)];
   endfunction
 
+  // Change the address map the way firmware must: with the queue empty, and
+  // one idle cycle before the next admission
+  task automatic change_map(addr_map_t new_map);
+    while (ref_count() > 0) step(1'b0, '0, '0, 1'b1, pick_ready());
+    amap = new_map;
+    step(1'b0, '0, '0, 1'b0, 0);
+  endtask
+
   // Random admissions and retires
   task automatic run_random(int n, int reset_at);
     piece_t p;
@@ -384,7 +392,7 @@ module tb_cmd_queue;
     int ret;
     for (int c = 0; c < n; c++) begin
       if (c % 2000 == 0) begin
-        amap = random_map();
+        change_map(random_map());
         $display("%s: cycle %0d, %0d admissions, %0d forwarded, %0d dependencies", test_name, c,
                  admits, fwds, deps);
       end
@@ -595,10 +603,12 @@ module tb_cmd_queue;
     for (int density = 0; density < 3; density++) begin
       for (int hash = 0; hash < 2; hash++) begin
         for (int map = 0; map < 12; map++) begin
-          if (map < 4) amap = default_addr_map(1 + map % 2, 1 + map / 2);
-          else amap = random_map();
-          amap.density   = density_e'(density);
-          amap.bank_hash = 1'(hash);
+          addr_map_t new_map;
+          if (map < 4) new_map = default_addr_map(1 + map % 2, 1 + map / 2);
+          else new_map = random_map();
+          new_map.density   = density_e'(density);
+          new_map.bank_hash = 1'(hash);
+          change_map(new_map);
           for (int n = 0; n < 40; n++) begin
             p = make_piece(1'($urandom), 1'($urandom), PIECE_ADDR_W'({$urandom, $urandom}), 2'b11,
                            1'b0);
