@@ -61,6 +61,10 @@ Ports
    * - ``o_issue``
      - out
      - up to two DRAM commands decided in this cycle, with their phases
+   * - ``o_issue_decode``
+     - out
+     - the same two commands decoded for the timing unit, chip selects clear
+       in an empty slot
    * - ``i_wslot_ready``, ``i_inflight_full``, ``i_fwd_ready``
      - in
      - datapath readiness for WR and MWR, RD and MRR, and FWD
@@ -299,6 +303,15 @@ takes what is left of it. Ten records are enough because two write column
 commands are at least 8 tCK apart. A read held here counts as unable to
 issue for grouping, as a read with a dependency does.
 
+Only a one-bit mark per read follows the decision. In the retire cycle each
+read that waits for the write is marked, and the count and the record are
+written in the next cycle from the registered count, one less than above.
+The mark holds the read in that cycle, and every count is at least one
+cycle, so the reads are held in exactly the same cycles as if the count had
+been written at once. A read admitted in the cycle after the retire
+compares its address with the registered write as well as with the
+records.
+
 Page policy
 -----------
 
@@ -350,9 +363,15 @@ The decision loop closes in one cycle. Its path is:
    (``QUEUE_DEPTH + NUM_MAINT + MAX_RANKS``).
 4. The second pick for each possible first runs in parallel with the first
    pick, and the first pick only selects among them.
-5. The winners' fields go to ``o_issue``, ``o_dp_cmd``, ``o_retire_*`` and
-   ``o_maint_ack``, and the state updates select among values prepared before
-   the pick. No comparator or adder follows the pick.
+5. The winners' fields go to ``o_issue``, ``o_issue_decode``, ``o_dp_cmd``,
+   ``o_retire_*`` and ``o_maint_ack``, and the state updates select among
+   values prepared before the pick. No comparator or adder follows the pick.
+
+Every candidate's command is decoded for the timing unit (``issue_decode_t``:
+chip selects, one-hot bank and one bit per command) before the pick, and the
+second slot's command, phase and decode are gathered for every possible
+first command. After the pick, both slots are a select by the first pick
+alone, and the timing unit starts from decoded loads.
 
 Synthesis of the scheduler alone, two-rank build, at the ASAP7 slow corner,
 gives about 24,700 cells (1,063 registers) and meets the 3,125 ps clock by

@@ -48,6 +48,10 @@ Ports
    * - ``i_issue[1:0]``
      - in
      - commands decided in this cycle, each with its phase, in either slot
+   * - ``i_issue_decode[1:0]``
+     - in
+     - the same slots decoded by ``decode_issue`` (chip selects clear in an
+       empty slot, one-hot bank, one bit per command)
    * - ``o_legal[r]``
      - out
      - registered phase masks for the coming cycle, per rank, bank and
@@ -269,8 +273,10 @@ work is arranged to leave only selects and ANDs after ``i_issue`` arrives:
    and its legality bits for every variant of its field. The rescaled value
    and its legality are formed in the same way.
 2. When ``i_issue`` arrives, its phase and burst length select one variant
-   per slot in each field and each counter, and its command, chip select
-   and bank decode the loads.
+   per slot in each field and each counter. The loads of each counter are
+   ANDs of the decoded chip select, bank and command bits of
+   ``i_issue_decode``, which the scheduler decodes for every candidate
+   before its pick.
 3. Each counter selects its next value and legality bits (hold, count down,
    load from slot 0 or 1, or rescale). The legality of a loaded counter is
    the AND of the counted-down legality and the load's legality, since
@@ -348,6 +354,10 @@ Every assertion is disabled during reset.
    * - ``bsl_timing``
      - ``a_freeze_idle``
      - no command is issued while ``i_freeze`` is set
+   * - ``bsl_timing``
+     - ``a_decode_matches``
+     - each slot of ``i_issue_decode`` is ``decode_issue`` of its slot of
+       ``i_issue``, or has no chip select when the slot is empty
    * - ``bsl_timing``
      - ``a_swap_quiet``
      - a swap comes only while frozen or with no command

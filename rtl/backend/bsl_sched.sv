@@ -25,6 +25,7 @@ module bsl_sched
   // Timing
   input  rank_legal_t [MAX_RANKS-1:0]                  i_legal,
   output issue_t      [1:0]                            o_issue,
+  output issue_decode_t [1:0]                          o_issue_decode,
 
   // Datapath
   input  logic        [WDB_SLOTS-1:0]                  i_wslot_ready,
@@ -80,10 +81,16 @@ module bsl_sched
   logic        [NUM_CAND-1:0]                            first;
   logic        [NUM_CAND-1:0]                            second;
   logic        [NUM_CAND-1:0]                            decided;
+  logic        [QUEUE_DEPTH-1:0]                         retire;
   logic        [PHASE_W-1:0]                             first_phase;
   logic        [PHASE_W-1:0]                             second_phase;
   cand_t                                                 first_cand;
   cand_t                                                 second_cand;
+  logic        [NUM_CAND-1:0][NUM_CAND-1:0]              second_for;
+  logic        [NUM_CAND-1:0][NUM_CAND-1:0][PHASE_W-1:0] second_phase_for;
+  issue_decode_t [NUM_CAND-1:0]                          cand_decode;
+  issue_decode_t [NUM_CAND-1:0]                          second_decode_for;
+  issue_t      [NUM_CAND-1:0]                            second_issue_for;
 
   // Registers
   logic                                                  write_group_r;
@@ -152,6 +159,8 @@ module bsl_sched
     .o_first_phase (first_phase),
     .o_second      (second),
     .o_second_phase(second_phase),
+    .o_second_for  (second_for),
+    .o_second_phase_for(second_phase_for),
     .o_spill       (spill_nxt)
   );
 
@@ -191,8 +200,7 @@ module bsl_sched
     .i_new_valid   (i_new_valid),
     .i_new_idx     (i_new_idx),
     .i_new_entry   (i_new_entry),
-    .i_retire_valid(o_retire_valid),
-    .i_retire_idx  (o_retire_idx),
+    .i_retire      (retire),
     .i_dp_cmd      (o_dp_cmd),
     .o_hold        (land_hold)
   );
@@ -229,15 +237,51 @@ module bsl_sched
     end
   end
 
+  // Decode every candidate for the timing unit, and prepare the second
+  // command for every possible first, so that only selects follow the pick
+  always_comb begin
+    for (int k = 0; k < NUM_CAND; k++) begin
+      issue_t one;
+      one.valid = !cand[k].no_ca;
+      one.phase = '0;
+      one.cmd = cand[k].cmd;
+      cand_decode[k] = decode_issue(one);
+    end
+    for (int f = 0; f < NUM_CAND; f++) begin
+      second_decode_for[f] = '0;
+      second_issue_for[f] = '0;
+      for (int k = 0; k < NUM_CAND; k++) begin
+        if (second_for[f][k]) begin
+          second_decode_for[f] = second_decode_for[f] | cand_decode[k];
+          second_issue_for[f].valid = second_issue_for[f].valid | !cand[k].no_ca;
+          second_issue_for[f].phase = second_issue_for[f].phase | second_phase_for[f][k];
+          second_issue_for[f].cmd = second_issue_for[f].cmd | cand[k].cmd;
+        end
+      end
+    end
+  end
+
   // Hand commands to the timing unit
   always_comb begin
     o_issue = '0;
+    o_issue_decode = '0;
     o_issue[0].valid = (|first) && !first_cand.no_ca;
     o_issue[0].phase = first_phase;
     o_issue[0].cmd = first_cand.cmd;
-    o_issue[1].valid = (|second) && !second_cand.no_ca;
-    o_issue[1].phase = second_phase;
-    o_issue[1].cmd = second_cand.cmd;
+    for (int f = 0; f < NUM_CAND; f++) begin
+      if (first[f]) begin
+        o_issue[1] = o_issue[1] | second_issue_for[f];
+        o_issue_decode[0] = o_issue_decode[0] | cand_decode[f];
+        o_issue_decode[1] = o_issue_decode[1] | second_decode_for[f];
+      end
+    end
+  end
+
+  // Mark the entry whose last column operation is decided
+  always_comb begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      retire[e] = decided[e] && (cand[e].kind == KIND_COL) && cand[e].last;
+    end
   end
 
   // Hand the column operation to the datapath

@@ -10,6 +10,7 @@ module bsl_timing
 
   // Commands issued this cycle
   input  issue_t      [1:0]             i_issue,
+  input  issue_decode_t [1:0]           i_issue_decode,
 
   // Legality for the coming cycle, registered
   output rank_legal_t [MAX_RANKS-1:0]   o_legal,
@@ -55,6 +56,7 @@ module bsl_timing
       .i_rst_n    (i_rst_n),
       .i_timing   (force_r),
       .i_issue    (i_issue),
+      .i_issue_decode(i_issue_decode),
       .i_freeze   (i_freeze),
       .i_swap     (i_swap),
       .i_shift    (i_shift),
@@ -70,6 +72,7 @@ module bsl_timing
     .i_rst_n          (i_rst_n),
     .i_timing         (force_r),
     .i_issue          (i_issue),
+    .i_issue_decode   (i_issue_decode),
     .i_freeze         (i_freeze),
     .i_swap           (i_swap),
     .i_shift          (i_shift),
@@ -133,6 +136,14 @@ module bsl_timing
   a_freeze_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_freeze |-> !issue_any)
   else $error("command issued while the timing counters are frozen");
+
+  for (genvar s = 0; s < 2; s++) begin : g_decode_check
+    a_decode_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_issue[s].valid ? (i_issue_decode[s] == decode_issue(i_issue[s]))
+        : (i_issue_decode[s].cs == '0))
+    else $error("issue slot %0d decoded apart from its command", s);
+  end
 
   a_swap_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap |-> (i_freeze || !issue_any))

@@ -11,6 +11,7 @@ module bsl_timing_bank
   input  timing_t                             i_timing,
   // Row, column and mode-register fields do not affect timing.
   input  issue_t      [1:0]                   i_issue,
+  input  issue_decode_t [1:0]                 i_issue_decode,
   input  logic                                i_freeze,
   input  logic                                i_swap,
   input  logic signed [2:0]                   i_shift,
@@ -24,7 +25,6 @@ module bsl_timing_bank
 );
 
   logic [1:0]                slot_on_rank;
-  cmd_e [1:0]                slot_cmd;
   logic [1:0][NUM_BANKS-1:0] slot_bank;
   logic [1:0][PHASE_W-1:0]   slot_phase;
   logic [1:0]                slot_bl32;
@@ -57,20 +57,16 @@ module bsl_timing_bank
 
   // Decode the issue slots for this rank
   for (genvar s = 0; s < 2; s++) begin : g_slot
-    assign slot_on_rank[s] = i_issue[s].valid && i_issue[s].cmd.cs[RANK];
-    assign slot_cmd[s] = i_issue[s].cmd.cmd;
+    assign slot_on_rank[s] = i_issue_decode[s].cs[RANK];
     assign slot_phase[s] = i_issue[s].phase;
     assign slot_bl32[s] = i_issue[s].cmd.bl32;
+    assign slot_bank[s] = i_issue_decode[s].bank;
 
-    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_hit
-      assign slot_bank[s][b] = (i_issue[s].cmd.bank == BANK_W'(b));
-    end
-
-    assign act_load[s] = slot_on_rank[s] && (slot_cmd[s] == CMD_ACT);
-    assign pre_load[s] = slot_on_rank[s] && (slot_cmd[s] == CMD_PRE);
-    assign refpb_load[s] = slot_on_rank[s] && (slot_cmd[s] == CMD_REFPB);
-    assign rd_load[s] = slot_on_rank[s] && (slot_cmd[s] == CMD_RD);
-    assign wr_load[s] = slot_on_rank[s] && (slot_cmd[s] == CMD_WR || slot_cmd[s] == CMD_MWR);
+    assign act_load[s] = slot_on_rank[s] && i_issue_decode[s].act;
+    assign pre_load[s] = slot_on_rank[s] && i_issue_decode[s].pre;
+    assign refpb_load[s] = slot_on_rank[s] && i_issue_decode[s].refpb;
+    assign rd_load[s] = slot_on_rank[s] && i_issue_decode[s].rd;
+    assign wr_load[s] = slot_on_rank[s] && i_issue_decode[s].wr;
     assign activate_load[s] = act_load[s] || refpb_load[s];
   end
 

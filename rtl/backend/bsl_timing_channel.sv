@@ -11,6 +11,7 @@ module bsl_timing_channel
   input  timing_t                       i_timing,
   // Bank, row, column and mode-register fields do not affect these counters.
   input  issue_t      [1:0]             i_issue,
+  input  issue_decode_t [1:0]           i_issue_decode,
   input  logic                          i_freeze,
   input  logic                          i_swap,
   input  logic signed [2:0]             i_shift,
@@ -52,16 +53,14 @@ module bsl_timing_channel
 
   // Decode column commands, a MRR counting as BL16
   for (genvar s = 0; s < 2; s++) begin : g_slot
-    assign slot_read[s] = i_issue[s].valid &&
-        (i_issue[s].cmd.cmd == CMD_RD || i_issue[s].cmd.cmd == CMD_MRR);
-    assign slot_write[s] = i_issue[s].valid &&
-        (i_issue[s].cmd.cmd == CMD_WR || i_issue[s].cmd.cmd == CMD_MWR);
+    assign slot_read[s] = i_issue_decode[s].rd || i_issue_decode[s].mrr;
+    assign slot_write[s] = i_issue_decode[s].wr;
     assign slot_phase[s] = i_issue[s].phase;
-    assign slot_bl32[s] = i_issue[s].cmd.bl32 && (i_issue[s].cmd.cmd != CMD_MRR);
+    assign slot_bl32[s] = i_issue[s].cmd.bl32 && !i_issue_decode[s].mrr;
 
     for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
-      assign read_here[r][s] = slot_read[s] && i_issue[s].cmd.cs[r];
-      assign write_here[r][s] = slot_write[s] && i_issue[s].cmd.cs[r];
+      assign read_here[r][s] = slot_read[s] && i_issue_decode[s].cs[r];
+      assign write_here[r][s] = slot_write[s] && i_issue_decode[s].cs[r];
     end
   end
 

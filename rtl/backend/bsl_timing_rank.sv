@@ -11,6 +11,7 @@ module bsl_timing_rank
   input  timing_t                       i_timing,
   // Row, column and mode-register fields do not affect timing.
   input  issue_t      [1:0]             i_issue,
+  input  issue_decode_t [1:0]           i_issue_decode,
   input  logic                          i_freeze,
   input  logic                          i_swap,
   input  logic signed [2:0]             i_shift,
@@ -20,7 +21,6 @@ module bsl_timing_rank
 );
 
   logic [1:0]              slot_on_rank;
-  cmd_e [1:0]              slot_cmd;
   logic [1:0][PHASE_W-1:0] slot_phase;
   logic [1:0]              slot_bl32;
 
@@ -101,24 +101,23 @@ module bsl_timing_rank
 
   // Decode the issue slots for this rank
   for (genvar s = 0; s < 2; s++) begin : g_slot
-    assign slot_on_rank[s] = i_issue[s].valid && i_issue[s].cmd.cs[RANK];
-    assign slot_cmd[s] = i_issue[s].cmd.cmd;
+    assign slot_on_rank[s] = i_issue_decode[s].cs[RANK];
     assign slot_phase[s] = i_issue[s].phase;
     assign slot_bl32[s] = i_issue[s].cmd.bl32;
 
-    assign act_load[s] = slot_on_rank[s] && (slot_cmd[s] == CMD_ACT);
-    assign pre_load[s] = slot_on_rank[s] && (slot_cmd[s] == CMD_PRE);
-    assign prea_load[s] = slot_on_rank[s] && (slot_cmd[s] == CMD_PREA);
-    assign refpb_load[s] = slot_on_rank[s] && (slot_cmd[s] == CMD_REFPB);
-    assign refab_load[s] = slot_on_rank[s] && (slot_cmd[s] == CMD_REFAB);
-    assign pde_load[s] = slot_on_rank[s] && (slot_cmd[s] == CMD_PDE);
-    assign pdx_load[s] = slot_on_rank[s] && (slot_cmd[s] == CMD_PDX);
-    assign sre_load[s] = slot_on_rank[s] && (slot_cmd[s] == CMD_SRE);
-    assign srx_load[s] = slot_on_rank[s] && (slot_cmd[s] == CMD_SRX);
-    assign mrw_load[s] = slot_on_rank[s] && (slot_cmd[s] == CMD_MRW);
-    assign mrr_load[s] = slot_on_rank[s] && (slot_cmd[s] == CMD_MRR);
-    assign zqstart_load[s] = slot_on_rank[s] && (slot_cmd[s] == CMD_ZQSTART);
-    assign zqlatch_load[s] = slot_on_rank[s] && (slot_cmd[s] == CMD_ZQLATCH);
+    assign act_load[s] = slot_on_rank[s] && i_issue_decode[s].act;
+    assign pre_load[s] = slot_on_rank[s] && i_issue_decode[s].pre;
+    assign prea_load[s] = slot_on_rank[s] && i_issue_decode[s].prea;
+    assign refpb_load[s] = slot_on_rank[s] && i_issue_decode[s].refpb;
+    assign refab_load[s] = slot_on_rank[s] && i_issue_decode[s].refab;
+    assign pde_load[s] = slot_on_rank[s] && i_issue_decode[s].pde;
+    assign pdx_load[s] = slot_on_rank[s] && i_issue_decode[s].pdx;
+    assign sre_load[s] = slot_on_rank[s] && i_issue_decode[s].sre;
+    assign srx_load[s] = slot_on_rank[s] && i_issue_decode[s].srx;
+    assign mrw_load[s] = slot_on_rank[s] && i_issue_decode[s].mrw;
+    assign mrr_load[s] = slot_on_rank[s] && i_issue_decode[s].mrr;
+    assign zqstart_load[s] = slot_on_rank[s] && i_issue_decode[s].zqstart;
+    assign zqlatch_load[s] = slot_on_rank[s] && i_issue_decode[s].zqlatch;
     assign precharge_load[s] = pre_load[s] || prea_load[s];
     assign activate_load[s] = act_load[s] || refpb_load[s];
   end
@@ -561,6 +560,7 @@ module bsl_timing_rank
     .i_rst_n       (i_rst_n),
     .i_timing      (i_timing),
     .i_issue       (i_issue),
+    .i_issue_decode(i_issue_decode),
     .i_freeze      (i_freeze),
     .i_swap        (i_swap),
     .i_shift       (i_shift),

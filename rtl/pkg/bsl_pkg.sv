@@ -91,6 +91,50 @@ package bsl_pkg;
     dfi_cmd_t           cmd;
   } issue_t;
 
+  // An issue slot decoded for the timing counters. The chip selects are
+  // clear when the slot is empty, and the bank is one-hot.
+  typedef struct packed {
+    logic [MAX_RANKS-1:0] cs;
+    logic [NUM_BANKS-1:0] bank;
+    logic                 act;
+    logic                 rd;
+    logic                 wr;
+    logic                 pre;
+    logic                 prea;
+    logic                 refab;
+    logic                 refpb;
+    logic                 mrw;
+    logic                 mrr;
+    logic                 sre;
+    logic                 srx;
+    logic                 pde;
+    logic                 pdx;
+    logic                 zqstart;
+    logic                 zqlatch;
+  } issue_decode_t;
+
+  function automatic issue_decode_t decode_issue(issue_t issue);
+    issue_decode_t decode;
+    decode.cs = issue.valid ? issue.cmd.cs : '0;
+    decode.bank = NUM_BANKS'(1) << issue.cmd.bank;
+    decode.act = (issue.cmd.cmd == CMD_ACT);
+    decode.rd = (issue.cmd.cmd == CMD_RD);
+    decode.wr = (issue.cmd.cmd == CMD_WR) || (issue.cmd.cmd == CMD_MWR);
+    decode.pre = (issue.cmd.cmd == CMD_PRE);
+    decode.prea = (issue.cmd.cmd == CMD_PREA);
+    decode.refab = (issue.cmd.cmd == CMD_REFAB);
+    decode.refpb = (issue.cmd.cmd == CMD_REFPB);
+    decode.mrw = (issue.cmd.cmd == CMD_MRW);
+    decode.mrr = (issue.cmd.cmd == CMD_MRR);
+    decode.sre = (issue.cmd.cmd == CMD_SRE);
+    decode.srx = (issue.cmd.cmd == CMD_SRX);
+    decode.pde = (issue.cmd.cmd == CMD_PDE);
+    decode.pdx = (issue.cmd.cmd == CMD_PDX);
+    decode.zqstart = (issue.cmd.cmd == CMD_ZQSTART);
+    decode.zqlatch = (issue.cmd.cmd == CMD_ZQLATCH);
+    return decode;
+  endfunction
+
   // CA bus occupancy in tCK
   function automatic int unsigned ca_length(cmd_e cmd);
     case (cmd)

@@ -96,6 +96,7 @@ module bsl_channel
   // Scheduler, timing and datapath
   rank_legal_t [MAX_RANKS-1:0]       legal;
   issue_t      [1:0]                 issue;
+  issue_decode_t [1:0]               issue_decode;
   timing_t                           timing;
   dp_cmd_t                           dp_cmd;
   logic        [WDB_SLOTS-1:0]       wslot_ready;
@@ -181,6 +182,7 @@ module bsl_channel
     .o_retire_idx   (retire_idx),
     .i_legal        (legal),
     .o_issue        (issue),
+    .o_issue_decode (issue_decode),
     .i_wslot_ready  (wslot_ready),
     .i_inflight_full(inflight_full),
     .i_fwd_ready    (fwd_ready),
@@ -200,6 +202,7 @@ module bsl_channel
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_issue      (issue),
+    .i_issue_decode(issue_decode),
     .o_legal      (legal),
     .i_load_valid (i_timing_load),
     .i_load       (i_timing_next),

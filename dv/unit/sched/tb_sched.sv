@@ -69,6 +69,7 @@ module tb_sched
   logic        [QIDX_W-1:0]                     retire_idx;
   rank_legal_t [MAX_RANKS-1:0]                  legal;
   issue_t      [1:0]                            issue;
+  issue_decode_t [1:0]                          issue_decode;
   logic        [WDB_SLOTS-1:0]                  wslot_ready;
   logic                                         inflight_full;
   logic                                         fwd_ready;
@@ -101,6 +102,7 @@ module tb_sched
     .o_retire_idx   (retire_idx),
     .i_legal        (legal),
     .o_issue        (issue),
+    .o_issue_decode (issue_decode),
     .i_wslot_ready  (wslot_ready),
     .i_inflight_full(inflight_full),
     .i_fwd_ready    (fwd_ready),
@@ -131,6 +133,7 @@ module tb_sched
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_issue     (issue),
+    .i_issue_decode(issue_decode),
     .o_legal     (legal),
     .i_load_valid(timing_load),
     .i_load      (timing),

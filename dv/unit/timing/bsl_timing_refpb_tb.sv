@@ -19,6 +19,7 @@ module bsl_timing_refpb_tb;
   logic                        clk;
   logic                        rst_n;
   issue_t      [1:0]           issue;
+  issue_decode_t [1:0]         issue_decode;
   rank_legal_t [MAX_RANKS-1:0] legal;
   logic                        load_valid;
   timing_t                     load;
@@ -27,12 +28,17 @@ module bsl_timing_refpb_tb;
   logic signed [2:0]           shift;
   timing_t                     timing;
 
+  // Decode the slots as the scheduler does
+  assign issue_decode[0] = decode_issue(issue[0]);
+  assign issue_decode[1] = decode_issue(issue[1]);
+
   bsl_timing #(
     .NUM_RANKS(NUM_RANKS)
   ) u_dut (
     .i_clk       (clk),
     .i_rst_n     (rst_n),
     .i_issue     (issue),
+    .i_issue_decode(issue_decode),
     .o_legal     (legal),
     .i_load_valid(load_valid),
     .i_load      (load),
