@@ -108,6 +108,9 @@ written and the entry is admitted, whichever comes later.
 
 Each admitted read with ``fwd`` set adds one to its slot's reference count,
 and each FWD takes one off when its last row has been read from the RAM.
+The count takes the reference in the cycle after the admission, because the
+admission's forward check ends late in its cycle, and a slot with a
+reference pending in that cycle is not released.
 A slot is released when the last column command of its write (``last`` set
 on a WR or MWR) has had its last row read and the reference count is zero.
 The release is placed one cycle after that last read, so the slot is

@@ -59,6 +59,8 @@ module bsl_dp_wdb
   logic [  WSLOT_W-1:0]                     free_slot_r;
   logic [  WSLOT_W-1:0]                     free_slot_nxt;
 
+  logic                                     ref_valid_r;
+  logic [  WSLOT_W-1:0]                     ref_slot_r;
   logic [WDB_SLOTS-1:0]                     take;
   logic [WDB_SLOTS-1:0]                     release_now;
   logic [WDB_SLOTS-1:0]                     ref_inc;
@@ -69,8 +71,8 @@ module bsl_dp_wdb
   always_comb begin
     for (int s = 0; s < WDB_SLOTS; s++) begin
       take[s] = i_alloc && (free_slot_r == WSLOT_W'(s));
-      release_now[s] = alloc_r[s] && done_r[s] && (refs_r[s] == '0);
-      ref_inc[s] = i_ref_valid && (i_ref_slot == WSLOT_W'(s));
+      ref_inc[s] = ref_valid_r && (ref_slot_r == WSLOT_W'(s));
+      release_now[s] = alloc_r[s] && done_r[s] && (refs_r[s] == '0) && !ref_inc[s];
       ref_dec[s] = i_fwd_done && (i_fwd_done_slot == WSLOT_W'(s));
 
       alloc_nxt[s] = (alloc_r[s] && !release_now[s]) || take[s];
@@ -116,6 +118,19 @@ module bsl_dp_wdb
       if (!alloc_nxt[s]) begin
         free_slot_nxt = WSLOT_W'(s);
       end
+    end
+  end
+
+  // Count a forward one cycle after its admission. The admission comes late
+  // in the cycle, behind the scheduler's decision and the queue's forward
+  // check, and the slot is kept until the count has caught up.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_valid_r <= 1'b0;
+      ref_slot_r <= '0;
+    end else begin
+      ref_valid_r <= i_ref_valid;
+      ref_slot_r <= i_ref_slot;
     end
   end
 
@@ -194,8 +209,8 @@ module bsl_dp_wdb
 
   a_ref_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ref_valid && !(i_fwd_done && i_fwd_done_slot == i_ref_slot) |-> refs_r[i_ref_slot] != REF_MAX)
-  else $error("forward count of slot %0d overflows", i_ref_slot);
+    ref_valid_r && !(i_fwd_done && i_fwd_done_slot == ref_slot_r) |-> refs_r[ref_slot_r] != REF_MAX)
+  else $error("forward count of slot %0d overflows", ref_slot_r);
 
   a_fwd_done_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
