@@ -131,6 +131,13 @@ byte at or above it is outside the map. Every position is a byte-address bit
 number. ``col_low_bits`` must be at least 1, so that both halves of a 64-byte
 piece sit in one BL32 burst.
 
+The address map is a setting that changes only while the queue is empty.
+The queue therefore decodes through registered forms of it (one bit select
+per field bit), which follow the map register one cycle later and cost no
+behaviour. A piece admitted in the first cycle after a change of the map
+would be decoded with the old map, so the map must not change in the cycle
+before an admission.
+
 Command issue
 -------------
 

@@ -24,7 +24,8 @@ Ports
      - meaning
    * - ``i_amap``
      - in
-     - address map, read combinationally at each admission
+     - address map, turned into registered bit selects that the decode uses
+       from the next cycle
    * - ``i_admit_valid``, ``i_admit``
      - in
      - piece admitted by the arbiter this cycle, with its write data slot
@@ -75,14 +76,21 @@ its starvation limit, and the scheduler promotes such an entry at once.
 The newest overlapping entry of a half is found from the age matrix (an
 overlapping entry with no younger overlapping entry), which needs no
 priority encoder across the queue. The compare, the newest-entry search and
-the forward check take about eleven gate levels. The decode is a set of
-shifts by the programmed positions and ends in the bank hash.
+the forward check take about eleven gate levels.
 
 Address decode
 --------------
 
 Fields are taken from the byte address, which is the piece address with five
-zero bits appended. Every position in ``i_amap`` is a byte-address bit
+zero bits appended. The map is not decoded at the admission. In every cycle
+the queue turns it into one select per field bit, a mask over the piece
+address bits that is registered, and an admission gathers each bit as the OR
+of its address bits under that mask. The density is folded into the row
+selects, ``two_ranks`` into the rank select, and ``bank_hash`` into a second
+select per bank bit whose result is XORed in. The select registers load in
+every cycle, reset included, so they have no reset value, and they follow a
+changed map one cycle later. You must change the map only while the queue is
+empty, with at least one cycle before the next admission. Every position in ``i_amap`` is a byte-address bit
 number. The channel bit is not decoded because the port has already picked
 the channel. ``col_low_bits`` must be at least 1, or the two halves of a
 64-byte piece land in different column pairs and it can no longer go out as
