@@ -26,7 +26,9 @@ There is one scheduler per channel. Its submodules are listed below.
      - priority order, first pick, second pick for every possible first,
        placement on the CA bus
    * - ``bsl_sched_entry``
-     - per-entry row-hit flags, write progress, age and dependency chains
+     - per-entry row-hit flags, write progress, age, dependency chains, and
+       the one-hot rank and bank of each entry and the pairs of entries on
+       one bank, both kept from the admission
    * - ``bsl_sched_bank``
      - open row per bank, rank sleep state, page predictors and idle timers
    * - ``bsl_sched_land``
@@ -368,10 +370,15 @@ The decision loop closes in one cycle. Its path is:
    values prepared before the pick. No comparator or adder follows the pick.
 
 Every candidate's command is decoded for the timing unit (``issue_decode_t``:
-chip selects, one-hot bank and one bit per command) before the pick, and the
-second slot's command, phase and decode are gathered for every possible
-first command. After the pick, both slots are a select by the first pick
-alone, and the timing unit starts from decoded loads.
+chip selects, one-hot bank, one-hot phase and burst length, and one bit per
+command) before the pick, as a first command and as the second command for
+every possible first. After the pick, both decoded slots are a select by the
+first pick alone, and the timing unit starts from decoded loads.
+
+An entry's rank and bank do not change while it is queued, so the scheduler
+keeps them one-hot from the admission, and keeps which pairs of entries share
+a bank. A candidate then selects its legality masks, open flag and
+maintenance blocks with an AND-OR of registers and compares no banks.
 
 Synthesis of the scheduler alone, two-rank build, at the ASAP7 slow corner,
 gives about 24,700 cells (1,063 registers) and meets the 3,125 ps clock by

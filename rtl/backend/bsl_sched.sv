@@ -68,6 +68,8 @@ module bsl_sched
   logic        [QUEUE_DEPTH-1:0]                         aged;
   logic        [QUEUE_DEPTH-1:0]                         audio_class;
   logic        [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0]        reach;
+  logic        [QUEUE_DEPTH-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0] bank_code;
+  logic        [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0]        same_bank;
   logic                                                  read_can_issue;
   logic                                                  write_can_issue;
   logic                                                  audio_read_can_issue;
@@ -86,11 +88,11 @@ module bsl_sched
   logic        [PHASE_W-1:0]                             second_phase;
   cand_t                                                 first_cand;
   cand_t                                                 second_cand;
+  logic        [NUM_CAND-1:0][PHASE_W-1:0]               first_phase_for;
   logic        [NUM_CAND-1:0][NUM_CAND-1:0]              second_for;
   logic        [NUM_CAND-1:0][NUM_CAND-1:0][PHASE_W-1:0] second_phase_for;
   issue_decode_t [NUM_CAND-1:0]                          cand_decode;
   issue_decode_t [NUM_CAND-1:0]                          second_decode_for;
-  issue_t      [NUM_CAND-1:0]                            second_issue_for;
 
   // Registers
   logic                                                  write_group_r;
@@ -127,6 +129,8 @@ module bsl_sched
     .i_aged                (aged),
     .i_audio_class         (audio_class),
     .i_reach               (reach),
+    .i_bank_code           (bank_code),
+    .i_same_bank           (same_bank),
     .i_awake               (awake),
     .i_write_group         (write_group_r),
     .i_group_yield         (group_yield_r),
@@ -159,6 +163,7 @@ module bsl_sched
     .o_first_phase (first_phase),
     .o_second      (second),
     .o_second_phase(second_phase),
+    .o_first_phase_for(first_phase_for),
     .o_second_for  (second_for),
     .o_second_phase_for(second_phase_for),
     .o_spill       (spill_nxt)
@@ -187,7 +192,9 @@ module bsl_sched
     .o_half_done  (half_done),
     .o_aged       (aged),
     .o_audio_class(audio_class),
-    .o_reach      (reach)
+    .o_reach      (reach),
+    .o_bank_code  (bank_code),
+    .o_same_bank  (same_bank)
   );
 
   bsl_sched_land u_land (
@@ -237,40 +244,43 @@ module bsl_sched
     end
   end
 
-  // Decode every candidate for the timing unit, and prepare the second
-  // command for every possible first, so that only selects follow the pick
+  // Decode every candidate for the timing unit, as first and as second for
+  // every possible first, so that the decoded slots are a select by the
+  // first pick alone
   always_comb begin
     for (int k = 0; k < NUM_CAND; k++) begin
       issue_t one;
       one.valid = !cand[k].no_ca;
-      one.phase = '0;
+      one.phase = first_phase_for[k];
       one.cmd = cand[k].cmd;
       cand_decode[k] = decode_issue(one);
     end
     for (int f = 0; f < NUM_CAND; f++) begin
       second_decode_for[f] = '0;
-      second_issue_for[f] = '0;
       for (int k = 0; k < NUM_CAND; k++) begin
+        issue_t two;
+        two.valid = !cand[k].no_ca;
+        two.phase = second_phase_for[f][k];
+        two.cmd = cand[k].cmd;
         if (second_for[f][k]) begin
-          second_decode_for[f] = second_decode_for[f] | cand_decode[k];
-          second_issue_for[f].valid = second_issue_for[f].valid | !cand[k].no_ca;
-          second_issue_for[f].phase = second_issue_for[f].phase | second_phase_for[f][k];
-          second_issue_for[f].cmd = second_issue_for[f].cmd | cand[k].cmd;
+          second_decode_for[f] = second_decode_for[f] | decode_issue(two);
         end
       end
     end
   end
 
-  // Hand commands to the timing unit
+  // Hand commands to the timing unit and the DFI pipeline
   always_comb begin
     o_issue = '0;
     o_issue_decode = '0;
     o_issue[0].valid = (|first) && !first_cand.no_ca;
     o_issue[0].phase = first_phase;
     o_issue[0].cmd = first_cand.cmd;
+    o_issue[1].valid = (|second) && !second_cand.no_ca;
+    o_issue[1].phase = second_phase;
+    o_issue[1].cmd = second_cand.cmd;
     for (int f = 0; f < NUM_CAND; f++) begin
       if (first[f]) begin
-        o_issue[1] = o_issue[1] | second_issue_for[f];
         o_issue_decode[0] = o_issue_decode[0] | cand_decode[f];
         o_issue_decode[1] = o_issue_decode[1] | second_decode_for[f];
       end

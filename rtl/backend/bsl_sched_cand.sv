@@ -23,6 +23,8 @@ module bsl_sched_cand
   input  logic        [QUEUE_DEPTH-1:0]                  i_aged,
   input  logic        [QUEUE_DEPTH-1:0]                  i_audio_class,
   input  logic        [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] i_reach,
+  input  logic        [QUEUE_DEPTH-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0] i_bank_code,
+  input  logic        [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] i_same_bank,
   input  logic        [MAX_RANKS-1:0]                    i_awake,
   input  logic                                           i_write_group,
   input  logic                                           i_group_yield,
@@ -90,10 +92,10 @@ module bsl_sched_cand
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       audio_valid[e] = i_q_valid[e] && i_q_entry[e].audio;
       if (i_q_valid[e]) begin
-        o_bank_busy[rank_of(i_q_entry[e].rank)][i_q_entry[e].bank] = 1'b1;
+        o_bank_busy = o_bank_busy | i_bank_code[e];
       end
       if (audio_valid[e]) begin
-        audio_bank[rank_of(i_q_entry[e].rank)][i_q_entry[e].bank] = 1'b1;
+        audio_bank = audio_bank | i_bank_code[e];
       end
     end
     if (i_new_valid) begin
@@ -108,14 +110,10 @@ module bsl_sched_cand
     end
   end
 
-  // Compare entry banks pairwise
+  // Pair entries on one bank
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      for (int j = 0; j < QUEUE_DEPTH; j++) begin
-        same_bank[e][j] = i_q_valid[j]
-            && (rank_of(i_q_entry[e].rank) == rank_of(i_q_entry[j].rank))
-            && (i_q_entry[e].bank == i_q_entry[j].bank);
-      end
+      same_bank[e] = i_q_valid & i_same_bank[e];
     end
   end
 
@@ -190,14 +188,27 @@ module bsl_sched_cand
       cand_t                cand;
       entry = i_q_entry[e];
       rank = rank_of(entry.rank);
-      legal_act = i_legal[rank].bank[entry.bank].act;
-      legal_pre = i_legal[rank].bank[entry.bank].pre;
-      legal_rd16 = i_legal[rank].bank[entry.bank].rd16;
-      legal_rd32 = i_legal[rank].bank[entry.bank].rd32;
-      legal_wr16 = i_legal[rank].bank[entry.bank].wr16;
-      legal_wr32 = i_legal[rank].bank[entry.bank].wr32;
-      legal_mwr = i_legal[rank].bank[entry.bank].mwr;
-      open = i_open[rank][entry.bank];
+      legal_act = '0;
+      legal_pre = '0;
+      legal_rd16 = '0;
+      legal_rd32 = '0;
+      legal_wr16 = '0;
+      legal_wr32 = '0;
+      legal_mwr = '0;
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (i_bank_code[e][r][b]) begin
+            legal_act = legal_act | i_legal[r].bank[b].act;
+            legal_pre = legal_pre | i_legal[r].bank[b].pre;
+            legal_rd16 = legal_rd16 | i_legal[r].bank[b].rd16;
+            legal_rd32 = legal_rd32 | i_legal[r].bank[b].rd32;
+            legal_wr16 = legal_wr16 | i_legal[r].bank[b].wr16;
+            legal_wr32 = legal_wr32 | i_legal[r].bank[b].wr32;
+            legal_mwr = legal_mwr | i_legal[r].bank[b].mwr;
+          end
+        end
+      end
+      open = |(i_bank_code[e] & i_open);
       deps_clear = ~|i_q_dep[e];
       audio_class = entry.audio || i_audio_class[e];
       younger = |(audio_valid & i_q_older[e]);
@@ -208,7 +219,7 @@ module bsl_sched_cand
       older_hit = |(i_hit & same_bank[e] & i_q_older[e]);
       in_group = ((entry.write == i_write_group) && !i_group_yield) || i_aged[e];
       base_ok = i_q_valid[e] && !i_hold_queue && i_awake[rank]
-          && !(audio_class ? block_high[rank][entry.bank] : block_low[rank][entry.bank])
+          && !(|(i_bank_code[e] & (audio_class ? block_high : block_low)))
           && !foreign_bank;
       if (i_q_valid[e] && entry.write && deps_clear) begin
         o_write_count = o_write_count + 1'b1;

@@ -31,7 +31,9 @@ module bsl_sched_entry
   output logic        [QUEUE_DEPTH-1:0]                  o_half_done,
   output logic        [QUEUE_DEPTH-1:0]                  o_aged,
   output logic        [QUEUE_DEPTH-1:0]                  o_audio_class,
-  output logic        [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] o_reach
+  output logic        [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] o_reach,
+  output logic        [QUEUE_DEPTH-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0] o_bank_code,
+  output logic        [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] o_same_bank
 );
 
   function automatic logic [RANK_W-1:0] rank_of(logic [RANK_W-1:0] rank);
@@ -50,6 +52,11 @@ module bsl_sched_entry
   logic [QUEUE_DEPTH-1:0]       aged_nxt;
   logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] reach_r;
   logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] reach_nxt;
+  logic [QUEUE_DEPTH-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0] bank_code_r;
+  logic [QUEUE_DEPTH-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0] bank_code_nxt;
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] same_bank_r;
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] same_bank_nxt;
+  logic [QUEUE_DEPTH-1:0]                  new_shares;
 
   // Compare every entry and the new entry with every candidate
   logic [QUEUE_DEPTH:0][NUM_CAND-1:0] same_rank;
@@ -151,6 +158,30 @@ module bsl_sched_entry
     end
   end
 
+  // Keep each entry's rank and bank one-hot, and which entries share its
+  // bank, from the admission on. The candidates then select legality and
+  // bank state without a decoder and compare no banks.
+  always_comb begin
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
+      new_shares[j] = (rank_of(i_q_entry[j].rank) == rank_of(i_new_entry.rank))
+          && (i_q_entry[j].bank == i_new_entry.bank);
+    end
+  end
+
+  always_comb begin
+    bank_code_nxt = bank_code_r;
+    same_bank_nxt = same_bank_r;
+    if (i_new_valid) begin
+      bank_code_nxt[i_new_idx] = '0;
+      bank_code_nxt[i_new_idx][rank_of(i_new_entry.rank)][i_new_entry.bank] = 1'b1;
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        same_bank_nxt[i_new_idx][j] = new_shares[j];
+        same_bank_nxt[j][i_new_idx] = new_shares[j];
+      end
+      same_bank_nxt[i_new_idx][i_new_idx] = 1'b1;
+    end
+  end
+
   // Promote every entry that a queued audio entry waits for
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
@@ -169,6 +200,8 @@ module bsl_sched_entry
       age_r <= '0;
       aged_r <= '0;
       reach_r <= '0;
+      bank_code_r <= '0;
+      same_bank_r <= '0;
     end else begin
       row_match_r <= row_match_nxt;
       hit_r <= hit_nxt;
@@ -176,6 +209,8 @@ module bsl_sched_entry
       age_r <= age_nxt;
       aged_r <= aged_nxt;
       reach_r <= reach_nxt;
+      bank_code_r <= bank_code_nxt;
+      same_bank_r <= same_bank_nxt;
     end
   end
 
@@ -184,5 +219,22 @@ module bsl_sched_entry
   assign o_half_done = half_done_r;
   assign o_aged = aged_r;
   assign o_reach = reach_r;
+  assign o_bank_code = bank_code_r;
+  assign o_same_bank = same_bank_r;
+
+`ifndef SYNTHESIS
+  // The kept bank code and pairs match the entries
+  for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_code_checks
+    a_bank_code: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_q_valid[e] |-> bank_code_r[e][rank_of(i_q_entry[e].rank)][i_q_entry[e].bank]
+        && $onehot(bank_code_r[e]));
+    for (genvar j = 0; j < QUEUE_DEPTH; j++) begin : g_pair
+      a_same_bank: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (i_q_valid[e] && i_q_valid[j]) |-> same_bank_r[e][j]
+          == ((rank_of(i_q_entry[e].rank) == rank_of(i_q_entry[j].rank))
+          && (i_q_entry[e].bank == i_q_entry[j].bank)));
+    end
+  end
+`endif
 
 endmodule

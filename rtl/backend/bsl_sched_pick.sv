@@ -12,6 +12,7 @@ module bsl_sched_pick
   output logic        [PHASE_W-1:0]                      o_first_phase,
   output logic        [NUM_CAND-1:0]                     o_second,
   output logic        [PHASE_W-1:0]                      o_second_phase,
+  output logic        [NUM_CAND-1:0][PHASE_W-1:0]        o_first_phase_for,
   output logic        [NUM_CAND-1:0][NUM_CAND-1:0]       o_second_for,
   output logic        [NUM_CAND-1:0][NUM_CAND-1:0][PHASE_W-1:0] o_second_phase_for,
   output logic        [PHASE_W-1:0]                      o_spill
@@ -129,6 +130,7 @@ module bsl_sched_pick
     end
   end
 
+  assign o_first_phase_for = phase;
   assign o_second_for = second_for;
   assign o_second_phase_for = second_phase_for;
 
