@@ -51,7 +51,8 @@ Ports
    * - ``i_issue_decode[1:0]``
      - in
      - the same slots decoded by ``decode_issue`` (chip selects clear in an
-       empty slot, one-hot bank, one bit per command)
+       empty slot, one-hot bank, phase and phase with burst length, one bit
+       per command)
    * - ``o_legal[r]``
      - out
      - registered phase masks for the coming cycle, per rank, bank and
@@ -272,11 +273,12 @@ work is arranged to leave only selects and ANDs after ``i_issue`` arrives:
    already covers that load. Each ``bsl_timing_load`` forms the load value
    and its legality bits for every variant of its field. The rescaled value
    and its legality are formed in the same way.
-2. When ``i_issue`` arrives, its phase and burst length select one variant
-   per slot in each field and each counter. The loads of each counter are
-   ANDs of the decoded chip select, bank and command bits of
-   ``i_issue_decode``, which the scheduler decodes for every candidate
-   before its pick.
+2. When ``i_issue_decode`` arrives, its one-hot phase (or phase and burst
+   length, for a (+BL) field) selects one variant per slot in each field and
+   each counter, and the loads of each counter are ANDs of its decoded chip
+   select, bank and command bits. The scheduler decodes every candidate
+   before its pick, so no decoder follows the decision. ``i_issue`` itself
+   is read only by the assertions.
 3. Each counter selects its next value and legality bits (hold, count down,
    load from slot 0 or 1, or rescale). The legality of a loaded counter is
    the AND of the counted-down legality and the load's legality, since

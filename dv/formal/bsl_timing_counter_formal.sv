@@ -19,6 +19,7 @@ module bsl_timing_counter_formal
   localparam int FIELD_W = 3;
   localparam int COUNT_W = FIELD_W + RESCALE_BITS + (BURST ? 1 : 0);
   localparam int REF_W = 16;
+  localparam int NUM_VARIANTS = BURST ? 2 * NUM_PHASES : NUM_PHASES;
 
   logic        [1:0][COUNT_W-1:0] value;
   phase_mask_t [1:0]              value_legal;
@@ -30,14 +31,21 @@ module bsl_timing_counter_formal
   logic        [REF_W-1:0]        load_end;
   logic                           started = 1'b0;
   phase_mask_t                    expected_legal;
+  logic        [1:0][NUM_VARIANTS-1:0] select;
+
+  // Select each slot's phase and burst length one-hot, as the scheduler does
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      select[s] = NUM_VARIANTS'(1) << (BURST ? {bl32[s], phase[s]} : {1'b0, phase[s]});
+    end
+  end
 
   bsl_timing_load #(
     .FIELD_W(FIELD_W),
     .BURST  (BURST)
   ) u_load (
     .i_time (time_value),
-    .i_phase(phase),
-    .i_bl32 (bl32),
+    .i_select(select),
     .o_value(value),
     .o_legal(value_legal)
   );
@@ -52,8 +60,7 @@ module bsl_timing_counter_formal
     .i_load_value(value),
     .i_load_legal(value_legal),
     .i_load      (load),
-    .i_phase     (phase),
-    .i_bl32      (bl32),
+    .i_select    (select),
     .i_freeze    (freeze),
     .i_swap      (swap),
     .i_shift     (shift),

@@ -9,8 +9,6 @@ module bsl_timing_bank
   input  logic                                i_rst_n,
   // Only the bank constraints are counted here.
   input  timing_t                             i_timing,
-  // Row, column and mode-register fields do not affect timing.
-  input  issue_t      [1:0]                   i_issue,
   input  issue_decode_t [1:0]                 i_issue_decode,
   input  logic                                i_freeze,
   input  logic                                i_swap,
@@ -26,8 +24,8 @@ module bsl_timing_bank
 
   logic [1:0]                slot_on_rank;
   logic [1:0][NUM_BANKS-1:0] slot_bank;
-  logic [1:0][PHASE_W-1:0]   slot_phase;
-  logic [1:0]                slot_bl32;
+  logic [1:0][NUM_PHASES-1:0]   slot_select;
+  logic [1:0][2*NUM_PHASES-1:0] slot_burst;
 
   logic [1:0] act_load;
   logic [1:0] pre_load;
@@ -58,8 +56,8 @@ module bsl_timing_bank
   // Decode the issue slots for this rank
   for (genvar s = 0; s < 2; s++) begin : g_slot
     assign slot_on_rank[s] = i_issue_decode[s].cs[RANK];
-    assign slot_phase[s] = i_issue[s].phase;
-    assign slot_bl32[s] = i_issue[s].cmd.bl32;
+    assign slot_select[s] = i_issue_decode[s].phase;
+    assign slot_burst[s] = i_issue_decode[s].burst;
     assign slot_bank[s] = i_issue_decode[s].bank;
 
     assign act_load[s] = slot_on_rank[s] && i_issue_decode[s].act;
@@ -76,8 +74,7 @@ module bsl_timing_bank
     .BURST  (1'b0)
   ) u_rcd_load (
     .i_time (i_timing.rcd),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(rcd_value),
     .o_legal(rcd_value_legal)
   );
@@ -87,8 +84,7 @@ module bsl_timing_bank
     .BURST  (1'b0)
   ) u_rc_load (
     .i_time (i_timing.rc),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(rc_value),
     .o_legal(rc_value_legal)
   );
@@ -98,8 +94,7 @@ module bsl_timing_bank
     .BURST  (1'b0)
   ) u_ras_load (
     .i_time (i_timing.ras),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(ras_value),
     .o_legal(ras_value_legal)
   );
@@ -109,8 +104,7 @@ module bsl_timing_bank
     .BURST  (1'b0)
   ) u_rppb_load (
     .i_time (i_timing.rppb),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(rppb_value),
     .o_legal(rppb_value_legal)
   );
@@ -120,8 +114,7 @@ module bsl_timing_bank
     .BURST  (1'b0)
   ) u_rfcpb_load (
     .i_time (i_timing.rfcpb),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(rfcpb_value),
     .o_legal(rfcpb_value_legal)
   );
@@ -131,8 +124,7 @@ module bsl_timing_bank
     .BURST  (1'b1)
   ) u_rtp_load (
     .i_time (i_timing.rtp),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_burst),
     .o_value(rtp_value),
     .o_legal(rtp_value_legal)
   );
@@ -142,8 +134,7 @@ module bsl_timing_bank
     .BURST  (1'b1)
   ) u_wr_load (
     .i_time (i_timing.wr),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_burst),
     .o_value(wr_value),
     .o_legal(wr_value_legal)
   );
@@ -153,8 +144,7 @@ module bsl_timing_bank
     .BURST  (1'b1)
   ) u_ccdmw_load (
     .i_time (i_timing.ccdmw),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_burst),
     .o_value(ccdmw_value),
     .o_legal(ccdmw_value_legal)
   );
@@ -164,8 +154,7 @@ module bsl_timing_bank
     .BURST  (1'b0)
   ) u_rrd_load (
     .i_time (i_timing.rrd),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(rrd_value),
     .o_legal(rrd_value_legal)
   );
@@ -207,8 +196,7 @@ module bsl_timing_bank
       .i_load_value(rcd_value),
       .i_load_legal(rcd_value_legal),
       .i_load      (act_here),
-      .i_phase     (slot_phase),
-      .i_bl32      (slot_bl32),
+      .i_select    (slot_select),
       .i_freeze    (i_freeze),
       .i_swap      (i_swap),
       .i_shift     (i_shift),
@@ -225,8 +213,7 @@ module bsl_timing_bank
       .i_load_value(rc_value),
       .i_load_legal(rc_value_legal),
       .i_load      (act_here),
-      .i_phase     (slot_phase),
-      .i_bl32      (slot_bl32),
+      .i_select    (slot_select),
       .i_freeze    (i_freeze),
       .i_swap      (i_swap),
       .i_shift     (i_shift),
@@ -243,8 +230,7 @@ module bsl_timing_bank
       .i_load_value(ras_value),
       .i_load_legal(ras_value_legal),
       .i_load      (act_here),
-      .i_phase     (slot_phase),
-      .i_bl32      (slot_bl32),
+      .i_select    (slot_select),
       .i_freeze    (i_freeze),
       .i_swap      (i_swap),
       .i_shift     (i_shift),
@@ -261,8 +247,7 @@ module bsl_timing_bank
       .i_load_value(rppb_value),
       .i_load_legal(rppb_value_legal),
       .i_load      (pre_here),
-      .i_phase     (slot_phase),
-      .i_bl32      (slot_bl32),
+      .i_select    (slot_select),
       .i_freeze    (i_freeze),
       .i_swap      (i_swap),
       .i_shift     (i_shift),
@@ -279,8 +264,7 @@ module bsl_timing_bank
       .i_load_value(rfcpb_value),
       .i_load_legal(rfcpb_value_legal),
       .i_load      (refpb_here),
-      .i_phase     (slot_phase),
-      .i_bl32      (slot_bl32),
+      .i_select    (slot_select),
       .i_freeze    (i_freeze),
       .i_swap      (i_swap),
       .i_shift     (i_shift),
@@ -297,8 +281,7 @@ module bsl_timing_bank
       .i_load_value(rtp_value),
       .i_load_legal(rtp_value_legal),
       .i_load      (rd_here),
-      .i_phase     (slot_phase),
-      .i_bl32      (slot_bl32),
+      .i_select    (slot_burst),
       .i_freeze    (i_freeze),
       .i_swap      (i_swap),
       .i_shift     (i_shift),
@@ -315,8 +298,7 @@ module bsl_timing_bank
       .i_load_value(wr_value),
       .i_load_legal(wr_value_legal),
       .i_load      (wr_here),
-      .i_phase     (slot_phase),
-      .i_bl32      (slot_bl32),
+      .i_select    (slot_burst),
       .i_freeze    (i_freeze),
       .i_swap      (i_swap),
       .i_shift     (i_shift),
@@ -333,8 +315,7 @@ module bsl_timing_bank
       .i_load_value(ccdmw_value),
       .i_load_legal(ccdmw_value_legal),
       .i_load      (wr_here),
-      .i_phase     (slot_phase),
-      .i_bl32      (slot_bl32),
+      .i_select    (slot_burst),
       .i_freeze    (i_freeze),
       .i_swap      (i_swap),
       .i_shift     (i_shift),
@@ -351,8 +332,7 @@ module bsl_timing_bank
       .i_load_value(rrd_value),
       .i_load_legal(rrd_value_legal),
       .i_load      (activate_other),
-      .i_phase     (slot_phase),
-      .i_bl32      (slot_bl32),
+      .i_select    (slot_select),
       .i_freeze    (i_freeze),
       .i_swap      (i_swap),
       .i_shift     (i_shift),

@@ -10,7 +10,6 @@ module bsl_timing_channel
   // Only the column-to-column spacings are counted here.
   input  timing_t                       i_timing,
   // Bank, row, column and mode-register fields do not affect these counters.
-  input  issue_t      [1:0]             i_issue,
   input  issue_decode_t [1:0]           i_issue_decode,
   input  logic                          i_freeze,
   input  logic                          i_swap,
@@ -23,8 +22,7 @@ module bsl_timing_channel
 
   logic [1:0]                slot_read;
   logic [1:0]                slot_write;
-  logic [1:0][PHASE_W-1:0]   slot_phase;
-  logic [1:0]                slot_bl32;
+  logic [1:0][2*NUM_PHASES-1:0] slot_burst;
   logic [NUM_RANKS-1:0][1:0] read_here;
   logic [NUM_RANKS-1:0][1:0] write_here;
 
@@ -55,8 +53,7 @@ module bsl_timing_channel
   for (genvar s = 0; s < 2; s++) begin : g_slot
     assign slot_read[s] = i_issue_decode[s].rd || i_issue_decode[s].mrr;
     assign slot_write[s] = i_issue_decode[s].wr;
-    assign slot_phase[s] = i_issue[s].phase;
-    assign slot_bl32[s] = i_issue[s].cmd.bl32 && !i_issue_decode[s].mrr;
+    assign slot_burst[s] = i_issue_decode[s].burst;
 
     for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
       assign read_here[r][s] = slot_read[s] && i_issue_decode[s].cs[r];
@@ -70,8 +67,7 @@ module bsl_timing_channel
     .BURST  (1'b1)
   ) u_ccd_load (
     .i_time (ccd_time),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_burst),
     .o_value(ccd_value),
     .o_legal(ccd_value_legal)
   );
@@ -81,8 +77,7 @@ module bsl_timing_channel
     .BURST  (1'b1)
   ) u_rtw_load (
     .i_time (i_timing.rtw),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_burst),
     .o_value(rtw_value),
     .o_legal(rtw_value_legal)
   );
@@ -92,8 +87,7 @@ module bsl_timing_channel
     .BURST  (1'b1)
   ) u_wtr_load (
     .i_time (i_timing.wtr),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_burst),
     .o_value(wtr_value),
     .o_legal(wtr_value_legal)
   );
@@ -110,8 +104,7 @@ module bsl_timing_channel
       .i_load_value(ccd_value),
       .i_load_legal(ccd_value_legal),
       .i_load      (read_here[r]),
-      .i_phase     (slot_phase),
-      .i_bl32      (slot_bl32),
+      .i_select    (slot_burst),
       .i_freeze    (i_freeze),
       .i_swap      (i_swap),
       .i_shift     (i_shift),
@@ -128,8 +121,7 @@ module bsl_timing_channel
       .i_load_value(ccd_value),
       .i_load_legal(ccd_value_legal),
       .i_load      (write_here[r]),
-      .i_phase     (slot_phase),
-      .i_bl32      (slot_bl32),
+      .i_select    (slot_burst),
       .i_freeze    (i_freeze),
       .i_swap      (i_swap),
       .i_shift     (i_shift),
@@ -146,8 +138,7 @@ module bsl_timing_channel
       .i_load_value(rtw_value),
       .i_load_legal(rtw_value_legal),
       .i_load      (read_here[r]),
-      .i_phase     (slot_phase),
-      .i_bl32      (slot_bl32),
+      .i_select    (slot_burst),
       .i_freeze    (i_freeze),
       .i_swap      (i_swap),
       .i_shift     (i_shift),
@@ -164,8 +155,7 @@ module bsl_timing_channel
       .i_load_value(wtr_value),
       .i_load_legal(wtr_value_legal),
       .i_load      (write_here[r]),
-      .i_phase     (slot_phase),
-      .i_bl32      (slot_bl32),
+      .i_select    (slot_burst),
       .i_freeze    (i_freeze),
       .i_swap      (i_swap),
       .i_shift     (i_shift),
@@ -196,8 +186,7 @@ module bsl_timing_channel
       .BURST  (1'b1)
     ) u_rd_rd_rank_load (
       .i_time (rd_rd_rank_time),
-      .i_phase(slot_phase),
-      .i_bl32 (slot_bl32),
+      .i_select(slot_burst),
       .o_value(rd_rd_rank_value),
       .o_legal(rd_rd_rank_value_legal)
     );
@@ -207,8 +196,7 @@ module bsl_timing_channel
       .BURST  (1'b1)
     ) u_wr_wr_rank_load (
       .i_time (wr_wr_rank_time),
-      .i_phase(slot_phase),
-      .i_bl32 (slot_bl32),
+      .i_select(slot_burst),
       .o_value(wr_wr_rank_value),
       .o_legal(wr_wr_rank_value_legal)
     );
@@ -218,8 +206,7 @@ module bsl_timing_channel
       .BURST  (1'b1)
     ) u_rd_wr_rank_load (
       .i_time (i_timing.rd_wr_rank),
-      .i_phase(slot_phase),
-      .i_bl32 (slot_bl32),
+      .i_select(slot_burst),
       .o_value(rd_wr_rank_value),
       .o_legal(rd_wr_rank_value_legal)
     );
@@ -229,8 +216,7 @@ module bsl_timing_channel
       .BURST  (1'b1)
     ) u_wr_rd_rank_load (
       .i_time (i_timing.wr_rd_rank),
-      .i_phase(slot_phase),
-      .i_bl32 (slot_bl32),
+      .i_select(slot_burst),
       .o_value(wr_rd_rank_value),
       .o_legal(wr_rd_rank_value_legal)
     );
@@ -246,8 +232,7 @@ module bsl_timing_channel
         .i_load_value(rd_rd_rank_value),
         .i_load_legal(rd_rd_rank_value_legal),
         .i_load      (read_here[r]),
-        .i_phase     (slot_phase),
-        .i_bl32      (slot_bl32),
+        .i_select    (slot_burst),
         .i_freeze    (i_freeze),
         .i_swap      (i_swap),
         .i_shift     (i_shift),
@@ -264,8 +249,7 @@ module bsl_timing_channel
         .i_load_value(wr_wr_rank_value),
         .i_load_legal(wr_wr_rank_value_legal),
         .i_load      (write_here[r]),
-        .i_phase     (slot_phase),
-        .i_bl32      (slot_bl32),
+        .i_select    (slot_burst),
         .i_freeze    (i_freeze),
         .i_swap      (i_swap),
         .i_shift     (i_shift),
@@ -282,8 +266,7 @@ module bsl_timing_channel
         .i_load_value(rd_wr_rank_value),
         .i_load_legal(rd_wr_rank_value_legal),
         .i_load      (read_here[r]),
-        .i_phase     (slot_phase),
-        .i_bl32      (slot_bl32),
+        .i_select    (slot_burst),
         .i_freeze    (i_freeze),
         .i_swap      (i_swap),
         .i_shift     (i_shift),
@@ -300,8 +283,7 @@ module bsl_timing_channel
         .i_load_value(wr_rd_rank_value),
         .i_load_legal(wr_rd_rank_value_legal),
         .i_load      (write_here[r]),
-        .i_phase     (slot_phase),
-        .i_bl32      (slot_bl32),
+        .i_select    (slot_burst),
         .i_freeze    (i_freeze),
         .i_swap      (i_swap),
         .i_shift     (i_shift),

@@ -5,7 +5,8 @@ module bsl_timing_counter
 #(
   parameter int FIELD_W = 6,
   parameter bit BURST = 1'b0,
-  parameter int COUNT_W = FIELD_W + RESCALE_BITS + (BURST ? 1 : 0)
+  parameter int COUNT_W = FIELD_W + RESCALE_BITS + (BURST ? 1 : 0),
+  parameter int NUM_VARIANTS = BURST ? 2 * NUM_PHASES : NUM_PHASES
 ) (
   input  logic                           i_clk,
   input  logic                           i_rst_n,
@@ -15,11 +16,10 @@ module bsl_timing_counter
   input  logic        [1:0][COUNT_W-1:0] i_load_value,
   input  phase_mask_t [1:0]              i_load_legal,
 
-  // Loads from the two issue slots
+  // Loads from the two issue slots, each with its phase and, for a
+  // burst-dependent counter, burst length as a one-hot select
   input  logic        [1:0]              i_load,
-  input  logic        [1:0][PHASE_W-1:0] i_phase,
-  // Only burst-dependent counters read the burst length.
-  input  logic        [1:0]              i_bl32,
+  input  logic        [1:0][NUM_VARIANTS-1:0] i_select,
 
   // Freeze and rescale
   input  logic                           i_freeze,
@@ -30,8 +30,6 @@ module bsl_timing_counter
   output phase_mask_t                    o_legal_nxt
 );
 
-  localparam int NUM_VARIANTS = BURST ? 2 * NUM_PHASES : NUM_PHASES;
-  localparam int VARIANT_W = $clog2(NUM_VARIANTS);
   localparam int WIDE_W = COUNT_W + RESCALE_BITS;
   localparam int BURST_EXTRA = 8;
 
@@ -46,7 +44,6 @@ module bsl_timing_counter
   logic        [WIDE_W-1:0]         scaled_wide;
   logic        [COUNT_W-1:0]        scaled;
   logic                             round_up;
-  logic        [1:0][VARIANT_W-1:0] variant;
 
   function automatic phase_mask_t legal_mask(input logic [COUNT_W-1:0] value);
     for (int q = 0; q < NUM_PHASES; q++) begin
@@ -72,12 +69,7 @@ module bsl_timing_counter
   end
 
   for (genvar s = 0; s < 2; s++) begin : g_slot
-    if (BURST) begin : g_burst
-      assign variant[s] = {i_bl32[s], i_phase[s]};
-    end else begin : g_plain
-      assign variant[s] = i_phase[s];
-    end
-    assign keep_slot[s] = keep[variant[s]];
+    assign keep_slot[s] = |(keep & i_select[s]);
   end
 
   // Rescale to the new tCK, rounding up when the clock slows
@@ -153,6 +145,11 @@ module bsl_timing_counter
   a_no_load_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_freeze || i_swap) |-> i_load == '0)
   else $error("counter loaded while frozen or swapping");
+
+  a_select_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_load[0] || $onehot(i_select[0])) && (!i_load[1] || $onehot(i_select[1])))
+  else $error("phase select is not one-hot");
 
   a_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap |-> i_shift != -3'sd4)

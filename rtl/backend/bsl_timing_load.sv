@@ -5,25 +5,22 @@ module bsl_timing_load
 #(
   parameter int FIELD_W = 6,
   parameter bit BURST = 1'b0,
-  parameter int COUNT_W = FIELD_W + RESCALE_BITS + (BURST ? 1 : 0)
+  parameter int COUNT_W = FIELD_W + RESCALE_BITS + (BURST ? 1 : 0),
+  parameter int NUM_VARIANTS = BURST ? 2 * NUM_PHASES : NUM_PHASES
 ) (
   input  logic        [FIELD_W-1:0]      i_time,
-  input  logic        [1:0][PHASE_W-1:0] i_phase,
-  // Only burst-dependent fields read the burst length.
-  input  logic        [1:0]              i_bl32,
+  // Phase and, for a burst-dependent field, burst length of each slot, one-hot
+  input  logic        [1:0][NUM_VARIANTS-1:0] i_select,
 
   // Counter value and its legality after a load from each issue slot
   output logic        [1:0][COUNT_W-1:0] o_value,
   output phase_mask_t [1:0]              o_legal
 );
 
-  localparam int NUM_VARIANTS = BURST ? 2 * NUM_PHASES : NUM_PHASES;
-  localparam int VARIANT_W = $clog2(NUM_VARIANTS);
   localparam int BURST_EXTRA = 8;
 
   logic        [NUM_VARIANTS-1:0][COUNT_W:0] value_wide;
   phase_mask_t [NUM_VARIANTS-1:0]            value_legal;
-  logic        [1:0][VARIANT_W-1:0]          variant;
 
   // Precompute a load in every phase and burst length
   for (genvar v = 0; v < NUM_VARIANTS; v++) begin : g_variant
@@ -40,14 +37,17 @@ module bsl_timing_load
   end
 
   // Select each slot's variant
-  for (genvar s = 0; s < 2; s++) begin : g_slot
-    if (BURST) begin : g_burst
-      assign variant[s] = {i_bl32[s], i_phase[s]};
-    end else begin : g_plain
-      assign variant[s] = i_phase[s];
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      o_value[s] = '0;
+      o_legal[s] = '0;
+      for (int v = 0; v < NUM_VARIANTS; v++) begin
+        if (i_select[s][v]) begin
+          o_value[s] = o_value[s] | value_wide[v][COUNT_W-1:0];
+          o_legal[s] = o_legal[s] | value_legal[v];
+        end
+      end
     end
-    assign o_value[s] = value_wide[variant[s]][COUNT_W-1:0];
-    assign o_legal[s] = value_legal[variant[s]];
   end
 
 endmodule

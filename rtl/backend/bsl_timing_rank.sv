@@ -9,8 +9,6 @@ module bsl_timing_rank
   input  logic                          i_rst_n,
   // The column-to-column spacings and PHY latencies are not counted here.
   input  timing_t                       i_timing,
-  // Row, column and mode-register fields do not affect timing.
-  input  issue_t      [1:0]             i_issue,
   input  issue_decode_t [1:0]           i_issue_decode,
   input  logic                          i_freeze,
   input  logic                          i_swap,
@@ -21,8 +19,7 @@ module bsl_timing_rank
 );
 
   logic [1:0]              slot_on_rank;
-  logic [1:0][PHASE_W-1:0] slot_phase;
-  logic [1:0]              slot_bl32;
+  logic [1:0][NUM_PHASES-1:0]   slot_select;
 
   logic [1:0] act_load;
   logic [1:0] pre_load;
@@ -102,8 +99,7 @@ module bsl_timing_rank
   // Decode the issue slots for this rank
   for (genvar s = 0; s < 2; s++) begin : g_slot
     assign slot_on_rank[s] = i_issue_decode[s].cs[RANK];
-    assign slot_phase[s] = i_issue[s].phase;
-    assign slot_bl32[s] = i_issue[s].cmd.bl32;
+    assign slot_select[s] = i_issue_decode[s].phase;
 
     assign act_load[s] = slot_on_rank[s] && i_issue_decode[s].act;
     assign pre_load[s] = slot_on_rank[s] && i_issue_decode[s].pre;
@@ -128,8 +124,7 @@ module bsl_timing_rank
     .BURST  (1'b0)
   ) u_rppb_load (
     .i_time (i_timing.rppb),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(rppb_value),
     .o_legal(rppb_value_legal)
   );
@@ -139,8 +134,7 @@ module bsl_timing_rank
     .BURST  (1'b0)
   ) u_rpab_load (
     .i_time (i_timing.rpab),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(rpab_value),
     .o_legal(rpab_value_legal)
   );
@@ -150,8 +144,7 @@ module bsl_timing_rank
     .BURST  (1'b0)
   ) u_faw_load (
     .i_time (i_timing.faw),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(faw_value),
     .o_legal(faw_value_legal)
   );
@@ -161,8 +154,7 @@ module bsl_timing_rank
     .BURST  (1'b0)
   ) u_ppd_load (
     .i_time (i_timing.ppd),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(ppd_value),
     .o_legal(ppd_value_legal)
   );
@@ -172,8 +164,7 @@ module bsl_timing_rank
     .BURST  (1'b0)
   ) u_pbr2pbr_load (
     .i_time (i_timing.pbr2pbr),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(pbr2pbr_value),
     .o_legal(pbr2pbr_value_legal)
   );
@@ -183,8 +174,7 @@ module bsl_timing_rank
     .BURST  (1'b0)
   ) u_rfcab_load (
     .i_time (i_timing.rfcab),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(rfcab_value),
     .o_legal(rfcab_value_legal)
   );
@@ -194,8 +184,7 @@ module bsl_timing_rank
     .BURST  (1'b0)
   ) u_xp_load (
     .i_time (i_timing.xp),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(xp_value),
     .o_legal(xp_value_legal)
   );
@@ -205,8 +194,7 @@ module bsl_timing_rank
     .BURST  (1'b0)
   ) u_cke_load (
     .i_time (i_timing.cke),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(cke_value),
     .o_legal(cke_value_legal)
   );
@@ -216,8 +204,7 @@ module bsl_timing_rank
     .BURST  (1'b0)
   ) u_sr_load (
     .i_time (i_timing.sr),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(sr_value),
     .o_legal(sr_value_legal)
   );
@@ -227,8 +214,7 @@ module bsl_timing_rank
     .BURST  (1'b0)
   ) u_xsr_load (
     .i_time (i_timing.xsr),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(xsr_value),
     .o_legal(xsr_value_legal)
   );
@@ -238,8 +224,7 @@ module bsl_timing_rank
     .BURST  (1'b0)
   ) u_mrw_load (
     .i_time (i_timing.mrw),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(mrw_value),
     .o_legal(mrw_value_legal)
   );
@@ -249,8 +234,7 @@ module bsl_timing_rank
     .BURST  (1'b0)
   ) u_mrd_load (
     .i_time (i_timing.mrd),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(mrd_value),
     .o_legal(mrd_value_legal)
   );
@@ -260,8 +244,7 @@ module bsl_timing_rank
     .BURST  (1'b0)
   ) u_mrr_load (
     .i_time (i_timing.mrr),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(mrr_value),
     .o_legal(mrr_value_legal)
   );
@@ -271,8 +254,7 @@ module bsl_timing_rank
     .BURST  (1'b0)
   ) u_zqcal_load (
     .i_time (i_timing.zqcal),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(zqcal_value),
     .o_legal(zqcal_value_legal)
   );
@@ -282,8 +264,7 @@ module bsl_timing_rank
     .BURST  (1'b0)
   ) u_zqlat_load (
     .i_time (i_timing.zqlat),
-    .i_phase(slot_phase),
-    .i_bl32 (slot_bl32),
+    .i_select(slot_select),
     .o_value(zqlat_value),
     .o_legal(zqlat_value_legal)
   );
@@ -299,8 +280,7 @@ module bsl_timing_rank
     .i_load_value(ppd_value),
     .i_load_legal(ppd_value_legal),
     .i_load      (precharge_load),
-    .i_phase     (slot_phase),
-    .i_bl32      (slot_bl32),
+    .i_select    (slot_select),
     .i_freeze    (i_freeze),
     .i_swap      (i_swap),
     .i_shift     (i_shift),
@@ -317,8 +297,7 @@ module bsl_timing_rank
     .i_load_value(rppb_value),
     .i_load_legal(rppb_value_legal),
     .i_load      (pre_load),
-    .i_phase     (slot_phase),
-    .i_bl32      (slot_bl32),
+    .i_select    (slot_select),
     .i_freeze    (i_freeze),
     .i_swap      (i_swap),
     .i_shift     (i_shift),
@@ -335,8 +314,7 @@ module bsl_timing_rank
     .i_load_value(rpab_value),
     .i_load_legal(rpab_value_legal),
     .i_load      (prea_load),
-    .i_phase     (slot_phase),
-    .i_bl32      (slot_bl32),
+    .i_select    (slot_select),
     .i_freeze    (i_freeze),
     .i_swap      (i_swap),
     .i_shift     (i_shift),
@@ -353,8 +331,7 @@ module bsl_timing_rank
     .i_load_value(pbr2pbr_value),
     .i_load_legal(pbr2pbr_value_legal),
     .i_load      (refpb_load),
-    .i_phase     (slot_phase),
-    .i_bl32      (slot_bl32),
+    .i_select    (slot_select),
     .i_freeze    (i_freeze),
     .i_swap      (i_swap),
     .i_shift     (i_shift),
@@ -371,8 +348,7 @@ module bsl_timing_rank
     .i_load_value(rfcab_value),
     .i_load_legal(rfcab_value_legal),
     .i_load      (refab_load),
-    .i_phase     (slot_phase),
-    .i_bl32      (slot_bl32),
+    .i_select    (slot_select),
     .i_freeze    (i_freeze),
     .i_swap      (i_swap),
     .i_shift     (i_shift),
@@ -389,8 +365,7 @@ module bsl_timing_rank
     .i_load_value(xp_value),
     .i_load_legal(xp_value_legal),
     .i_load      (pdx_load),
-    .i_phase     (slot_phase),
-    .i_bl32      (slot_bl32),
+    .i_select    (slot_select),
     .i_freeze    (i_freeze),
     .i_swap      (i_swap),
     .i_shift     (i_shift),
@@ -407,8 +382,7 @@ module bsl_timing_rank
     .i_load_value(cke_value),
     .i_load_legal(cke_value_legal),
     .i_load      (pde_load),
-    .i_phase     (slot_phase),
-    .i_bl32      (slot_bl32),
+    .i_select    (slot_select),
     .i_freeze    (i_freeze),
     .i_swap      (i_swap),
     .i_shift     (i_shift),
@@ -425,8 +399,7 @@ module bsl_timing_rank
     .i_load_value(sr_value),
     .i_load_legal(sr_value_legal),
     .i_load      (sre_load),
-    .i_phase     (slot_phase),
-    .i_bl32      (slot_bl32),
+    .i_select    (slot_select),
     .i_freeze    (i_freeze),
     .i_swap      (i_swap),
     .i_shift     (i_shift),
@@ -443,8 +416,7 @@ module bsl_timing_rank
     .i_load_value(xsr_value),
     .i_load_legal(xsr_value_legal),
     .i_load      (srx_load),
-    .i_phase     (slot_phase),
-    .i_bl32      (slot_bl32),
+    .i_select    (slot_select),
     .i_freeze    (i_freeze),
     .i_swap      (i_swap),
     .i_shift     (i_shift),
@@ -461,8 +433,7 @@ module bsl_timing_rank
     .i_load_value(mrw_value),
     .i_load_legal(mrw_value_legal),
     .i_load      (mrw_load),
-    .i_phase     (slot_phase),
-    .i_bl32      (slot_bl32),
+    .i_select    (slot_select),
     .i_freeze    (i_freeze),
     .i_swap      (i_swap),
     .i_shift     (i_shift),
@@ -479,8 +450,7 @@ module bsl_timing_rank
     .i_load_value(mrd_value),
     .i_load_legal(mrd_value_legal),
     .i_load      (mrw_load),
-    .i_phase     (slot_phase),
-    .i_bl32      (slot_bl32),
+    .i_select    (slot_select),
     .i_freeze    (i_freeze),
     .i_swap      (i_swap),
     .i_shift     (i_shift),
@@ -497,8 +467,7 @@ module bsl_timing_rank
     .i_load_value(mrr_value),
     .i_load_legal(mrr_value_legal),
     .i_load      (mrr_load),
-    .i_phase     (slot_phase),
-    .i_bl32      (slot_bl32),
+    .i_select    (slot_select),
     .i_freeze    (i_freeze),
     .i_swap      (i_swap),
     .i_shift     (i_shift),
@@ -515,8 +484,7 @@ module bsl_timing_rank
     .i_load_value(zqcal_value),
     .i_load_legal(zqcal_value_legal),
     .i_load      (zqstart_load),
-    .i_phase     (slot_phase),
-    .i_bl32      (slot_bl32),
+    .i_select    (slot_select),
     .i_freeze    (i_freeze),
     .i_swap      (i_swap),
     .i_shift     (i_shift),
@@ -533,8 +501,7 @@ module bsl_timing_rank
     .i_load_value(zqlat_value),
     .i_load_legal(zqlat_value_legal),
     .i_load      (zqlatch_load),
-    .i_phase     (slot_phase),
-    .i_bl32      (slot_bl32),
+    .i_select    (slot_select),
     .i_freeze    (i_freeze),
     .i_swap      (i_swap),
     .i_shift     (i_shift),
@@ -559,7 +526,6 @@ module bsl_timing_rank
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_timing      (i_timing),
-    .i_issue       (i_issue),
     .i_issue_decode(i_issue_decode),
     .i_freeze      (i_freeze),
     .i_swap        (i_swap),

@@ -92,10 +92,13 @@ package bsl_pkg;
   } issue_t;
 
   // An issue slot decoded for the timing counters. The chip selects are
-  // clear when the slot is empty, and the bank is one-hot.
+  // clear when the slot is empty, and the bank, the phase and the phase with
+  // the burst length (BL16 phases first, MRR as BL16) are one-hot.
   typedef struct packed {
-    logic [MAX_RANKS-1:0] cs;
-    logic [NUM_BANKS-1:0] bank;
+    logic [MAX_RANKS-1:0]    cs;
+    logic [NUM_BANKS-1:0]    bank;
+    logic [NUM_PHASES-1:0]   phase;
+    logic [2*NUM_PHASES-1:0] burst;
     logic                 act;
     logic                 rd;
     logic                 wr;
@@ -117,6 +120,9 @@ package bsl_pkg;
     issue_decode_t decode;
     decode.cs = issue.valid ? issue.cmd.cs : '0;
     decode.bank = NUM_BANKS'(1) << issue.cmd.bank;
+    decode.phase = NUM_PHASES'(1) << issue.phase;
+    decode.burst = (2 * NUM_PHASES)'(1)
+        << {issue.cmd.bl32 && (issue.cmd.cmd != CMD_MRR), issue.phase};
     decode.act = (issue.cmd.cmd == CMD_ACT);
     decode.rd = (issue.cmd.cmd == CMD_RD);
     decode.wr = (issue.cmd.cmd == CMD_WR) || (issue.cmd.cmd == CMD_MWR);
