@@ -100,6 +100,12 @@ decided. A rank takes queue and maintenance commands only while
 ``i_rank_awake`` is set and the rank is not marked asleep. The mark covers the
 cycle between an entry command and the power unit's reaction.
 
+Each candidate's effect on the bank state (the bank it opens, closes or
+accesses, and the rank it closes or puts to sleep) is decoded before the
+pick. Two commands that touch one bank, or one rank for PREA and the power
+commands, are never decided in one cycle, so the decided candidates' effects
+are ORed per bank and the row of each rank's ACT is a select by the pick.
+
 Every entry has a registered row-match flag (its row equals the row stored for
 its bank) and a registered hit flag (row match and bank open). An ACT decided
 in a cycle sets both flags of every entry on that bank from a row comparison

@@ -45,63 +45,117 @@ module bsl_sched_bank
   logic [MAX_RANKS-1:0]                            asleep_r;
   logic [MAX_RANKS-1:0]                            asleep_nxt;
 
-  // Apply this cycle's commands
+  // Decode every candidate's effect on the bank state before the pick
+  logic [NUM_CAND-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0] act_at;
+  logic [NUM_CAND-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0] pre_at;
+  logic [NUM_CAND-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0] column_at;
+  logic [NUM_CAND-1:0][MAX_RANKS-1:0]                prea_at;
+  logic [NUM_CAND-1:0][MAX_RANKS-1:0]                sleep_at;
+  logic [NUM_CAND-1:0][MAX_RANKS-1:0]                wake_at;
+  logic [NUM_CAND-1:0]                               reopen;
+  logic [NUM_CAND-1:0]                               page_close;
+  logic [NUM_CAND-1:0]                               queue_close;
+
   always_comb begin
-    open_nxt = open_r;
-    row_nxt = row_r;
-    used_nxt = used_r;
-    page_closed_nxt = page_closed_r;
-    predict_up_nxt = '0;
-    predict_down_nxt = '0;
-    asleep_nxt = asleep_r;
-
-    // Count idle cycles of every used open bank
-    for (int r = 0; r < MAX_RANKS; r++) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        idle_nxt[r][b] = (idle_r[r][b] == 8'hff) ? idle_r[r][b] : idle_r[r][b] + 8'd1;
+    for (int k = 0; k < NUM_CAND; k++) begin
+      logic [NUM_BANKS-1:0] bank;
+      cmd_e                 cmd;
+      bank = NUM_BANKS'(1) << i_cand[k].cmd.bank;
+      cmd = i_cand[k].cmd.cmd;
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        logic on;
+        on = i_cand[k].cmd.cs[r];
+        act_at[k][r] = (on && (cmd == CMD_ACT)) ? bank : '0;
+        pre_at[k][r] = (on && (cmd == CMD_PRE)) ? bank : '0;
+        column_at[k][r] = (on && (cmd inside {CMD_RD, CMD_WR, CMD_MWR})) ? bank : '0;
+        prea_at[k][r] = on && (cmd == CMD_PREA);
+        sleep_at[k][r] = on && (cmd inside {CMD_SRE, CMD_PDE});
+        wake_at[k][r] = on && (cmd inside {CMD_SRX, CMD_PDX});
       end
+      reopen[k] = (k < QUEUE_DEPTH) && i_row_match[k];
+      page_close[k] = (k >= PAGE_BASE);
+      queue_close[k] = (k < QUEUE_DEPTH);
     end
+  end
 
+  // Apply this cycle's commands
+  //
+  // Commands that touch one bank, or one rank for PREA and the power
+  // commands, are never decided together, so the decided candidates are
+  // ORed per bank instead of applied in turn.
+  logic [MAX_RANKS-1:0][NUM_BANKS-1:0]            act_hit;
+  logic [MAX_RANKS-1:0][NUM_BANKS-1:0]            reopen_hit;
+  logic [MAX_RANKS-1:0][NUM_BANKS-1:0]            pre_hit;
+  logic [MAX_RANKS-1:0][NUM_BANKS-1:0]            page_hit;
+  logic [MAX_RANKS-1:0][NUM_BANKS-1:0]            queue_pre_hit;
+  logic [MAX_RANKS-1:0][NUM_BANKS-1:0]            column_hit;
+  logic [MAX_RANKS-1:0]                           prea_hit;
+  logic [MAX_RANKS-1:0]                           sleep_hit;
+  logic [MAX_RANKS-1:0]                           wake_hit;
+  logic [MAX_RANKS-1:0][ROW_W-1:0]                act_row;
+
+  always_comb begin
+    act_hit = '0;
+    reopen_hit = '0;
+    pre_hit = '0;
+    page_hit = '0;
+    queue_pre_hit = '0;
+    column_hit = '0;
+    prea_hit = '0;
+    sleep_hit = '0;
+    wake_hit = '0;
+    act_row = '0;
     for (int k = 0; k < NUM_CAND; k++) begin
       if (i_decided[k]) begin
+        act_hit = act_hit | act_at[k];
+        pre_hit = pre_hit | pre_at[k];
+        column_hit = column_hit | column_at[k];
+        prea_hit = prea_hit | prea_at[k];
+        sleep_hit = sleep_hit | sleep_at[k];
+        wake_hit = wake_hit | wake_at[k];
+        if (reopen[k]) begin
+          reopen_hit = reopen_hit | act_at[k];
+        end
+        if (page_close[k]) begin
+          page_hit = page_hit | pre_at[k];
+        end
+        if (queue_close[k]) begin
+          queue_pre_hit = queue_pre_hit | pre_at[k];
+        end
         for (int r = 0; r < MAX_RANKS; r++) begin
-          if (i_cand[k].cmd.cs[r]) begin
-            case (i_cand[k].cmd.cmd)
-              CMD_ACT: begin
-                open_nxt[r][i_cand[k].cmd.bank] = 1'b1;
-                row_nxt[r][i_cand[k].cmd.bank] = i_cand[k].cmd.row;
-                used_nxt[r][i_cand[k].cmd.bank] = 1'b0;
-                page_closed_nxt[r][i_cand[k].cmd.bank] = 1'b0;
-                if ((k < QUEUE_DEPTH) && i_row_match[k] && page_closed_r[r][i_cand[k].cmd.bank]) begin
-                  predict_up_nxt[r][i_cand[k].cmd.bank] = 1'b1;
-                end
-              end
-              CMD_PRE: begin
-                open_nxt[r][i_cand[k].cmd.bank] = 1'b0;
-                page_closed_nxt[r][i_cand[k].cmd.bank] = (k >= PAGE_BASE);
-                if (k < QUEUE_DEPTH) begin
-                  predict_down_nxt[r][i_cand[k].cmd.bank] = 1'b1;
-                end
-              end
-              CMD_PREA: begin
-                open_nxt[r] = '0;
-                page_closed_nxt[r] = '0;
-              end
-              CMD_RD, CMD_WR, CMD_MWR: begin
-                used_nxt[r][i_cand[k].cmd.bank] = 1'b1;
-                idle_nxt[r][i_cand[k].cmd.bank] = '0;
-                if (used_r[r][i_cand[k].cmd.bank]) begin
-                  predict_up_nxt[r][i_cand[k].cmd.bank] = 1'b1;
-                end
-              end
-              CMD_SRE, CMD_PDE: asleep_nxt[r] = 1'b1;
-              CMD_SRX, CMD_PDX: asleep_nxt[r] = 1'b0;
-              default: begin
-              end
-            endcase
+          if (act_at[k][r] != '0) begin
+            act_row[r] = act_row[r] | i_cand[k].cmd.row;
           end
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        open_nxt[r][b] = act_hit[r][b] || (open_r[r][b] && !pre_hit[r][b] && !prea_hit[r]);
+        row_nxt[r][b] = act_hit[r][b] ? act_row[r] : row_r[r][b];
+        used_nxt[r][b] = !act_hit[r][b] && (column_hit[r][b] || used_r[r][b]);
+        if (act_hit[r][b] || prea_hit[r]) begin
+          page_closed_nxt[r][b] = 1'b0;
+        end else if (pre_hit[r][b]) begin
+          page_closed_nxt[r][b] = page_hit[r][b];
+        end else begin
+          page_closed_nxt[r][b] = page_closed_r[r][b];
+        end
+        predict_up_nxt[r][b] = (reopen_hit[r][b] && page_closed_r[r][b])
+            || (column_hit[r][b] && used_r[r][b]);
+        predict_down_nxt[r][b] = queue_pre_hit[r][b];
+
+        // Count idle cycles of every used open bank
+        if (column_hit[r][b]) begin
+          idle_nxt[r][b] = '0;
+        end else begin
+          idle_nxt[r][b] = (idle_r[r][b] == 8'hff) ? idle_r[r][b] : idle_r[r][b] + 8'd1;
+        end
+      end
+      asleep_nxt[r] = sleep_hit[r] || (asleep_r[r] && !wake_hit[r]);
     end
   end
 
@@ -167,6 +221,24 @@ module bsl_sched_bank
   // Assertions
   a_predict_one_event: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (predict_up_r & predict_down_r) == '0);
+
+  // At most one decided command changes a bank or a rank's power state
+  logic [MAX_RANKS-1:0][NUM_CAND-1:0] act_on_rank;
+  logic [MAX_RANKS-1:0][NUM_CAND-1:0] rank_change;
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      for (int k = 0; k < NUM_CAND; k++) begin
+        act_on_rank[r][k] = i_decided[k] && (act_at[k][r] != '0);
+        rank_change[r][k] = i_decided[k] && (prea_at[k][r] || sleep_at[k][r] || wake_at[k][r]);
+      end
+    end
+  end
+  for (genvar r = 0; r < MAX_RANKS; r++) begin : g_rank_checks
+    a_one_act: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $onehot0(act_on_rank[r]));
+    a_one_rank_change: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $onehot0(rank_change[r]));
+  end
 `endif
 
 endmodule
