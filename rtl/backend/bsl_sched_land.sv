@@ -121,18 +121,29 @@ module bsl_sched_land
   assign landed_left = landed_cycles_r - 1'b1;
 
   // Compare an admission with the landing records, the last cycle's write
-  // among them
+  // among them, and take the largest count left in a tree
+  localparam int NUM_LEFT = LAND_SLOTS + 1;
+  localparam int TREE_W = 1 << $clog2(NUM_LEFT);
+
+  logic [TREE_W-1:0][LAND_W-1:0] left_tree;
+
   always_comb begin
-    record_hold = '0;
+    left_tree = '0;
     for (int s = 0; s < LAND_SLOTS; s++) begin
       if ((land_r[s].left > LAND_W'(1))
           && overlap(land_r[s].addr, land_r[s].len64, i_new_entry.addr, i_new_entry.len64)) begin
-        record_hold = larger(record_hold, land_r[s].left - 1'b1);
+        left_tree[s] = land_r[s].left - 1'b1;
       end
     end
     if (landed_r && overlap(landed_addr_r, landed_len64_r, i_new_entry.addr, i_new_entry.len64)) begin
-      record_hold = larger(record_hold, landed_left);
+      left_tree[LAND_SLOTS] = landed_left;
     end
+    for (int width = TREE_W / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        left_tree[i] = larger(left_tree[2*i], left_tree[2*i+1]);
+      end
+    end
+    record_hold = left_tree[0];
   end
 
   // Record writes in turn, one cycle after their retire
