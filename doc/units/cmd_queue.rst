@@ -194,6 +194,8 @@ block on every input and output.
      - +154 ps, from ``i_retire_idx`` through the forward check to
        ``o_new_entry.wslot``
 
-Because ``i_retire_idx`` comes from the scheduler's pick and
-``o_new_entry`` goes back to the scheduler's same-cycle bypass, this path
-must be checked again in the timing of the whole channel.
+``i_retire_idx`` comes from the scheduler's pick. In the whole channel
+the forward check ends at registers: the write data buffer counts the
+reference one cycle after the admission, and the scheduler's landing hold
+does not read ``fwd``. That run predates the registered address map
+selects.
