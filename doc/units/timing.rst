@@ -267,12 +267,15 @@ masks of the next cycle and registers them, so the scheduler sees flops.
 The loop from ``i_issue`` back to ``o_legal`` closes in one cycle, so the
 work is arranged to leave only selects and ANDs after ``i_issue`` arrives:
 
-1. From registers alone, each counter forms its counted-down value, the
-   legality of that value, and, with one subtraction against the field, a
-   flag per load variant (phase and burst length) telling whether the count
-   already covers that load. Each ``bsl_timing_load`` forms the load value
-   and its legality bits for every variant of its field. The rescaled value
-   and its legality are formed in the same way.
+1. From registers alone, each counter forms its counted-down and rescaled
+   values, and a flag per load variant (phase and burst length) telling
+   whether the count already covers that load. Every legality bit is a
+   compare of the count register with a constant: the counted-down count is
+   at most ``q`` when the count is at most ``q + 4``, and a rescaled count
+   is at most ``q`` when the count before it is at most ``q >> shift`` or
+   ``q << -shift``. A count covers a load when it is at least the field plus
+   the variant's offset. Each ``bsl_timing_load`` forms the load value and
+   its legality bits for every variant of its field.
 2. When ``i_issue_decode`` arrives, its one-hot phase (or phase and burst
    length, for a (+BL) field) selects one variant per slot in each field and
    each counter, and the loads of each counter are ANDs of its decoded chip

@@ -38,7 +38,8 @@ module bsl_timing_counter
   logic        [COUNT_W-1:0]        count_down;
   logic        [COUNT_W-1:0]        base;
   phase_mask_t                      down_legal;
-  logic signed [COUNT_W:0]          margin;
+  phase_mask_t                      frozen_legal;
+  phase_mask_t                      scaled_legal;
   logic        [NUM_VARIANTS-1:0]   keep;
   logic        [1:0]                keep_slot;
   logic        [WIDE_W-1:0]         scaled_wide;
@@ -54,18 +55,44 @@ module bsl_timing_counter
   // Count down one cycle unless frozen
   assign count_down = (count_r >= COUNT_W'(NUM_PHASES)) ? count_r - COUNT_W'(NUM_PHASES) : '0;
   assign base = i_freeze ? count_r : count_down;
-  assign down_legal = legal_mask(count_down);
 
-  // Decide for every variant whether the count already covers the load.
-  // The count covers a load of i_time + OFFSET - 4 exactly when
-  // count_down - i_time >= OFFSET - 4, so one subtraction serves all
-  // variants. Loads never come while frozen, so the frozen count is left out
-  // of this path to keep the freeze input off it.
-  assign margin = $signed({1'b0, count_down}) - $signed((COUNT_W + 1)'(i_time));
+  // Take every legality bit from a compare of the register with a constant,
+  // so that no subtraction or shift lies before it. The counted-down count
+  // is at most q exactly when the count is at most q + 4.
+  always_comb begin
+    for (int q = 0; q < NUM_PHASES; q++) begin
+      frozen_legal[q] = (count_r <= COUNT_W'(q));
+      down_legal[q] = (count_r <= COUNT_W'(q + NUM_PHASES));
+    end
+  end
 
+  // A rescaled count is at most q exactly when the count before it is at
+  // most q >> shift (faster clock) or q << -shift (slower clock, rounding up)
+  always_comb begin
+    for (int q = 0; q < NUM_PHASES; q++) begin
+      int limit;
+      case (i_shift)
+        3'sd1: limit = q >> 1;
+        3'sd2: limit = q >> 2;
+        3'sd3: limit = q >> 3;
+        -3'sd1: limit = q << 1;
+        -3'sd2: limit = q << 2;
+        -3'sd3: limit = q << 3;
+        default: limit = q;
+      endcase
+      scaled_legal[q] = i_freeze ? (count_r <= COUNT_W'(limit))
+          : (count_r <= COUNT_W'(limit + NUM_PHASES));
+    end
+  end
+
+  // Decide for every variant whether the count already covers the load of
+  // i_time + OFFSET - 4. The counted-down count covers it when the count is
+  // at least i_time + OFFSET. Below 4 the two can differ, but then the load
+  // is at least the counted-down count of 0, so taking the load is as good.
+  // Loads never come while frozen, so the freeze input stays off this path.
   for (genvar v = 0; v < NUM_VARIANTS; v++) begin : g_variant
     localparam int OFFSET = (v % NUM_PHASES) + (v / NUM_PHASES) * BURST_EXTRA;
-    assign keep[v] = (margin >= $signed((COUNT_W + 1)'(OFFSET - NUM_PHASES)));
+    assign keep[v] = ({1'b0, count_r} >= (COUNT_W + 1)'(i_time) + (COUNT_W + 1)'(OFFSET));
   end
 
   for (genvar s = 0; s < 2; s++) begin : g_slot
@@ -102,10 +129,10 @@ module bsl_timing_counter
   // Select the next count and legality
   always_comb begin
     count_nxt = base;
-    o_legal_nxt = i_freeze ? legal_mask(count_r) : down_legal;
+    o_legal_nxt = i_freeze ? frozen_legal : down_legal;
     if (i_swap) begin
       count_nxt = scaled;
-      o_legal_nxt = legal_mask(scaled);
+      o_legal_nxt = scaled_legal;
     end else if (i_load[1]) begin
       count_nxt = keep_slot[1] ? count_down : i_load_value[1];
       o_legal_nxt = down_legal & i_load_legal[1];
