@@ -225,7 +225,8 @@ module bsl_sched_bank_formal
 
   // Compare every queued entry's flags with the bank it addresses.
   // The scheduler keeps per-entry row match and hit flags of its own, and
-  // they must follow the bank state for the column check to hold.
+  // they must follow the bank state for the column check to hold. Its
+  // one-hot bank codes and bank pairs must follow the entries' banks.
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       logic [BANK_W-1:0] bank;
@@ -233,7 +234,13 @@ module bsl_sched_bank_formal
       bank = q_entry[e].bank;
       match = (row_r[0][bank] == q_entry[e].row);
       entry_ok[e] = !q_valid[e] || ((u_sched.u_entry.row_match_r[e] == match)
-          && (u_sched.u_entry.hit_r[e] == (match && open_r[0][bank])));
+          && (u_sched.u_entry.hit_r[e] == (match && open_r[0][bank]))
+          && (u_sched.u_entry.bank_code_r[e] == (MAX_RANKS * NUM_BANKS)'(NUM_BANKS'(1) << bank)));
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        if (q_valid[e] && q_valid[j]) begin
+          entry_ok[e] &= (u_sched.u_entry.same_bank_r[e][j] == (q_entry[j].bank == bank));
+        end
+      end
     end
   end
 
