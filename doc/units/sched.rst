@@ -392,16 +392,17 @@ gives about 24,700 cells (1,063 registers) and meets the 3,125 ps clock by
 every port. The latest path runs from ``i_q_entry`` to ``o_dp_cmd``. That
 run predates the forward return rule and the registered predictor events.
 
-Synthesis of the whole large build, with the urgent promotion, the forward
-turns and the group rule for aged entries, meets the clock with 114 ps to
-spare in its estimate of the layout (12 ps for the same build without them,
-in the same run conditions). The latest path runs from a queue entry
-register into the reference counts of the datapath's write data buffer.
-The new group and forward state is
-registered and only gates candidates, so it adds no logic after the pick.
-Before the predictor events were registered, the predictor update ended the
-latest path and the clock was missed by 22 ps with the forward return rule
-in place.
+Synthesis of the whole large build (``make synth``) meets the clock with
+19 ps to spare in its estimate of the layout. Timed before repair, with
+ideal clocks and wires by fan-out, the latest path through the scheduler
+misses by 279 ps. It runs from an entry's bank code through the pick, the
+queue's forward check and the write slot of the admission into the write
+data buffer. Before the decoded candidates, the registered map selects and
+the one-hot entry banks, the latest path ran from a queue entry register
+into the timing unit's legality registers and missed by 551 ps before
+repair, with 1.3 us of total negative slack (0.24 us after, most of it
+outside the scheduler). What remains before repair is mostly fan-out: the
+first pick selects about a hundred bits, and only repair buffers it.
 
 The costs in cycles are:
 
@@ -685,6 +686,4 @@ Known limits
 * A FWD holds every MRR for its return cycles, and the turn-taking covers
   only queue reads, so a MRR can wait through a stream of FWDs until it
   escalates.
-* The timing figure above is an estimate for the scheduler alone, before
-  placement. The paths into the timing unit's counters and the queue's free
-  list, which follow ``o_issue`` and ``o_retire_*``, are not in it.
+* The timing figures above are estimates before placement.
