@@ -102,14 +102,18 @@ real time.
 | audio DMA FIFO underruns over 100 random switches | none | none | none | `make test` (`top_sw_underrun_*`) |
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
 | deliberate test bugs caught | every one, at most two waived | 44 of 47 caught, 1 proved equivalent, 2 waived as equivalent | | `make mutants` |
-| full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 11 ps to spare, 121,064 cells | met with 1 ps to spare, 306,568 cells | `make synth` |
+| full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 23 ps to spare, 124,982 cells; 371 ps short before repair | met with 19 ps to spare, 314,767 cells; 406 ps short before repair | `make synth` |
 | line and branch coverage of the RTL | at least 90% each, and the test plan's cover points | 99.4% of lines, 98.6% of branches over both builds; cover points not checked | | `make coverage` |
 
 Synthesis figures are the synthesis estimate of the layout (wires, clock
-tree and port buffers). The latest path of the large build runs from the
-scheduler's open-bank flags to the write data buffer's reference counts,
-and that of the small build from a queue entry register to the timing
-unit's registered legality bits. Neither build has been placed and routed.
+tree and port buffers). The figures before repair time the netlist as
+synthesis leaves it, with ideal clocks and wires by fan-out and no buffers
+added. Before repair, the latest path of the large build runs inside the
+audio port's read data ordering, and the latest through the scheduler
+(279 ps short) runs from an entry's bank code through the pick and the
+queue's forward check into the write data buffer's slot state. The latest
+path of the small build runs from the APB address into the latency
+counters. Neither build has been placed and routed.
 The coverage simulator counts statements in procedural blocks only, not
 continuous assignments or expressions, so its figures overstate coverage.
 
@@ -134,8 +138,15 @@ with its reason.
   against a model of the channel, and one of its assumptions (the
   initialization unit sends no command once a switch has paused traffic)
   rests on a reading of that unit, not on the specification.
-- The timing margin at 320 MHz is 11 ps (small build) and 1 ps (large
-  build) by the synthesis estimate, before placement.
+- The timing margin at 320 MHz is 23 ps (small build) and 19 ps (large
+  build) by the synthesis estimate, before placement. Before repair both
+  builds miss the clock (371 ps and 406 ps), as does `bsl_channel` alone,
+  whose maintenance and setting inputs arrive a fifth of the period late.
+  The scheduler's decision loop still runs through the candidates, the
+  pick and a select with fan-outs of 60 to 100 that only repair buffers.
+- The scheduler's bank-state proof did not finish within 25 minutes on a
+  loaded machine, with or without the registered bank codes; the same was
+  seen for the proof as it stood before them.
 - tMRD at its smallest value (4 tCK) is never hit exactly, because the
   switch releases traffic at least two cycles after its last MRW and only
   the switch sends MRW outside power-up, where the reset set is in force.
