@@ -144,9 +144,10 @@ with its reason.
   whose maintenance and setting inputs arrive a fifth of the period late.
   The scheduler's decision loop still runs through the candidates, the
   pick and a select with fan-outs of 60 to 100 that only repair buffers.
-- The scheduler's bank-state proof did not finish within 25 minutes on a
-  loaded machine, with or without the registered bank codes; the same was
-  seen for the proof as it stood before them.
+- The scheduler's bank-state proof has not been finished since the entry
+  bank codes were added. On a loaded machine it ran out of 25 and 30
+  minutes, and the proof as it stood before them ran out of 25 minutes
+  there too, so `make formal` is unverified for it.
 - tMRD at its smallest value (4 tCK) is never hit exactly, because the
   switch releases traffic at least two cycles after its last MRW and only
   the switch sends MRW outside power-up, where the reset set is in force.
