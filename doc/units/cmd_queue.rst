@@ -58,10 +58,7 @@ The compare works on raw piece addresses, so it runs in parallel with the
 decode. A piece covers one or both 32-byte halves of its 64-byte block. Two
 pieces overlap when the piece address bits above bit 0 match and they share
 a half. Only entries that stay valid through the cycle take part, which
-leaves out the entry retiring in the same cycle. Because the retire comes
-late from the scheduler's pick, the newest-entry search, the forward check
-and the dependency bits are made once for each entry that may retire and
-once for none, and the retire only selects among the nine results.
+leaves out the entry retiring in the same cycle.
 
 A new write depends on every overlapping entry. A new read depends on every
 overlapping write. A read is marked ``fwd`` instead when, for each half it

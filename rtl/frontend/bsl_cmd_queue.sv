@@ -33,7 +33,6 @@ module bsl_cmd_queue
 
   localparam int COUNT_W = QIDX_W + 1;
   localparam int NUM_HALVES = 2;
-  localparam int NUM_CASES = QUEUE_DEPTH + 1;
 
   typedef logic [QUEUE_DEPTH-1:0] qmask_t;
 
@@ -59,11 +58,11 @@ module bsl_cmd_queue
   logic     [QUEUE_DEPTH-1:0][ NUM_HALVES-1:0] entry_halves;
   qmask_t                                      block_match;
   qmask_t   [ NUM_HALVES-1:0]                  half_overlap;
+  qmask_t   [ NUM_HALVES-1:0]                  half_newest;
+  qmask_t   [ NUM_HALVES-1:0]                  half_source;
   qmask_t                                      overlap;
   qmask_t                                      conflict;
-  logic     [  NUM_CASES-1:0]                  fwd_case;
-  logic     [  NUM_CASES-1:0][    WSLOT_W-1:0] wslot_case;
-  qmask_t   [  NUM_CASES-1:0]                  dep_case;
+  qmask_t                                      fwd_source;
   logic                                        fwd;
   logic     [    WSLOT_W-1:0]                  fwd_wslot;
   qmask_t                                      new_dep;
@@ -108,86 +107,68 @@ module bsl_cmd_queue
     return odd ? 2'b10 : 2'b01;
   endfunction
 
-  // Compare raw piece addresses with every valid entry
+  // Compare raw piece addresses with the entries that stay valid
   assign live = valid_r & ~retire_mask;
   assign new_halves = halves(piece.len64, piece.addr[0]);
 
   always_comb begin
     for (int j = 0; j < QUEUE_DEPTH; j++) begin
       entry_halves[j] = halves(entry_r[j].len64, entry_r[j].addr[0]);
-      block_match[j] = valid_r[j] && (entry_r[j].addr[PIECE_ADDR_W-1:1] == piece.addr[PIECE_ADDR_W-1:1]);
+      block_match[j] = live[j] && (entry_r[j].addr[PIECE_ADDR_W-1:1] == piece.addr[PIECE_ADDR_W-1:1]);
       for (int h = 0; h < NUM_HALVES; h++) begin
         half_overlap[h][j] = block_match[j] && entry_halves[j][h] && new_halves[h];
       end
+    end
+  end
+
+  // Newest overlapping entry of each half, and whether it can forward
+  always_comb begin
+    for (int h = 0; h < NUM_HALVES; h++) begin
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        logic younger_overlap;
+        younger_overlap = 1'b0;
+        for (int k = 0; k < QUEUE_DEPTH; k++) begin
+          younger_overlap |= half_overlap[h][k] && older_r[k][j];
+        end
+        half_newest[h][j] = half_overlap[h][j] && !younger_overlap;
+        half_source[h][j] = half_newest[h][j] && entry_r[j].write && entry_r[j].half_full[h];
+      end
+    end
+  end
+
+  // A read forwards when one full write is newest on every half it covers
+  always_comb begin
+    logic halves_ok;
+    halves_ok = 1'b1;
+    for (int h = 0; h < NUM_HALVES; h++) begin
+      if (new_halves[h] && half_source[h] == '0) begin
+        halves_ok = 1'b0;
+      end
+    end
+    if (new_halves == 2'b11 && half_source[0] != half_source[1]) begin
+      halves_ok = 1'b0;
+    end
+    fwd = !piece.write && halves_ok;
+    fwd_source = half_source[0] | half_source[1];
+  end
+
+  always_comb begin
+    fwd_wslot = '0;
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
+      if (fwd_source[j]) begin
+        fwd_wslot = entry_r[j].wslot;
+      end
+    end
+  end
+
+  // Every overlap is a dependency except read on read
+  always_comb begin
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
       overlap[j]  = half_overlap[0][j] || half_overlap[1][j];
       conflict[j] = piece.write || entry_r[j].write;
     end
   end
-
-  // Check forwarding and dependencies once for each entry that may retire
-  // in this cycle, and once for none. The retire comes from the scheduler's
-  // pick late in the cycle, so it only selects among the results.
-  always_comb begin
-    for (int x = 0; x < NUM_CASES; x++) begin
-      qmask_t                  stays;
-      qmask_t [NUM_HALVES-1:0] case_overlap;
-      qmask_t [NUM_HALVES-1:0] case_source;
-      qmask_t                  source;
-      logic                    halves_ok;
-      stays = valid_r;
-      if (x < QUEUE_DEPTH) begin
-        stays[x] = 1'b0;
-      end
-
-      // Newest overlapping entry of each half, and whether it can forward
-      for (int h = 0; h < NUM_HALVES; h++) begin
-        case_overlap[h] = half_overlap[h] & stays;
-        for (int j = 0; j < QUEUE_DEPTH; j++) begin
-          logic younger_overlap;
-          younger_overlap = 1'b0;
-          for (int k = 0; k < QUEUE_DEPTH; k++) begin
-            younger_overlap |= case_overlap[h][k] && older_r[k][j];
-          end
-          case_source[h][j] = case_overlap[h][j] && !younger_overlap
-              && entry_r[j].write && entry_r[j].half_full[h];
-        end
-      end
-
-      // A read forwards when one full write is newest on every half it covers
-      halves_ok = 1'b1;
-      for (int h = 0; h < NUM_HALVES; h++) begin
-        if (new_halves[h] && case_source[h] == '0) begin
-          halves_ok = 1'b0;
-        end
-      end
-      if (new_halves == 2'b11 && case_source[0] != case_source[1]) begin
-        halves_ok = 1'b0;
-      end
-      fwd_case[x] = !piece.write && halves_ok;
-      source = case_source[0] | case_source[1];
-      wslot_case[x] = '0;
-      for (int j = 0; j < QUEUE_DEPTH; j++) begin
-        if (source[j]) begin
-          wslot_case[x] = wslot_case[x] | entry_r[j].wslot;
-        end
-      end
-
-      // Every overlap is a dependency except read on read
-      dep_case[x] = fwd_case[x] ? '0 : overlap & conflict & stays;
-    end
-  end
-
-  // Select the case of this cycle's retire
-  always_comb begin
-    fwd = fwd_case[QUEUE_DEPTH];
-    fwd_wslot = wslot_case[QUEUE_DEPTH];
-    new_dep = dep_case[QUEUE_DEPTH];
-    if (i_retire_valid) begin
-      fwd = fwd_case[{1'b0, i_retire_idx}];
-      fwd_wslot = wslot_case[{1'b0, i_retire_idx}];
-      new_dep = dep_case[{1'b0, i_retire_idx}];
-    end
-  end
+  assign new_dep = fwd ? '0 : overlap & conflict;
 
   // Decoded entry
   always_comb begin
