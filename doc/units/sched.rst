@@ -26,7 +26,9 @@ There is one scheduler per channel. Its submodules are listed below.
      - priority order, first pick, second pick for every possible first,
        placement on the CA bus
    * - ``bsl_sched_entry``
-     - per-entry row-hit flags, write progress, age and dependency chains
+     - per-entry row-hit flags, write progress, age, dependency chains, and
+       the one-hot rank and bank of each entry and the pairs of entries on
+       one bank, both kept from the admission
    * - ``bsl_sched_bank``
      - open row per bank, rank sleep state, page predictors and idle timers
    * - ``bsl_sched_land``
@@ -61,6 +63,10 @@ Ports
    * - ``o_issue``
      - out
      - up to two DRAM commands decided in this cycle, with their phases
+   * - ``o_issue_decode``
+     - out
+     - the same two commands decoded for the timing unit, chip selects clear
+       in an empty slot
    * - ``i_wslot_ready``, ``i_inflight_full``, ``i_fwd_ready``
      - in
      - datapath readiness for WR and MWR, RD and MRR, and FWD
@@ -93,6 +99,12 @@ marked asleep when PDE or SRE is decided and awake again when PDX or SRX is
 decided. A rank takes queue and maintenance commands only while
 ``i_rank_awake`` is set and the rank is not marked asleep. The mark covers the
 cycle between an entry command and the power unit's reaction.
+
+Each candidate's effect on the bank state (the bank it opens, closes or
+accesses, and the rank it closes or puts to sleep) is decoded before the
+pick. Two commands that touch one bank, or one rank for PREA and the power
+commands, are never decided in one cycle, so the decided candidates' effects
+are ORed per bank and the row of each rank's ACT is a select by the pick.
 
 Every entry has a registered row-match flag (its row equals the row stored for
 its bank) and a registered hit flag (row match and bank open). An ACT decided
@@ -299,6 +311,15 @@ takes what is left of it. Ten records are enough because two write column
 commands are at least 8 tCK apart. A read held here counts as unable to
 issue for grouping, as a read with a dependency does.
 
+Only a one-bit mark per read follows the decision. In the retire cycle each
+read that waits for the write is marked, and the count and the record are
+written in the next cycle from the registered count, one less than above.
+The mark holds the read in that cycle, and every count is at least one
+cycle, so the reads are held in exactly the same cycles as if the count had
+been written at once. A read admitted in the cycle after the retire
+compares its address with the registered write as well as with the
+records.
+
 Page policy
 -----------
 
@@ -350,9 +371,20 @@ The decision loop closes in one cycle. Its path is:
    (``QUEUE_DEPTH + NUM_MAINT + MAX_RANKS``).
 4. The second pick for each possible first runs in parallel with the first
    pick, and the first pick only selects among them.
-5. The winners' fields go to ``o_issue``, ``o_dp_cmd``, ``o_retire_*`` and
-   ``o_maint_ack``, and the state updates select among values prepared before
-   the pick. No comparator or adder follows the pick.
+5. The winners' fields go to ``o_issue``, ``o_issue_decode``, ``o_dp_cmd``,
+   ``o_retire_*`` and ``o_maint_ack``, and the state updates select among
+   values prepared before the pick. No comparator or adder follows the pick.
+
+Every candidate's command is decoded for the timing unit (``issue_decode_t``:
+chip selects, one-hot bank, one-hot phase and burst length, and one bit per
+command) before the pick, as a first command and as the second command for
+every possible first. After the pick, both decoded slots are a select by the
+first pick alone, and the timing unit starts from decoded loads.
+
+An entry's rank and bank do not change while it is queued, so the scheduler
+keeps them one-hot from the admission, and keeps which pairs of entries share
+a bank. A candidate then selects its legality masks, open flag and
+maintenance blocks with an AND-OR of registers and compares no banks.
 
 Synthesis of the scheduler alone, two-rank build, at the ASAP7 slow corner,
 gives about 24,700 cells (1,063 registers) and meets the 3,125 ps clock by
@@ -360,16 +392,17 @@ gives about 24,700 cells (1,063 registers) and meets the 3,125 ps clock by
 every port. The latest path runs from ``i_q_entry`` to ``o_dp_cmd``. That
 run predates the forward return rule and the registered predictor events.
 
-Synthesis of the whole large build, with the urgent promotion, the forward
-turns and the group rule for aged entries, meets the clock with 114 ps to
-spare in its estimate of the layout (12 ps for the same build without them,
-in the same run conditions). The latest path runs from a queue entry
-register into the reference counts of the datapath's write data buffer.
-The new group and forward state is
-registered and only gates candidates, so it adds no logic after the pick.
-Before the predictor events were registered, the predictor update ended the
-latest path and the clock was missed by 22 ps with the forward return rule
-in place.
+Synthesis of the whole large build (``make synth``) meets the clock with
+19 ps to spare in its estimate of the layout. Timed before repair, with
+ideal clocks and wires by fan-out, the latest path through the scheduler
+misses by 279 ps. It runs from an entry's bank code through the pick, the
+queue's forward check and the write slot of the admission into the write
+data buffer. Before the decoded candidates, the registered map selects and
+the one-hot entry banks, the latest path ran from a queue entry register
+into the timing unit's legality registers and missed by 551 ps before
+repair, with 1.3 us of total negative slack (0.24 us after, most of it
+outside the scheduler). What remains before repair is mostly fan-out: the
+first pick selects about a hundred bits, and only repair buffers it.
 
 The costs in cycles are:
 
@@ -653,6 +686,4 @@ Known limits
 * A FWD holds every MRR for its return cycles, and the turn-taking covers
   only queue reads, so a MRR can wait through a stream of FWDs until it
   escalates.
-* The timing figure above is an estimate for the scheduler alone, before
-  placement. The paths into the timing unit's counters and the queue's free
-  list, which follow ``o_issue`` and ``o_retire_*``, are not in it.
+* The timing figures above are estimates before placement.

@@ -48,6 +48,11 @@ Ports
    * - ``i_issue[1:0]``
      - in
      - commands decided in this cycle, each with its phase, in either slot
+   * - ``i_issue_decode[1:0]``
+     - in
+     - the same slots decoded by ``decode_issue`` (chip selects clear in an
+       empty slot, one-hot bank, phase and phase with burst length, one bit
+       per command)
    * - ``o_legal[r]``
      - out
      - registered phase masks for the coming cycle, per rank, bank and
@@ -262,15 +267,21 @@ masks of the next cycle and registers them, so the scheduler sees flops.
 The loop from ``i_issue`` back to ``o_legal`` closes in one cycle, so the
 work is arranged to leave only selects and ANDs after ``i_issue`` arrives:
 
-1. From registers alone, each counter forms its counted-down value, the
-   legality of that value, and, with one subtraction against the field, a
-   flag per load variant (phase and burst length) telling whether the count
-   already covers that load. Each ``bsl_timing_load`` forms the load value
-   and its legality bits for every variant of its field. The rescaled value
-   and its legality are formed in the same way.
-2. When ``i_issue`` arrives, its phase and burst length select one variant
-   per slot in each field and each counter, and its command, chip select
-   and bank decode the loads.
+1. From registers alone, each counter forms its counted-down and rescaled
+   values, and a flag per load variant (phase and burst length) telling
+   whether the count already covers that load. Every legality bit is a
+   compare of the count register with a constant: the counted-down count is
+   at most ``q`` when the count is at most ``q + 4``, and a rescaled count
+   is at most ``q`` when the count before it is at most ``q >> shift`` or
+   ``q << -shift``. A count covers a load when it is at least the field plus
+   the variant's offset. Each ``bsl_timing_load`` forms the load value and
+   its legality bits for every variant of its field.
+2. When ``i_issue_decode`` arrives, its one-hot phase (or phase and burst
+   length, for a (+BL) field) selects one variant per slot in each field and
+   each counter, and the loads of each counter are ANDs of its decoded chip
+   select, bank and command bits. The scheduler decodes every candidate
+   before its pick, so no decoder follows the decision. ``i_issue`` itself
+   is read only by the assertions.
 3. Each counter selects its next value and legality bits (hold, count down,
    load from slot 0 or 1, or rescale). The legality of a loaded counter is
    the AND of the counted-down legality and the load's legality, since
@@ -348,6 +359,10 @@ Every assertion is disabled during reset.
    * - ``bsl_timing``
      - ``a_freeze_idle``
      - no command is issued while ``i_freeze`` is set
+   * - ``bsl_timing``
+     - ``a_decode_matches``
+     - each slot of ``i_issue_decode`` is ``decode_issue`` of its slot of
+       ``i_issue``, or has no chip select when the slot is empty
    * - ``bsl_timing``
      - ``a_swap_quiet``
      - a swap comes only while frozen or with no command

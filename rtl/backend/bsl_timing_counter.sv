@@ -5,7 +5,8 @@ module bsl_timing_counter
 #(
   parameter int FIELD_W = 6,
   parameter bit BURST = 1'b0,
-  parameter int COUNT_W = FIELD_W + RESCALE_BITS + (BURST ? 1 : 0)
+  parameter int COUNT_W = FIELD_W + RESCALE_BITS + (BURST ? 1 : 0),
+  parameter int NUM_VARIANTS = BURST ? 2 * NUM_PHASES : NUM_PHASES
 ) (
   input  logic                           i_clk,
   input  logic                           i_rst_n,
@@ -15,11 +16,10 @@ module bsl_timing_counter
   input  logic        [1:0][COUNT_W-1:0] i_load_value,
   input  phase_mask_t [1:0]              i_load_legal,
 
-  // Loads from the two issue slots
+  // Loads from the two issue slots, each with its phase and, for a
+  // burst-dependent counter, burst length as a one-hot select
   input  logic        [1:0]              i_load,
-  input  logic        [1:0][PHASE_W-1:0] i_phase,
-  // Only burst-dependent counters read the burst length.
-  input  logic        [1:0]              i_bl32,
+  input  logic        [1:0][NUM_VARIANTS-1:0] i_select,
 
   // Freeze and rescale
   input  logic                           i_freeze,
@@ -30,8 +30,6 @@ module bsl_timing_counter
   output phase_mask_t                    o_legal_nxt
 );
 
-  localparam int NUM_VARIANTS = BURST ? 2 * NUM_PHASES : NUM_PHASES;
-  localparam int VARIANT_W = $clog2(NUM_VARIANTS);
   localparam int WIDE_W = COUNT_W + RESCALE_BITS;
   localparam int BURST_EXTRA = 8;
 
@@ -40,13 +38,13 @@ module bsl_timing_counter
   logic        [COUNT_W-1:0]        count_down;
   logic        [COUNT_W-1:0]        base;
   phase_mask_t                      down_legal;
-  logic signed [COUNT_W:0]          margin;
+  phase_mask_t                      frozen_legal;
+  phase_mask_t                      scaled_legal;
   logic        [NUM_VARIANTS-1:0]   keep;
   logic        [1:0]                keep_slot;
   logic        [WIDE_W-1:0]         scaled_wide;
   logic        [COUNT_W-1:0]        scaled;
   logic                             round_up;
-  logic        [1:0][VARIANT_W-1:0] variant;
 
   function automatic phase_mask_t legal_mask(input logic [COUNT_W-1:0] value);
     for (int q = 0; q < NUM_PHASES; q++) begin
@@ -57,27 +55,48 @@ module bsl_timing_counter
   // Count down one cycle unless frozen
   assign count_down = (count_r >= COUNT_W'(NUM_PHASES)) ? count_r - COUNT_W'(NUM_PHASES) : '0;
   assign base = i_freeze ? count_r : count_down;
-  assign down_legal = legal_mask(count_down);
 
-  // Decide for every variant whether the count already covers the load.
-  // The count covers a load of i_time + OFFSET - 4 exactly when
-  // count_down - i_time >= OFFSET - 4, so one subtraction serves all
-  // variants. Loads never come while frozen, so the frozen count is left out
-  // of this path to keep the freeze input off it.
-  assign margin = $signed({1'b0, count_down}) - $signed((COUNT_W + 1)'(i_time));
+  // Take every legality bit from a compare of the register with a constant,
+  // so that no subtraction or shift lies before it. The counted-down count
+  // is at most q exactly when the count is at most q + 4.
+  always_comb begin
+    for (int q = 0; q < NUM_PHASES; q++) begin
+      frozen_legal[q] = (count_r <= COUNT_W'(q));
+      down_legal[q] = (count_r <= COUNT_W'(q + NUM_PHASES));
+    end
+  end
 
+  // A rescaled count is at most q exactly when the count before it is at
+  // most q >> shift (faster clock) or q << -shift (slower clock, rounding up)
+  always_comb begin
+    for (int q = 0; q < NUM_PHASES; q++) begin
+      int limit;
+      case (i_shift)
+        3'sd1: limit = q >> 1;
+        3'sd2: limit = q >> 2;
+        3'sd3: limit = q >> 3;
+        -3'sd1: limit = q << 1;
+        -3'sd2: limit = q << 2;
+        -3'sd3: limit = q << 3;
+        default: limit = q;
+      endcase
+      scaled_legal[q] = i_freeze ? (count_r <= COUNT_W'(limit))
+          : (count_r <= COUNT_W'(limit + NUM_PHASES));
+    end
+  end
+
+  // Decide for every variant whether the count already covers the load of
+  // i_time + OFFSET - 4. The counted-down count covers it when the count is
+  // at least i_time + OFFSET. Below 4 the two can differ, but then the load
+  // is at least the counted-down count of 0, so taking the load is as good.
+  // Loads never come while frozen, so the freeze input stays off this path.
   for (genvar v = 0; v < NUM_VARIANTS; v++) begin : g_variant
     localparam int OFFSET = (v % NUM_PHASES) + (v / NUM_PHASES) * BURST_EXTRA;
-    assign keep[v] = (margin >= $signed((COUNT_W + 1)'(OFFSET - NUM_PHASES)));
+    assign keep[v] = ({1'b0, count_r} >= (COUNT_W + 1)'(i_time) + (COUNT_W + 1)'(OFFSET));
   end
 
   for (genvar s = 0; s < 2; s++) begin : g_slot
-    if (BURST) begin : g_burst
-      assign variant[s] = {i_bl32[s], i_phase[s]};
-    end else begin : g_plain
-      assign variant[s] = i_phase[s];
-    end
-    assign keep_slot[s] = keep[variant[s]];
+    assign keep_slot[s] = |(keep & i_select[s]);
   end
 
   // Rescale to the new tCK, rounding up when the clock slows
@@ -110,10 +129,10 @@ module bsl_timing_counter
   // Select the next count and legality
   always_comb begin
     count_nxt = base;
-    o_legal_nxt = i_freeze ? legal_mask(count_r) : down_legal;
+    o_legal_nxt = i_freeze ? frozen_legal : down_legal;
     if (i_swap) begin
       count_nxt = scaled;
-      o_legal_nxt = legal_mask(scaled);
+      o_legal_nxt = scaled_legal;
     end else if (i_load[1]) begin
       count_nxt = keep_slot[1] ? count_down : i_load_value[1];
       o_legal_nxt = down_legal & i_load_legal[1];
@@ -153,6 +172,11 @@ module bsl_timing_counter
   a_no_load_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_freeze || i_swap) |-> i_load == '0)
   else $error("counter loaded while frozen or swapping");
+
+  a_select_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_load[0] || $onehot(i_select[0])) && (!i_load[1] || $onehot(i_select[1])))
+  else $error("phase select is not one-hot");
 
   a_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap |-> i_shift != -3'sd4)
