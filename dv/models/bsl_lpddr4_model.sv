@@ -107,6 +107,7 @@ module bsl_lpddr4_model
   localparam int MR_COUNT = 2 ** MR_ADDR_W;
   localparam int MR4 = 4;
   localparam real TIME_EPS = 0.002;
+  localparam real REFRESH_LEFT_NONE = 8.64e13;
 
   // Knobs
   timing_t     timing = TIMING_DEFAULT;
@@ -123,6 +124,7 @@ module bsl_lpddr4_model
   int          refresh_postpone = 8;
   int          refresh_pullin = 8;
   real         refresh_grace_ns = 0.0;
+  bit          round_check = 1'b1;
 
   // Power-up knobs, the waits as the controller was programmed
   real         init_reset_ns = 0.0;
@@ -590,6 +592,11 @@ module bsl_lpddr4_model
     init_mrw_count = mrw_count;
   endtask
 
+  // With refresh off in the controller no round is owed after an SRX
+  task automatic set_round_check(bit enable);
+    round_check = enable;
+  endtask
+
   task automatic set_refresh_rate(int shift);
     for (int rank = 0; rank < MAX_RANKS; rank++) begin
       rebase_refresh(rank, $realtime);
@@ -798,6 +805,18 @@ module bsl_lpddr4_model
     real target;
     target = real'(refresh_paid[rank] + longint'(refresh_postpone) + 1);
     return owed_time[rank] + (target - owed_base[rank]) / refresh_rate(rank);
+  endfunction
+
+  // Time left until the debt passes the postponement limit, or a day when no
+  // limit can be reached (accounting off or the rank in self-refresh)
+  function automatic real get_refresh_left_ns(int rank);
+    if (!refresh_check || owed_paused[rank]) return REFRESH_LEFT_NONE;
+    return refresh_cross_ns(rank) - $realtime;
+  endfunction
+
+  // Time of one per-bank unit at the rate of the rank
+  function automatic real get_refresh_unit_ns(int rank);
+    return 1.0 / refresh_rate(rank);
   endfunction
 
   task automatic rebase_refresh(int rank, real at_ns);
@@ -1098,7 +1117,7 @@ module bsl_lpddr4_model
         round_banks[rank][bank] = 1'b1;
       end
       CMD_SRE: begin
-        if (round_owed[rank] && round_banks[rank] != '1) begin
+        if (round_check && round_owed[rank] && round_banks[rank] != '1) begin
           violation(RULE_REFRESH, rec.tck, $sformatf(
                     "%s, but since its last SRX only banks %b were refreshed", rec_text,
                     round_banks[rank]));

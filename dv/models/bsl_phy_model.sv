@@ -42,7 +42,8 @@ module bsl_phy_model
     WINDOW_IDLE,
     WINDOW_WAIT,
     WINDOW_OPEN,
-    WINDOW_CLOSE
+    WINDOW_CLOSE,
+    WINDOW_HELD
   } window_e;
 
   typedef enum int {
@@ -82,6 +83,7 @@ module bsl_phy_model
   real         phyupd_max_wait_ns = 0.0;
   real         phymstr_window_ns = 500.0;
   real         phymstr_max_wait_ns = 0.0;
+  bit          stuck_request = 1'b0;
   int          ctrlupd_delay = 2;
   bit          ctrlupd_refuse = 1'b0;
   bit          phy_error = 1'b0;
@@ -133,6 +135,8 @@ module bsl_phy_model
   longint      phyupd_ack_cycles = 0;
   longint      phyupd_ack_longest = 0;
   int          phyupd_cut_count = 0;
+  int          phyupd_regrant_count = 0;
+  int          phymstr_regrant_count = 0;
   longint      phymstr_ack_start;
   longint      phymstr_ack_cycles = 0;
   int          phymstr_cut_count = 0;
@@ -193,6 +197,12 @@ module bsl_phy_model
   task automatic set_max_wait(real phyupd_ns, real phymstr_ns);
     phyupd_max_wait_ns = phyupd_ns;
     phymstr_max_wait_ns = phymstr_ns;
+  endtask
+
+  // A stuck PHY keeps its update or master request high once granted, also after
+  // the controller drops the acknowledge, until this is cleared
+  task automatic set_stuck_request(bit enable);
+    stuck_request = enable;
   endtask
 
   task automatic request_phymstr(real window_ns);
@@ -496,14 +506,28 @@ module bsl_phy_model
         if (i_phyupd_ack !== 1'b1) begin
           // The controller ended the window at its maximum length
           phyupd_cut_count++;
-          o_phyupd_req <= 1'b0;
           phyupd_ack_cycles = cycle - phyupd_ack_start;
           if (phyupd_ack_cycles > phyupd_ack_longest) phyupd_ack_longest = phyupd_ack_cycles;
           phyupd_count++;
-          phyupd_state = WINDOW_IDLE;
-        end else if (now_ns >= phyupd_end_ns - TIME_EPS) begin
+          if (stuck_request) begin
+            phyupd_state = WINDOW_HELD;
+          end else begin
+            o_phyupd_req <= 1'b0;
+            phyupd_state = WINDOW_IDLE;
+          end
+        end else if (now_ns >= phyupd_end_ns - TIME_EPS && !stuck_request) begin
           o_phyupd_req <= 1'b0;
           phyupd_state = WINDOW_CLOSE;
+        end
+      WINDOW_HELD:
+        if (i_phyupd_ack === 1'b1) begin
+          phyupd_regrant_count++;
+          phyupd_ack_start = cycle;
+          phyupd_end_ns = now_ns + phyupd_window_ns;
+          phyupd_state = WINDOW_OPEN;
+        end else if (!stuck_request) begin
+          o_phyupd_req <= 1'b0;
+          phyupd_state = WINDOW_IDLE;
         end
       default:
         if (i_phyupd_ack !== 1'b1) begin
@@ -548,13 +572,27 @@ module bsl_phy_model
       WINDOW_OPEN:
         if (i_phymstr_ack !== 1'b1) begin
           phymstr_cut_count++;
-          o_phymstr_req <= 1'b0;
           phymstr_ack_cycles = cycle - phymstr_ack_start;
           phymstr_count++;
-          phymstr_state = WINDOW_IDLE;
-        end else if (now_ns >= phymstr_end_ns - TIME_EPS) begin
+          if (stuck_request) begin
+            phymstr_state = WINDOW_HELD;
+          end else begin
+            o_phymstr_req <= 1'b0;
+            phymstr_state = WINDOW_IDLE;
+          end
+        end else if (now_ns >= phymstr_end_ns - TIME_EPS && !stuck_request) begin
           o_phymstr_req <= 1'b0;
           phymstr_state = WINDOW_CLOSE;
+        end
+      WINDOW_HELD:
+        if (i_phymstr_ack === 1'b1) begin
+          phymstr_regrant_count++;
+          phymstr_ack_start = cycle;
+          phymstr_end_ns = now_ns + phymstr_window_ns;
+          phymstr_state = WINDOW_OPEN;
+        end else if (!stuck_request) begin
+          o_phymstr_req <= 1'b0;
+          phymstr_state = WINDOW_IDLE;
         end
       default:
         if (i_phymstr_ack !== 1'b1) begin
