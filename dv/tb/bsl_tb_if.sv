@@ -52,6 +52,7 @@ interface bsl_tb_if #(
   int                                                dev_refresh_postpone;
   int                                                dev_refresh_pullin;
   real                                               dev_refresh_grace_ns;
+  bit                                                dev_round_check;
 
   // MR4 code and the rate shift it brings in at the next MR4 read
   logic                                              dev_temp_load;
@@ -68,6 +69,8 @@ interface bsl_tb_if #(
 
   // Device model state, sampled every cycle
   int                                                dev_refresh_debt [MAX_CHANNELS][MAX_RANKS];
+  real                                               dev_refresh_left_ns [MAX_CHANNELS][MAX_RANKS];
+  real                                               dev_refresh_unit_ns [MAX_CHANNELS][MAX_RANKS];
   int                                                dev_power_up_count [MAX_CHANNELS];
   int                                                dev_refresh_violations [MAX_CHANNELS];
   int                                                dev_reset_violations [MAX_CHANNELS];
@@ -85,6 +88,7 @@ interface bsl_tb_if #(
   int                                                phy_ctrlupd_delay;
   bit                                                phy_ctrlupd_refuse;
   real                                               phy_phyupd_interval_ns;
+  bit                                                phy_stuck_request;
 
   // One PHY update or master request of window_ns on the channels in phy_channels
   logic                                              phy_phyupd_request;
@@ -101,7 +105,16 @@ interface bsl_tb_if #(
   int                                                phy_phyupd_cut [MAX_CHANNELS];
   longint                                            phy_phymstr_cycles [MAX_CHANNELS];
   int                                                phy_phymstr_cut [MAX_CHANNELS];
+  int                                                phy_phyupd_regrants [MAX_CHANNELS];
+  int                                                phy_phymstr_regrants [MAX_CHANNELS];
   logic            [MAX_CHANNELS-1:0]                phy_init_complete;
+
+  // PHY window handshakes as the PHY sees them
+  logic            [MAX_CHANNELS-1:0]                phyupd_req;
+  logic            [MAX_CHANNELS-1:0]                phyupd_ack;
+  logic            [MAX_CHANNELS-1:0]                phymstr_req;
+  logic            [MAX_CHANNELS-1:0]                phymstr_ack;
+  logic            [MAX_CHANNELS-1:0]                ctrlupd_req;
   logic            [MAX_CHANNELS-1:0]                dram_reset_n;
 
 endinterface

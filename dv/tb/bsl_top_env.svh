@@ -8,6 +8,7 @@ class bsl_top_env;
   bsl_audio_dma       audio;
   bsl_ref_model       model;
   bsl_spacing_monitor spacing;
+  bsl_audio_guard     guard;
 
   string              test_name;
   int                 num_channels;
@@ -82,6 +83,7 @@ class bsl_top_env;
   longint unsigned                 init_done_cycle;
   real                             init_done_ns;
   bit                              init_failed;
+  logic [APB_DATA_W-1:0]           irq_enable = 32'h0003_03ff;
 
   // One APB transfer at a time when a background power-up shares the port
   semaphore                        apb_lock = new(1);
@@ -113,6 +115,7 @@ class bsl_top_env;
     audio = new("audio", masters[0]);
     if ($test$plusargs("VERBOSE")) foreach (masters[p]) masters[p].verbose = 1;
     spacing = new(tb, num_channels, num_ranks);
+    guard = new(tb, axi_vifs[0], num_channels, num_ranks, amap);
     power_up_mode = $test$plusargs("POWER_UP");
     refresh_check_mode = power_up_mode || $test$plusargs("REFRESH_CHECK");
     refresh_cfg = bsl_cfg_pkg::REFRESH_CFG_DEFAULT;
@@ -173,6 +176,7 @@ class bsl_top_env;
     apb.idle();
     foreach (masters[p]) masters[p].run();
     spacing.run();
+    guard.run();
     load_device_timing(timing);
     if (power_up_mode) device_power_off();
     repeat (16) @(posedge tb.clk);
@@ -214,6 +218,7 @@ class bsl_top_env;
     init_failed = status[INIT_FAILED];
     if (status[INIT_DONE]) begin
       note($sformatf("initialization done at %0.1f ns, INIT_STATUS 0x%08h", tb.now_ns, status));
+      guard.enabled = 1;
       if (refresh_check_mode) device_refresh_start();
     end else if (status[INIT_FAILED]) begin
       note($sformatf("initialization failed at %0.1f ns, INIT_STATUS 0x%08h", tb.now_ns, status));
@@ -239,7 +244,7 @@ class bsl_top_env;
     program_temp_table();
     program_power();
     program_init();
-    reg_write(REG_IRQ_ENABLE, 32'h0003_03ff);
+    reg_write(REG_IRQ_ENABLE, irq_enable);
   endtask
 
   task program_refresh();
@@ -251,6 +256,7 @@ class bsl_top_env;
     reg_write(REG_REF_TEMP_INTERVAL, {8'h0, refresh_cfg.temp_interval});
     reg_write(REG_REF_ZQ_INTERVAL, {4'h0, refresh_cfg.zq_interval});
     reg_write(REG_REF_ESCALATE, {16'h0, refresh_cfg.escalate_wait});
+    guard.set_conditions(guard.timing, guard.point, refresh_cfg.per_bank);
   endtask
 
   task program_temp_table();
@@ -312,6 +318,7 @@ class bsl_top_env;
     tb.dev_refresh_postpone <= int'(refresh_cfg.postpone_limit);
     tb.dev_refresh_pullin <= int'(refresh_cfg.pullin_limit);
     tb.dev_refresh_grace_ns <= refresh_grace_ns;
+    tb.dev_round_check <= refresh_cfg.enable;
     tb.dev_refresh_load <= 1'b1;
     @(posedge tb.clk);
     tb.dev_refresh_load <= 1'b0;
@@ -390,15 +397,18 @@ class bsl_top_env;
     real stop_at;
     tb.dev_timing_next <= t;
     tb.dev_timing_at_switch <= 1'b1;
+    guard.in_switch = 1;
     reg_write(REG_SWITCH_CTRL, 32'h100 | APB_DATA_W'(point));
     stop_at = tb.now_ns + limit_ns;
     do begin
       reg_read(REG_SWITCH_STATUS, status);
     end while (status[0] && tb.now_ns < stop_at);
     tb.dev_timing_at_switch <= 1'b0;
+    guard.in_switch = 0;
     check(!status[0] && status[5:4] == 2'(point), $sformatf(
           "switch to point %0d did not end, SWITCH_STATUS 0x%08h", point, status));
     timing = t;
+    guard.set_conditions(t, point, refresh_cfg.per_bank);
     note($sformatf("switched to point %0d", point));
   endtask
 
@@ -454,6 +464,8 @@ class bsl_top_env;
   task controller_reset(int cycles, bit reinit = 0);
     note($sformatf("controller reset for %0d cycles", cycles));
     tb.rst_n <= 1'b0;
+    guard.enabled = 0;
+    guard.set_conditions(TIMING_DEFAULT, 0, refresh_cfg.per_bank);
     @(posedge tb.clk);
     foreach (masters[p]) masters[p].abandon();
     model.abandon_all(tb.cycle);
@@ -728,7 +740,7 @@ class bsl_top_env;
   task finish();
     int errors;
     quiesce();
-    errors = model.errors + checks_failed + spacing.stretched_commands;
+    errors = model.errors + checks_failed + spacing.stretched_commands + guard.flagged;
     foreach (masters[p]) errors += masters[p].errors;
     for (int c = 0; c < num_channels; c++) begin
       if (tb.dev_violations[c] != 0) begin
@@ -737,6 +749,7 @@ class bsl_top_env;
       end
     end
     model.report();
+    guard.report(test_name);
     note($sformatf("%0d stretched clock cycles, %0d commands in them", spacing.stretched_cycles,
                    spacing.stretched_commands));
     if (errors == 0) $display("PASS %s", test_name);

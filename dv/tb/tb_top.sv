@@ -228,6 +228,7 @@ module tb_top
       u_phy.u_dev.set_refresh(tb_if.dev_refresh_on, tb_if.dev_refresh_trefi_ns,
                               tb_if.dev_refresh_postpone, tb_if.dev_refresh_pullin,
                               tb_if.dev_refresh_grace_ns);
+      u_phy.u_dev.set_round_check(tb_if.dev_round_check);
     end
 
     always @(posedge tb_if.dev_temp_load) begin
@@ -252,6 +253,7 @@ module tb_top
         u_phy.set_phy_error(tb_if.phy_error);
         u_phy.set_ctrlupd(tb_if.phy_ctrlupd_delay, tb_if.phy_ctrlupd_refuse);
         u_phy.set_phyupd_interval(tb_if.phy_phyupd_interval_ns, tb_if.phy_window_ns);
+        u_phy.set_stuck_request(tb_if.phy_stuck_request);
       end
     end
 
@@ -282,6 +284,8 @@ module tb_top
     always @(posedge clk) begin
       for (int r = 0; r < MAX_RANKS; r++) begin
         tb_if.dev_refresh_debt[c][r] <= int'(u_phy.u_dev.get_refresh_debt(r));
+        tb_if.dev_refresh_left_ns[c][r] <= u_phy.u_dev.get_refresh_left_ns(r);
+        tb_if.dev_refresh_unit_ns[c][r] <= u_phy.u_dev.get_refresh_unit_ns(r);
       end
       tb_if.dev_power_up_count[c] <= u_phy.u_dev.power_up_count;
       if (u_phy.u_dev.violation_count != sampled_violations) begin
@@ -300,10 +304,17 @@ module tb_top
       tb_if.phy_phyupd_cut[c] <= u_phy.phyupd_cut_count;
       tb_if.phy_phymstr_cycles[c] <= u_phy.phymstr_ack_cycles;
       tb_if.phy_phymstr_cut[c] <= u_phy.phymstr_cut_count;
+      tb_if.phy_phyupd_regrants[c] <= u_phy.phyupd_regrant_count;
+      tb_if.phy_phymstr_regrants[c] <= u_phy.phymstr_regrant_count;
     end
 
     assign tb_if.phy_init_complete[c] = phy_init_complete[c];
     assign tb_if.dram_reset_n[c] = dram_reset_n[c];
+    assign tb_if.phyupd_req[c] = phyupd_req[c];
+    assign tb_if.phyupd_ack[c] = phyupd_ack[c];
+    assign tb_if.phymstr_req[c] = phymstr_req[c];
+    assign tb_if.phymstr_ack[c] = phymstr_ack[c];
+    assign tb_if.ctrlupd_req[c] = ctrlupd_req[c];
 
     always @(posedge tb_if.dev_timing_load) begin
       u_phy.u_dev.set_timing(tb_if.dev_timing);
@@ -353,11 +364,16 @@ module tb_top
     assign tb_if.wr_phases[c] = '0;
     assign tb_if.phy_init_complete[c] = 1'b0;
     assign tb_if.dram_reset_n[c] = 1'b0;
+    assign tb_if.phyupd_req[c] = 1'b0;
+    assign tb_if.phyupd_ack[c] = 1'b0;
+    assign tb_if.phymstr_req[c] = 1'b0;
+    assign tb_if.phymstr_ack[c] = 1'b0;
+    assign tb_if.ctrlupd_req[c] = 1'b0;
   end
 
   // Select and run the test
   initial begin
-    bsl_switch_tests tests;
+    bsl_hazard_tests tests;
     string name;
     longint unsigned limit;
     tb_if.num_channels = NUM_CHANNELS;
@@ -375,6 +391,8 @@ module tb_top
     tb_if.phy_phymstr_request = 1'b0;
     tb_if.phy_channels = '0;
     tb_if.dev_timing_at_switch = 1'b0;
+    tb_if.dev_round_check = 1'b1;
+    tb_if.phy_stuck_request = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     if (!$value$plusargs("MAX_CYCLES=%d", limit)) limit = 400000;
     $display("tb_top: test %s, %0d channel(s), %0d rank(s), %0d ports", name, NUM_CHANNELS, NUM_RANKS, NUM_PORTS);

@@ -8,10 +8,12 @@ package bsl_top_test_pkg;
   import bsl_agents_pkg::*;
 
   `include "bsl_spacing_monitor.svh"
+  `include "bsl_audio_guard.svh"
   `include "bsl_top_env.svh"
   `include "bsl_top_tests.svh"
   `include "bsl_spacing_tests.svh"
   `include "bsl_maint_tests.svh"
   `include "bsl_switch_tests.svh"
+  `include "bsl_hazard_tests.svh"
 
 endpackage

@@ -1148,6 +1148,7 @@ class bsl_top_tests extends bsl_top_env;
     blackout_measure = measure_blackout && moves;
     blackout_open = 0;
     switch_running = 1;
+    guard.in_switch = 1;
     if (moves) begin
       tb.dev_timing_next <= live_set[target];
       tb.dev_timing_at_switch <= 1'b1;
@@ -1169,6 +1170,7 @@ class bsl_top_tests extends bsl_top_env;
     end while (data[0] && tb.now_ns < stop_at);
     switch_cycles = tb.cycle - requested_cycle;
     switch_running = 0;
+    guard.in_switch = 0;
     tb.dev_timing_at_switch <= 1'b0;
 
     // The audio bound holds at 320 MHz outside switch windows
@@ -1191,6 +1193,7 @@ class bsl_top_tests extends bsl_top_env;
     if (moves && stretches != stretches_before) check_switch_commands(target);
     point_now = target;
     timing = live_set[target];
+    guard.set_conditions(timing, target, refresh_cfg.per_bank);
   endtask
 
   // MRW table played in order to every rank, self-refresh around the clock change

@@ -1,0 +1,330 @@
+// Audio maintenance monitor
+
+// Beats of one audio write as the port took them
+class bsl_audio_guard_write;
+  axi_ax_t         ax;
+  int              burst;
+  int              beats;
+  bit              strobed[$];
+endclass
+
+// Flags a refresh, MRR, ZQ step or self-refresh entry that is decided on the
+// bank or rank of a waiting audio request while the device model still has
+// more than the lead left before the postponement limit. An audio request
+// waits on each 64-byte block that it addresses from the cycle in which the
+// port accepted its address until a column command of that block reaches the
+// DFI. A write block counts once a beat with a strobe set has come for it,
+// and one with no strobe set stops waiting at the last beat. A read that
+// completes without a column command (forwarded from a queued write) and a
+// write answered with an error stop waiting at their response.
+class bsl_audio_guard;
+  virtual bsl_tb_if  tb;
+  virtual bsl_axi_if audio;
+  int                num_channels;
+  int                num_ranks;
+  addr_map_t         amap;
+
+  // Judged only after initialization, and the SRE of a switch is left out
+  bit                enabled;
+  bit                in_switch;
+
+  // Lead before the limit, from the timing set and point in force
+  timing_t           timing;
+  int                point;
+  bit                per_bank;
+  real               lead;
+
+  int                flagged;
+  int                judged;
+  int                shown_max = 20;
+  bit                verbose;
+
+  typedef struct {
+    int              burst;
+    bit              write;
+    bit              strobed;
+    int              channel;
+    int              rank;
+    int              bank;
+    int              block;
+    longint unsigned arrival;
+  } piece_t;
+
+  piece_t            waiting[$];
+  int                read_bursts[$];
+  int                write_bursts[$];
+  bsl_audio_guard_write writes_open[$];
+  bsl_audio_guard_write w_done[$];
+  bsl_audio_guard_write w_current;
+  int                next_burst;
+
+  // Time left and unit period per channel and rank over the last cycles
+  real               left_ns[4][MAX_CHANNELS][MAX_RANKS];
+  real               unit_ns[4][MAX_CHANNELS][MAX_RANKS];
+
+  function new(virtual bsl_tb_if tb, virtual bsl_axi_if audio, int num_channels, int num_ranks,
+               addr_map_t amap);
+    this.tb = tb;
+    this.audio = audio;
+    this.num_channels = num_channels;
+    this.num_ranks = num_ranks;
+    this.amap = amap;
+    verbose = $test$plusargs("GUARD_VERBOSE");
+    timing = TIMING_DEFAULT;
+    point = 0;
+    per_bank = 1;
+    update_lead();
+    clear();
+  endfunction
+
+  function int most(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // The refresh unit's lead, in sixteenths of a reference tick of 2.5431 ns
+  function void update_lead();
+    int close;
+    int wait_tck;
+    int path;
+    int lead16;
+    close = most(int'(timing.ras), most(int'(timing.wr) + 8, int'(timing.rtp) + 8));
+    close += per_bank ? int'(timing.rppb) : most(int'(timing.rppb), int'(timing.rpab));
+    wait_tck = most(close, most(int'(timing.cke) + int'(timing.xp),
+                    most(int'(timing.zqlat), most(int'(timing.mrd), int'(timing.mrr)))));
+    if (per_bank) wait_tck = most(wait_tck, most(int'(timing.rfcpb), int'(timing.pbr2pbr))) + int'(timing.faw);
+    else wait_tck = most(wait_tck, int'(timing.rfcab));
+    path = num_ranks * (wait_tck + 16) + 32;
+    lead16 = (5 * path * (1 << point) + 15) / 16 + 16;
+    lead = real'(lead16) * 2.5431;
+  endfunction
+
+  function void set_conditions(timing_t t, int point, bit per_bank);
+    this.timing = t;
+    this.point = point;
+    this.per_bank = per_bank;
+    update_lead();
+  endfunction
+
+  function void clear();
+    waiting.delete();
+    read_bursts.delete();
+    write_bursts.delete();
+    writes_open.delete();
+    w_done.delete();
+    w_current = new();
+  endfunction
+
+  task run();
+    fork
+      forever begin
+        @(posedge tb.clk);
+        sample();
+      end
+    join_none
+  endtask
+
+  // The unit compares at most 16 units ahead
+  function real lead_ns(int slot, int channel, int rank);
+    real cap;
+    cap = 16.0 * unit_ns[slot][channel][rank];
+    return (lead < cap) ? lead : cap;
+  endfunction
+
+  function piece_t make_piece(int burst, bit write, longint unsigned block, longint unsigned cycle);
+    piece_t p;
+    logic [AXI_ADDR_W-1:0] a;
+    a = AXI_ADDR_W'(block << 6);
+    p.burst = burst;
+    p.write = write;
+    p.strobed = !write;
+    p.channel = amap.two_channels ? int'(a[amap.chan_pos]) : 0;
+    p.rank = amap.two_ranks ? int'(a[amap.rank_pos]) : 0;
+    p.bank = int'((a >> amap.bank_pos) & 7);
+    p.block = int'(a[10:6]);
+    p.arrival = cycle;
+    if (verbose) $display("guard: audio %s burst %0d waits on channel %0d rank %0d bank %0d block %0d from cycle %0d",
+                          write ? "write" : "read", burst, p.channel, p.rank, p.bank, p.block, cycle);
+    return p;
+  endfunction
+
+  // Byte address of one beat of a burst
+  function longint unsigned beat_address(axi_ax_t ax, int beat);
+    longint unsigned total;
+    longint unsigned aligned;
+    longint unsigned base;
+    total = longint'(ax.len + 1) << ax.size;
+    aligned = (longint'(ax.addr) >> ax.size) << ax.size;
+    case (ax.burst)
+      BURST_FIXED: return longint'(ax.addr);
+      BURST_WRAP: begin
+        base = longint'(ax.addr) - longint'(ax.addr) % total;
+        return base + (aligned - base + (longint'(beat) << ax.size)) % total;
+      end
+      default: return (beat == 0) ? longint'(ax.addr) : aligned + (longint'(beat) << ax.size);
+    endcase
+  endfunction
+
+  // Every block that the beats of a burst address
+  function void add_burst(axi_ax_t ax, bit write, int burst, longint unsigned cycle);
+    bit seen[longint unsigned];
+    for (int beat = 0; beat <= int'(ax.len); beat++) begin
+      longint unsigned block;
+      block = beat_address(ax, beat) >> 6;
+      if (seen.exists(block)) continue;
+      seen[block] = 1;
+      waiting.push_back(make_piece(burst, write, block, cycle));
+    end
+  endfunction
+
+  // One data beat of a write whose address is in
+  function void write_beat(bsl_audio_guard_write w, bit strobed);
+    int block;
+    block = int'((beat_address(w.ax, w.beats) >> 6) & 31);
+    w.beats++;
+    if (!strobed) return;
+    foreach (waiting[i]) begin
+      if (waiting[i].burst == w.burst && waiting[i].block == block) waiting[i].strobed = 1;
+    end
+  endfunction
+
+  // Blocks that no beat with a strobe addressed take no column command
+  function void write_complete(bsl_audio_guard_write w);
+    for (int i = waiting.size() - 1; i >= 0; i--) begin
+      if (waiting[i].burst == w.burst && !waiting[i].strobed) waiting.delete(i);
+    end
+  endfunction
+
+  function void write_address(axi_ax_t ax, longint unsigned cycle);
+    bsl_audio_guard_write w;
+    w = new();
+    w.ax = ax;
+    w.burst = next_burst++;
+    write_bursts.push_back(w.burst);
+    add_burst(ax, 1, w.burst, cycle);
+
+    // Take the beats that came before the address
+    if (w_done.size() > 0) begin
+      bsl_audio_guard_write early;
+      early = w_done.pop_front();
+      foreach (early.strobed[i]) write_beat(w, early.strobed[i]);
+      write_complete(w);
+    end else begin
+      foreach (w_current.strobed[i]) write_beat(w, w_current.strobed[i]);
+      w_current = new();
+      writes_open.push_back(w);
+    end
+  endfunction
+
+  function void write_data(bit strobed, bit last);
+    if (writes_open.size() > 0) begin
+      write_beat(writes_open[0], strobed);
+      if (last) write_complete(writes_open.pop_front());
+      return;
+    end
+    w_current.strobed.push_back(strobed);
+    if (last) begin
+      w_done.push_back(w_current);
+      w_current = new();
+    end
+  endfunction
+
+  function void drop_burst(int burst);
+    for (int i = waiting.size() - 1; i >= 0; i--) if (waiting[i].burst == burst) waiting.delete(i);
+  endfunction
+
+  function void sample_port();
+    longint unsigned now;
+    now = tb.cycle;
+    if (audio.aw_valid && audio.aw_ready) write_address(audio.aw, now);
+    if (audio.ar_valid && audio.ar_ready) begin
+      read_bursts.push_back(next_burst);
+      add_burst(audio.ar, 0, next_burst++, now);
+    end
+    if (audio.w_valid && audio.w_ready) write_data(audio.w.strb != '0, audio.w.last);
+    if (audio.r_valid && audio.r_ready && audio.r.last && read_bursts.size() > 0) begin
+      drop_burst(read_bursts.pop_front());
+    end
+    if (audio.b_valid && audio.b_ready && write_bursts.size() > 0) begin
+      int burst;
+      burst = write_bursts.pop_front();
+      if (audio.b.resp != RESP_OKAY) drop_burst(burst);
+    end
+  endfunction
+
+  function bit judged_kind(cmd_e cmd);
+    return cmd inside {CMD_REFPB, CMD_REFAB, CMD_MRR, CMD_ZQSTART, CMD_ZQLATCH} ||
+           (cmd == CMD_SRE && !in_switch);
+  endfunction
+
+  // A column command of a waiting block, decided after the block arrived
+  function void retire(int channel, dfi_cmd_t cmd, longint unsigned decided);
+    bit write;
+    write = cmd.cmd inside {CMD_WR, CMD_MWR};
+    foreach (waiting[i]) begin
+      if (waiting[i].channel == channel && waiting[i].write == write &&
+          waiting[i].arrival < decided && cmd.cs[waiting[i].rank] && int'(cmd.bank) == waiting[i].bank &&
+          int'(cmd.col[9:5]) == waiting[i].block) begin
+        if (verbose) $display("guard: cycle %0d: %s retires burst %0d block %0d", tb.cycle, cmd.cmd.name(),
+                              waiting[i].burst, waiting[i].block);
+        waiting.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  function void judge(int channel, dfi_cmd_t cmd, longint unsigned decided, int slot);
+    bit counted;
+    counted = 0;
+    foreach (waiting[i]) begin
+      piece_t p;
+      p = waiting[i];
+      if (p.channel != channel || !p.strobed || p.arrival >= decided || !cmd.cs[p.rank]) continue;
+      if (cmd.cmd == CMD_REFPB && int'(cmd.bank) != p.bank) continue;
+      if (!counted) judged++;
+      counted = 1;
+      if (left_ns[slot][channel][p.rank] > lead_ns(slot, channel, p.rank)) begin
+        flagged++;
+        if (flagged <= shown_max) begin
+          $error("cycle %0d: %s to channel %0d rank %0d bank %0d decided in cycle %0d, while the audio %s accepted in cycle %0d waits on bank %0d, %0.1f ns before the limit, lead time %0.1f ns",
+                 tb.cycle, cmd.cmd.name(), channel, p.rank, cmd.bank, decided, p.write ? "write" : "read",
+                 p.arrival, p.bank, left_ns[slot][channel][p.rank], lead_ns(slot, channel, p.rank));
+        end
+        return;
+      end
+    end
+  endfunction
+
+  function void sample();
+    int slot;
+    int decided_slot;
+    longint unsigned decided;
+    if (!tb.rst_n) begin
+      clear();
+      return;
+    end
+    slot = int'(tb.cycle % 4);
+    decided_slot = int'((tb.cycle + 4 - DECISION_TO_DFI) % 4);
+    for (int c = 0; c < num_channels; c++) begin
+      for (int r = 0; r < num_ranks; r++) begin
+        left_ns[slot][c][r] = tb.dev_refresh_left_ns[c][r];
+        unit_ns[slot][c][r] = tb.dev_refresh_unit_ns[c][r];
+      end
+    end
+    sample_port();
+    if (tb.cycle < DECISION_TO_DFI) return;
+    decided = tb.cycle - DECISION_TO_DFI;
+    for (int c = 0; c < num_channels; c++) begin
+      for (int phase = 0; phase < NUM_PHASES; phase++) begin
+        dfi_cmd_t cmd;
+        cmd = tb.cmd[c][phase];
+        if (cmd.cmd inside {CMD_RD, CMD_WR, CMD_MWR}) retire(c, cmd, decided);
+        else if (enabled && judged_kind(cmd.cmd)) judge(c, cmd, decided, decided_slot);
+      end
+    end
+  endfunction
+
+  function void report(string test_name);
+    $display("[%0d] %s: audio guard judged %0d maintenance commands beside waiting audio, %0d flagged",
+             tb.cycle, test_name, judged, flagged);
+  endfunction
+endclass

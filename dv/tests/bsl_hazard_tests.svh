@@ -1,0 +1,877 @@
+// Refresh limit, audio hazard, fatal error, PHY window and power tests
+
+class bsl_hazard_tests extends bsl_switch_tests;
+
+  typedef struct {
+    longint unsigned cycle;
+    cmd_e            cmd;
+    int              channel;
+    logic [MAX_RANKS-1:0] cs;
+    int              bank;
+  } maint_seen_t;
+
+  // Maintenance and power commands on the DFI, kept by a forked watcher
+  maint_seen_t     maint_log[$];
+  bit              maint_watching;
+
+  // PHY window handshakes of channel 0 and its last write data phase
+  longint unsigned upd_req_rise;
+  longint unsigned upd_ack_rise;
+  longint unsigned upd_ack_fall;
+  longint unsigned mstr_ack_rise;
+  longint unsigned mstr_ack_fall;
+  longint unsigned last_wrdata;
+  longint unsigned last_traffic_dfi;
+  int              upd_ack_rises;
+  int              mstr_ack_rises;
+  bit              window_watching;
+
+  // Interrupt rise after arming, for the fatal error tests
+  bit              irq_armed;
+  longint unsigned irq_rise;
+
+  // Ranks of channel 0 in power-down, from the DFI
+  logic [MAX_RANKS-1:0] rank_down;
+  int              pde_while_busy;
+  longint unsigned rank0_last_traffic;
+
+  // Both ranks of channel 0 inside the lead in the same cycle
+  int              same_cycle_lead;
+  bit              lead_watching;
+
+  // Fatal error traffic
+  bit              fatal_offering;
+  bsl_axi_txn      fatal_txns[$];
+
+  // Audio read of a sweep attempt, set by a forked process
+  bsl_axi_txn      sweep_read;
+
+  function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
+    super.new(tb, apb_vif, axi_vifs);
+  endfunction
+
+  virtual function void configure_maintenance();
+    string base;
+    base = base_name(test_name);
+    super.configure_maintenance();
+    case (base)
+      "maint_limit_ranks_pb", "maint_limit_ranks_ab": begin
+        refresh_cfg.per_bank = base == "maint_limit_ranks_pb";
+        refresh_cfg.temp_interval = 24'd50;
+        refresh_grace_ns = 0.0;
+      end
+      "maint_audio_pay_switch", "maint_audio_pay_window": begin
+        refresh_cfg.per_bank = 1'b0;
+        refresh_cfg.pullin_limit = 7'd8;
+        refresh_cfg.switch_threshold = 7'd4;
+        refresh_cfg.window_threshold = 7'd4;
+      end
+      "maint_audio_mrr": begin
+        refresh_cfg.temp_interval = 24'd100;
+        refresh_cfg.escalate_wait = 16'd8;
+      end
+      "maint_audio_zq": begin
+        refresh_cfg.zq_interval = 28'd150;
+        refresh_cfg.escalate_wait = 16'd8;
+      end
+      "maint_audio_pullin": refresh_cfg.escalate_wait = 16'd8;
+      "maint_refresh_off_power", "maint_refresh_off_switch": begin
+        refresh_cfg.enable = 1'b0;
+        power_cfg.pd_enable = 1'b1;
+        power_cfg.pd_idle = 12'd16;
+        power_cfg.sr_enable = 1'b1;
+        power_cfg.sr_idle = 20'd24;
+      end
+      "maint_phy_stuck_master": begin
+        init_cfg.master_defer = 16'd16;
+        init_cfg.master_max = 16'd40;
+      end
+      "maint_window_drain": refresh_cfg.window_threshold = 7'd127;
+      "maint_pd_rank": begin
+        power_cfg.pd_enable = 1'b1;
+        power_cfg.pd_idle = 12'd16;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  virtual task run_more(string base, int cycles, output bit found);
+    found = 1;
+    case (base)
+      "maint_limit_ranks_pb":       test_limit_ranks();
+      "maint_limit_ranks_ab":       test_limit_ranks();
+      "maint_audio_pay_switch":     audio_sweep("pay_switch");
+      "maint_audio_pay_window":     audio_sweep("pay_window");
+      "maint_audio_mrr":            audio_sweep("mrr");
+      "maint_audio_zq":             audio_sweep("zq");
+      "maint_audio_pullin":         audio_sweep("pullin");
+      "maint_refresh_off_power":    test_refresh_off_power();
+      "maint_refresh_off_switch":   test_refresh_off_switch();
+      "maint_fatal_init_timeout":   test_fatal("init_timeout");
+      "maint_fatal_train_fail":     test_fatal("train_fail");
+      "maint_fatal_switch_timeout": test_fatal("switch_timeout");
+      "maint_phy_stuck_update":     test_phy_stuck(0);
+      "maint_phy_stuck_master":     test_phy_stuck(1);
+      "maint_window_drain":         test_window_drain();
+      "maint_pd_rank":              test_pd_rank();
+      default: super.run_more(base, cycles, found);
+    endcase
+  endtask
+
+  // Watchers
+
+  task watch_maintenance();
+    if (maint_watching) return;
+    maint_watching = 1;
+    rank_down = '0;
+    fork
+      forever begin
+        @(posedge tb.clk);
+        for (int c = 0; c < num_channels; c++) begin
+          for (int phase = 0; phase < NUM_PHASES; phase++) begin
+            dfi_cmd_t cmd;
+            maint_seen_t entry;
+            cmd = tb.cmd[c][phase];
+            if (c == 0 && cmd.cmd inside {CMD_ACT, CMD_RD, CMD_WR, CMD_MWR, CMD_PRE}) begin
+              last_traffic_dfi = tb.cycle;
+              if (cmd.cs[0]) rank0_last_traffic = tb.cycle;
+            end
+            if (!(cmd.cmd inside {CMD_REFPB, CMD_REFAB, CMD_MRR, CMD_ZQSTART, CMD_ZQLATCH, CMD_SRE,
+                                  CMD_SRX, CMD_PDE, CMD_PDX})) continue;
+            entry.cycle = tb.cycle;
+            entry.cmd = cmd.cmd;
+            entry.channel = c;
+            entry.cs = cmd.cs;
+            entry.bank = int'(cmd.bank);
+            maint_log.push_back(entry);
+            if (c == 0 && cmd.cmd == CMD_PDE) begin
+              rank_down |= cmd.cs;
+              if (cmd.cs[1] && tb.cycle < rank0_last_traffic + 20) pde_while_busy++;
+            end
+            if (c == 0 && cmd.cmd == CMD_PDX) rank_down &= ~cmd.cs;
+          end
+        end
+      end
+    join_none
+  endtask
+
+  // First command of a kind on channel 0 and a rank at or after a cycle, or 0
+  function longint unsigned first_seen(cmd_e kind, int rank, longint unsigned from, output int bank);
+    bank = -1;
+    foreach (maint_log[i]) begin
+      if (maint_log[i].cycle >= from && maint_log[i].cmd == kind && maint_log[i].channel == 0 &&
+          maint_log[i].cs[rank]) begin
+        bank = maint_log[i].bank;
+        return maint_log[i].cycle;
+      end
+    end
+    return 0;
+  endfunction
+
+  task watch_windows();
+    logic prev_upd_req;
+    logic prev_upd_ack;
+    logic prev_mstr_ack;
+    longint unsigned prev_wr;
+    if (window_watching) return;
+    window_watching = 1;
+    fork
+      forever begin
+        @(posedge tb.clk);
+        if (tb.phyupd_req[0] && !prev_upd_req) upd_req_rise = tb.cycle;
+        if (tb.phyupd_ack[0] && !prev_upd_ack) begin
+          upd_ack_rise = tb.cycle;
+          upd_ack_rises++;
+        end
+        if (!tb.phyupd_ack[0] && prev_upd_ack) upd_ack_fall = tb.cycle;
+        if (tb.phymstr_ack[0] && !prev_mstr_ack) begin
+          mstr_ack_rise = tb.cycle;
+          mstr_ack_rises++;
+        end
+        if (!tb.phymstr_ack[0] && prev_mstr_ack) mstr_ack_fall = tb.cycle;
+        if (tb.wr_phases[0] != prev_wr) last_wrdata = tb.cycle - 1;
+        prev_wr = tb.wr_phases[0];
+        prev_upd_req = tb.phyupd_req[0];
+        prev_upd_ack = tb.phyupd_ack[0];
+        prev_mstr_ack = tb.phymstr_ack[0];
+      end
+    join_none
+  endtask
+
+  // Saturating 64-byte traffic from the best-effort ports to channel 0, on
+  // one rank or both, reads and writes or writes alone
+  task channel_traffic(int rank, bit writes_only);
+    traffic_enabled = 1;
+    if (traffic_running) return;
+    traffic_running = 1;
+    for (int p = 1; p < num_ports; p++) begin
+      masters[p].max_reads = 8;
+      masters[p].max_writes = 8;
+    end
+    fork
+      begin
+        while (traffic_enabled) begin
+          for (int p = 1; p < num_ports; p++) begin
+            if (masters[p].ar_q.size() + masters[p].aw_q.size() < 4) begin
+              logic [AXI_ADDR_W-1:0] a;
+              int r;
+              r = (rank < 0) ? $urandom_range(num_ranks - 1, 0) : rank;
+              a = dram_addr(0, r, $urandom_range(7, 0), 300 + $urandom_range(63, 0), 64 * $urandom_range(31, 0));
+              if (writes_only || $urandom_range(2, 0) == 0) void'(write_block(p, a, 64, $urandom_range(3, 0)));
+              else void'(read_block(p, a, 64, $urandom_range(3, 0)));
+            end
+          end
+          @(posedge tb.clk);
+        end
+        traffic_running = 0;
+      end
+    join_none
+  endtask
+
+  // Refresh limit of both ranks at 40 MHz and 4x
+
+  // Count the cycles in which both ranks of channel 0 are inside the lead
+  // with the same time left, to a tenth of a cycle at 40 MHz
+  task watch_lead();
+    if (lead_watching) return;
+    lead_watching = 1;
+    fork
+      forever begin
+        real left0;
+        real left1;
+        @(posedge tb.clk);
+        left0 = tb.dev_refresh_left_ns[0][0];
+        left1 = tb.dev_refresh_left_ns[0][num_ranks - 1];
+        if (num_ranks > 1 && left0 < guard.lead && left1 < guard.lead && left0 - left1 < 2.5 && left1 - left0 < 2.5)
+          same_cycle_lead++;
+      end
+    join_none
+  endtask
+
+  task test_limit_ranks();
+    int debt_most;
+    switch_setup(0, 0, 0);
+    run_switch(3);
+    note($sformatf("%s refresh at 40 MHz, limits +%0d -%0d, lead %0.1f ns",
+                   refresh_cfg.per_bank ? "per-bank" : "all-bank", refresh_cfg.postpone_limit,
+                   refresh_cfg.pullin_limit, guard.lead));
+
+    // Take both ranks to 4x, then restart the debt of every rank at once
+    device_temperature(8'h05);
+    wait_ns(6000.0);
+    refresh_cfg.enable = 1'b0;
+    refresh_cfg.temp_interval = bsl_cfg_pkg::REFRESH_CFG_DEFAULT.temp_interval;
+    program_refresh();
+    refresh_cfg.enable = 1'b1;
+    program_refresh();
+    device_refresh_start();
+    wait_ns(6000.0);
+    note("both ranks restarted at 4x, saturating traffic with the audio DMA");
+    watch_lead();
+    audio_on();
+    traffic_begin(6);
+    debt_most = -128;
+    for (int k = 0; k < 600; k++) begin
+      wait_ns(100.0);
+      for (int c = 0; c < num_channels; c++)
+        for (int r = 0; r < num_ranks; r++)
+          if (tb.dev_refresh_debt[c][r] > debt_most) debt_most = tb.dev_refresh_debt[c][r];
+      if (k % 100 == 99) begin
+        logic [APB_DATA_W-1:0] value;
+        reg_read(REG_REF_STATUS, value);
+        note($sformatf("%0d us: device debt %0d and %0d on channel 0, REF_STATUS 0x%08h, %0d cycles with both ranks inside the lead",
+                       (k + 1) / 10, tb.dev_refresh_debt[0][0], tb.dev_refresh_debt[0][num_ranks - 1], value,
+                       same_cycle_lead));
+      end
+    end
+    traffic_end();
+    audio_off();
+    drain(40000);
+    require_clean("at 40 MHz and 4x");
+    note($sformatf("highest device debt %0d against the limit %0d", debt_most, refresh_cfg.postpone_limit));
+    measure("cycles with both ranks of channel 0 inside the lead together", real'(same_cycle_lead), "cycles", ">=", 1.0);
+    check(same_cycle_lead > 0 || num_ranks == 1, "the ranks never came inside the lead together");
+
+    // Back to the nominal rate before the switch to 320 MHz
+    device_temperature(8'h03);
+    refresh_cfg.temp_interval = 24'd50;
+    program_refresh();
+    wait_ns(6000.0);
+    run_switch(0);
+  endtask
+
+  // Audio arrivals swept across a maintenance decision
+
+  // Set up the attempt and return the cycle from which the decision is timed.
+  // A trigger, if the kind has one, is applied at that cycle by the caller.
+  task wait_reference(string kind, int rank, longint unsigned period, output longint unsigned reference);
+    cmd_e what;
+    int bank;
+    longint unsigned from;
+    longint unsigned previous;
+    what = (kind == "mrr") ? CMD_MRR : (kind == "zq") ? CMD_ZQSTART : CMD_REFPB;
+
+    // A debt above the threshold, then a trigger a few cycles on
+    if (kind == "pay_switch" || kind == "pay_window") begin
+      longint unsigned stop_at;
+      stop_at = tb.cycle + 200000;
+      while (tb.dev_refresh_debt[0][0] < int'(refresh_cfg.switch_threshold) + 4 && tb.cycle < stop_at)
+        @(posedge tb.clk);
+      reference = tb.cycle + 40;
+      return;
+    end
+
+    // Two periodic occurrences in a row, the later one the reference
+    from = tb.cycle;
+    previous = 0;
+    forever begin
+      longint unsigned at;
+      at = first_seen(what, rank, from, bank);
+      if (at == 0) begin
+        @(posedge tb.clk);
+        if (tb.cycle > from + 40 * period + 100000) begin
+          check(0, $sformatf("no %s on rank %0d for %0d cycles", what.name(), rank, tb.cycle - from));
+          reference = tb.cycle;
+          return;
+        end
+        continue;
+      end
+      if (previous != 0 && (period == 0 || (at - previous + 8 >= period && at - previous <= period + 8))) begin
+        reference = at;
+        return;
+      end
+      previous = at;
+      from = at + 1;
+    end
+  endtask
+
+  task audio_sweep(string kind);
+    int rank;
+    int attempts;
+    int early;
+    longint unsigned period;
+    longint delay;
+    int hits;
+    cmd_e what;
+    if (kind == "pullin" && num_ranks < 2) begin
+      check(0, "the pull-in case needs a second rank");
+      return;
+    end
+    rank = (kind == "pullin") ? 1 : 0;
+    what = (kind == "mrr") ? CMD_MRR : (kind == "zq") ? CMD_ZQSTART :
+           (kind == "pullin") ? CMD_REFPB : CMD_REFAB;
+    attempts = 28;
+    early = 20;
+    hits = 0;
+    watch_maintenance();
+    if (kind == "pay_switch") switch_setup(0, 0, 0);
+    if (kind == "pay_window") phy_setup('1, 1000.0, 8'h00, 8'h00, 2000.0, 0, 2, 0, 0.0, 40.0);
+    note($sformatf("%s: audio reads swept across the %s decision on channel 0 rank %0d", kind, what.name(), rank));
+
+    // Traffic that holds the maintenance command behind best-effort work
+    channel_traffic((kind == "pullin") ? 0 : -1, 0);
+
+    // Period of the command, from two occurrences
+    period = 0;
+    if (kind == "mrr" || kind == "zq" || kind == "pullin") begin
+      longint unsigned first;
+      longint unsigned second;
+      wait_reference(kind, rank, 0, first);
+      wait_reference(kind, rank, 0, second);
+      period = second - first;
+      wait_reference(kind, rank, 0, first);
+      if (first - second < period) period = first - second;
+      note($sformatf("%s on rank %0d every %0d cycles", what.name(), rank, period));
+    end
+
+    delay = -1;
+    for (int attempt = -1; attempt < attempts; attempt++) begin
+      longint unsigned reference;
+      longint unsigned predicted;
+      longint unsigned decided;
+      longint offset;
+      int bank;
+      int audio_bank;
+      wait_reference(kind, rank, period, reference);
+      if (kind == "mrr" || kind == "zq" || kind == "pullin") reference += period;
+      offset = (attempt < 0) ? 1000000 : delay - 1 - early + attempt;
+      audio_bank = $urandom_range(7, 0);
+      if (kind == "pullin") begin
+        void'(first_seen(CMD_REFPB, rank, reference - period, bank));
+        audio_bank = (bank + 1) % 8;
+      end
+      sweep_read = null;
+      fork
+        begin
+          while (tb.cycle + 1 < reference) @(posedge tb.clk);
+          if (kind == "pay_switch") run_switch(1);
+          if (kind == "pay_window") phy_request_update(1, 40.0);
+        end
+        begin
+          if (attempt >= 0) begin
+            while (longint'(tb.cycle) + 1 < longint'(reference) + offset) @(posedge tb.clk);
+            sweep_read = read_block(0, dram_addr(0, rank, audio_bank, 90 + attempt % 8, 64 * (attempt % 32)), 64, 1);
+          end
+        end
+      join
+      if (kind == "pay_switch") run_switch(0);
+      repeat (400) @(posedge tb.clk);
+      if (sweep_read != null) wait_done(sweep_read, 20000);
+
+      // Measure the decision with no audio read
+      decided = first_seen(what, rank, (kind == "pay_switch" || kind == "pay_window") ? reference : reference - 40, bank);
+      if (attempt < 0) begin
+        check(decided != 0, $sformatf("no %s after the reference at cycle %0d", what.name(), reference));
+        delay = (decided != 0) ? longint'(decided) - DECISION_TO_DFI - longint'(reference) : 0;
+        note($sformatf("%s decided %0d cycles after the reference", what.name(), delay));
+        continue;
+      end
+      predicted = longint'(reference) + delay;
+      if (sweep_read.accept_cycle + 1 == predicted) hits++;
+      note($sformatf("attempt %0d: audio read to bank %0d accepted at cycle %0d, %0d before the expected decision, %s decided at %0d",
+                     attempt, audio_bank, sweep_read.accept_cycle, longint'(predicted) - longint'(sweep_read.accept_cycle),
+                     what.name(), (decided != 0) ? decided - DECISION_TO_DFI : 0));
+    end
+    traffic_end();
+    drain(40000);
+    measure($sformatf("audio reads accepted in the cycle before the expected %s decision", what.name()),
+            real'(hits), "reads", ">=", 1.0);
+  endtask
+
+  // Refresh turned off
+
+  // Wait until every rank of every channel has entered self-refresh since a cycle
+  task wait_all_sre(longint unsigned since, int limit_cycles, output bit all_in);
+    longint unsigned stop_at;
+    stop_at = tb.cycle + limit_cycles;
+    do begin
+      logic [MAX_RANKS-1:0] entered[MAX_CHANNELS];
+      @(posedge tb.clk);
+      all_in = 1;
+      for (int c = 0; c < num_channels; c++) entered[c] = '0;
+      foreach (maint_log[i]) begin
+        if (maint_log[i].cycle >= since && maint_log[i].cmd == CMD_SRE)
+          entered[maint_log[i].channel] |= maint_log[i].cs;
+      end
+      for (int c = 0; c < num_channels; c++)
+        if (entered[c] != MAX_RANKS'((1 << num_ranks) - 1)) all_in = 0;
+    end while (!all_in && tb.cycle < stop_at);
+  endtask
+
+  task test_refresh_off_power();
+    watch_maintenance();
+    note("refresh off, power-down after 16 cycles and self-refresh after 24 ticks");
+    for (int round = 0; round < 6; round++) begin
+      longint unsigned since;
+      bit all_in;
+      for (int k = 0; k < 8; k++) begin
+        logic [AXI_ADDR_W-1:0] a;
+        a = dram_addr(k % num_channels, (k / 2) % num_ranks, k % 8, 40 + round, 64 * k);
+        if (k % 2 == 0) void'(write_block(be_port(k), a, 64, 1));
+        else void'(read_block(be_port(k), a, 64, 1));
+      end
+      drain(20000);
+      since = tb.cycle;
+      wait_all_sre(since, 20000, all_in);
+      check(all_in, $sformatf("round %0d: not every rank entered self-refresh within 20000 cycles after traffic", round));
+      if (!all_in) return;
+      note($sformatf("round %0d: every rank in self-refresh %0d cycles after the traffic", round, tb.cycle - since));
+    end
+    note($sformatf("PDE %0d, SRE %0d, SRX %0d", seen(CMD_PDE), seen(CMD_SRE), seen(CMD_SRX)));
+  endtask
+
+  task test_refresh_off_switch();
+    watch_maintenance();
+    switch_setup(1, 0, 0);
+    note("refresh off, switches through self-refresh after self-refresh exits for traffic");
+    for (int round = 0; round < 3; round++) begin
+      longint unsigned since;
+      bit all_in;
+      bsl_axi_txn r;
+      since = tb.cycle;
+      wait_all_sre(since, 20000, all_in);
+      check(all_in, $sformatf("round %0d: no idle self-refresh entry", round));
+      r = read_block(be_port(round), dram_addr(0, 0, round, 44, 0), 64, 1);
+      wait_done(r, 20000);
+      run_switch(1 + round % 3, 0, 30000.0);
+      r = read_block(be_port(round + 1), dram_addr(0, 0, round + 1, 45, 0), 64, 1);
+      wait_done(r, 20000);
+      run_switch(0, 0, 30000.0);
+    end
+  endtask
+
+  // Fatal errors
+
+  // Bursts of 1 to 16 beats from every port until stopped
+  task fatal_offer(int row);
+    fatal_offering = 1;
+    for (int p = 0; p < num_ports; p++) begin
+      masters[p].max_reads = 4;
+      masters[p].max_writes = 4;
+    end
+    fork
+      while (fatal_offering) begin
+        for (int p = 0; p < num_ports; p++) begin
+          if (masters[p].ar_q.size() + masters[p].aw_q.size() < 3) begin
+            logic [AXI_ADDR_W-1:0] a;
+            logic [AXI_DATA_W-1:0] data[$];
+            logic [AXI_STRB_W-1:0] strb[$];
+            int len;
+            len = $urandom_range(15, 0);
+            a = dram_addr($urandom_range(num_channels - 1, 0), $urandom_range(num_ranks - 1, 0),
+                          $urandom_range(7, 0), row, 256 * $urandom_range(7, 0));
+            if ($urandom_range(1, 0) == 0) begin
+              fill(len + 1, data, strb);
+              fatal_txns.push_back(masters[p].write(a, len, 4, BURST_INCR, AXI_ID_W'($urandom_range(3, 0)), data, strb));
+            end else begin
+              fatal_txns.push_back(masters[p].read(a, len, 4, BURST_INCR, AXI_ID_W'($urandom_range(3, 0))));
+            end
+          end
+        end
+        repeat ($urandom_range(20, 4)) @(posedge tb.clk);
+      end
+    join_none
+  endtask
+
+  task watch_irq();
+    irq_rise = 0;
+    irq_armed = 1;
+    fork
+      while (irq_armed) begin
+        @(posedge tb.clk);
+        if (tb.irq === 1'b1 && irq_rise == 0) irq_rise = tb.cycle;
+      end
+    join_none
+  endtask
+
+  // Beats and W beats that the masters still have to move
+  function int beats_left();
+    int total;
+    total = 0;
+    foreach (fatal_txns[i]) begin
+      if (fatal_txns[i].done) continue;
+      if (fatal_txns[i].write) total += fatal_txns[i].w_done ? 0 : fatal_txns[i].len + 1;
+      else total += fatal_txns[i].len + 1 - fatal_txns[i].rdata.size();
+    end
+    return total;
+  endfunction
+
+  // The response of every burst against the cycle of the interrupt. The error
+  // is detected in cycle t, the interrupt follows in t + 1 to t + 3, so a
+  // response from the cycle after the interrupt on must be SLVERR, and so must
+  // every burst accepted in the interrupt cycle or later.
+  function void check_fatal_responses(string what);
+    int slverr_bursts;
+    int okay_bursts;
+    bit port_failed[MAX_PORTS];
+    bsl_axi_txn by_port[MAX_PORTS][$];
+    slverr_bursts = 0;
+    okay_bursts = 0;
+    foreach (fatal_txns[i]) by_port[fatal_txns[i].port].push_back(fatal_txns[i]);
+    for (int p = 0; p < num_ports; p++) begin
+      bsl_axi_txn done[$];
+
+      // Completed bursts of the port in response order
+      foreach (by_port[p][i]) begin
+        int at;
+        if (!by_port[p][i].done) continue;
+        at = done.size();
+        while (at > 0 && done[at - 1].done_cycle > by_port[p][i].done_cycle) at--;
+        done.insert(at, by_port[p][i]);
+      end
+      foreach (done[k]) begin
+        bsl_axi_txn t;
+        bit late;
+        bit any_slverr;
+        bit all_slverr;
+        t = done[k];
+        late = t.done_cycle > irq_rise;
+        any_slverr = t.write ? t.bresp == RESP_SLVERR : 0;
+        all_slverr = t.write ? t.bresp == RESP_SLVERR : 1;
+        if (!t.write) begin
+          bit seen_error;
+          seen_error = 0;
+          foreach (t.rresp[b]) begin
+            if (t.rresp[b] == RESP_SLVERR) seen_error = 1;
+            else if (seen_error) check(0, $sformatf("%s: %s has an OKAY beat after an SLVERR beat", what, t.describe()));
+            if (t.rresp[b] == RESP_SLVERR) any_slverr = 1;
+            else all_slverr = 0;
+          end
+        end
+        if (t.accept_cycle >= irq_rise) check(all_slverr, $sformatf("%s: %s accepted at cycle %0d, after the error, not answered SLVERR",
+                                                                   what, t.describe(), t.accept_cycle));
+        if (late && t.write) check(any_slverr, $sformatf("%s: B of %s at cycle %0d, after the error, is not SLVERR",
+                                                        what, t.describe(), t.done_cycle));
+        if (late && !t.write) check(t.rresp[t.len] == RESP_SLVERR, $sformatf(
+                                    "%s: last R beat of %s at cycle %0d, after the error, is not SLVERR", what, t.describe(), t.done_cycle));
+        if (port_failed[p]) check(all_slverr, $sformatf("%s: %s answered OKAY after an earlier SLVERR on port %0d",
+                                                        what, t.describe(), p));
+        if (any_slverr) port_failed[p] = 1;
+        if (any_slverr) slverr_bursts++;
+        else okay_bursts++;
+      end
+    end
+    note($sformatf("%s: %0d bursts ended with SLVERR and %0d with OKAY, interrupt at cycle %0d", what,
+                   slverr_bursts, okay_bursts, irq_rise));
+    check(slverr_bursts > 0, $sformatf("%s: no burst ended with SLVERR", what));
+  endfunction
+
+  task test_fatal(string kind);
+    int errors_before;
+    int shown_before;
+    int bound;
+    longint unsigned stop_at;
+    logic [APB_DATA_W-1:0] status;
+    int fatal_bit;
+    fatal_bit = (kind == "init_timeout") ? IRQ_INIT_TIMEOUT : (kind == "train_fail") ? IRQ_TRAIN_FAIL : IRQ_HANDSHAKE;
+    errors_before = model.errors;
+    shown_before = model.max_errors_shown;
+    fatal_txns.delete();
+    masters[0].max_reads = 4;
+
+    // Bursts in flight on every port as the error comes
+    if (kind == "switch_timeout") begin
+      switch_setup(0, 0, 0);
+      commit_set(2, TIMING_DEFAULT);
+      reg_write(REG_SWITCH_TIMEOUT, 32'd16);
+      clear_irq('1);
+      reg_write(REG_IRQ_ENABLE, 32'h1 << fatal_bit);
+      model.max_errors_shown = 0;
+      fatal_offer(60);
+      repeat (400) @(posedge tb.clk);
+      watch_irq();
+      note("switch to point 2 with a switch timeout of 16 ticks against the PHY's 2 us relock");
+      reg_write(REG_SWITCH_CTRL, (32'h1 << SWITCH_START) | 32'd2);
+    end else begin
+      controller_reset(8, 0);
+      device_power_off();
+      if (kind == "init_timeout") phy_setup('1, 300.0, 8'h00, 8'h04);
+      else phy_setup('1, 300.0, 8'h04, 8'h00);
+      init_cfg.train_enable = 8'h0f;
+      init_cfg.timeout = 16'd200;
+      irq_enable = 32'h1 << fatal_bit;
+      model.max_errors_shown = 0;
+      fatal_offer(60);
+      repeat (100) @(posedge tb.clk);
+      watch_irq();
+      note($sformatf("power-up with training step 2 %s, bursts held at every port",
+                     kind == "init_timeout" ? "hanging" : "failing"));
+      power_up(0, 200000.0);
+      check(init_failed, "initialization did not fail");
+    end
+
+    // Wait for the error, keep offering for a while, then let everything end
+    stop_at = tb.cycle + 400000;
+    while (irq_rise == 0 && tb.cycle < stop_at) @(posedge tb.clk);
+    check(irq_rise != 0, $sformatf("no interrupt for the %s", kind));
+    repeat (1500) @(posedge tb.clk);
+    fatal_offering = 0;
+    bound = 2 * beats_left() + 200 + 4;
+    note($sformatf("%s at about cycle %0d, %0d beats left, every response due within %0d cycles", kind,
+                   irq_rise, beats_left(), bound));
+    stop_at = tb.cycle + bound;
+    while (tb.cycle < stop_at) begin
+      bit busy;
+      busy = 0;
+      foreach (masters[p]) if (!masters[p].idle()) busy = 1;
+      if (!busy) break;
+      @(posedge tb.clk);
+    end
+    foreach (fatal_txns[i]) check(fatal_txns[i].done, $sformatf("%s: %s did not end within %0d cycles", kind,
+                                                               fatal_txns[i].describe(), bound));
+    read_irq_status(status);
+    check(status[fatal_bit], $sformatf("%s: IRQ_STATUS 0x%08h", kind, status));
+    irq_armed = 0;
+    check_fatal_responses(kind);
+    model.errors = errors_before;
+    model.max_errors_shown = shown_before;
+
+    // Controller reset, a clean power-up and clean traffic
+    note("controller reset and a clean power-up");
+    irq_enable = 32'h0003_03ff;
+    init_cfg = short_init_cfg();
+    controller_reset(16, 0);
+    device_power_off();
+    phy_setup('1);
+    power_up();
+    for (int p = 0; p < num_ports; p++) begin
+      for (int c = 0; c < num_channels; c++) begin
+        bsl_axi_txn w;
+        bsl_axi_txn r;
+        logic [AXI_ADDR_W-1:0] a;
+        a = dram_addr(c, num_ranks - 1, p, 500 + p, 128 * c);
+        w = write_block(p, a, 64, 1);
+        wait_done(w, 20000);
+        r = read_block(p, a, 64, 1);
+        wait_done(r, 20000);
+        compare(w, r);
+        check(w.bresp == RESP_OKAY && r.rresp[0] == RESP_OKAY, $sformatf("port %0d: traffic after the reset not OKAY", p));
+      end
+    end
+    note("clean traffic after the reset on every port");
+  endtask
+
+  // A PHY that keeps its request high
+
+  task test_phy_stuck(bit master);
+    logic [APB_DATA_W-1:0] status;
+    bit seen_bit;
+    int limit;
+    int rises;
+    longint unsigned held_from;
+    watch_maintenance();
+    watch_windows();
+    limit = master ? ((init_cfg.update_max < init_cfg.master_max) ? int'(init_cfg.update_max) : int'(init_cfg.master_max))
+                   : int'(init_cfg.update_max);
+    reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_WINDOW);
+    clear_irq('1);
+    channel_traffic(-1, 0);
+    repeat (500) @(posedge tb.clk);
+
+    // Request a window and never drop it
+    tb.phy_stuck_request <= 1'b1;
+    phy_setup(1, 1000.0, 8'h00, 8'h00, 2000.0, 0, 2, 0, 0.0, 1000000.0);
+    rises = master ? mstr_ack_rises : upd_ack_rises;
+    note($sformatf("PHY %s request held high on channel 0, window maximum %0d cycles", master ? "master" : "update", limit));
+    if (master) phy_request_master(1, 1000000.0);
+    else phy_request_update(1, 1000000.0);
+    held_from = tb.cycle;
+    wait_irq_bit(IRQ_WINDOW, 200000.0, seen_bit, status);
+    check(seen_bit, $sformatf("no WINDOW error for a window held past its maximum, IRQ_STATUS 0x%08h", status));
+    repeat (50) @(posedge tb.clk);
+    if (master) begin
+      note($sformatf("master acknowledge high for %0d cycles", mstr_ack_fall - mstr_ack_rise));
+      check(mstr_ack_fall > mstr_ack_rise && mstr_ack_fall - mstr_ack_rise == longint'(limit + 1),
+            $sformatf("master acknowledge high from cycle %0d to %0d, expected %0d cycles", mstr_ack_rise,
+                      mstr_ack_fall, limit + 1));
+    end else begin
+      note($sformatf("update acknowledge high for %0d cycles", upd_ack_fall - upd_ack_rise));
+      check(upd_ack_fall > upd_ack_rise && upd_ack_fall - upd_ack_rise == longint'(limit + 1),
+            $sformatf("update acknowledge high from cycle %0d to %0d, expected %0d cycles", upd_ack_rise,
+                      upd_ack_fall, limit + 1));
+    end
+
+    // Traffic runs again while the request stays high, and no second grant comes
+    begin
+      longint unsigned before_traffic;
+      before_traffic = last_traffic_dfi;
+      repeat (2000) @(posedge tb.clk);
+      check(last_traffic_dfi > before_traffic, "no traffic on channel 0 after the window was taken back");
+      check((master ? mstr_ack_rises : upd_ack_rises) == rises + 1,
+            $sformatf("%0d grants for one held request", (master ? mstr_ack_rises : upd_ack_rises) - rises));
+    end
+
+    // Drop the request, then a normal window must be granted
+    tb.phy_stuck_request <= 1'b0;
+    phy_setup(1, 1000.0, 8'h00, 8'h00, 2000.0, 0, 2, 0, 0.0, 40.0);
+    repeat (100) @(posedge tb.clk);
+    if (master) phy_request_master(1, 40.0);
+    else phy_request_update(1, 40.0);
+    begin
+      longint unsigned stop_at;
+      stop_at = tb.cycle + 200000;
+      while ((master ? mstr_ack_rises : upd_ack_rises) < rises + 2 && tb.cycle < stop_at) @(posedge tb.clk);
+      check((master ? mstr_ack_rises : upd_ack_rises) == rises + 2, "a later window was not granted");
+    end
+
+    // Inside a switch, a held master window is taken back and the switch goes on
+    if (master) begin
+      switch_setup(0, 0, 0);
+      reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_WINDOW);
+      clear_irq('1);
+      tb.phy_stuck_request <= 1'b1;
+      phy_setup(1, 1000.0, 8'h00, 8'h00, 2000.0, 0, 2, 0, 0.0, 1000000.0);
+      phy_request_master(1, 1000000.0);
+      run_switch(1, 0, 30000.0);
+      note($sformatf("master acknowledge in the switch high for %0d cycles", mstr_ack_fall - mstr_ack_rise));
+      check(mstr_ack_fall > mstr_ack_rise && mstr_ack_fall - mstr_ack_rise == longint'(init_cfg.master_max) + 1,
+            $sformatf("master acknowledge in a switch high for %0d cycles, expected %0d", mstr_ack_fall - mstr_ack_rise,
+                      init_cfg.master_max + 1));
+      tb.phy_stuck_request <= 1'b0;
+      phy_setup(1, 1000.0, 8'h00, 8'h00, 2000.0, 0, 2, 0, 0.0, 40.0);
+      run_switch(0, 0, 30000.0);
+    end
+    traffic_end();
+    drain(40000);
+    clear_irq('1);
+  endtask
+
+  // Drain before a PHY update with writes queued
+
+  task test_window_drain();
+    int worst;
+    watch_maintenance();
+    watch_windows();
+    phy_setup('1, 1000.0, 8'h00, 8'h00, 2000.0, 0, 2, 0, 0.0, 40.0);
+    note("writes saturating channel 0, PHY updates of 40 ns, window threshold 127");
+    channel_traffic(-1, 1);
+    repeat (500) @(posedge tb.clk);
+    worst = 0;
+    for (int k = 0; k < 12; k++) begin
+      int grants_before;
+      longint unsigned stop_at;
+      longint unsigned drain_from;
+      longint unsigned latest;
+      grants_before = upd_ack_rises;
+      phy_request_update(1, 40.0);
+      stop_at = tb.cycle + 20000;
+      while (upd_ack_rises == grants_before && tb.cycle < stop_at) @(posedge tb.clk);
+      check(upd_ack_rises > grants_before, $sformatf("update %0d not granted", k));
+
+      // The drain starts after the last traffic decision on the channel
+      drain_from = last_traffic_dfi - DECISION_TO_DFI + 1;
+      latest = (last_wrdata + 2 > drain_from + 12 + 3) ? last_wrdata + 2 : drain_from + 12 + 3;
+      note($sformatf("update %0d: requested at %0d, last traffic decision %0d, last write data %0d, granted at %0d (%0d cycles)",
+                     k, upd_req_rise, drain_from - 1, last_wrdata, upd_ack_rise, upd_ack_rise - upd_req_rise));
+      check(upd_ack_rise >= last_wrdata + 2, $sformatf("update %0d granted %0d cycles after the last write data phase",
+                                                        k, upd_ack_rise - last_wrdata));
+      check(upd_ack_rise >= drain_from + 12, $sformatf("update %0d granted %0d cycles after the drain began", k,
+                                                        upd_ack_rise - drain_from));
+      check(upd_ack_rise <= latest, $sformatf("update %0d granted at cycle %0d, the drain allows %0d", k, upd_ack_rise,
+                                               latest));
+      if (int'(upd_ack_rise - upd_req_rise) > worst) worst = int'(upd_ack_rise - upd_req_rise);
+      repeat (200 + $urandom_range(200, 0)) @(posedge tb.clk);
+    end
+    traffic_end();
+    drain(40000);
+    note($sformatf("longest time from request to grant with writes queued: %0d cycles", worst));
+  endtask
+
+  // Power-down of an idle rank beside a busy one
+
+  task test_pd_rank();
+    longint unsigned worst;
+    if (num_ranks < 2) begin
+      check(0, "power-down per rank needs two ranks");
+      return;
+    end
+    watch_maintenance();
+    model.audio_check = 1;
+    note("traffic on channel 0 rank 0 only, power-down after 16 idle cycles");
+    channel_traffic(0, 0);
+    repeat (2000) @(posedge tb.clk);
+    worst = 0;
+    for (int k = 0; k < 10; k++) begin
+      longint unsigned stop_at;
+      int bank;
+      bsl_axi_txn r;
+      stop_at = tb.cycle + 20000;
+      while (!rank_down[1] && tb.cycle < stop_at) @(posedge tb.clk);
+      check(rank_down[1], $sformatf("round %0d: rank 1 never entered power-down beside traffic on rank 0", k));
+      if (!rank_down[1]) break;
+      repeat ($urandom_range(40, 1)) @(posedge tb.clk);
+      r = read_block(0, dram_addr(0, 1, k % 8, 100 + k, 0), 64, 1);
+      wait_done(r, 5000);
+      check(first_seen(CMD_PDX, 1, r.accept_cycle, bank) != 0 &&
+            first_seen(CMD_PDX, 1, r.accept_cycle, bank) <= r.done_cycle,
+            $sformatf("round %0d: no PDX of rank 1 for the audio read", k));
+      if (r.done_cycle - r.accept_cycle > worst) worst = r.done_cycle - r.accept_cycle;
+    end
+    traffic_end();
+    drain(40000);
+    note($sformatf("%0d PDE of rank 1 within 20 cycles of traffic on rank 0", pde_while_busy));
+    check(pde_while_busy > 0, "rank 1 never entered power-down while rank 0 had traffic");
+    measure("worst audio read latency waking an idle rank", real'(worst), "cycles", "<=", real'(AUDIO_LATENCY_BOUND));
+  endtask
+
+endclass
