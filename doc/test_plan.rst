@@ -40,6 +40,10 @@ Testbench
      - the smallest distance in tCK seen between the two commands of each
        main-path constraint, less 8 tCK after a BL32 first command, and the
        raw distance of each pair of column commands by burst length
+   * - audio guard
+     - ``dv/tb/bsl_audio_guard.svh``
+     - flags maintenance that passes a waiting audio request (see Audio
+       guard below)
    * - AXI master
      - ``dv/agents/bsl_axi_master.svh``
      - INCR, WRAP and FIXED bursts of any legal size, length and alignment,
@@ -78,6 +82,33 @@ The random-start test carries ``+random_state=bsl_top`` in its list line,
 so the test runner starts ``bsl_top`` from random register contents. The harness holds both resets from time
 zero and reads no design state before the resets end, so it works from any
 start.
+
+Audio guard
+-----------
+
+The audio guard runs in every top-level test from the end of power-up. It
+follows the real-time port and the command bus of every channel, and it
+fails the test when a REFPB on the bank, or a REFAB, MRR, ZQ start, ZQ latch
+or SRE on the rank, of a waiting audio request is decided while the device
+model's time left before the postponement limit is longer than the refresh
+unit's lead. The lead comes from the refresh unit's specification, computed
+from the timing set and operating point in force, the number of ranks and
+the refresh mode, and is capped at 16 units of the rank's rate. The SRE of a
+switch is left out, because a switch drains audio first.
+
+An audio request waits on each 64-byte block that it addresses, from the
+cycle of its address handshake until a RD (for a read) or a WR or MWR (for
+a write) of that block, decided after the handshake, reaches the DFI. A
+maintenance command counts when it is decided, two cycles before it
+reaches the DFI, in a later cycle than the handshake, so a command decided
+before the audio request arrived is not flagged. A write block counts once a
+beat with a strobe set has arrived for it, and a block that no such beat
+addresses stops waiting at the write's last beat. A read forwarded from a
+queued write takes no RD and stops waiting at its last R beat, and a write
+answered with an error stops at its B.
+
+With ``+GUARD_VERBOSE`` the guard prints every block that starts and stops
+waiting.
 
 Reference model
 ---------------
@@ -728,6 +759,103 @@ Tests
        debt is within three units of the limit
      - each granted and closed within 20,000 cycles, no device violation,
        the debt at each request printed
+
+Refresh limit, audio hazards, failures and windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests are also lines of ``dv/lists/top_maint.list`` and run on both
+builds, except where the table names one. The audio guard judges every one
+of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked
+   * - ``limit_ranks_pb``, ``limit_ranks_ab`` (large build)
+     - per-bank or all-bank refresh with the default limits at 40 MHz. Both
+       ranks are taken to 4x by an MR4 readout, then refresh is turned off
+       and on again so that both debts restart together, then the audio DMA
+       and saturating traffic to every bank for 60 us. The device model's
+       grace is 0, because the refresh unit's lead covers its counting delay
+     - no device violation, the cycles in which both ranks of channel 0 are
+       inside the lead with the same time left (at least one), the guard
+   * - ``audio_pay_switch``, ``audio_pay_window``
+     - all-bank refresh, pull-in limit 8, switch and window thresholds 4,
+       saturating traffic on channel 0. Once the device debt of rank 0 is 8,
+       a switch to point 1 (or a PHY update) is requested. A first attempt
+       measures when the paid REFAB is decided, then 40 attempts move one
+       audio read to rank 0 one cycle later each time, from 29 cycles before
+       that decision to 11 after
+     - the guard. The number of reads accepted in the cycle before a
+       decision of that command on their rank is printed
+   * - ``audio_mrr``, ``audio_zq``
+     - polls every 100 ticks (or ZQ every 150 ticks), escalation after 8
+       ticks, saturating traffic on channel 0, so that each MRR (or ZQ
+       start) of rank 0 escalates. The period is measured, then the audio
+       read is swept across the next decision as above
+     - as above
+   * - ``audio_pullin`` (large build)
+     - per-bank refresh, escalation after 8 ticks, saturating traffic on
+       rank 0 of channel 0 while rank 1 pulls in one bank per unit. The
+       audio read goes to the bank after the last one pulled in, swept
+       across the next pull-in as above
+     - as above
+   * - ``refresh_off_power``
+     - refresh turned off, power-down after 16 cycles and self-refresh after
+       24 ticks, six rounds of traffic each followed by idle time
+     - every rank of every channel enters self-refresh within 20,000 cycles
+       after each round. With refresh off no round is owed after a
+       self-refresh exit, and the device model's round check is off
+   * - ``refresh_off_switch``
+     - as above, with three rounds of an idle self-refresh entry, a read
+       that takes rank 0 out, and a switch through self-refresh away from
+       point 0 and back, each with a read in between
+     - every switch ends within 30 us, the idle entries
+   * - ``fatal_init_timeout``, ``fatal_train_fail``
+     - bursts of 1 to 16 beats offered from every port before and during a
+       power-up whose training step 2 hangs (timeout 200 ticks) or fails,
+       only the failure's interrupt enabled, then 1,500 more cycles of
+       bursts. Then a controller reset, a clean power-up and a write and
+       read on every port and channel
+     - every burst ends within ``2 * N + 200`` cycles of the end of the
+       offers, with ``N`` the beats left. With the interrupt first seen
+       high in cycle ``i``, every burst accepted in ``i`` or later is
+       SLVERR on every beat, every B and last R beat after ``i`` is SLVERR,
+       no OKAY beat follows an SLVERR beat in a burst, and no OKAY burst
+       follows an SLVERR burst on a port. Traffic after the reset is OKAY
+       and reads back
+   * - ``fatal_switch_timeout``
+     - as above after a clean power-up, with the switch timeout at 16 ticks
+       against the PHY's 2 us relock and a switch to point 2 under the
+       bursts
+     - as above
+   * - ``phy_stuck_update``, ``phy_stuck_master``
+     - traffic on channel 0 and a PHY update (or PHY master, deferred 16
+       ticks, maximum 40 cycles) whose request the PHY model never drops.
+       After 2,000 cycles the request is dropped and a normal window
+       requested. For the PHY master, a held request is then also made
+       just before a switch to point 1
+     - the WINDOW error, the acknowledge high for exactly the maximum plus
+       one cycle (UPDATE_MAX, the smaller of the two for a PHY master
+       alone, the master maximum inside a switch), traffic on the channel
+       while the request stays high, no second grant for it, the later
+       window granted, the switch ended, no device violation
+   * - ``window_drain``
+     - writes saturating channel 0, window threshold 127, twelve PHY
+       updates of 40 ns
+     - each grant comes at least 2 cycles after the last write data phase
+       and 12 cycles after the first cycle without a traffic decision, and
+       no later than the later of those two plus 3 cycles of slack for the
+       start of the drain
+   * - ``pd_rank`` (large build)
+     - power-down after 16 idle cycles, saturating traffic on rank 0 of
+       channel 0, and ten audio reads to rank 1 each once it has entered
+       power-down
+     - a PDE of rank 1 within 20 cycles of traffic on rank 0, a PDX of rank
+       1 for each audio read, audio latency at most 150 cycles, no device
+       violation
 
 The reference model does not predict SLVERR after a failure, so the
 failure tests check those responses themselves and take back the model's

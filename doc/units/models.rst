@@ -226,6 +226,9 @@ Knobs
        accounting off
    * - ``set_refresh_rate(int shift)``
      - the rate shift on every rank at once
+   * - ``set_round_check(bit on)``
+     - with 0, an SRE needs no refresh round after the rank's last SRX. The
+       testbench clears it while the controller's refresh is turned off
    * - ``set_check_row(bit on)``
      - with 0, the row of a RD, WR or MWR is not compared with the open row
    * - ``set_fill_byte(logic [7:0] value)``
@@ -264,6 +267,11 @@ Counters
      - tCK index of the last command
    * - ``get_refresh_debt(int rank)``
      - refresh debt in per-bank units now
+   * - ``get_refresh_left_ns(int rank)``
+     - time until the debt passes the postponement limit, or 86,400 s while
+       accounting is off or the rank is in self-refresh
+   * - ``get_refresh_unit_ns(int rank)``
+     - time of one per-bank unit at the rank's rate
    * - ``banks_closed(int rank)``, ``all_banks_closed()``, ``get_mode_reg(rank, mr)``
      - bank and mode register state
    * - ``report()``
@@ -362,6 +370,11 @@ withdrawn before done, and a grant that took longer than its limit.
      - a PHY update request every interval, 0 turns it off
    * - ``request_phymstr(real window_ns)``
      - one PHY master request
+   * - ``set_stuck_request(bit on)``
+     - a granted PHY update or master request stays high past its window
+       and after the controller drops the acknowledge, until this is
+       cleared. A new acknowledge while it is held counts in
+       ``phyupd_regrant_count`` or ``phymstr_regrant_count``
    * - ``set_max_wait(real phyupd_ns, real phymstr_ns)``
      - longest wait for a grant before a violation, 0 for none
    * - ``set_ctrlupd(int delay_cycles, bit refuse)``

@@ -302,6 +302,17 @@ class bsl_hazard_tests extends bsl_switch_tests;
 
   // Audio arrivals swept across a maintenance decision
 
+  // Wait for the next command of a kind on channel 0 and a rank, or 0 after a bound
+  task wait_next(cmd_e what, int rank, longint unsigned from, longint unsigned limit_cycles,
+                 output longint unsigned at);
+    int bank;
+    at = first_seen(what, rank, from, bank);
+    while (at == 0 && tb.cycle < from + limit_cycles) begin
+      @(posedge tb.clk);
+      at = first_seen(what, rank, from, bank);
+    end
+  endtask
+
   // Set up the attempt and return the cycle from which the decision is timed.
   // A trigger, if the kind has one, is applied at that cycle by the caller.
   task wait_reference(string kind, int rank, longint unsigned period, output longint unsigned reference);
@@ -321,28 +332,21 @@ class bsl_hazard_tests extends bsl_switch_tests;
       return;
     end
 
-    // Two periodic occurrences in a row, the later one the reference
+    // Two occurrences one period apart, the later one the reference
     from = tb.cycle;
-    previous = 0;
-    forever begin
+    wait_next(what, rank, from, 20 * period + 100000, previous);
+    while (previous != 0) begin
       longint unsigned at;
-      at = first_seen(what, rank, from, bank);
-      if (at == 0) begin
-        @(posedge tb.clk);
-        if (tb.cycle > from + 40 * period + 100000) begin
-          check(0, $sformatf("no %s on rank %0d for %0d cycles", what.name(), rank, tb.cycle - from));
-          reference = tb.cycle;
-          return;
-        end
-        continue;
-      end
-      if (previous != 0 && (period == 0 || (at - previous + 8 >= period && at - previous <= period + 8))) begin
+      wait_next(what, rank, previous + 1, 2 * period + 100000, at);
+      if (at == 0 || tb.cycle > from + 20 * period + 100000) break;
+      if (at - previous + 8 >= period && at - previous <= period + 8) begin
         reference = at;
         return;
       end
       previous = at;
-      from = at + 1;
     end
+    check(0, $sformatf("no two %s on rank %0d one period of %0d cycles apart", what.name(), rank, period));
+    reference = tb.cycle;
   endtask
 
   task audio_sweep(string kind);
@@ -360,8 +364,8 @@ class bsl_hazard_tests extends bsl_switch_tests;
     rank = (kind == "pullin") ? 1 : 0;
     what = (kind == "mrr") ? CMD_MRR : (kind == "zq") ? CMD_ZQSTART :
            (kind == "pullin") ? CMD_REFPB : CMD_REFAB;
-    attempts = 28;
-    early = 20;
+    attempts = 40;
+    early = 28;
     hits = 0;
     watch_maintenance();
     if (kind == "pay_switch") switch_setup(0, 0, 0);
@@ -376,11 +380,13 @@ class bsl_hazard_tests extends bsl_switch_tests;
     if (kind == "mrr" || kind == "zq" || kind == "pullin") begin
       longint unsigned first;
       longint unsigned second;
-      wait_reference(kind, rank, 0, first);
-      wait_reference(kind, rank, 0, second);
-      period = second - first;
-      wait_reference(kind, rank, 0, first);
-      if (first - second < period) period = first - second;
+      longint unsigned third;
+      wait_next(what, rank, tb.cycle, 400000, first);
+      wait_next(what, rank, first + 1, 400000, second);
+      wait_next(what, rank, second + 1, 400000, third);
+      check(third != 0, $sformatf("fewer than three %s on rank %0d", what.name(), rank));
+      if (third == 0) return;
+      period = (second - first < third - second) ? second - first : third - second;
       note($sformatf("%s on rank %0d every %0d cycles", what.name(), rank, period));
     end
 
@@ -427,14 +433,14 @@ class bsl_hazard_tests extends bsl_switch_tests;
         continue;
       end
       predicted = longint'(reference) + delay;
-      if (sweep_read.accept_cycle + 1 == predicted) hits++;
+      if (decided != 0 && sweep_read.accept_cycle + 1 + DECISION_TO_DFI == decided) hits++;
       note($sformatf("attempt %0d: audio read to bank %0d accepted at cycle %0d, %0d before the expected decision, %s decided at %0d",
                      attempt, audio_bank, sweep_read.accept_cycle, longint'(predicted) - longint'(sweep_read.accept_cycle),
                      what.name(), (decided != 0) ? decided - DECISION_TO_DFI : 0));
     end
     traffic_end();
     drain(40000);
-    measure($sformatf("audio reads accepted in the cycle before the expected %s decision", what.name()),
+    measure($sformatf("audio reads accepted in the cycle before a %s decision on their rank", what.name()),
             real'(hits), "reads", ">=", 1.0);
   endtask
 
