@@ -785,9 +785,9 @@ of them.
      - all-bank refresh, pull-in limit 8, switch and window thresholds 4,
        saturating traffic on channel 0. Once the device debt of rank 0 is 8,
        a switch to point 1 (or a PHY update) is requested. A first attempt
-       measures when the paid REFAB is decided, then 40 attempts move one
-       audio read to rank 0 one cycle later each time, from 29 cycles before
-       that decision to 11 after
+       measures when the paid REFAB is decided, then 24 attempts move one
+       audio read to rank 0 one cycle later each time, from 19 cycles before
+       that decision to 5 after
      - the guard. The number of reads accepted in the cycle before a
        decision of that command on their rank is printed
    * - ``audio_mrr``, ``audio_zq``

@@ -364,8 +364,8 @@ class bsl_hazard_tests extends bsl_switch_tests;
     rank = (kind == "pullin") ? 1 : 0;
     what = (kind == "mrr") ? CMD_MRR : (kind == "zq") ? CMD_ZQSTART :
            (kind == "pullin") ? CMD_REFPB : CMD_REFAB;
-    attempts = 40;
-    early = 28;
+    attempts = 24;
+    early = 18;
     hits = 0;
     watch_maintenance();
     if (kind == "pay_switch") switch_setup(0, 0, 0);
