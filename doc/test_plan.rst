@@ -809,22 +809,25 @@ of them.
        after each round. With refresh off no round is owed after a
        self-refresh exit, and the device model's round check is off
    * - ``refresh_off_switch``
-     - as above, with three rounds of an idle self-refresh entry, a read
-       that takes rank 0 out, and a switch through self-refresh away from
-       point 0 and back, each with a read in between
+     - as above, with three rounds of an idle self-refresh entry, a read to
+       every rank that takes it out, and a switch through self-refresh away
+       from point 0 and back, with a read in between
      - every switch ends within 30 us, the idle entries
    * - ``fatal_init_timeout``, ``fatal_train_fail``
      - bursts of 1 to 16 beats offered from every port before and during a
        power-up whose training step 2 hangs (timeout 200 ticks) or fails,
        only the failure's interrupt enabled, then 1,500 more cycles of
-       bursts. Then a controller reset, a clean power-up and a write and
-       read on every port and channel
+       bursts. The device models' refresh accounting stops at the
+       interrupt, because a failed controller need not refresh. Then a
+       controller reset, a clean power-up and a write and read on every
+       port and channel
      - every burst ends within ``2 * N + 200`` cycles of the end of the
        offers, with ``N`` the beats left. With the interrupt first seen
        high in cycle ``i``, every burst accepted in ``i`` or later is
        SLVERR on every beat, every B and last R beat after ``i`` is SLVERR,
-       no OKAY beat follows an SLVERR beat in a burst, and no OKAY burst
-       follows an SLVERR burst on a port. Traffic after the reset is OKAY
+       no OKAY beat follows an SLVERR beat in a burst, and no burst of a
+       port ends with an OKAY beat or B after an SLVERR response of that
+       port. Traffic after the reset is OKAY
        and reads back
    * - ``fatal_switch_timeout``
      - as above after a clean power-up, with the switch timeout at 16 ticks

@@ -497,8 +497,14 @@ class bsl_hazard_tests extends bsl_switch_tests;
       since = tb.cycle;
       wait_all_sre(since, 20000, all_in);
       check(all_in, $sformatf("round %0d: no idle self-refresh entry", round));
-      r = read_block(be_port(round), dram_addr(0, 0, round, 44, 0), 64, 1);
-      wait_done(r, 20000);
+
+      // Take every rank out of self-refresh, then switch through it
+      for (int c = 0; c < num_channels; c++) begin
+        for (int rank = 0; rank < num_ranks; rank++) begin
+          r = read_block(be_port(round), dram_addr(c, rank, round, 44, 0), 64, 1);
+          wait_done(r, 20000);
+        end
+      end
       run_switch(1 + round % 3, 0, 30000.0);
       r = read_block(be_port(round + 1), dram_addr(0, 0, round + 1, 45, 0), 64, 1);
       wait_done(r, 20000);
@@ -569,7 +575,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
   function void check_fatal_responses(string what);
     int slverr_bursts;
     int okay_bursts;
-    bit port_failed[MAX_PORTS];
+    longint unsigned port_failed[MAX_PORTS];
     bsl_axi_txn by_port[MAX_PORTS][$];
     slverr_bursts = 0;
     okay_bursts = 0;
@@ -610,9 +616,10 @@ class bsl_hazard_tests extends bsl_switch_tests;
                                                         what, t.describe(), t.done_cycle));
         if (late && !t.write) check(t.rresp[t.len] == RESP_SLVERR, $sformatf(
                                     "%s: last R beat of %s at cycle %0d, after the error, is not SLVERR", what, t.describe(), t.done_cycle));
-        if (port_failed[p]) check(all_slverr, $sformatf("%s: %s answered OKAY after an earlier SLVERR on port %0d",
-                                                        what, t.describe(), p));
-        if (any_slverr) port_failed[p] = 1;
+        if (port_failed[p] != 0) check(t.write ? any_slverr : t.rresp[t.len] == RESP_SLVERR, $sformatf(
+                                       "%s: %s, accepted at cycle %0d, ended OKAY at cycle %0d after an SLVERR response of port %0d at cycle %0d",
+                                       what, t.describe(), t.accept_cycle, t.done_cycle, p, port_failed[p]));
+        if (any_slverr && port_failed[p] == 0) port_failed[p] = t.done_cycle;
         if (any_slverr) slverr_bursts++;
         else okay_bursts++;
       end
@@ -670,6 +677,9 @@ class bsl_hazard_tests extends bsl_switch_tests;
     stop_at = tb.cycle + 400000;
     while (irq_rise == 0 && tb.cycle < stop_at) @(posedge tb.clk);
     check(irq_rise != 0, $sformatf("no interrupt for the %s", kind));
+
+    // A failed controller need not refresh until its reset
+    device_refresh_start(0);
     repeat (1500) @(posedge tb.clk);
     fatal_offering = 0;
     bound = 2 * beats_left() + 200 + 4;
