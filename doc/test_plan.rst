@@ -849,9 +849,11 @@ of them.
      - writes saturating channel 0, window threshold 127, twelve PHY
        updates of 40 ns
      - each grant comes at least 2 cycles after the last write data phase
-       and 12 cycles after the first cycle without a traffic decision, and
-       no later than the later of those two plus 3 cycles of slack for the
-       start of the drain
+       and 12 cycles after the first cycle without a traffic decision. It
+       comes no later than 2 cycles after the last write data phase or 15
+       cycles after the start of the drain, whichever is later, where the
+       drain is taken to start in the later of that first cycle and the
+       cycle after the request
    * - ``pd_rank`` (large build)
      - power-down after 16 idle cycles, saturating traffic on rank 0 of
        channel 0, and ten audio reads to rank 1 each once it has entered

@@ -834,9 +834,11 @@ class bsl_hazard_tests extends bsl_switch_tests;
       while (upd_ack_rises == grants_before && tb.cycle < stop_at) @(posedge tb.clk);
       check(upd_ack_rises > grants_before, $sformatf("update %0d not granted", k));
 
-      // The drain starts after the last traffic decision on the channel
+      // The drain starts after the last traffic decision on the channel and
+      // after the request, which the controller sees a cycle later
       drain_from = last_traffic_dfi - DECISION_TO_DFI + 1;
-      latest = (last_wrdata + 2 > drain_from + 12 + 3) ? last_wrdata + 2 : drain_from + 12 + 3;
+      latest = (drain_from > upd_req_rise + 1) ? drain_from : upd_req_rise + 1;
+      latest = (last_wrdata + 2 > latest + 12 + 3) ? last_wrdata + 2 : latest + 12 + 3;
       note($sformatf("update %0d: requested at %0d, last traffic decision %0d, last write data %0d, granted at %0d (%0d cycles)",
                      k, upd_req_rise, drain_from - 1, last_wrdata, upd_ack_rise, upd_ack_rise - upd_req_rise));
       check(upd_ack_rise >= last_wrdata + 2, $sformatf("update %0d granted %0d cycles after the last write data phase",
