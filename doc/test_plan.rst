@@ -98,7 +98,9 @@ switch is left out, because a switch drains audio first.
 
 An audio request waits on each 64-byte block that it addresses, from the
 cycle of its address handshake until a RD (for a read) or a WR or MWR (for
-a write) of that block, decided after the handshake, reaches the DFI. A
+a write) of that block, decided after the handshake, reaches the DFI. Such
+a command ends the wait of every audio request of its direction on the
+block, because the queue may serve two of them with one command. A
 maintenance command counts when it is decided, two cycles before it
 reaches the DFI, in a later cycle than the handshake, so a command decided
 before the audio request arrived is not flagged. A write block counts once a

@@ -256,18 +256,19 @@ class bsl_audio_guard;
            (cmd == CMD_SRE && !in_switch);
   endfunction
 
-  // A column command of a waiting block, decided after the block arrived
+  // A column command of a waiting block, decided after the block arrived.
+  // It ends the wait of every audio request of that direction on the block,
+  // because the queue may combine two of them into one command.
   function void retire(int channel, dfi_cmd_t cmd, longint unsigned decided);
     bit write;
     write = cmd.cmd inside {CMD_WR, CMD_MWR};
-    foreach (waiting[i]) begin
+    for (int i = waiting.size() - 1; i >= 0; i--) begin
       if (waiting[i].channel == channel && waiting[i].write == write &&
           waiting[i].arrival < decided && cmd.cs[waiting[i].rank] && int'(cmd.bank) == waiting[i].bank &&
           int'(cmd.col[9:5]) == waiting[i].block) begin
         if (verbose) $display("guard: cycle %0d: %s retires burst %0d block %0d", tb.cycle, cmd.cmd.name(),
                               waiting[i].burst, waiting[i].block);
         waiting.delete(i);
-        return;
       end
     end
   endfunction
