@@ -813,7 +813,9 @@ of them.
    * - ``refresh_off_switch``
      - as above, with three rounds of an idle self-refresh entry, a read to
        every rank that takes it out, and a switch through self-refresh away
-       from point 0 and back, with a read in between
+       from point 0 and back, with a read in between. Idle self-refresh is
+       off from the reads to the end of the switches, so that every rank is
+       awake when a switch starts
      - every switch ends within 30 us, the idle entries
    * - ``fatal_init_timeout``, ``fatal_train_fail``
      - bursts of 1 to 16 beats offered from every port before and during a

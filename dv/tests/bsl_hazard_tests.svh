@@ -498,7 +498,10 @@ class bsl_hazard_tests extends bsl_switch_tests;
       wait_all_sre(since, 20000, all_in);
       check(all_in, $sformatf("round %0d: no idle self-refresh entry", round));
 
-      // Take every rank out of self-refresh, then switch through it
+      // Take every rank out of self-refresh, then switch through it. Idle
+      // entry is off meanwhile, so that every rank is awake at the switch.
+      power_cfg.sr_enable = 1'b0;
+      program_power();
       for (int c = 0; c < num_channels; c++) begin
         for (int rank = 0; rank < num_ranks; rank++) begin
           r = read_block(be_port(round), dram_addr(c, rank, round, 44, 0), 64, 1);
@@ -509,6 +512,8 @@ class bsl_hazard_tests extends bsl_switch_tests;
       r = read_block(be_port(round + 1), dram_addr(0, 0, round + 1, 45, 0), 64, 1);
       wait_done(r, 20000);
       run_switch(0, 0, 30000.0);
+      power_cfg.sr_enable = 1'b1;
+      program_power();
     end
   endtask
 
