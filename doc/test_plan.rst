@@ -776,8 +776,9 @@ of them.
      - stimulus
      - checked
    * - ``limit_ranks_pb``, ``limit_ranks_ab`` (large build)
-     - per-bank or all-bank refresh with the default limits at 40 MHz. Both
-       ranks are taken to 4x by an MR4 readout, then refresh is turned off
+     - per-bank or all-bank refresh with the default limits at 40 MHz and
+       temperature polls every 50 ticks. Both ranks are taken to 4x by an
+       MR4 readout, then refresh is turned off
        and on again so that both debts restart together, then the audio DMA
        and saturating traffic to every bank for 60 us. The device model's
        grace is 0, because the refresh unit's lead covers its counting delay

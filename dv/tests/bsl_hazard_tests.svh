@@ -260,7 +260,6 @@ class bsl_hazard_tests extends bsl_switch_tests;
     device_temperature(8'h05);
     wait_ns(6000.0);
     refresh_cfg.enable = 1'b0;
-    refresh_cfg.temp_interval = bsl_cfg_pkg::REFRESH_CFG_DEFAULT.temp_interval;
     program_refresh();
     refresh_cfg.enable = 1'b1;
     program_refresh();
@@ -294,10 +293,8 @@ class bsl_hazard_tests extends bsl_switch_tests;
 
     // Back to the nominal rate before the switch to 320 MHz
     device_temperature(8'h03);
-    refresh_cfg.temp_interval = 24'd50;
-    program_refresh();
     wait_ns(6000.0);
-    run_switch(0);
+    run_switch(0, 0, 60000.0);
   endtask
 
   // Audio arrivals swept across a maintenance decision
