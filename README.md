@@ -179,3 +179,41 @@ with its reason.
 - The scheduler testbench checks the first-legal-phase rule across cycles
   for ACT, audio column commands and best-effort reads in runs without
   writes, not for every command.
+- The audio guard fails these top-level tests, which pass otherwise, so
+  they are marked xfail: `top_bursts_large`, `top_backpressure_small`,
+  `top_r6_audio_latency_large`, `top_mixed_spacing_2_large` and `_3_large`,
+  `top_maint_min_spacing_high_*`, `top_maint_audio_latency_*`,
+  `top_maint_audio_refpb_bank_small`, `top_maint_sr_audio_entry_*`,
+  `top_maint_update_windows_*`, `top_sw_blackout_idle_*`,
+  `top_sw_blackout_sr_*` and `top_sw_debt_audio_*`. A per-bank refresh, an
+  MRR or a ZQ start is decided on the bank or rank of an audio request one
+  to eight cycles after the port accepted it (for a write, before all its
+  data had arrived), or on the bank of a later piece of a long audio burst
+  that still waits in the port, with far more than the refresh unit's lead
+  left before the limit. In `top_sw_debt_audio_*` the refresh takes the
+  limit class two units before the limit, about 1.5 us ahead, where the
+  lead is 0.37 us.
+- `top_maint_limit_ranks_pb_large` and `_ab_large` fail: at 40 MHz and 4x
+  under saturating traffic the controller's own debt passes the
+  postponement limit (the device model saw up to 43 units against 32 in
+  per-bank mode), and MRR polls land on the rank of waiting audio reads.
+- `top_maint_audio_pay_switch_*`, `top_maint_audio_pay_window_*`,
+  `top_maint_audio_mrr_*`, `top_maint_audio_zq_*` and
+  `top_maint_audio_pullin_large` fail because a refresh paid for a switch
+  or a PHY window, an escalated MRR or ZQ step, or a pull-in starts on the
+  bank or rank of an audio read that arrived a few cycles earlier.
+- `top_maint_refresh_off_power_*` and `top_maint_refresh_off_switch_*`
+  fail because, with refresh turned off, the round owed after a
+  self-refresh exit never completes, so the next idle self-refresh entry
+  and the switch through self-refresh never come.
+- `top_maint_fatal_init_timeout_*` and `top_maint_fatal_train_fail_*` fail
+  because the bursts that the ports held when initialization failed never
+  end. `top_maint_fatal_switch_timeout_*` fail because the bursts in
+  flight at a switch handshake timeout never end.
+- `top_maint_phy_stuck_update_*` and `top_maint_phy_stuck_master_*` fail
+  because a PHY that keeps its request high holds its channel after the
+  window's maximum, so traffic does not resume.
+- `top_maint_window_drain_*` fail because a PHY update with writes queued
+  is granted only after a fixed drain of 24 cycles.
+- `top_maint_pd_rank_large` fails because traffic on one rank keeps the
+  other rank of the channel out of power-down.
