@@ -185,8 +185,9 @@ with its reason.
   `top_maint_min_spacing_high_*`, `top_maint_audio_latency_*`,
   `top_maint_audio_refpb_bank_small`, `top_maint_sr_audio_entry_*`,
   `top_maint_update_windows_*`, `top_sw_blackout_idle_*`,
-  `top_sw_blackout_sr_*`, `top_sw_stretch_*` and `top_sw_debt_audio_*`. A
-  per-bank refresh, an MRR or a ZQ start is decided on the bank or rank of
+  `top_sw_blackout_sr_*`, `top_sw_stretch_*`, `top_sw_debt_audio_*`,
+  `top_mp_starve_large` and `top_mp_audio_rready_large`. A per-bank
+  refresh, an MRR or a ZQ start is decided on the bank or rank of
   an audio request one to eight cycles after the port accepted it (for a
   write, before all its data had arrived), or on the bank of a later piece
   of a long audio burst that still waits in the port, with far more than
