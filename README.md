@@ -179,21 +179,21 @@ with its reason.
 - The scheduler testbench checks the first-legal-phase rule across cycles
   for ACT, audio column commands and best-effort reads in runs without
   writes, not for every command.
-- The audio guard fails these top-level tests, which pass otherwise, so
-  they are marked xfail: `top_bursts_large`, `top_backpressure_small`,
+- The audio guard fails these top-level tests, which pass otherwise, so they
+  are marked xfail: `top_bursts_large`, `top_backpressure_small`,
   `top_r6_audio_latency_large`, `top_mixed_spacing_2_large` and `_3_large`,
   `top_maint_min_spacing_high_*`, `top_maint_audio_latency_*`,
   `top_maint_audio_refpb_bank_small`, `top_maint_sr_audio_entry_*`,
   `top_maint_update_windows_*`, `top_sw_blackout_idle_*`,
   `top_sw_blackout_sr_*`, `top_sw_stretch_*`, `top_sw_debt_audio_*`,
-  `top_mp_starve_large` and `top_mp_audio_rready_large`. A per-bank
-  refresh, an MRR or a ZQ start is decided on the bank or rank of
-  an audio request one to eight cycles after the port accepted it (for a
-  write, before all its data had arrived), or on the bank of a later piece
-  of a long audio burst that still waits in the port, with far more than
-  the refresh unit's lead left before the limit. In `top_sw_debt_audio_*` the refresh takes the
-  limit class two units before the limit, about 1.5 us ahead, where the
-  lead is 0.37 us.
+  `top_mp_starve_large` and `top_mp_audio_rready_large`. A per-bank refresh,
+  an MRR or a ZQ start is decided on the bank or rank of an audio request
+  one to eight cycles after the port accepted it (for a write, before all
+  its data had arrived), or on the bank of a later piece of a long audio
+  burst that still waits in the port, with far more than the refresh unit's
+  lead left before the limit. In `top_sw_debt_audio_*` the refresh takes the
+  limit class two units before the limit, about 1.5 us ahead, where the lead
+  is 0.37 us.
 - `top_maint_limit_ranks_pb_large` and `_ab_large` fail: at 40 MHz and 4x
   under saturating traffic the controller's own debt passes the
   postponement limit (the device model saw up to 43 units against 32 in
