@@ -208,9 +208,10 @@ with its reason.
   self-refresh exit never completes, so the next idle self-refresh entry
   and the switch through self-refresh never come.
 - `top_maint_fatal_init_timeout_*` and `top_maint_fatal_train_fail_*` fail
-  because the bursts that the ports held when initialization failed never
-  end. `top_maint_fatal_switch_timeout_*` fail because the bursts in
-  flight at a switch handshake timeout never end.
+  because the bursts that the ports held when initialization failed do not
+  end within the bound of the interface specification.
+  `top_maint_fatal_switch_timeout_*` fail because the bursts in flight at a
+  switch handshake timeout do not end within that bound.
 - `top_maint_phy_stuck_update_*` and `top_maint_phy_stuck_master_*` fail
   because a PHY that keeps its request high holds its channel after the
   window's maximum, so traffic does not resume.
