@@ -186,14 +186,14 @@ with its reason.
   `top_maint_audio_refpb_bank_small`, `top_maint_sr_audio_entry_*`,
   `top_maint_update_windows_*`, `top_sw_blackout_idle_*`,
   `top_sw_blackout_sr_*`, `top_sw_stretch_*`, `top_sw_debt_audio_*`,
-  `top_mp_starve_large` and `top_mp_audio_rready_large`. A per-bank refresh,
-  an MRR or a ZQ start is decided on the bank or rank of an audio request
-  one to eight cycles after the port accepted it (for a write, before all
-  its data had arrived), or on the bank of a later piece of a long audio
-  burst that still waits in the port, with far more than the refresh unit's
-  lead left before the limit. In `top_sw_debt_audio_*` the refresh takes the
-  limit class two units before the limit, about 1.5 us ahead, where the lead
-  is 0.37 us.
+  `top_sw_underrun_*`, `top_mp_starve_large` and
+  `top_mp_audio_rready_large`. A per-bank refresh, an MRR or a ZQ start is
+  decided on the bank or rank of an audio request one to eight cycles after
+  the port accepted it (for a write, before all its data had arrived), or on
+  the bank of a later piece of a long audio burst that still waits in the
+  port, with far more than the refresh unit's lead left before the limit. In
+  `top_sw_debt_audio_*` the refresh takes the limit class two units before
+  the limit, about 1.5 us ahead, where the lead is 0.37 us.
 - `top_maint_limit_ranks_pb_large` and `_ab_large` fail: at 40 MHz and 4x
   under saturating traffic the controller's own debt passes the
   postponement limit (the device model saw up to 43 units against 32 in
