@@ -35,7 +35,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
   int              pde_while_busy;
   longint unsigned rank0_last_traffic;
 
-  // Both ranks of channel 0 inside the lead in the same cycle
+  // Cycles with both ranks of channel 0 inside the lead together
   int              same_cycle_lead;
   bit              lead_watching;
 
@@ -310,11 +310,10 @@ class bsl_hazard_tests extends bsl_switch_tests;
     end
   endtask
 
-  // Set up the attempt and return the cycle from which the decision is timed.
-  // A trigger, if the kind has one, is applied at that cycle by the caller.
+  // Cycle from which the decision of an attempt is timed. The caller applies
+  // the trigger of a switch or window payment in that cycle.
   task wait_reference(string kind, int rank, longint unsigned period, output longint unsigned reference);
     cmd_e what;
-    int bank;
     longint unsigned from;
     longint unsigned previous;
     what = (kind == "mrr") ? CMD_MRR : (kind == "zq") ? CMD_ZQSTART : CMD_REFPB;
