@@ -193,7 +193,9 @@ with its reason.
   the bank of a later piece of a long audio burst that still waits in the
   port, with far more than the refresh unit's lead left before the limit. In
   `top_sw_debt_audio_*` the refresh takes the limit class two units before
-  the limit, about 1.5 us ahead, where the lead is 0.37 us.
+  the limit, about 1.5 us ahead, where the lead is 0.37 us. The guard also
+  fails `top_maint_min_spacing_low_*` with the switch release of the tMRD
+  fix in place, for the same reason.
 - `top_maint_limit_ranks_pb_large` and `_ab_large` fail: at 40 MHz and 4x
   under saturating traffic the controller's own debt passes the
   postponement limit (the device model saw up to 43 units against 32 in
