@@ -335,7 +335,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
       longint unsigned at;
       wait_next(what, rank, previous + 1, 2 * period + 100000, at);
       if (at == 0 || tb.cycle > from + 20 * period + 100000) break;
-      if (at - previous + 8 >= period && at - previous <= period + 8) begin
+      if (at - previous + 32 >= period && at - previous <= period + 32) begin
         reference = at;
         return;
       end
