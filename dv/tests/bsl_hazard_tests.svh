@@ -371,7 +371,9 @@ class bsl_hazard_tests extends bsl_switch_tests;
     // Traffic that holds the maintenance command behind best-effort work
     channel_traffic((kind == "pullin") ? 0 : -1, 0);
 
-    // Period of the command, from two occurrences
+    // Period of the command, from two occurrences. An idle rank first
+    // pulls in back to back down to its floor, then once per unit.
+    if (kind == "pullin") repeat (4000) @(posedge tb.clk);
     period = 0;
     if (kind == "mrr" || kind == "zq" || kind == "pullin") begin
       longint unsigned first;
