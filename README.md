@@ -201,16 +201,19 @@ with its reason.
   postponement limit (the device model saw up to 43 units against 32 in
   per-bank mode), and MRR polls land on the rank of waiting audio reads.
 - `top_maint_audio_pay_switch_*`, `top_maint_audio_pay_window_*`,
-  `top_maint_audio_mrr_*`, `top_maint_audio_zq_small` and
-  `top_maint_audio_pullin_large` fail because a refresh paid for a switch
-  or a PHY window, an escalated MRR or ZQ step, or a pull-in starts on the
-  bank or rank of an audio read that arrived a few cycles earlier.
+  `top_maint_audio_mrr_*` and `top_maint_audio_zq_small` fail because a
+  refresh paid for a switch or a PHY window, or an escalated MRR or ZQ
+  step, starts on the rank of an audio read that arrived a few cycles
+  earlier.
 - The audio sweeps time their reads from a decision measured without audio,
   and under saturating traffic that decision moves by about ten cycles, so
   a sweep can miss its case. `top_maint_audio_zq_large` passes because none
   of its reads was waiting when a ZQ start was decided on its rank, and
   each sweep only prints how many reads arrived in the cycle before a
-  decision, without requiring one.
+  decision, without requiring one. `top_maint_audio_pullin_large` passes
+  without reaching its case: the idle rank's pull-in is not held long
+  enough by the other rank's traffic to escalate, and an audio read to the
+  idle rank stops its pull-ins until the read is done.
 - `top_maint_refresh_off_power_*` and `top_maint_refresh_off_switch_*`
   fail because, with refresh turned off, the round owed after a
   self-refresh exit never completes, so the next idle self-refresh entry
