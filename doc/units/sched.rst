@@ -466,12 +466,27 @@ The checks come from the specification, not from the RTL:
 * Within a cycle, every command starts at the first phase in which the
   testbench's model finds it legal and the CA bus free of the previous cycle's
   spill and of the other command of the cycle.
-* Across cycles, after a cycle in which nothing was decided and no maintenance
-  request or queue hold was present, a command decided now must not have been
-  legal with a free CA bus in that idle cycle. This is checked for ACT of any
-  entry (not on a bank owned by an audio entry), for column commands of audio
-  entries, and for column commands of best-effort reads in runs that have not
-  yet seen a write.
+* Across cycles, after a cycle in which nothing was decided, a command
+  decided now must not have been legal with a free CA bus in that idle cycle
+  if it was surely offered there. This is checked for every command kind:
+  ACT, PRE, RD, WR and MWR of queue entries, and the own command of every
+  maintenance request (REFAB, REFPB, SRE, SRX, PDE, PDX, MRW, MRR, ZQSTART,
+  ZQLATCH, PRE and PREA). A queue command counts as offered when no queue
+  hold and no maintenance request on its rank was present, its rank was
+  awake, and the entry met the rules above: its bank not held for an audio
+  entry, no older pending hit for a best-effort PRE, no dependency and the
+  datapath ready for a column command, and for best-effort commands its
+  group. The group is read from the scheduler's group and yield registers
+  (``write_group_r``, ``group_yield_r``), because the testbench does not
+  model the grouping rules. An entry counts as aged only when it is urgent
+  or more than two cycles past ``age_limit``, and entries nearer the limit
+  are left out. A maintenance request counts as offered when it was the
+  same request in the idle cycle, its ranks were awake (but for PDX and
+  SRX), its bank or ranks were closed where its command needs that, a
+  postponed refresh had no audio entry on its rank or bank, and an MRR had
+  the in-flight tracker and the return path free. Page-close PREs and the
+  precharges that a maintenance request sends ahead of its own command are
+  not checked this way.
 * In a cycle that decides fewer than two commands, with no queue hold, every
   queue command that is surely offered, legal in a phase where the CA bus is
   free and not linked to the cycle's decision is decided in that cycle. Ranks
@@ -583,7 +598,8 @@ Results
 
    * - run
      - result
-   * - every test of ``unit_sched.list`` in the simulator
+   * - every test of ``unit_sched.list`` in the simulator, with the check
+       across cycles for every command kind
      - pass
    * - the tests of ``unit_sched.list`` up to ``sched_rank_pair`` under the
        coverage simulator, before the urgent promotion and the forward turns

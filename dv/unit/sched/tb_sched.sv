@@ -11,6 +11,10 @@ module tb_sched
   localparam int PIPE = DECISION_TO_DFI;
   localparam int FWD_READY_BEATS = 4;
 
+  // Cycles past age_limit after which an entry is surely aged. The check
+  // across cycles leaves out entries closer to the limit than this.
+  localparam int AGE_MARGIN = 2;
+
   // A piece as the queue model admits it
   typedef struct {
     bit       write;
@@ -237,7 +241,11 @@ module tb_sched
   bit        prev_hold;
   bit        prev_queue_empty;
   bit        prev_audio_queued;
-  bit        prev_maint;
+  bit        prev_maint_rank[MAX_RANKS];
+  maint_req_t prev_maint_req[NUM_MAINT];
+  bit        prev_write_group;
+  bit        prev_group_yield;
+  int        prev_checked[cmd_e];
   bit        prev_awake[MAX_RANKS];
   bit        prev_audio_bank[MAX_RANKS][NUM_BANKS];
   bit        prev_inflight_full;
@@ -765,43 +773,52 @@ module tb_sched
 
   // A command issued now must not have been issuable in the idle cycle before
   task automatic check_previous_cycle(int col_entry);
-    if (prev_hold || prev_maint) return;
     for (int s = 0; s < 2; s++) begin
       if (issue[s].valid) begin
         int  r;
         int  b;
+        int  source;
         bit  candidate;
         r = rank_index(issue[s].cmd.cs);
         b = int'(issue[s].cmd.bank);
-        candidate = 1'b0;
-        if (!prev_awake[r]) continue;
-        if (issue[s].cmd.cmd == CMD_ACT) begin
+        source = -1;
+        for (int m = 0; m < NUM_MAINT; m++) begin
+          if (maint_ack[m] && maint_req[m].cmd == issue[s].cmd.cmd && (maint_req[m].cs & issue[s].cmd.cs) != 0
+              && (!(maint_req[m].cmd inside {CMD_PRE, CMD_REFPB}) || maint_req[m].bank == issue[s].cmd.bank)) begin
+            source = m;
+          end
+        end
+        if (source >= 0) begin
+          candidate = prev_maint_offered(source);
+        end else if (prev_hold || prev_maint_rank[r] || !prev_awake[r]) begin
+          candidate = 1'b0;
+        end else if (issue[s].cmd.cmd == CMD_ACT) begin
+          candidate = 1'b0;
           for (int e = 0; e < QUEUE_DEPTH; e++) begin
             if (prev_valid[e] && entry_on(e, r, b) && int'(qm_entry[e].row) == int'(issue[s].cmd.row)
                 && (qm_entry[e].audio || !prev_audio_bank[r][b])) begin
               candidate = 1'b1;
             end
           end
-        end else if (col_entry >= 0 && issue[s].cmd.cmd inside {CMD_RD, CMD_WR, CMD_MWR}) begin
-          q_entry_t x;
-          bit       younger;
-          x = qm_entry[col_entry];
-          younger = 1'b0;
-          for (int a = 0; a < QUEUE_DEPTH; a++) begin
-            if (prev_valid[a] && qm_entry[a].audio && qm_older[col_entry][a]) younger = 1'b1;
+        end else if (issue[s].cmd.cmd == CMD_PRE) begin
+          candidate = 1'b0;
+          for (int e = 0; e < QUEUE_DEPTH; e++) begin
+            if (prev_valid[e] && entry_on(e, r, b) && prev_pre_offered(e, r, b)) candidate = 1'b1;
           end
-          candidate = prev_valid[col_entry] && prev_dep[col_entry] == 0
-              && (x.audio || (!writes_seen && !younger && !prev_audio_bank[r][b]))
-              && (x.write ? prev_wslot_ready[x.wslot]
-                  : (!prev_inflight_full && rm_hold_prev == 0 && !landing(col_entry, cycle - 1)));
+        end else if (col_entry >= 0 && issue[s].cmd.cmd inside {CMD_RD, CMD_WR, CMD_MWR}) begin
+          candidate = prev_column_offered(col_entry, r, b);
+        end else begin
+          candidate = 1'b0;
         end
         if (candidate) begin
           longint e;
+          prev_checked[issue[s].cmd.cmd]++;
           e = earliest_no_ca(issue[s].cmd);
           for (int q = int'(spill_prev); q < NUM_PHASES; q++) begin
             if (4 * (cycle - 1) + q >= e) begin
               fail($sformatf("%s to bank %0d.%0d issued a cycle after it was legal at phase %0d",
                              issue[s].cmd.cmd.name(), r, b, q));
+              if ($test$plusargs("debug")) dump_state();
               break;
             end
           end
@@ -809,6 +826,77 @@ module tb_sched
       end
     end
   endtask
+
+  // A best-effort entry in the group of the previous cycle, or aged there
+  function automatic bit prev_in_group(int e);
+    q_entry_t x;
+    longint   age;
+    x = qm_entry[e];
+    age = cycle - 1 - qm_since[e];
+    return ((x.write == prev_write_group) && !prev_group_yield) || x.urgent
+        || (age > longint'(cfg.age_limit) + AGE_MARGIN);
+  endfunction
+
+  // An entry surely offered its PRE in the previous cycle
+  function automatic bit prev_pre_offered(int e, int r, int b);
+    q_entry_t x;
+    x = qm_entry[e];
+    if (x.fwd || !bm_open[r][b] || bm_row[r][b] == int'(x.row)) return 1'b0;
+    if (x.audio) return bank_owner(r, b) == e;
+    if (prev_audio_bank[r][b] || !prev_in_group(e)) return 1'b0;
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
+      if (prev_valid[j] && qm_older[e][j] && entry_on(j, r, b) && !qm_entry[j].fwd
+          && int'(qm_entry[j].row) == bm_row[r][b]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // An entry surely offered its column command in the previous cycle
+  function automatic bit prev_column_offered(int e, int r, int b);
+    q_entry_t x;
+    bit       younger;
+    x = qm_entry[e];
+    if (!prev_valid[e] || prev_dep[e] != 0) return 1'b0;
+    if (!x.audio) begin
+      younger = 1'b0;
+      for (int a = 0; a < QUEUE_DEPTH; a++) begin
+        if (prev_valid[a] && qm_entry[a].audio && qm_older[e][a]) younger = 1'b1;
+      end
+      if (younger || prev_audio_bank[r][b] || !prev_in_group(e)) return 1'b0;
+    end
+    if (x.write) return prev_wslot_ready[x.wslot];
+    return !prev_inflight_full && rm_hold_prev == 0 && !landing(e, cycle - 1);
+  endfunction
+
+  // A maintenance request surely offered its own command in the previous cycle
+  function automatic bit prev_maint_offered(int m);
+    maint_req_t req;
+    req = prev_maint_req[m];
+    if (!req.valid || req != maint_req[m]) return 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (req.cs[r]) begin
+        bit any_open;
+        any_open = 1'b0;
+        for (int o = 0; o < NUM_BANKS; o++) any_open |= bm_open[r][o];
+        if (!prev_awake[r] && !(req.cmd inside {CMD_PDX, CMD_SRX})) return 1'b0;
+        if (req.cmd == CMD_REFPB && bm_open[r][req.bank]) return 1'b0;
+        if (rank_wide(req.cmd) && !(req.cmd inside {CMD_PREA, CMD_PDX, CMD_SRX}) && any_open) return 1'b0;
+        if (req.prio == MPRI_POSTPONED && req.cmd inside {CMD_REFAB, CMD_REFPB}) begin
+          for (int a = 0; a < QUEUE_DEPTH; a++) begin
+            if (prev_valid[a] && qm_entry[a].audio
+                && (req.cmd == CMD_REFAB ? (int'(qm_entry[a].rank) == r || NUM_RANKS == 1)
+                                         : entry_on(a, r, int'(req.bank)))) begin
+              return 1'b0;
+            end
+          end
+        end
+      end
+    end
+    if (req.cmd == CMD_MRR && (prev_inflight_full || rm_hold_prev != 0)) return 1'b0;
+    return 1'b1;
+  endfunction
 
   // Update the models with this cycle's decisions
   task automatic apply_decision();
@@ -1242,8 +1330,13 @@ module tb_sched
   task automatic snapshot();
     idle_prev = !(issue[0].valid || issue[1].valid || dp_cmd.op != DP_NONE);
     prev_hold = hold_queue;
-    prev_maint = 1'b0;
-    for (int m = 0; m < NUM_MAINT; m++) prev_maint |= maint_req[m].valid;
+    for (int r = 0; r < MAX_RANKS; r++) prev_maint_rank[r] = 1'b0;
+    for (int m = 0; m < NUM_MAINT; m++) begin
+      prev_maint_req[m] = maint_req[m];
+      for (int r = 0; r < MAX_RANKS; r++) prev_maint_rank[r] |= maint_req[m].valid && maint_req[m].cs[r];
+    end
+    prev_write_group = u_sched.write_group_r;
+    prev_group_yield = u_sched.group_yield_r;
     prev_inflight_full = inflight_full;
     for (int s = 0; s < WDB_SLOTS; s++) prev_wslot_ready[s] = wslot_ready[s];
     for (int r = 0; r < MAX_RANKS; r++) begin
@@ -2083,6 +2176,9 @@ module tb_sched
     end
     if (pair_expect.size() > 0) fail("expected pairs left unchecked");
     $display("%s: %0d candidates checked beside the cycle's decision", test_name, missed_checked);
+    foreach (prev_checked[kind]) begin
+      $display("%s: %0d %s checked against the idle cycle before", test_name, prev_checked[kind], kind.name());
+    end
     $display("%s: %0d forwards returned, longest %0d cycles from decision to last beat", test_name,
              fwd_done, fwd_longest);
     $display("%s: %0d urgent entries done, longest wait %0d cycles", test_name, urgent_done,
