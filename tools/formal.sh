@@ -37,7 +37,7 @@ option_of() {
 
 failed=0
 count=0
-printf '%-36s %-8s %-12s %s\n' "proof" "mode" "depth" "result"
+printf '%-36s %-8s %-12s %s\n' "proof" "mode" "depth" "result (wall, process seconds)"
 for file in dv/formal/*.sby; do
   name=$(basename "$file" .sby)
   tasks=$(tasks_of "$file")
@@ -68,7 +68,8 @@ for file in dv/formal/*.sby; do
     [ $rc -ne 0 ] && [ "$result" = PASS ] && result=ERROR
     count=$((count + 1))
     [ "$result" = PASS ] || failed=$((failed + 1))
-    printf '%-36s %-8s %-12s %s (%ds)\n' "$label" "$mode" "$depth" "$result" $((SECONDS - start))
+    cpu=$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' "$dir.log" | tail -1)
+    printf '%-36s %-8s %-12s %s (%ds, %ss)\n' "$label" "$mode" "$depth" "$result" $((SECONDS - start)) "${cpu:-?}"
     if [ "$result" != PASS ]; then
       grep -E "failed assertion|Assert failed|ERROR" "$dir.log" | head -5 | sed 's/^/    /'
     fi
