@@ -35,46 +35,76 @@ option_of() {
     END {print value}' "$file"
 }
 
-failed=0
-count=0
-printf '%-36s %-8s %-12s %s\n' "proof" "mode" "depth" "result (wall, process seconds)"
+# Run one proof task and write its result line
+run_task() {
+  local file=$1 task=$2 label=$3 mode=$4 depth=$5
+  local dir="$out/${label/:/_}"
+  local args=()
+  [ "$task" != "-" ] && args=("$task")
+  echo "formal: running $label ($mode)" >&2
+  local start=$SECONDS
+  timeout "$limit" $SBY -f -d "$dir" "$file" "${args[@]}" >"$dir.log" 2>&1
+  local rc=$?
+  local result=ERROR
+  if [ -f "$dir/status" ]; then
+    result=$(awk '{print $1; exit}' "$dir/status")
+  fi
+  [ $rc -eq 124 ] && result=TIMEOUT
+  [ $rc -ne 0 ] && [ "$result" = PASS ] && result=ERROR
+  local cpu
+  cpu=$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' "$dir.log" | tail -1)
+  {
+    printf '%-36s %-8s %-12s %s (%ds, %ss)\n' "$label" "$mode" "$depth" "$result" $((SECONDS - start)) "${cpu:-?}"
+    if [ "$result" != PASS ]; then
+      grep -E "failed assertion|Assert failed|ERROR" "$dir.log" | head -5 | sed 's/^/    /'
+    fi
+  } >"$dir.result"
+}
+export -f run_task
+export out limit SBY
+
+# List every task with its mode and depth
+: >"$out/tasks.txt"
 for file in dv/formal/*.sby; do
   name=$(basename "$file" .sby)
   tasks=$(tasks_of "$file")
   [ -n "$tasks" ] || tasks="-"
   for task in $tasks; do
     label=$name
-    args=()
-    if [ "$task" != "-" ]; then
-      label="$name:$task"
-      args=("$task")
-    fi
-    dir="$out/${label/:/_}"
+    [ "$task" != "-" ] && label="$name:$task"
     mode=$(option_of "$file" "$task" mode)
     depth=$(option_of "$file" "$task" depth)
     case "$mode" in
       prove) depth=unbounded ;;
       *) depth=${depth:-20} ;;
     esac
-    echo "formal: running $label ($mode)" >&2
-    start=$SECONDS
-    timeout "$limit" $SBY -f -d "$dir" "$file" "${args[@]}" >"$dir.log" 2>&1
-    rc=$?
-    result=ERROR
-    if [ -f "$dir/status" ]; then
-      result=$(awk '{print $1; exit}' "$dir/status")
-    fi
-    [ $rc -eq 124 ] && result=TIMEOUT
-    [ $rc -ne 0 ] && [ "$result" = PASS ] && result=ERROR
-    count=$((count + 1))
-    [ "$result" = PASS ] || failed=$((failed + 1))
-    cpu=$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' "$dir.log" | tail -1)
-    printf '%-36s %-8s %-12s %s (%ds, %ss)\n' "$label" "$mode" "$depth" "$result" $((SECONDS - start)) "${cpu:-?}"
-    if [ "$result" != PASS ]; then
-      grep -E "failed assertion|Assert failed|ERROR" "$dir.log" | head -5 | sed 's/^/    /'
-    fi
+    rm -f "$out/${label/:/_}.result"
+    echo "$file $task $label $mode $depth" >>"$out/tasks.txt"
   done
 done
+
+if [ ! -s "$out/tasks.txt" ]; then
+  echo "formal: no proof found"
+  exit 1
+fi
+
+# Run the tasks, FORMAL_JOBS at a time
+xargs -P "${FORMAL_JOBS:-1}" -L 1 bash -c 'run_task "$@"' _ <"$out/tasks.txt"
+
+failed=0
+count=0
+printf '%-36s %-8s %-12s %s\n' "proof" "mode" "depth" "result (wall, process seconds)"
+while read -r file task label mode depth; do
+  count=$((count + 1))
+  result_file="$out/${label/:/_}.result"
+  if [ ! -f "$result_file" ]; then
+    printf '%-36s %-8s %-12s %s\n' "$label" "$mode" "$depth" "ERROR (no result)"
+    failed=$((failed + 1))
+    continue
+  fi
+  cat "$result_file"
+  awk 'NR == 1 {exit !($4 == "PASS")}' "$result_file" || failed=$((failed + 1))
+done <"$out/tasks.txt"
 
 # Run the concurrent forms of the same properties in the simulator
 echo "formal: running the concurrent assertions in the simulator" >&2
@@ -90,10 +120,6 @@ count=$((count + 1))
 printf '%-36s %-8s %-12s %s (%ds)\n' "bsl_formal_tb" "sim" "20000 cycles" "$result" $((SECONDS - start))
 [ "$result" = PASS ] || grep -E "ERROR|Error|error" "$out/sva.log" | head -5 | sed 's/^/    /'
 
-if [ $count -eq 0 ]; then
-  echo "formal: no proof found"
-  exit 1
-fi
 if [ $failed -ne 0 ]; then
   echo "formal: $failed of $count runs did not pass"
   exit 1
