@@ -1,5 +1,6 @@
 -f rtl/bsl_small.f
 -f dv/models/models.f
+dv/formal/bsl_sched_bind.sv
 +incdir+dv/agents
 +incdir+dv/tb
 +incdir+dv/tests

@@ -1,0 +1,35 @@
+[tasks]
+pick_one_rank
+pick_two_ranks
+candidates
+
+[options]
+mode prove
+pick_one_rank: depth 1
+pick_two_ranks: depth 1
+
+[engines]
+pick_one_rank: smtbmc yices
+pick_two_ranks: smtbmc yices
+candidates: abc pdr
+
+[script]
+pick_one_rank: read_slang -DSYNTHESIS -DFORMAL -DFREE_CANDIDATES -G NUM_RANKS=1 bsl_axi_pkg.sv bsl_pkg.sv bsl_sched_pkg.sv bsl_sched_cand.sv bsl_sched_pick.sv bsl_sched_entry.sv bsl_sched_bank.sv bsl_sched_land.sv bsl_sched.sv bsl_sched_bind.sv bsl_sched_pick_formal.sv --top bsl_sched_pick_formal
+pick_two_ranks: read_slang -DSYNTHESIS -DFORMAL -DFREE_CANDIDATES -G NUM_RANKS=2 bsl_axi_pkg.sv bsl_pkg.sv bsl_sched_pkg.sv bsl_sched_cand.sv bsl_sched_pick.sv bsl_sched_entry.sv bsl_sched_bank.sv bsl_sched_land.sv bsl_sched.sv bsl_sched_bind.sv bsl_sched_pick_formal.sv --top bsl_sched_pick_formal
+candidates: read_slang -DSYNTHESIS -DFORMAL -G NUM_RANKS=2 bsl_axi_pkg.sv bsl_pkg.sv bsl_sched_pkg.sv bsl_sched_cand.sv bsl_sched_pick.sv bsl_sched_entry.sv bsl_sched_bank.sv bsl_sched_land.sv bsl_sched.sv bsl_sched_pick_formal.sv --top bsl_sched_pick_formal
+prep -top bsl_sched_pick_formal
+pick_one_rank: cutpoint w:u_sched.cand
+pick_two_ranks: cutpoint w:u_sched.cand
+
+[files]
+rtl/pkg/bsl_axi_pkg.sv
+rtl/pkg/bsl_pkg.sv
+rtl/backend/bsl_sched_pkg.sv
+rtl/backend/bsl_sched_cand.sv
+rtl/backend/bsl_sched_pick.sv
+rtl/backend/bsl_sched_entry.sv
+rtl/backend/bsl_sched_bank.sv
+rtl/backend/bsl_sched_land.sv
+rtl/backend/bsl_sched.sv
+dv/formal/bsl_sched_bind.sv
+dv/formal/bsl_sched_pick_formal.sv
