@@ -14,7 +14,12 @@ rtl/backend/bsl_sched_land.sv
 rtl/backend/bsl_sched.sv
 rtl/maint/bsl_freq_pkg.sv
 rtl/maint/bsl_freq.sv
+rtl/maint/bsl_init_pkg.sv
+rtl/maint/bsl_init_window.sv
+rtl/maint/bsl_init.sv
 dv/formal/bsl_timing_counter_formal.sv
 dv/formal/bsl_freq_stretch_formal.sv
 dv/formal/bsl_sched_bank_formal.sv
+dv/formal/bsl_cmd_queue_order_formal.sv
+dv/formal/bsl_sched_bind.sv
 dv/formal/bsl_formal_tb.sv

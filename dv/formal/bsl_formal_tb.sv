@@ -67,17 +67,26 @@ module bsl_formal_tb;
   logic       [3:0]                               f_ref_ticks;
   logic                                           f_start;
   logic       [POINT_W-1:0]                       f_target;
-  logic                                           f_boot_req;
   logic                                           f_clkgen_ack;
   logic                                           f_phy_init_complete;
   chan_status_t                                   f_chan_status;
   logic                                           f_refresh_ready;
   logic                                           f_all_sr;
   logic                                           f_ack;
-  logic                                           f_window_busy;
+  init_cfg_t                                      f_init_cfg;
+  mrw_entry_t [INIT_MRW_ENTRIES-1:0]              f_init_mrw_table;
+  logic                                           f_init_start;
+  logic                                           f_cke_done;
+  logic                                           f_phy_train_done;
+  logic                                           f_phyupd_req;
+  logic                                           f_ctrlupd_ack;
+  logic                                           f_phymstr_req;
+  logic                                           f_window_ready;
   logic                                           f_queue_decide;
   logic                                           f_maint_decide;
-  logic                                           f_init_decide;
+  logic                                           f_init_ack;
+  logic                                           f_ack_prev;
+  logic                                           f_init_ack_prev;
 
   bsl_freq_stretch_formal u_freq (
     .clk              (clk),
@@ -88,45 +97,88 @@ module bsl_formal_tb;
     .ref_ticks        (f_ref_ticks),
     .start            (f_start),
     .target           (f_target),
-    .boot_req         (f_boot_req),
     .clkgen_ack       (f_clkgen_ack),
     .phy_init_complete(f_phy_init_complete),
     .chan_status      (f_chan_status),
     .refresh_ready    (f_refresh_ready),
     .all_sr           (f_all_sr),
     .ack              (f_ack),
-    .window_busy      (f_window_busy),
+    .init_cfg         (f_init_cfg),
+    .init_mrw_table   (f_init_mrw_table),
+    .init_start       (f_init_start),
+    .cke_done         (f_cke_done),
+    .phy_train_done   (f_phy_train_done),
+    .phy_train_fail   (1'b0),
+    .phyupd_req       (f_phyupd_req),
+    .ctrlupd_ack      (f_ctrlupd_ack),
+    .phymstr_req      (f_phymstr_req),
+    .phy_error        (1'b0),
+    .window_ready     (f_window_ready),
     .queue_decide     (f_queue_decide),
     .maint_decide     (f_maint_decide),
-    .init_decide      (f_init_decide)
+    .init_ack         (f_init_ack)
   );
 
-  // Answer the switch as the neighbours do, at random times
+  // Answer the switch and initialization as the neighbours do, at random times
   task automatic drive_freq();
-    logic window_rise_ok;
+    logic phy_start;
+    logic held;
+    f_ack_prev = f_ack;
+    f_init_ack_prev = f_init_ack;
     f_ref_ticks = 4'($urandom_range(0, 1));
-    f_boot_req = !u_freq.boot_done;
-    f_start = u_freq.boot_done && ($urandom_range(0, 199) == 0);
+    f_start = u_freq.init_ready && ($urandom_range(0, 199) == 0);
     f_target = POINT_W'($urandom);
+    f_init_start = ($urandom_range(0, 49) == 0);
 
-    // Four-phase clock handshake and the PHY relock
+    // Four-phase clock handshake, and the PHY start of both units
     if (u_freq.clkgen_req && ($urandom_range(0, 3) == 0)) begin
       f_clkgen_ack = 1'b1;
     end else if (!u_freq.clkgen_req && ($urandom_range(0, 3) == 0)) begin
       f_clkgen_ack = 1'b0;
     end
-    if (u_freq.phy_init_start && ($urandom_range(0, 3) == 0)) begin
+    phy_start = u_freq.phy_init_start || u_freq.init_phy_start;
+    if (phy_start && ($urandom_range(0, 3) == 0)) begin
       f_phy_init_complete = !f_phy_init_complete;
-    end else if (!u_freq.phy_init_start) begin
+    end else if (!phy_start) begin
       f_phy_init_complete = 1'b1;
     end
 
-    // Channel status and replies
-    f_chan_status = '0;
+    // Power-up handshakes and training
+    f_cke_done = u_freq.cke_req && ($urandom_range(0, 3) == 0);
+    if (u_freq.phy_train_req && ($urandom_range(0, 3) == 0)) begin
+      f_phy_train_done = 1'b1;
+    end else if (!u_freq.phy_train_req) begin
+      f_phy_train_done = 1'b0;
+    end
+
+    // PHY windows: requests held until answered, then dropped
+    if (u_freq.phyupd_ack) begin
+      f_phyupd_req = ($urandom_range(0, 9) != 0);
+    end else if (!f_phyupd_req) begin
+      f_phyupd_req = ($urandom_range(0, 999) == 0);
+    end
+    if (u_freq.phymstr_ack) begin
+      f_phymstr_req = ($urandom_range(0, 9) != 0);
+    end else if (!f_phymstr_req) begin
+      f_phymstr_req = ($urandom_range(0, 599) == 0);
+    end
+    f_ctrlupd_ack = u_freq.ctrlupd_req && ($urandom_range(0, 3) != 0);
+    f_window_ready = ($urandom_range(0, 2) != 0);
+
+    // Channel status and replies. Data in flight drains and banks stay
+    // closed while a hold stops the queue, as in the channel.
+    held = u_freq.hold_queue || u_freq.init_hold_queue;
     f_chan_status.queue_empty = ($urandom_range(0, 3) != 0);
-    f_chan_status.inflight_empty = ($urandom_range(0, 3) != 0);
-    f_chan_status.wdb_empty = ($urandom_range(0, 3) != 0);
-    f_chan_status.banks_closed = {1'b1, ($urandom_range(0, 2) != 0)};
+    f_chan_status.audio_queued = ($urandom_range(0, 3) == 0);
+    if (!held || ($urandom_range(0, 3) == 0)) begin
+      f_chan_status.inflight_empty = ($urandom_range(0, 3) != 0) || (held && f_chan_status.inflight_empty);
+      f_chan_status.wdb_empty = ($urandom_range(0, 3) != 0) || (held && f_chan_status.wdb_empty);
+    end
+    if (!held) begin
+      f_chan_status.banks_closed = {1'b1, ($urandom_range(0, 2) != 0)};
+    end else if (f_ack_prev || f_init_ack_prev) begin
+      f_chan_status.banks_closed = '1;
+    end
     f_refresh_ready = ($urandom_range(0, 2) != 0);
     if (u_freq.sr_enter && ($urandom_range(0, 3) == 0)) begin
       f_all_sr = 1'b1;
@@ -135,20 +187,14 @@ module bsl_formal_tb;
     end
     f_ack = u_freq.request.valid && ($urandom_range(0, 2) == 0);
 
-    // Windows open outside a switch or right after a quiet grant
-    window_rise_ok = !u_freq.busy_r || u_freq.quiet || u_freq.quiet_r || u_freq.quiet_rr;
-    if (f_window_busy) begin
-      f_window_busy = ($urandom_range(0, 7) != 0);
-    end else begin
-      f_window_busy = window_rise_ok && ($urandom_range(0, 29) == 0);
-    end
-
     // Decide commands only where the channel could
     f_queue_decide = !u_freq.hold_queue && u_freq.boot_done && ($urandom_range(0, 1) == 0);
     f_maint_decide = u_freq.boot_done && ($urandom_range(0, 3) == 0)
         && (!u_freq.pause_r || u_freq.sr_exit || u_freq.request.valid
         || (!u_freq.sr_enter && (u_freq.paused_r <= u_freq.EXIT_LIMIT)));
-    f_init_decide = u_freq.boot_done && !u_freq.pause_r && ($urandom_range(0, 7) == 0);
+    f_init_ack = u_freq.init_req.valid && ($urandom_range(0, 2) == 0)
+        && (!u_freq.carried_r || !u_freq.pause_r || u_freq.sr_exit
+        || (!u_freq.sr_enter && (u_freq.paused_r <= u_freq.EXIT_LIMIT)));
   endtask
 
   // Scheduler bank state against the issued commands
@@ -240,11 +286,40 @@ module bsl_formal_tb;
     end
   endtask
 
+  // Queue age order under random admission and retirement
+  logic              o_admit_valid;
+  admit_t            o_admit;
+  logic              o_retire_valid;
+  logic [QIDX_W-1:0] o_retire_idx;
+
+  bsl_cmd_queue_order_formal u_order (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .admit_valid (o_admit_valid),
+    .admit       (o_admit),
+    .retire_valid(o_retire_valid),
+    .retire_idx  (o_retire_idx)
+  );
+
+  // Admit into a free entry and retire a valid one, at random
+  task automatic drive_order();
+    o_admit_valid = !(&u_order.q_valid) && ($urandom_range(0, 2) != 0);
+    o_admit = '0;
+    o_admit.piece.write = 1'($urandom);
+    o_admit.piece.addr = PIECE_ADDR_W'($urandom);
+    o_retire_valid = 1'b0;
+    o_retire_idx = QIDX_W'($urandom);
+    if (u_order.q_valid[o_retire_idx] && ($urandom_range(0, 2) != 0)) o_retire_valid = 1'b1;
+  endtask
+
   // Count what the run reached
   int issued[cmd_e];
   int retired;
   int switches;
   int counter_swaps;
+  int init_requests;
+  int switch_windows;
+  int order_retired;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -256,6 +331,9 @@ module bsl_formal_tb;
       retired += int'(u_sched.retire_valid);
       switches += int'(u_freq.timing_swap);
       counter_swaps += int'(c_swap && c_rst_n);
+      init_requests += int'(f_init_ack);
+      switch_windows += int'(u_freq.phymstr_ack && u_freq.busy_r);
+      order_retired += int'(o_retire_valid);
     end
   end
 
@@ -278,18 +356,42 @@ module bsl_formal_tb;
     f_clkgen_ack = 1'b0;
     f_phy_init_complete = 1'b1;
     f_all_sr = 1'b0;
-    f_window_busy = 1'b0;
     f_ack = 1'b0;
+    f_init_ack = 1'b0;
+    f_chan_status = '0;
+    f_chan_status.queue_empty = 1'b1;
+    f_chan_status.banks_closed = '1;
+    f_phyupd_req = 1'b0;
+    f_phymstr_req = 1'b0;
+    f_phy_train_done = 1'b0;
+
+    // Short power-up waits, and windows often enough to meet switches
+    f_init_cfg = INIT_CFG_DEFAULT;
+    f_init_cfg.reset_ticks = 16'd2;
+    f_init_cfg.cke_ticks = 16'd2;
+    f_init_cfg.first_cmd_ticks = 16'd2;
+    f_init_cfg.mrw_count = 5'd3;
+    f_init_cfg.train_enable = 8'h05;
+    f_init_cfg.timeout = '0;
+    f_init_cfg.ctrlupd_enable = 1'b1;
+    f_init_cfg.ctrlupd_interval = 24'd400;
+    f_init_cfg.master_defer = 16'd20;
+    for (int e = 0; e < INIT_MRW_ENTRIES; e++) begin
+      f_init_mrw_table[e] = mrw_entry_t'($urandom);
+      f_init_mrw_table[e].wait_cycles = '0;
+    end
     drive_counter();
     drive_freq();
     drive_sched();
-    $display("formal_sva: %0d cycles of the three wrappers", CYCLES);
+    drive_order();
+    $display("formal_sva: %0d cycles of the four wrappers", CYCLES);
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       rst_n = (cycle >= RESET_CYCLES);
       drive_counter();
       drive_freq();
       drive_sched();
+      drive_order();
       if ((cycle % 5000) == 0) begin
         $display("formal_sva: cycle %0d, switch step %0d, queue %b", cycle, u_freq.status.step,
                  u_sched.q_valid);
@@ -297,10 +399,14 @@ module bsl_formal_tb;
     end
     $display("formal_sva: %0d switches, %0d counter swaps, %0d entries retired", switches,
              counter_swaps, retired);
+    $display("formal_sva: %0d initialization requests decided, %0d cycles of PHY master windows in a switch",
+             init_requests, switch_windows);
+    $display("formal_sva: %0d entries retired from the age-order queue", order_retired);
     foreach (issued[cmd]) begin
       $display("formal_sva: %0d %s issued", issued[cmd], cmd.name());
     end
-    if ((switches == 0) || (retired == 0) || !issued.exists(CMD_ACT) || !issued.exists(CMD_PRE)) begin
+    if ((switches == 0) || (retired == 0) || !issued.exists(CMD_ACT) || !issued.exists(CMD_PRE)
+        || (init_requests == 0) || !u_freq.init_ready || (order_retired == 0)) begin
       $error("the run reached too little to check the properties");
     end
     $display("PASS bsl_formal_tb");

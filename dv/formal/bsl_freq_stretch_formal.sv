@@ -4,6 +4,7 @@ module bsl_freq_stretch_formal
   import bsl_pkg::*;
   import bsl_cfg_pkg::*;
   import bsl_freq_pkg::*;
+  import bsl_init_pkg::*;
 (
   input logic                                      clk,
   input logic                                      rst_n,
@@ -15,7 +16,6 @@ module bsl_freq_stretch_formal
   input logic       [3:0]                          ref_ticks,
   input logic                                      start,
   input logic       [POINT_W-1:0]                  target,
-  input logic                                      boot_req,
 
   // Clock generator and PHY
   input logic                                      clkgen_ack,
@@ -26,12 +26,24 @@ module bsl_freq_stretch_formal
   input logic                                      refresh_ready,
   input logic                                      all_sr,
   input logic                                      ack,
-  input logic                                      window_busy,
+
+  // Initialization settings, PHY training and windows
+  input init_cfg_t                                 init_cfg,
+  input mrw_entry_t [INIT_MRW_ENTRIES-1:0]         init_mrw_table,
+  input logic                                      init_start,
+  input logic                                      cke_done,
+  input logic                                      phy_train_done,
+  input logic                                      phy_train_fail,
+  input logic                                      phyupd_req,
+  input logic                                      ctrlupd_ack,
+  input logic                                      phymstr_req,
+  input logic                                      phy_error,
+  input logic                                      window_ready,
 
   // Decisions of the channel model
   input logic                                      queue_decide,
   input logic                                      maint_decide,
-  input logic                                      init_decide
+  input logic                                      init_ack
 );
 
   localparam int PIPE_DEPTH = DECISION_TO_DFI;
@@ -59,19 +71,42 @@ module bsl_freq_stretch_formal
   logic                     sr_exit;
   maint_req_t               request;
   logic                     quiet;
+  logic                     boot_req;
+  logic                     window_busy;
+
+  init_status_t             init_status;
+  err_event_t               init_err_timeout;
+  err_event_t               init_err_train;
+  err_event_t               init_err_phy;
+  err_event_t               init_err_window;
+  logic                     init_ready;
+  logic                     init_pause;
+  logic                     init_fail;
+  logic                     cke_req;
+  logic                     dram_reset_n;
+  logic                     init_phy_start;
+  logic                     phy_train_req;
+  logic [TRAIN_STEP_W-1:0]  phy_train_step;
+  logic                     phyupd_ack;
+  logic                     ctrlupd_req;
+  logic                     phymstr_ack;
+  logic                     init_hold_queue;
+  logic                     init_pay_refresh;
+  logic [MAX_RANKS-1:0]     init_wake;
+  maint_req_t               init_req;
+  logic                     init_decide;
 
   logic                     started = 1'b0;
   logic                     decide;
   logic [PIPE_DEPTH-1:0]    pipe_r;
   logic                     stretch_r;
   logic                     pause_r;
-  logic                     quiet_r;
-  logic                     quiet_rr;
   logic                     busy_r;
-  logic                     window_busy_r;
   logic                     clkgen_req_r;
   logic                     clkgen_ack_r;
   logic [PAUSED_W-1:0]      paused_r;
+  logic                     init_req_r;
+  logic                     carried_r;
 
   bsl_freq #(
     .NUM_CHANNELS(1),
@@ -116,7 +151,57 @@ module bsl_freq_stretch_formal
     .i_window_busy      (window_busy)
   );
 
-  // Model the channel from decision to DFI
+  bsl_init #(
+    .NUM_CHANNELS(1),
+    .NUM_RANKS   (1)
+  ) u_init (
+    .i_clk              (clk),
+    .i_rst_n            (rst_n),
+    .i_cfg              (init_cfg),
+    .i_mrw_table        (init_mrw_table),
+    .i_start            (init_start),
+    .i_ref_ticks        (ref_ticks),
+    .o_status           (init_status),
+    .o_err_timeout      (init_err_timeout),
+    .o_err_train        (init_err_train),
+    .o_err_phy          (init_err_phy),
+    .o_err_window       (init_err_window),
+    .o_ready            (init_ready),
+    .o_pause            (init_pause),
+    .o_fail             (init_fail),
+    .o_boot_req         (boot_req),
+    .i_boot_done        (boot_done),
+    .o_cke_req          (cke_req),
+    .i_cke_done         (cke_done),
+    .o_dram_reset_n     (dram_reset_n),
+    .o_phy_init_start   (init_phy_start),
+    .i_phy_init_complete(phy_init_complete),
+    .o_phy_train_req    (phy_train_req),
+    .o_phy_train_step   (phy_train_step),
+    .i_phy_train_done   (phy_train_done),
+    .i_phy_train_fail   (phy_train_fail),
+    .i_phyupd_req       (phyupd_req),
+    .o_phyupd_ack       (phyupd_ack),
+    .o_ctrlupd_req      (ctrlupd_req),
+    .i_ctrlupd_ack      (ctrlupd_ack),
+    .i_phymstr_req      (phymstr_req),
+    .o_phymstr_ack      (phymstr_ack),
+    .i_phy_error        (phy_error),
+    .i_chan_status      (chan_status),
+    .o_hold_queue       (init_hold_queue),
+    .o_pay_refresh      (init_pay_refresh),
+    .i_refresh_ready    (window_ready),
+    .o_wake             (init_wake),
+    .o_req              (init_req),
+    .i_ack              (init_ack),
+    .i_switch_busy      (status.busy),
+    .i_switch_quiet     (quiet),
+    .o_window_busy      (window_busy)
+  );
+
+  // Model the channel from decision to DFI. The scheduler decides a request
+  // of initialization in the cycle of its acknowledge.
+  assign init_decide = init_ack;
   assign decide = queue_decide || maint_decide || init_decide || ack;
 
   always_ff @(posedge clk) begin
@@ -125,23 +210,21 @@ module bsl_freq_stretch_formal
       pipe_r <= '0;
       stretch_r <= 1'b0;
       pause_r <= 1'b0;
-      quiet_r <= 1'b0;
-      quiet_rr <= 1'b0;
       busy_r <= 1'b0;
-      window_busy_r <= 1'b0;
       clkgen_req_r <= 1'b0;
       clkgen_ack_r <= 1'b0;
       paused_r <= '0;
+      init_req_r <= 1'b0;
+      carried_r <= 1'b0;
     end else begin
       pipe_r <= {pipe_r[PIPE_DEPTH-2:0], decide};
       stretch_r <= clkgen_req || clkgen_ack;
       pause_r <= pause;
-      quiet_r <= quiet;
-      quiet_rr <= quiet_r;
       busy_r <= status.busy;
-      window_busy_r <= window_busy;
       clkgen_req_r <= clkgen_req;
       clkgen_ack_r <= clkgen_ack;
+      init_req_r <= init_req.valid && !init_ack;
+      carried_r <= init_req.valid && !init_ack && (carried_r || !busy_r);
       if (!pause) begin
         paused_r <= '0;
       end else if (paused_r != '1) begin
@@ -168,16 +251,21 @@ module bsl_freq_stretch_formal
           || sr_exit || request.valid);
       assume (!maint_decide || boot_done);
 
-      // Initialization sends its power-up commands after the boot, and a PHY
-      // window backs off once the switch is busy, so only a PREA that it asked
-      // for earlier can still be decided. That PREA is legal within tRAS,
-      // which is far shorter than the pay, drain and precharge steps ahead of
-      // the pause. No command is sent inside a window.
-      assume (!init_decide || (boot_done && !pause_r));
+      // The register file refuses a switch before initialization is done
+      assume (!start || init_ready);
 
-      // Inside a switch a window claims the channel only while quiet, and is
-      // granted at most one cycle later
-      assume (!(window_busy && !window_busy_r) || !busy_r || quiet || quiet_r || quiet_rr);
+      // The scheduler acknowledges only a request of initialization, which
+      // raises none once the switch is busy (checked below). A PHY master
+      // window that was closing the banks when the switch started keeps its
+      // PREA until it is decided. That PREA is legal within tPPD of the
+      // switch's own PREA of the rank, and the maintenance commands that can
+      // come between them end well inside the pause lead that a power exit
+      // may use. In a switch with self-refresh the rank sleeps from its SRE
+      // to the switch's exit. The model has no timing, so this bound is
+      // assumed for a request carried into the switch.
+      assume (!init_ack || init_req.valid);
+      assume (!init_ack || !carried_r || !pause_r || (!sr_enter && paused_r <= PAUSED_W'(EXIT_LIMIT))
+          || sr_exit);
 
       // Acknowledges answer a request, and the clock generator keeps the
       // four-phase handshake
@@ -187,12 +275,23 @@ module bsl_freq_stretch_formal
     end
   end
 
+  // Shorten power-up in the cover run only. The covers then need fewer
+  // steps, and the proof itself keeps every setting free.
+`ifdef REACH
+  always_comb begin
+    assume (init_cfg.reset_ticks == '0 && init_cfg.cke_ticks == '0 && init_cfg.first_cmd_ticks == '0);
+    assume (init_cfg.mrw_count == '0 && init_cfg.train_enable == '0 && init_cfg.timeout == '0);
+    assume (cfg.timeout == '0 && mrw_table == '0 && init_mrw_table == '0 && timing_set == '0);
+  end
+`endif
+
   // Check the stretch and the decisions around it
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
       assert (!stretch_r || !pipe_r[PIPE_DEPTH-1]);
       assert (!decide || !(timing_freeze || clkgen_req || clkgen_ack));
+      assert (!init_req.valid || init_req_r || !busy_r);
     end
   end
 
@@ -201,6 +300,8 @@ module bsl_freq_stretch_formal
     if (rst_n) begin
       cover (clkgen_ack && !sr_enter && paused_r > PAUSED_W'(EXIT_LIMIT));
       cover (maint_decide && pause_r && paused_r == PAUSED_W'(EXIT_LIMIT));
+      cover (clkgen_ack && init_ready);
+      cover (carried_r && init_ack && busy_r);
     end
   end
 `else
@@ -211,6 +312,10 @@ module bsl_freq_stretch_formal
   f_no_decision_frozen :
   assert property (@(posedge clk) disable iff (!rst_n)
       (timing_freeze || clkgen_req || clkgen_ack) |-> !decide);
+
+  f_init_quiet_in_switch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (init_req.valid && !init_req_r) |-> !busy_r);
 `endif
 
 endmodule
