@@ -275,13 +275,15 @@ module bsl_freq_stretch_formal
     end
   end
 
-  // Shorten power-up in the cover run only. The covers then need fewer
-  // steps, and the proof itself keeps every setting free.
+  // Shorten power-up in the cover run only and stop the reference ticks,
+  // which leaves the wide tick counters at 0. The covers then need fewer
+  // steps, and the proof itself keeps every setting and tick free.
 `ifdef REACH
   always_comb begin
     assume (init_cfg.reset_ticks == '0 && init_cfg.cke_ticks == '0 && init_cfg.first_cmd_ticks == '0);
     assume (init_cfg.mrw_count == '0 && init_cfg.train_enable == '0 && init_cfg.timeout == '0);
     assume (cfg.timeout == '0 && mrw_table == '0 && init_mrw_table == '0 && timing_set == '0);
+    assume (ref_ticks == '0 && !init_cfg.ctrlupd_enable && init_cfg.master_defer == '0);
   end
 `endif
 
