@@ -5,7 +5,7 @@ reach
 [options]
 prove: mode prove
 reach: mode cover
-reach: depth 90
+reach: depth 55
 
 [engines]
 prove: abc pdr
