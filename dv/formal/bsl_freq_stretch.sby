@@ -6,6 +6,7 @@ reach
 prove: mode prove
 reach: mode cover
 reach: depth 55
+reach: vcd_sim on
 
 [engines]
 prove: abc pdr
