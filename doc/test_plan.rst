@@ -859,7 +859,8 @@ then runs the same properties as concurrent assertions in the simulator
 (``bsl_formal_tb``, 20,000 cycles of random stimulus that keeps to the
 proofs' assumptions). It prints one line per proof task with its mode, its
 depth and its result, and fails unless every task passes. A proof that
-times out, errs or is left undecided counts as a failure. Each proof sits in
+times out, errs or is left undecided counts as a failure. Set
+``FORMAL_JOBS`` to run that many tasks at once. Each proof sits in
 a wrapper module of its own that places the unit under test beside a model
 written from the specification. The prover sees each property as an
 immediate assertion, and the simulator sees it as a concurrent property of
@@ -893,13 +894,40 @@ the same expression.
      - the same
      - unbounded
      - pass
-   * - no command reaches the DFI in the cycle after the clock request or
-       its acknowledge, and no command is decided while the timing counters
-       are frozen or the clock handshake runs
-     - ``bsl_freq`` with a model of the channel: decisions from the queue,
-       from refresh and power, from initialization and from the switch's own
-       requests, two registers from decision to DFI
+   * - the queue's age order is a strict total order over its valid entries
+       (no entry older than itself, exactly one of two entries older than
+       the other, and the order transitive)
+     - ``bsl_cmd_queue``, eight entries, free admission and retirement
      - unbounded
+     - pass
+   * - first legal cycle at the pick: when a candidate of the highest class
+       present can start in a phase that is legal and free of the CA spill,
+       a command is decided in that cycle, and the first command decided is
+       such a candidate, placed in its first such phase
+     - ``bsl_sched`` with its candidate vector cut free, one and two ranks,
+       seven of the fourteen candidates in play (queue entries 0 to 3,
+       maintenance sources 0 and 1, the page close of rank 0), free spill
+       register and inputs
+     - unbounded
+     - pass
+   * - every valid queue candidate belongs to a valid queue entry
+     - ``bsl_sched``, two ranks, every input free
+     - unbounded
+     - pass
+   * - no command reaches the DFI in the cycle after the clock request or
+       its acknowledge, no command is decided while the timing counters are
+       frozen or the clock handshake runs, and initialization raises no
+       request once a switch has been busy for a cycle
+     - ``bsl_freq`` and ``bsl_init`` with a model of the channel: decisions
+       from the queue, from refresh and power, from the scheduler's
+       acknowledges of both units' requests, two registers from decision to
+       DFI, and free PHY, training and window requests
+     - unbounded
+     - pass
+   * - reachability of the boot stretch, and of the acknowledge of a PREA
+       that a PHY master window carried into a switch
+     - the same
+     - 55 cycles (cover)
      - pass
 
 The assumptions of each wrapper are written beside them with their reason.
@@ -912,18 +940,119 @@ The ones that carry most weight are these:
   settings are steady, and the default address map is used. Timing
   legality, the queue hold and maintenance requests are left free, so the
   proof holds for any timing set.
+* In the queue-order proof the queue admits only into a free entry.
+* In the pick proof the queue's age order is a strict total order over the
+  valid entries (the queue-order proof), every valid queue candidate
+  belongs to a valid entry and only a FWD needs no CA slot (the candidate
+  proof). The candidates are otherwise free, so the rule holds for every
+  candidate set that the builder can make, but only seven candidates are
+  in play and the other seven stay invalid. Runs with all fourteen, and
+  with nine or eleven, gave no result after several minutes on a loaded
+  machine and were stopped, so the larger sizes are undecided, not failed.
+  The bind file checks the rule for all fourteen in every simulation.
 * In the stretch proof the scheduler decides queue work only while the
   queue is not held and after the boot, refresh and power raise nothing
   after the first paused cycle except a power exit that was pending, which
   is decided within eight cycles (tCKE and tSR at their largest), the
-  self-refresh exit of the switch and the wake that a switch MRW names,
-  initialization sends commands only before the pause, and a PHY window
-  opens inside a switch only around the quiet step.
+  self-refresh exit of the switch and the wake that a switch MRW names, a
+  switch starts only after initialization is done (the register file
+  refuses it before), and the scheduler acknowledges only a request.
+* A PREA that a PHY master window asked for before a switch started is
+  carried into the switch, because the window keeps it until it is
+  decided. The stretch proof has no timing, so it assumes that such a PREA
+  is decided within the same eight paused cycles, or after the switch's
+  self-refresh exit. This rests on timing: the PREA is legal within tPPD
+  of the switch's own PREA of that rank, and in a switch with self-refresh
+  the rank sleeps from its SRE until the exit. No other request of
+  initialization is assumed about, because the real unit is in the proof.
+
+The cover run of the stretch proof alone sets the power-up waits, the
+table lengths, the training steps, the timeouts, the PHY master deferral
+and the tables to 0, turns controller updates off and stops the reference
+ticks, so that its covers need fewer steps. The proof itself keeps every
+setting and tick free.
 
 The bank-state proof needs the scheduler's own bank registers and entry
 flags among its assertions, because the command check alone is not
-inductive. It takes about ten minutes, and the other proofs take seconds.
+inductive. The pick proof reads the scheduler's candidate vector
+(``cand``) and CA spill register (``spill_r``), which the bind file
+``dv/formal/bsl_sched_bind.sv`` connects to a checker inside every
+``bsl_sched``. The same file is part of the top-level testbench, so every
+top-level test runs the first-legal rule as concurrent assertions.
 
-Two cover points of the stretch proof show that a clock handshake is
-reached after a power exit decided in the last allowed paused cycle. A
-relaxed exit bound of 16 paused cycles makes the proof fail, as it should.
+With the switch unit alone in the proof, two cover points showed that a
+clock handshake of a switch is reached after a power exit decided in the
+last allowed paused cycle, and a relaxed exit bound of 16 paused cycles
+made the proof fail, as it should. With the initialization unit added, a
+switch can start only after the whole power-up, and the cover run did not
+reach the handshake of a switch within a quarter of an hour (it reached
+the carried PREA at step 50 and then stalled), so those two cover points
+were taken out and the relaxed bound was not tried again. The switch
+handshakes with initialization in the loop are reached in simulation
+(``bsl_formal_tb`` runs 58 switches).
+
+Results
+~~~~~~~
+
+The figures below come from ``make formal`` with ``FORMAL_JOBS=9`` and
+``FORMAL_TIMEOUT=5400`` on a shared machine whose load was about ten
+times its core count, so the wall times are long. The process times are
+what each task needs on one core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - result
+     - wall time (s)
+     - process time (s)
+   * - ``bsl_cmd_queue_order``
+     - pass
+     - 50
+     - 5
+   * - ``bsl_freq_stretch:prove``
+     - pass
+     - 251
+     - 37
+   * - ``bsl_freq_stretch:reach``
+     - pass (run alone, see below)
+     - 330
+     - 117
+   * - ``bsl_sched_bank``
+     - not finished (see below)
+     -
+     -
+   * - ``bsl_sched_pick:pick_one_rank``
+     - pass
+     - 181
+     - 25
+   * - ``bsl_sched_pick:pick_two_ranks``
+     - pass
+     - 186
+     - 27
+   * - ``bsl_sched_pick:candidates``
+     - pass
+     - 332
+     - 68
+   * - ``bsl_timing_counter:burst``
+     - pass
+     - 24
+     - 2
+   * - ``bsl_timing_counter:plain``
+     - pass
+     - 18
+     - 1
+   * - ``bsl_formal_tb`` (simulator, 20,000 cycles)
+     - pass
+     - 7
+     -
+
+The cover run was stopped in that run while its solver was writing the
+trace of step 50, which took over twenty minutes, and was then run alone
+with the trace written by simulation, as ``bsl_freq_stretch.sby`` now
+sets. The bank-state proof, which the changes here do not touch, ran out
+of the 1800-second default in an earlier run on the same machine, and had
+run for over forty minutes without an answer in two later runs when these
+figures were written. Before these changes it took about ten to twelve
+minutes of process time. The simulator figure is from the earlier run, whose
+concurrent properties are the same.

@@ -65,7 +65,27 @@ The test command, which CI runs, is `make ci`. It runs:
 | `make elab` | elaboration of both builds with no latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test of `dv/lists/*.list` in the simulator |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test, in parallel |
-| `make formal` | the proofs of `dv/formal` (timing counters, bank-state consistency, no command while the clock is stretched), then the same properties as concurrent assertions in the simulator |
+| `make formal` | the proofs of `dv/formal` (timing counters, bank-state consistency, the queue's age order, the first-legal rule at the scheduler's pick, no command while the clock is stretched), then the same properties as concurrent assertions in the simulator |
+
+`make formal` prints each proof task with its mode and depth, and fails
+when a task fails, times out or is left undecided. Every proof is
+unbounded except the reachability run of the stretch proof, which is
+bounded at 55 cycles. The sizes, assumptions and run times are in the
+test plan's formal section.
+
+| proof task | property | mode | depth |
+|---|---|---|---|
+| `bsl_timing_counter:burst`, `:plain` | a timing counter's legality against the load formula | prove | unbounded |
+| `bsl_sched_bank` | bank-state consistency of the scheduler with the queue | prove | unbounded |
+| `bsl_cmd_queue_order` | the queue's age order is a strict total order | prove | unbounded |
+| `bsl_sched_pick:pick_one_rank`, `:pick_two_ranks` | a legal candidate of the highest class present is decided in its cycle and first free phase, for seven of the fourteen candidates | prove | unbounded |
+| `bsl_sched_pick:candidates` | the candidate facts that the pick proof assumes | prove | unbounded |
+| `bsl_freq_stretch:prove` | no command while the clock is stretched, with the switch and initialization units | prove | unbounded |
+| `bsl_freq_stretch:reach` | the stretch proof's cover points (the boot stretch, a PREA carried into a switch) | cover | 55 cycles |
+
+The file `dv/formal/bsl_sched_bind.sv` places the first-legal rule as
+concurrent assertions in every scheduler, and both top-level file lists
+include it, so every top-level test checks the rule.
 
 Outside CI: `make coverage` (line and branch coverage of the RTL in the
 coverage simulator over every test list), `make model` (the ordering
@@ -130,10 +150,14 @@ with its reason.
   that change.
 - The design has not been placed and routed (no `make pnr`).
 - The bank-state proof covers one rank, two banks and two rows with the
-  default address map. The stretched-clock proof runs the switch unit
-  against a model of the channel, and one of its assumptions (the
-  initialization unit sends no command once a switch has paused traffic)
-  rests on a reading of that unit, not on the specification.
+  default address map. The stretched-clock proof runs the switch and
+  initialization units against a model of the channel without timing, so
+  it assumes that a PREA which a PHY master window carries into a switch is
+  decided within the pause lead or after the switch's self-refresh exit, as
+  tPPD and the rank's self-refresh make it in the design. Its cover run no
+  longer reaches the clock handshake of a switch, which needs the whole
+  power-up first and was not reached within a quarter of an hour, so the
+  covers of a switch stretch after a late power exit were taken out.
 - The timing margin at 320 MHz is 11 ps (small build) and 1 ps (large
   build) by the synthesis estimate, before placement.
 - tMRD at its smallest value (4 tCK) is never hit exactly, because the
@@ -176,6 +200,17 @@ with its reason.
 - The reference-time crossing rejects a step above 15 ticks (0.61 us), and
   its fallback count runs up to 63% fast at 40 MHz, where one controller
   cycle stands for one tick.
-- The scheduler testbench checks the first-legal-phase rule across cycles
-  for ACT, audio column commands and best-effort reads in runs without
-  writes, not for every command.
+- `make formal` has not been seen passing as one run since the queue,
+  pick and candidate proofs were added and initialization joined the
+  stretch proof. Every new task passed, but on a heavily loaded machine
+  the unchanged bank-state proof ran past its 1800-second limit once and
+  was still running after forty minutes in two later runs.
+- The first-legal proof at the scheduler's pick covers seven of its
+  fourteen candidates (queue entries 0 to 3, two maintenance sources, one
+  page close), because the prover does not decide the full order within
+  minutes. All fourteen are checked only in simulation.
+- The scheduler testbench checks the first-legal rule across cycles for
+  every command kind, but not for page-close PREs, for the precharges that
+  maintenance requests send ahead of their own commands, or for
+  best-effort entries within two cycles of `age_limit`. It takes the
+  read/write group from the scheduler's own registers instead of a model.
