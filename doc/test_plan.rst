@@ -1019,9 +1019,9 @@ what each task needs on one core.
      - 330
      - 117
    * - ``bsl_sched_bank``
-     - not finished (see below)
-     -
-     -
+     - pass (second run, see below)
+     - 3014
+     - 946
    * - ``bsl_sched_pick:pick_one_rank``
      - pass
      - 181
@@ -1044,15 +1044,16 @@ what each task needs on one core.
      - 1
    * - ``bsl_formal_tb`` (simulator, 20,000 cycles)
      - pass
-     - 7
+     - 6
      -
 
 The cover run was stopped in that run while its solver was writing the
 trace of step 50, which took over twenty minutes, and was then run alone
 with the trace written by simulation, as ``bsl_freq_stretch.sby`` now
 sets. The bank-state proof, which the changes here do not touch, ran out
-of the 1800-second default in an earlier run on the same machine, and had
-run for over forty minutes without an answer in two later runs when these
-figures were written. Before these changes it took about ten to twelve
-minutes of process time. The simulator figure is from the earlier run, whose
-concurrent properties are the same.
+of the 1800-second default in a first run on the same machine, and its
+figure comes from a second run with the same settings as above, in which
+every other proof also passed (the cover run there still had the deeper
+switch covers and was stopped). Before these changes it took about ten to
+twelve minutes of process time. The simulator figure is from that second
+run.

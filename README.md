@@ -202,9 +202,10 @@ with its reason.
   cycle stands for one tick.
 - `make formal` has not been seen passing as one run since the queue,
   pick and candidate proofs were added and initialization joined the
-  stretch proof. Every new task passed, but on a heavily loaded machine
-  the unchanged bank-state proof ran past its 1800-second limit once and
-  was still running after forty minutes in two later runs.
+  stretch proof. Every task passed, the cover run alone in its final form,
+  and on a heavily loaded machine the unchanged bank-state proof needed
+  50 minutes of wall time (16 minutes of process time), past the
+  1800-second default limit of a task.
 - The first-legal proof at the scheduler's pick covers seven of its
   fourteen candidates (queue entries 0 to 3, two maintenance sources, one
   page close), because the prover does not decide the full order within
