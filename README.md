@@ -68,7 +68,27 @@ The test command, which CI runs, is `make ci`. It runs:
 | `make elab` | elaboration of both builds with no latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test of `dv/lists/*.list` in the simulator |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test, in parallel |
-| `make formal` | the proofs of `dv/formal` (timing counters, bank-state consistency, no command while the clock is stretched), then the same properties as concurrent assertions in the simulator |
+| `make formal` | the proofs of `dv/formal` (timing counters, bank-state consistency, the queue's age order, the first-legal rule at the scheduler's pick, no command while the clock is stretched), then the same properties as concurrent assertions in the simulator |
+
+`make formal` prints each proof task with its mode and depth, and fails
+when a task fails, times out or is left undecided. Every proof is
+unbounded except the reachability run of the stretch proof, which is
+bounded at 55 cycles. The sizes, assumptions and run times are in the
+test plan's formal section.
+
+| proof task | property | mode | depth |
+|---|---|---|---|
+| `bsl_timing_counter:burst`, `:plain` | a timing counter's legality against the load formula | prove | unbounded |
+| `bsl_sched_bank` | bank-state consistency of the scheduler with the queue | prove | unbounded |
+| `bsl_cmd_queue_order` | the queue's age order is a strict total order | prove | unbounded |
+| `bsl_sched_pick:pick_one_rank`, `:pick_two_ranks` | a legal candidate of the highest class present is decided in its cycle and first free phase, for seven of the fourteen candidates | prove | unbounded |
+| `bsl_sched_pick:candidates` | the candidate facts that the pick proof assumes | prove | unbounded |
+| `bsl_freq_stretch:prove` | no command while the clock is stretched, with the switch and initialization units | prove | unbounded |
+| `bsl_freq_stretch:reach` | the stretch proof's cover points (the boot stretch, a PREA carried into a switch) | cover | 55 cycles |
+
+The file `dv/formal/bsl_sched_bind.sv` places the first-legal rule as
+concurrent assertions in every scheduler, and both top-level file lists
+include it, so every top-level test checks the rule.
 
 Outside CI: `make coverage` (line and branch coverage of the RTL in the
 coverage simulator over every test list), `make model` (the ordering
@@ -148,6 +168,20 @@ with its reason.
   bank codes were added. On a loaded machine it ran out of 25 and 30
   minutes, and the proof as it stood before them ran out of 25 minutes
   there too, so `make formal` is unverified for it.
+  default address map. The stretched-clock proof runs the switch and
+  initialization units against a model of the channel without timing, so
+  it assumes that a PREA which a PHY master window carries into a switch is
+  decided within the pause lead or after the switch's self-refresh exit, as
+  tPPD and the rank's self-refresh make it in the design. Its cover run no
+  longer reaches the clock handshake of a switch, which needs the whole
+  power-up first and was not reached within a quarter of an hour, so the
+  covers of a switch stretch after a late power exit were taken out.
+- The timing margin at 320 MHz is 11 ps (small build) and 1 ps (large
+  build) by the synthesis estimate, before placement.
+- tMRD at its smallest value (4 tCK) is never hit exactly, because the
+  switch releases traffic at least two cycles after its last MRW and only
+  the switch sends MRW outside power-up, where the reset set is in force.
+  `top_maint_min_spacing_low_small` and `_large` fail for this reason.
 - Firmware cannot send its own MRW or MRR to the DRAM. Mode registers are
   written only from the initialization and per-point tables.
 - A refresh takes the class that ranks above audio two units before the
@@ -252,3 +286,18 @@ with its reason.
   is granted only after a fixed drain of 24 cycles.
 - `top_maint_pd_rank_large` fails because traffic on one rank keeps the
   other rank of the channel out of power-down.
+- `make formal` has not been seen passing as one run since the queue,
+  pick and candidate proofs were added and initialization joined the
+  stretch proof. Every task passed, the cover run alone in its final form,
+  and on a heavily loaded machine the unchanged bank-state proof needed
+  50 minutes of wall time (16 minutes of process time), past the
+  1800-second default limit of a task.
+- The first-legal proof at the scheduler's pick covers seven of its
+  fourteen candidates (queue entries 0 to 3, two maintenance sources, one
+  page close), because the prover does not decide the full order within
+  minutes. All fourteen are checked only in simulation.
+- The scheduler testbench checks the first-legal rule across cycles for
+  every command kind, but not for page-close PREs, for the precharges that
+  maintenance requests send ahead of their own commands, or for
+  best-effort entries within two cycles of `age_limit`. It takes the
+  read/write group from the scheduler's own registers instead of a model.
