@@ -251,3 +251,101 @@ A later reading of the main path's code found the following faults.
        address, until the write's data has reached the DRAM.
      - ``sched_timing_min`` and ``sched_timing_random`` (the testbench
        checks the landing rule), ``top_mixed_spacing_1_large``
+
+Code review of the maintenance units
+------------------------------------
+
+A reading of the refresh, power, switch and initialization units' code
+found the following faults. Each was fixed in the RTL, and the audio guard
+of the top-level testbench now checks the audio rule for maintenance
+commands in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - M1
+     - A refresh took the class above audio two units before its
+       postponement limit at every point. At 320 MHz and 1x audio waited
+       behind refreshes that could have been postponed, and at 40 MHz and
+       4x, with both ranks of a channel at the limit in the same cycle, the
+       second refresh landed after its limit.
+     - high
+     - The class is decided on the reference time left before the limit,
+       against a lead derived from the timing set and point in force.
+     - ``top_maint_limit_ranks_pb_large``, ``top_maint_limit_ranks_ab_large``,
+       ``refresh_fast_ticks`` (both simulators), ``refresh_two_ranks_320``,
+       the audio guard
+   * - M2
+     - A refresh paid for a switch or a PHY window, an escalated pull-in, MRR
+       or ZQ step, and a refresh decided in the cycle after an audio
+       address handshake could start on the bank or rank of the waiting
+       audio request.
+     - high
+     - The scheduler keeps every maintenance command below the limit class
+       off a queued audio entry's bank or rank. The refresh unit holds such
+       requests back from the audio port's address valid, and while an
+       audio write's data is still arriving, until the entry is queued.
+     - ``top_maint_audio_pay_switch_*``, ``top_maint_audio_pay_window_*``,
+       ``top_maint_audio_mrr_*``, ``top_maint_audio_zq_*``,
+       ``top_maint_audio_pullin_large``, the audio guard
+   * - M3
+     - With refresh off, the round owed after a self-refresh exit never
+       completed, so the next self-refresh entry and a switch through
+       self-refresh waited forever.
+     - high
+     - No round is owed while refresh is off.
+     - ``top_maint_refresh_off_power_*``, ``top_maint_refresh_off_switch_*``
+   * - M4
+     - After an initialization or training failure or a switch handshake
+       timeout, requests already accepted waited for a controller reset and
+       AXI masters hung.
+     - high
+     - Every port ends each burst it holds, and every later one, with
+       SLVERR without waiting for the channel.
+     - ``top_maint_fatal_init_timeout_*``, ``top_maint_fatal_train_fail_*``,
+       ``top_maint_fatal_switch_timeout_*``, the port's fatal-error unit
+       tests
+   * - M5
+     - A PHY that never dropped its update or master request held its
+       channel for good.
+     - medium
+     - The window is taken back at its maximum with the window error, and
+       the request is ignored until the PHY drops it.
+     - ``top_maint_phy_stuck_update_*``, ``top_maint_phy_stuck_master_*``,
+       ``init_stuck``
+   * - M6
+     - The switch released traffic two cycles after its last MRW, so tMRD at
+       its smallest value was never hit.
+     - medium
+     - Admission reopens with the second-to-last MRW and the queue in the
+       cycle after the last.
+     - ``top_maint_min_spacing_low_*``, ``freq_release``
+   * - M7
+     - A PHY window drained for a fixed 24 cycles whenever writes were
+       queued, because no status showed write data in flight.
+     - low
+     - The channel reports write data in flight, and the window is granted
+       once no data is in flight.
+     - ``top_maint_window_drain_*``, ``init_drain``, ``dp_status``
+   * - M8
+     - Traffic on one rank kept the other rank of the channel out of
+       power-down.
+     - low
+     - Activity is tracked per rank.
+     - ``top_maint_pd_rank_large``, ``power_rank_busy``
+   * - M9
+     - The paths from a queue entry to the timing unit's legality registers
+       and from the address map to the landing hold were about 50 gates
+       deep, and the large build's netlist missed 320 MHz by 551 ps before
+       repair.
+     - high
+     - The address map is decoded into registered selects, candidates are
+       decoded before the pick, counters take one-hot selects and legality
+       is a compare with constants.
+     - ``make synth`` and ``make pnr``
