@@ -1,0 +1,2 @@
+-f dv/netlist/netlist_small.f
+dv/netlist/tb_reset_x.sv

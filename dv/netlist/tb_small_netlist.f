@@ -1,0 +1,12 @@
+-f dv/netlist/netlist_small.f
+-f dv/models/models.f
++incdir+dv/agents
++incdir+dv/tb
++incdir+dv/tests
+dv/ref/bsl_ref_model.sv
+dv/agents/bsl_axi_if.sv
+dv/agents/bsl_apb_if.sv
+dv/agents/bsl_agents_pkg.sv
+dv/tb/bsl_tb_if.sv
+dv/tests/bsl_top_test_pkg.sv
+dv/tb/tb_top.sv
