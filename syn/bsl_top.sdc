@@ -5,6 +5,11 @@ set ref_period 40690
 
 # Clocks
 create_clock -name clk -period $clock_period [get_ports i_clk]
+
+# Port delays count from a virtual copy of the controller clock. The router
+# gives it the tree's arrival as latency, because the neighbours that drive
+# and take these ports sit on the same tree.
+create_clock -name clk_io -period $clock_period
 set ref_ports [get_ports -quiet i_ref_clk]
 if {[llength $ref_ports] > 0} {
   create_clock -name ref_clk -period $ref_period $ref_ports
@@ -24,11 +29,18 @@ set_clock_uncertainty 100 [all_clocks]
 # Ports: a fifth of the period outside the block, at least 20 ps held
 set data_inputs {}
 foreach port [all_inputs] {
-  if {[lsearch -exact {i_clk i_ref_clk} [get_name $port]] < 0} {
+  if {[lsearch -exact {i_clk i_ref_clk i_ref_rst_n} [get_name $port]] < 0} {
     lappend data_inputs $port
   }
 }
-set_input_delay -max [expr {$clock_period * 0.2}] -clock clk $data_inputs
-set_input_delay -min 20 -clock clk $data_inputs
-set_output_delay -max [expr {$clock_period * 0.2}] -clock clk [all_outputs]
-set_output_delay -min 20 -clock clk [all_outputs]
+set_input_delay -max [expr {$clock_period * 0.2}] -clock clk_io $data_inputs
+set_input_delay -min 20 -clock clk_io $data_inputs
+set_output_delay -max [expr {$clock_period * 0.2}] -clock clk_io [all_outputs]
+set_output_delay -min 20 -clock clk_io [all_outputs]
+
+# Reference reset, a fifth of the reference period outside the block
+set ref_reset [get_ports -quiet i_ref_rst_n]
+if {[llength $ref_reset] > 0} {
+  set_input_delay -max [expr {$ref_period * 0.2}] -clock ref_clk $ref_reset
+  set_input_delay -min 20 -clock ref_clk $ref_reset
+}
