@@ -4,6 +4,7 @@ SIM        ?= poppy sim --timescale 1ns/1ps
 VERILATOR  ?= verilator
 SLANG      ?= slang
 GATESYN    ?= gatesyn
+LAYPNR     ?= laypnr
 SBY        ?= sby
 
 # Lint: every warning is an error, and each waiver in lint_waivers.vlt
@@ -19,6 +20,14 @@ RUN_TESTS = SIM="$(SIM)" tools/run_tests.sh
 
 # Full-size synthesis at the slow corner
 SYNTH = SYNTH_THREADS=$(shell nproc) $(GATESYN) tools/synth.tcl
+
+# Place and route of each block under the stock flow, with the report check
+# and the equivalence of the routed netlist
+PNR = PNR_ROUTER="$(shell command -v $(LAYPNR))" tools/pnr.sh
+
+# Synthesized netlist of the small build: one top-level test and the reset
+# from unknown state
+NETLIST_SIM = SIM="$(SIM)" tools/netlist_sim.sh
 
 # Coverage: every test list rebuilt in the coverage simulator with line and
 # branch coverage, merged over the RTL and checked against its target
