@@ -5,7 +5,7 @@ include tools/tools.mk
 BUILDS := small large
 TEST_LISTS ?= $(sort $(wildcard dv/lists/*.list))
 
-.PHONY: all ci lint test elab synth model mutants formal coverage
+.PHONY: all ci lint test elab synth model mutants formal coverage pnr netlist-sim
 
 all: ci
 
@@ -38,6 +38,12 @@ synth:
 
 model:
 	@$(MAKE) -C model
+
+pnr:
+	@status=0; $(PNR) || status=1; $(NETLIST_SIM) || status=1; exit $$status
+
+netlist-sim:
+	@$(NETLIST_SIM)
 
 formal:
 	@$(FORMAL)
