@@ -94,39 +94,49 @@ def main():
     results = args.work / "results" / base
     name = args.name or args.top
 
+    failures = []
+
+    # Read every report, so that one missing report hides no other figure
+    corners = drc = drc_metric = None
     try:
-        slack, paths, cells, nets = read_corners(reports / "6_corners.rpt")
+        corners = read_corners(reports / "6_corners.rpt")
+    except ReportError as error:
+        failures.append(str(error))
+    try:
         drc = read_drc(reports / "5_route_drc.rpt")
         drc_metric = read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
-        if not (results / "6_final.gds").is_file():
-            raise ReportError(f"missing layout {results / '6_final.gds'}")
     except ReportError as error:
-        print(f"check: {name}: FAIL: {error}")
-        return 1
+        failures.append(str(error))
+    if not (results / "6_final.gds").is_file():
+        failures.append(f"missing layout {results / '6_final.gds'}")
 
-    print(f"check: {name}: {int(cells[0])} cells, {int(cells[1])} macros, "
-          f"{cells[2]:.1f} um2, {nets[0]} signal nets")
-    for corner in ("WC", "BC"):
-        for check, kind in (("max", "setup"), ("min", "hold")):
-            wns, tns = slack[(corner, check)]
-            print(f"check: {name}: {kind} at {corner}: worst {wns:.1f} ps, total {tns:.1f} ps")
-    for corner, check, value, start, end in paths:
-        kind = "setup" if check == "max" else "hold"
-        print(f"check: {name}: failing {kind} at {corner}: {value:.1f} ps from {start} to {end}")
+    if drc is not None:
+        print(f"check: {name}: router DRC violations: {drc} in the report, {drc_metric} in the metrics")
+        if drc != 0 or drc_metric != 0:
+            failures.append(f"{max(drc, drc_metric)} router DRC violations")
+    if corners is not None:
+        slack, paths, cells, nets = corners
+        print(f"check: {name}: {int(cells[0])} cells, {int(cells[1])} macros, "
+              f"{cells[2]:.1f} um2, {nets[0]} signal nets, {nets[1]} not routed")
+        for corner in ("WC", "BC"):
+            for check, kind in (("max", "setup"), ("min", "hold")):
+                wns, tns = slack[(corner, check)]
+                print(f"check: {name}: {kind} at {corner}: worst {wns:.1f} ps, total {tns:.1f} ps")
+        for corner, check, value, start, end in paths:
+            kind = "setup" if check == "max" else "hold"
+            print(f"check: {name}: failing {kind} at {corner}: {value:.1f} ps from {start} to {end}")
+        if nets[1] != 0:
+            failures.append(f"{nets[1]} nets not routed")
+        if slack[("WC", "max")][0] < 0:
+            failures.append("negative setup slack at WC")
+        if slack[("BC", "min")][0] < 0:
+            failures.append("negative hold slack at BC")
     if args.seconds >= 0:
         print(f"check: {name}: run time {args.seconds} s")
 
-    failures = []
-    if nets[1] != 0:
-        failures.append(f"{nets[1]} nets not routed")
-    if drc != 0 or drc_metric != 0:
-        failures.append(f"{max(drc, drc_metric)} router DRC violations")
-    if slack[("WC", "max")][0] < 0:
-        failures.append("negative setup slack at WC")
-    if slack[("BC", "min")][0] < 0:
-        failures.append("negative hold slack at BC")
     if failures:
-        print(f"check: {name}: FAIL: " + ", ".join(failures))
+        for failure in failures:
+            print(f"check: {name}: FAIL: {failure}")
         return 1
     print(f"check: {name}: PASS (every net routed, no DRC violation, "
           "setup met at WC, hold met at BC)")
