@@ -115,7 +115,7 @@ log_file: 'eqcheck.log'
 JOB
   local eq_status=0
   (cd "$eq" && eqcheck --config job.yaml >run.log 2>&1) || eq_status=$?
-  tail -n 3 "$eq/run.log" | sed "s/^/pnr: $name: eqcheck: /"
+  grep -h -o "Verdict: .*" "$eq/run.log" | sed "s/^/pnr: $name: eqcheck: /"
   if [ "$eq_status" -eq 0 ]; then
     echo "pnr: $name: equivalence PASS"
   else
