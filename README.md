@@ -71,8 +71,82 @@ Outside CI: `make coverage` (line and branch coverage of the RTL in the
 coverage simulator over every test list), `make model` (the ordering
 models, with the Debian package `rumur`), `make synth` (full-size synthesis
 and timing at the slow corner, `SYNTH_BUILD=small|large`,
-`SYNTH_TOP=bsl_top|bsl_channel`). The tools behind each target, and their
+`SYNTH_TOP=bsl_top|bsl_channel`), `make pnr` (layout of both builds,
+described below) and `make netlist-sim` (the simulation checks of the
+synthesized small build alone). The tools behind each target, and their
 versions, are listed in [tools/README.rst](tools/README.rst).
+
+## Layout
+
+`make pnr` synthesizes each build whole, places and routes it with the
+stock OpenROAD-flow-scripts flow on ASAP7 under the router, checks the
+flow's reports, proves the routed netlist equal to the RTL, and then runs
+the synthesized small build in the simulator. It runs outside CI. The flow
+settings are in `syn/config.mk`, the constraints in `syn/bsl_top.sdc` and
+the report check in `syn/check_pnr.py`. You can select blocks with
+`PNR_BLOCKS` (pairs of build and top module, `small:bsl_top large:bsl_top`
+by default), and results go to `build/pnr/BUILD-TOP`.
+
+The block is timed at 320 MHz (3,125 ps). Setup is checked at the slow
+corner (WC) and hold at the fast corner (BC). Every data port has a
+maximum delay of a fifth of the period and a minimum delay of 20 ps. These
+delays count from a virtual copy of the controller clock, which the router
+aligns with the clock tree from the end of the floorplan on, so that the
+neighbours that drive and take the ports are taken to sit on the same
+tree. The reference reset has the same share of the reference period,
+against the reference clock. The reset inputs are left out of timing until the clock tree is
+built, because only the placement repair buffers their nets.
+
+RAMs over 4,096 bits are placed as the platform's register-file macros
+(64x64 and 128x64, one read and one write port), 15 in the small build
+and 38 in the large one. `syn/macro_place.tcl`
+stacks them in columns at the left and right edges of the core, with
+their pins toward the core and a halo of 2 um. The flow's own macro
+placer left pin edges facing other macros across gaps of 2 to 5 um, and
+the router could not clear the 465 violations in such a gap. The core is
+sized for 45% utilization.
+
+The report check passes only when every net is routed, the router reports
+no DRC violation, and no setup slack at WC and no hold slack at BC is
+negative. It fails on a missing report, a missing section or a line that
+it cannot read. The figures below were measured on the RTL of this
+revision, on a shared machine with four threads. Those of the small build
+come from `make pnr`. Those of the large build come from the same
+synthesis, flow command and report check run one after another by hand,
+without the equivalence check.
+
+| block | cells | macros | area | setup at WC, worst and total | hold at BC, worst and total | unrouted nets | DRC violations | flow time |
+|---|---|---|---|---|---|---|---|---|
+| small build, whole | 201,905 | 15 | 27,698 um2 | 165.3 ps, 0 ps | -60.5 ps, -706,628 ps | 0 of 204,270 | 0 | 1,061 s |
+| large build, whole | 508,035 | 38 | 67,221 um2 | -272.3 ps, -1,601.7 ps | -206.2 ps, -1,263,502 ps | 0 of 514,241 | 0 | 2,845 s |
+
+Cell counts include the clock tree and the hold buffers that the repair
+adds (63,213 in the small build and 159,392 in the large one), and leave
+out fillers and taps. Synthesis gave 130,759 cells for the small build and
+325,839 for the large one. The large build was taken whole and reached
+GDS in 2,845 s of flow time, so it was not split into units. Its
+equivalence check was not run.
+
+The equivalence check proves the routed netlist equal to the RTL with the
+macros compared at their pins. Values that the RTL leaves unknown are taken
+as don't-care, because the reference holds some, and registers need not
+pair one to one. The synthesized netlist of the small build runs
+`top_smoke_small` with the platform's cell models through a wrapper
+that restores the RTL top's parameters and port types
+(`dv/netlist/bsl_top_netlist_wrap.sv`), and `dv/netlist/tb_reset_x.sv`
+starts it from unknown register contents, holds both resets for 64
+cycles and checks for 256 cycles after their release that every control
+output is known: AXI valids and readies, APB ready, the DFI command and
+chip select of every phase, write data enables, the DRAM reset, the
+interrupt and the handshake requests and acknowledges. The controller has
+no CKE pin. CKE follows from the power-down and self-refresh commands in
+the command field.
+
+| check | small build | large build |
+|---|---|---|
+| routed netlist equal to the RTL | proved, with the 15 macros compared at their pins (1,624 s on four threads) | not run |
+| `top_smoke_small` on the synthesized netlist | passes | not run |
+| control outputs known after reset from unknown state | every one known from the first cycle after release | not run |
 
 ## Documents
 
@@ -104,12 +178,17 @@ real time.
 | deliberate test bugs caught | every one, at most two waived | 44 of 47 caught, 1 proved equivalent, 2 waived as equivalent | | `make mutants` |
 | full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 11 ps to spare, 121,064 cells | met with 1 ps to spare, 306,568 cells | `make synth` |
 | line and branch coverage of the RTL | at least 90% each, and the test plan's cover points | 99.4% of lines, 98.6% of branches over both builds; cover points not checked | | `make coverage` |
+| setup slack after layout at the slow corner (WC), 320 MHz | no negative slack | 165.3 ps | -272.3 ps, missed | `make pnr` |
+| hold slack after layout at the fast corner (BC) | no negative slack | -60.5 ps, missed | -206.2 ps, missed | `make pnr` |
+| nets left unrouted and router DRC violations | none | none | none | `make pnr` |
+| routed netlist proved equal to the RTL | proved | proved | not run | `make pnr` |
+| synthesized netlist: `top_smoke_small`, and control outputs known after a reset from unknown state | both pass | both pass | not run | `make pnr`, `make netlist-sim` |
 
 Synthesis figures are the synthesis estimate of the layout (wires, clock
 tree and port buffers). The latest path of the large build runs from the
 scheduler's open-bank flags to the write data buffer's reference counts,
 and that of the small build from a queue entry register to the timing
-unit's registered legality bits. Neither build has been placed and routed.
+unit's registered legality bits. The layout figures are given under Layout.
 The coverage simulator counts statements in procedural blocks only, not
 continuous assignments or expressions, so its figures overstate coverage.
 
@@ -128,7 +207,30 @@ with its reason.
   class members, because the coverage simulator gives a forked process its
   own copy of a task's locals; the coverage run was not repeated after
   that change.
-- The design has not been placed and routed (no `make pnr`).
+- `make pnr` fails on hold at the fast corner. In the small build the worst
+  hold slack is -60.5 ps and the total -706,628 ps. The constraints apply
+  their 100 ps clock uncertainty to hold as well as to setup, so at the
+  fast corner most register pairs need padding. The repair adds 63,213
+  hold buffers (28,733 after the clock tree and 34,480 after global
+  routing) and reports both times that it cannot repair the rest. The
+  failing paths are short register-to-register and register-to-output
+  paths (a timing register copied to the switch unit, counters that hold
+  their value, the scheduler's DFI registers), so they are hold misses and
+  not long paths for the RTL to shorten. The same flow with a copy of the
+  constraints that keeps 100 ps for setup and takes 20 ps for hold passed
+  the report check on the small build (hold 9.9 ps at BC, setup 497.1 ps
+  at WC, 150,588 cells, no DRC violation, every net routed). Its netlist
+  was not put through the equivalence check. The constraints here are not
+  eased.
+- `make pnr` also fails on setup at the slow corner in the large build:
+  15 endpoints miss by up to 272.3 ps (-1,601.7 ps in total), every one
+  from the reset input `i_rst_n` to the statistics registers of AXI
+  port 2 (`u_stat` byte and time-stamp counters). These paths have not
+  been examined further. Its hold misses by up to 206.2 ps at the fast corner (-1,263,502 ps in
+  total), for the reasons given for the small build, and its routed
+  netlist has not been proved equal to the RTL.
+- The port delays count from one virtual clock, whose latency spans both
+  corners, so paths through ports read worse at each corner than they are.
 - The bank-state proof covers one rank, two banks and two rows with the
   default address map. The stretched-clock proof runs the switch unit
   against a model of the channel, and one of its assumptions (the
