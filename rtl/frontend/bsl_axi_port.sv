@@ -105,6 +105,7 @@ module bsl_axi_port
   logic                                         wq_valid;
   wpiece_t                                      wq;
   logic                                         wq_chan;
+  logic                                         wr_open_burst;
   logic                                         wq_pop;
   logic                                         stream_start;
   logic                                         stream_ending;
@@ -296,6 +297,7 @@ module bsl_axi_port
     .i_resp_id      (aw_burst.id),
     .i_resp_code    (aw_burst.resp),
     .o_resp_full    (resp_full),
+    .o_resp_open    (wr_open_burst),
     .o_b_valid      (o_b_valid),
     .i_b_ready      (i_b_ready),
     .o_b            (o_b),
@@ -499,12 +501,14 @@ module bsl_axi_port
       end
     end
 
-    // Hold pending from acceptance until the last piece is taken
+    // Hold pending from acceptance until the last piece is taken. A write
+    // counts on every channel from its address handshake until its pieces
+    // are formed, because its data may arrive long after the address.
     for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_pending
       assign o_audio_pending[c] = !failed_r &&
                                   (open_nonzero[c] || (rsplit_busy && touch_r[c]) ||
                                    (rd_wait && ar_burst.touch[c]) ||
-                                   (wr_wait && wq_chan == 1'(c)));
+                                   (wr_wait && wq_chan == 1'(c)) || wr_open_burst);
     end
 
     // Wake the channel of any audio address
@@ -533,7 +537,7 @@ module bsl_axi_port
 
     // Queue reserve and acceptance state belong to the real-time port
     logic unused_audio;
-    assign unused_audio = ^{i_rt_space, ar_take, rsplit_busy};
+    assign unused_audio = ^{i_rt_space, ar_take, rsplit_busy, wr_open_burst};
   end
 
   // Count completed bursts and report refused ones

@@ -15,6 +15,7 @@ module bsl_axi_wdata
   input  logic    [AXI_ID_W-1:0]                        i_resp_id,
   input  axi_resp_e                                     i_resp_code,
   output logic                                          o_resp_full,
+  output logic                                          o_resp_open,
   output logic                                          o_b_valid,
   input  logic                                          i_b_ready,
   output axi_b_t                                        o_b,
@@ -60,6 +61,7 @@ module bsl_axi_wdata
   logic [AXI_ID_W-1:0]    resp_id_r   [MAX_WRITES];
   axi_resp_e              resp_code_r [MAX_WRITES];
   logic [MAX_WRITES-1:0]  resp_done_r;
+  logic [MAX_WRITES-1:0]  resp_valid_r;
   logic [WRITE_IDX_W-1:0] resp_wr_r;
   logic [WRITE_IDX_W-1:0] resp_rd_r;
   logic [WRITE_IDX_W:0]   resp_count_r;
@@ -128,6 +130,9 @@ module bsl_axi_wdata
   // Queue responses with done flags
   assign o_resp_full = (resp_count_r == (WRITE_IDX_W + 1)'(MAX_WRITES));
   assign o_b_valid = (resp_count_r != '0) && resp_done_r[resp_rd_r];
+
+  // Flag a burst whose pieces have not all left for the port's queue stage
+  assign o_resp_open = |(resp_valid_r & ~resp_done_r);
   assign o_b.id = resp_id_r[resp_rd_r];
   assign o_b.resp = b_forced ? RESP_SLVERR : resp_code_r[resp_rd_r];
   assign b_fire = o_b_valid && i_b_ready;
@@ -156,13 +161,16 @@ module bsl_axi_wdata
       resp_rd_r <= '0;
       resp_count_r <= '0;
       resp_done_r <= '0;
+      resp_valid_r <= '0;
     end else begin
       if (i_resp_push) begin
         resp_wr_r <= resp_wr_r + 1'b1;
+        resp_valid_r[resp_wr_r] <= 1'b1;
       end
       if (b_fire) begin
         resp_rd_r <= resp_rd_r + 1'b1;
         resp_done_r[resp_rd_r] <= 1'b0;
+        resp_valid_r[resp_rd_r] <= 1'b0;
       end
       resp_count_r <= resp_count_r + (WRITE_IDX_W + 1)'(i_resp_push) -
                       (WRITE_IDX_W + 1)'(b_fire);

@@ -28,6 +28,7 @@ module bsl_refresh
   // Channel and power state
   input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] i_bank_queued,
   input  logic                                   i_audio_pending,
+  input  logic                                   i_audio_wake,
   input  logic        [MAX_RANKS-1:0]            i_rank_sr,
   input  logic        [MAX_RANKS-1:0]            i_srx,
   input  logic        [MAX_RANKS-1:0]            i_sr_want,
@@ -260,13 +261,15 @@ module bsl_refresh
     end
   end
 
-  // Hold back postponable refresh, MRR and ZQ from the acceptance of an
-  // audio request until two cycles after the arbiter takes it, when its
+  // Hold back postponable refresh, MRR and ZQ from the audio port's address
+  // valid until two cycles after the arbiter takes the request, when its
   // entry is in the queue. The scheduler keeps such requests off the audio
-  // bank or rank from then on, but cannot see the request before. Drain
+  // bank or rank from then on, but cannot see the request before. The port
+  // raises pending only a cycle after the handshake, so the address valid
+  // itself withdraws a held request before a decision in that cycle. Drain
   // refresh is not held back, because a busy audio port would hold off the
   // payment before a switch for good.
-  assign audio_hold = i_audio_pending || (audio_seen_r != '0);
+  assign audio_hold = i_audio_pending || i_audio_wake || (audio_seen_r != '0);
 
   // List the requests of every source. The refresh of the rank served
   // last comes second, so that two ranks at their limit take turns. The
@@ -526,7 +529,7 @@ module bsl_refresh
       err_miss_r <= err_miss_nxt;
       switch_ready_r <= &rank_switch_ok;
       window_ready_r <= &rank_window_ok;
-      audio_seen_r <= {audio_seen_r[0], i_audio_pending};
+      audio_seen_r <= {audio_seen_r[0], i_audio_pending || i_audio_wake};
       span_r <= span_nxt;
       lead_r <= lead_nxt;
       multiple_r <= multiple_nxt;

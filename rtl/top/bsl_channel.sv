@@ -261,6 +261,7 @@ module bsl_channel
     .o_window_ready(o_window_ready),
     .i_bank_queued (bank_queued),
     .i_audio_pending(i_audio_pending),
+    .i_audio_wake  (i_audio_wake),
     .i_rank_sr     (rank_sr),
     .i_srx         (srx),
     .i_sr_want     (sr_want),
