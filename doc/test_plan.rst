@@ -795,6 +795,34 @@ check:
   cycle of 15 ticks at 4x while disabled, whose units come out one per
   cycle, and no round owed and no refresh after an SRX with refresh off.
 
+Edge tests
+----------
+
+These tests check outcomes of the interface specification and the register
+reference at the edges of normal operation. Each is a line of
+``dv/lists/top_edge.list`` for both builds, with a fixed seed and a raised
+watchdog, and each runs the power-up sequence and refresh accounting of the
+maintenance tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked
+   * - ``top_edge_w_before_aw``
+     - on port 0 and the last port, W beats of a burst offered 24 cycles
+       before its AW, for lengths 1 to 64 beats, then runs of eight bursts
+       whose W beats go back to back while their AWs trail at random gaps
+       of up to 12 cycles. WLAST is set on the last beat only
+     - no W beat is taken before or in the cycle of its AW handshake, one B
+       per burst, and every burst read back as the reference model predicts
+   * - ``top_edge_wlast_ignored``
+     - as ``top_edge_w_before_aw``, with WLAST never set, set on every beat
+       or set at random
+     - beats counted from AWLEN, one B per burst, data as the reference
+       model predicts
+
 Measurements
 ------------
 

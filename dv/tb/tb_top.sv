@@ -357,7 +357,7 @@ module tb_top
 
   // Select and run the test
   initial begin
-    bsl_switch_tests tests;
+    bsl_edge_tests tests;
     string name;
     longint unsigned limit;
     tb_if.num_channels = NUM_CHANNELS;

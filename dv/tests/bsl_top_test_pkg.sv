@@ -13,5 +13,6 @@ package bsl_top_test_pkg;
   `include "bsl_spacing_tests.svh"
   `include "bsl_maint_tests.svh"
   `include "bsl_switch_tests.svh"
+  `include "bsl_edge_tests.svh"
 
 endpackage

@@ -158,6 +158,10 @@ with its reason.
   power-down or self-refresh exit that it requested before the pause.
 - A read of either half of a write sent as two BL16 commands waits for the
   second half's data too, a cycle or two longer than needed.
+- `top_edge_wlast_ignored_*` fails: the write-data assertion of every port
+  reports each beat whose WLAST disagrees with AWLEN, although the interface
+  specification says the port does not look at WLAST. The data and the one B
+  per burst are as the reference model predicts.
 - MRR reads are not part of the turn-taking between forwarded and DRAM
   reads.
 - Audio priority passes along a dependency chain one link per cycle.
