@@ -822,6 +822,17 @@ maintenance tests.
        or set at random
      - beats counted from AWLEN, one B per burst, data as the reference
        model predicts
+   * - ``top_edge_ref_enables``
+     - random traffic with polls every 100 ticks and calibration every 300.
+       REF_CTRL.ENABLE cleared for 25 us, TEMP_ENABLE cleared just after an
+       MR4 read, ZQ_ENABLE cleared between a ZQSTART and its ZQLATCH, each
+       set again afterwards
+     - debt reads 0 and no refresh while ENABLE is clear, refresh resumes
+       with the device models counting from zero, no poll while
+       TEMP_ENABLE is clear, no ZQLATCH for the started calibration, the
+       first ZQSTART after the bit is set again between the interval less
+       two ticks and the interval plus the escalation wait, no device
+       violation and no hang
 
 Measurements
 ------------

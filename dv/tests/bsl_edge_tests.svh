@@ -31,6 +31,11 @@ class bsl_edge_tests extends bsl_switch_tests;
     if (!starts_with(base, "edge_")) return;
     power_up_mode = 1;
     refresh_check_mode = 1;
+    if (base == "edge_ref_enables") begin
+      refresh_cfg.temp_interval = 24'd100;
+      refresh_cfg.zq_interval = 28'd300;
+      refresh_cfg.escalate_wait = 16'd50;
+    end
   endfunction
 
   // Select a test of this class by its base name
@@ -39,6 +44,7 @@ class bsl_edge_tests extends bsl_switch_tests;
     case (base)
       "edge_w_before_aw":     test_w_before_aw(4'b0100);
       "edge_wlast_ignored":   test_w_before_aw(4'b1011);
+      "edge_ref_enables":     test_ref_enables();
       default: super.run_more(base, cycles, found);
     endcase
   endtask
@@ -203,5 +209,181 @@ class bsl_edge_tests extends bsl_switch_tests;
     end
     require_clean("after the early W bursts");
   endtask
+
+  // Refresh, polling and calibration enables
+
+  function logic [APB_DATA_W-1:0] ref_ctrl_value(bit enable, bit temp_enable, bit zq_enable);
+    return {refresh_cfg.refi_unit, 12'h0, zq_enable, temp_enable, refresh_cfg.per_bank, enable};
+  endfunction
+
+  function int count_mrr();
+    int total;
+    total = 0;
+    for (int c = 0; c < num_channels; c++)
+      for (int r = 0; r < num_ranks; r++) total += seen_mrr[c][r].size();
+    return total;
+  endfunction
+
+  function int count_zq();
+    int total;
+    total = 0;
+    for (int c = 0; c < num_channels; c++)
+      for (int r = 0; r < num_ranks; r++) total += seen_zq[c][r].size();
+    return total;
+  endfunction
+
+  function int count_refresh();
+    return seen(CMD_REFPB) + seen(CMD_REFAB);
+  endfunction
+
+  // First ZQSTART seen at or after a cycle, 0 if none
+  function longint unsigned first_zq_after(longint unsigned from);
+    longint unsigned first;
+    first = 0;
+    for (int c = 0; c < num_channels; c++)
+      for (int r = 0; r < num_ranks; r++)
+        for (int i = 0; i < seen_zq[c][r].size(); i++)
+          if (seen_zq[c][r][i] >= from && (first == 0 || seen_zq[c][r][i] < first)) first = seen_zq[c][r][i];
+    return first;
+  endfunction
+
+  // Wait until a command count moves past a value, or give up after a bound
+  task wait_count_above(int kind_select, int value, int limit_cycles, output bit moved);
+    int waited;
+    int now_count;
+    waited = 0;
+    do begin
+      @(posedge tb.clk);
+      waited++;
+      case (kind_select)
+        0:       now_count = count_refresh();
+        1:       now_count = count_mrr();
+        default: now_count = count_zq();
+      endcase
+    end while (now_count <= value && waited < limit_cycles);
+    moved = now_count > value;
+  endtask
+
+  // Each enable of REF_CTRL cleared in traffic and set again
+  task test_ref_enables();
+    real tick_cycles;
+    int count_before;
+    int latches;
+    longint unsigned cleared_at;
+    longint unsigned set_at;
+    longint unsigned first;
+    longint unsigned earliest;
+    longint unsigned latest;
+    bit moved;
+    logic [APB_DATA_W-1:0] value;
+    tick_cycles = REF_TICK_NS / 3.125;
+    watch_commands();
+    traffic_start(4);
+    wait_ns(30000.0);
+    note($sformatf("%0d refreshes, %0d MR4 polls and %0d ZQ calibrations so far", count_refresh(), count_mrr(),
+                   count_zq()));
+    check(count_refresh() > 0 && count_mrr() > 0 && count_zq() > 0, "refresh, polls or calibrations missing");
+
+    // Refresh enable cleared: debt gone, nothing issued
+    reg_write(REG_REF_CTRL, ref_ctrl_value(0, 1, 1));
+    device_refresh_start(0);
+    repeat (4) @(posedge tb.clk);
+    count_before = count_refresh();
+    note("REF_CTRL.ENABLE cleared");
+    for (int c = 0; c < num_channels; c++) begin
+      for (int r = 0; r < num_ranks; r++) begin
+        int debt;
+        read_debt(c, r, debt);
+        check(debt == 0, $sformatf("channel %0d rank %0d: debt %0d after ENABLE was cleared", c, r, debt));
+      end
+    end
+    wait_ns(25000.0);
+    check(count_refresh() == count_before, $sformatf("%0d refreshes issued with ENABLE clear", count_refresh() - count_before));
+    for (int c = 0; c < num_channels; c++) begin
+      for (int r = 0; r < num_ranks; r++) begin
+        int debt;
+        read_debt(c, r, debt);
+        check(debt == 0, $sformatf("channel %0d rank %0d: debt %0d while ENABLE is clear", c, r, debt));
+      end
+    end
+
+    // Refresh enable set again, counted from zero
+    reg_write(REG_REF_CTRL, ref_ctrl_value(1, 1, 1));
+    device_refresh_start(1);
+    note("REF_CTRL.ENABLE set again");
+    wait_count_above(0, count_before, 20000, moved);
+    check(moved, "no refresh after ENABLE was set again");
+    wait_ns(20000.0);
+    require_clean("after the refresh enable was cleared and set");
+
+    // Polling cleared as an MR4 read goes out, so that its readout may be ignored
+    count_before = count_mrr();
+    wait_count_above(1, count_before, 20000, moved);
+    check(moved, "no MR4 poll to clear polling behind");
+    reg_write(REG_REF_CTRL, ref_ctrl_value(1, 0, 1));
+    repeat (4) @(posedge tb.clk);
+    count_before = count_mrr();
+    note("REF_CTRL.TEMP_ENABLE cleared behind an MR4 read");
+    wait_ns(4.0 * REF_TICK_NS * real'(refresh_cfg.temp_interval));
+    check(count_mrr() == count_before, $sformatf("%0d MR4 polls with TEMP_ENABLE clear", count_mrr() - count_before));
+    reg_write(REG_REF_CTRL, ref_ctrl_value(1, 1, 1));
+    note("REF_CTRL.TEMP_ENABLE set again");
+    wait_count_above(1, count_before,
+                     int'(tick_cycles * real'(refresh_cfg.temp_interval + refresh_cfg.escalate_wait)) + 400, moved);
+    check(moved, "polling did not resume after TEMP_ENABLE was set again");
+    require_clean("after polling was cleared and set");
+
+    // Calibration cleared between a ZQSTART and its ZQLATCH
+    count_before = count_zq();
+    wait_count_above(2, count_before, int'(tick_cycles * real'(refresh_cfg.zq_interval + refresh_cfg.escalate_wait)) + 400,
+                     moved);
+    check(moved, "no ZQSTART to clear calibration behind");
+    latches = seen(CMD_ZQLATCH);
+    reg_write(REG_REF_CTRL, ref_ctrl_value(1, 1, 0));
+    cleared_at = tb.cycle;
+    note($sformatf("REF_CTRL.ZQ_ENABLE cleared %0d cycles after a ZQSTART", cleared_at - seen_zq_last()));
+    repeat (4) @(posedge tb.clk);
+    latches = seen(CMD_ZQLATCH) - latches;
+    check(latches == 0, $sformatf("%0d ZQLATCH decided before the ZQ_ENABLE write", latches));
+    latches = seen(CMD_ZQLATCH);
+    count_before = count_zq();
+    wait_ns(2.0 * REF_TICK_NS * real'(refresh_cfg.zq_interval));
+    check(seen(CMD_ZQLATCH) == latches, $sformatf("%0d ZQLATCH after ZQ_ENABLE was cleared",
+                                                       seen(CMD_ZQLATCH) - latches));
+    check(count_zq() == count_before, $sformatf("%0d ZQSTART with ZQ_ENABLE clear", count_zq() - count_before));
+
+    // Calibration set again, its interval counted from the write
+    reg_write(REG_REF_CTRL, ref_ctrl_value(1, 1, 1));
+    set_at = tb.cycle;
+    note("REF_CTRL.ZQ_ENABLE set again");
+    wait_count_above(2, count_before, int'(tick_cycles * real'(refresh_cfg.zq_interval + refresh_cfg.escalate_wait)) + 400,
+                     moved);
+    check(moved, "calibration did not resume after ZQ_ENABLE was set again");
+    first = first_zq_after(set_at);
+    earliest = set_at + longint'(tick_cycles * real'(refresh_cfg.zq_interval - 2));
+    latest = set_at + longint'(tick_cycles * real'(refresh_cfg.zq_interval + refresh_cfg.escalate_wait)) + 400;
+    note($sformatf("first ZQSTART %0d cycles after ZQ_ENABLE was set, interval %0d cycles", first - set_at,
+                   longint'(tick_cycles * real'(refresh_cfg.zq_interval))));
+    check(first >= earliest && first <= latest, $sformatf(
+          "first ZQSTART %0d cycles after ZQ_ENABLE was set, expected %0d to %0d", first - set_at,
+          earliest - set_at, latest - set_at));
+
+    // Let a full calibration and more refresh run, then stop
+    wait_ns(2.0 * REF_TICK_NS * real'(refresh_cfg.zq_interval));
+    traffic_stop();
+    report_refresh("end");
+    reg_read(REG_REF_CTRL, value);
+    check(value[3:0] == {1'b1, 1'b1, refresh_cfg.per_bank, 1'b1}, $sformatf("REF_CTRL reads 0x%08h", value));
+    require_clean("after calibration was cleared and set");
+  endtask
+
+  function longint unsigned seen_zq_last();
+    longint unsigned last;
+    last = 0;
+    for (int c = 0; c < num_channels; c++)
+      for (int r = 0; r < num_ranks; r++)
+        if (seen_zq[c][r].size() > 0 && seen_zq[c][r][$] > last) last = seen_zq[c][r][$];
+    return last;
+  endfunction
 
 endclass
