@@ -833,6 +833,16 @@ maintenance tests.
        first ZQSTART after the bit is set again between the interval less
        two ticks and the interval plus the escalation wait, no device
        violation and no hang
+   * - ``top_edge_phy_error_reset``
+     - ``i_phy_error`` raised after traffic and held through a controller
+       reset, with no initialization after it. A read offered in the first
+       cycle after the reset, a second read behind it and a write held
+       back three cycles. Then the error dropped, a second reset,
+       power-up and traffic
+     - the first read accepted in cycle ``t``, the first cycle after the
+       reset, and every response SLVERR within ``2 * N + 200`` cycles of
+       ``t + 2``. IRQ_STATUS.PHY set after the first reset and clear after
+       the second, then clean traffic
 
 Measurements
 ------------

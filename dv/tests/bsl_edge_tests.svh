@@ -45,6 +45,7 @@ class bsl_edge_tests extends bsl_switch_tests;
       "edge_w_before_aw":     test_w_before_aw(4'b0100);
       "edge_wlast_ignored":   test_w_before_aw(4'b1011);
       "edge_ref_enables":     test_ref_enables();
+      "edge_phy_error_reset": test_phy_error_reset();
       default: super.run_more(base, cycles, found);
     endcase
   endtask
@@ -385,5 +386,106 @@ class bsl_edge_tests extends bsl_switch_tests;
         if (seen_zq[c][r].size() > 0 && seen_zq[c][r][$] > last) last = seen_zq[c][r][$];
     return last;
   endfunction
+
+  // PHY error through a reset
+
+  // A read accepted in the first cycle after a reset, one that follows it, and
+  // a write on another port, all answered SLVERR within the failed-state bound
+  task fatal_after_reset(longint unsigned released);
+    bsl_axi_txn first_read;
+    bsl_axi_txn next_read;
+    bsl_axi_txn w;
+    int errors_before;
+    int shown_before;
+    int beats;
+    longint unsigned t;
+    errors_before = model.errors;
+    shown_before = model.max_errors_shown;
+    model.max_errors_shown = 0;
+    first_read = read_block(be_port(0), dram_addr(0, 0, 5, 500, 0), 64, 1);
+    next_read = read_block(be_port(0), dram_addr(0, 0, 5, 501, 0), 64, 1);
+    masters[0].aw_gap = 3;
+    w = write_block(0, dram_addr(0, 0, 5, 502, 0), 64, 2);
+    beats = 3 * 4;
+    t = released + 2;
+    wait_done(first_read, 2 * beats + 400);
+    wait_done(next_read, 2 * beats + 400);
+    wait_done(w, 2 * beats + 400);
+    check(first_read.accept_cycle == t, $sformatf("AR of the first cycle accepted in cycle %0d, expected %0d",
+                                                  first_read.accept_cycle, t));
+    check(next_read.accept_cycle > t, "second AR accepted in the first cycle");
+    foreach (next_read.rresp[i])
+      check(next_read.rresp[i] == RESP_SLVERR, $sformatf("read after the first cycle: beat %0d answered %s", i,
+                                                         next_read.rresp[i].name()));
+    foreach (first_read.rresp[i])
+      check(first_read.rresp[i] == RESP_SLVERR, $sformatf("read of the first cycle: beat %0d answered %s", i,
+                                                          first_read.rresp[i].name()));
+    check(w.accept_cycle > t, "AW held back three cycles accepted in the first cycle");
+    check(w.bresp == RESP_SLVERR, $sformatf("write after the first cycle answered %s", w.bresp.name()));
+    check(next_read.done_cycle <= t + 2 + 2 * 8 + 200, $sformatf("port %0d: last response %0d cycles after t + 2",
+                                                                  be_port(0), next_read.done_cycle - t - 2));
+    check(w.done_cycle <= t + 2 + 2 * 4 + 200, $sformatf("port 0: last response %0d cycles after t + 2",
+                                                          w.done_cycle - t - 2));
+    note($sformatf("reads accepted in cycles %0d and %0d, write in %0d, all SLVERR by cycle %0d, t = %0d",
+                   first_read.accept_cycle, next_read.accept_cycle, w.accept_cycle,
+                   next_read.done_cycle > w.done_cycle ? next_read.done_cycle : w.done_cycle, t));
+    model.errors = errors_before;
+    model.max_errors_shown = shown_before;
+  endtask
+
+  // PHY error held high through a controller reset, then dropped and reset again
+  task test_phy_error_reset();
+    logic [APB_DATA_W-1:0] status;
+    longint unsigned released;
+    bit seen_bit;
+    traffic_start(4);
+    wait_ns(5000.0);
+    traffic_on = 0;
+    drain(50000);
+
+    // Raise the error and keep it high
+    phy_setup('1, 1000.0, 8'h00, 8'h00, 2000.0, 1);
+    wait_irq_bit(IRQ_PHY, 2000.0, seen_bit, status);
+    check(seen_bit, $sformatf("no PHY error before the reset, IRQ_STATUS 0x%08h", status));
+    note("PHY error raised, held high through a controller reset");
+    controller_reset(16, 0);
+    released = tb.cycle;
+    fatal_after_reset(released);
+    read_irq_status(status);
+    check(status[IRQ_PHY], $sformatf("IRQ_STATUS.PHY not set after the reset, IRQ_STATUS 0x%08h", status));
+    reg_read(REG_INIT_STATUS, status);
+    note($sformatf("after the reset: INIT_STATUS 0x%08h", status));
+
+    // Drop the error, reset again and run clean traffic
+    phy_setup('1);
+    repeat (8) @(posedge tb.clk);
+    note("PHY error dropped, second controller reset");
+    controller_reset(16, 0);
+    power_up();
+    read_irq_status(status);
+    check(!status[IRQ_PHY], $sformatf("IRQ_STATUS.PHY set after the error was dropped, 0x%08h", status));
+    clean_traffic(1);
+  endtask
+
+  // A write and read-back on every port at fresh rows, then random traffic
+  task clean_traffic(int tag);
+    for (int p = 0; p < num_ports; p++) begin
+      bsl_axi_txn w;
+      bsl_axi_txn r;
+      logic [AXI_ADDR_W-1:0] a;
+      a = dram_addr(p % num_channels, 0, 4, 800 + 8 * tag + p, 64 * p);
+      w = write_block(p, a, 64, 1);
+      wait_done(w, 20000);
+      check(w.bresp == RESP_OKAY, $sformatf("port %0d: write answered %s", p, w.bresp.name()));
+      r = read_block(p, a, 64, 1);
+      wait_done(r, 20000);
+      compare(w, r);
+    end
+    traffic_start(2);
+    wait_ns(10000.0);
+    traffic_stop();
+    note("clean traffic done");
+    require_clean("clean traffic");
+  endtask
 
 endclass
