@@ -843,6 +843,13 @@ maintenance tests.
        reset, and every response SLVERR within ``2 * N + 200`` cycles of
        ``t + 2``. IRQ_STATUS.PHY set after the first reset and clear after
        the second, then clean traffic
+   * - ``top_edge_qos_weight``
+     - saturating random traffic from every best-effort port, 40 random
+       QOS weight writes 1 to 60 cycles apart, then weights 15 and 1 held
+       for 15 us each way round
+     - every best-effort port completes bursts under each held setting,
+       data as predicted and no hang. The completion counts are printed,
+       because the register reference bounds only the grants in a turn
 
 Measurements
 ------------

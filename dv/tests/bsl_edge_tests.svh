@@ -46,6 +46,7 @@ class bsl_edge_tests extends bsl_switch_tests;
       "edge_wlast_ignored":   test_w_before_aw(4'b1011);
       "edge_ref_enables":     test_ref_enables();
       "edge_phy_error_reset": test_phy_error_reset();
+      "edge_qos_weight":      test_qos_weight(cycles > 0 ? cycles : 40);
       default: super.run_more(base, cycles, found);
     endcase
   endtask
@@ -486,6 +487,44 @@ class bsl_edge_tests extends bsl_switch_tests;
     traffic_stop();
     note("clean traffic done");
     require_clean("clean traffic");
+  endtask
+
+  // QoS weights
+
+  // Random weights written every few cycles under saturating traffic
+  task test_qos_weight(int changes);
+    logic [APB_DATA_W-1:0] qos;
+    int done_before[MAX_PORTS];
+    int progress[MAX_PORTS];
+    reg_read(REG_QOS, qos);
+    note($sformatf("QOS reads 0x%08h, saturating traffic and %0d weight changes", qos, changes));
+    traffic_start(0);
+    wait_ns(3000.0);
+    for (int n = 0; n < changes; n++) begin
+      logic [APB_DATA_W-1:0] value;
+      value = qos;
+      for (int p = 1; p < MAX_PORTS; p++) value[4 * p +: 4] = 4'($urandom_range(15, 0));
+      repeat ($urandom_range(60, 1)) @(posedge tb.clk);
+      reg_write(REG_QOS, value);
+    end
+
+    // Hold two opposite settings long enough to see every port served
+    for (int round = 0; round < 2; round++) begin
+      logic [APB_DATA_W-1:0] value;
+      value = qos;
+      for (int p = 1; p < MAX_PORTS; p++) value[4 * p +: 4] = ((p == 1) ^ round[0]) ? 4'd15 : 4'd1;
+      reg_write(REG_QOS, value);
+      for (int p = 1; p < num_ports; p++) done_before[p] = masters[p].reads_done + masters[p].writes_done;
+      wait_ns(15000.0);
+      for (int p = 1; p < num_ports; p++) begin
+        progress[p] = masters[p].reads_done + masters[p].writes_done - done_before[p];
+        note($sformatf("weights 0x%04h: port %0d completed %0d bursts in 15 us", value[15:0], p, progress[p]));
+        check(progress[p] > 0, $sformatf("port %0d completed no burst under weights 0x%04h", p, value[15:0]));
+      end
+    end
+    traffic_stop();
+    reg_write(REG_QOS, qos);
+    require_clean("after the weight changes");
   endtask
 
 endclass
