@@ -850,6 +850,14 @@ maintenance tests.
      - every best-effort port completes bursts under each held setting,
        data as predicted and no hang. The completion counts are printed,
        because the register reference bounds only the grants in a turn
+   * - ``top_edge_reset_handshake``
+     - a controller reset asserted as the clock generator takes the
+       request of a switch to point 3, and another while the PHY relocks
+       for a switch to point 1 through self-refresh
+     - after each, the boot handshake returns the clock to 320 MHz,
+       power-up through the registers completes, and a write and read-back
+       on every port and random traffic run clean. A switch to point 2
+       and back ends the test
 
 Measurements
 ------------

@@ -47,6 +47,7 @@ class bsl_edge_tests extends bsl_switch_tests;
       "edge_ref_enables":     test_ref_enables();
       "edge_phy_error_reset": test_phy_error_reset();
       "edge_qos_weight":      test_qos_weight(cycles > 0 ? cycles : 40);
+      "edge_reset_handshake": test_reset_handshake();
       default: super.run_more(base, cycles, found);
     endcase
   endtask
@@ -525,6 +526,89 @@ class bsl_edge_tests extends bsl_switch_tests;
     traffic_stop();
     reg_write(REG_QOS, qos);
     require_clean("after the weight changes");
+  endtask
+
+  // Resets in the middle of handshakes
+
+  // Start a switch without waiting for it
+  task switch_start(int target);
+    tb.dev_timing_next <= live_set[target];
+    tb.dev_timing_at_switch <= 1'b1;
+    reg_write(REG_SWITCH_CTRL, (32'h1 << SWITCH_START) | APB_DATA_W'(target));
+    note($sformatf("switch to point %0d started", target));
+  endtask
+
+  // After the reset the timing sets are back at their reset values, and the
+  // boot handshake brings every model to point 0
+  task reset_and_boot(int cycles);
+    tb.dev_timing_next <= TIMING_DEFAULT;
+    controller_reset(cycles, 0);
+    switch_defaults();
+    timing = TIMING_DEFAULT;
+    power_up();
+    tb.dev_timing_at_switch <= 1'b0;
+    load_device_timing(TIMING_DEFAULT);
+  endtask
+
+  // Wait for the controller clock to run at 320 MHz again
+  task check_clock_320(string what);
+    real edge_ns;
+    real period_ns;
+    @(posedge tb.clk);
+    edge_ns = $realtime / 1ns;
+    @(posedge tb.clk);
+    period_ns = $realtime / 1ns - edge_ns;
+    check(period_ns > 3.0 && period_ns < 3.3, $sformatf("%s: clock period %0.3f ns, expected 3.125", what, period_ns));
+  endtask
+
+  task test_reset_handshake();
+    int waited;
+    switch_setup(0);
+    set_point(1, 1'b1, 2);
+
+    // Reset while the clock generator holds the request
+    traffic_start(4);
+    wait_ns(3000.0);
+    traffic_on = 0;
+    switch_start(3);
+
+    // Assert the reset as the generator takes the request, so that the
+    // stretched edge already samples it and the request falls before the acknowledge
+    waited = 0;
+    while (!tb.clkgen_busy && waited < 20000) begin
+      @(posedge tb.clk or posedge tb.clkgen_busy);
+      waited++;
+    end
+    check(tb.clkgen_busy, "the clock generator never took the switch request");
+    note("controller reset during the clock-generator handshake");
+    reset_and_boot(16);
+    check_clock_320("after the reset in the clock handshake");
+    clean_traffic(2);
+
+    // Reset while the PHY relocks for a switch
+    switch_setup(1);
+    set_point(1, 1'b1, 2);
+    traffic_start(4);
+    wait_ns(3000.0);
+    traffic_on = 0;
+    switch_start(1);
+    waited = 0;
+    while (tb.phy_init_complete[0] !== 1'b0 && waited < 40000) begin
+      @(posedge tb.clk);
+      waited++;
+    end
+    check(tb.phy_init_complete[0] === 1'b0, "the PHY never started to relock");
+    wait_ns(500.0);
+    note("controller reset during the PHY frequency handshake");
+    reset_and_boot(16);
+    check_clock_320("after the reset in the PHY handshake");
+    clean_traffic(3);
+
+    // A full switch out and back after both resets
+    switch_setup(0);
+    run_switch(2);
+    run_switch(0);
+    clean_traffic(4);
   endtask
 
 endclass
