@@ -858,6 +858,13 @@ maintenance tests.
        power-up through the registers completes, and a write and read-back
        on every port and random traffic run clean. A switch to point 2
        and back ends the test
+   * - ``top_edge_first_cycle``
+     - a controller reset in traffic, then an AR and an AW on every port
+       and an APB access phase all in the first cycle after it, twice (an
+       APB write of IRQ_ENABLE, then a read of ID)
+     - every AR and AW accepted in that cycle and served once power-up
+       completes, the APB access completed in it without PSLVERR, the
+       written value read back and the ID value returned
 
 Measurements
 ------------

@@ -48,6 +48,7 @@ class bsl_edge_tests extends bsl_switch_tests;
       "edge_phy_error_reset": test_phy_error_reset();
       "edge_qos_weight":      test_qos_weight(cycles > 0 ? cycles : 40);
       "edge_reset_handshake": test_reset_handshake();
+      "edge_first_cycle":     test_first_cycle();
       default: super.run_more(base, cycles, found);
     endcase
   endtask
@@ -609,6 +610,77 @@ class bsl_edge_tests extends bsl_switch_tests;
     run_switch(2);
     run_switch(0);
     clean_traffic(4);
+  endtask
+
+  // Accesses in the first cycle after a reset
+
+  // AR and AW on every port and one APB access, all in the first cycle
+  task test_first_cycle();
+    for (int round = 0; round < 2; round++) begin
+      bsl_axi_txn reads[$];
+      bsl_axi_txn writes[$];
+      logic [APB_DATA_W-1:0] rdata;
+      longint unsigned released;
+      bit ready;
+      bit slverr;
+      traffic_start(2);
+      wait_ns(5000.0);
+      traffic_on = 0;
+      apb_lock.get(1);
+      controller_reset(20, 0);
+      released = tb.cycle;
+
+      // Offer everything now, so it is valid in the first cycle after the reset
+      for (int p = 0; p < num_ports; p++) begin
+        reads.push_back(read_block(p, dram_addr(p % num_channels, 0, 1, 900 + 8 * round + p, 0), 64, 3));
+        writes.push_back(write_block(p, dram_addr(p % num_channels, 0, 1, 920 + 8 * round + p, 0), 64, 3));
+      end
+      apb_vif.psel <= 1'b1;
+      apb_vif.penable <= 1'b0;
+      apb_vif.pwrite <= round == 0;
+      apb_vif.paddr <= (round == 0) ? REG_IRQ_ENABLE : REG_ID;
+      apb_vif.pwdata <= 32'h0000_0155;
+      apb_vif.pstrb <= (round == 0) ? 4'hf : 4'h0;
+      @(posedge tb.clk);
+      apb_vif.penable <= 1'b1;
+      @(posedge tb.clk);
+      ready = apb_vif.pready;
+      rdata = apb_vif.prdata;
+      slverr = apb_vif.pslverr;
+      apb_vif.psel <= 1'b0;
+      apb_vif.penable <= 1'b0;
+      apb_lock.put(1);
+      check(ready === 1'b1, $sformatf("round %0d: APB access in the first cycle not completed in it", round));
+      check(slverr === 1'b0, $sformatf("round %0d: APB access in the first cycle answered PSLVERR", round));
+      if (round == 0) begin
+        reg_read(REG_IRQ_ENABLE, rdata);
+        check(rdata == 32'h0000_0155, $sformatf("IRQ_ENABLE written in the first cycle reads 0x%08h", rdata));
+      end else begin
+        check(rdata == ID_VALUE, $sformatf("ID read in the first cycle returned 0x%08h", rdata));
+      end
+      note($sformatf("round %0d: APB %s in the first cycle completed", round, round == 0 ? "write" : "read"));
+
+      // Ports hold the bursts until initialization completes
+      power_up();
+      foreach (reads[p]) begin
+        wait_done(reads[p], 40000);
+        wait_done(writes[p], 40000);
+        check(reads[p].accept_cycle == released + 2, $sformatf(
+              "port %0d: AR of the first cycle accepted %0d cycles late", p, reads[p].accept_cycle - released - 2));
+        check(writes[p].accept_cycle == released + 2, $sformatf(
+              "port %0d: AW of the first cycle accepted %0d cycles late", p, writes[p].accept_cycle - released - 2));
+        check(writes[p].bresp == RESP_OKAY, $sformatf("port %0d: write answered %s", p, writes[p].bresp.name()));
+      end
+      foreach (writes[p]) begin
+        bsl_axi_txn r;
+        r = read_block(p, writes[p].addr, 64, 3);
+        wait_done(r, 20000);
+        compare(writes[p], r);
+      end
+      note($sformatf("round %0d: %0d AR and %0d AW of the first cycle accepted in it and served", round,
+                     reads.size(), writes.size()));
+    end
+    clean_traffic(5);
   endtask
 
 endclass
