@@ -835,14 +835,16 @@ maintenance tests.
        violation and no hang
    * - ``top_edge_phy_error_reset``
      - ``i_phy_error`` raised after traffic and held through a controller
-       reset, with no initialization after it. A read offered in the first
-       cycle after the reset, a second read behind it and a write held
-       back three cycles. Then the error dropped, a second reset,
-       power-up and traffic
+       reset, with no initialization after it. A best-effort read offered
+       in the first cycle after the reset and a second read behind it, and
+       on port 0 a read held back one cycle and a write held back three.
+       Then the error dropped, a second reset, power-up and traffic
      - the first read accepted in cycle ``t``, the first cycle after the
-       reset, and every response SLVERR within ``2 * N + 200`` cycles of
-       ``t + 2``. IRQ_STATUS.PHY set after the first reset and clear after
-       the second, then clean traffic
+       reset, and the reads behind it in ``t + 1``. Every response SLVERR
+       within ``2 * N + 200`` cycles of ``t + 2``, and the first SLVERR
+       event captured is the port 0 read of ``t + 1``, because the read of
+       ``t`` raises none. IRQ_STATUS.PHY set after the first reset and
+       clear after the second, then clean traffic
    * - ``top_edge_qos_weight``
      - saturating random traffic from every best-effort port, 40 random
        QOS weight writes 1 to 60 cycles apart, then weights 15 and 1 held

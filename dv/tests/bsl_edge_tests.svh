@@ -392,12 +392,17 @@ class bsl_edge_tests extends bsl_switch_tests;
 
   // PHY error through a reset
 
-  // A read accepted in the first cycle after a reset, one that follows it, and
-  // a write on another port, all answered SLVERR within the failed-state bound
+  // A read accepted in the first cycle after a reset, reads in the cycle after
+  // it on two ports and a later write, all answered SLVERR within the
+  // failed-state bound
   task fatal_after_reset(longint unsigned released);
     bsl_axi_txn first_read;
     bsl_axi_txn next_read;
+    bsl_axi_txn audio_read;
     bsl_axi_txn w;
+    logic [APB_DATA_W-1:0] value;
+    logic [7:0] info;
+    logic [1:0] port;
     int errors_before;
     int shown_before;
     int beats;
@@ -407,10 +412,13 @@ class bsl_edge_tests extends bsl_switch_tests;
     model.max_errors_shown = 0;
     first_read = read_block(be_port(0), dram_addr(0, 0, 5, 500, 0), 64, 1);
     next_read = read_block(be_port(0), dram_addr(0, 0, 5, 501, 0), 64, 1);
+    masters[0].ar_gap = 1;
+    audio_read = read_block(0, dram_addr(0, 0, 5, 503, 0), 64, 2);
     masters[0].aw_gap = 3;
     w = write_block(0, dram_addr(0, 0, 5, 502, 0), 64, 2);
-    beats = 3 * 4;
+    beats = 4 * 4;
     t = released + 2;
+    wait_done(audio_read, 2 * beats + 400);
     wait_done(first_read, 2 * beats + 400);
     wait_done(next_read, 2 * beats + 400);
     wait_done(w, 2 * beats + 400);
@@ -423,17 +431,34 @@ class bsl_edge_tests extends bsl_switch_tests;
     foreach (first_read.rresp[i])
       check(first_read.rresp[i] == RESP_SLVERR, $sformatf("read of the first cycle: beat %0d answered %s", i,
                                                           first_read.rresp[i].name()));
+    check(audio_read.accept_cycle == t + 1, $sformatf("port 0 AR held back one cycle accepted in cycle %0d, expected %0d",
+                                                      audio_read.accept_cycle, t + 1));
+    foreach (audio_read.rresp[i])
+      check(audio_read.rresp[i] == RESP_SLVERR, $sformatf("port 0 read of cycle t + 1: beat %0d answered %s", i,
+                                                          audio_read.rresp[i].name()));
     check(w.accept_cycle > t, "AW held back three cycles accepted in the first cycle");
     check(w.bresp == RESP_SLVERR, $sformatf("write after the first cycle answered %s", w.bresp.name()));
     check(next_read.done_cycle <= t + 2 + 2 * 8 + 200, $sformatf("port %0d: last response %0d cycles after t + 2",
                                                                   be_port(0), next_read.done_cycle - t - 2));
-    check(w.done_cycle <= t + 2 + 2 * 4 + 200, $sformatf("port 0: last response %0d cycles after t + 2",
-                                                          w.done_cycle - t - 2));
-    note($sformatf("reads accepted in cycles %0d and %0d, write in %0d, all SLVERR by cycle %0d, t = %0d",
-                   first_read.accept_cycle, next_read.accept_cycle, w.accept_cycle,
+    check(w.done_cycle <= t + 2 + 2 * 8 + 200 && audio_read.done_cycle <= t + 2 + 2 * 8 + 200,
+          $sformatf("port 0: last response %0d cycles after t + 2",
+                    (w.done_cycle > audio_read.done_cycle ? w.done_cycle : audio_read.done_cycle) - t - 2));
+    note($sformatf("reads accepted in cycles %0d, %0d and %0d, write in %0d, all SLVERR by cycle %0d, t = %0d",
+                   first_read.accept_cycle, next_read.accept_cycle, audio_read.accept_cycle, w.accept_cycle,
                    next_read.done_cycle > w.done_cycle ? next_read.done_cycle : w.done_cycle, t));
     model.errors = errors_before;
     model.max_errors_shown = shown_before;
+
+    // The first refused handshake is the one of cycle t + 1, so the failed
+    // state started in cycle t and the read of cycle t raised no event
+    read_irq_status(value);
+    check(value[IRQ_SLVERR], $sformatf("no SLVERR event after the reset, IRQ_STATUS 0x%08h", value));
+    read_error_info(1, info, port);
+    reg_read(REG_ERR_BASE + APB_ADDR_W'(8), value);
+    note($sformatf("first SLVERR event captured on port %0d at 0x%08h", port, value));
+    check(port == 2'd0 && value == audio_read.addr[31:0], $sformatf(
+          "first SLVERR event captured on port %0d at 0x%08h, expected port 0 at 0x%08h", port, value,
+          audio_read.addr[31:0]));
   endtask
 
   // PHY error held high through a controller reset, then dropped and reset again

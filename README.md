@@ -162,6 +162,10 @@ with its reason.
   reports each beat whose WLAST disagrees with AWLEN, although the interface
   specification says the port does not look at WLAST. The data and the one B
   per burst are as the reference model predicts.
+- `top_edge_phy_error_reset_*` fails: with `i_phy_error` held high through a
+  controller reset, the read accepted in the first cycle after the reset
+  raises the SLVERR error event and is captured as the first one, although
+  only handshakes from the cycle after that should be refused.
 - MRR reads are not part of the turn-taking between forwarded and DRAM
   reads.
 - Audio priority passes along a dependency chain one link per cycle.
