@@ -605,7 +605,7 @@ class bsl_edge_tests extends bsl_switch_tests;
       @(posedge tb.clk or posedge tb.clkgen_busy);
       waited++;
     end
-    check(tb.clkgen_busy, "the clock generator never took the switch request");
+    check(tb.clkgen_busy && !tb.clkgen_stretching, "the clock generator never took the switch request");
     note("controller reset during the clock-generator handshake");
     reset_and_boot(16);
     check_clock_320("after the reset in the clock handshake");
@@ -625,6 +625,7 @@ class bsl_edge_tests extends bsl_switch_tests;
     end
     check(tb.phy_init_complete[0] === 1'b0, "the PHY never started to relock");
     wait_ns(500.0);
+    check(tb.phy_init_complete[0] === 1'b0, "the PHY relock ended before the reset");
     note("controller reset during the PHY frequency handshake");
     reset_and_boot(16);
     check_clock_320("after the reset in the PHY handshake");
