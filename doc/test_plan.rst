@@ -868,6 +868,13 @@ maintenance tests.
        completes, the APB access completed in it without PSLVERR, the
        written value read back and the ID value returned
 
+Every edge test has run in the simulator and in the coverage simulator on
+both builds. ``top_edge_wlast_ignored`` and ``top_edge_phy_error_reset`` fail
+in both and are listed as known issues in the README. In the coverage
+simulator the large-build runs of ``top_edge_phy_error_reset`` and
+``top_edge_reset_handshake`` predate their last checks (the captured SLVERR
+event and the reset position), which only the simulator has run there.
+
 Measurements
 ------------
 
