@@ -873,7 +873,8 @@ both builds. ``top_edge_wlast_ignored`` and ``top_edge_phy_error_reset`` fail
 in both and are listed as known issues in the README. In the coverage
 simulator the large-build runs of ``top_edge_phy_error_reset`` and
 ``top_edge_reset_handshake`` predate their last checks (the captured SLVERR
-event and the reset position), which only the simulator has run there.
+event and the reset position), so on the large build those checks have run
+in the simulator only.
 
 Measurements
 ------------
