@@ -933,6 +933,87 @@ check:
   cycle of 15 ticks at 4x while disabled, whose units come out one per
   cycle, and no round owed and no refresh after an SRX with refresh off.
 
+Edge tests
+----------
+
+These tests check outcomes of the interface specification and the register
+reference at the edges of normal operation. Each is a line of
+``dv/lists/top_edge.list`` for both builds, with a fixed seed and a raised
+watchdog, and each runs the power-up sequence and refresh accounting of the
+maintenance tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked
+   * - ``top_edge_w_before_aw``
+     - on port 0 and the last port, W beats of a burst offered 24 cycles
+       before its AW, for lengths 1 to 64 beats, then runs of eight bursts
+       whose W beats go back to back while their AWs trail at random gaps
+       of up to 12 cycles. WLAST is set on the last beat only
+     - no W beat is taken before or in the cycle of its AW handshake, one B
+       per burst, and every burst read back as the reference model predicts
+   * - ``top_edge_wlast_ignored``
+     - as ``top_edge_w_before_aw``, with WLAST never set, set on every beat
+       or set at random
+     - beats counted from AWLEN, one B per burst, data as the reference
+       model predicts
+   * - ``top_edge_ref_enables``
+     - random traffic with polls every 100 ticks and calibration every 300.
+       REF_CTRL.ENABLE cleared for 25 us, TEMP_ENABLE cleared just after an
+       MR4 read, ZQ_ENABLE cleared between a ZQSTART and its ZQLATCH, each
+       set again afterwards
+     - debt reads 0 and no refresh while ENABLE is clear, refresh resumes
+       with the device models counting from zero, no poll while
+       TEMP_ENABLE is clear, no ZQLATCH for the started calibration, the
+       first ZQSTART after the bit is set again between the interval less
+       two ticks and the interval plus the escalation wait, no device
+       violation and no hang
+   * - ``top_edge_phy_error_reset``
+     - ``i_phy_error`` raised after traffic and held through a controller
+       reset, with no initialization after it. A best-effort read offered
+       in the first cycle after the reset and a second read behind it, and
+       on port 0 a read held back one cycle and a write held back three.
+       Then the error dropped, a second reset, power-up and traffic
+     - the first read accepted in cycle ``t``, the first cycle after the
+       reset, and the reads behind it in ``t + 1``. Every response SLVERR
+       within ``2 * N + 200`` cycles of ``t + 2``, and the first SLVERR
+       event captured is the port 0 read of ``t + 1``, because the read of
+       ``t`` raises none. IRQ_STATUS.PHY set after the first reset and
+       clear after the second, then clean traffic
+   * - ``top_edge_qos_weight``
+     - saturating random traffic from every best-effort port, 40 random
+       QOS weight writes 1 to 60 cycles apart, then weights 15 and 1 held
+       for 15 us each way round
+     - every best-effort port completes bursts under each held setting,
+       data as predicted and no hang. The completion counts are printed,
+       because the register reference bounds only the grants in a turn
+   * - ``top_edge_reset_handshake``
+     - a controller reset asserted as the clock generator takes the
+       request of a switch to point 3, and another while the PHY relocks
+       for a switch to point 1 through self-refresh
+     - after each, the boot handshake returns the clock to 320 MHz,
+       power-up through the registers completes, and a write and read-back
+       on every port and random traffic run clean. A switch to point 2
+       and back ends the test
+   * - ``top_edge_first_cycle``
+     - a controller reset in traffic, then an AR and an AW on every port
+       and an APB access phase all in the first cycle after it, twice (an
+       APB write of IRQ_ENABLE, then a read of ID)
+     - every AR and AW accepted in that cycle and served once power-up
+       completes, the APB access completed in it without PSLVERR, the
+       written value read back and the ID value returned
+
+Every edge test has run in the simulator and in the coverage simulator on
+both builds. ``top_edge_wlast_ignored`` and ``top_edge_phy_error_reset`` fail
+in both and are listed as known issues in the README. In the coverage
+simulator the large-build runs of ``top_edge_phy_error_reset`` and
+``top_edge_reset_handshake`` predate their last checks (the captured SLVERR
+event and the reset position), so on the large build those checks have run
+in the simulator only.
+
 Measurements
 ------------
 
