@@ -98,6 +98,11 @@ module bsl_axi_stat
     logic [STAT_IDX_W-1:0]   rd_ptr_r;
     logic [STAT_IDX_W:0]     count_r;
     logic                    wrap_now;
+    logic                    write_r;
+    logic [STAT_IDX_W-1:0]   write_idx_r;
+    logic [STAT_LAT_W-1:0]   write_stamp_r;
+    logic [STAT_BYTES_W-1:0] write_bytes_r;
+    logic                    write_wrap_r;
     logic [STAT_LAT_W-1:0]   head_stamp;
     logic [1:0]              head_wraps;
 
@@ -132,16 +137,36 @@ module bsl_axi_stat
             wraps_r[i] <= (wraps_r[i] == 2'd2) ? 2'd2 : wraps_r[i] + 2'd1;
           end
         end
-        if (stat_push[d]) begin
-          wraps_r[wr_ptr_r] <= 2'(wrap_now);
+        if (write_r) begin
+          wraps_r[write_idx_r] <= 2'(write_wrap_r) + 2'(wrap_now);
         end
       end
     end
 
+    // Write each entry a cycle after its handshake. The ready behind the
+    // handshake depends on the reset, whose late arrival after the clock
+    // tree would otherwise reach every entry's enable. No burst completes
+    // in the cycle after its address handshake, so the head is never read
+    // before it is written.
     always_ff @(posedge i_clk) begin
-      if (stat_push[d]) begin
-        stamps_r[wr_ptr_r] <= stamp_r;
-        bytes_r[wr_ptr_r] <= stat_bytes_in[d];
+      if (!i_rst_n) begin
+        write_r <= 1'b0;
+      end else begin
+        write_r <= stat_push[d];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      write_idx_r <= wr_ptr_r;
+      write_stamp_r <= stamp_r;
+      write_bytes_r <= stat_bytes_in[d];
+      write_wrap_r <= wrap_now;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (write_r) begin
+        stamps_r[write_idx_r] <= write_stamp_r;
+        bytes_r[write_idx_r] <= write_bytes_r;
       end
     end
 
@@ -208,6 +233,12 @@ module bsl_axi_stat
     a_stat_push :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) stat_push[d] |-> !stat_full[d])
     else $error("burst accepted with the stamp FIFO full");
+
+    a_stat_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (g_stat[d].write_r && (g_stat[d].write_idx_r == g_stat[d].rd_ptr_r))
+                     |-> !stat_pop[d])
+    else $error("burst completed before its stamp was written");
   end
 
   a_one_error_event :
