@@ -60,6 +60,7 @@ class bsl_switch_tests extends bsl_maint_tests;
       "sw_same_point":    test_sw_same_point();
       "sw_timeout":       test_sw_timeout();
       "sw_stretch":       test_sw_stretch();
+      "sw_blackout_4x":   test_sw_blackout_4x();
       "regs_doc":         test_regs_doc();
       "regs_header":      test_regs_header();
       "counters":         test_counters();
@@ -295,6 +296,28 @@ class bsl_switch_tests extends bsl_maint_tests;
                        act_ns[0][0][4] - act_ns[0][0][0], 127.0 * 0.78125 * (1 << ((target == 0) ? 3 : 0)),
                        127.0 * 0.78125 * (1 << target)));
     end
+  endtask
+
+  // Switches in precharged idle at 4x with the reset refresh settings. The
+  // units of a blackout at this rate pass the postponement limit from the
+  // switch threshold, so the payment must go further.
+  task test_sw_blackout_4x();
+    int order[$] = '{3, 0, 2, 3, 1, 0};
+    switch_setup(0);
+    note("reset refresh settings, MR4 readout of tREFI x0.25, switches in precharged idle");
+    device_temperature(8'h05);
+    wait_ns(10000.0);
+    traffic_begin();
+    foreach (order[i]) begin
+      wait_ns(8000.0);
+      run_switch(order[i], 1);
+    end
+    traffic_end();
+    drain(40000);
+    report_blackout(0);
+    note("back to the nominal rate before the final checks");
+    device_temperature(8'h03);
+    wait_ns(10000.0);
   endtask
 
   // Switch under a steady stream of row hits to one bank at four times the refresh rate

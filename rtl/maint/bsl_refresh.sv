@@ -58,6 +58,8 @@ module bsl_refresh
   localparam int RANK_CYCLES_TCK = 16;
   localparam int CHANNEL_CYCLES_TCK = 32;
   localparam int TICK_SIXTEENTHS = 16;
+  localparam int BLACKOUT_SIXTEENTHS = 1573;
+  localparam logic [BLACKOUT_W-1:0] BLACKOUT_UNKNOWN = '1;
 
   // Start and request state
   logic                                started_r;
@@ -104,6 +106,8 @@ module bsl_refresh
   logic        [LEAD_W-1:0]            lead_nxt;
   logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] multiple_r;
   logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] multiple_nxt;
+  logic        [BLACKOUT_W-1:0]        blackout_r;
+  logic        [BLACKOUT_W-1:0]        blackout_nxt;
 
   // Per-rank views
   maint_req_t  [MAX_RANKS-1:0]         rank_cand;
@@ -200,6 +204,21 @@ module bsl_refresh
     end
   end
 
+  // Count the units of a 4 us blackout at 1x, rounded up. A refi_unit too
+  // small for the multiples gives the largest count, which no payment can
+  // cover.
+  always_comb begin
+    blackout_nxt = BLACKOUT_W'(1);
+    for (int k = 0; k <= LEAD_STEPS; k++) begin
+      if (multiple_r[k] < MULTIPLE_W'(BLACKOUT_SIXTEENTHS)) begin
+        blackout_nxt = blackout_nxt + BLACKOUT_W'(1);
+      end
+    end
+    if (multiple_r[LEAD_STEPS] < MULTIPLE_W'(BLACKOUT_SIXTEENTHS)) begin
+      blackout_nxt = BLACKOUT_UNKNOWN;
+    end
+  end
+
   // Debt, round and temperature timer of each rank
   for (genvar r = 0; r < MAX_RANKS; r++) begin : g_rank
     if (r < NUM_RANKS) begin : g_used
@@ -222,6 +241,7 @@ module bsl_refresh
         .i_shift      (table_shift),
         .i_lead       (lead_r),
         .i_unit_multiple(multiple_r),
+        .i_blackout   (blackout_r),
         .i_paid       (paid[r]),
         .i_paid_all   (req_r.cmd == CMD_REFAB),
         .i_paid_bank  (req_r.bank),
@@ -508,6 +528,7 @@ module bsl_refresh
       span_r <= '0;
       lead_r <= '0;
       multiple_r <= '0;
+      blackout_r <= '0;
     end else begin
       started_r <= started_nxt;
       req_r <= req_nxt;
@@ -530,6 +551,7 @@ module bsl_refresh
       span_r <= span_nxt;
       lead_r <= lead_nxt;
       multiple_r <= multiple_nxt;
+      blackout_r <= blackout_nxt;
     end
   end
 

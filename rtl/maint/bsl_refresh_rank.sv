@@ -31,6 +31,9 @@ module bsl_refresh_rank
   input  logic        [LEAD_W-1:0]    i_lead,
   input  logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] i_unit_multiple,
 
+  // Units that accrue over the longest switch blackout at 1x
+  input  logic        [BLACKOUT_W-1:0] i_blackout,
+
   // Refresh acknowledged on this rank
   input  logic                        i_paid,
   input  logic                        i_paid_all,
@@ -102,6 +105,8 @@ module bsl_refresh_rank
   logic signed [WIDE_W-1:0]    pullin;
   logic signed [WIDE_W-1:0]    pullin_floor;
   logic signed [WIDE_W-1:0]    switch_level;
+  logic signed [WIDE_W-1:0]    blackout_units;
+  logic                        can_pay;
   logic signed [WIDE_W-1:0]    window_level;
   logic signed [WIDE_W-1:0]    paid_units;
   logic signed [WIDE_W-1:0]    warm_level;
@@ -115,27 +120,35 @@ module bsl_refresh_rank
   logic        [1:0][NUM_BANKS-1:0] view_round;
   logic        [1:0]                view_round_done;
   logic        [1:0]                view_at_limit;
+  logic        [1:0]                view_switch_short;
   logic        [1:0]                view_drain;
   logic        [1:0]                view_round_want;
   logic        [1:0]                view_round_due;
   maint_req_t  [1:0]                view_cand;
 
-  // Raise a refresh to the limit class once its time left is below the lead
-  function automatic logic at_limit(logic signed [WIDE_W-1:0] debt,
-                                    logic signed [WIDE_W-1:0] limit,
-                                    logic        [LEAD_STEPS-1:0] near);
+  // Tell whether the time left before a debt passes the limit is below the
+  // lead. Past the last step the compare of the last step stands in, so a
+  // lead longer than the steps raises the class early rather than late.
+  function automatic logic short_of_lead(logic signed [WIDE_W-1:0] debt,
+                                         logic signed [WIDE_W-1:0] limit,
+                                         logic        [LEAD_STEPS-1:0] near);
     logic signed [WIDE_W-1:0] left;
     logic        [WIDE_W-1:0] index;
     left = limit - debt;
     index = WIDE_W'(left - WIDE_W'(1));
-    if (debt < WIDE_W'(1)) begin
-      return 1'b0;
-    end else if (left <= 0) begin
+    if (left <= 0) begin
       return 1'b1;
     end else if (left <= WIDE_W'(LEAD_STEPS)) begin
       return near[index[$clog2(LEAD_STEPS)-1:0]];
     end
-    return 1'b0;
+    return near[LEAD_STEPS-1];
+  endfunction
+
+  // Raise a refresh to the limit class once its time left is below the lead
+  function automatic logic at_limit(logic signed [WIDE_W-1:0] debt,
+                                    logic signed [WIDE_W-1:0] limit,
+                                    logic        [LEAD_STEPS-1:0] near);
+    return (debt >= WIDE_W'(1)) && short_of_lead(debt, limit, near);
   endfunction
 
   // Scale the elapsed ticks by the multiplier in force
@@ -230,6 +243,7 @@ module bsl_refresh_rank
       pullin = '0;
     end
     switch_level = WIDE_W'({1'b0, i_cfg.switch_threshold});
+    can_pay = (debt_wide + pullin) >= pay;
     window_level = WIDE_W'({1'b0, i_cfg.window_threshold});
     limit_nxt = WIDE_W'({1'b0, i_cfg.postpone_limit}) + WIDE_W'(1);
     if (i_cfg.postpone_limit > LIMIT_W'(1)) begin
@@ -271,6 +285,19 @@ module bsl_refresh_rank
     warm = warm_now_r | warm_old_r | i_bank_queued;
   end
 
+  // Scale the blackout units to the multiplier in force, rounding up. One
+  // unit more covers the cycles between the last payment and the pause.
+  always_comb begin
+    case (shift_r)
+      -3'sd2:  blackout_units = (WIDE_W'(i_blackout) + WIDE_W'(3)) >>> 2;
+      -3'sd1:  blackout_units = (WIDE_W'(i_blackout) + WIDE_W'(1)) >>> 1;
+      3'sd0:   blackout_units = WIDE_W'(i_blackout);
+      3'sd1:   blackout_units = WIDE_W'({i_blackout, 1'b0});
+      default: blackout_units = WIDE_W'({i_blackout, 2'b00});
+    endcase
+    blackout_units = blackout_units + WIDE_W'(1);
+  end
+
   // Set up the view after payment. The scheduler acknowledges the held
   // request in its decision cycle, and the next refresh of this rank is
   // chosen from this view in that cycle, so that back-to-back refreshes can
@@ -304,11 +331,13 @@ module bsl_refresh_rank
       view_round_want[v] = (i_sr_want || i_pay_switch) && !view_round_done[v];
       view_round_due[v] = i_pay_switch && !view_round_done[v];
       view_at_limit[v] = at_limit(view_debt[v], limit_r, near_r);
-      view_drain[v] = (i_pay_switch && ((view_debt[v] > switch_level) || view_round_due[v]))
+      view_switch_short[v] = short_of_lead(view_debt[v] + blackout_units, limit_r, near_r);
+      view_drain[v] = (i_pay_switch && ((view_debt[v] > switch_level) || view_round_due[v]
+          || view_switch_short[v]))
           || (i_pay_window && (view_debt[v] > window_level));
 
       // Stop plain pull-in a round of units, the spare one included, inside the limit
-      if (owed || view_round_want[v]) begin
+      if (owed || view_round_want[v] || view_drain[v]) begin
         allowed = (view_debt[v] + pullin) >= pay;
       end else begin
         allowed = (view_debt[v] + pullin) >= (pay + WIDE_W'(ROUND_RESERVE));
@@ -446,7 +475,8 @@ module bsl_refresh_rank
   assign o_round_done = round_done_r || !i_cfg.enable;
   assign o_temp_due = temp_due_r;
   assign o_wake = i_cfg.enable && !i_in_sr && (wake_r || view_drain[0] || view_round_want[0]);
-  assign o_switch_ok = !i_cfg.enable || i_in_sr || ((debt_wide <= switch_level) && round_done_r);
+  assign o_switch_ok = !i_cfg.enable || i_in_sr
+      || ((debt_wide <= switch_level) && round_done_r && (!view_switch_short[0] || !can_pay));
   assign o_window_ok = !i_cfg.enable || i_in_sr || (debt_wide <= window_level);
 
   // Assertions

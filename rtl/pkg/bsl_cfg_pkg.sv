@@ -24,6 +24,9 @@ package bsl_cfg_pkg;
   localparam int LEAD_STEPS = 16;
   localparam int MULTIPLE_W = 21;
 
+  // Units that accrue over the longest switch blackout (4 us) at 1x
+  localparam int BLACKOUT_W = 5;
+
   // Refresh rate as a shift of the debt rate, from -2 (0.25x) to +2 (4x)
   typedef logic signed [2:0] refresh_shift_t;
 

@@ -93,6 +93,7 @@ module tb_refresh
   int          built_debt [MAX_RANKS];
   int          built_acc [MAX_RANKS];
   int          built_shift [MAX_RANKS];
+  bit          built_pay_switch;
   int          prior_debt [MAX_RANKS];
   bit          built_sr [MAX_RANKS];
   bit          built_enable;
@@ -188,20 +189,48 @@ module tb_refresh
     return (5 * path * (1 << point) + 15) / 16 + 16;
   endfunction
 
-  // A refresh is no longer postponable once the time left before the debt
-  // passes the limit, k units less the accumulator, is below the lead
-  function automatic bit past_lead(int debt_value, int acc_value, int shift_value);
+  // Tell whether the time left before a debt passes the limit, k units less
+  // the accumulator, is below the lead. Beyond 16 units the 16-unit compare
+  // stands in.
+  function automatic bit short_of_lead(int debt_value, int acc_value, int shift_value);
     longint left;
     longint lead;
     int     k;
     k = int'(cfg.postpone_limit) + 1 - debt_value;
-    if (debt_value < 1) return 1'b0;
     if (k <= 0) return 1'b1;
-    if (k > 16) return 1'b0;
+    if (k > 16) k = 16;
     // Four times both sides, so that 0.25x stays whole
     left = 4 * (longint'(k) * longint'(cfg.refi_unit) - longint'(acc_value));
     lead = longint'(lead_sixteenths()) << (shift_value + 2);
     return left < lead;
+  endfunction
+
+  // A refresh is no longer postponable once its time left is below the lead
+  function automatic bit past_lead(int debt_value, int acc_value, int shift_value);
+    if (debt_value < 1) return 1'b0;
+    return short_of_lead(debt_value, acc_value, shift_value);
+  endfunction
+
+  // Units of a 4 us blackout (1573 sixteenths) at the multiplier and one
+  // spare, the 1x count rounded up first, 31 when refi_unit is below 93
+  function automatic int blackout_units(int shift_value);
+    int units;
+    units = (1573 + int'(cfg.refi_unit) - 1) / int'(cfg.refi_unit);
+    if (17 * int'(cfg.refi_unit) < 1573) units = 31;
+    if (shift_value >= 0) return (units << shift_value) + 1;
+    return ((units + (1 << -shift_value) - 1) >> -shift_value) + 1;
+  endfunction
+
+  // A switch must not start while the blackout would take the rank past its lead
+  function automatic bit switch_short(int debt_value, int acc_value, int shift_value);
+    return short_of_lead(debt_value + blackout_units(shift_value), acc_value, shift_value);
+  endfunction
+
+  // Lowest debt that one more refresh can reach
+  function automatic bit can_pay(int debt_value);
+    int pullin;
+    pullin = cfg.pullin_limit > 1 ? int'(cfg.pullin_limit) - 1 : 0;
+    return debt_value + pullin >= (cfg.per_bank ? 1 : 8);
   endfunction
 
   // Nominal set at a point: the reset set, which is for 320 MHz, in longer
@@ -445,6 +474,8 @@ module tb_refresh
                        built_shift[rank], lead_sixteenths()));
       end
       if (!built_round[rank] && built_debt[rank] <= 0
+          && !(built_pay_switch
+               && switch_short(built_debt[rank], built_acc[rank], built_shift[rank]))
           && built_debt[rank] - refresh_pay() < 8 - int'(cfg.pullin_limit)) begin
         fail($sformatf("%s rank %0d at class %s pulled in at debt %0d, pull-in limit %0d",
                        req.cmd.name(), rank, req.prio.name(), built_debt[rank],
@@ -498,6 +529,7 @@ module tb_refresh
       audio_cycles = audio_pending ? 3 : (audio_cycles > 0 ? audio_cycles - 1 : 0);
       built_audio = audio_cycles > 0;
       built_enable = enable;
+      built_pay_switch = pay_switch;
       for (int r = 0; r < NUM_RANKS; r++) begin
         built_debt[r] = debt[r];
         built_acc[r] = accumulator[r];
@@ -608,7 +640,9 @@ module tb_refresh
           fail($sformatf("rank %0d reports its round done after SRX, banks %b", r, round_banks[r]));
         end
         if (!built_sr[r]
-            && (prior_debt[r] > int'(cfg.switch_threshold) || prior_round_owed[r])) begin
+            && (prior_debt[r] > int'(cfg.switch_threshold) || prior_round_owed[r]
+                || (switch_short(prior_debt[r], built_acc[r], built_shift[r])
+                    && can_pay(prior_debt[r])))) begin
           switch_expected = 1'b0;
         end
         if (!built_sr[r] && prior_debt[r] > int'(cfg.window_threshold)) window_expected = 1'b0;
@@ -878,6 +912,61 @@ module tb_refresh
     report("stretch");
   endtask
 
+  // A switch without self-refresh at 4x: the payment leaves room for a 4 us
+  // blackout and the lead after it
+  task automatic phase_blackout();
+    int  tick_saved;
+    longint ticks_start;
+    bit  short_at_pause [MAX_RANKS];
+    logic [MAX_RANKS-1:0][NUM_BANKS-1:0] all;
+    all = '1;
+    $display("phase blackout: switch payment at 4x, then 99 ticks with refresh paused");
+    for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h05;
+    set_queued(all);
+    run_cycles(6000);
+    set_queued('0);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (shift[r] != 2) fail($sformatf("rank %0d shift %0d before the blackout", r, shift[r]));
+    end
+
+    // Pay down for the switch
+    tick_saved = tick_max;
+    tick_max = 1;
+    ack_delay_max = 0;
+    pay_switch <= 1'b1;
+    for (int i = 0; i < 20000 && !switch_ready; i++) @(posedge clk);
+    if (!switch_ready) fail("switch never ready before the blackout");
+    enable <= 1'b0;
+    pay_switch <= 1'b0;
+    @(negedge clk);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      // A unit can come out between the readiness and the pause
+      short_at_pause[r] = switch_short(debt[r], accumulator[r], shift[r]) && !can_pay(debt[r] - 1);
+      $display("rank %0d paused at debt %0d for %0d blackout units%s", r, debt[r],
+               blackout_units(shift[r]), short_at_pause[r] ? ", limits too tight to cover it" : "");
+    end
+
+    // Let 4 us of reference time pass
+    ticks_start = ticks_total;
+    while (ticks_total < ticks_start + 99) @(posedge clk);
+    @(negedge clk);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      $display("rank %0d debt %0d after the blackout, limit %0d", r, debt[r], cfg.postpone_limit);
+      if (!short_at_pause[r] && (short_of_lead(debt[r], accumulator[r], shift[r])
+                                 || debt[r] > int'(cfg.postpone_limit))) begin
+        fail($sformatf("rank %0d at debt %0d, accumulator %0d, short of its lead after the blackout",
+                       r, debt[r], accumulator[r]));
+      end
+    end
+    enable <= 1'b1;
+    enabled_cycle = cycle;
+    tick_max = tick_saved;
+    ack_delay_max = ACK_DELAY_MAX;
+    for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h03;
+    run_cycles(6000);
+    report("blackout");
+  endtask
+
   // Refresh off: a self-refresh exit owes no round, and nothing is requested
   task automatic phase_refresh_off();
     refresh_cfg_t saved;
@@ -914,8 +1003,8 @@ module tb_refresh
     refresh_cfg_t value;
     string name;
     int point_value;
-    int limits[2];
-    limits = '{8, 127};
+    int limits[3];
+    limits = '{8, 32, 127};
     cycle = 0;
     failures = 0;
     failures_shown = 30;
@@ -973,6 +1062,7 @@ module tb_refresh
       phase_disabled();
       phase_switch();
       phase_stretch();
+      phase_blackout();
       model_on = 1'b0;
       phase_refresh_off();
 
