@@ -48,6 +48,7 @@ module bsl_freq
     input  chan_status_t [NUM_CHANNELS-1:0] i_chan_status,
     output logic                            o_pay_refresh,
     input  logic         [NUM_CHANNELS-1:0] i_refresh_ready,
+    input  logic         [            15:0] i_pay_wait,
     output logic                            o_sr_enter,
     output logic                            o_sr_exit,
     input  logic         [NUM_CHANNELS-1:0] i_all_sr,
@@ -295,16 +296,25 @@ module bsl_freq
             mrw_count_nxt = (count > COUNT_W'(MRW_ENTRIES)) ? COUNT_W'(MRW_ENTRIES) : count;
             step_nxt = STEP_PAY;
             dwell_nxt = '0;
+            timeout_nxt = '0;
             pay_refresh_nxt = 1'b1;
           end
         end
       end
 
-      // Pay refresh down while traffic runs
+      // Pay refresh down while traffic runs. A payment refresh is kept off
+      // the banks of queued audio entries, so once it has waited i_pay_wait
+      // ticks admission is held for every port to let those entries drain.
       STEP_PAY: begin
+        if (timeout_r < TIMEOUT_W'(i_pay_wait)) begin
+          timeout_nxt = timeout_r + TIMEOUT_W'(i_ref_ticks);
+        end else begin
+          hold_admit_nxt = 1'b1;
+        end
         if (dwelt(dwell_r, SETTLE_CYCLES) && refresh_ready) begin
           step_nxt = STEP_DRAIN;
           dwell_nxt = '0;
+          timeout_nxt = '0;
           hold_admit_nxt = 1'b1;
         end
       end

@@ -261,6 +261,7 @@ module bsl_top
     .i_chan_status      (chan_status),
     .o_pay_refresh      (freq_pay_refresh),
     .i_refresh_ready    (switch_ready),
+    .i_pay_wait         (refresh_cfg.escalate_wait),
     .o_sr_enter         (freq_sr_enter),
     .o_sr_exit          (freq_sr_exit),
     .i_all_sr           (all_sr),

@@ -84,6 +84,8 @@ module tb_freq
   logic                                             quiet;
   logic                                             window_busy;
 
+  int pay_wait = 2048;
+
   bsl_freq #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_RANKS   (NUM_RANKS)
@@ -118,6 +120,7 @@ module tb_freq
       .i_chan_status      (chan_status),
       .o_pay_refresh      (pay_refresh),
       .i_refresh_ready    (refresh_ready),
+      .i_pay_wait         (16'(pay_wait)),
       .o_sr_enter         (sr_enter),
       .o_sr_exit          (sr_exit),
       .i_all_sr           (all_sr),
@@ -133,6 +136,8 @@ module tb_freq
   int                                     power_down_pct = 0;
   int                                     wake_pct = 0;
   int                                     threshold = 2;
+  logic                                   audio_block = 1'b0;
+  int                                     pay_ticks = 0;
   int                                     max_ack_delay = 3;
   logic [NUM_CHANNELS-1:0]                cmd_valid;
   cmd_e [NUM_CHANNELS-1:0]                cmd;
@@ -163,6 +168,7 @@ module tb_freq
         .i_max_ack_delay (max_ack_delay),
         .i_power_down_pct(power_down_pct),
         .i_wake_pct      (wake_pct),
+        .i_audio_block   (audio_block),
         .i_hold_admit    (hold_admit),
         .i_hold_queue    (hold_queue),
         .i_pause         (pause),
@@ -353,15 +359,16 @@ module tb_freq
         $display("%0t: blackout %0.1f ns into point %0d", $realtime, blackout_last, expected_point);
       end
 
-      // Admission stops only once refresh is paid
+      // Admission stops only once refresh is paid or the payment has waited
       if (hold_admit && !hold_admit_d) begin
         if (!in_switch) fail("admission held outside a switch");
         for (int c = 0; c < NUM_CHANNELS; c++) begin
-          if (chan_debt[c] > threshold + 1) begin
+          if (chan_debt[c] > threshold + 1 && pay_ticks < pay_wait) begin
             fail($sformatf("channel %0d: drain started with debt %0d", c, chan_debt[c]));
           end
         end
       end
+      pay_ticks = (pay_refresh && !hold_admit) ? pay_ticks + int'(ref_ticks) : 0;
 
       // The queue is held only once every channel is drained
       if (hold_queue && !hold_queue_d) begin
@@ -987,6 +994,17 @@ module tb_freq
           controller_reset();
           boot();
           switch_to(3);
+        end
+      end
+
+      // Payment blocked by audio entries on every bank until admission stops
+      "freq_pay_wait": begin
+        audio_block = 1'b1;
+        pay_wait = 200;
+        threshold = 0;
+        for (int i = 0; i < count; i++) begin
+          settle(400);
+          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
         end
       end
 

@@ -16,6 +16,7 @@ module tb_freq_channel
     input int   i_max_ack_delay,
     input int   i_power_down_pct,
     input int   i_wake_pct,
+    input logic i_audio_block,
 
     // Switch unit
     input  logic         i_hold_admit,
@@ -199,7 +200,9 @@ module tb_freq_channel
           debt++;
         end
       end
+      // With audio blocking, every bank holds a queued audio entry until admission stops
       if (!decided && i_traffic && !pause_d && rank_sr == '0 && debt > 0
+          && (!i_audio_block || (i_hold_admit && queue_count == 0))
           && (i_pay_refresh && debt > i_threshold || $urandom_range(
               99
           ) < 3)) begin
@@ -282,7 +285,8 @@ module tb_freq_channel
       // Admission, with the status a cycle behind the queue as in the real channel
       if (admit) queue_count++;
       admit = take;
-      take  = i_traffic && !i_hold_admit && queue_count < QUEUE_DEPTH - 2 && $urandom_range(2) == 0;
+      take  = i_traffic && !i_hold_admit && queue_count < QUEUE_DEPTH - 2
+          && (i_audio_block || $urandom_range(2) == 0);
     end
 
     // Outputs
