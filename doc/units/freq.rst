@@ -31,7 +31,8 @@ the step code.
      - the step ends when
    * - 1
      - ``PAY``
-     - ``o_pay_refresh``
+     - ``o_pay_refresh``, and ``o_hold_admit`` once the step has lasted
+       ``i_pay_wait`` reference ticks
      - every channel reports ``i_refresh_ready``
    * - 2
      - ``DRAIN``
@@ -92,7 +93,18 @@ the step code.
 
 Steps 1 to 3 run while traffic still runs or drains, so refresh is paid at
 class ``MPRI_DRAIN`` before any hold. ``o_pay_refresh`` stays set through the
-drain and the precharge, so debt that grows meanwhile is paid too. The
+drain and the precharge, so debt that grows meanwhile is paid too.
+
+The refresh unit pays far enough that the longest blackout (4 us) without
+self-refresh, at the multiplier in force, leaves every rank its limit lead
+(Refresh unit, Switch and PHY windows). A payment refresh is kept off the
+bank or rank of a queued audio entry, so under unbroken audio traffic to
+every bank of a rank the payment could wait for good. Once ``PAY`` has
+lasted ``i_pay_wait`` reference ticks (the refresh setting ``escalate_wait``,
+83 us by default), the unit therefore holds admission of every port, the
+audio port included. The queued audio entries then drain and the payment
+completes. The audio latency bound does not hold across a switch, and this
+hold only lengthens the time before the blackout. The
 states that the drain and the precharge test come from registers, so each of
 these steps lasts at least three cycles (``SETTLE_CYCLES``) before it reads
 them.
@@ -204,7 +216,10 @@ Ports
      - timing banks of every channel
    * - ``o_pay_refresh``, ``i_refresh_ready``
      - both
-     - refresh paid down to the switch threshold, per channel
+     - refresh paid down for the switch, per channel
+   * - ``i_pay_wait``
+     - in
+     - reference ticks of payment before admission is held
    * - ``o_hold_admit``, ``o_hold_queue``, ``o_pause``
      - out
      - admission held, queue commands held, refresh and power paused
@@ -469,7 +484,8 @@ a load or swap outside a switch, a wrong shift, a swap before the clock has
 changed, a PHY started before the swap or at the wrong frequency, an SRX or
 MRW out of turn, an MRW with the wrong entry, the wrong chip selects or
 before its wait, a release before every entry has been sent, and any
-unexpected error. It also fails when admission opens in another cycle than
+unexpected error. Admission may be held before refresh is paid only once
+``PAY`` has lasted ``i_pay_wait`` ticks. It also fails when admission opens in another cycle than
 the first of the second-to-last entry's request (or the cycle before a
 one-entry table's request), and when the queue is released in any cycle but
 the one after the last entry's acknowledge and wait. It also fails on ``o_quiet`` outside
@@ -524,9 +540,14 @@ a power-down entry after the first paused cycle.
      - 40 and 30 switches with tables of 1 to 8 entries, every other one
        with waits of up to 3 cycles, each release timed against the last
        MRW acknowledge
+   * - ``freq_pay_wait``
+     - eight switches with ``i_pay_wait`` of 200 ticks, where the stand-in
+       keeps its queue full and pays refresh only once admission is held
+       and the queue is empty, as under audio traffic to every bank. The
+       switch watchdog (40 us) fails a switch that never completes.
 
-Every test passes in the simulator and in the coverage simulator (there
-without the random start state). Coverage has not been measured yet. The
+Every test passes in the simulator. The coverage simulator was not run
+again after ``freq_pay_wait`` was added. Coverage has not been measured yet. The
 stand-ins have no tXSR or tMRW, so the blackouts measured here (2.5 to 3.0
 us in ``freq_blackout``) are below the budget above. The blackout of the
 whole controller is measured at the top level.

@@ -270,12 +270,13 @@ change in a switch, while refresh is paused.
 The unit raises the class when ``4 * (k * refi_unit - acc)`` is below
 ``lead16 * 2 ** (s + 2)``, and always once the debt has passed
 ``postpone_limit``. It never raises a refresh with a debt of 0 or less.
-It compares for ``k`` up to 16 only, so the lead counts as at most 16
-units.
+It compares for ``k`` up to 16. For a larger ``k`` it takes the compare of
+``k`` = 16, so a lead longer than 16 units raises every refresh with a debt
+of 1 or more to the limit class, early rather than late.
 
 A refresh, MRR or ZQ step that reaches the DFI on the bank or rank of an
-audio entry in the queue while the time left exceeds ``lead_ns`` (or 16
-units) is therefore an error. The same holds for an audio request that the
+audio entry in the queue while the time left exceeds ``lead_ns`` is
+therefore an error, unless the lead is longer than 16 units. The same holds for an audio request that the
 port has accepted and the queue has not yet taken, except for drain
 refresh. The unit counts ticks up to one tick and five cycles
 after their reference edges, so the time left in real time is never longer
@@ -318,10 +319,10 @@ it is 261 and 144 sixteenths. At 40 MHz, a set with ``close`` of 27 and
 units of 122 ns at 4x).
 
 The lead does not cover time in which the unit may not refresh at all. A
-switch and a PHY window are preceded by payment down to their thresholds,
-and you must keep ``switch_threshold`` (or ``window_threshold``), plus the
-units that accrue over the blackout (or the window), plus the lead in units,
-at or below ``postpone_limit``. The debt holds in self-refresh, and an idle
+switch pays for its blackout (see Switch and PHY windows). A PHY window is
+preceded by payment down to ``window_threshold``, and you must keep
+``window_threshold``, plus the units that accrue over the window, plus the
+lead in units, at or below ``postpone_limit``. The debt holds in self-refresh, and an idle
 rank has pulled in before it enters, so the exit (``xsr``) is not part of
 the lead. A rank that enters self-refresh with less than the lead plus
 ``xsr`` left can pass its limit after the exit.
@@ -470,13 +471,55 @@ lands in a switch or a PHY window.
 Switch and PHY windows
 ----------------------
 
-``o_switch_ready`` is set when the debt of every rank is at or below
-``switch_threshold`` and every rank has completed the round owed since its
-last self-refresh exit. ``o_window_ready`` is set when the debt of every
-rank is at or below ``window_threshold``. A rank in self-refresh counts as
-ready for both, because its debt does not grow there. Both are registered,
-one cycle after the debt. While ``i_pay_switch`` or ``i_pay_window`` is set,
-a rank that is not ready requests at ``MPRI_DRAIN``.
+``o_switch_ready`` is set when every rank has completed the round owed
+since its last self-refresh exit, and its debt is at or below
+``switch_threshold`` and low enough to cover the blackout (below).
+``o_window_ready`` is set when the debt of every rank is at or below
+``window_threshold``. A rank in self-refresh counts as ready for both,
+because its debt does not grow there. Both are registered, one cycle after
+the debt. While ``i_pay_switch`` or ``i_pay_window`` is set, a rank that is
+not ready requests at ``MPRI_DRAIN``.
+
+A switch without self-refresh pauses refresh for up to 4 us, the blackout
+limit of the specification, while the debt keeps growing at the multiplier
+in force. The unit counts the units of 4 us (1573 sixteenths of a tick) at
+1x by comparing 1573 with the first 17 multiples of ``refi_unit``, which
+gives ``B = ceil(1573 / refi_unit)``, and scales ``B`` by the multiplier
+with shifts, rounding up. One spare unit covers the cycles between the last
+payment and the pause::
+
+   blackout = ceil(B * 2 ** shift) + 1
+
+A rank is short of the blackout when the limit compare of the lead (Limit
+lead), made for a debt of ``debt + blackout`` with the accumulator as it is,
+finds the time left below the lead, or the debt past ``postpone_limit``.
+While ``i_pay_switch`` is set, a short rank requests at ``MPRI_DRAIN``, also
+with a debt of 0 or below, down to one unit inside the pull-in limit. The
+payment target is therefore the lower of ``switch_threshold`` and the debt
+that still leaves the lead after 4 us. With the reset settings at the
+reset-default timing set and 320 MHz it is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - shift
+     - ``blackout`` (units)
+     - target (debt)
+   * - -2, -1, 0, +1
+     - 4, 6, 10, 19
+     - 8 (``switch_threshold``)
+   * - +2
+     - 37
+     - -6 to -9, by build and accumulator
+
+A rank whose next refresh would pass the pull-in limit counts as ready,
+so that the switch never waits for a payment that cannot be made. To keep
+the postponement limit through the blackout, you must therefore program
+``postpone_limit + pullin_limit`` of at least ``blackout`` plus the lead in
+units plus 1 at the highest multiplier in use, and a ``refi_unit`` of 93 or
+more. Below 93 the unit takes ``B`` as 31, which no payment covers. The
+compare uses the lead of the point in force, and a switch into a slower
+point has a longer lead after it.
 
 Settings
 --------
@@ -590,16 +633,19 @@ Limitations
 * A drain refresh can start on the bank or rank of an audio request that
   the port has accepted and the queue has not yet taken (see Requests and
   priorities). The audio request then waits for it.
-* A refresh paid for a switch or a PHY window waits while audio entries
-  hold its bank (REFPB) or rank (REFAB). Under unbroken audio traffic to
-  every bank of a rank, the payment, and with it the switch or the window,
-  waits until the traffic breaks.
+* A refresh paid for a PHY window waits while audio entries hold its bank
+  (REFPB) or rank (REFAB). Under unbroken audio traffic to every bank of a
+  rank, the payment, and with it the window, waits until the traffic breaks
+  or the PHY withdraws its request. A switch holds admission once its
+  payment has waited ``escalate_wait`` ticks (Operating-point switch,
+  Switch sequence), so its payment completes.
+* The switch payment covers the blackout with the lead of the point in
+  force. After a switch into a slower point the lead is longer, and the
+  debt after the blackout can be closer to the limit than the new lead.
 * A held ``MPRI_POSTPONED`` REFPB keeps its bank if work for that bank is
   queued after the request was made. It then waits for the bank to drain or
   for the refresh to reach the limit class, and holds back the other refresh,
   MRR and ZQ requests of the channel at its class or below meanwhile.
-* The lead counts at most 16 units. A timing set, point and multiplier
-  whose lead is longer can let a refresh pass its limit.
 * The lead assumes that a new multiplier applies in the device and in the
   unit at the same time. The unit takes it a read latency and one cycle
   after the MRR, so a rise of the multiplier shortens the time left in

@@ -104,6 +104,8 @@ module bsl_refresh
   logic        [SPAN_W-1:0]            span_nxt;
   logic        [LEAD_W-1:0]            lead_r;
   logic        [LEAD_W-1:0]            lead_nxt;
+  logic        [LEAD_W-1:0]            lead_exit_r;
+  logic        [LEAD_W-1:0]            lead_exit_nxt;
   logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] multiple_r;
   logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] multiple_nxt;
   logic        [BLACKOUT_W-1:0]        blackout_r;
@@ -197,6 +199,15 @@ module bsl_refresh
     lead_nxt = LEAD_W'((scaled + SCALED_W'(15)) >> 4) + LEAD_W'(TICK_SIXTEENTHS);
   end
 
+  // Add tXSR for a rank that enters self-refresh, saturating
+  always_comb begin
+    logic [SCALED_W-1:0] scaled;
+    logic [LEAD_W:0]     sum;
+    scaled = (SCALED_W'({i_timing.xsr, 2'b00}) + SCALED_W'(i_timing.xsr)) << i_point;
+    sum = (LEAD_W + 1)'(lead_r) + (LEAD_W + 1)'((scaled + SCALED_W'(15)) >> 4);
+    lead_exit_nxt = sum[LEAD_W] ? '1 : sum[LEAD_W-1:0];
+  end
+
   // List the first multiples of refi_unit for the limit compare
   always_comb begin
     for (int k = 0; k <= LEAD_STEPS; k++) begin
@@ -240,6 +251,7 @@ module bsl_refresh
         .i_shift_load (shift_load[r]),
         .i_shift      (table_shift),
         .i_lead       (lead_r),
+        .i_lead_exit  (lead_exit_r),
         .i_unit_multiple(multiple_r),
         .i_blackout   (blackout_r),
         .i_paid       (paid[r]),
@@ -527,6 +539,7 @@ module bsl_refresh
       audio_seen_r <= '0;
       span_r <= '0;
       lead_r <= '0;
+      lead_exit_r <= '0;
       multiple_r <= '0;
       blackout_r <= '0;
     end else begin
@@ -550,6 +563,7 @@ module bsl_refresh
       audio_seen_r <= {audio_seen_r[0], i_audio_pending};
       span_r <= span_nxt;
       lead_r <= lead_nxt;
+      lead_exit_r <= lead_exit_nxt;
       multiple_r <= multiple_nxt;
       blackout_r <= blackout_nxt;
     end

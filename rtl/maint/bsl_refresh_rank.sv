@@ -29,6 +29,7 @@ module bsl_refresh_rank
 
   // Limit lead and the first multiples of refi_unit
   input  logic        [LEAD_W-1:0]    i_lead,
+  input  logic        [LEAD_W-1:0]    i_lead_exit,
   input  logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] i_unit_multiple,
 
   // Units that accrue over the longest switch blackout at 1x
@@ -93,6 +94,8 @@ module bsl_refresh_rank
   logic        [NUM_BANKS-1:0] warm_old_nxt;
   logic        [LEAD_STEPS-1:0] near_r;
   logic        [LEAD_STEPS-1:0] near_nxt;
+  logic        [LEAD_STEPS-1:0] near_exit_r;
+  logic        [LEAD_STEPS-1:0] near_exit_nxt;
   logic signed [WIDE_W-1:0]    limit_r;
   logic signed [WIDE_W-1:0]    limit_nxt;
 
@@ -107,6 +110,8 @@ module bsl_refresh_rank
   logic signed [WIDE_W-1:0]    switch_level;
   logic signed [WIDE_W-1:0]    blackout_units;
   logic                        can_pay;
+  logic                        exit_short;
+  logic                        exit_short_paid;
   logic signed [WIDE_W-1:0]    window_level;
   logic signed [WIDE_W-1:0]    paid_units;
   logic signed [WIDE_W-1:0]    warm_level;
@@ -205,29 +210,48 @@ module bsl_refresh_rank
   // Take a new multiplier from the table
   assign shift_nxt = i_shift_load ? i_shift : shift_r;
 
-  // Compare the time left k units before the limit with the lead, for the
-  // next cycle. Bit k-1 is set when k * refi_unit - acc is below the lead
+  // Compare the time left k units before the limit with the lead, and with
+  // the lead plus tXSR for self-refresh entry, for the next cycle. Bit k-1 is set when k * refi_unit - acc is below the lead
   // at the multiplier then in force. Both sides are taken four times over,
   // so that the lead scales by whole shifts at 0.25x and 0.5x too. The sum
   // is compared before the unit is taken out of it, against one more
   // multiple, so that the unit compare runs alongside.
   always_comb begin
     logic [NEAR_W-1:0]     lead_scaled;
-    logic [NEAR_W-1:0]     acc_lead;
+    logic [NEAR_W-1:0]     exit_scaled;
+    logic [NEAR_W-1:0]     acc_now;
     logic [LEAD_STEPS+1:1] below;
+    logic [LEAD_STEPS+1:1] below_exit;
     case (shift_nxt)
-      -3'sd2:  lead_scaled = NEAR_W'(i_lead);
-      -3'sd1:  lead_scaled = NEAR_W'({i_lead, 1'b0});
-      3'sd0:   lead_scaled = NEAR_W'({i_lead, 2'b00});
-      3'sd1:   lead_scaled = NEAR_W'({i_lead, 3'b000});
-      default: lead_scaled = NEAR_W'({i_lead, 4'b0000});
+      -3'sd2:  begin
+        lead_scaled = NEAR_W'(i_lead);
+        exit_scaled = NEAR_W'(i_lead_exit);
+      end
+      -3'sd1:  begin
+        lead_scaled = NEAR_W'({i_lead, 1'b0});
+        exit_scaled = NEAR_W'({i_lead_exit, 1'b0});
+      end
+      3'sd0:   begin
+        lead_scaled = NEAR_W'({i_lead, 2'b00});
+        exit_scaled = NEAR_W'({i_lead_exit, 2'b00});
+      end
+      3'sd1:   begin
+        lead_scaled = NEAR_W'({i_lead, 3'b000});
+        exit_scaled = NEAR_W'({i_lead_exit, 3'b000});
+      end
+      default: begin
+        lead_scaled = NEAR_W'({i_lead, 4'b0000});
+        exit_scaled = NEAR_W'({i_lead_exit, 4'b0000});
+      end
     endcase
-    acc_lead = NEAR_W'({(counting ? acc_sum : {1'b0, acc_r}), 2'b00}) + lead_scaled;
+    acc_now = NEAR_W'({(counting ? acc_sum : {1'b0, acc_r}), 2'b00});
     for (int k = 1; k <= LEAD_STEPS + 1; k++) begin
-      below[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_lead;
+      below[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_now + lead_scaled;
+      below_exit[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_now + exit_scaled;
     end
     for (int k = 0; k < LEAD_STEPS; k++) begin
       near_nxt[k] = unit_due ? below[k+2] : below[k+1];
+      near_exit_nxt[k] = unit_due ? below_exit[k+2] : below_exit[k+1];
     end
   end
 
@@ -312,6 +336,11 @@ module bsl_refresh_rank
     view_round_done[1] = round_done_r || i_paid_all || (round_paid == '1);
   end
 
+  // Hold self-refresh entry while the rank would leave it inside its lead
+  assign exit_short = !i_in_sr && can_pay && short_of_lead(view_debt[0], limit_r, near_exit_r);
+  assign exit_short_paid = !i_in_sr && ((view_debt[1] + pullin) >= pay)
+      && short_of_lead(view_debt[1], limit_r, near_exit_r);
+
   // Build the refresh request of each view. The next bank of the round is a
   // bank with no recent work, then one with no queued work, then any.
   always_comb begin
@@ -328,7 +357,8 @@ module bsl_refresh_rank
       logic [BANK_W-1:0]    pick;
       owed = view_debt[v] > 0;
       warm_ok = view_debt[v] >= warm_level;
-      view_round_want[v] = (i_sr_want || i_pay_switch) && !view_round_done[v];
+      view_round_want[v] = ((i_sr_want || i_pay_switch) && !view_round_done[v])
+          || (i_sr_want && ((v == 0) ? exit_short : exit_short_paid));
       view_round_due[v] = i_pay_switch && !view_round_done[v];
       view_at_limit[v] = at_limit(view_debt[v], limit_r, near_r);
       view_switch_short[v] = short_of_lead(view_debt[v] + blackout_units, limit_r, near_r);
@@ -450,6 +480,7 @@ module bsl_refresh_rank
       warm_now_r <= '0;
       warm_old_r <= '0;
       near_r <= '0;
+      near_exit_r <= '0;
       limit_r <= '0;
     end else begin
       acc_r <= acc_nxt;
@@ -465,6 +496,7 @@ module bsl_refresh_rank
       warm_now_r <= warm_now_nxt;
       warm_old_r <= warm_old_nxt;
       near_r <= near_nxt;
+      near_exit_r <= near_exit_nxt;
       limit_r <= limit_nxt;
     end
   end
@@ -472,7 +504,7 @@ module bsl_refresh_rank
   // Outputs
   assign o_debt = debt_r;
   assign o_shift = shift_r;
-  assign o_round_done = round_done_r || !i_cfg.enable;
+  assign o_round_done = (round_done_r && !exit_short) || !i_cfg.enable;
   assign o_temp_due = temp_due_r;
   assign o_wake = i_cfg.enable && !i_in_sr && (wake_r || view_drain[0] || view_round_want[0]);
   assign o_switch_ok = !i_cfg.enable || i_in_sr

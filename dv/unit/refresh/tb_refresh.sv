@@ -205,6 +205,25 @@ module tb_refresh
     return left < lead;
   endfunction
 
+  // Lead plus tXSR, for a rank that enters self-refresh
+  function automatic int lead_exit_sixteenths();
+    int sum;
+    sum = lead_sixteenths() + (5 * int'(timing.xsr) * (1 << point) + 15) / 16;
+    return sum > 4095 ? 4095 : sum;
+  endfunction
+
+  // Self-refresh entry waits while the time left is below the lead plus tXSR
+  function automatic bit exit_short(int debt_value, int acc_value, int shift_value);
+    longint left;
+    int     k;
+    k = int'(cfg.postpone_limit) + 1 - debt_value;
+    if (!can_pay(debt_value)) return 1'b0;
+    if (k <= 0) return 1'b1;
+    if (k > 16) k = 16;
+    left = 4 * (longint'(k) * longint'(cfg.refi_unit) - longint'(acc_value));
+    return left < (longint'(lead_exit_sixteenths()) << (shift_value + 2));
+  endfunction
+
   // A refresh is no longer postponable once its time left is below the lead
   function automatic bit past_lead(int debt_value, int acc_value, int shift_value);
     if (debt_value < 1) return 1'b0;
@@ -258,6 +277,7 @@ module tb_refresh
     value.zqlat = 6'(slower(int'(value.zqlat), p));
     value.mrd = 5'(slower(int'(value.mrd), p));
     value.mrr = 4'(slower(int'(value.mrr), p));
+    value.xsr = 9'(slower(int'(value.xsr), p));
     return value;
   endfunction
 
@@ -582,7 +602,8 @@ module tb_refresh
         end
       end
       for (int r = 0; r < NUM_RANKS; r++) begin
-        built_round[r] = round_owed[r] && (sr_want[r] || pay_switch);
+        built_round[r] = (round_owed[r] && (sr_want[r] || pay_switch))
+            || (sr_want[r] && !rank_sr[r] && exit_short(debt[r], accumulator[r], shift[r]));
       end
 
       // Self-refresh between ZQ start and latch drops the latch
@@ -635,6 +656,11 @@ module tb_refresh
         if (debt[r] > int'(cfg.postpone_limit) && enable && cycle > enabled_cycle + 400) begin
           fail($sformatf("rank %0d debt %0d over the postponement limit %0d", r, debt[r],
                          cfg.postpone_limit));
+        end
+        if (cfg.enable && !rank_sr[r] && !built_sr[r] && round_done[r]
+            && exit_short(debt[r], accumulator[r], shift[r])) begin
+          fail($sformatf("rank %0d reports its round done at debt %0d, accumulator %0d, inside the lead plus tXSR",
+                         r, debt[r], accumulator[r]));
         end
         if (round_owed[r] && round_done[r] && cycle > srx_cycle + 3) begin
           fail($sformatf("rank %0d reports its round done after SRX, banks %b", r, round_banks[r]));
@@ -837,6 +863,56 @@ module tb_refresh
     if (round_owed[0]) fail("no full round after SRX");
     if (!round_done[0]) fail("round done still low after a full round");
     report("self-refresh");
+  endtask
+
+  // Self-refresh entry at 4x with the debt near its limit: the entry waits
+  // and the rank pays until the lead plus tXSR is left
+  task automatic phase_sr_lead();
+    logic [MAX_RANKS-1:0][NUM_BANKS-1:0] all;
+    int held_cycles;
+    int waited;
+    int tick_saved;
+    all = '1;
+    tick_saved = tick_max;
+    tick_max = 1;
+    $display("phase self-refresh lead: entry held at 4x inside the lead plus tXSR of %0d sixteenths",
+             lead_exit_sixteenths());
+    for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h05;
+    set_queued(all);
+    run_cycles(6000);
+    set_queued('0);
+    $display("rank 0 at debt %0d before the entry request", debt[0]);
+    held_cycles = 0;
+    waited = 0;
+    sr_want[0] <= 1'b1;
+    @(posedge clk);
+    while (waited < 20000) begin
+      @(negedge clk);
+      if (round_done[0]) break;
+      if (exit_short(debt[0], accumulator[0], shift[0])) held_cycles++;
+      waited++;
+    end
+    if (!round_done[0]) fail("self-refresh entry still held after 20000 cycles");
+    $display("entry allowed after %0d cycles at debt %0d, %0d of them inside the lead plus tXSR",
+             waited, debt[0], held_cycles);
+    if (held_cycles == 0 && cfg.postpone_limit > 8) fail("the entry was never held");
+
+    // Enter and leave with the round paid
+    rank_sr[0] <= 1'b1;
+    sr_want[0] <= 1'b0;
+    repeat (200) @(posedge clk);
+    rank_sr[0] <= 1'b0;
+    srx[0] <= 1'b1;
+    srx_cycle = cycle;
+    @(posedge clk);
+    srx[0] <= 1'b0;
+    sr_want[0] <= 1'b1;
+    run_cycles(6000);
+    sr_want[0] <= 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h03;
+    tick_max = tick_saved;
+    run_cycles(6000);
+    report("self-refresh lead");
   endtask
 
   // Disabled: no request, debt grows
@@ -1063,6 +1139,7 @@ module tb_refresh
       phase_switch();
       phase_stretch();
       phase_blackout();
+      phase_sr_lead();
       model_on = 1'b0;
       phase_refresh_off();
 
