@@ -57,8 +57,8 @@ Ports
      - self-refresh for a switch, and every rank is in it
    * - ``i_round_done``, ``o_sr_want``
      - in, out
-     - per rank, the refresh round since the last SRX is complete, and a
-       request for that round
+     - per rank, the refresh unit allows self-refresh entry, and a request
+       for the refresh that it waits for
    * - ``o_rank_sr``, ``o_srx``
      - out
      - per rank, in self-refresh (refresh debt holds), and a pulse in the
@@ -179,6 +179,11 @@ cover every bank, before it enters self-refresh again. The refresh unit drops
 complete. The power unit raises ``o_sr_want`` while it waits for the round,
 and the refresh unit then schedules the round at background priority or
 above. The rule also holds for a switch.
+
+The refresh unit also keeps ``i_round_done`` low while a rank has less
+reference time left before its postponement limit than the limit lead plus
+tXSR, because a refresh could not reach the rank in time after its exit.
+The same ``o_sr_want`` then has the debt paid down first.
 
 While ``o_rank_sr`` is set, the refresh unit holds the rank's debt.
 

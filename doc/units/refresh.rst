@@ -64,8 +64,9 @@ Ports
        self-refresh
    * - ``o_round_done[r]``
      - out
-     - the refresh round owed since the last self-refresh exit has issued,
-       or refresh is off
+     - self-refresh entry allowed: the refresh round owed since the last
+       self-refresh exit has issued and the rank has the lead plus ``xsr``
+       left, or refresh is off
    * - ``o_wake[r]``
      - out
      - the rank must leave power-down for a command that is due
@@ -322,10 +323,10 @@ The lead does not cover time in which the unit may not refresh at all. A
 switch pays for its blackout (see Switch and PHY windows). A PHY window is
 preceded by payment down to ``window_threshold``, and you must keep
 ``window_threshold``, plus the units that accrue over the window, plus the
-lead in units, at or below ``postpone_limit``. The debt holds in self-refresh, and an idle
-rank has pulled in before it enters, so the exit (``xsr``) is not part of
-the lead. A rank that enters self-refresh with less than the lead plus
-``xsr`` left can pass its limit after the exit.
+lead in units, at or below ``postpone_limit``. The debt holds in
+self-refresh, so the exit (``xsr``) is not part of the lead. Instead the
+entry waits until the rank has the lead plus ``xsr`` left (see Self-refresh
+round).
 
 In per-bank mode (``per_bank`` set) a REFPB pays one unit. In all-bank mode
 a REFAB pays eight, so a REFAB is only requested while the debt is at least
@@ -359,6 +360,16 @@ through self-refresh never wait for it. Turning refresh on again starts
 with no round owed. ``o_round_done[r]`` rises again when that round completes (eight
 REFPBs, one per bank) or when one REFAB issues on the rank. The power unit
 does not enter self-refresh while it is low.
+
+``o_round_done[r]`` is also low while the rank, awake, has less time left
+than the lead plus ``xsr`` (``lead_exit``), so that a refresh that falls due
+just after the exit can still reach it in time. ``xsr`` is taken in tCK of
+the point in force and scaled like the lead, ``ceil(5 * xsr * 2 ** p / 16)``
+sixteenths, and the compare is the limit compare with ``lead_exit`` in place
+of the lead, with the same 16-unit cap. While ``i_sr_want[r]`` is set and
+the rank is short of ``lead_exit``, it requests refresh as for the round
+below, until enough is paid. A rank whose next refresh would pass the
+pull-in limit is never held, so entry cannot wait for good.
 
 While ``i_sr_want[r]`` or ``i_pay_switch`` is set and the round is not done,
 the rank requests the rest of the round back to back, down to one unit
@@ -623,7 +634,17 @@ tests and the switch tests with debt and audio, stretched clocks and
 underrun have been run and pass with no device-model violation. The rest of
 the top-level tests were not run again. The unit testbench
 (``dv/unit/refresh``) checks the unit against an independent model of these
-rules, in the simulator and in the coverage simulator. The timing unit's
+rules, in the simulator and in the coverage simulator. It runs with limits
+of 8, 32 and 127 and also checks every cycle that ``o_round_done`` is low
+while an awake rank is short of ``lead_exit``. Its blackout phase pays for a
+switch at 4x, pauses the unit for 99 ticks (4 us) and checks that every rank
+still has its lead and is within ``postpone_limit``, unless the limits are
+too tight to pay for the blackout. Its self-refresh lead phase asks for
+entry at 4x with the debt near the limit and checks that the entry waits
+until the rank is paid down. The coverage simulator was not run again after
+these phases were added. ``top_sw_blackout_4x_*`` runs six switches without
+self-refresh at 4x with the reset settings, under traffic and with the
+device model's refresh accounting on. The timing unit's
 ``timing_refpb`` test checks the per-bank refresh spacings that the unit
 relies on.
 

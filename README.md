@@ -138,20 +138,6 @@ with its reason.
   build) by the synthesis estimate, before placement.
 - Firmware cannot send its own MRW or MRR to the DRAM. Mode registers are
   written only from the initialization and per-point tables.
-- A refresh takes the class that ranks above audio two units before the
-  postponement limit, so that it issues before the limit at every operating
-  point. Audio can therefore wait behind a refresh that had two units of
-  postponement left.
-- A refresh paid for a switch or a PHY window, a pull-in escalated past its
-  wait, or an escalated MRR or ZQ step can start on the bank or rank of a
-  pending audio entry.
-- With refresh turned off in its settings, the refresh round that a rank
-  owes after a self-refresh exit never completes, so a later self-refresh
-  entry, and a switch through self-refresh, wait forever.
-- The two-unit margin of the limit class holds for one rank at the slowest
-  point. When both ranks of a channel reach it in the same cycle at 40 MHz
-  and 4x, the second refresh can land up to 60 ns after its limit by
-  estimate.
 - An update window requested during a switch waits until the switch ends.
 - A PHY window is granted no earlier than 12 cycles into its drain, even
   with no data in flight, because the power unit reports no status for a
@@ -164,20 +150,30 @@ with its reason.
 - The ordering model's four-entry pipeline run is bounded at 9 cycles,
   because the full run takes over five minutes, and the pipeline model
   leaves out one of its eleven request kinds.
-- The refresh limit lead counts at most 16 units. A timing set, point and
-  multiplier whose lead is longer can let a refresh pass its limit.
 - The refresh limit lead does not cover a rise of the temperature
   multiplier between an MRR and its readout, during which the device already
-  counts at the new rate, nor a rank that enters self-refresh with less than
-  the lead plus tXSR left. Pull-in normally leaves an idle rank far from its
-  limit before it enters.
-- The lead does not cover a switch or a PHY window, which rely on payment
-  down to their thresholds. By estimate, with the reset settings at 4x, the
-  debt that accrues over a 4 us blackout without self-refresh (33 units)
-  plus `switch_threshold` passes the postponement limit of 32.
-- A refresh paid for a switch or a PHY window waits while audio entries
-  hold its bank or rank, so under unbroken audio traffic to every bank of a
-  rank the switch or window waits until the traffic breaks.
+  counts at the new rate while the refresh unit counts at the old one. By
+  reasoning, the difference is also never taken back: a rise read at a slow
+  point and a fall read at a fast point (a shorter readout delay) leave the
+  unit's debt a little lower than the device's each time, so it can drift
+  toward the limit over many such pairs. Taking the new multiplier from the
+  MRR decision, with the compare at 4x and the lead plus the elapsed ticks
+  until the readout, would close both. It is not built.
+- A PHY window relies on payment down to `window_threshold`, which you must
+  keep, with the units of the window and the lead, within the postponement
+  limit. A refresh paid for a PHY window waits while audio entries hold its
+  bank or rank, so under unbroken audio traffic to every bank of a rank the
+  window waits until the traffic breaks or the PHY withdraws its request.
+  A switch holds admission after `escalate_wait` and does not wait.
+- The switch payment covers a 4 us blackout with the limit lead of the
+  point in force. After a switch into a slower point the lead is longer, so
+  the debt after the blackout can be inside the new lead. With refresh
+  limits too tight for the blackout at the multiplier in force
+  (`postpone_limit + pullin_limit` below the blackout units plus the lead),
+  or a `refi_unit` below 93, the payment stops at the pull-in limit and the
+  debt can pass the postponement limit in the blackout.
+- The coverage simulator was not run on the refresh unit testbench's
+  blackout and self-refresh lead phases, nor on `freq_pay_wait`.
 - A refresh paid for a switch or a PHY window, or a pull-in escalated past
   its wait, can start on the bank or rank of an audio request that the port
   has accepted and the queue has not yet taken. Holding these back too kept
