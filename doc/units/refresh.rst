@@ -641,8 +641,12 @@ switch at 4x, pauses the unit for 99 ticks (4 us) and checks that every rank
 still has its lead and is within ``postpone_limit``, unless the limits are
 too tight to pay for the blackout. Its self-refresh lead phase asks for
 entry at 4x with the debt near the limit and checks that the entry waits
-until the rank is paid down. The coverage simulator was not run again after
-these phases were added. ``top_sw_blackout_4x_*`` runs six switches without
+until the rank is paid down. The ``refresh_long_lead`` run sets the
+longest ``ras``, ``wr``, ``rppb`` and ``faw``, so that the lead at 40 MHz
+passes 16 units at 2x and 4x, and checks the early limit class. It leaves
+out the blackout and self-refresh lead phases, because with every debt at
+the limit class the stand-in scheduler has no room for their payment. The
+coverage simulator was not run again after these phases were added. ``top_sw_blackout_4x_*`` runs six switches without
 self-refresh at 4x with the reset settings, under traffic and with the
 device model's refresh accounting on. The timing unit's
 ``timing_refpb`` test checks the per-bank refresh spacings that the unit

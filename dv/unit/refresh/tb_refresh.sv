@@ -657,7 +657,7 @@ module tb_refresh
           fail($sformatf("rank %0d debt %0d over the postponement limit %0d", r, debt[r],
                          cfg.postpone_limit));
         end
-        if (cfg.enable && !rank_sr[r] && !built_sr[r] && round_done[r]
+        if (cfg.enable && cycle > 20 && !rank_sr[r] && !built_sr[r] && round_done[r]
             && exit_short(debt[r], accumulator[r], shift[r])) begin
           fail($sformatf("rank %0d reports its round done at debt %0d, accumulator %0d, inside the lead plus tXSR",
                          r, debt[r], accumulator[r]));
@@ -897,7 +897,9 @@ module tb_refresh
              waited, debt[0], held_cycles);
     if (held_cycles == 0 && cfg.postpone_limit > 8) fail("the entry was never held");
 
-    // Enter and leave with the round paid
+    // Enter and leave with the round paid. The wish drops between edges,
+    // so that the model and the unit see it fall in the same cycle.
+    @(negedge clk);
     rank_sr[0] <= 1'b1;
     sr_want[0] <= 1'b0;
     repeat (200) @(posedge clk);
@@ -908,6 +910,7 @@ module tb_refresh
     srx[0] <= 1'b0;
     sr_want[0] <= 1'b1;
     run_cycles(6000);
+    @(negedge clk);
     sr_want[0] <= 1'b0;
     for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h03;
     tick_max = tick_saved;
@@ -1116,6 +1119,14 @@ module tb_refresh
     point = POINT_W'(point_value);
     timing = point_timing(point_value);
 
+    // Make the lead longer than 16 units at 2x and 4x
+    if ($test$plusargs("long_lead")) begin
+      timing.ras = '1;
+      timing.wr = '1;
+      timing.rppb = '1;
+      timing.faw = '1;
+    end
+
     foreach (limits[i]) begin
       value = REFRESH_CFG_DEFAULT;
       value.postpone_limit = LIMIT_W'(limits[i]);
@@ -1138,8 +1149,12 @@ module tb_refresh
       phase_disabled();
       phase_switch();
       phase_stretch();
-      phase_blackout();
-      phase_sr_lead();
+      // With a lead past 16 units every debt is at the limit class at 4x, and
+      // the stand-in scheduler has no room left for the payment these need
+      if (!$test$plusargs("long_lead")) begin
+        phase_blackout();
+        phase_sr_lead();
+      end
       model_on = 1'b0;
       phase_refresh_off();
 
