@@ -647,8 +647,10 @@ passes 16 units at 2x and 4x, and checks the early limit class. It leaves
 out the blackout and self-refresh lead phases, because with every debt at
 the limit class the stand-in scheduler has no room for their payment. The
 coverage simulator was not run again after these phases were added. ``top_sw_blackout_4x_*`` runs six switches without
-self-refresh at 4x with the reset settings, under traffic and with the
-device model's refresh accounting on. The timing unit's
+self-refresh at 4x with the reset settings, each requested with a debt of
+about 12 and stretched toward 4 us by MRW waits, under traffic and with
+the device model's refresh accounting on. It also passes on the design
+without the blackout payment, so on its own it does not show the break. The timing unit's
 ``timing_refpb`` test checks the per-bank refresh spacings that the unit
 relies on.
 

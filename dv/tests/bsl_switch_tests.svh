@@ -303,14 +303,28 @@ class bsl_switch_tests extends bsl_maint_tests;
   // switch threshold, so the payment must go further.
   task test_sw_blackout_4x();
     int order[$] = '{3, 0, 2, 3, 1, 0};
+    int debt;
+    real stop_at;
+    int wait_max[4] = '{72, 36, 18, 8};
     switch_setup(0);
-    note("reset refresh settings, MR4 readout of tREFI x0.25, switches in precharged idle");
+
+    // Stretch each blackout toward 4 us with MRW waits of about 0.9 us
+    for (int p = 0; p < NUM_POINTS; p++) set_point(p, 0, 8, wait_max[p]);
+    note("reset refresh settings, MR4 readout of tREFI x0.25, switches in precharged idle near 4 us");
     device_temperature(8'h05);
     wait_ns(10000.0);
-    traffic_begin();
+    traffic_begin(6);
     foreach (order[i]) begin
-      wait_ns(8000.0);
+      // Let the debt of channel 0 rank 0 pass the switch threshold first
+      stop_at = tb.now_ns + 50000.0;
+      do begin
+        wait_ns(100.0);
+        read_debt(0, 0, debt);
+      end while (debt < 12 && tb.now_ns < stop_at);
+      note($sformatf("debt of channel 0 rank 0 is %0d at the switch request", debt));
       run_switch(order[i], 1);
+      read_debt(0, 0, debt);
+      note($sformatf("debt of channel 0 rank 0 after the switch is %0d", debt));
     end
     traffic_end();
     drain(40000);

@@ -172,6 +172,10 @@ with its reason.
   (`postpone_limit + pullin_limit` below the blackout units plus the lead),
   or a `refi_unit` below 93, the payment stops at the pull-in limit and the
   debt can pass the postponement limit in the blackout.
+- `top_sw_blackout_4x_*` passes on the design before the blackout payment
+  too, although the refresh unit testbench measures 33 units over a 4 us
+  pause at 4x, which takes a debt of 8 past the limit of 32. Why the device
+  model's accounting sees no violation in that run was not found.
 - The coverage simulator was not run on the refresh unit testbench's
   blackout and self-refresh lead phases, nor on `freq_pay_wait`.
 - A refresh paid for a switch or a PHY window, or a pull-in escalated past
