@@ -60,6 +60,7 @@ class bsl_switch_tests extends bsl_maint_tests;
       "sw_same_point":    test_sw_same_point();
       "sw_timeout":       test_sw_timeout();
       "sw_stretch":       test_sw_stretch();
+      "sw_blackout_4x":   test_sw_blackout_4x();
       "regs_doc":         test_regs_doc();
       "regs_header":      test_regs_header();
       "counters":         test_counters();
@@ -295,6 +296,42 @@ class bsl_switch_tests extends bsl_maint_tests;
                        act_ns[0][0][4] - act_ns[0][0][0], 127.0 * 0.78125 * (1 << ((target == 0) ? 3 : 0)),
                        127.0 * 0.78125 * (1 << target)));
     end
+  endtask
+
+  // Switches in precharged idle at 4x with the reset refresh settings. The
+  // units of a blackout at this rate pass the postponement limit from the
+  // switch threshold, so the payment must go further.
+  task test_sw_blackout_4x();
+    int order[$] = '{3, 0, 2, 3, 1, 0};
+    int debt;
+    real stop_at;
+    int wait_max[4] = '{72, 36, 18, 8};
+    switch_setup(0);
+
+    // Stretch each blackout toward 4 us with MRW waits of about 0.9 us
+    for (int p = 0; p < NUM_POINTS; p++) set_point(p, 0, 8, wait_max[p]);
+    note("reset refresh settings, MR4 readout of tREFI x0.25, switches in precharged idle near 4 us");
+    device_temperature(8'h05);
+    wait_ns(10000.0);
+    traffic_begin(6);
+    foreach (order[i]) begin
+      // Let the debt of channel 0 rank 0 pass the switch threshold first
+      stop_at = tb.now_ns + 50000.0;
+      do begin
+        wait_ns(100.0);
+        read_debt(0, 0, debt);
+      end while (debt < 12 && tb.now_ns < stop_at);
+      note($sformatf("debt of channel 0 rank 0 is %0d at the switch request", debt));
+      run_switch(order[i], 1);
+      read_debt(0, 0, debt);
+      note($sformatf("debt of channel 0 rank 0 after the switch is %0d", debt));
+    end
+    traffic_end();
+    drain(40000);
+    report_blackout(0);
+    note("back to the nominal rate before the final checks");
+    device_temperature(8'h03);
+    wait_ns(10000.0);
   endtask
 
   // Switch under a steady stream of row hits to one bank at four times the refresh rate

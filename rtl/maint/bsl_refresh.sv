@@ -59,6 +59,8 @@ module bsl_refresh
   localparam int RANK_CYCLES_TCK = 16;
   localparam int CHANNEL_CYCLES_TCK = 32;
   localparam int TICK_SIXTEENTHS = 16;
+  localparam int BLACKOUT_SIXTEENTHS = 1573;
+  localparam logic [BLACKOUT_W-1:0] BLACKOUT_UNKNOWN = '1;
 
   // Start and request state
   logic                                started_r;
@@ -103,8 +105,12 @@ module bsl_refresh
   logic        [SPAN_W-1:0]            span_nxt;
   logic        [LEAD_W-1:0]            lead_r;
   logic        [LEAD_W-1:0]            lead_nxt;
+  logic        [LEAD_W-1:0]            lead_exit_r;
+  logic        [LEAD_W-1:0]            lead_exit_nxt;
   logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] multiple_r;
   logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] multiple_nxt;
+  logic        [BLACKOUT_W-1:0]        blackout_r;
+  logic        [BLACKOUT_W-1:0]        blackout_nxt;
 
   // Per-rank views
   maint_req_t  [MAX_RANKS-1:0]         rank_cand;
@@ -194,10 +200,34 @@ module bsl_refresh
     lead_nxt = LEAD_W'((scaled + SCALED_W'(15)) >> 4) + LEAD_W'(TICK_SIXTEENTHS);
   end
 
+  // Add tXSR for a rank that enters self-refresh, saturating
+  always_comb begin
+    logic [SCALED_W-1:0] scaled;
+    logic [LEAD_W:0]     sum;
+    scaled = (SCALED_W'({i_timing.xsr, 2'b00}) + SCALED_W'(i_timing.xsr)) << i_point;
+    sum = (LEAD_W + 1)'(lead_r) + (LEAD_W + 1)'((scaled + SCALED_W'(15)) >> 4);
+    lead_exit_nxt = sum[LEAD_W] ? '1 : sum[LEAD_W-1:0];
+  end
+
   // List the first multiples of refi_unit for the limit compare
   always_comb begin
     for (int k = 0; k <= LEAD_STEPS; k++) begin
       multiple_nxt[k] = MULTIPLE_W'(i_cfg.refi_unit) * MULTIPLE_W'(k + 1);
+    end
+  end
+
+  // Count the units of a 4 us blackout at 1x, rounded up. A refi_unit too
+  // small for the multiples gives the largest count, which no payment can
+  // cover.
+  always_comb begin
+    blackout_nxt = BLACKOUT_W'(1);
+    for (int k = 0; k <= LEAD_STEPS; k++) begin
+      if (multiple_r[k] < MULTIPLE_W'(BLACKOUT_SIXTEENTHS)) begin
+        blackout_nxt = blackout_nxt + BLACKOUT_W'(1);
+      end
+    end
+    if (multiple_r[LEAD_STEPS] < MULTIPLE_W'(BLACKOUT_SIXTEENTHS)) begin
+      blackout_nxt = BLACKOUT_UNKNOWN;
     end
   end
 
@@ -222,7 +252,9 @@ module bsl_refresh
         .i_shift_load (shift_load[r]),
         .i_shift      (table_shift),
         .i_lead       (lead_r),
+        .i_lead_exit  (lead_exit_r),
         .i_unit_multiple(multiple_r),
+        .i_blackout   (blackout_r),
         .i_paid       (paid[r]),
         .i_paid_all   (req_r.cmd == CMD_REFAB),
         .i_paid_bank  (req_r.bank),
@@ -510,7 +542,9 @@ module bsl_refresh
       audio_seen_r <= '0;
       span_r <= '0;
       lead_r <= '0;
+      lead_exit_r <= '0;
       multiple_r <= '0;
+      blackout_r <= '0;
     end else begin
       started_r <= started_nxt;
       req_r <= req_nxt;
@@ -532,7 +566,9 @@ module bsl_refresh
       audio_seen_r <= {audio_seen_r[0], i_audio_pending || i_audio_wake};
       span_r <= span_nxt;
       lead_r <= lead_nxt;
+      lead_exit_r <= lead_exit_nxt;
       multiple_r <= multiple_nxt;
+      blackout_r <= blackout_nxt;
     end
   end
 

@@ -29,7 +29,11 @@ module bsl_refresh_rank
 
   // Limit lead and the first multiples of refi_unit
   input  logic        [LEAD_W-1:0]    i_lead,
+  input  logic        [LEAD_W-1:0]    i_lead_exit,
   input  logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] i_unit_multiple,
+
+  // Units that accrue over the longest switch blackout at 1x
+  input  logic        [BLACKOUT_W-1:0] i_blackout,
 
   // Refresh acknowledged on this rank
   input  logic                        i_paid,
@@ -90,6 +94,8 @@ module bsl_refresh_rank
   logic        [NUM_BANKS-1:0] warm_old_nxt;
   logic        [LEAD_STEPS-1:0] near_r;
   logic        [LEAD_STEPS-1:0] near_nxt;
+  logic        [LEAD_STEPS-1:0] near_exit_r;
+  logic        [LEAD_STEPS-1:0] near_exit_nxt;
   logic signed [WIDE_W-1:0]    limit_r;
   logic signed [WIDE_W-1:0]    limit_nxt;
 
@@ -102,6 +108,10 @@ module bsl_refresh_rank
   logic signed [WIDE_W-1:0]    pullin;
   logic signed [WIDE_W-1:0]    pullin_floor;
   logic signed [WIDE_W-1:0]    switch_level;
+  logic signed [WIDE_W-1:0]    blackout_units;
+  logic                        can_pay;
+  logic                        exit_short;
+  logic                        exit_short_paid;
   logic signed [WIDE_W-1:0]    window_level;
   logic signed [WIDE_W-1:0]    paid_units;
   logic signed [WIDE_W-1:0]    warm_level;
@@ -115,27 +125,35 @@ module bsl_refresh_rank
   logic        [1:0][NUM_BANKS-1:0] view_round;
   logic        [1:0]                view_round_done;
   logic        [1:0]                view_at_limit;
+  logic        [1:0]                view_switch_short;
   logic        [1:0]                view_drain;
   logic        [1:0]                view_round_want;
   logic        [1:0]                view_round_due;
   maint_req_t  [1:0]                view_cand;
 
-  // Raise a refresh to the limit class once its time left is below the lead
-  function automatic logic at_limit(logic signed [WIDE_W-1:0] debt,
-                                    logic signed [WIDE_W-1:0] limit,
-                                    logic        [LEAD_STEPS-1:0] near);
+  // Tell whether the time left before a debt passes the limit is below the
+  // lead. Past the last step the compare of the last step stands in, so a
+  // lead longer than the steps raises the class early rather than late.
+  function automatic logic short_of_lead(logic signed [WIDE_W-1:0] debt,
+                                         logic signed [WIDE_W-1:0] limit,
+                                         logic        [LEAD_STEPS-1:0] near);
     logic signed [WIDE_W-1:0] left;
     logic        [WIDE_W-1:0] index;
     left = limit - debt;
     index = WIDE_W'(left - WIDE_W'(1));
-    if (debt < WIDE_W'(1)) begin
-      return 1'b0;
-    end else if (left <= 0) begin
+    if (left <= 0) begin
       return 1'b1;
     end else if (left <= WIDE_W'(LEAD_STEPS)) begin
       return near[index[$clog2(LEAD_STEPS)-1:0]];
     end
-    return 1'b0;
+    return near[LEAD_STEPS-1];
+  endfunction
+
+  // Raise a refresh to the limit class once its time left is below the lead
+  function automatic logic at_limit(logic signed [WIDE_W-1:0] debt,
+                                    logic signed [WIDE_W-1:0] limit,
+                                    logic        [LEAD_STEPS-1:0] near);
+    return (debt >= WIDE_W'(1)) && short_of_lead(debt, limit, near);
   endfunction
 
   // Scale the elapsed ticks by the multiplier in force
@@ -192,29 +210,48 @@ module bsl_refresh_rank
   // Take a new multiplier from the table
   assign shift_nxt = i_shift_load ? i_shift : shift_r;
 
-  // Compare the time left k units before the limit with the lead, for the
-  // next cycle. Bit k-1 is set when k * refi_unit - acc is below the lead
+  // Compare the time left k units before the limit with the lead, and with
+  // the lead plus tXSR for self-refresh entry, for the next cycle. Bit k-1 is set when k * refi_unit - acc is below the lead
   // at the multiplier then in force. Both sides are taken four times over,
   // so that the lead scales by whole shifts at 0.25x and 0.5x too. The sum
   // is compared before the unit is taken out of it, against one more
   // multiple, so that the unit compare runs alongside.
   always_comb begin
     logic [NEAR_W-1:0]     lead_scaled;
-    logic [NEAR_W-1:0]     acc_lead;
+    logic [NEAR_W-1:0]     exit_scaled;
+    logic [NEAR_W-1:0]     acc_now;
     logic [LEAD_STEPS+1:1] below;
+    logic [LEAD_STEPS+1:1] below_exit;
     case (shift_nxt)
-      -3'sd2:  lead_scaled = NEAR_W'(i_lead);
-      -3'sd1:  lead_scaled = NEAR_W'({i_lead, 1'b0});
-      3'sd0:   lead_scaled = NEAR_W'({i_lead, 2'b00});
-      3'sd1:   lead_scaled = NEAR_W'({i_lead, 3'b000});
-      default: lead_scaled = NEAR_W'({i_lead, 4'b0000});
+      -3'sd2:  begin
+        lead_scaled = NEAR_W'(i_lead);
+        exit_scaled = NEAR_W'(i_lead_exit);
+      end
+      -3'sd1:  begin
+        lead_scaled = NEAR_W'({i_lead, 1'b0});
+        exit_scaled = NEAR_W'({i_lead_exit, 1'b0});
+      end
+      3'sd0:   begin
+        lead_scaled = NEAR_W'({i_lead, 2'b00});
+        exit_scaled = NEAR_W'({i_lead_exit, 2'b00});
+      end
+      3'sd1:   begin
+        lead_scaled = NEAR_W'({i_lead, 3'b000});
+        exit_scaled = NEAR_W'({i_lead_exit, 3'b000});
+      end
+      default: begin
+        lead_scaled = NEAR_W'({i_lead, 4'b0000});
+        exit_scaled = NEAR_W'({i_lead_exit, 4'b0000});
+      end
     endcase
-    acc_lead = NEAR_W'({(counting ? acc_sum : {1'b0, acc_r}), 2'b00}) + lead_scaled;
+    acc_now = NEAR_W'({(counting ? acc_sum : {1'b0, acc_r}), 2'b00});
     for (int k = 1; k <= LEAD_STEPS + 1; k++) begin
-      below[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_lead;
+      below[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_now + lead_scaled;
+      below_exit[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_now + exit_scaled;
     end
     for (int k = 0; k < LEAD_STEPS; k++) begin
       near_nxt[k] = unit_due ? below[k+2] : below[k+1];
+      near_exit_nxt[k] = unit_due ? below_exit[k+2] : below_exit[k+1];
     end
   end
 
@@ -230,6 +267,7 @@ module bsl_refresh_rank
       pullin = '0;
     end
     switch_level = WIDE_W'({1'b0, i_cfg.switch_threshold});
+    can_pay = (debt_wide + pullin) >= pay;
     window_level = WIDE_W'({1'b0, i_cfg.window_threshold});
     limit_nxt = WIDE_W'({1'b0, i_cfg.postpone_limit}) + WIDE_W'(1);
     if (i_cfg.postpone_limit > LIMIT_W'(1)) begin
@@ -271,6 +309,19 @@ module bsl_refresh_rank
     warm = warm_now_r | warm_old_r | i_bank_queued;
   end
 
+  // Scale the blackout units to the multiplier in force, rounding up. One
+  // unit more covers the cycles between the last payment and the pause.
+  always_comb begin
+    case (shift_r)
+      -3'sd2:  blackout_units = (WIDE_W'(i_blackout) + WIDE_W'(3)) >>> 2;
+      -3'sd1:  blackout_units = (WIDE_W'(i_blackout) + WIDE_W'(1)) >>> 1;
+      3'sd0:   blackout_units = WIDE_W'(i_blackout);
+      3'sd1:   blackout_units = WIDE_W'({i_blackout, 1'b0});
+      default: blackout_units = WIDE_W'({i_blackout, 2'b00});
+    endcase
+    blackout_units = blackout_units + WIDE_W'(1);
+  end
+
   // Set up the view after payment. The scheduler acknowledges the held
   // request in its decision cycle, and the next refresh of this rank is
   // chosen from this view in that cycle, so that back-to-back refreshes can
@@ -284,6 +335,11 @@ module bsl_refresh_rank
     view_round[1] = (i_paid_all || (round_paid == '1)) ? '0 : round_paid;
     view_round_done[1] = round_done_r || i_paid_all || (round_paid == '1);
   end
+
+  // Hold self-refresh entry while the rank would leave it inside its lead
+  assign exit_short = !i_in_sr && can_pay && short_of_lead(view_debt[0], limit_r, near_exit_r);
+  assign exit_short_paid = !i_in_sr && ((view_debt[1] + pullin) >= pay)
+      && short_of_lead(view_debt[1], limit_r, near_exit_r);
 
   // Build the refresh request of each view. The next bank of the round is a
   // bank with no recent work, then one with no queued work, then any.
@@ -301,14 +357,17 @@ module bsl_refresh_rank
       logic [BANK_W-1:0]    pick;
       owed = view_debt[v] > 0;
       warm_ok = view_debt[v] >= warm_level;
-      view_round_want[v] = (i_sr_want || i_pay_switch) && !view_round_done[v];
+      view_round_want[v] = ((i_sr_want || i_pay_switch) && !view_round_done[v])
+          || (i_sr_want && ((v == 0) ? exit_short : exit_short_paid));
       view_round_due[v] = i_pay_switch && !view_round_done[v];
       view_at_limit[v] = at_limit(view_debt[v], limit_r, near_r);
-      view_drain[v] = (i_pay_switch && ((view_debt[v] > switch_level) || view_round_due[v]))
+      view_switch_short[v] = short_of_lead(view_debt[v] + blackout_units, limit_r, near_r);
+      view_drain[v] = (i_pay_switch && ((view_debt[v] > switch_level) || view_round_due[v]
+          || view_switch_short[v]))
           || (i_pay_window && (view_debt[v] > window_level));
 
       // Stop plain pull-in a round of units, the spare one included, inside the limit
-      if (owed || view_round_want[v]) begin
+      if (owed || view_round_want[v] || view_drain[v]) begin
         allowed = (view_debt[v] + pullin) >= pay;
       end else begin
         allowed = (view_debt[v] + pullin) >= (pay + WIDE_W'(ROUND_RESERVE));
@@ -421,6 +480,7 @@ module bsl_refresh_rank
       warm_now_r <= '0;
       warm_old_r <= '0;
       near_r <= '0;
+      near_exit_r <= '0;
       limit_r <= '0;
     end else begin
       acc_r <= acc_nxt;
@@ -436,6 +496,7 @@ module bsl_refresh_rank
       warm_now_r <= warm_now_nxt;
       warm_old_r <= warm_old_nxt;
       near_r <= near_nxt;
+      near_exit_r <= near_exit_nxt;
       limit_r <= limit_nxt;
     end
   end
@@ -443,10 +504,11 @@ module bsl_refresh_rank
   // Outputs
   assign o_debt = debt_r;
   assign o_shift = shift_r;
-  assign o_round_done = round_done_r || !i_cfg.enable;
+  assign o_round_done = (round_done_r && !exit_short) || !i_cfg.enable;
   assign o_temp_due = temp_due_r;
   assign o_wake = i_cfg.enable && !i_in_sr && (wake_r || view_drain[0] || view_round_want[0]);
-  assign o_switch_ok = !i_cfg.enable || i_in_sr || ((debt_wide <= switch_level) && round_done_r);
+  assign o_switch_ok = !i_cfg.enable || i_in_sr
+      || ((debt_wide <= switch_level) && round_done_r && (!view_switch_short[0] || !can_pay));
   assign o_window_ok = !i_cfg.enable || i_in_sr || (debt_wide <= window_level);
 
   // Assertions
