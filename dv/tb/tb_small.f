@@ -10,3 +10,4 @@ dv/agents/bsl_agents_pkg.sv
 dv/tb/bsl_tb_if.sv
 dv/tests/bsl_top_test_pkg.sv
 dv/tb/tb_top.sv
+-f dv/cover/cover.f

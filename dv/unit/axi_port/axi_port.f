@@ -12,3 +12,5 @@ rtl/frontend/bsl_axi_stat.sv
 rtl/frontend/bsl_axi_port.sv
 dv/unit/axi_port/tb_axi_port_env.sv
 dv/unit/axi_port/tb_axi_port.sv
+dv/cover/bsl_axi_cover.sv
+dv/cover/bsl_rdata_cover.sv

@@ -8,3 +8,4 @@ rtl/backend/bsl_dp_tracker.sv
 rtl/backend/bsl_dp_rd_capture.sv
 rtl/backend/bsl_datapath.sv
 dv/unit/datapath/tb_datapath.sv
+dv/cover/bsl_tracker_cover.sv

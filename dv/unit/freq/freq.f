@@ -9,3 +9,4 @@ dv/unit/freq/tb_freq_phy.sv
 dv/unit/freq/tb_freq.sv
 -GNUM_CHANNELS=2
 -GNUM_RANKS=2
+dv/cover/bsl_freq_cover.sv

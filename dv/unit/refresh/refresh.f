@@ -4,3 +4,4 @@ rtl/pkg/bsl_cfg_pkg.sv
 rtl/maint/bsl_refresh_rank.sv
 rtl/maint/bsl_refresh.sv
 dv/unit/refresh/tb_refresh.sv
+dv/cover/bsl_refresh_cover.sv

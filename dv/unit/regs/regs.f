@@ -13,3 +13,4 @@ rtl/regs/bsl_regs.sv
 +incdir+dv/unit/regs
 dv/unit/regs/regs_header.c
 dv/unit/regs/tb_regs.sv
+dv/cover/bsl_errors_cover.sv
