@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL in Verilator."""
+"""Line, branch and expression coverage of the RTL and the cover points, in Verilator."""
 
 import argparse
 import collections
@@ -12,6 +12,10 @@ import sys
 import time
 
 TARGET = 90.0
+
+# Point kinds that the data file may hold. Only toggle points are never
+# asked for, because the target counts lines and branches.
+KINDS = ("line", "branch", "expr", "user", "covergroup")
 
 # Compile the top-level testbench optimized. The unit testbenches inline all
 # their stimulus into one function that the compiler takes many minutes to
@@ -129,23 +133,45 @@ def run(test, binary, out, timeout):
 
 
 def parse_points(path):
-    """Coverage points of rtl/ merged over instances, by source position."""
+    """Points of the merged data, the RTL's by source position and the cover
+    points of dv/cover by name, each merged over instances and builds."""
     points = collections.defaultdict(int)
     lines = {}
+    cover = collections.defaultdict(int)
     with open(path, errors="replace") as handle:
-        for line in handle:
-            match = re.match(r"C '(.*)' (\d+)$", line.rstrip("\n"))
+        for number, line in enumerate(handle, 1):
+            text = line.rstrip("\n")
+            if number == 1 and text.startswith("# SystemC::Coverage"):
+                continue
+            match = re.match(r"C '(.*)' (\d+)$", text)
             if not match:
-                continue
-            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+                sys.exit(f"coverage: {path}:{number}: cannot parse the line: {text[:120]}")
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if not item:
+                    continue
+                if "\x02" not in item:
+                    sys.exit(f"coverage: {path}:{number}: cannot parse the field {item[:60]}")
+                key, value = item.split("\x02", 1)
+                fields[key] = value
+            kind = fields.get("t")
             source = fields.get("f", "")
-            if not source.startswith("rtl/"):
+            count = int(match.group(2))
+            if kind not in KINDS:
+                sys.exit(f"coverage: {path}:{number}: unknown point kind {kind}")
+            if source.startswith("dv/cover/"):
+                if kind == "covergroup":
+                    cover[("covergroup", fields["h"])] += count
+                elif kind == "user":
+                    cover[("property", fields["o"])] += count
                 continue
-            key = (fields.get("t"), source, int(fields.get("l", 0)), fields.get("n"), fields.get("o"))
-            points[key] += int(match.group(2))
-            if key[0] == "line":
+            if not source.startswith("rtl/") or kind not in ("line", "branch", "expr"):
+                continue
+            key = (kind, source, int(fields.get("l", 0)), fields.get("n"), fields.get("o"))
+            points[key] += count
+            if kind == "line":
                 lines[key] = fields.get("S", str(key[2]))
-    return points, lines
+    return points, lines, cover
 
 
 def expand(spans):
@@ -197,9 +223,9 @@ def read_exclusions(path):
             text = line.strip()
             if not text or text.startswith("#"):
                 continue
-            match = re.match(r"(\S+)\s+(line|branch|both)\s+(\S.*)$", text)
+            match = re.match(r"(\S+)\s+(line|branch|expr|all)\s+(\S.*)$", text)
             if not match:
-                sys.exit(f"coverage: {path}:{number}: expected 'PLACE line|branch|both REASON'")
+                sys.exit(f"coverage: {path}:{number}: expected 'PLACE line|branch|expr|all REASON'")
             where = f"{path}:{number}"
             rules.append(dict(lines=resolve(match.group(1), where), kind=match.group(2),
                               reason=match.group(3), where=where, used=0))
@@ -208,7 +234,7 @@ def read_exclusions(path):
 
 def excluded(rules, kind, source, number):
     for rule in rules:
-        if number in rule["lines"].get(source, ()) and rule["kind"] in (kind, "both"):
+        if number in rule["lines"].get(source, ()) and rule["kind"] in (kind, "all"):
             rule["used"] += 1
             return True
     return False
@@ -221,7 +247,7 @@ def summarize(points, lines, rules):
         for number in expand(spans):
             position = (key[1], number)
             line_hits[position] = line_hits.get(position, False) or points[key] > 0
-    table = collections.defaultdict(lambda: [0, 0, 0, 0])
+    table = collections.defaultdict(lambda: [0] * 6)
     missed = collections.defaultdict(list)
     for (source, number), hit in line_hits.items():
         if excluded(rules, "line", source, number):
@@ -233,13 +259,18 @@ def summarize(points, lines, rules):
             missed[source].append(f"{number}")
     for key, count in points.items():
         kind, source, number, _, label = key
-        if kind != "branch" or excluded(rules, "branch", source, number):
+        if kind == "line":
+            continue
+        if kind == "branch" and excluded(rules, "branch", source, number):
+            continue
+        if kind == "expr" and excluded(rules, "expr", source, number):
             continue
         row = table[unit_of(source)]
-        row[2] += count > 0
-        row[3] += 1
+        column = 2 if kind == "branch" else 4
+        row[column] += count > 0
+        row[column + 1] += 1
         if count == 0:
-            missed[source].append(f"{number}:{label}")
+            missed[source].append(f"{number}:{kind}:{label}")
     return table, missed
 
 
@@ -261,7 +292,8 @@ def main():
     for folder in ("obj", "build", "run"):
         os.makedirs(os.path.join(out, folder), exist_ok=True)
     root = os.getcwd()
-    flags = ["--binary", "--timing", "--assert", "--coverage-line",
+    flags = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-expr",
+             "--coverage-user",
              "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
              "--x-initial", "unique", "-j", "1",
              "-CFLAGS", f"-I{root}",
@@ -304,10 +336,12 @@ def main():
     rc = subprocess.call([options.verilator + "_coverage", "--write", merged] + inputs)
     if rc != 0 or not os.path.exists(merged):
         sys.exit("coverage: merging the coverage data failed")
-    subprocess.call([options.verilator + "_coverage", "--annotate", os.path.join(out, "annotated"),
-                     "--annotate-min", "1", merged], stdout=subprocess.DEVNULL)
+    rc = subprocess.call([options.verilator + "_coverage", "--annotate", os.path.join(out, "annotated"),
+                          "--annotate-min", "1", merged], stdout=subprocess.DEVNULL)
+    if rc != 0:
+        sys.exit("coverage: annotating the sources from the merged data failed")
 
-    points, lines = parse_points(merged)
+    points, lines, cover = parse_points(merged)
     if not points:
         sys.exit("coverage: the merged data holds no point of rtl/")
     table, missed = summarize(points, lines, rules)
@@ -317,22 +351,36 @@ def main():
 
     # Report per unit and in total
     log("")
-    log(f"{'unit':<12}{'lines':>16}{'':>9}{'branches':>16}{'':>9}")
-    total = [0, 0, 0, 0]
+    log(f"{'unit':<12}{'lines':>24}{'branches':>24}{'expressions':>24}")
+    total = [0] * 6
     for unit in sorted(table):
         row = table[unit]
         total = [a + b for a, b in zip(total, row)]
-        log(f"{unit:<12}{row[0]:>8}/{row[1]:<7}{percent(row[0], row[1]):>7.1f}%"
-            f"{row[2]:>8}/{row[3]:<7}{percent(row[2], row[3]):>7.1f}%")
+        log(f"{unit:<12}" + "".join(f"{row[i]:>8}/{row[i + 1]:<7}{percent(row[i], row[i + 1]):>8.1f}%"
+                                     for i in (0, 2, 4)))
+    log(f"{'total':<12}" + "".join(f"{total[i]:>8}/{total[i + 1]:<7}{percent(total[i], total[i + 1]):>8.1f}%"
+                                   for i in (0, 2, 4)))
     line_total = percent(total[0], total[1])
     branch_total = percent(total[2], total[3])
-    log(f"{'total':<12}{total[0]:>8}/{total[1]:<7}{line_total:>7.1f}%"
-        f"{total[2]:>8}/{total[3]:<7}{branch_total:>7.1f}%")
+    expr_total = percent(total[4], total[5])
     log(f"coverage: {sum(rule['used'] for rule in rules)} points excluded by {len(rules)} rules "
         f"in {options.exclusions}, missed points in {os.path.join(out, 'missed.txt')}")
     for rule in rules:
         if rule["used"] == 0:
             log(f"coverage: {rule['where']} excludes nothing")
+
+    # List every cover point with its hits
+    log("")
+    log(f"coverage: {len(cover)} cover points of dv/cover")
+    unhit = []
+    for kind, name in sorted(cover):
+        count = cover[(kind, name)]
+        log(f"{count:>10} {kind} {name}")
+        if count == 0:
+            unhit.append(name)
+    with open(os.path.join(out, "cover_points.txt"), "w") as handle:
+        for kind, name in sorted(cover):
+            handle.write(f"{cover[(kind, name)]:>10} {kind} {name}\n")
 
     failed = [test["name"] for test, verdict, _ in results if verdict in ("FAIL", "XPASS")]
     xfailed = [test["name"] for test, verdict, _ in results if verdict == "XFAIL"]
@@ -352,13 +400,19 @@ def main():
             handle.write(f"{bins[name]:>10} {name}\n")
     log(f"coverage: {len(bins)} reference model cover bins hit, listed in {os.path.join(out, 'cover_bins.txt')}")
 
-    # Judge the run, with the cover points failing until they can be checked
+    # Judge the run
     problems = [f"{len(failed)} tests failed"] if failed else []
     for label, value in (("lines", line_total), ("branches", branch_total)):
         log(f"coverage: {label} {value:.1f}% against {TARGET:.0f}%")
         if value < TARGET:
             problems.append(f"{label} under {TARGET:.0f}%")
-    problems.append("the test plan's cover points are not coded as a checked list")
+    log(f"coverage: expressions {expr_total:.1f}% (reported, no target)")
+    if not cover:
+        problems.append("no cover point in the data")
+    for name in unhit:
+        log(f"coverage: cover point never hit: {name}")
+    if unhit:
+        problems.append(f"{len(unhit)} cover points never hit")
     log(f"coverage: wall time {time.time() - started:.0f}s")
     log("coverage: target " + ("met" if not problems else "MISSED, " + ", ".join(problems)))
     return 1 if problems else 0

@@ -20,8 +20,9 @@ RUN_TESTS = SIM="$(SIM)" tools/run_tests.sh
 # Full-size synthesis at the slow corner
 SYNTH = SYNTH_THREADS=$(shell nproc) $(GATESYN) tools/synth.tcl
 
-# Coverage: every test list rebuilt in the coverage simulator with line and
-# branch coverage, merged over the RTL and checked against its target
+# Coverage: every test list rebuilt in the coverage simulator with line,
+# branch, expression and cover-point counts, merged over the RTL and both
+# builds, and checked against its target
 COVERAGE = python3 tools/coverage.py --verilator $(VERILATOR) --exclusions dv/coverage_exclusions.txt
 
 # Formal proofs: every proof under dv/formal, one line per task
