@@ -9,7 +9,34 @@ TEST_LISTS ?= $(sort $(wildcard dv/lists/*.list))
 
 all: ci
 
-ci: lint elab test mutants formal
+# CI runs its targets side by side, each into its own log, and shares the
+# cores among the three long ones
+CI_TARGETS := formal coverage test mutants lint elab
+CI_LOGS := build/ci
+CI_SHARE_test := JOBS=2
+CI_SHARE_mutants := MUTANT_JOBS=2
+CI_SHARE_coverage := COVERAGE_JOBS=4
+COVERAGE_JOBS ?= $(shell nproc)
+
+ci:
+	@mkdir -p $(CI_LOGS)
+	@echo "ci: running $(CI_TARGETS) side by side, logs in $(CI_LOGS)"
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory -k -j$(words $(CI_TARGETS)) $(addprefix ci-,$(CI_TARGETS)); then \
+	  echo "ci: every target passed in $$(( $$(date +%s) - start ))s"; \
+	else \
+	  echo "ci: FAILED after $$(( $$(date +%s) - start ))s"; exit 1; \
+	fi
+
+ci-%:
+	@echo "ci: $* started"
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory $* $(CI_SHARE_$*) >$(CI_LOGS)/$*.log 2>&1; then \
+	  echo "ci: $* passed in $$(( $$(date +%s) - start ))s"; \
+	else \
+	  echo "ci: $* FAILED in $$(( $$(date +%s) - start ))s, end of $(CI_LOGS)/$*.log:"; \
+	  tail -n 60 $(CI_LOGS)/$*.log; exit 1; \
+	fi
 
 lint:
 	@for build in $(BUILDS); do \
@@ -31,7 +58,7 @@ test:
 	@$(RUN_TESTS) $(TEST_LISTS)
 
 coverage:
-	@$(COVERAGE) $(TEST_LISTS)
+	@$(COVERAGE) --jobs $(COVERAGE_JOBS) $(TEST_LISTS)
 
 synth:
 	@$(SYNTH)
@@ -43,4 +70,4 @@ formal:
 	@$(FORMAL)
 
 mutants:
-	@python3 dv/mutants/mutants.py run
+	@python3 dv/mutants/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
