@@ -851,6 +851,84 @@ are covered by these tests. Each runs under a cycle watchdog.
    * - per-bank refresh due on the bank holding the audio page
      - ``top_maint_audio_refpb_bank_small``, ``top_maint_audio_refpb_bank_large``
 
+Cover points
+------------
+
+The cover points sit in ``dv/cover``. Each file holds one module and the
+``bind`` that places it, on the ports of a unit or on the testbench, so the
+points of a unit count in its own testbench as well as at the top level.
+``make coverage`` reads their hits from the coverage data, merged over every
+test of both builds, and fails if any bin or property was never hit. The
+table names each point by its covergroup and cross, or by its property.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - cover point
+     - placed on
+     - hit when
+   * - ``cg_dfi_phase.cmd_x_phase``
+     - ``bsl_sched``
+     - each of the 16 command kinds leaves on ``o_dfi_cmd`` in each of the
+       four phases (64 bins)
+   * - ``cg_min_spacing.cp_rule``
+     - ``tb_top``
+     - the device model counts a command exactly at the programmed minimum
+       of each of its 31 spacing rules, one per row of the specification's
+       constraint table
+   * - ``cg_switch_pair.pair_x_wait``
+     - ``bsl_freq``
+     - a switch ends for each of the 12 ordered pairs of points, once through
+       precharged idle and once through self-refresh (``o_sr_enter`` pulsed
+       during the switch), 24 bins
+   * - ``cg_error_irq.cp_source``
+     - ``bsl_regs_errors``
+     - ``o_irq`` rises within two cycles of an event of each of the 10 error
+       sources (for the reference fault, also a rise of ``i_ref_fault``)
+   * - ``cg_power_state.cp_change``
+     - ``bsl_power``
+     - PDE, PDX, SRE and SRX are decided, and PDX and SRX are decided after an
+       audio wake that came since the entry. The PDX of power-up is left out.
+   * - ``cg_refresh_class.cmd_x_class``
+     - ``bsl_refresh``
+     - REFAB and REFPB are acknowledged at each of ``MPRI_BACKGROUND``,
+       ``MPRI_POSTPONED``, ``MPRI_DRAIN`` and ``MPRI_LIMIT`` (8 bins)
+   * - ``cg_axi_burst.kind_x_direction``
+     - ``bsl_axi_port``
+     - FIXED, INCR and WRAP bursts are accepted at full size and narrow, and
+       FIXED and INCR bursts unaligned, for reads and for writes (16 bins)
+   * - ``full_queue``
+     - ``bsl_cmd_queue``
+     - ``o_free_count`` is 0
+   * - ``full_read_slots``
+     - ``bsl_dp_tracker``
+     - ``o_full`` is asserted
+   * - ``full_audio_read_buffer``
+     - ``bsl_axi_rdata`` of port 0
+     - all 64 slots of one channel are in use
+   * - ``corner_switch_debt_audio``
+     - ``bsl_channel``
+     - the switch asks the channel to pay refresh (``i_pay_switch``) while
+       the debt of a rank is at the limit level (the postponement limit less
+       2) and an audio request is pending or queued
+   * - ``corner_audio_at_sr_entry``
+     - ``bsl_power``
+     - SRE is decided in a cycle with ``i_audio_wake`` asserted
+   * - ``corner_switch_raw_queued``
+     - ``bsl_channel``, with the queue's ports
+     - a queued read depends on a queued write while the switch asks the
+       channel to pay refresh
+   * - ``corner_faw_across_swap``
+     - the PHY model, from the device model
+     - a fifth activate is checked against a four-activate window whose
+       oldest activate came before a clock change and was still open at the
+       first command after it
+   * - ``corner_refpb_audio_bank``
+     - ``bsl_sched``
+     - the refresh unit requests REFPB on the rank and bank of a queued audio
+       entry
+
 Formal proofs
 -------------
 
