@@ -77,12 +77,17 @@ def build_name(flist, top):
     return f"{top}.{stem}"
 
 
-def build(key, out, verilator, flags):
+def build(key, out, verilator, flags, build_jobs):
     flist, top = key
     folder = os.path.join(out, "obj", build_name(flist, top))
     logfile = os.path.join(out, "build", build_name(flist, top) + ".log")
-    level = "-O1" if re.match(OPTIMIZED, flist) else "-O0"
-    command = [verilator] + flags + ["-MAKEFLAGS", f"OPT_FAST={level} OPT_SLOW=-O0 OPT_GLOBAL=-O1",
+    optimized = re.match(OPTIMIZED, flist)
+    level = "-O1" if optimized else "-O0"
+    # Compile the top-level testbench's many files in parallel, because its
+    # build is the longest path of the run
+    jobs = build_jobs if optimized else 1
+    command = [verilator] + flags + ["--build-jobs", str(jobs),
+                                     "-MAKEFLAGS", f"OPT_FAST={level} OPT_SLOW=-O0 OPT_GLOBAL=-O1",
                                      "-Mdir", folder, "--top-module", top, "-f", flist]
     start = time.time()
     with open(logfile, "w") as handle:
@@ -283,6 +288,8 @@ def main():
     parser.add_argument("lists", nargs="+", help="test list files")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "3")))
+    parser.add_argument("--build-jobs", type=int, default=int(os.environ.get("BUILD_JOBS", "4")),
+                        help="compiler processes of each top-level build")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per test")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
@@ -300,7 +307,8 @@ def main():
              os.path.join(root, "tools", "coverage.vlt")]
     rules = read_exclusions(options.exclusions)
     tests = read_lists(options.lists)
-    keys = sorted({(test["flist"], test["top"]) for test in tests})
+    keys = sorted({(test["flist"], test["top"]) for test in tests},
+                  key=lambda key: (not re.match(OPTIMIZED, key[0]), key))
     log(f"coverage: {len(tests)} tests on {len(keys)} testbench builds, {options.jobs} jobs, output in {out}")
 
     # Build each testbench once per file list, and run its tests once built
@@ -310,7 +318,8 @@ def main():
     for test in tests:
         by_build[(test["flist"], test["top"])].append(test)
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        pending = {pool.submit(build, key, out, options.verilator, flags) for key in keys}
+        pending = {pool.submit(build, key, out, options.verilator, flags, options.build_jobs)
+                   for key in keys}
         while pending:
             done, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for job in done:
