@@ -179,6 +179,19 @@ def parse_points(path):
     return points, lines, cover
 
 
+def declared_points(folder):
+    """Covergroups and cover properties that the cover files declare, so that
+    one left out of every build counts as never hit."""
+    declared = set()
+    for path in sorted(glob.glob(os.path.join(folder, "*.sv"))):
+        with open(path) as handle:
+            text = handle.read()
+        declared.update(("covergroup", name) for name in re.findall(r"^\s*covergroup\s+(\w+)", text, re.M))
+        declared.update(("property", name) for name in re.findall(r"^\s*(\w+)\s*:\s*cover\s+property\b",
+                                                                   text, re.M))
+    return declared
+
+
 def expand(spans):
     numbers = set()
     for span in spans.split(","):
@@ -378,7 +391,7 @@ def main():
         if rule["used"] == 0:
             log(f"coverage: {rule['where']} excludes nothing")
 
-    # List every cover point with its hits
+    # List every cover point with its hits, and each declared one missing
     log("")
     log(f"coverage: {len(cover)} cover points of dv/cover")
     unhit = []
@@ -387,6 +400,10 @@ def main():
         log(f"{count:>10} {kind} {name}")
         if count == 0:
             unhit.append(name)
+    present = {(kind, name.split(".")[0] if kind == "covergroup" else name) for kind, name in cover}
+    for kind, name in sorted(declared_points("dv/cover") - present):
+        log(f"{'absent':>10} {kind} {name}")
+        unhit.append(f"{name} (in no build)")
     with open(os.path.join(out, "cover_points.txt"), "w") as handle:
         for kind, name in sorted(cover):
             handle.write(f"{cover[(kind, name)]:>10} {kind} {name}\n")
