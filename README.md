@@ -57,7 +57,9 @@ DMA. It is written in SystemVerilog for ASAP7 at 320 MHz.
 
 ## Use
 
-The test command, which CI runs, is `make ci`. It runs:
+The test command, which CI runs, is `make ci`. It runs these targets side
+by side, writes each one's output to `build/ci/TARGET.log` and prints a line
+as each starts and ends, with the end of the log of any that fails:
 
 | target | what it does |
 |---|---|
@@ -66,13 +68,43 @@ The test command, which CI runs, is `make ci`. It runs:
 | `make test` | every unit and top-level test of `dv/lists/*.list` in the simulator |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test, in parallel |
 | `make formal` | the proofs of `dv/formal` (timing counters, bank-state consistency, no command while the clock is stretched), then the same properties as concurrent assertions in the simulator |
+| `make coverage` | every test of `dv/lists/*.list` again in the coverage simulator, then line, branch and expression coverage of the RTL over both builds, and the hits of every cover point of `dv/cover` |
 
-Outside CI: `make coverage` (line and branch coverage of the RTL in the
-coverage simulator over every test list), `make model` (the ordering
+In CI the test runs take two cores, the test bugs two and the coverage runs
+four, and the proofs run one at a time. Outside CI each target takes every
+core (`JOBS`, `MUTANT_JOBS` and `COVERAGE_JOBS` set the count).
+
+Outside CI: `make model` (the ordering
 models, with the Debian package `rumur`), `make synth` (full-size synthesis
 and timing at the slow corner, `SYNTH_BUILD=small|large`,
 `SYNTH_TOP=bsl_top|bsl_channel`). The tools behind each target, and their
 versions, are listed in [tools/README.rst](tools/README.rst).
+
+### Coverage
+
+`make coverage` builds each testbench of the lists once in the coverage
+simulator, runs every test there with its own seed and plusargs, and merges
+the counts of the passing tests by source line, so a line of `rtl/` is hit
+when any instance in either build reached it. It fails when a test fails,
+when lines or branches fall below 90%, when a cover point of `dv/cover` was
+never hit or is placed in no build, and when a data file is missing or holds
+a line that it cannot read. Every exclusion is in `dv/coverage_exclusions.txt` with its reason. The
+log shows the figures per unit and every cover point with its hit count, and
+`build/coverage` keeps the missed points (`missed.txt`), the cover points
+(`cover_points.txt`) and the annotated sources.
+
+| kind | one point is | target |
+|---|---|---|
+| lines | a block of statements in a procedural block | at least 90% |
+| branches | an arm of an `if`, a `case` or a conditional operator, also in a continuous assignment | at least 90% |
+| expressions | a term of a logical condition that decides its result, in procedural code and in continuous assignments | reported only |
+| cover points | a bin of a covergroup or a cover property of `dv/cover` | every one hit |
+
+The coverage simulator does not count a continuous assignment without a
+condition (it has no line point of its own), a condition with more than 32
+combinations of its terms, toggles of signals, or the states and arcs of
+state machines. Lines and branches of the testbenches and models are not
+counted.
 
 ## Documents
 
@@ -103,31 +135,41 @@ real time.
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
 | deliberate test bugs caught | every one, at most two waived | 44 of 47 caught, 1 proved equivalent, 2 waived as equivalent | | `make mutants` |
 | full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 11 ps to spare, 121,064 cells | met with 1 ps to spare, 306,568 cells | `make synth` |
-| line and branch coverage of the RTL | at least 90% each, and the test plan's cover points | 99.4% of lines, 98.6% of branches over both builds; cover points not checked | | `make coverage` |
+| line, branch and expression coverage of the RTL, unit and model lists only | at least 90% of lines and of branches, and every cover point hit | 99.2% of lines, 97.7% of branches, 96.2% of expressions; 181 of 183 cover points hit, 4 declared points placed only in the top-level testbench | | `make coverage TEST_LISTS="dv/lists/models.list dv/lists/unit_*.list"` |
 
 Synthesis figures are the synthesis estimate of the layout (wires, clock
 tree and port buffers). The latest path of the large build runs from the
 scheduler's open-bank flags to the write data buffer's reference counts,
 and that of the small build from a queue entry register to the timing
 unit's registered legality bits. Neither build has been placed and routed.
-The coverage simulator counts statements in procedural blocks only, not
-continuous assignments or expressions, so its figures overstate coverage.
 
 ## Known issues
 
 Each line is a known failure, a missed check or a feature not yet built,
 with its reason.
 
-- `make coverage` runs outside CI and fails: `refresh_fast_ticks` fails in
-  the coverage simulator, whose random stream differs from the simulator's
-  (a debt of 9 passed the limit of 8 with up to two reference ticks a
-  cycle, a rate above the 0.61 ticks a cycle that the refresh unit's limit
-  margin is sized for), and the test plan's cover points are prose that the
-  target cannot check. `top_sw_row_hits_*` also failed there before its
-  stream flag and the watcher of `top_maint_audio_refpb_bank_*` moved to
-  class members, because the coverage simulator gives a forked process its
-  own copy of a task's locals; the coverage run was not repeated after
-  that change.
+- `refresh_fast_ticks` fails in the coverage simulator, whose random
+  stream differs from the simulator's (a debt of 9 passed the limit of 8
+  with up to two reference ticks a cycle, a rate above the 0.61 ticks a
+  cycle that the refresh unit's limit margin is sized for), so
+  `make coverage`, and with it `make ci`, fails.
+- `make coverage` has not been run to its end over every list since the
+  cover points and expression counts were added. Only the unit and model
+  lists were run, so the coverage figures below leave out the top-level
+  tests and the cover points that only they reach, and the run time of
+  `make ci` with coverage is not known.
+- In the unit and model lists no SRX leaves in DFI phase 3
+  (`cg_dfi_phase.cmd_x_phase.srx_x_phase[3]`) and no REFAB is acknowledged
+  at the drain class (`cg_refresh_class.cmd_x_class.refab_x_drain`).
+  Whether the top-level tests reach them has not been measured. The
+  minimum-spacing covergroup and the cover points of the four-activate
+  window across a swap, of a switch with debt at its limit and audio
+  pending, and of a read queued behind a write across a switch are placed
+  only in the top-level testbench and are unmeasured for the same reason.
+- `top_sw_row_hits_*` failed in the coverage simulator before its stream
+  flag and the watcher of `top_maint_audio_refpb_bank_*` moved to class
+  members, because that simulator gives a forked process its own copy of
+  a task's locals. Neither has been run there since.
 - The design has not been placed and routed (no `make pnr`).
 - The bank-state proof covers one rank, two banks and two rows with the
   default address map. The stretched-clock proof runs the switch unit
