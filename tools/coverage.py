@@ -17,10 +17,11 @@ TARGET = 90.0
 # asked for, because the target counts lines and branches.
 KINDS = ("line", "branch", "expr", "user", "covergroup")
 
-# Compile the top-level testbench optimized. The unit testbenches inline all
-# their stimulus into one function that the compiler takes many minutes to
-# optimize, and their tests run in seconds, so they are compiled without.
-OPTIMIZED = r"^dv/tb/"
+# Top-level testbenches, whose builds are the largest. Every testbench is
+# compiled without optimization, because the top-level tests run in seconds
+# to a minute that way and an optimized top-level build takes far longer
+# than its tests.
+TOP_LEVEL = r"^dv/tb/"
 
 # Units by file name, first match wins
 UNITS = [
@@ -81,13 +82,11 @@ def build(key, out, verilator, flags, build_jobs):
     flist, top = key
     folder = os.path.join(out, "obj", build_name(flist, top))
     logfile = os.path.join(out, "build", build_name(flist, top) + ".log")
-    optimized = re.match(OPTIMIZED, flist)
-    level = "-O1" if optimized else "-O0"
     # Compile the top-level testbench's many files in parallel, because its
     # build is the longest path of the run
-    jobs = build_jobs if optimized else 1
+    jobs = build_jobs if re.match(TOP_LEVEL, flist) else 1
     command = [verilator] + flags + ["--build-jobs", str(jobs),
-                                     "-MAKEFLAGS", f"OPT_FAST={level} OPT_SLOW=-O0 OPT_GLOBAL=-O1",
+                                     "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
                                      "-Mdir", folder, "--top-module", top, "-f", flist]
     start = time.time()
     with open(logfile, "w") as handle:
@@ -321,7 +320,7 @@ def main():
     rules = read_exclusions(options.exclusions)
     tests = read_lists(options.lists)
     keys = sorted({(test["flist"], test["top"]) for test in tests},
-                  key=lambda key: (not re.match(OPTIMIZED, key[0]), key))
+                  key=lambda key: (not re.match(TOP_LEVEL, key[0]), key))
     log(f"coverage: {len(tests)} tests on {len(keys)} testbench builds, {options.jobs} jobs, output in {out}")
 
     # Build each testbench once per file list, and run its tests once built
