@@ -8,5 +8,5 @@ dv/cover/bsl_queue_cover.sv
 dv/cover/bsl_tracker_cover.sv
 dv/cover/bsl_rdata_cover.sv
 dv/cover/bsl_axi_cover.sv
-dv/cover/bsl_faw_cover.sv
+dv/cover/bsl_timing_cover.sv
 dv/cover/bsl_spacing_cover.sv

@@ -11,3 +11,4 @@ dv/unit/timing/bsl_timing_ref_pkg.sv
 dv/unit/timing/bsl_timing_tb.sv
 dv/unit/timing/bsl_timing_one_rank_tb.sv
 dv/unit/timing/bsl_timing_refpb_tb.sv
+dv/cover/bsl_timing_cover.sv
