@@ -151,7 +151,6 @@ module bsl_lpddr4_model
 
   // Timebase
   int          epoch = 0;
-  real         epoch_ns = 0.0;
   real         current_tck_ns = 0.0;
   longint      last_tck = 0;
   real         last_ns = 0.0;
@@ -196,7 +195,6 @@ module bsl_lpddr4_model
   int          violation_count;
   int          rule_violations [NUM_RULES];
   int          rule_min_hits [NUM_RULES];
-  int          faw_swap_windows;
   longint      busy_tck;
 
   event        refresh_enabled;
@@ -935,9 +933,6 @@ module bsl_lpddr4_model
     if ((rec.cmd == CMD_ACT || rec.cmd == CMD_REFPB) && faw_count[rank] == 4) begin
       check_deadline(RULE_FAW, rec, at_ns, faw_tck[rank][0], faw_ns[rank][0],
                      faw_epoch[rank][0], faw_need[rank][0], faw_src[rank][0]);
-
-      // Count a window that was still open when the clock changed
-      if (faw_epoch[rank][0] != epoch && faw_ns[rank][0] > epoch_ns) faw_swap_windows++;
     end
   endtask
 
@@ -1150,7 +1145,6 @@ module bsl_lpddr4_model
     if (current_tck_ns > 0.0 && (tck_ns > current_tck_ns + TIME_EPS / 4.0
                                  || tck_ns < current_tck_ns - TIME_EPS / 4.0)) begin
       epoch++;
-      epoch_ns = at_ns;
     end
     current_tck_ns = tck_ns;
     if (tck < last_tck) begin
