@@ -920,10 +920,10 @@ table names each point by its covergroup and cross, or by its property.
      - a queued read depends on a queued write while the switch asks the
        channel to pay refresh
    * - ``corner_faw_across_swap``
-     - the PHY model, from the device model
-     - a fifth activate is checked against a four-activate window whose
-       oldest activate came before a clock change and was still open at the
-       first command after it
+     - ``bsl_timing``
+     - an activate issues to a rank after a swap (``i_swap``) that came while
+       the four-activate window of an earlier activate to that rank was
+       still open, counting tCK only while the counters are not frozen
    * - ``corner_refpb_audio_bank``
      - ``bsl_sched``
      - the refresh unit requests REFPB on the rank and bank of a queued audio
