@@ -160,12 +160,15 @@ with its reason.
   `make ci` with coverage is not known.
 - In the unit and model lists no SRX leaves in DFI phase 3
   (`cg_dfi_phase.cmd_x_phase.srx_x_phase[3]`) and no REFAB is acknowledged
-  at the drain class (`cg_refresh_class.cmd_x_class.refab_x_drain`).
-  Whether the top-level tests reach them has not been measured. The
-  minimum-spacing covergroup and the cover points of the four-activate
-  window across a swap, of a switch with debt at its limit and audio
-  pending, and of a read queued behind a write across a switch are placed
-  only in the top-level testbench and are unmeasured for the same reason.
+  at the drain class (`cg_refresh_class.cmd_x_class.refab_x_drain`). The
+  minimum-spacing covergroup and the two switch corners below are placed
+  only in the top-level testbench.
+- `top_sw_debt_audio_*` requests its switch at a debt of 13, one unit below
+  the limit level of 14 (postponement limit 16), so
+  `corner_switch_debt_audio` is not hit by it.
+- `top_sw_raw_*` sends the read after the write's B, and the switch holds
+  admission, so the read reaches the queue after the write has drained and
+  `corner_switch_raw_queued` is not hit by it.
 - `top_sw_row_hits_*` failed in the coverage simulator before its stream
   flag and the watcher of `top_maint_audio_refpb_bank_*` moved to class
   members, because that simulator gives a forked process its own copy of
