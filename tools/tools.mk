@@ -29,8 +29,9 @@ PNR = PNR_ROUTER="$(shell command -v $(LAYPNR))" tools/pnr.sh
 # from unknown state
 NETLIST_SIM = SIM="$(SIM)" tools/netlist_sim.sh
 
-# Coverage: every test list rebuilt in the coverage simulator with line and
-# branch coverage, merged over the RTL and checked against its target
+# Coverage: every test list rebuilt in the coverage simulator with line,
+# branch, expression and cover-point counts, merged over the RTL and both
+# builds, and checked against its target
 COVERAGE = python3 tools/coverage.py --verilator $(VERILATOR) --exclusions dv/coverage_exclusions.txt
 
 # Formal proofs: every proof under dv/formal, one line per task
