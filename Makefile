@@ -10,12 +10,13 @@ TEST_LISTS ?= $(sort $(wildcard dv/lists/*.list))
 all: ci
 
 # CI runs its targets side by side, each into its own log, and shares the
-# cores among the three long ones
+# cores among the long ones
 CI_TARGETS := formal coverage test mutants lint elab
 CI_LOGS := build/ci
-CI_SHARE_test := JOBS=2
+CI_SHARE_test := JOBS=3
 CI_SHARE_mutants := MUTANT_JOBS=2
-CI_SHARE_coverage := COVERAGE_JOBS=4
+CI_SHARE_coverage := COVERAGE_JOBS=3
+CI_SHARE_formal := FORMAL_JOBS=2
 COVERAGE_JOBS ?= $(shell nproc)
 
 ci:
