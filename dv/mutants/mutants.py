@@ -192,7 +192,11 @@ def run_one(row, root):
                             capture_output=True, text=True,
                             env=dict(os.environ, OUT="build/test", JOBS="1"))
     log_path = os.path.join(work, "build", "test", row["test"] + ".log")
-    log = open(log_path).read() if os.path.exists(log_path) else ""
+    if not os.path.exists(log_path):
+        # A runner that never started the test has killed nothing
+        tail = (result.stdout + result.stderr).strip().splitlines()[-3:]
+        return "NO RUN", notes + ["the test did not start: " + " / ".join(tail)]
+    log = open(log_path).read()
     if result.returncode == 0:
         return "SURVIVED", notes
     if re.search(r"^\S+\.s?vh?:\d+: error:", log, re.M):
@@ -201,6 +205,9 @@ def run_one(row, root):
 
 
 def run(args):
+    if not os.environ.get("SIM"):
+        print("mutants: set SIM to the simulator command, as tools/tools.mk does")
+        return 1
     rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units]
