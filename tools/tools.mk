@@ -36,3 +36,6 @@ COVERAGE = python3 tools/coverage.py --verilator $(VERILATOR) --exclusions dv/co
 
 # Formal proofs: every proof under dv/formal, one line per task
 FORMAL = SBY="$(SBY)" SIM="$(SIM)" tools/formal.sh
+
+# Deliberate test bugs, each against its test in the simulator
+MUTANTS = SIM="$(SIM)" python3 dv/mutants/mutants.py run
