@@ -77,4 +77,4 @@ formal:
 	@$(FORMAL)
 
 mutants:
-	@python3 dv/mutants/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
+	@$(MUTANTS) $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
