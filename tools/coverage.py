@@ -62,7 +62,7 @@ def read_lists(paths):
                 if not words or words[0].startswith("#"):
                     continue
                 expect = "pass"
-                if words[0] == "xfail":
+                if words[0] in ("xfail", "xfail-coverage"):
                     expect = "xfail"
                     words = words[1:]
                 if len(words) < 4:

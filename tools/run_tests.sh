@@ -37,6 +37,9 @@ export OUT_DIR="$out" SIM
 grep -h -v -e '^\s*#' -e '^\s*$' "$@" | while read -r first rest; do
   if [ "$first" = xfail ]; then
     echo "xfail $rest"
+  elif [ "$first" = xfail-coverage ]; then
+    # Known to fail in the coverage simulator only
+    echo "pass $rest"
   else
     echo "pass $first $rest"
   fi
