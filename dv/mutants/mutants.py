@@ -180,7 +180,7 @@ def run_one(row, root):
         with open(os.path.join(work, "dv", "lists", listing)) as handle:
             for line in handle:
                 words = line.split()
-                if words and words[0] == "xfail":
+                if words and words[0] in ("xfail", "xfail-coverage"):
                     words = words[1:]
                 if words and words[0] == row["test"]:
                     test_lines.append(" ".join(words))
