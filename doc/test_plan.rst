@@ -490,6 +490,26 @@ is printed apart.
        switch request, during the switch, and on either side of the
        request from two ports. The read must return the write's data
      - write and read queued across a switch
+   * - ``top_sw_debt_limit_audio``
+     - the settings of ``top_sw_debt_audio``, with the debt of channel 0
+       rank 0 left to reach the limit level of 14 under saturating traffic
+       within 100 us. Then four 256-byte audio reads are offered and a
+       switch is requested while they are pending, twice. The test fails if
+       the debt or the pending reads are missing at the request. The reads
+       must complete with OKAY and the data the reference model expects,
+       the switch must end and the device models' refresh accounting must
+       hold
+     - ``corner_switch_debt_audio``
+   * - ``top_sw_raw_queued``
+     - all-bank refresh and switch threshold 1 under best-effort traffic.
+       Six times, once the debt of channel 0 rank 0 reaches 4, a switch is
+       requested, and two cycles later a 64-byte write and, 4 cycles after
+       its data, a read of the same bytes are offered from one or two
+       best-effort ports without waiting for the B. The test fails if the
+       write and the read are never both outstanding before the clock
+       change. The reference model checks that the read returns the newest
+       data in admission order, and no constraint may be violated
+     - ``corner_switch_raw_queued``
    * - ``top_sw_faw``
      - faw at 127 tCK and rrd at 4 at every point, reads to four closed
        banks, then a switch between 320 and 40 MHz with a read to a fifth
@@ -1066,11 +1086,13 @@ are covered by these tests. Each runs under a cycle watchdog.
    * - short self-refresh periods (review S6)
      - ``top_maint_refresh_power_*``, ``power_all``
    * - switch with refresh debt at its limit and an audio burst pending
-     - ``top_sw_debt_audio_small``, ``top_sw_debt_audio_large``
+     - ``top_sw_debt_audio_small``, ``top_sw_debt_audio_large``,
+       ``top_sw_debt_limit_audio_small``, ``top_sw_debt_limit_audio_large``
    * - audio request in the cycle of self-refresh entry
      - ``top_maint_sr_audio_entry_small``, ``top_maint_sr_audio_entry_large``
    * - write and read of one address queued across a switch
-     - ``top_sw_raw_small``, ``top_sw_raw_large``
+     - ``top_sw_raw_small``, ``top_sw_raw_large``,
+       ``top_sw_raw_queued_small``, ``top_sw_raw_queued_large``
    * - four-activate window across the timing swap
      - ``top_sw_faw_small``, ``top_sw_faw_large``, ``timing_faw_swap``
    * - per-bank refresh due on the bank holding the audio page

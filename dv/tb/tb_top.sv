@@ -373,7 +373,7 @@ module tb_top
 
   // Select and run the test
   initial begin
-    bsl_edge_tests tests;
+    bsl_corner_tests tests;
     string name;
     longint unsigned limit;
     tb_if.num_channels = NUM_CHANNELS;

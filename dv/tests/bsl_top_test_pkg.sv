@@ -16,5 +16,6 @@ package bsl_top_test_pkg;
   `include "bsl_switch_tests.svh"
   `include "bsl_hazard_tests.svh"
   `include "bsl_edge_tests.svh"
+  `include "bsl_corner_tests.svh"
 
 endpackage

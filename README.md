@@ -356,14 +356,18 @@ with its reason.
   `top_maint_audio_refpb_bank_small`, `top_maint_sr_audio_entry_*`,
   `top_maint_update_windows_*`, `top_sw_blackout_idle_*`,
   `top_sw_blackout_sr_*`, `top_sw_stretch_*`, `top_sw_debt_audio_*`,
-  `top_sw_underrun_*`, `top_mp_starve_large` and
-  `top_mp_audio_rready_large`. A per-bank refresh, an MRR or a ZQ start is
+  `top_sw_debt_limit_audio_small`, `top_sw_underrun_*`,
+  `top_mp_starve_large` and `top_mp_audio_rready_large`. A per-bank refresh, an MRR or a ZQ start is
   decided on the bank or rank of an audio request one to eight cycles after
   the port accepted it (for a write, before all its data had arrived), or on
   the bank of a later piece of a long audio burst that still waits in the
   port, with far more than the refresh unit's lead left before the limit. In
   `top_sw_debt_audio_*` the refresh takes the limit class two units before
-  the limit, about 1.5 us ahead, where the lead is 0.37 us. The guard also
+  the limit, about 1.5 us ahead, where the lead is 0.37 us. In
+  `top_sw_debt_limit_audio_small` two REFAB that pay for the switch are
+  decided on channel 0 rank 0, 17 and 107 cycles after the port accepted a
+  256-byte audio read to bank 0 of that rank, 1.36 us and 4.96 us before
+  the limit, where the lead is 0.37 us. The guard also
   fails `top_maint_min_spacing_low_*` with the switch release of the tMRD
   fix in place, for the same reason.
 - `top_maint_limit_ranks_pb_large` and `_ab_large` fail: at 40 MHz and 4x
