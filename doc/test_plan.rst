@@ -493,8 +493,9 @@ is printed apart.
    * - ``top_sw_debt_limit_audio``
      - the settings of ``top_sw_debt_audio``, with the debt of channel 0
        rank 0 left to reach the limit level of 14 under saturating traffic
-       within 100 us. Then four 256-byte audio reads are offered and a
-       switch is requested while they are pending, twice. The test fails if
+       within 100 us. Then four 64-byte audio reads to the last rank of
+       channel 0 are offered and a switch is requested while they are
+       pending, twice. The test fails if
        the debt or the pending reads are missing at the request. The reads
        must complete with OKAY and the data the reference model expects,
        the switch must end and the device models' refresh accounting must
@@ -503,9 +504,11 @@ is printed apart.
    * - ``top_sw_raw_queued``
      - all-bank refresh and switch threshold 1 under best-effort traffic.
        Six times, once the debt of channel 0 rank 0 reaches 4, a switch is
-       requested, and two cycles later a 64-byte write and, 4 cycles after
-       its data, a read of the same bytes are offered from one or two
-       best-effort ports without waiting for the B. The test fails if the
+       requested, and two cycles later a 64-byte write with byte 0 masked
+       and, 4 cycles after its data, a read of the same bytes are offered
+       from one or two best-effort ports without waiting for the B. The
+       mask keeps the read from taking its data from the write data buffer,
+       so it waits for the write in the queue. The test fails if the
        write and the read are never both outstanding before the clock
        change. The reference model checks that the read returns the newest
        data in admission order, and no constraint may be violated

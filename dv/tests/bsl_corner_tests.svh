@@ -80,9 +80,12 @@ class bsl_corner_tests extends bsl_edge_tests;
       check(debt >= level, $sformatf("the debt reached at most %0d, below the limit level of %0d, in 100 us",
                                      highest, level));
 
-      // Offer the audio reads and request the switch in the same cycles
+      // Offer the audio reads and request the switch in the same cycles. The
+      // reads go to the last rank, so on the large build the payment of
+      // rank 0 does not wait behind them.
       reads.delete();
-      for (int k = 0; k < 4; k++) reads.push_back(read_block(0, dram_addr(0, 0, k, 95, 256 * k), 256, 3));
+      for (int k = 0; k < 4; k++)
+        reads.push_back(read_block(0, dram_addr(0, num_ranks - 1, k, 95, 64 * k), 64, 3));
       pending = 0;
       foreach (reads[k]) if (!reads[k].done) pending = 1;
       if (debt >= level && pending) reached++;
@@ -123,6 +126,16 @@ class bsl_corner_tests extends bsl_edge_tests;
     join_none
   endtask
 
+  // 64-byte write with byte 0 masked. The low half is then not full, so a
+  // read behind it depends on it instead of taking its data from the buffer.
+  function bsl_axi_txn masked_write(int port, logic [AXI_ADDR_W-1:0] addr);
+    logic [AXI_DATA_W-1:0] data[$];
+    logic [AXI_STRB_W-1:0] strb[$];
+    fill(4, data, strb);
+    strb[0][0] = 1'b0;
+    return masters[port].write(addr, 3, 4, BURST_INCR, AXI_ID_W'(1), data, strb);
+  endfunction
+
   // Write, then a read of the same 64 bytes before its B, just after a
   // switch request while refresh debt keeps the payment going. Without the
   // B the read may still pass the write at admission, so its data is left
@@ -157,7 +170,7 @@ class bsl_corner_tests extends bsl_edge_tests;
         run_switch(target);
         begin
           repeat (2) @(posedge tb.clk);
-          raw_write = write_block(wp, x, 64, 1);
+          raw_write = masked_write(wp, x);
           while (!raw_write.w_done && !raw_write.done) @(posedge tb.clk);
           repeat (4) @(posedge tb.clk);
           raw_read = read_block(rp, x, 64, 2);
@@ -170,7 +183,7 @@ class bsl_corner_tests extends bsl_edge_tests;
       if (raw_corner_seen) reached++;
       note($sformatf("corner %s: write and read %s outstanding together before the clock change, read returned %s data",
                      raw_corner_seen ? "reached" : "missed", raw_corner_seen ? "were" : "were never",
-                     (raw_read.rdata.size() > 0 && raw_read.rdata[0] == raw_write.data[0]) ? "the written" : "older"));
+                     (raw_read.rdata.size() > 1 && raw_read.rdata[1] == raw_write.data[1]) ? "the written" : "older"));
     end
     traffic_end();
     drain(40000);

@@ -364,12 +364,23 @@ with its reason.
   port, with far more than the refresh unit's lead left before the limit. In
   `top_sw_debt_audio_*` the refresh takes the limit class two units before
   the limit, about 1.5 us ahead, where the lead is 0.37 us. In
-  `top_sw_debt_limit_audio_small` two REFAB that pay for the switch are
-  decided on channel 0 rank 0, 17 and 107 cycles after the port accepted a
-  256-byte audio read to bank 0 of that rank, 1.36 us and 4.96 us before
-  the limit, where the lead is 0.37 us. The guard also
+  `top_sw_debt_limit_audio_small` a REFAB is decided on channel 0 rank 0
+  three cycles after the port accepted an audio write to bank 0 of that
+  rank, 5.7 us before the limit, where the lead is 0.40 us. In the
+  coverage simulator the guard fails `top_sw_debt_limit_audio_large` too,
+  on a REFAB of channel 1 decided 21 cycles after an audio write was
+  accepted, so neither build enters the coverage figures and
+  `corner_switch_debt_audio` stays unhit there, although both builds reach
+  the corner by their own report (debt 14 of 16 with audio reads pending at
+  the switch request). The guard also
   fails `top_maint_min_spacing_low_*` with the switch release of the tMRD
   fix in place, for the same reason.
+- `top_sw_raw_queued_*` pass, but `corner_switch_raw_queued` is not hit
+  in the coverage simulator. The test sees only the ports, so it counts
+  the corner as reached when the write's data and the read are accepted
+  and both still wait for their response before the clock change, and
+  that does not show that both were in the queue with a dependency while
+  the switch paid refresh.
 - `top_maint_limit_ranks_pb_large` and `_ab_large` fail: at 40 MHz and 4x
   under saturating traffic the controller's own debt passes the
   postponement limit (the device model saw up to 43 units against 32 in
