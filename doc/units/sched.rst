@@ -326,7 +326,9 @@ Page policy
 Each bank has a two-bit predictor, reset to weakly open. It moves toward open
 on a column operation to a row that already had one since its ACT, and on an
 ACT that reopens the row the page policy closed last. It moves toward closed
-on a precharge made for a queue entry that needs another row. The events are
+on a precharge made for a queue entry that needs another row. A precharge
+that a maintenance request sends ahead of its own command is not a conflict
+and leaves the predictor alone, as does a page close. The events are
 registered per bank in their decision cycle, and the predictor moves in the
 next cycle, one cycle later than the bank state. After a column operation,
 once no queued entry uses the bank, the bank is closed at once if the
@@ -621,6 +623,11 @@ testbench builds under the coverage simulator.
      - PRE on both ranks, PRE on one rank with ACT on the other, and REFPB on
        one rank with ACT on the other, each pair released together from a
        queue hold and decided in one cycle
+   * - ``sched_refresh_close``
+     - four rounds of a read that opens bank 5 of the second rank, a per-bank
+       refresh that closes it with its own precharge, and a read of the same
+       row with nothing else queued for the bank. ``page_idle`` is 40, and the
+       bank must stay open for 40 cycles after each column command.
    * - ``sched_stub_random``
      - ``sched_random`` against the testbench's own behavioral timing unit
    * - ``sched_urgent``

@@ -232,6 +232,13 @@ module tb_sched
   bit        writes_seen;
   int        missed_checked;
   int        rank_pairs;
+  bit        page_watch;
+  int        page_rank;
+  int        page_bank;
+  longint    page_col_at;
+  int        page_closes;
+  int        refresh_closes;
+  int        page_rounds;
   pair_s     pair_expect[$];
   pair_s     pair_script[$];
   ppd_s      ppd_expect[$];
@@ -926,7 +933,13 @@ module tb_sched
                 bm_open[r][c.bank] = 1'b1;
                 bm_row[r][c.bank] = int'(c.row);
               end
-              CMD_PRE: bm_open[r][c.bank] = 1'b0;
+              CMD_PRE: begin
+                bm_open[r][c.bank] = 1'b0;
+                if (page_watch && r == page_rank && int'(c.bank) == page_bank) check_page_close();
+              end
+              CMD_RD, CMD_WR, CMD_MWR: begin
+                if (page_watch && r == page_rank && int'(c.bank) == page_bank) page_col_at = cycle;
+              end
               CMD_PREA: for (int o = 0; o < NUM_BANKS; o++) bm_open[r][o] = 1'b0;
               default: begin
               end
@@ -1013,6 +1026,25 @@ module tb_sched
         writes_seen = 1'b1;
         slot_ready_at[new_entry.wslot] = cycle + $urandom_range(1, 6);
       end
+    end
+  endtask
+
+  // Classify a precharge of the watched bank
+  //
+  // Only reads of one row reach the watched bank, so no precharge is made for
+  // a queue entry and the predictor never leaves the open half. A precharge
+  // while the refresh request is up belongs to that request, and any other is
+  // a page close that must wait out the idle time.
+  task automatic check_page_close();
+    if (mm_req[MAINT_REFRESH].valid && mm_req[MAINT_REFRESH].cmd == CMD_REFPB
+        && mm_req[MAINT_REFRESH].cs[page_rank] && int'(mm_req[MAINT_REFRESH].bank) == page_bank) begin
+      refresh_closes++;
+      return;
+    end
+    page_closes++;
+    if (cycle - page_col_at < longint'(cfg.page_idle)) begin
+      fail($sformatf("bank %0d of rank %0d closed %0d cycles after its column command, page idle %0d",
+                     page_bank, page_rank, cycle - page_col_at, cfg.page_idle));
     end
   endtask
 
@@ -1880,6 +1912,22 @@ module tb_sched
         end
         add(0, 1, 0, 0, 0, 2'b00, 30);
       end
+      // A refresh closes an open bank, then the same row is read again with
+      // nothing else queued for the bank
+      "refresh_close": begin
+        cfg.page_idle = 8'd40;
+        page_watch = 1'b1;
+        page_rank = NUM_RANKS - 1;
+        page_bank = 5;
+        page_rounds = 4;
+        set_block(0, page_rank, page_bank, 10, 0);
+        for (int k = 0; k < page_rounds; k++) begin
+          add(0, 1, 0, 0, 0, 2'b00, 0);
+          add_action(-1, 1'b1, MAINT_REFRESH, CMD_REFPB, page_rank, page_bank, MPRI_LIMIT, 15);
+          add(0, 1, 0, 0, 0, 2'b00, 40);
+          add_action(-1, 1'b0, 0, CMD_NOP, 0, 0, MPRI_ENTRY, 100);
+        end
+      end
       default: script_mode = 1'b0;
     endcase
     if (script_mode && script.size() > 0) script_wait = script[0].gap;
@@ -2178,6 +2226,12 @@ module tb_sched
       if (!ppd_expect[i].done) fail($sformatf("precharge pair %0d of rank %0d did not complete", i, ppd_expect[i].rank));
     end
     if (pair_expect.size() > 0) fail("expected pairs left unchecked");
+    if (page_watch) begin
+      $display("%s: %0d refresh closes and %0d page closes of the watched bank", test_name,
+               refresh_closes, page_closes);
+      if (refresh_closes != page_rounds) fail("a refresh did not close the watched bank");
+      if (page_closes != page_rounds) fail("the watched bank was not closed after its idle time");
+    end
     $display("%s: %0d candidates checked beside the cycle's decision", test_name, missed_checked);
     foreach (prev_checked[kind]) begin
       $display("%s: %0d %s checked against the idle cycle before", test_name, prev_checked[kind], kind.name());
