@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import json
 import os
 import random
 import re
@@ -118,6 +119,8 @@ def write_table(rows):
         handle.write("# copy of the RTL and run against its test, never to the product itself.\n")
         handle.write("# A test column of 'equivalent:' names the module and parameters on which\n")
         handle.write("# the prove command showed the fault equivalent, and 'waived:' gives a reason.\n")
+        handle.write("# With '--sequential' the proof covers the outputs in every cycle after a\n")
+        handle.write("# reset, by PDR on a miter of the two designs, instead of equal registers.\n")
         handle.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
@@ -241,10 +244,63 @@ def run(args):
     return 1 if survivors else 0
 
 
+def miter_source(ports):
+    """A miter of gold and gate that resets both in the first cycle and compares outputs after it."""
+    inputs = [(name, width) for name, direction, width in ports if direction == "input"]
+    outputs = [(name, width) for name, direction, width in ports if direction == "output"]
+    lines = ["module bsl_miter ("]
+    lines.append(",\n".join(f"  input wire [{width - 1}:0] {name}" for name, width in inputs))
+    lines.append(");")
+    lines.append("  reg started = 1'b0;")
+    lines.append("  always @(posedge i_clk) started <= 1'b1;")
+    for side in ("gold", "gate"):
+        for name, width in outputs:
+            lines.append(f"  wire [{width - 1}:0] {side}_{name};")
+        connections = [f".{name}({name})" for name, _ in inputs]
+        connections += [f".{name}({side}_{name})" for name, _ in outputs]
+        lines.append(f"  {side} {side}_design ({', '.join(connections)});")
+    lines.append("  always @* begin")
+    lines.append("    if (!started) assume (!i_rst_n);")
+    for name, _ in outputs:
+        lines.append(f"    if (started) assert (gold_{name} == gate_{name});")
+    lines.append("  end")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def prove_sequential(row, top, params, work, files):
+    """Prove equal outputs in every cycle after a reset, by PDR on a miter of the two copies."""
+    options = " ".join(f"-G {param}" for param in params)
+    for side in ("gold", "gate"):
+        sources = " ".join(f"{side}/{name}" for name in files)
+        script = (f"read_slang -DSYNTHESIS --top {top} {options} {sources}; "
+                  f"prep -flatten -top {top}; memory_map; opt_clean; rename {top} {side}; "
+                  f"write_rtlil {side}.il; write_json {side}.json")
+        subprocess.run(["yosys", "-q", "-p", script], cwd=work, check=True)
+    with open(os.path.join(work, "gold.json")) as handle:
+        module = json.load(handle)["modules"]["gold"]
+    ports = [(name, port["direction"], len(port["bits"])) for name, port in module["ports"].items()]
+    with open(os.path.join(work, "bsl_miter.v"), "w") as handle:
+        handle.write(miter_source(ports))
+
+    # Start every register of both copies at zero, so that registers without
+    # a reset hold equal values when the reset cycle ends
+    with open(os.path.join(work, "mutant.sby"), "w") as handle:
+        handle.write("[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n")
+        handle.write("read_rtlil gold.il\nread_rtlil gate.il\nread_verilog -formal bsl_miter.v\n")
+        handle.write("prep -flatten -top bsl_miter\ntechmap\nopt -fast\nsetundef -zero\nsetundef -zero -init\n\n")
+        handle.write("[files]\ngold.il\ngate.il\nbsl_miter.v\n")
+    print(f"{row['id']} proving equal outputs after reset on {top} {' '.join(params)}", flush=True)
+    result = subprocess.run(["sby", "-f", "mutant.sby"], cwd=work)
+    return result.returncode
+
+
 def prove(args):
-    """Prove a mutant equivalent to the product with eqy, on one module."""
+    """Prove a mutant equivalent to the product on one module, with eqy or across cycles."""
     row = next(row for row in read_table() if row["id"] == args.id)
     words = row["test"].split(":", 1)[1].split()
+    sequential = args.sequential or "--sequential" in words
+    words = [word for word in words if word != "--sequential"]
     top, params = words[0], words[1:]
     root = os.getcwd()
     work = os.path.join(root, "build", "mutants", row["id"] + "-eqy")
@@ -261,6 +317,10 @@ def prove(args):
         handle.writelines(lines)
     with open(os.path.join(root, "rtl", "bsl_common.f")) as handle:
         files = [line.strip()[len("rtl/"):] for line in handle if line.strip().startswith("rtl/")]
+    if sequential:
+        code = prove_sequential(row, top, params, work, files)
+        print(f"{row['id']} {'PROVED EQUIVALENT' if code == 0 else 'NOT PROVED'}")
+        return code
     options = " ".join(f"-G {param}" for param in params)
     with open(os.path.join(work, "mutant.eqy"), "w") as handle:
         for side in ("gold", "gate"):
@@ -293,6 +353,8 @@ def main():
     run_parser.add_argument("ids", nargs="*")
     prove_parser = commands.add_parser("prove", help="prove one row equivalent")
     prove_parser.add_argument("id")
+    prove_parser.add_argument("--sequential", action="store_true",
+                              help="prove equal outputs in every cycle after a reset, not equal registers")
     args = parser.parse_args()
     if args.command == "prove":
         return prove(args)
