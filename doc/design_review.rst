@@ -277,10 +277,12 @@ commands in every top-level test.
        second refresh landed after its limit.
      - high
      - The class is decided on the reference time left before the limit,
-       against a lead derived from the timing set and point in force.
-     - ``top_maint_limit_ranks_pb_large``, ``top_maint_limit_ranks_ab_large``,
-       ``refresh_fast_ticks`` (both simulators), ``refresh_two_ranks_320``,
-       the audio guard
+       against a lead derived from the timing set and point in force. The
+       per-bank case of two ranks at 40 MHz and 4x still passes the limit
+       by one unit (a known failure).
+     - ``top_maint_limit_ranks_ab_large``, ``refresh_fast_ticks`` (both
+       simulators), ``refresh_two_ranks_320``, ``refresh_long_lead``, the
+       audio guard, and ``top_maint_limit_ranks_pb_large`` (fails)
    * - M2
      - A refresh paid for a switch or a PHY window, an escalated pull-in, MRR
        or ZQ step, and a refresh decided in the cycle after an audio
@@ -290,10 +292,14 @@ commands in every top-level test.
      - The scheduler keeps every maintenance command below the limit class
        off a queued audio entry's bank or rank. The refresh unit holds such
        requests back from the audio port's address valid, and while an
-       audio write's data is still arriving, until the entry is queued.
-     - ``top_maint_audio_pay_switch_*``, ``top_maint_audio_pay_window_*``,
-       ``top_maint_audio_mrr_*``, ``top_maint_audio_zq_*``,
-       ``top_maint_audio_pullin_large``, the audio guard
+       audio write's data is still arriving, until the entry is queued. A
+       refresh paid for a switch or a PHY window is not held back while the
+       audio request is on its way (a known failure).
+     - ``top_maint_audio_mrr_large``, ``top_maint_audio_zq_*``,
+       ``top_maint_audio_pullin_large``, the audio guard in every top-level
+       test, and ``top_maint_audio_pay_switch_*``,
+       ``top_maint_audio_pay_window_*`` and ``top_maint_audio_mrr_small``
+       (fail)
    * - M3
      - With refresh off, the round owed after a self-refresh exit never
        completed, so the next self-refresh entry and a switch through
@@ -349,3 +355,14 @@ commands in every top-level test.
        decoded before the pick, counters take one-hot selects and legality
        is a compare with constants.
      - ``make synth`` and ``make pnr``
+   * - M10
+     - A switch at 4x without self-refresh accrues 33 units over a 4 us
+       blackout, so a debt paid down only to ``switch_threshold`` passes the
+       postponement limit. A switch payment under unbroken audio traffic
+       could wait forever.
+     - high
+     - The switch pays down to a target that covers the blackout at the
+       multiplier in force, and holds admission once its payment has lasted
+       ``escalate_wait``.
+     - ``refresh_two_ranks`` (blackout phase), ``freq_pay_wait``,
+       ``top_sw_blackout_4x_*``
