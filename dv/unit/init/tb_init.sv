@@ -156,6 +156,7 @@ module tb_init;
 
   // Progress and results
   longint                        cycle = 0;
+  longint                        max_cycles = 4000000;
   longint                        ticks_total = 0;
   longint                        cycle_ticks = 0;
   int                            errors = 0;
@@ -302,6 +303,10 @@ module tb_init;
   always @(negedge clk) begin
     int next_ticks;
     cycle++;
+    if (cycle > max_cycles) begin
+      $error("tb_init: cycle watchdog, %s still running after %0d cycles", test_name, max_cycles);
+      $finish;
+    end
     next_ticks = 0;
     if (real_ticks) begin
       ref_accumulator += REF_KHZ;
@@ -1262,6 +1267,7 @@ module tb_init;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "init_full";
     if (!$value$plusargs("tick_every=%d", tick_every)) tick_every = 4;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
     real_ticks = $test$plusargs("real_ticks");
     verbose = $test$plusargs("verbose");
     boot_stuck = 1'b0;
