@@ -10,12 +10,13 @@ TEST_LISTS ?= $(sort $(wildcard dv/lists/*.list))
 all: ci
 
 # CI runs its targets side by side, each into its own log, and shares the
-# cores among the long ones
+# cores among the long ones, letting the test and coverage runs take every
+# core so that none idles once the shorter targets end
 CI_TARGETS := formal coverage test mutants lint elab
 CI_LOGS := build/ci
-CI_SHARE_test := JOBS=3
-CI_SHARE_mutants := MUTANT_JOBS=2
-CI_SHARE_coverage := COVERAGE_JOBS=3
+CI_SHARE_test := JOBS=$(shell nproc)
+CI_SHARE_mutants := MUTANT_JOBS=4
+CI_SHARE_coverage := COVERAGE_JOBS=$(shell nproc)
 CI_SHARE_formal := FORMAL_JOBS=2
 COVERAGE_JOBS ?= $(shell nproc)
 

@@ -60,15 +60,22 @@ DMA. It is written in SystemVerilog for ASAP7 at 320 MHz.
 
 ## Use
 
-The test command, which CI runs, is `make ci`. It runs:
+The test command, which CI runs, is `make ci`. It runs these targets side
+by side, writes each one's output to `build/ci/TARGET.log` and prints a line
+as each starts and ends, with the end of the log of any that fails:
 
 | target | what it does |
 |---|---|
 | `make lint` | both linters on both builds, every waiver with its reason |
 | `make elab` | elaboration of both builds with no latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test of `dv/lists/*.list` in the simulator |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test, in parallel |
+| `make coverage` | every test of `dv/lists/*.list` again in the coverage simulator, then line, branch and expression coverage of the RTL over both builds, and the hits of every cover point of `dv/cover` |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test |
 | `make formal` | the proofs of `dv/formal` (timing counters, bank-state consistency, the queue's age order, the first-legal rule at the scheduler's pick, no command while the clock is stretched), then the same properties as concurrent assertions in the simulator |
+
+In CI the test runs take three cores, the coverage runs three, the test
+bugs two and the proofs two. Outside CI each target takes every core
+(`JOBS`, `COVERAGE_JOBS`, `MUTANT_JOBS` and `FORMAL_JOBS` set the count).
 
 `make formal` prints each proof task with its mode and depth, and fails
 when a task fails, times out or is left undecided. Every proof is
@@ -90,14 +97,44 @@ The file `dv/formal/bsl_sched_bind.sv` places the first-legal rule as
 concurrent assertions in every scheduler, and both top-level file lists
 include it, so every top-level test checks the rule.
 
-Outside CI: `make coverage` (line and branch coverage of the RTL in the
-coverage simulator over every test list), `make model` (the ordering
+Outside CI: `make model` (the ordering
 models, with the Debian package `rumur`), `make synth` (full-size synthesis
 and timing at the slow corner, `SYNTH_BUILD=small|large`,
 `SYNTH_TOP=bsl_top|bsl_channel`), `make pnr` (layout of both builds,
 described below) and `make netlist-sim` (the simulation checks of the
 synthesized small build alone). The tools behind each target, and their
 versions, are listed in [tools/README.rst](tools/README.rst).
+
+
+### Coverage
+
+`make coverage` builds each testbench of the lists once in the coverage
+simulator, runs every test there with its own seed and plusargs, and merges
+the counts of the passing tests by source line, so a line of `rtl/` is hit
+when any instance in either build reached it. It fails when a test fails,
+when lines or branches fall below 90%, when a cover point of `dv/cover` was
+never hit or is placed in no build, and when a data file is missing or holds
+a line that it cannot read. Every exclusion is in `dv/coverage_exclusions.txt` with its reason.
+A test line marked `xfail-coverage` is a known failure in the coverage
+simulator only. Cover points that no test reaches yet are listed with their
+reasons in `dv/cover/known_unhit.txt`: the target reports them without
+failing, and fails once one of them is hit. The
+log shows the figures per unit and every cover point with its hit count, and
+`build/coverage` keeps the missed points (`missed.txt`), the cover points
+(`cover_points.txt`) and the annotated sources.
+
+| kind | one point is | target |
+|---|---|---|
+| lines | a block of statements in a procedural block | at least 90% |
+| branches | an arm of an `if`, a `case` or a conditional operator, also in a continuous assignment | at least 90% |
+| expressions | a term of a logical condition that decides its result, in procedural code and in continuous assignments | reported only |
+| cover points | a bin of a covergroup or a cover property of `dv/cover` | every one hit |
+
+The coverage simulator does not count a continuous assignment without a
+condition (it has no line point of its own), a condition with more than 32
+combinations of its terms, toggles of signals, or the states and arcs of
+state machines. Lines and branches of the testbenches and models are not
+counted.
 
 ## Layout
 
@@ -132,23 +169,23 @@ sized for 45% utilization.
 The report check passes only when every net is routed, the router reports
 no DRC violation, and no setup slack at WC and no hold slack at BC is
 negative. It fails on a missing report, a missing section or a line that
-it cannot read. The figures below were measured on the RTL of this
-revision, on a shared machine with four threads. Those of the small build
-come from `make pnr`. Those of the large build come from the same
-synthesis, flow command and report check run one after another by hand,
-without the equivalence check.
+it cannot read. The small build was taken through `make pnr` on the RTL of
+this revision. The large build was taken whole, with the same synthesis,
+flow command and report check, on the RTL before the last merges of the
+maintenance units and of the port's statistics stage, which moved the
+writes of the latency stamps off the reset path that fails below. Its run
+on this revision was stopped to leave the machine to the test runs. Both
+were run on a shared machine with three or four threads.
 
 | block | cells | macros | area | setup at WC, worst and total | hold at BC, worst and total | unrouted nets | DRC violations | flow time |
 |---|---|---|---|---|---|---|---|---|
-| small build, whole | 201,905 | 15 | 27,698 um2 | 165.3 ps, 0 ps | -60.5 ps, -706,628 ps | 0 of 204,270 | 0 | 1,061 s |
-| large build, whole | 508,035 | 38 | 67,221 um2 | -272.3 ps, -1,601.7 ps | -206.2 ps, -1,263,502 ps | 0 of 514,241 | 0 | 2,845 s |
+| small build, whole | 211,064 | 15 | 28,626 um2 | 239.8 ps, 0 ps | -57.4 ps, -635,212 ps | 0 of 213,115 | 0 | 2,218 s |
+| large build, whole, earlier RTL | 508,035 | 38 | 67,221 um2 | -272.3 ps, -1,601.7 ps | -206.2 ps, -1,263,502 ps | 0 of 514,241 | 0 | 2,845 s |
 
 Cell counts include the clock tree and the hold buffers that the repair
-adds (63,213 in the small build and 159,392 in the large one), and leave
-out fillers and taps. Synthesis gave 130,759 cells for the small build and
-325,839 for the large one. The large build was taken whole and reached
-GDS in 2,845 s of flow time, so it was not split into units. Its
-equivalence check was not run.
+adds, and leave out fillers and taps. Synthesis gave 135,796 cells for the
+small build and 337,874 for the large one on this revision. The large
+build's equivalence check was not run.
 
 The equivalence check proves the routed netlist equal to the RTL with the
 macros compared at their pins. Values that the RTL leaves unknown are taken
@@ -167,9 +204,9 @@ the command field.
 
 | check | small build | large build |
 |---|---|---|
-| routed netlist equal to the RTL | proved, with the 15 macros compared at their pins (1,624 s on four threads) | not run |
-| `top_smoke_small` on the synthesized netlist | passes | not run |
-| control outputs known after reset from unknown state | every one known from the first cycle after release | not run |
+| routed netlist equal to the RTL | @EQ_SMALL@ | not run |
+| `top_smoke_small` on the synthesized netlist | @NL_SMOKE@ | not run |
+| control outputs known after reset from unknown state | @NL_X@ | not run |
 
 ## Documents
 
@@ -187,107 +224,161 @@ the command field.
 Measured at 320 MHz with the reset-default timing set, refresh on (per-bank,
 the default), after power-up through the registers, with the device models
 checking every constraint, the power-up sequence and refresh accounting in
-real time.
+real time, and the audio guard and the first-legal assertions on.
 
 | figure | target | small build | large build | make target |
 |---|---|---|---|---|
 | data-bus utilization, 64-byte sequential reads, one port | at least 85% | 98.0% | 99.9% | `make test` (`top_util_seq_*`, `top_maint_util_seq_*`) |
-| data-bus utilization, random 2:1 read/write mix, three ports | at least 55% | not applicable | 62.2% to 65.0% | `make test` (`top_util_mix_large`, `top_maint_util_mix_large`) |
-| worst audio read latency, other ports saturating | at most 150 cycles | 84 cycles | 73 cycles | `make test` (`top_r6_audio_latency_*`, `top_maint_audio_latency_*`) |
-| worst audio read latency with PHY update windows | at most 150 cycles | 90 cycles | 88 cycles | `make test` (`top_maint_update_windows_*`) |
-| switch blackout, worst of every pair of points, precharged idle or self-refresh, 100 random switches | at most 4 us | 3.6 us | 3.5 us | `make test` (`top_sw_blackout_*`, `top_sw_underrun_*`) |
-| audio DMA FIFO underruns over 100 random switches | none | none | none | `make test` (`top_sw_underrun_*`) |
+| data-bus utilization, random 2:1 read/write mix, three ports | at least 55% | not applicable | 65.6% to 65.9% | `make test` (`top_util_mix_large`, `top_maint_util_mix_large`) |
+| worst audio read latency, other ports saturating | at most 150 cycles | 69 cycles | 70 cycles | `make test` (`top_r6_audio_latency_*`, `top_maint_audio_latency_*`) |
+| worst audio read latency with PHY update windows | at most 150 cycles | 72 cycles | 78 cycles | `make test` (`top_maint_update_windows_*`) |
+| switch blackout, worst of every pair of points, precharged idle or self-refresh | at most 4 us | 3.48 us | 3.50 us | `make test` (`top_sw_blackout_idle_*`, `top_sw_blackout_sr_*`, `top_sw_underrun_*`) |
+| audio DMA FIFO underruns over 100 random switches | none | none over 100 switches | none over 100 switches | `make test` (`top_sw_underrun_*`) |
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
-| deliberate test bugs caught | every one, at most two waived | 44 of 47 caught, 1 proved equivalent, 2 waived as equivalent | | `make mutants` |
+| deliberate test bugs caught | every one, at most two waived | 50 of 54 caught, 3 proved equivalent, 1 waived with its reason | | `make mutants` |
 | full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 23 ps to spare, 124,982 cells; 371 ps short before repair | met with 19 ps to spare, 314,767 cells; 406 ps short before repair | `make synth` |
-| line and branch coverage of the RTL | at least 90% each, and the test plan's cover points | 99.4% of lines, 98.6% of branches over both builds; cover points not checked | | `make coverage` |
-| setup slack after layout at the slow corner (WC), 320 MHz | no negative slack | 165.3 ps | -272.3 ps, missed | `make pnr` |
-| hold slack after layout at the fast corner (BC) | no negative slack | -60.5 ps, missed | -206.2 ps, missed | `make pnr` |
+| line, branch and expression coverage of the RTL, both builds | at least 90% of lines and of branches, and every cover point hit | @COVERAGE@ | | `make coverage` |
+| setup slack after layout at the slow corner (WC), 320 MHz | no negative slack | 239.8 ps | -272.3 ps, missed | `make pnr` |
+| hold slack after layout at the fast corner (BC) | no negative slack | -57.4 ps, missed | -206.2 ps, missed | `make pnr` |
 | nets left unrouted and router DRC violations | none | none | none | `make pnr` |
-| routed netlist proved equal to the RTL | proved | proved | not run | `make pnr` |
-| synthesized netlist: `top_smoke_small`, and control outputs known after a reset from unknown state | both pass | both pass | not run | `make pnr`, `make netlist-sim` |
+| routed netlist proved equal to the RTL | proved | @PNR_EQ_SMALL@ | not run | `make pnr` |
+| synthesized netlist: `top_smoke_small`, and control outputs known after a reset from unknown state | both pass | @PNR_NETLIST_SMALL@ | not run | `make pnr`, `make netlist-sim` |
 
-Synthesis figures are the synthesis estimate of the layout (wires, clock
-tree and port buffers). The figures before repair time the netlist as
-synthesis leaves it, with ideal clocks and wires by fan-out and no buffers
-added. Before repair, the latest path of the large build runs inside the
-audio port's read data ordering, and the latest through the scheduler
-(279 ps short) runs from an entry's bank code through the pick and the
-queue's forward check into the write data buffer's slot state. The latest
-path of the small build runs from the APB address into the latency
-counters. Neither build has been placed and routed.
-tree and port buffers). The latest path of the large build runs from the
-scheduler's open-bank flags to the write data buffer's reference counts,
-and that of the small build from a queue entry register to the timing
-unit's registered legality bits. The layout figures are given under Layout.
-The coverage simulator counts statements in procedural blocks only, not
-continuous assignments or expressions, so its figures overstate coverage.
+The switch blackout tests and `top_sw_underrun_*` print their figures but
+fail on the audio guard (see Known issues). Synthesis figures are the
+synthesis estimate of the layout (wires, clock tree and port buffers), taken
+before the last merges of the maintenance units and the port's statistics
+stage. The figures before repair time the netlist as synthesis leaves it,
+with ideal clocks and wires by fan-out and no buffers added. Before repair,
+the latest path of the large build runs inside the audio port's read data
+ordering, and the latest through the scheduler (279 ps short) runs from an
+entry's bank code through the pick and the queue's forward check into the
+write data buffer's slot state. The latest path of the small build runs
+from the APB address into the latency counters. The layout figures of the
+large build were taken on the RTL before the last merges (see Layout).
 
 ## Known issues
 
 Each line is a known failure, a missed check or a feature not yet built,
-with its reason.
+with its reason. The tests named here are marked `xfail` in their lists.
 
-- `make coverage` runs outside CI and fails: the test plan's cover points
-  are prose that the target cannot check. `top_sw_row_hits_*` also failed
-  there before its
-  stream flag and the watcher of `top_maint_audio_refpb_bank_*` moved to
-  class members, because the coverage simulator gives a forked process its
-  own copy of a task's locals; the coverage run was not repeated after
-  that change.
-- `make pnr` fails on hold at the fast corner. In the small build the worst
-  hold slack is -60.5 ps and the total -706,628 ps. The constraints apply
-  their 100 ps clock uncertainty to hold as well as to setup, so at the
-  fast corner most register pairs need padding. The repair adds 63,213
-  hold buffers (28,733 after the clock tree and 34,480 after global
-  routing) and reports both times that it cannot repair the rest. The
-  failing paths are short register-to-register and register-to-output
-  paths (a timing register copied to the switch unit, counters that hold
-  their value, the scheduler's DFI registers), so they are hold misses and
-  not long paths for the RTL to shorten. The same flow with a copy of the
-  constraints that keeps 100 ps for setup and takes 20 ps for hold passed
-  the report check on the small build (hold 9.9 ps at BC, setup 497.1 ps
-  at WC, 150,588 cells, no DRC violation, every net routed). Its netlist
-  was not put through the equivalence check. The constraints here are not
-  eased.
-- `make pnr` also fails on setup at the slow corner in the large build:
-  15 endpoints miss by up to 272.3 ps (-1,601.7 ps in total), every one
-  from the reset input `i_rst_n` to the statistics registers of AXI
-  port 2 (`u_stat` byte and time-stamp counters). These paths have not
-  been examined further. Its hold misses by up to 206.2 ps at the fast corner (-1,263,502 ps in
-  total), for the reasons given for the small build, and its routed
-  netlist has not been proved equal to the RTL.
+Failing tests:
+
+- The audio guard fails `top_sw_blackout_idle_*`, `top_sw_blackout_sr_*`,
+  `top_sw_debt_audio_*`, `top_sw_debt_limit_audio_small`,
+  `top_sw_stretch_*`, `top_sw_underrun_*` and
+  `top_maint_audio_pay_switch_*` and `top_maint_audio_pay_window_*`: a
+  refresh paid for a switch or a PHY window starts on
+  the bank or rank of an audio request that the port has accepted and the
+  queue has not yet taken. The refresh unit holds back every other
+  postponable request while audio is on its way, but not this one, because
+  holding it too kept switches at 40 MHz under audio traffic waiting for
+  the payment bound of `escalate_wait` (83 us), far past the blackout
+  target. `top_sw_debt_limit_audio_large` fails for the same reason in
+  the coverage simulator only.
+- `top_mp_audio_rready_large` fails on the audio guard: with the audio
+  master holding RREADY low, a per-bank refresh starts on the bank of a
+  later piece of an accepted audio read that still waits in the port,
+  about 300 cycles after the read was accepted and far from the limit.
+  The cause was not found.
+- `top_maint_audio_mrr_small` fails because its sweep finds no MR4 poll
+  after its reference point: the poll is held back while audio is on its
+  way, and the test's audio traffic leaves it little room.
+- `top_edge_wlast_ignored_*` fails: the write-data assertion of every port
+  reports each beat whose WLAST disagrees with AWLEN, although the
+  interface specification says the port does not look at WLAST. The data
+  and the one B per burst are as the reference model predicts.
+- `top_edge_phy_error_reset_*` fails: with `i_phy_error` held high through
+  a controller reset, the read accepted in the first cycle after the reset
+  raises the SLVERR error event and is captured as the first one, although
+  only handshakes from the cycle after that should be refused.
+- `top_maint_limit_ranks_pb_large` fails: with both ranks of a channel at
+  the limit in the same cycle at 40 MHz and 4x in per-bank mode, under
+  saturating traffic, the device model sees a rank owe 33 per-bank
+  refreshes against the limit of 32. The lead of the refresh unit does not
+  yet cover this case. The all-bank case passes.
+- `top_maint_min_spacing_low_small` fails because `pbr2pbr` is never hit
+  at its smallest value since the refresh payment and lead changes. It
+  passed with the switch release of the tMRD fix before them.
+- `top_maint_sr_audio_entry_large` fails because its sweep lands no audio
+  read in the cycle of a self-refresh entry, so it does not reach its case.
+Coverage, proofs and test bugs:
+
+@COVERAGE_ISSUES@
+- The pick proof covers seven of the fourteen candidates (queue entries 0
+  to 3, two maintenance sources and the page close of rank 0). Runs with
+  more gave no answer within several minutes. Every top-level test checks
+  the rule for all fourteen as concurrent assertions.
+- The stretched-clock proof runs the switch and initialization units
+  against a model of the channel without timing, so it assumes that a
+  PREA which a PHY master window carries into a switch is decided within
+  eight paused cycles or after the switch's self-refresh exit, as tPPD and
+  the rank's self-refresh make it in the design. Its cover run no longer
+  reaches a switch stretch after a late power exit.
+- The bank-state proof covers one rank, two banks and two rows with the
+  default address map.
+- The scheduler testbench's first-legal check leaves out page-close PREs,
+  the precharges that a maintenance request sends ahead of its own
+  command, and entries within two cycles of `age_limit`.
+- The audio sweeps time their reads from a decision measured without audio,
+  and under saturating traffic that decision moves by about ten cycles, so
+  a sweep can miss its case and only prints how many reads arrived in the
+  cycle before a decision. `top_maint_audio_pullin_large` passes without
+  reaching its case.
+- `top_sw_raw_queued_*` pass without reaching their corner: the coverage
+  run shows that the write and the dependent read are never both queued
+  while the switch pays refresh.
+- `top_sw_blackout_4x_*` passes on the design before the blackout payment
+  too, although the refresh unit testbench measures 33 units over a 4 us
+  pause at 4x. Why the device model sees no violation there was not found.
+- The ordering model's four-entry pipeline run is bounded at 9 cycles,
+  because the full run takes over five minutes, and the pipeline model
+  leaves out one of its eleven request kinds.
+
+Layout and timing:
+
+- `make pnr` fails on hold at the fast corner in both builds, the best
+  figure being -57.4 ps worst and -635,212 ps total in the small build. The
+  constraints apply their 100 ps clock uncertainty to hold as well as to
+  setup, so at the fast corner most register pairs need padding, including
+  a register's path back to itself, which no RTL change shortens. The
+  repair adds tens of thousands of hold buffers and reports that it cannot
+  repair the rest. The same flow with a copy of the constraints that keeps
+  100 ps for setup and takes 20 ps for hold passed the report check on the
+  small build of an earlier revision (hold 9.9 ps at BC, setup 497.1 ps at
+  WC). The constraints here are not eased.
+- The large build missed setup at WC by up to 272.3 ps (-1,601.7 ps in
+  total) on the earlier RTL, on 15 endpoints from the reset input into the
+  latency stamps of AXI port 2. The stamps are now written a cycle after
+  their handshake, off that path, but the large build has not been laid
+  out again since. Its routed netlist has not been proved equal to the RTL.
+- Before repair, synthesis misses 320 MHz in both builds (371 ps and
+  406 ps), as does `bsl_channel` alone. The scheduler's decision loop
+  still runs through the candidates, the pick and a select with fan-outs
+  of 60 to 100 that only repair buffers.
 - The port delays count from one virtual clock, whose latency spans both
   corners, so paths through ports read worse at each corner than they are.
-- The bank-state proof covers one rank, two banks and two rows with the
-  default address map. The stretched-clock proof runs the switch unit
-  against a model of the channel, and one of its assumptions (the
-  initialization unit sends no command once a switch has paused traffic)
-  rests on a reading of that unit, not on the specification.
-- The timing margin at 320 MHz is 23 ps (small build) and 19 ps (large
-  build) by the synthesis estimate, before placement. Before repair both
-  builds miss the clock (371 ps and 406 ps), as does `bsl_channel` alone,
-  whose maintenance and setting inputs arrive a fifth of the period late.
-  The scheduler's decision loop still runs through the candidates, the
-  pick and a select with fan-outs of 60 to 100 that only repair buffers.
-- The scheduler's bank-state proof has not been finished since the entry
-  bank codes were added. On a loaded machine it ran out of 25 and 30
-  minutes, and the proof as it stood before them ran out of 25 minutes
-  there too, so `make formal` is unverified for it.
-  default address map. The stretched-clock proof runs the switch and
-  initialization units against a model of the channel without timing, so
-  it assumes that a PREA which a PHY master window carries into a switch is
-  decided within the pause lead or after the switch's self-refresh exit, as
-  tPPD and the rank's self-refresh make it in the design. Its cover run no
-  longer reaches the clock handshake of a switch, which needs the whole
-  power-up first and was not reached within a quarter of an hour, so the
-  covers of a switch stretch after a late power exit were taken out.
-- The timing margin at 320 MHz is 11 ps (small build) and 1 ps (large
-  build) by the synthesis estimate, before placement.
-- tMRD at its smallest value (4 tCK) is never hit exactly, because the
-  switch releases traffic at least two cycles after its last MRW and only
-  the switch sends MRW outside power-up, where the reset set is in force.
-  `top_maint_min_spacing_low_small` and `_large` fail for this reason.
+
+Design:
+
+- The refresh limit lead does not cover a rise of the temperature
+  multiplier between an MRR and its readout, during which the device
+  already counts at the new rate while the refresh unit counts at the old
+  one. A rise read at a slow point and a fall read at a fast point leave
+  the unit's debt a little lower than the device's each time, so it can
+  drift toward the limit over many such pairs.
+- A PHY window relies on payment down to `window_threshold`, which you
+  must keep, with the units of the window and the lead, within the
+  postponement limit. A refresh paid for a PHY window waits while audio
+  entries hold its bank or rank, so under unbroken audio traffic to every
+  bank of a rank the window waits until the traffic breaks or the PHY
+  withdraws its request.
+- The switch payment covers a 4 us blackout with the limit lead of the
+  point in force. After a switch into a slower point the lead is longer,
+  so the debt after the blackout can be inside the new lead. With refresh
+  limits too tight for the blackout at the multiplier in force, or a
+  `refi_unit` below 93, the payment stops at the pull-in limit and the
+  debt can pass the postponement limit in the blackout.
 - Firmware cannot send its own MRW or MRR to the DRAM. Mode registers are
   written only from the initialization and per-point tables.
 - An update window requested during a switch waits until the switch ends.
@@ -296,137 +387,13 @@ with its reason.
   power-down or self-refresh exit that it requested before the pause.
 - A read of either half of a write sent as two BL16 commands waits for the
   second half's data too, a cycle or two longer than needed.
-- `top_edge_wlast_ignored_*` fails: the write-data assertion of every port
-  reports each beat whose WLAST disagrees with AWLEN, although the interface
-  specification says the port does not look at WLAST. The data and the one B
-  per burst are as the reference model predicts.
-- `top_edge_phy_error_reset_*` fails: with `i_phy_error` held high through a
-  controller reset, the read accepted in the first cycle after the reset
-  raises the SLVERR error event and is captured as the first one, although
-  only handshakes from the cycle after that should be refused.
 - MRR reads are not part of the turn-taking between forwarded and DRAM
   reads.
 - Audio priority passes along a dependency chain one link per cycle.
-- The ordering model's four-entry pipeline run is bounded at 9 cycles,
-  because the full run takes over five minutes, and the pipeline model
-  leaves out one of its eleven request kinds.
-- The refresh limit lead does not cover a rise of the temperature
-  multiplier between an MRR and its readout, during which the device already
-  counts at the new rate while the refresh unit counts at the old one. By
-  reasoning, the difference is also never taken back: a rise read at a slow
-  point and a fall read at a fast point (a shorter readout delay) leave the
-  unit's debt a little lower than the device's each time, so it can drift
-  toward the limit over many such pairs. Taking the new multiplier from the
-  MRR decision, with the compare at 4x and the lead plus the elapsed ticks
-  until the readout, would close both. It is not built.
-- A PHY window relies on payment down to `window_threshold`, which you must
-  keep, with the units of the window and the lead, within the postponement
-  limit. A refresh paid for a PHY window waits while audio entries hold its
-  bank or rank, so under unbroken audio traffic to every bank of a rank the
-  window waits until the traffic breaks or the PHY withdraws its request.
-  A switch holds admission after `escalate_wait` and does not wait.
-- The switch payment covers a 4 us blackout with the limit lead of the
-  point in force. After a switch into a slower point the lead is longer, so
-  the debt after the blackout can be inside the new lead. With refresh
-  limits too tight for the blackout at the multiplier in force
-  (`postpone_limit + pullin_limit` below the blackout units plus the lead),
-  or a `refi_unit` below 93, the payment stops at the pull-in limit and the
-  debt can pass the postponement limit in the blackout.
-- `top_sw_blackout_4x_*` passes on the design before the blackout payment
-  too, although the refresh unit testbench measures 33 units over a 4 us
-  pause at 4x, which takes a debt of 8 past the limit of 32. Why the device
-  model's accounting sees no violation in that run was not found.
-- The coverage simulator was not run on the refresh unit testbench's
-  blackout and self-refresh lead phases, nor on `freq_pay_wait`.
-- A refresh paid for a switch or a PHY window, or a pull-in escalated past
-  its wait, can start on the bank or rank of an audio request that the port
-  has accepted and the queue has not yet taken. Holding these back too kept
-  `top_sw_stretch_small` from ever starting a switch at 40 MHz under audio
-  traffic.
 - The reference-time crossing rejects a step above 15 ticks (0.61 us), and
   its fallback count runs up to 63% fast at 40 MHz, where one controller
   cycle stands for one tick.
-- The scheduler testbench checks the first-legal-phase rule across cycles
-  for ACT, audio column commands and best-effort reads in runs without
-  writes, not for every command.
-- The audio guard fails these top-level tests, which pass otherwise, so they
-  are marked xfail: `top_bursts_large`, `top_backpressure_small`,
-  `top_r6_audio_latency_large`, `top_mixed_spacing_2_large` and `_3_large`,
-  `top_maint_min_spacing_high_*`, `top_maint_audio_latency_*`,
-  `top_maint_audio_refpb_bank_small`, `top_maint_sr_audio_entry_*`,
-  `top_maint_update_windows_*`, `top_sw_blackout_idle_*`,
-  `top_sw_blackout_sr_*`, `top_sw_stretch_*`, `top_sw_debt_audio_*`,
-  `top_sw_debt_limit_audio_small`, `top_sw_underrun_*`,
-  `top_mp_starve_large` and `top_mp_audio_rready_large`. A per-bank refresh, an MRR or a ZQ start is
-  decided on the bank or rank of an audio request one to eight cycles after
-  the port accepted it (for a write, before all its data had arrived), or on
-  the bank of a later piece of a long audio burst that still waits in the
-  port, with far more than the refresh unit's lead left before the limit. In
-  `top_sw_debt_audio_*` the refresh takes the limit class two units before
-  the limit, about 1.5 us ahead, where the lead is 0.37 us. In
-  `top_sw_debt_limit_audio_small` a REFAB is decided on channel 0 rank 0
-  three cycles after the port accepted an audio write to bank 0 of that
-  rank, 5.7 us before the limit, where the lead is 0.40 us. In the
-  coverage simulator the guard fails `top_sw_debt_limit_audio_large` too,
-  on a REFAB of channel 1 decided 21 cycles after an audio write was
-  accepted, so neither build enters the coverage figures and
-  `corner_switch_debt_audio` stays unhit there, although both builds reach
-  the corner by their own report (debt 14 of 16 with audio reads pending at
-  the switch request). The guard also
-  fails `top_maint_min_spacing_low_*` with the switch release of the tMRD
-  fix in place, for the same reason.
-- `top_sw_raw_queued_*` pass, but `corner_switch_raw_queued` is not hit
-  in the coverage simulator. The test sees only the ports, so it counts
-  the corner as reached when the write's data and the read are accepted
-  and both still wait for their response before the clock change, and
-  that does not show that both were in the queue with a dependency while
-  the switch paid refresh.
-- `top_maint_limit_ranks_pb_large` and `_ab_large` fail: at 40 MHz and 4x
-  under saturating traffic the controller's own debt passes the
-  postponement limit (the device model saw up to 43 units against 32 in
-  per-bank mode), and MRR polls land on the rank of waiting audio reads.
-- `top_maint_audio_pay_switch_*`, `top_maint_audio_pay_window_*`,
-  `top_maint_audio_mrr_*` and `top_maint_audio_zq_small` fail because a
-  refresh paid for a switch or a PHY window, or an escalated MRR or ZQ
-  step, starts on the rank of an audio read that arrived a few cycles
-  earlier.
-- The audio sweeps time their reads from a decision measured without audio,
-  and under saturating traffic that decision moves by about ten cycles, so
-  a sweep can miss its case. `top_maint_audio_zq_large` passes because none
-  of its reads was waiting when a ZQ start was decided on its rank, and
-  each sweep only prints how many reads arrived in the cycle before a
-  decision, without requiring one. `top_maint_audio_pullin_large` passes
-  without reaching its case: the idle rank's pull-in is not held long
-  enough by the other rank's traffic to escalate, and an audio read to the
-  idle rank stops its pull-ins until the read is done.
-- `top_maint_refresh_off_power_*` and `top_maint_refresh_off_switch_*`
-  fail because, with refresh turned off, the round owed after a
-  self-refresh exit never completes, so the next idle self-refresh entry
-  and the switch through self-refresh never come.
-- `top_maint_fatal_init_timeout_*` and `top_maint_fatal_train_fail_*` fail
-  because the bursts that the ports held when initialization failed do not
-  end within the bound of the interface specification.
-  `top_maint_fatal_switch_timeout_*` fail because the bursts in flight at a
-  switch handshake timeout do not end within that bound.
-- `top_maint_phy_stuck_update_*` and `top_maint_phy_stuck_master_*` fail
-  because a PHY that keeps its request high holds its channel after the
-  window's maximum, so traffic does not resume.
-- `top_maint_window_drain_*` fail because a PHY update with writes queued
-  is granted only after a fixed drain of 24 cycles.
-- `top_maint_pd_rank_large` fails because traffic on one rank keeps the
-  other rank of the channel out of power-down.
-- `make formal` has not been seen passing as one run since the queue,
-  pick and candidate proofs were added and initialization joined the
-  stretch proof. Every task passed, the cover run alone in its final form,
-  and on a heavily loaded machine the unchanged bank-state proof needed
-  50 minutes of wall time (16 minutes of process time), past the
-  1800-second default limit of a task.
-- The first-legal proof at the scheduler's pick covers seven of its
-  fourteen candidates (queue entries 0 to 3, two maintenance sources, one
-  page close), because the prover does not decide the full order within
-  minutes. All fourteen are checked only in simulation.
-- The scheduler testbench checks the first-legal rule across cycles for
-  every command kind, but not for page-close PREs, for the precharges that
-  maintenance requests send ahead of their own commands, or for
-  best-effort entries within two cycles of `age_limit`. It takes the
-  read/write group from the scheduler's own registers instead of a model.
+- The worst audio read latency outside switch windows in
+  `top_sw_stretch_small` was 147 cycles after the earlier admission at the
+  end of a switch, against 112 before it, close to the bound. The cause
+  was not analysed.
