@@ -569,15 +569,15 @@ From its admission to the queue until its last column command, no per-bank
 refresh starts on its bank, and no all-bank refresh, temperature poll or ZQ
 command starts on its rank, unless that refresh has come closer to its
 postponement limit than the refresh unit's lead, in which case it goes
-first. While the request is accepted but not yet in the queue, a refresh
-paid before a switch or a PHY window, or a pull-in, poll or calibration that
-has waited past REF_ESCALATE, can still start on its bank or rank. Commands of initialization, a switch or a PHY window go ahead of
-audio. Its read
-latency, from the AR handshake to the last R beat, is at most 150 controller
-cycles at 320 MHz with the other ports saturating, outside operating-point
-switch windows, with per-bank refresh, and for bursts that fit its queue
-reserve (``rt_reserved`` pieces per channel), while the audio master holds
-RREADY high. All-bank refresh with a same-address chain can exceed it.
+first. The same holds from the address handshake until the request is in
+the queue, except that a refresh paid before a switch or a PHY window, or a
+pull-in that has waited past REF_ESCALATE, can still start on its bank or
+rank then. Commands of initialization, a switch or a PHY window go ahead of
+audio. Its read latency, from the AR handshake to the last R beat, is at
+most 150 controller cycles at 320 MHz with the other ports saturating,
+outside operating-point switch windows, with per-bank refresh, and for
+bursts that fit its queue reserve (``rt_reserved`` pieces per channel),
+while the audio master holds RREADY high. All-bank refresh with a same-address chain can exceed it.
 
 Fatal errors
 ~~~~~~~~~~~~

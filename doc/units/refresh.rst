@@ -57,7 +57,11 @@ Ports
    * - ``i_audio_pending``
      - in
      - the real-time port has accepted audio pieces for this channel that
-       the arbiter has not yet taken
+       the arbiter has not yet taken, or holds an audio write whose pieces
+       are not yet formed
+   * - ``i_audio_wake``
+     - in
+     - the real-time port's address valid for this channel
    * - ``i_rank_sr[r]``, ``i_srx[r]``, ``i_sr_want[r]``
      - in
      - rank in self-refresh, self-refresh exit decided, the power unit wants
@@ -211,11 +215,13 @@ escalated or not, is kept off that bank or rank in two ways:
   the scheduler decides no such REFPB on the audio entry's bank and no such
   REFAB, MRR or ZQ step on its rank, nor the PRE or PREA that would close
   them, until the entry's last column command has been decided.
-* While ``i_audio_pending`` is set, and for two cycles after, no refresh
-  below ``MPRI_DRAIN`` and no MRR or ZQ step below ``MPRI_LIMIT`` is
-  requested, and a held one is withdrawn. In those cycles an accepted audio
-  request is on its way to the queue, where the scheduler cannot yet see its
-  bank.
+* While ``i_audio_pending`` or ``i_audio_wake`` is set, and for two cycles
+  after, no refresh below ``MPRI_DRAIN`` and no MRR or ZQ step below
+  ``MPRI_LIMIT`` is requested, and a held one is withdrawn. In those cycles
+  an audio request is on its way to the queue, where the scheduler cannot
+  yet see its bank. The address valid counts because the port raises
+  pending only in the cycle after the handshake, and a request held at the
+  handshake would otherwise be decided in that cycle.
 
 Drain refresh, which pays for a switch or a PHY window or is a pull-in
 escalated past its wait, is not held back while audio is on its way. The

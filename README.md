@@ -73,9 +73,10 @@ as each starts and ends, with the end of the log of any that fails:
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test |
 | `make formal` | the proofs of `dv/formal` (timing counters, bank-state consistency, the queue's age order, the first-legal rule at the scheduler's pick, no command while the clock is stretched), then the same properties as concurrent assertions in the simulator |
 
-In CI the test runs take three cores, the coverage runs three, the test
-bugs two and the proofs two. Outside CI each target takes every core
-(`JOBS`, `COVERAGE_JOBS`, `MUTANT_JOBS` and `FORMAL_JOBS` set the count).
+In CI the test runs and the coverage runs may each take every core, the
+test bugs take four and the proofs two, so that no core idles once the
+shorter targets end. Outside CI each target takes every core (`JOBS`,
+`COVERAGE_JOBS`, `MUTANT_JOBS` and `FORMAL_JOBS` set the count).
 
 `make formal` prints each proof task with its mode and depth, and fails
 when a task fails, times out or is left undecided. Every proof is
