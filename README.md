@@ -170,13 +170,15 @@ sized for 45% utilization.
 The report check passes only when every net is routed, the router reports
 no DRC violation, and no setup slack at WC and no hold slack at BC is
 negative. It fails on a missing report, a missing section or a line that
-it cannot read. The small build was taken through `make pnr` on the RTL of
-this revision. The large build was taken whole, with the same synthesis,
-flow command and report check, on the RTL before the last merges of the
-maintenance units and of the port's statistics stage, which moved the
-writes of the latency stamps off the reset path that fails below. Its run
-on this revision was stopped to leave the machine to the test runs. Both
-were run on a shared machine with three or four threads.
+it cannot read. The small build was taken through `make pnr` on the RTL
+just before the last change of the refresh unit and the switch (the
+blackout payment and the bounded switch payment, about 140 lines), which
+was not laid out again. The large build was taken whole, with the same
+synthesis, flow command and report check, on the RTL before the last
+merges of the maintenance units and of the port's statistics stage, which
+moved the writes of the latency stamps off the reset path that fails
+below. Its run on a later revision was stopped to leave the machine to the
+test runs. Both were run on a shared machine with three or four threads.
 
 | block | cells | macros | area | setup at WC, worst and total | hold at BC, worst and total | unrouted nets | DRC violations | flow time |
 |---|---|---|---|---|---|---|---|---|
@@ -185,7 +187,7 @@ were run on a shared machine with three or four threads.
 
 Cell counts include the clock tree and the hold buffers that the repair
 adds, and leave out fillers and taps. Synthesis gave 135,796 cells for the
-small build and 337,874 for the large one on this revision. The large
+small build and 337,874 for the large one on the RTL of the small build's layout. The large
 build's equivalence check was not run.
 
 The equivalence check proves the routed netlist equal to the RTL with the
@@ -205,9 +207,9 @@ the command field.
 
 | check | small build | large build |
 |---|---|---|
-| routed netlist equal to the RTL | @EQ_SMALL@ | not run |
-| `top_smoke_small` on the synthesized netlist | @NL_SMOKE@ | not run |
-| control outputs known after reset from unknown state | @NL_X@ | not run |
+| routed netlist equal to the RTL | proved, with the 15 macros compared at their pins | not run |
+| `top_smoke_small` on the synthesized netlist | passes | not run |
+| control outputs known after reset from unknown state | every one known for 256 cycles after release | not run |
 
 ## Documents
 
@@ -242,8 +244,8 @@ real time, and the audio guard and the first-legal assertions on.
 | setup slack after layout at the slow corner (WC), 320 MHz | no negative slack | 239.8 ps | -272.3 ps, missed | `make pnr` |
 | hold slack after layout at the fast corner (BC) | no negative slack | -57.4 ps, missed | -206.2 ps, missed | `make pnr` |
 | nets left unrouted and router DRC violations | none | none | none | `make pnr` |
-| routed netlist proved equal to the RTL | proved | @PNR_EQ_SMALL@ | not run | `make pnr` |
-| synthesized netlist: `top_smoke_small`, and control outputs known after a reset from unknown state | both pass | @PNR_NETLIST_SMALL@ | not run | `make pnr`, `make netlist-sim` |
+| routed netlist proved equal to the RTL | proved | proved | not run | `make pnr` |
+| synthesized netlist: `top_smoke_small`, and control outputs known after a reset from unknown state | both pass | both pass | not run | `make pnr`, `make netlist-sim` |
 
 The switch blackout tests and `top_sw_underrun_*` print their figures but
 fail on the audio guard (see Known issues). Synthesis figures are the
