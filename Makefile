@@ -17,7 +17,7 @@ CI_LOGS := build/ci
 CI_SHARE_test := JOBS=$(shell nproc)
 CI_SHARE_mutants := MUTANT_JOBS=4
 CI_SHARE_coverage := COVERAGE_JOBS=$(shell nproc)
-CI_SHARE_formal := FORMAL_JOBS=2
+CI_SHARE_formal := FORMAL_JOBS=2 FORMAL_TIMEOUT=3600
 COVERAGE_JOBS ?= $(shell nproc)
 
 ci:
