@@ -75,7 +75,9 @@ as each starts and ends, with the end of the log of any that fails:
 
 In CI the test runs and the coverage runs may each take every core, the
 test bugs take four and the proofs two, so that no core idles once the
-shorter targets end. Outside CI each target takes every core (`JOBS`,
+shorter targets end. Each proof task has an hour in CI, because the
+bank-state proof runs past the default half hour while the coverage runs
+share the machine. Outside CI each target takes every core (`JOBS`,
 `COVERAGE_JOBS`, `MUTANT_JOBS` and `FORMAL_JOBS` set the count).
 
 `make formal` prints each proof task with its mode and depth, and fails
@@ -305,6 +307,15 @@ Failing tests:
   passed with the switch release of the tMRD fix before them.
 - `top_maint_sr_audio_entry_large` fails because its sweep lands no audio
   read in the cycle of a self-refresh entry, so it does not reach its case.
+- Three unit tests fail in the coverage simulator only, whose random
+  stream differs from the simulator's, and are marked `xfail-coverage`:
+  `sched_random_audio` (the scheduler testbench reports a PRE issued a
+  cycle after it was legal, a first-legal finding not yet examined),
+  `refresh_two_ranks_320` (the refresh unit's model and the unit disagree
+  on a drain refresh pulled in at a debt of -2 with a pull-in limit of 8)
+  and `init_windows_random_large` (its random windows all drain for one
+  length, which its own check refuses).
+
 Coverage, proofs and test bugs:
 
 @COVERAGE_ISSUES@
