@@ -18,6 +18,11 @@ CI_SHARE_test := JOBS=$(shell nproc)
 CI_SHARE_mutants := MUTANT_JOBS=4
 CI_SHARE_coverage := COVERAGE_JOBS=$(shell nproc)
 CI_SHARE_formal := FORMAL_JOBS=2 FORMAL_TIMEOUT=3600
+# The single-threaded proofs get their cores first, so that the long
+# bank-state proof is not starved by the test runs
+CI_NICE_test := nice -n 10
+CI_NICE_coverage := nice -n 10
+CI_NICE_mutants := nice -n 10
 COVERAGE_JOBS ?= $(shell nproc)
 
 ci:
@@ -33,7 +38,7 @@ ci:
 ci-%:
 	@echo "ci: $* started"
 	@start=$$(date +%s); \
-	if $(MAKE) --no-print-directory $* $(CI_SHARE_$*) >$(CI_LOGS)/$*.log 2>&1; then \
+	if $(CI_NICE_$*) $(MAKE) --no-print-directory $* $(CI_SHARE_$*) >$(CI_LOGS)/$*.log 2>&1; then \
 	  echo "ci: $* passed in $$(( $$(date +%s) - start ))s"; \
 	else \
 	  echo "ci: $* FAILED in $$(( $$(date +%s) - start ))s, end of $(CI_LOGS)/$*.log:"; \
