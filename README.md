@@ -242,7 +242,7 @@ real time, and the audio guard and the first-legal assertions on.
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
 | deliberate test bugs caught | every one, at most two waived | 50 of 54 caught, 3 proved equivalent, 1 waived with its reason | | `make mutants` |
 | full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 23 ps to spare, 124,982 cells; 371 ps short before repair | met with 19 ps to spare, 314,767 cells; 406 ps short before repair | `make synth` |
-| line, branch and expression coverage of the RTL, both builds | at least 90% of lines and of branches, and every cover point hit | @COVERAGE@ | | `make coverage` |
+| line, branch and expression coverage of the RTL, both builds | at least 90% of lines and of branches, and every cover point hit | not yet measured to its end: 99.2% of lines, 97.7% of branches and 96.2% of expressions over the unit and model lists alone | | `make coverage` over the unit and model lists | `make coverage` |
 | setup slack after layout at the slow corner (WC), 320 MHz | no negative slack | 239.8 ps | -272.3 ps, missed | `make pnr` |
 | hold slack after layout at the fast corner (BC) | no negative slack | -57.4 ps, missed | -206.2 ps, missed | `make pnr` |
 | nets left unrouted and router DRC violations | none | none | none | `make pnr` |
@@ -314,11 +314,33 @@ Failing tests:
   `refresh_two_ranks_320` (the refresh unit's model and the unit disagree
   on a drain refresh pulled in at a debt of -2 with a pull-in limit of 8)
   and `init_windows_random_large` (its random windows all drain for one
-  length, which its own check refuses).
+  length, which its own check refuses). `top_maint_min_spacing_low_large`
+  also fails there only, on the audio guard (a per-bank refresh decided two
+  cycles after an audio request on its bank), and is marked the same way.
 
 Coverage, proofs and test bugs:
 
-@COVERAGE_ISSUES@
+- `make coverage` has not yet passed to its end. In the last run, on the
+  revision before the four tests above were marked, every build compiled
+  and 330 of the 334 tests had run when the session ended, with those four
+  the only failures, so its figures over every list are not
+  known. The figures in the results table are those of the unit and model
+  lists alone. An earlier partial merge with 92 of the top-level tests gave
+  99.4% of lines, 98.5% of branches and 97.2% of expressions, with every
+  cover point hit but the two below.
+- `corner_switch_debt_audio` and `corner_switch_raw_queued`, two of the
+  requirements' corner cases, are never hit. The tests that reach the first
+  (`top_sw_debt_limit_audio_*`) fail on the audio guard, so their counts are
+  not merged, and `top_sw_raw_queued_*` never has the write and the
+  dependent read queued together while the switch pays refresh. Both are
+  on the known-miss list of the coverage target.
+- The bank-state proof timed out at the default half hour in the last CI
+  run, with the coverage runs loading the machine. CI now gives each proof
+  an hour and runs the other targets at a lower priority. A run of that
+  proof alone at a higher priority had reached PDR frame 10 after five
+  minutes when the session ended.
+- `make ci` took longer than its half-hour aim in the last run: the tests
+  took 1,125 s, and the coverage runs over 45 minutes on 8 cores.
 - The pick proof covers seven of the fourteen candidates (queue entries 0
   to 3, two maintenance sources and the page close of rank 0). Runs with
   more gave no answer within several minutes. Every top-level test checks
