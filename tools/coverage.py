@@ -453,16 +453,19 @@ def main():
         problems.append("no cover point in the data")
     # Cover points known to be missed are reported, and fail once they are hit
     known = read_known_unhit("dv/cover/known_unhit.txt")
-    unhit_names = {name.split(" ")[0].split(".")[-1]: name for name in unhit}
-    for short, name in unhit_names.items():
-        if short in known:
-            log(f"coverage: cover point never hit, a known issue: {name} ({known[short]})")
+    def own_name(name):
+        return name.split(" ")[0].split(".")[-1]
+
+    unknown = []
+    for name in unhit:
+        if own_name(name) in known:
+            log(f"coverage: cover point never hit, a known issue: {name} ({known[own_name(name)]})")
         else:
             log(f"coverage: cover point never hit: {name}")
-    hit_known = [name for name in known if name not in unhit_names]
+            unknown.append(name)
+    hit_known = [name for name in known if name not in {own_name(miss) for miss in unhit}]
     for name in hit_known:
         log(f"coverage: cover point now hit, take it off the known list: {name}")
-    unknown = [name for short, name in unhit_names.items() if short not in known]
     if unknown:
         problems.append(f"{len(unknown)} cover points never hit")
     if hit_known:
