@@ -366,3 +366,29 @@ commands in every top-level test.
        ``escalate_wait``.
      - ``refresh_two_ranks`` (blackout phase), ``freq_pay_wait``,
        ``top_sw_blackout_4x_*``
+
+Faults found by the edge tests
+------------------------------
+
+The top-level edge tests found the following faults after the reviews.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - E1
+     - A master drives WLAST on the wrong beat, or on none. The port counts
+       the beats by AWLEN as the interface specification says, and writes
+       and answers the burst correctly, but the write-data assertion of the
+       port fails on every such beat, so a system simulation stops on
+       input that the specification allows.
+     - low
+     - The assertion is removed and the specification states that such a
+       burst is taken as its AWLEN says. A protocol checker on the bus
+       still reports the missing WLAST.
+     - ``top_edge_wlast_ignored_small``, ``top_edge_wlast_ignored_large``

@@ -477,8 +477,11 @@ while it has 16 writes, that have not had their last R beat or their B.
 
 WREADY stays low until the AW of the burst has been accepted, so W beats
 are never taken ahead of their address. The port counts the beats of a
-write by its AWLEN and does not look at WLAST, which the master must still
-set on the last beat.
+write by its AWLEN and ignores WLAST. A burst whose WLAST is missing, set
+early or set on several beats is written and answered as its AWLEN says,
+with one B after the last beat that AWLEN counts. The AXI protocol still
+requires WLAST on the last beat, so a protocol checker on your bus will
+report such a burst even though the port takes it.
 
 Responses
 ~~~~~~~~~

@@ -342,9 +342,9 @@ module bsl_axi_wdata
 
   assign o_piece_valid = !done_empty;
 
-  // Levels that flow control does not need
+  // Levels that flow control does not need, and WLAST, since beats are counted from AWLEN
   logic unused_levels;
-  assign unused_levels = ^{done_count, plan_count};
+  assign unused_levels = ^{done_count, plan_count, i_w.last};
   assign o_piece = wpiece_t'(done_data);
 
   // Stream rows of a taken piece
@@ -427,11 +427,6 @@ module bsl_axi_wdata
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_w_valid && !o_w_ready |=> i_w_valid && $stable(i_w))
   else $error("W changed while waiting");
-
-  a_w_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   w_fire |-> i_w.last == (beat_last && head.piece.last))
-  else $error("WLAST does not match the burst length");
 
   a_b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

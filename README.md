@@ -289,10 +289,6 @@ Failing tests:
 - `top_maint_audio_mrr_small` fails because its sweep finds no MR4 poll
   after its reference point: the poll is held back while audio is on its
   way, and the test's audio traffic leaves it little room.
-- `top_edge_wlast_ignored_*` fails: the write-data assertion of every port
-  reports each beat whose WLAST disagrees with AWLEN, although the
-  interface specification says the port does not look at WLAST. The data
-  and the one B per burst are as the reference model predicts.
 - `top_edge_phy_error_reset_*` fails: with `i_phy_error` held high through
   a controller reset, the read accepted in the first cycle after the reset
   raises the SLVERR error event and is captured as the first one, although
