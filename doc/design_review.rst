@@ -392,3 +392,15 @@ The top-level edge tests found the following faults after the reviews.
        burst is taken as its AWLEN says. A protocol checker on the bus
        still reports the missing WLAST.
      - ``top_edge_wlast_ignored_small``, ``top_edge_wlast_ignored_large``
+   * - E2
+     - ``i_phy_error`` is held high through a controller reset. The
+       initialization unit sees a rise in the last reset cycle, and the
+       release edge loads its failure flag, so the ports fail in the first
+       cycle after the reset. A read accepted in that cycle is refused and
+       raises the SLVERR event, where the interface specification refuses
+       only handshakes from the cycle after it.
+     - medium
+     - The unit ignores ``i_phy_error`` in the last reset cycle and counts a
+       level that is high in the first cycle after the reset as a rise.
+     - ``top_edge_phy_error_reset_small``, ``top_edge_phy_error_reset_large``,
+       ``init_phy_error``

@@ -1030,10 +1030,9 @@ maintenance tests.
        written value read back and the ID value returned
 
 Every edge test has run in the simulator and in the coverage simulator on
-both builds. ``top_edge_phy_error_reset`` fails in both and is listed as a
-known issue in the README. ``top_edge_wlast_ignored`` passes in the simulator
-since the port's WLAST assertion was removed, and has not been run again in
-the coverage simulator. In the coverage
+both builds. ``top_edge_wlast_ignored`` and ``top_edge_phy_error_reset``
+failed in both. Since their fixes (review table, E1 and E2) they pass in the
+simulator, and have not been run again in the coverage simulator. In the coverage
 simulator the large-build runs of ``top_edge_phy_error_reset`` and
 ``top_edge_reset_handshake`` predate their last checks (the captured SLVERR
 event and the reset position), so on the large build those checks have run

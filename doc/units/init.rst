@@ -204,7 +204,8 @@ turns the check off.
      - channel
      - training step
      - step 11, ``o_fail``
-   * - rising edge of ``i_phy_error``
+   * - rising edge of ``i_phy_error``, or ``i_phy_error`` high in the
+       first cycle after a reset
      - ``o_err_phy``
      - channel
      - step code
@@ -222,6 +223,11 @@ channel, and answers every later request with SLVERR, as the interface
 specification gives under Fatal errors. A PHY error after initialization
 leaves ``o_ready`` high, so pieces already in a channel queue can still
 reach the DRAM, although their bursts end with SLVERR.
+
+The unit does not look at ``i_phy_error`` in the last reset cycle, because
+the edge that ends the reset loads the next state of that cycle. A PHY error
+held through a reset is therefore detected in the first cycle after it, and
+``o_fail`` rises one cycle later, as for any other rise.
 
 To recover from a failure:
 

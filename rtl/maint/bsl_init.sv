@@ -121,6 +121,7 @@ module bsl_init
   logic         [ TRAIN_STEP_W-1:0]                train_last_nxt;
 
   // Errors
+  logic                                            running_r;
   logic         [ NUM_CHANNELS-1:0]                phy_error_r;
   err_event_t                                      err_timeout_r;
   err_event_t                                      err_timeout_nxt;
@@ -163,7 +164,10 @@ module bsl_init
       && (timeout_r >= WAIT_W'(i_cfg.timeout));
 
   // Failure inputs
-  assign phy_error_rise = i_phy_error & ~phy_error_r;
+  // Count a PHY error held through reset as a rise in the first cycle after
+  // it. The release edge loads the next state of the last reset cycle, so a
+  // rise seen there would fail the ports a cycle early.
+  assign phy_error_rise = i_phy_error & ~phy_error_r & {NUM_CHANNELS{running_r}};
   assign train_failed = train_req_r & i_phy_train_done & i_phy_train_fail;
 
   // Step the power-up sequence
@@ -424,6 +428,7 @@ module bsl_init
       train_active_r <= 1'b0;
       train_req_r <= '0;
       train_last_r <= '0;
+      running_r <= 1'b0;
       phy_error_r <= '0;
       err_timeout_r <= '0;
       err_train_r <= '0;
@@ -452,7 +457,8 @@ module bsl_init
       train_active_r <= train_active_nxt;
       train_req_r <= train_req_nxt;
       train_last_r <= train_last_nxt;
-      phy_error_r <= i_phy_error;
+      running_r <= 1'b1;
+      phy_error_r <= i_phy_error & {NUM_CHANNELS{running_r}};
       err_timeout_r <= err_timeout_nxt;
       err_train_r <= err_train_nxt;
       err_phy_r <= err_phy_nxt;

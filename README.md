@@ -289,10 +289,6 @@ Failing tests:
 - `top_maint_audio_mrr_small` fails because its sweep finds no MR4 poll
   after its reference point: the poll is held back while audio is on its
   way, and the test's audio traffic leaves it little room.
-- `top_edge_phy_error_reset_*` fails: with `i_phy_error` held high through
-  a controller reset, the read accepted in the first cycle after the reset
-  raises the SLVERR error event and is captured as the first one, although
-  only handshakes from the cycle after that should be refused.
 - `top_maint_limit_ranks_pb_large` fails: with both ranks of a channel at
   the limit in the same cycle at 40 MHz and 4x in per-bank mode, under
   saturating traffic, the device model sees a rank owe 33 per-bank
