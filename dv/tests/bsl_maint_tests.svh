@@ -47,6 +47,11 @@ class bsl_maint_tests extends bsl_spacing_tests;
   int              debt_low;
   int              debt_high;
 
+  // Aim of an audio sweep in cycles after its reference point, and its step
+  longint          sweep_aim;
+  int              sweep_step;
+  int              sweep_heading;
+
   function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
     super.new(tb, apb_vif, axi_vifs);
   endfunction
@@ -618,22 +623,48 @@ class bsl_maint_tests extends bsl_spacing_tests;
             real'(AUDIO_LATENCY_BOUND));
   endtask
 
+  // Audio sweeps
+
+  // Start the aim of a sweep at a first estimate of its decision
+  function void sweep_start(longint aim);
+    sweep_aim = aim;
+    sweep_step = 4;
+    sweep_heading = 0;
+  endfunction
+
+  // Move the aim after an attempt whose read came early (heading 1) or late
+  // (heading -1). The step doubles while the heading holds and halves when it
+  // turns, so the aim follows a decision that the attempts' own traffic moves.
+  function void sweep_steer(int heading);
+    if (heading == 0) begin
+      sweep_step = 1;
+    end else begin
+      if (heading == sweep_heading) sweep_step = (sweep_step < 8) ? 2 * sweep_step : 8;
+      else if (sweep_heading != 0) sweep_step = (sweep_step > 1) ? sweep_step / 2 : 1;
+      sweep_aim += heading * sweep_step;
+    end
+    sweep_heading = heading;
+  endfunction
+
   // An audio read that arrives in the cycle of a self-refresh entry decision.
-  // A first pass measures how long after a write's response the entry comes,
-  // then the arrival is swept one cycle at a time across that point.
+  // A first pass measures how long after a write's response the entry comes.
+  // The entry then moves with the refresh round that precedes it, so each
+  // attempt steers the arrival by whether the entry came before the read.
   task test_sr_audio_entry();
     int exact;
+    int attempts;
     longint delay;
     longint unsigned worst;
     longint unsigned bound;
     watch_commands();
     exact = 0;
+    attempts = 0;
     worst = 0;
     delay = -1;
 
     // Wake budget: the audio bound plus tSR and tXSR in controller cycles
     bound = AUDIO_LATENCY_BOUND + (longint'(timing.sr) + longint'(timing.xsr) + 3) / 4;
-    for (int attempt = -1; attempt < 64 && exact < 3; attempt++) begin
+    for (int attempt = -1; attempt < 160 && exact < 3; attempt++) begin
       bsl_axi_txn w;
       bsl_axi_txn r;
       logic [AXI_ADDR_W-1:0] a;
@@ -653,24 +684,37 @@ class bsl_maint_tests extends bsl_spacing_tests;
         if (seen_sre[0][0].size() == sre_count) return;
         delay = longint'(seen_sre[0][0][sre_count] - idle_from) - DECISION_TO_DFI;
         note($sformatf("self-refresh entry decided about %0d cycles after the write response", delay));
+        sweep_start(delay - 2);
         r = read_block(0, a, 64, 1);
         wait_done(r, 20000);
         continue;
       end
 
-      // Arrive around the entry decision, one cycle later on each attempt
-      while (tb.cycle < idle_from + longint'(delay) - 32 + attempt) @(posedge tb.clk);
+      // Arrive at the aim, then steer it by where the entry came
+      while (tb.cycle < idle_from + sweep_aim) @(posedge tb.clk);
       r = read_block(0, a, 64, 1);
       wait_done(r, 20000);
       compare(w, r);
+      attempts++;
       if (r.done_cycle - r.accept_cycle > worst) worst = r.done_cycle - r.accept_cycle;
       if (seen_sre[0][0].size() > sre_count) begin
         sre_dfi = seen_sre[0][0][sre_count];
-        note($sformatf("attempt %0d: read accepted at cycle %0d, SRE on the DFI at %0d, served in %0d cycles",
-                       attempt, r.accept_cycle, sre_dfi, r.done_cycle - r.accept_cycle));
-        if (sre_dfi >= r.accept_cycle && sre_dfi - r.accept_cycle <= DECISION_TO_DFI + 1) exact++;
+        note($sformatf("attempt %0d: read accepted %0d cycles after the write response, SRE on the DFI %0d cycles after it, served in %0d cycles",
+                       attempt, r.accept_cycle - idle_from, longint'(sre_dfi) - longint'(r.accept_cycle),
+                       r.done_cycle - r.accept_cycle));
+        if (sre_dfi >= r.accept_cycle && sre_dfi - r.accept_cycle <= DECISION_TO_DFI + 1) begin
+          exact++;
+          sweep_steer(0);
+        end else begin
+          sweep_steer((sre_dfi < r.accept_cycle) ? -1 : 1);
+        end
+      end else begin
+        note($sformatf("attempt %0d: read accepted %0d cycles after the write response, no entry, served in %0d cycles",
+                       attempt, r.accept_cycle - idle_from, r.done_cycle - r.accept_cycle));
+        sweep_steer(1);
       end
     end
+    note($sformatf("%0d attempts, %0d reads in the entry cycle", attempts, exact));
     measure("audio reads arriving in the self-refresh entry cycle", real'(exact), "reads", ">=", 1.0);
     measure("worst audio read latency across self-refresh entry", real'(worst), "cycles", "<=", real'(bound));
     check(exact > 0, "no audio read arrived in the cycle of a self-refresh entry");

@@ -297,8 +297,6 @@ Failing tests:
 - `top_maint_min_spacing_low_small` fails because `pbr2pbr` is never hit
   at its smallest value since the refresh payment and lead changes. It
   passed with the switch release of the tMRD fix before them.
-- `top_maint_sr_audio_entry_large` fails because its sweep lands no audio
-  read in the cycle of a self-refresh entry, so it does not reach its case.
 - Three unit tests fail in the coverage simulator only, whose random
   stream differs from the simulator's, and are marked `xfail-coverage`:
   `sched_random_audio` (the scheduler testbench reports a PRE issued a
