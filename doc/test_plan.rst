@@ -733,11 +733,16 @@ Tests
        is below the limit, audio latency at most 150 cycles
    * - ``sr_audio_entry``
      - self-refresh after 24 idle ticks. A first write measures when the
-       entry comes, then one audio read per attempt arrives one cycle later
-       each time across that point
+       entry comes. Each attempt then writes, waits for the response and
+       sends one audio read. The next read arrives later after a read that
+       kept the rank out of self-refresh, and earlier after one that came
+       after the entry, by a step that doubles while the direction holds and
+       halves when it turns, because the refresh round ahead of the entry
+       moves it by tens of cycles. Up to 160 attempts, ending after three
+       reads in the entry cycle
      - at least one read accepted in the cycle in which the entry was
-       decided, every read returns the data written, and each within 150
-       cycles plus tSR and tXSR
+       decided or in the two cycles after it, every read returns the data
+       written, and each within 150 cycles plus tSR and tXSR
    * - ``polling_saturated``
      - temperature polled every 200 ticks, ZQ every 1,000, escalation after
        50, 300 us of saturating traffic on every port
@@ -811,11 +816,15 @@ of them.
      - all-bank refresh, pull-in limit 8, switch and window thresholds 4,
        saturating traffic on channel 0. Once the device debt of rank 0 is 8,
        a switch to point 1 (or a PHY update) is requested. A first attempt
-       measures when the paid REFAB is decided, then 24 attempts move one
-       audio read to rank 0 one cycle later each time, from 19 cycles before
-       that decision to 5 after
-     - the guard. The number of reads accepted in the cycle before a
-       decision of that command on their rank is printed
+       measures when the paid REFAB is decided and how long after its
+       closing PREA. Up to 64 attempts then send one audio read each to
+       rank 0, steered as in ``sr_audio_entry``, and end after two reads in
+       the cycle before the decision
+     - the guard, and at least one read accepted in the cycle before the
+       decision of that command on its rank. Where a PREA of the rank came
+       before the read, that decision is the PREA's cycle plus the gap of
+       the first attempt, because a read after the PREA can still move the
+       command
    * - ``audio_mrr``, ``audio_zq``
      - polls every 100 ticks (or ZQ every 150 ticks), escalation after 8
        ticks, saturating traffic on channel 0, so that each MRR (or ZQ
@@ -825,9 +834,14 @@ of them.
    * - ``audio_pullin`` (large build)
      - per-bank refresh, escalation after 8 ticks, saturating traffic on
        rank 0 of channel 0 while rank 1 pulls in one bank per unit. The
-       audio read goes to the bank after the last one pulled in, swept
-       across the next pull-in as above
-     - as above
+       interval seen most often in 16 pull-ins predicts the next pull-in
+       from the last one. Of 32 attempts, every other one sends no read and
+       checks that prediction, and the others send an audio read to the
+       bank after the last one pulled in, accepted in the cycle before the
+       predicted pull-in
+     - the guard, the prediction held to the cycle in at least half of the
+       attempts with no read, and at least one read accepted in the cycle
+       before a predicted pull-in
    * - ``refresh_off_power``
      - refresh turned off, power-down after 16 cycles and self-refresh after
        24 ticks, six rounds of traffic each followed by idle time

@@ -43,8 +43,9 @@ class bsl_hazard_tests extends bsl_switch_tests;
   bit              fatal_offering;
   bsl_axi_txn      fatal_txns[$];
 
-  // Audio read of a sweep attempt, set by a forked process
+  // Audio read of a sweep attempt and its launch cycle, set by a forked process
   bsl_axi_txn      sweep_read;
+  longint unsigned sweep_launch;
 
   function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
     super.new(tb, apb_vif, axi_vifs);
@@ -104,7 +105,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
       "maint_audio_pay_window":     audio_sweep("pay_window");
       "maint_audio_mrr":            audio_sweep("mrr");
       "maint_audio_zq":             audio_sweep("zq");
-      "maint_audio_pullin":         audio_sweep("pullin");
+      "maint_audio_pullin":         pullin_sweep();
       "maint_refresh_off_power":    test_refresh_off_power();
       "maint_refresh_off_switch":   test_refresh_off_switch();
       "maint_fatal_init_timeout":   test_fatal("init_timeout");
@@ -137,7 +138,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
               if (cmd.cs[0]) rank0_last_traffic = tb.cycle;
             end
             if (!(cmd.cmd inside {CMD_REFPB, CMD_REFAB, CMD_MRR, CMD_ZQSTART, CMD_ZQLATCH, CMD_SRE,
-                                  CMD_SRX, CMD_PDE, CMD_PDX})) continue;
+                                  CMD_SRX, CMD_PDE, CMD_PDX, CMD_PREA})) continue;
             entry.cycle = tb.cycle;
             entry.cmd = cmd.cmd;
             entry.channel = c;
@@ -345,66 +346,77 @@ class bsl_hazard_tests extends bsl_switch_tests;
     reference = tb.cycle;
   endtask
 
+  // Last PREA on channel 0 and a rank within [from, to], or 0
+  function longint unsigned last_prea(int rank, longint unsigned from, longint unsigned to);
+    longint unsigned at;
+    at = 0;
+    foreach (maint_log[i]) begin
+      if (maint_log[i].cycle >= from && maint_log[i].cycle <= to && maint_log[i].cmd == CMD_PREA &&
+          maint_log[i].channel == 0 && maint_log[i].cs[rank]) at = maint_log[i].cycle;
+    end
+    return at;
+  endfunction
+
+  // Audio reads swept across a maintenance decision. Traffic moves the
+  // decision by tens of cycles from attempt to attempt, and a read that
+  // arrives first holds a postponable command back, so each attempt steers
+  // the next launch by whether its read came before or after the decision.
+  // A command that closes the rank first follows its PREA by the gap of the
+  // first pass, so a read accepted after that PREA is timed against the
+  // decision that the PREA foretold, whether or not the read moved it.
   task audio_sweep(string kind);
-    int rank;
     int attempts;
-    int early;
+    int done_attempts;
+    int hits;
+    int reached;
     longint unsigned period;
     longint delay;
-    int hits;
+    longint gap;
+    longint latency;
     cmd_e what;
-    if (kind == "pullin" && num_ranks < 2) begin
-      check(0, "the pull-in case needs a second rank");
-      return;
-    end
-    rank = (kind == "pullin") ? 1 : 0;
-    what = (kind == "mrr") ? CMD_MRR : (kind == "zq") ? CMD_ZQSTART :
-           (kind == "pullin") ? CMD_REFPB : CMD_REFAB;
-    attempts = 24;
-    early = 18;
+    what = (kind == "mrr") ? CMD_MRR : (kind == "zq") ? CMD_ZQSTART : CMD_REFAB;
+    attempts = 64;
+    done_attempts = 0;
     hits = 0;
+    reached = 0;
+    latency = 2;
     watch_maintenance();
     if (kind == "pay_switch") switch_setup(0, 0, 0);
     if (kind == "pay_window") phy_setup('1, 1000.0, 8'h00, 8'h00, 2000.0, 0, 2, 0, 0.0, 40.0);
-    note($sformatf("%s: audio reads swept across the %s decision on channel 0 rank %0d", kind, what.name(), rank));
+    note($sformatf("%s: audio reads swept across the %s decision on channel 0 rank 0", kind, what.name()));
 
     // Traffic that holds the maintenance command behind best-effort work
-    channel_traffic((kind == "pullin") ? 0 : -1, 0);
+    channel_traffic(-1, 0);
 
-    // Period of the command, from two occurrences. An idle rank first
-    // pulls in back to back down to its floor, then once per unit.
-    if (kind == "pullin") repeat (4000) @(posedge tb.clk);
+    // Period of the command, from two occurrences
     period = 0;
-    if (kind == "mrr" || kind == "zq" || kind == "pullin") begin
+    if (kind == "mrr" || kind == "zq") begin
       longint unsigned first;
       longint unsigned second;
       longint unsigned third;
-      wait_next(what, rank, tb.cycle, 400000, first);
-      wait_next(what, rank, first + 1, 400000, second);
-      wait_next(what, rank, second + 1, 400000, third);
-      check(third != 0, $sformatf("fewer than three %s on rank %0d", what.name(), rank));
+      wait_next(what, 0, tb.cycle, 400000, first);
+      wait_next(what, 0, first + 1, 400000, second);
+      wait_next(what, 0, second + 1, 400000, third);
+      check(third != 0, $sformatf("fewer than three %s on rank 0", what.name()));
       if (third == 0) return;
       period = (second - first < third - second) ? second - first : third - second;
-      note($sformatf("%s on rank %0d every %0d cycles", what.name(), rank, period));
+      note($sformatf("%s on rank 0 every %0d cycles", what.name(), period));
     end
 
     delay = -1;
-    for (int attempt = -1; attempt < attempts; attempt++) begin
+    gap = -1;
+    for (int attempt = -1; attempt < attempts && reached < 2; attempt++) begin
       longint unsigned reference;
-      longint unsigned predicted;
       longint unsigned decided;
-      longint offset;
+      longint unsigned prea;
+      longint unsigned expected;
       int bank;
       int audio_bank;
-      wait_reference(kind, rank, period, reference);
-      if (kind == "mrr" || kind == "zq" || kind == "pullin") reference += period;
-      offset = (attempt < 0) ? 1000000 : delay - 1 - early + attempt;
+      wait_reference(kind, 0, period, reference);
+      if (kind == "mrr" || kind == "zq") reference += period;
       audio_bank = $urandom_range(7, 0);
-      if (kind == "pullin") begin
-        void'(first_seen(CMD_REFPB, rank, reference - period, bank));
-        audio_bank = (bank + 1) % 8;
-      end
       sweep_read = null;
+      sweep_launch = 0;
       fork
         begin
           while (tb.cycle + 1 < reference) @(posedge tb.clk);
@@ -413,8 +425,9 @@ class bsl_hazard_tests extends bsl_switch_tests;
         end
         begin
           if (attempt >= 0) begin
-            while (longint'(tb.cycle) + 1 < longint'(reference) + offset) @(posedge tb.clk);
-            sweep_read = read_block(0, dram_addr(0, rank, audio_bank, 90 + attempt % 8, 64 * (attempt % 32)), 64, 1);
+            while (longint'(tb.cycle) < longint'(reference) + sweep_aim) @(posedge tb.clk);
+            sweep_launch = tb.cycle;
+            sweep_read = read_block(0, dram_addr(0, 0, audio_bank, 90 + attempt % 8, 64 * (attempt % 32)), 64, 1);
           end
         end
       join
@@ -422,24 +435,147 @@ class bsl_hazard_tests extends bsl_switch_tests;
       repeat (400) @(posedge tb.clk);
       if (sweep_read != null) wait_done(sweep_read, 20000);
 
-      // Measure the decision with no audio read
-      decided = first_seen(what, rank, (kind == "pay_switch" || kind == "pay_window") ? reference : reference - 40, bank);
+      // Measure the decision with no audio read, and the gap from its PREA
+      decided = first_seen(what, 0, (kind == "pay_switch" || kind == "pay_window") ? reference : reference - 40, bank);
       if (attempt < 0) begin
         check(decided != 0, $sformatf("no %s after the reference at cycle %0d", what.name(), reference));
         delay = (decided != 0) ? longint'(decided) - DECISION_TO_DFI - longint'(reference) : 0;
-        note($sformatf("%s decided %0d cycles after the reference", what.name(), delay));
+        prea = (decided != 0) ? last_prea(0, decided - 64, decided) : 0;
+        if (prea != 0) gap = longint'(decided - prea);
+        note($sformatf("%s decided %0d cycles after the reference, %s", what.name(), delay,
+                       (gap >= 0) ? $sformatf("%0d cycles after its PREA", gap) : "with no PREA ahead of it"));
+        sweep_start(delay - 1 - latency);
         continue;
       end
-      predicted = longint'(reference) + delay;
+      done_attempts++;
+      latency = longint'(sweep_read.accept_cycle) - longint'(sweep_launch);
+
+      // Expected decision: its PREA plus the gap when that PREA came before the
+      // read was accepted, otherwise the decision seen
+      expected = decided;
+      prea = 0;
+      if (gap >= 0) begin
+        prea = last_prea(0, longint'(reference) + delay - gap - 64, sweep_read.accept_cycle + DECISION_TO_DFI);
+        if (prea != 0) expected = prea + longint'(gap);
+      end
       if (decided != 0 && sweep_read.accept_cycle + 1 + DECISION_TO_DFI == decided) hits++;
-      note($sformatf("attempt %0d: audio read to bank %0d accepted at cycle %0d, %0d before the expected decision, %s decided at %0d",
-                     attempt, audio_bank, sweep_read.accept_cycle, longint'(predicted) - longint'(sweep_read.accept_cycle),
-                     what.name(), (decided != 0) ? decided - DECISION_TO_DFI : 0));
+      if (expected != 0 && sweep_read.accept_cycle + 1 + DECISION_TO_DFI == expected) begin
+        reached++;
+        sweep_steer(0);
+      end else begin
+        sweep_steer((expected == 0 || expected > sweep_read.accept_cycle + 1 + DECISION_TO_DFI) ? 1 : -1);
+      end
+      note($sformatf("attempt %0d: audio read to bank %0d accepted at cycle %0d, PREA at %0d, %s decided at %0d, expected at %0d without the read",
+                     attempt, audio_bank, sweep_read.accept_cycle,
+                     (prea != 0) ? prea - DECISION_TO_DFI : 0, what.name(), (decided != 0) ? decided - DECISION_TO_DFI : 0,
+                     (expected != 0) ? expected - DECISION_TO_DFI : 0));
     end
     traffic_end();
     drain(40000);
+    note($sformatf("%0d attempts, %0d reads accepted in the cycle before the expected decision, %0d before the decision seen",
+                   done_attempts, reached, hits));
     measure($sformatf("audio reads accepted in the cycle before a %s decision on their rank", what.name()),
-            real'(hits), "reads", ">=", 1.0);
+            real'(reached), "reads", ">=", 1.0);
+    check(reached > 0, $sformatf("no audio read accepted in the cycle before a %s decision on its rank", what.name()));
+  endtask
+
+  // Audio reads aimed at a pull-in. Once an idle rank has reached its floor
+  // it pulls in one bank per unit, so the next pull-in is predicted from the
+  // last one by the interval seen most often. Every other attempt sends no
+  // read and checks that prediction. The others launch the read from the
+  // last pull-in so that it is accepted in the cycle before the predicted one.
+  task pullin_sweep();
+    longint unsigned intervals[$];
+    int seen[longint unsigned];
+    longint unsigned interval;
+    longint unsigned last;
+    longint latency;
+    int controls;
+    int controls_exact;
+    int aimed;
+    int reached;
+    if (num_ranks < 2) begin
+      check(0, "the pull-in case needs a second rank");
+      return;
+    end
+    watch_maintenance();
+    note("pullin: audio reads aimed at the next REFPB pull-in on channel 0 rank 1");
+    channel_traffic(0, 0);
+
+    // Let rank 1 pull in down to its floor, then find the interval seen most often
+    repeat (4000) @(posedge tb.clk);
+    wait_next(CMD_REFPB, 1, tb.cycle, 400000, last);
+    while (last != 0 && intervals.size() < 16) begin
+      longint unsigned next;
+      wait_next(CMD_REFPB, 1, last + 1, 400000, next);
+      if (next == 0) break;
+      intervals.push_back(next - last);
+      last = next;
+    end
+    check(intervals.size() == 16, "fewer than 17 pull-ins on rank 1");
+    if (intervals.size() < 16) return;
+    interval = intervals[0];
+    foreach (intervals[i]) begin
+      seen[intervals[i]] = seen.exists(intervals[i]) ? seen[intervals[i]] + 1 : 1;
+      if (seen[intervals[i]] > seen[interval]) interval = intervals[i];
+    end
+    note($sformatf("REFPB pull-ins on rank 1 every %0d cycles in %0d of 16 intervals", interval, seen[interval]));
+
+    latency = 2;
+    controls = 0;
+    controls_exact = 0;
+    aimed = 0;
+    reached = 0;
+    for (int attempt = 0; attempt < 32; attempt++) begin
+      longint unsigned predicted;
+      longint unsigned decided;
+      longint unsigned launch;
+      bsl_axi_txn r;
+      int bank;
+      int audio_bank;
+      wait_next(CMD_REFPB, 1, tb.cycle, 20000, last);
+      check(last != 0, "no REFPB pull-in on rank 1 within 20000 cycles");
+      if (last == 0) break;
+      void'(first_seen(CMD_REFPB, 1, last, bank));
+      audio_bank = (bank + 1) % 8;
+      predicted = last + interval;
+
+      // Check the prediction with no read
+      if (attempt % 2 == 0) begin
+        wait_next(CMD_REFPB, 1, last + 1, 20000, decided);
+        controls++;
+        if (decided == predicted) controls_exact++;
+        note($sformatf("attempt %0d: no read, REFPB predicted at %0d, decided at %0d", attempt,
+                       predicted - DECISION_TO_DFI, (decided != 0) ? decided - DECISION_TO_DFI : 0));
+        continue;
+      end
+
+      // Launch so that the read is accepted in the cycle before the predicted pull-in
+      while (tb.cycle + DECISION_TO_DFI + 1 + latency < predicted) @(posedge tb.clk);
+      launch = tb.cycle;
+      r = read_block(0, dram_addr(0, 1, audio_bank, 90 + attempt % 8, 64 * (attempt % 32)), 64, 1);
+      wait_done(r, 20000);
+      latency = longint'(r.accept_cycle) - longint'(launch);
+      decided = first_seen(CMD_REFPB, 1, last + 1, bank);
+      aimed++;
+      if (r.accept_cycle + 1 + DECISION_TO_DFI == predicted) reached++;
+      note($sformatf("attempt %0d: audio read to bank %0d accepted at cycle %0d, REFPB predicted at %0d, decided at %0d",
+                     attempt, audio_bank, r.accept_cycle, predicted - DECISION_TO_DFI,
+                     (decided != 0) ? decided - DECISION_TO_DFI : 0));
+
+      // Let the rank return to one pull-in per unit
+      repeat (400) @(posedge tb.clk);
+    end
+    traffic_end();
+    drain(40000);
+    note($sformatf("%0d of %0d predictions held with no read, %0d of %0d reads accepted in the cycle before the predicted pull-in",
+                   controls_exact, controls, reached, aimed));
+    measure("pull-ins predicted to the cycle with no read", real'(controls_exact), "attempts", ">=",
+            real'(controls) / 2.0);
+    measure("audio reads accepted in the cycle before a predicted REFPB pull-in on their rank", real'(reached),
+            "reads", ">=", 1.0);
+    check(2 * controls_exact >= controls, "the pull-in interval predicts fewer than half of the pull-ins");
+    check(reached > 0, "no audio read accepted in the cycle before a predicted REFPB pull-in");
   endtask
 
   // Refresh turned off

@@ -289,6 +289,16 @@ Failing tests:
 - `top_maint_audio_mrr_small` fails because its sweep finds no MR4 poll
   after its reference point: the poll is held back while audio is on its
   way, and the test's audio traffic leaves it little room.
+- `top_maint_audio_mrr_large` and `top_maint_audio_pullin_large` fail
+  because they cannot show that an audio read reached the cycle before the
+  MRR or pull-in decision. A read holds the command back as soon as it is
+  accepted, so the DFI never shows the command in the cycle after a read.
+  In the 64 attempts of the MRR sweep, every MRR was decided at least two
+  cycles before the read was accepted or at least 20 cycles after it.
+  Neither command has a PREA of its own ahead of it to time the read from,
+  and the last pull-in predicts the next one to the cycle in only 2 of 16
+  checks, because the traffic on the other rank moves each pull-in by up to
+  six cycles.
 - `top_maint_limit_ranks_pb_large` fails: with both ranks of a channel at
   the limit in the same cycle at 40 MHz and 4x in per-bank mode, under
   saturating traffic, the device model sees a rank owe 33 per-bank
@@ -346,11 +356,14 @@ Coverage, proofs and test bugs:
 - The scheduler testbench's first-legal check leaves out page-close PREs,
   the precharges that a maintenance request sends ahead of its own
   command, and entries within two cycles of `age_limit`.
-- The audio sweeps time their reads from a decision measured without audio,
-  and under saturating traffic that decision moves by about ten cycles, so
-  a sweep can miss its case and only prints how many reads arrived in the
-  cycle before a decision. `top_maint_audio_pullin_large` passes without
-  reaching its case.
+- The audio sweeps of the ZQ and payment tests steer each read by
+  where the decision of the attempt before it came, so they reach their
+  case in only a few of their up to 64 attempts (one in 64 in
+  `top_maint_audio_zq_small`), and a change of traffic can leave a sweep
+  with none, which fails it. A read accepted in the cycle of the closing
+  PREA counts as reaching the case, on the assumption that the command
+  follows its PREA by the gap of the first attempt. `top_maint_sr_audio_entry_*`
+  reach the entry cycle in 3 of 151 and 3 of 111 attempts.
 - `top_sw_raw_queued_*` pass without reaching their corner: the coverage
   run shows that the write and the dependent read are never both queued
   while the switch pays refresh.
