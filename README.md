@@ -356,14 +356,15 @@ Coverage, proofs and test bugs:
 - The scheduler testbench's first-legal check leaves out page-close PREs,
   the precharges that a maintenance request sends ahead of its own
   command, and entries within two cycles of `age_limit`.
-- The audio sweeps of the ZQ and payment tests steer each read by
-  where the decision of the attempt before it came, so they reach their
-  case in only a few of their up to 64 attempts (one in 64 in
-  `top_maint_audio_zq_small`), and a change of traffic can leave a sweep
-  with none, which fails it. A read accepted in the cycle of the closing
-  PREA counts as reaching the case, on the assumption that the command
-  follows its PREA by the gap of the first attempt. `top_maint_sr_audio_entry_*`
-  reach the entry cycle in 3 of 151 and 3 of 111 attempts.
+- The audio sweeps of the ZQ and payment tests steer each read by where
+  the decision of the attempt before it came, so they reach their case in
+  only a few of their up to 64 attempts (one of 64 in
+  `top_maint_audio_zq_small`, two of 38 in `top_maint_audio_zq_large`), and
+  a change of traffic can leave a sweep with none, which fails it. A read
+  accepted in the cycle of the closing PREA counts as reaching the case, on
+  the assumption that the command follows its PREA by the gap of the first
+  attempt. `top_maint_sr_audio_entry_small` and `_large` reach the entry
+  cycle in 3 of 151 and 3 of 111 attempts.
 - `top_sw_raw_queued_*` pass without reaching their corner: the coverage
   run shows that the write and the dependent read are never both queued
   while the switch pays refresh.
