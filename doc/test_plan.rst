@@ -1045,12 +1045,11 @@ maintenance tests.
 
 Every edge test has run in the simulator and in the coverage simulator on
 both builds. ``top_edge_wlast_ignored`` and ``top_edge_phy_error_reset``
-failed in both. Since their fixes (review table, E1 and E2) they pass in the
-simulator, and have not been run again in the coverage simulator. In the coverage
-simulator the large-build runs of ``top_edge_phy_error_reset`` and
-``top_edge_reset_handshake`` predate their last checks (the captured SLVERR
-event and the reset position), so on the large build those checks have run
-in the simulator only.
+failed in both. Since their fixes (E1 and E2 in the design review) they pass
+in the simulator, and have not been run again in the coverage simulator. In
+the coverage simulator the large-build run of ``top_edge_reset_handshake``
+predates its last check (the reset position), so on the large build that
+check has run in the simulator only.
 
 Measurements
 ------------
