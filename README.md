@@ -291,8 +291,9 @@ Failing tests:
   way, and the test's audio traffic leaves it little room.
 - `top_maint_audio_mrr_large` and `top_maint_audio_pullin_large` fail
   because they cannot show that an audio read reached the cycle before the
-  MRR or pull-in decision. A read holds the command back as soon as it is
-  accepted, so the DFI never shows the command in the cycle after a read.
+  MRR or pull-in decision. A read holds the command back from the cycle in
+  which its address is offered, so the DFI never shows the command in the
+  cycle after a read.
   In the 64 attempts of the MRR sweep, every MRR was decided at least two
   cycles before the read was accepted or at least 20 cycles after it.
   Neither command has a PREA of its own ahead of it to time the read from,
