@@ -451,7 +451,8 @@ class bsl_hazard_tests extends bsl_switch_tests;
       latency = longint'(sweep_read.accept_cycle) - longint'(sweep_launch);
 
       // Expected decision: its PREA plus the gap when that PREA came before the
-      // read was accepted, otherwise the decision seen
+      // read was accepted, otherwise the decision seen. A read in the cycle
+      // before either has reached the case.
       expected = decided;
       prea = 0;
       if (gap >= 0) begin
@@ -459,7 +460,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
         if (prea != 0) expected = prea + longint'(gap);
       end
       if (decided != 0 && sweep_read.accept_cycle + 1 + DECISION_TO_DFI == decided) hits++;
-      if (expected != 0 && sweep_read.accept_cycle + 1 + DECISION_TO_DFI == expected) begin
+      if (sweep_read.accept_cycle + 1 + DECISION_TO_DFI inside {decided, expected}) begin
         reached++;
         sweep_steer(0);
       end else begin
