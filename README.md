@@ -360,7 +360,7 @@ Coverage, proofs and test bugs:
 - The audio sweeps of the ZQ and payment tests steer each read by where
   the decision of the attempt before it came, so they reach their case in
   only a few of their up to 64 attempts (one of 64 in
-  `top_maint_audio_zq_small`, two of 38 in `top_maint_audio_zq_large`), and
+  `top_maint_audio_zq_small`, two of 37 in `top_maint_audio_zq_large`), and
   a change of traffic can leave a sweep with none, which fails it. A read
   accepted in the cycle of the closing PREA counts as reaching the case, on
   the assumption that the command follows its PREA by the gap of the first
