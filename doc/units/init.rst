@@ -407,6 +407,8 @@ event, and no window of that kind may start while the request stays high.
        ``init_windows_random_2``
      - random PHY update and PHY master requests on every channel, controller
        updates every 200 ticks, twelve switches and audio queued at random,
-       all under traffic with refresh debt to pay
+       all under traffic with refresh debt to pay. Every other PHY update
+       follows a pause in its channel's traffic, so that drains end both at
+       12 cycles and on the data status
    * - ``init_full_random_state``
      - the whole sequence from random register contents

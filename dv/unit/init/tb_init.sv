@@ -148,6 +148,7 @@ module tb_init;
   bit                            verbose;
   bit                            boot_stuck;
   bit                            traffic_on;
+  logic       [NUM_CHANNELS-1:0] traffic_paused;
   bit                            audio_queued;
   logic       [             7:0] train_fail_mask;
   int                            train_fail_channel;
@@ -462,7 +463,7 @@ module tb_init;
         ack[c] <= req[c].valid && !(ack[c]) && chance(60);
 
         // Queue traffic, stopped only by the hold
-        if (traffic_on && ready_d && !hold_queue[c] && !switch_busy && chance(50)) begin
+        if (traffic_on && !traffic_paused[c] && ready_d && !hold_queue[c] && !switch_busy && chance(50)) begin
           int kind;
           kind = int'($urandom % 3);
           if (kind == 0) read_end[c] = cycle + READ_CYCLES;
@@ -1215,10 +1216,21 @@ module tb_init;
 
   // One channel's PHY: random update and master requests
   task automatic random_phy(int c, int count);
+    int updates;
+    updates = 0;
     for (int i = 0; i < count; i++) begin
       wait_cycles(20 + int'($urandom % 300));
       if (chance(60)) begin
+        // Pause the channel's traffic before every other update, so that
+        // some drains end at the floor. Under unbroken traffic nearly every
+        // drain waits for data.
+        updates++;
+        if (updates % 2 == 0) begin
+          traffic_paused[c] = 1'b1;
+          wait_cycles(LONGEST_DRAIN_CYCLES);
+        end
         phyupd_window(c, 2 + int'($urandom % 13));
+        traffic_paused[c] = 1'b0;
         check(window_length[c] <= int'(cfg.update_max), "update window longer than its maximum");
       end else begin
         phymstr_window(c, 2 + int'($urandom % 13));
@@ -1272,6 +1284,7 @@ module tb_init;
     verbose = $test$plusargs("verbose");
     boot_stuck = 1'b0;
     traffic_on = 1'b0;
+    traffic_paused = '0;
     audio_queued = 1'b0;
     train_fail_mask = '0;
     train_fail_channel = 0;
