@@ -503,14 +503,16 @@ is printed apart.
      - ``corner_switch_debt_audio``
    * - ``top_sw_raw_queued``
      - all-bank refresh and switch threshold 1 under best-effort traffic.
-       Six times, once the debt of channel 0 rank 0 reaches 4, a switch is
-       requested, and two cycles later a 64-byte write with byte 0 masked
-       and, 4 cycles after its data, a read of the same bytes are offered
-       from one or two best-effort ports without waiting for the B. The
-       mask keeps the read from taking its data from the write data buffer,
-       so it waits for the write in the queue. The test fails if the
-       write and the read are never both outstanding before the clock
-       change. The reference model checks that the read returns the newest
+       Six times, once the debt of channel 0 rank 0 reaches 4, the
+       background traffic turns to reads only, a 64-byte write with byte 0
+       masked and, 4 cycles after its data, a read of the same bytes are
+       offered from one or two best-effort ports without waiting for the B,
+       and the switch is requested as soon as the read waits for the write
+       in the queue (or after 2,000 cycles). The mask keeps the read from
+       taking its data from the write data buffer, and the read group keeps
+       the lone write queued. The testbench watches the queue of channel 0
+       for the condition of the cover point, and the test fails if it never
+       holds. The reference model checks that the read returns the newest
        data in admission order, and no constraint may be violated
      - ``corner_switch_raw_queued``
    * - ``top_sw_faw``

@@ -117,4 +117,8 @@ interface bsl_tb_if #(
   logic            [MAX_CHANNELS-1:0]                ctrlupd_req;
   logic            [MAX_CHANNELS-1:0]                dram_reset_n;
 
+  // Switch payment and a queued write with a read that waits for it
+  logic                                              pay_switch;
+  logic            [MAX_CHANNELS-1:0]                raw_queued;
+
 endinterface

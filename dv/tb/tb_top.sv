@@ -188,6 +188,37 @@ module tb_top
     .o_irq              (irq)
   );
 
+  // Probe the switch payment and the queue of each channel
+  wire [MAX_CHANNELS-1:0] raw_queued;
+
+  assign tb_if.pay_switch = u_dut.freq_pay_refresh;
+  assign tb_if.raw_queued = raw_queued;
+
+  for (genvar c = 0; c < MAX_CHANNELS; c++) begin : g_raw_probe
+    if (c < NUM_CHANNELS) begin : g_on
+      logic raw;
+
+      always_comb begin
+        raw = 1'b0;
+        for (int i = 0; i < QUEUE_DEPTH; i++) begin
+          for (int j = 0; j < QUEUE_DEPTH; j++) begin
+            if (u_dut.g_chan[c].u_channel.u_queue.o_valid[i] && u_dut.g_chan[c].u_channel.u_queue.o_valid[j]
+                && !u_dut.g_chan[c].u_channel.u_queue.o_entry[i].write
+                && u_dut.g_chan[c].u_channel.u_queue.o_entry[j].write
+                && (u_dut.g_chan[c].u_channel.u_queue.o_dep[i][j]
+                    || u_dut.g_chan[c].u_channel.u_queue.o_dep[j][i])) begin
+              raw = 1'b1;
+            end
+          end
+        end
+      end
+
+      assign raw_queued[c] = raw;
+    end else begin : g_off
+      assign raw_queued[c] = 1'b0;
+    end
+  end
+
   // PHY and device models, one per channel
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_channel
     bsl_phy_model #(

@@ -7,7 +7,8 @@ class bsl_corner_tests extends bsl_edge_tests;
   bsl_axi_txn      raw_read;
   bit              raw_watching;
   bit              raw_corner_seen;
-  longint unsigned raw_stretches;
+  int              raw_pay_cycles;
+  int              raw_queued_cycles;
 
   function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
     super.new(tb, apb_vif, axi_vifs);
@@ -110,16 +111,18 @@ class bsl_corner_tests extends bsl_edge_tests;
     check(reached > 0, "switch at the limit level with audio pending was never reached");
   endtask
 
-  // Watch for the write and the read both accepted and unanswered before
-  // the clock change of the running switch
+  // Watch the queue of channel 0 for the write and the dependent read both
+  // queued while the switch pays refresh, as the cover point counts it
   task raw_watch();
     raw_watching = 1;
+    raw_pay_cycles = 0;
+    raw_queued_cycles = 0;
     fork
       begin
         while (raw_watching) begin
-          if (switch_running && stretches == raw_stretches && raw_write != null && raw_read != null &&
-              raw_write.w_done && !raw_write.done && raw_read.accepted && !raw_read.done)
-            raw_corner_seen = 1;
+          if (tb.pay_switch) raw_pay_cycles++;
+          if (tb.raw_queued[0]) raw_queued_cycles++;
+          if (tb.pay_switch && tb.raw_queued[0]) raw_corner_seen = 1;
           @(posedge tb.clk);
         end
       end
@@ -136,10 +139,10 @@ class bsl_corner_tests extends bsl_edge_tests;
     return masters[port].write(addr, 3, 4, BURST_INCR, AXI_ID_W'(1), data, strb);
   endfunction
 
-  // Write, then a read of the same 64 bytes before its B, just after a
-  // switch request while refresh debt keeps the payment going. Without the
-  // B the read may still pass the write at admission, so its data is left
-  // to the reference model, which knows the order in the queue.
+  // Write, then a read of the same 64 bytes before its B, with the switch
+  // requested once the read waits for the write in the queue. Without the B
+  // the read may still pass the write at admission, so its data is left to
+  // the reference model, which knows the order in the queue.
   task test_sw_raw_queued();
     int debt;
     int highest;
@@ -151,38 +154,48 @@ class bsl_corner_tests extends bsl_edge_tests;
       int target;
       int wp;
       int rp;
+      int waited;
       logic [AXI_ADDR_W-1:0] x;
       target = random_other_point();
       wp = 1 + (i % (num_ports - 1));
       rp = 1 + ((wp - 1 + (i % 2)) % (num_ports - 1));
       x = dram_addr(0, 0, i % 8, 150 + i, 64 * (i % 8));
 
-      // Let the debt grow so that the payment lasts a few refreshes
+      // Let the debt grow so that the switch has refresh to pay
       wait_debt(4, 20000.0, debt, highest);
       note($sformatf("switch to %0d with debt %0d, write from port %0d and read from port %0d of 0x%09h",
                      target, debt, wp, rp, x));
       raw_write = null;
       raw_read = null;
       raw_corner_seen = 0;
-      raw_stretches = stretches;
       raw_watch();
-      fork
-        run_switch(target);
-        begin
-          repeat (2) @(posedge tb.clk);
-          raw_write = masked_write(wp, x);
-          while (!raw_write.w_done && !raw_write.done) @(posedge tb.clk);
-          repeat (4) @(posedge tb.clk);
-          raw_read = read_block(rp, x, 64, 2);
-          wait_done(raw_write, 20000);
-          wait_done(raw_read, 20000);
-        end
-      join
+
+      // Keep the write in the queue behind a read group. Under mixed traffic
+      // the write count soon reaches the watermark, and the write leaves
+      // before the read arrives.
+      traffic_reads_only = 1;
+      raw_write = masked_write(wp, x);
+      while (!raw_write.w_done && !raw_write.done) @(posedge tb.clk);
+      repeat (4) @(posedge tb.clk);
+      raw_read = read_block(rp, x, 64, 2);
+
+      // Request the switch while the read waits for the write
+      waited = 0;
+      while (!tb.raw_queued[0] && !raw_read.done && waited < 2000) begin
+        @(posedge tb.clk);
+        waited++;
+      end
+      note($sformatf("read %s behind the write after %0d cycles", tb.raw_queued[0] ? "queued" : "not queued",
+                     waited));
+      run_switch(target);
+      traffic_reads_only = 0;
+      wait_done(raw_write, 20000);
+      wait_done(raw_read, 20000);
       raw_watching = 0;
       @(posedge tb.clk);
       if (raw_corner_seen) reached++;
-      note($sformatf("corner %s: write and read %s outstanding together before the clock change, read returned %s data",
-                     raw_corner_seen ? "reached" : "missed", raw_corner_seen ? "were" : "were never",
+      note($sformatf("corner %s: %0d cycles of payment, %0d cycles with the read queued behind the write, read returned %s data",
+                     raw_corner_seen ? "reached" : "missed", raw_pay_cycles, raw_queued_cycles,
                      (raw_read.rdata.size() > 1 && raw_read.rdata[1] == raw_write.data[1]) ? "the written" : "older"));
     end
     traffic_end();

@@ -11,6 +11,7 @@ class bsl_switch_tests extends bsl_maint_tests;
   // Best-effort background traffic
   bit              traffic_enabled;
   bit              traffic_running;
+  bit              traffic_reads_only;
   int              traffic_rows;
 
   // Row-hit stream switch, a member because its fork reads it
@@ -76,7 +77,8 @@ class bsl_switch_tests extends bsl_maint_tests;
 
   // Traffic helpers
 
-  // Random 64-byte reads and writes from every best-effort port until stopped
+  // Random 64-byte reads and writes from every best-effort port until stopped,
+  // or reads alone while traffic_reads_only is set
   task traffic_begin(int outstanding = 4);
     traffic_enabled = 1;
     if (traffic_running) return;
@@ -94,7 +96,7 @@ class bsl_switch_tests extends bsl_maint_tests;
               a = dram_addr($urandom_range(num_channels - 1, 0), $urandom_range(num_ranks - 1, 0),
                             $urandom_range(7, 0), 300 + $urandom_range(traffic_rows - 1, 0),
                             64 * $urandom_range(31, 0));
-              if ($urandom_range(2, 0) == 0) void'(write_block(p, a, 64, $urandom_range(3, 0)));
+              if (!traffic_reads_only && $urandom_range(2, 0) == 0) void'(write_block(p, a, 64, $urandom_range(3, 0)));
               else void'(read_block(p, a, 64, $urandom_range(3, 0)));
             end
           end

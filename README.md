@@ -327,12 +327,13 @@ Coverage, proofs and test bugs:
   lists alone. An earlier partial merge with 92 of the top-level tests gave
   99.4% of lines, 98.5% of branches and 97.2% of expressions, with every
   cover point hit but the two below.
-- `corner_switch_debt_audio` and `corner_switch_raw_queued`, two of the
-  requirements' corner cases, are never hit. The tests that reach the first
-  (`top_sw_debt_limit_audio_*`) fail on the audio guard, so their counts are
-  not merged, and `top_sw_raw_queued_*` never has the write and the
-  dependent read queued together while the switch pays refresh. Both are
-  on the known-miss list of the coverage target.
+- `corner_switch_debt_audio`, one of the requirements' corner cases, is
+  never hit. The tests that reach it (`top_sw_debt_limit_audio_*`) fail on
+  the audio guard, so their counts are not merged. It is on the known-miss
+  list of the coverage target. `corner_switch_raw_queued` is also still on
+  that list, although `top_sw_raw_queued_*` now reach it in the simulator
+  (in 2 and 4 of their 6 switches) and fail if they do not. The coverage
+  simulator has not run them since.
 - The bank-state proof timed out at the default half hour in the last CI
   run, with the coverage runs loading the machine. CI now gives each proof
   an hour and runs the other targets at a lower priority. A run of that
@@ -360,9 +361,6 @@ Coverage, proofs and test bugs:
   a sweep can miss its case and only prints how many reads arrived in the
   cycle before a decision. `top_maint_audio_pullin_large` passes without
   reaching its case.
-- `top_sw_raw_queued_*` pass without reaching their corner: the coverage
-  run shows that the write and the dependent read are never both queued
-  while the switch pays refresh.
 - `top_sw_blackout_4x_*` passes on the design before the blackout payment
   too, although the refresh unit testbench measures 33 units over a 4 us
   pause at 4x. Why the device model sees no violation there was not found.
