@@ -655,8 +655,12 @@ the limit class the stand-in scheduler has no room for their payment. The
 coverage simulator was not run again after these phases were added. ``top_sw_blackout_4x_*`` runs six switches without
 self-refresh at 4x with the reset settings, each requested with a debt of
 about 12 and stretched toward 4 us by MRW waits, under traffic and with
-the device model's refresh accounting on. It also passes on the design
-without the blackout payment, so on its own it does not show the break. The timing unit's
+the device model's refresh accounting on. It polls MR4 every 100 ticks and
+waits until every rank has read the 4x code, because both the unit and the
+device model take a new rate only from an MRR, and at the reset interval
+of 4 ms the switches would all run at 1x. With the blackout payment taken
+out of a copy of the unit, the small build then fails with ranks owing 33
+per-bank refreshes. The timing unit's
 ``timing_refpb`` test checks the per-bank refresh spacings that the unit
 relies on.
 

@@ -40,6 +40,9 @@ class bsl_switch_tests extends bsl_maint_tests;
         refresh_cfg.postpone_limit = 7'd64;
         refresh_cfg.temp_interval = 24'd100;
       end
+      "sw_blackout_4x": begin
+        refresh_cfg.temp_interval = 24'd100;
+      end
       default: ;
     endcase
   endfunction
@@ -300,21 +303,35 @@ class bsl_switch_tests extends bsl_maint_tests;
     end
   endtask
 
-  // Switches in precharged idle at 4x with the reset refresh settings. The
-  // units of a blackout at this rate pass the postponement limit from the
-  // switch threshold, so the payment must go further.
+  // Switches in precharged idle at 4x with the reset refresh settings and a
+  // short temperature poll. The units of a blackout at this rate pass the
+  // postponement limit from the switch threshold, so the payment must go
+  // further.
   task test_sw_blackout_4x();
     int order[$] = '{3, 0, 2, 3, 1, 0};
     int debt;
     real stop_at;
     int wait_max[4] = '{72, 36, 18, 8};
+    int fast;
     switch_setup(0);
 
     // Stretch each blackout toward 4 us with MRW waits of about 0.9 us
     for (int p = 0; p < NUM_POINTS; p++) set_point(p, 0, 8, wait_max[p]);
-    note("reset refresh settings, MR4 readout of tREFI x0.25, switches in precharged idle near 4 us");
+    note("reset refresh settings but MR4 polled every 100 ticks, readout of tREFI x0.25, switches in precharged idle near 4 us");
     device_temperature(8'h05);
     wait_ns(10000.0);
+
+    // Wait for the readout on every rank. Both the controller and the device
+    // model take the new rate only at an MRR of MR4, so at the reset poll
+    // interval of 4 ms every switch would run at 1x.
+    stop_at = tb.now_ns + 20000.0;
+    do begin
+      wait_ns(500.0);
+      count_shift(2, fast);
+    end while (fast < num_channels * num_ranks && tb.now_ns < stop_at);
+    note($sformatf("%0d of %0d ranks read MR4 at shift 2", fast, num_channels * num_ranks));
+    check(fast == num_channels * num_ranks, "not every rank took the rate of 4x before the switches");
+
     traffic_begin(6);
     foreach (order[i]) begin
       // Let the debt of channel 0 rank 0 pass the switch threshold first
@@ -324,7 +341,10 @@ class bsl_switch_tests extends bsl_maint_tests;
         read_debt(0, 0, debt);
       end while (debt < 12 && tb.now_ns < stop_at);
       note($sformatf("debt of channel 0 rank 0 is %0d at the switch request", debt));
-      run_switch(order[i], 1);
+
+      // Allow 60 us, because at 4x refresh pays down only about one unit in
+      // 350 ns against the growth of the debt under traffic
+      run_switch(order[i], 1, 60000.0);
       read_debt(0, 0, debt);
       note($sformatf("debt of channel 0 rank 0 after the switch is %0d", debt));
     end
@@ -334,6 +354,18 @@ class bsl_switch_tests extends bsl_maint_tests;
     note("back to the nominal rate before the final checks");
     device_temperature(8'h03);
     wait_ns(10000.0);
+  endtask
+
+  // Ranks whose refresh status shows a rate shift
+  task count_shift(int shift, output int count);
+    count = 0;
+    for (int c = 0; c < num_channels; c++) begin
+      for (int r = 0; r < num_ranks; r++) begin
+        logic [APB_DATA_W-1:0] value;
+        reg_read(REG_REF_STATUS + APB_ADDR_W'(8 * c + 4 * r), value);
+        if (int'($signed(value[10:8])) == shift) count++;
+      end
+    end
   endtask
 
   // Switch under a steady stream of row hits to one bank at four times the refresh rate

@@ -302,6 +302,12 @@ Failing tests:
   saturating traffic, the device model sees a rank owe 33 per-bank
   refreshes against the limit of 32. The lead of the refresh unit does not
   yet cover this case. The all-bank case passes.
+- `top_sw_blackout_4x_large` fails. With all four ranks at 4x in per-bank
+  mode under traffic from three ports, the payment of the switch from
+  40 MHz to 320 MHz does not finish within 60 us, and the device model sees
+  both ranks of each channel owe 33 and 34 per-bank refreshes against the
+  limit of 32. This looks like the case of
+  `top_maint_limit_ranks_pb_large` above. The small build passes.
 - `top_maint_min_spacing_low_small` fails because `pbr2pbr` is never hit
   at its smallest value since the refresh payment and lead changes. It
   passed with the switch release of the tMRD fix before them.
@@ -361,9 +367,6 @@ Coverage, proofs and test bugs:
   a sweep can miss its case and only prints how many reads arrived in the
   cycle before a decision. `top_maint_audio_pullin_large` passes without
   reaching its case.
-- `top_sw_blackout_4x_*` passes on the design before the blackout payment
-  too, although the refresh unit testbench measures 33 units over a 4 us
-  pause at 4x. Why the device model sees no violation there was not found.
 - The ordering model's four-entry pipeline run is bounded at 9 cycles,
   because the full run takes over five minutes, and the pipeline model
   leaves out one of its eleven request kinds.
