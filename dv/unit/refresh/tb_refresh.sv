@@ -95,6 +95,10 @@ module tb_refresh
   int          built_acc [MAX_RANKS];
   int          built_shift [MAX_RANKS];
   bit          built_pay_switch;
+  maint_req_t  checked_req;
+  bit          checked_acked;
+  bit          raised_deep;
+  longint      raised_cycle;
   int          prior_debt [MAX_RANKS];
   bit          built_sr [MAX_RANKS];
   bit          built_enable;
@@ -482,6 +486,19 @@ module tb_refresh
       fail($sformatf("%s rank %0d at class %s", req.cmd.name(), rank, req.prio.name()));
     end
 
+    // Note whether a new refresh request may go below the pull-in floor. A
+    // request is held until it is acknowledged, and the end of a switch
+    // payment does not withdraw it, so a drain refresh raised for a short
+    // rank can still be in force once i_pay_switch has fallen.
+    if (req != checked_req || checked_acked) begin
+      raised_cycle = cycle;
+      raised_deep = is_refresh(req) && rank >= 0 && rank < NUM_RANKS
+          && (built_round[rank]
+              || (built_pay_switch && switch_short(built_debt[rank], built_acc[rank], built_shift[rank])));
+    end
+    checked_req = req;
+    checked_acked = ack;
+
     // Class of a refresh, from the debt less any payment just decided
     if (is_refresh(req) && rank >= 0 && rank < NUM_RANKS) begin
       if (built_debt[rank] - refresh_pay() < 1 - int'(cfg.pullin_limit)) begin
@@ -494,13 +511,11 @@ module tb_refresh
                        req.cmd.name(), rank, req.prio.name(), built_debt[rank], built_acc[rank],
                        built_shift[rank], lead_sixteenths()));
       end
-      if (!built_round[rank] && built_debt[rank] <= 0
-          && !(built_pay_switch
-               && switch_short(built_debt[rank], built_acc[rank], built_shift[rank]))
+      if (!raised_deep && built_debt[rank] <= 0
           && built_debt[rank] - refresh_pay() < 8 - int'(cfg.pullin_limit)) begin
-        fail($sformatf("%s rank %0d at class %s pulled in at debt %0d, pull-in limit %0d",
+        fail($sformatf("%s rank %0d at class %s pulled in at debt %0d, pull-in limit %0d, raised in cycle %0d",
                        req.cmd.name(), rank, req.prio.name(), built_debt[rank],
-                       cfg.pullin_limit));
+                       cfg.pullin_limit, raised_cycle));
       end
       if (req.prio == MPRI_POSTPONED && built_debt[rank] <= 0) begin
         fail($sformatf("%s rank %0d postponed with debt %0d", req.cmd.name(), rank,

@@ -313,15 +313,12 @@ Failing tests:
   passed with the switch release of the tMRD fix before them.
 - `top_maint_sr_audio_entry_large` fails because its sweep lands no audio
   read in the cycle of a self-refresh entry, so it does not reach its case.
-- Two unit tests fail in the coverage simulator only, whose random
-  stream differs from the simulator's, and are marked `xfail-coverage`:
-  `sched_random_audio` (the scheduler testbench reports a PRE issued a
-  cycle after it was legal, a first-legal finding not yet examined) and
-  `refresh_two_ranks_320` (the refresh unit's model and the unit disagree
-  on a drain refresh pulled in at a debt of -2 with a pull-in limit of 8).
-  `top_maint_min_spacing_low_large` also fails there only, on the audio
-  guard (a per-bank refresh decided two cycles after an audio request on
-  its bank), and is marked the same way.
+- `sched_random_audio` fails in the coverage simulator only, whose random
+  stream differs from the simulator's, and is marked `xfail-coverage`: the
+  scheduler testbench reports a PRE issued a cycle after it was legal, a
+  first-legal finding not yet examined. `top_maint_min_spacing_low_large`
+  also fails there only, on the audio guard (a per-bank refresh decided two
+  cycles after an audio request on its bank), and is marked the same way.
 
 Coverage, proofs and test bugs:
 
