@@ -251,6 +251,17 @@ A later reading of the main path's code found the following faults.
        address, until the write's data has reached the DRAM.
      - ``sched_timing_min`` and ``sched_timing_random`` (the testbench
        checks the landing rule), ``top_mixed_spacing_1_large``
+   * - C6
+     - A FWD entry counted as an older pending hit on its bank, so a
+       younger best-effort entry in the current group did not offer its PRE
+       while the forward waited, although a FWD needs no bank. The PRE of
+       another entry then issued a cycle after the first legal one. Found
+       by the scheduler testbench's check across cycles in the coverage
+       simulator.
+     - medium
+     - The older-hit rule of a best-effort PRE leaves FWD entries out.
+     - ``sched_random_audio`` in both simulators, every test of
+       ``unit_sched.list``
 
 Code review of the maintenance units
 ------------------------------------

@@ -122,8 +122,9 @@ Each queue entry offers exactly one command, chosen from its bank state:
 
 * ACT when its bank is closed.
 * PRE when another row is open. A best-effort entry does this only when no
-  older entry has a pending hit on the bank. Audio entries and the entries an
-  audio entry waits for ignore older hits.
+  older entry has a pending hit on the bank. A ``fwd`` entry has none, even
+  on the open row, because it needs no bank. Audio entries and the entries
+  an audio entry waits for ignore older hits.
 * Its column operation when its row is open and it has no dependency bit set:
   RD of BL32 or BL16, WR of BL32 for a fully strobed 64-byte write, or per half
   a WR of BL16 or a MWR for other writes (half 0 first, with column bit 4 set
@@ -669,13 +670,19 @@ Results
        ``sched_timing_random`` and ``sched_random_audio`` in the simulator,
        with the urgent promotion, the forward turns and the write data landing
      - 14 of 14 pass
+   * - ``sched_random_audio`` under the coverage simulator, before FWD
+       entries were taken out of the older-hit rule
+     - fails: a PRE a cycle after the first legal one
+   * - every test of ``unit_sched.list`` in the simulator, and
+       ``sched_random_audio`` under the coverage simulator, after that change
+     - pass
 
 The other tests under the coverage simulator and the six seeds of eight
 configurations were not run again after the urgent promotion and the forward
 turns.
 
 ``sched_stub_random`` and ``sched_random`` decide exactly the same commands
-(6,378 in the simulator), so the testbench's constraint model and the
+(6,185 in the simulator), so the testbench's constraint model and the
 timing unit agree on every legality mask that this traffic reaches.
 
 The counts of the directed tests depend on the simulator's random sequence.
@@ -690,13 +697,13 @@ In the simulator they are:
    * - ``sched_r10``
      - ``ccd`` met exactly, BL16 to BL16, BL16 to BL32, BL32 to BL16, BL32 to
        BL32
-     - 35, 35, 40, 36
+     - 39, 34, 38, 39
    * - ``sched_r4_min``
      - ``rcd``, ``rppb`` and ``rrd`` met at exactly 4 tCK
-     - 122, 303, 97
+     - 128, 321, 113
    * - ``sched_r4_min``
      - admissions meeting an ACT or PRE to their bank in the admission cycle
-     - 70
+     - 57
    * - ``sched_r4_pre``
      - PRE of a row with a queued hit, every one checked against the bank state
      - 10

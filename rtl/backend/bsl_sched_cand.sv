@@ -73,6 +73,7 @@ module bsl_sched_cand
 
   // Entry and maintenance views
   logic     [QUEUE_DEPTH-1:0]                  audio_valid;
+  logic     [QUEUE_DEPTH-1:0]                  pending_hit;
   logic     [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] same_bank;
   logic     [QUEUE_DEPTH-1:0]                  can_issue;
   logic     [QUEUE_DEPTH-1:0]                  bank_owner;
@@ -91,6 +92,9 @@ module bsl_sched_cand
     audio_bank = '0;
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       audio_valid[e] = i_q_valid[e] && i_q_entry[e].audio;
+
+      // A FWD takes its data from the write buffer, so its hit holds no PRE
+      pending_hit[e] = i_hit[e] && !i_q_entry[e].fwd;
       if (i_q_valid[e]) begin
         o_bank_busy = o_bank_busy | i_bank_code[e];
       end
@@ -216,7 +220,7 @@ module bsl_sched_cand
       for (int a = 0; a < QUEUE_DEPTH; a++) begin
         foreign_bank = foreign_bank || (bank_owner[a] && same_bank[e][a] && (a != e) && !i_reach[a][e]);
       end
-      older_hit = |(i_hit & same_bank[e] & i_q_older[e]);
+      older_hit = |(pending_hit & same_bank[e] & i_q_older[e]);
       in_group = ((entry.write == i_write_group) && !i_group_yield) || i_aged[e];
       base_ok = i_q_valid[e] && !i_hold_queue && i_awake[rank]
           && !(|(i_bank_code[e] & (audio_class ? block_high : block_low)))

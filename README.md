@@ -313,20 +313,20 @@ Failing tests:
   passed with the switch release of the tMRD fix before them.
 - `top_maint_sr_audio_entry_large` fails because its sweep lands no audio
   read in the cycle of a self-refresh entry, so it does not reach its case.
-- `sched_random_audio` fails in the coverage simulator only, whose random
-  stream differs from the simulator's, and is marked `xfail-coverage`: the
-  scheduler testbench reports a PRE issued a cycle after it was legal, a
-  first-legal finding not yet examined. `top_maint_min_spacing_low_large`
-  also fails there only, on the audio guard (a per-bank refresh decided two
-  cycles after an audio request on its bank), and is marked the same way.
+- `top_maint_min_spacing_low_large` fails in the coverage simulator only,
+  whose random stream differs from the simulator's, on the audio guard (a
+  per-bank refresh decided two cycles after an audio request on its bank),
+  and is marked `xfail-coverage`.
 
 Coverage, proofs and test bugs:
 
-- `make coverage` has not yet passed to its end. In the last run, on the
-  revision before the four tests above were marked, every build compiled
-  and 330 of the 334 tests had run when the session ended, with those four
-  the only failures, so its figures over every list are not
-  known. The figures in the results table are those of the unit and model
+- `make coverage` has not yet passed to its end. In the last run, every
+  build compiled and 330 of the 334 tests had run when the session ended.
+  The only failures were `top_maint_min_spacing_low_large` and three unit
+  tests that have since been fixed (`sched_random_audio`,
+  `refresh_two_ranks_320` and `init_windows_random_large`, each now run
+  alone in the coverage simulator and passing), so its figures over every
+  list are not known. The figures in the results table are those of the unit and model
   lists alone. An earlier partial merge with 92 of the top-level tests gave
   99.4% of lines, 98.5% of branches and 97.2% of expressions, with every
   cover point hit but the two below.
