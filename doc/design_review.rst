@@ -376,4 +376,5 @@ commands in every top-level test.
        multiplier in force, and holds admission once its payment has lasted
        ``escalate_wait``.
      - ``refresh_two_ranks`` (blackout phase), ``freq_pay_wait``,
-       ``top_sw_blackout_4x_*``
+       ``top_sw_blackout_4x_small``, and ``top_sw_blackout_4x_large``
+       (fails)
