@@ -674,8 +674,13 @@ Results
        entries were taken out of the older-hit rule
      - fails: a PRE a cycle after the first legal one
    * - every test of ``unit_sched.list`` in the simulator, and
-       ``sched_random_audio`` under the coverage simulator, after that change
+       ``sched_random_audio``, ``sched_random``, ``sched_fwd_stream``,
+       ``sched_fwd_starve`` and ``sched_r4_pre`` under the coverage
+       simulator, after that change
      - pass
+   * - eight seeds of ``sched_random_audio`` in the simulator, after that
+       change
+     - 8 of 8 pass
 
 The other tests under the coverage simulator and the six seeds of eight
 configurations were not run again after the urgent promotion and the forward
