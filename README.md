@@ -334,9 +334,11 @@ Coverage, proofs and test bugs:
   never hit. The tests that reach it (`top_sw_debt_limit_audio_*`) fail on
   the audio guard, so their counts are not merged. It is on the known-miss
   list of the coverage target. `corner_switch_raw_queued` is also still on
-  that list, although `top_sw_raw_queued_*` now reach it in the simulator
-  (in 2 and 4 of their 6 switches) and fail if they do not. The coverage
-  simulator has not run them since.
+  that list, although `top_sw_raw_queued_*` now reach it and fail if they
+  do not. In the simulator the small and large builds reach it in 2 and 4
+  of their 6 switches, and `top_sw_raw_queued_small` run alone in the
+  coverage simulator hit the cover point 235 times. The coverage target
+  will therefore fail until the point leaves that list.
 - The bank-state proof timed out at the default half hour in the last CI
   run, with the coverage runs loading the machine. CI now gives each proof
   an hour and runs the other targets at a lower priority. A run of that
