@@ -652,7 +652,12 @@ longest ``ras``, ``wr``, ``rppb`` and ``faw``, so that the lead at 40 MHz
 passes 16 units at 2x and 4x, and checks the early limit class. It leaves
 out the blackout and self-refresh lead phases, because with every debt at
 the limit class the stand-in scheduler has no room for their payment. The
-coverage simulator was not run again after these phases were added. ``top_sw_blackout_4x_*`` runs six switches without
+model judges a held request by the state in the cycle that raised it,
+because a drain refresh raised for a rank short of the blackout stays held
+after ``i_pay_switch`` falls. With these phases and that rule,
+``refresh_two_ranks``, ``refresh_fast_ticks``, ``refresh_long_lead`` and
+``refresh_two_ranks_320`` pass in the coverage simulator, and every test of
+``unit_refresh.list`` passes in the simulator. ``top_sw_blackout_4x_*`` runs six switches without
 self-refresh at 4x with the reset settings, each requested with a debt of
 about 12 and stretched toward 4 us by MRW waits, under traffic and with
 the device model's refresh accounting on. It polls MR4 every 100 ticks and
