@@ -1,3 +1,4 @@
++define+BSL_RTL_PROBES
 -f rtl/bsl_small.f
 -f dv/models/models.f
 dv/formal/bsl_sched_bind.sv

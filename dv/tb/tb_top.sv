@@ -188,11 +188,15 @@ module tb_top
     .o_irq              (irq)
   );
 
-  // Probe the switch payment and the queue of each channel
+  // Probe the switch payment and the queue of each channel. The RTL file
+  // lists define BSL_RTL_PROBES, and the synthesized netlist, which has
+  // neither signal, leaves the probes at zero.
   wire [MAX_CHANNELS-1:0] raw_queued;
 
-  assign tb_if.pay_switch = u_dut.freq_pay_refresh;
   assign tb_if.raw_queued = raw_queued;
+
+`ifdef BSL_RTL_PROBES
+  assign tb_if.pay_switch = u_dut.freq_pay_refresh;
 
   for (genvar c = 0; c < MAX_CHANNELS; c++) begin : g_raw_probe
     if (c < NUM_CHANNELS) begin : g_on
@@ -218,6 +222,10 @@ module tb_top
       assign raw_queued[c] = 1'b0;
     end
   end
+`else
+  assign tb_if.pay_switch = 1'b0;
+  assign raw_queued = '0;
+`endif
 
   // PHY and device models, one per channel
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_channel
