@@ -93,7 +93,7 @@ module bsl_sched_cand
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       audio_valid[e] = i_q_valid[e] && i_q_entry[e].audio;
 
-      // A FWD takes its data from the write buffer, so its hit holds no PRE
+      // Drop FWD hits, because a FWD takes its data from the write buffer
       pending_hit[e] = i_hit[e] && !i_q_entry[e].fwd;
       if (i_q_valid[e]) begin
         o_bank_busy = o_bank_busy | i_bank_code[e];
