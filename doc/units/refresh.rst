@@ -652,11 +652,20 @@ longest ``ras``, ``wr``, ``rppb`` and ``faw``, so that the lead at 40 MHz
 passes 16 units at 2x and 4x, and checks the early limit class. It leaves
 out the blackout and self-refresh lead phases, because with every debt at
 the limit class the stand-in scheduler has no room for their payment. The
-coverage simulator was not run again after these phases were added. ``top_sw_blackout_4x_*`` runs six switches without
+model judges a held request by the state in the cycle that raised it,
+because a drain refresh raised for a rank short of the blackout stays held
+after ``i_pay_switch`` falls. With these phases and that rule,
+``refresh_two_ranks``, ``refresh_fast_ticks``, ``refresh_long_lead`` and
+``refresh_two_ranks_320`` pass in the coverage simulator, and every test of
+``unit_refresh.list`` passes in the simulator. ``top_sw_blackout_4x_*`` runs six switches without
 self-refresh at 4x with the reset settings, each requested with a debt of
 about 12 and stretched toward 4 us by MRW waits, under traffic and with
-the device model's refresh accounting on. It also passes on the design
-without the blackout payment, so on its own it does not show the break. The timing unit's
+the device model's refresh accounting on. It polls MR4 every 100 ticks and
+waits until every rank has read the 4x code, because both the unit and the
+device model take a new rate only from an MRR, and at the reset interval
+of 4 ms the switches would all run at 1x. With the blackout payment taken
+out of a copy of the unit, the small build then fails with ranks owing 33
+per-bank refreshes. The timing unit's
 ``timing_refpb`` test checks the per-bank refresh spacings that the unit
 relies on.
 

@@ -305,36 +305,41 @@ Failing tests:
   saturating traffic, the device model sees a rank owe 33 per-bank
   refreshes against the limit of 32. The lead of the refresh unit does not
   yet cover this case. The all-bank case passes.
+- `top_sw_blackout_4x_large` fails. With all four ranks at 4x in per-bank
+  mode under traffic from three ports, the payment of the switch from
+  40 MHz to 320 MHz does not finish within 60 us, and the device model sees
+  both ranks of each channel owe 33 and 34 per-bank refreshes against the
+  limit of 32. This looks like the case of
+  `top_maint_limit_ranks_pb_large` above. The small build passes.
 - `top_maint_min_spacing_low_small` fails because `pbr2pbr` is never hit
   at its smallest value since the refresh payment and lead changes. It
   passed with the switch release of the tMRD fix before them.
-- Three unit tests fail in the coverage simulator only, whose random
-  stream differs from the simulator's, and are marked `xfail-coverage`:
-  `sched_random_audio` (the scheduler testbench reports a PRE issued a
-  cycle after it was legal, a first-legal finding not yet examined),
-  `refresh_two_ranks_320` (the refresh unit's model and the unit disagree
-  on a drain refresh pulled in at a debt of -2 with a pull-in limit of 8)
-  and `init_windows_random_large` (its random windows all drain for one
-  length, which its own check refuses). `top_maint_min_spacing_low_large`
-  also fails there only, on the audio guard (a per-bank refresh decided two
-  cycles after an audio request on its bank), and is marked the same way.
+- `top_maint_min_spacing_low_large` fails in the coverage simulator only,
+  whose random stream differs from the simulator's, on the audio guard (a
+  per-bank refresh decided two cycles after an audio request on its bank),
+  and is marked `xfail-coverage`.
 
 Coverage, proofs and test bugs:
 
-- `make coverage` has not yet passed to its end. In the last run, on the
-  revision before the four tests above were marked, every build compiled
-  and 330 of the 334 tests had run when the session ended, with those four
-  the only failures, so its figures over every list are not
-  known. The figures in the results table are those of the unit and model
+- `make coverage` has not yet passed to its end. In the last run, every
+  build compiled and 330 of the 334 tests had run when the session ended.
+  The only failures were `top_maint_min_spacing_low_large` and three unit
+  tests that have since been fixed (`sched_random_audio`,
+  `refresh_two_ranks_320` and `init_windows_random_large`, each now run
+  alone in the coverage simulator and passing), so its figures over every
+  list are not known. The figures in the results table are those of the unit and model
   lists alone. An earlier partial merge with 92 of the top-level tests gave
   99.4% of lines, 98.5% of branches and 97.2% of expressions, with every
   cover point hit but the two below.
-- `corner_switch_debt_audio` and `corner_switch_raw_queued`, two of the
-  requirements' corner cases, are never hit. The tests that reach the first
-  (`top_sw_debt_limit_audio_*`) fail on the audio guard, so their counts are
-  not merged, and `top_sw_raw_queued_*` never has the write and the
-  dependent read queued together while the switch pays refresh. Both are
-  on the known-miss list of the coverage target.
+- `corner_switch_debt_audio`, one of the requirements' corner cases, is
+  never hit. The tests that reach it (`top_sw_debt_limit_audio_*`) fail on
+  the audio guard, so their counts are not merged. It is on the known-miss
+  list of the coverage target. `corner_switch_raw_queued` is also still on
+  that list, although `top_sw_raw_queued_*` now reach it and fail if they
+  do not. In the simulator the small and large builds reach it in 2 and 4
+  of their 6 switches, and `top_sw_raw_queued_small` run alone in the
+  coverage simulator hit the cover point 235 times. The coverage target
+  will therefore fail until the point leaves that list.
 - The bank-state proof timed out at the default half hour in the last CI
   run, with the coverage runs loading the machine. CI now gives each proof
   an hour and runs the other targets at a lower priority. A run of that
@@ -366,12 +371,6 @@ Coverage, proofs and test bugs:
   the assumption that the command follows its PREA by the gap of the first
   attempt. `top_maint_sr_audio_entry_small` and `_large` reach the entry
   cycle in 3 of 151 and 3 of 111 attempts.
-- `top_sw_raw_queued_*` pass without reaching their corner: the coverage
-  run shows that the write and the dependent read are never both queued
-  while the switch pays refresh.
-- `top_sw_blackout_4x_*` passes on the design before the blackout payment
-  too, although the refresh unit testbench measures 33 units over a 4 us
-  pause at 4x. Why the device model sees no violation there was not found.
 - The ordering model's four-entry pipeline run is bounded at 9 cycles,
   because the full run takes over five minutes, and the pipeline model
   leaves out one of its eleven request kinds.
