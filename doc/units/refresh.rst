@@ -311,7 +311,9 @@ ranks reach the lead in the same cycle:
 * ``R`` rank terms, because the unit has one request register. When both
   ranks reach the lead together, the second rank's request is presented
   only after the first is decided, and its bank may take new commands until
-  then.
+  then. The choice after an acknowledge starts with the other rank (see
+  Choice among requests), so a rank at the limit class waits behind at most
+  one refresh of the other rank.
 * 32 tCK are eight cycles: four of the reference crossing, one of the
   accumulator, one because the class is raised in the first cycle in which
   the time left is below the lead, and the two from decision to DFI.
@@ -324,6 +326,18 @@ sixteenths (0.46 us, 0.95 units) in the large build and 104 sixteenths
 it is 261 and 144 sixteenths. At 40 MHz, a set with ``close`` of 27 and
 ``wait`` of 34 tCK gives 346 sixteenths in the large build (0.88 us, 7.2
 units of 122 ns at 4x).
+
+The lead covers one refresh. At a high multiplier and a slow point the debt
+of a busy rank can stay inside the lead for long stretches, and every unit
+is then paid at the limit class as it falls due. The limit holds in that
+state only while each rank is refreshed at least once per unit on average.
+The two ranks of a channel take turns, and a rank's refreshes at the limit
+class are spaced by ``pbr2pbr`` (or ``rfcab``), plus the close of the next
+target when it is not idle. The bank choice (see Per-bank rounds) takes a
+cold or idle bank first, which needs no close. With the nominal timing set
+at 40 MHz and 4x, a unit is 19.4 tCK and ``pbr2pbr`` is 15 tCK, and
+``top_maint_limit_ranks_pb_large`` holds both ranks inside the lead under
+saturating traffic with a highest device debt of 28 against a limit of 32.
 
 The lead does not cover time in which the unit may not refresh at all. A
 switch pays for its blackout (see Switch and PHY windows). A PHY window is
@@ -400,7 +414,9 @@ A request is held until it is acknowledged. In the acknowledge cycle the
 next request is chosen from the sources as they will be after the
 acknowledge. The refresh of the acknowledged rank is rebuilt from its debt
 less the payment and its round with the bank added, and an acknowledged MRR
-or ZQ step is left out. The next request is presented in the cycle after the
+or ZQ step is left out. The refresh sources are then taken in order from the
+rank after the acknowledged one, so a rank does not follow its own refresh
+while the other rank has a request of the same class. The next request is presented in the cycle after the
 decision, so back-to-back refreshes of one rank can meet ``pbr2pbr`` or
 ``rfcab`` at their smallest value.
 
@@ -663,6 +679,12 @@ relies on.
 Limitations
 -----------
 
+* The limit class holds the postponement limit under sustained load only
+  while every rank is refreshed once per unit (see Limit lead). If every
+  target bank of both ranks took a WR just before its request, a pair of
+  refreshes at 40 MHz would take ``2 * (close + 16)``, 68 tCK with the
+  nominal set, against a unit of 19.4 tCK at 4x, and no lead would cover
+  that. No test produces it.
 * A drain refresh can start on the bank or rank of an audio request that
   the port has accepted and the queue has not yet taken (see Requests and
   priorities). The audio request then waits for it.
