@@ -137,6 +137,7 @@ module bsl_refresh
   logic                                escalate;
   logic                                audio_hold;
   logic        [RANK_W-1:0]            first_rank;
+  logic        [RANK_W-1:0]            next_first_rank;
   logic                                ack_refresh;
   logic                                ack_mrr;
   logic                                ack_zq;
@@ -306,15 +307,20 @@ module bsl_refresh
   // List the requests of every source. The refresh of the rank served
   // last comes second, so that two ranks at their limit take turns. The
   // second list is what the sources will ask for once the held request is
-  // acknowledged.
+  // acknowledged. Its order starts after the rank being paid, or a rank at
+  // the limit class would follow its own refresh and wait out pbr2pbr while
+  // the other rank falls behind.
   always_comb begin
     first_rank = (NUM_RANKS > 1) ? last_rank_r + 1'b1 : '0;
+    next_first_rank = (NUM_RANKS > 1) ? last_rank_nxt + 1'b1 : '0;
     for (int r = 0; r < MAX_RANKS; r++) begin
       logic [RANK_W-1:0] rank;
+      logic [RANK_W-1:0] rank_next;
       rank = RANK_W'(first_rank + RANK_W'(r));
+      rank_next = RANK_W'(next_first_rank + RANK_W'(r));
       source[r] = rank_cand[rank];
-      source_next[r] = (is_refresh(req_r.cmd) && req_r.cs[rank]) ? rank_cand_paid[rank]
-                                                                  : rank_cand[rank];
+      source_next[r] = (is_refresh(req_r.cmd) && req_r.cs[rank_next]) ? rank_cand_paid[rank_next]
+                                                                       : rank_cand[rank_next];
       if (audio_hold && (source[r].prio < MPRI_DRAIN)) begin
         source[r].valid = 1'b0;
       end

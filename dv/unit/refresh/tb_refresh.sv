@@ -860,6 +860,10 @@ module tb_refresh
     srx[0] <= 1'b0;
     sr_want[0] <= 1'b1;
     run_cycles(8000);
+
+    // Give entry more time where the other rank takes turns at its limit
+    for (int i = 0; i < 32 && (round_owed[0] || !round_done[0]); i++) run_cycles(1000);
+    $display("self-refresh entry allowed after %0d cycles", cycle - srx_cycle);
     sr_want[0] <= 1'b0;
     if (round_owed[0]) fail("no full round after SRX");
     if (!round_done[0]) fail("round done still low after a full round");
