@@ -469,6 +469,30 @@ not interpret the value in any other way.
 A rank in self-refresh is not polled until it leaves. With the reset table,
 which has no valid entry, every readout raises ``o_err_miss``.
 
+Readout window
+~~~~~~~~~~~~~~
+
+The device counts at a new multiplier from the MRR on, while the unit only
+learns it at the readout. The unit therefore counts the reference ticks of
+each rank from the acknowledge of its MR4 poll to the readout (the window,
+saturating at 127 ticks) and treats the window as follows:
+
+* While the window is open, the limit compare (see Limit lead) takes the
+  time left as if the window had run at 4x. It adds ``window * (64 - 16 *
+  2 ** shift)`` to the accumulator and scales the lead as at 4x. The
+  self-refresh entry compare and the accumulator itself are not changed.
+* A readout that raises the multiplier adds ``window * 16 * (2 ** new - 2
+  ** old)`` to the accumulator in its own cycle, so the debt catches up
+  with the device. The added units come out one per cycle, as after a
+  stretched cycle.
+* A readout that lowers the multiplier adds nothing. The unit then stays
+  ahead of the device by the window at the difference of the two rates.
+
+A refresh raised to ``MPRI_LIMIT`` while the window is open keeps that class
+until it is acknowledged, also when the readout shows no rise. The window
+counts from the acknowledge, two cycles before the MRR reaches the device,
+so the correction errs toward more refresh.
+
 ZQ calibration
 --------------
 
@@ -634,7 +658,8 @@ Verification
 
 A verifier's model of the unit needs these rules, each given once above: the
 accumulator (``16 * 2 ** shift`` per tick against ``refi_unit``, one unit
-per cycle at most), the limit class by time left and lead, the spare
+per cycle at most), the limit class by time left and lead, the readout
+window, the spare
 unit of pull-in and the floor of plain pull-in, the class
 table with its warm banks and idle time, the hold-back while audio is on its
 way, the round and bank choice, the round paid for ``i_sr_want`` and
@@ -643,7 +668,7 @@ acknowledge, the escalation to ``MPRI_DRAIN`` and the round with refresh
 off. Reference time is the ``i_ref_ticks`` sum. The device
 model's refresh accounting checks the same limits in real time and lets a
 readout's new multiplier start at the MRR command, where the unit starts it
-a read latency and one cycle later.
+a read latency and one cycle later and makes up a rise at the readout.
 
 Every top-level test runs with refresh on, as ``REFRESH_CFG_DEFAULT``
 enables it at reset, in per-bank mode. The top-level maintenance tests of
@@ -701,10 +726,11 @@ Limitations
   queued after the request was made. It then waits for the bank to drain or
   for the refresh to reach the limit class, and holds back the other refresh,
   MRR and ZQ requests of the channel at its class or below meanwhile.
-* The lead assumes that a new multiplier applies in the device and in the
-  unit at the same time. The unit takes it a read latency and one cycle
-  after the MRR, so a rise of the multiplier shortens the time left in
-  the device by that much before the unit sees it.
+* A fall of the multiplier is not made up at the readout (see Readout
+  window), so the unit is ahead of the device by the window at the
+  difference of the two rates. The spare unit of pull-in covers that only
+  while it is below one unit. This was not checked at 40 MHz, where the
+  window is longest.
 * The first readout of a rank after its MRR is acknowledged is taken as the
   temperature. An MRR of the same rank issued just before it by another
   unit would be taken in its place.
