@@ -250,6 +250,7 @@ module bsl_refresh
         .i_sr_want    (i_sr_want[r]),
         .i_pay_switch (i_pay_switch),
         .i_pay_window (i_pay_window),
+        .i_readout    (readout && (i_mrr.rank == RANK_W'(r))),
         .i_shift_load (shift_load[r]),
         .i_shift      (table_shift),
         .i_lead       (lead_r),

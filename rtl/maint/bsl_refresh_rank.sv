@@ -24,6 +24,7 @@ module bsl_refresh_rank
   input  logic                        i_pay_window,
 
   // Multiplier from the temperature table
+  input  logic                        i_readout,
   input  logic                        i_shift_load,
   input  refresh_shift_t              i_shift,
 
@@ -63,6 +64,8 @@ module bsl_refresh_rank
   localparam int PULLIN_LEAD = 1;
   localparam int ROUND_RESERVE = NUM_BANKS - PULLIN_LEAD;
   localparam int IDLE_W = 4;
+  localparam int WINDOW_W = 7;
+  localparam int BOOST_W = WINDOW_W + 6;
   localparam logic [IDLE_W-1:0] PULLIN_IDLE_TICKS = IDLE_W'(8);
   localparam logic [IDLE_W-1:0] WARM_TICKS = IDLE_W'(8);
   localparam logic [ACC_W-1:0] ACC_MAX = '1;
@@ -98,9 +101,16 @@ module bsl_refresh_rank
   logic        [LEAD_STEPS-1:0] near_exit_nxt;
   logic signed [WIDE_W-1:0]    limit_r;
   logic signed [WIDE_W-1:0]    limit_nxt;
+  logic                        window_open_r;
+  logic                        window_open_nxt;
+  logic        [WINDOW_W-1:0]  window_r;
+  logic        [WINDOW_W-1:0]  window_nxt;
 
   logic                        counting;
   logic        [INC_W-1:0]     increment;
+  logic        [WINDOW_W-1:0]  window_ticks;
+  logic        [BOOST_W-1:0]   boost;
+  logic        [BOOST_W-1:0]   boost_fastest;
   logic        [ACC_W:0]       acc_sum;
   logic                        unit_due;
   logic signed [WIDE_W-1:0]    debt_wide;
@@ -174,8 +184,38 @@ module bsl_refresh_rank
   // after a long stretched cycle comes out in the cycles that follow.
   assign counting = i_started && i_cfg.enable && !i_in_sr;
 
+  // Count the ticks from the acknowledge of an MR4 poll to its readout
   always_comb begin
-    acc_sum = {1'b0, acc_r} + (ACC_W + 1)'(increment);
+    logic [WINDOW_W:0] sum;
+    sum = (WINDOW_W + 1)'(counting ? i_ref_ticks : 4'd0);
+    if (!i_temp_taken) begin
+      sum = sum + (WINDOW_W + 1)'(window_r);
+    end
+    window_ticks = sum[WINDOW_W] ? '1 : sum[WINDOW_W-1:0];
+    window_open_nxt = (window_open_r || i_temp_taken) && !i_readout && i_cfg.temp_enable;
+    window_nxt = window_open_nxt ? window_ticks : '0;
+  end
+
+  // Make up at the readout for a rise of the multiplier. The device counts at
+  // the new rate from the MRR on, so the ticks of the window are counted
+  // again at the difference between the two rates. A fall is not taken back,
+  // which leaves the unit ahead of the device.
+  always_comb begin
+    logic [2:0] new_step;
+    logic [2:0] old_step;
+    new_step = 3'(i_shift + 3'sd2);
+    old_step = 3'(shift_r + 3'sd2);
+    boost = '0;
+    if (i_shift_load && window_open_r && (i_shift > shift_r)) begin
+      boost = (BOOST_W'({window_ticks, 2'b00}) << new_step)
+          - (BOOST_W'({window_ticks, 2'b00}) << old_step);
+    end
+    boost_fastest = (BOOST_W'({window_ticks, 2'b00}) << 4)
+        - (BOOST_W'({window_ticks, 2'b00}) << old_step);
+  end
+
+  always_comb begin
+    acc_sum = {1'b0, acc_r} + (ACC_W + 1)'(increment) + (ACC_W + 1)'(boost);
     unit_due = counting && (acc_sum >= (ACC_W + 1)'(i_cfg.refi_unit));
     if (!counting) begin
       acc_nxt = acc_r;
@@ -215,11 +255,14 @@ module bsl_refresh_rank
   // at the multiplier then in force. Both sides are taken four times over,
   // so that the lead scales by whole shifts at 0.25x and 0.5x too. The sum
   // is compared before the unit is taken out of it, against one more
-  // multiple, so that the unit compare runs alongside.
+  // multiple, so that the unit compare runs alongside. While an MR4 poll
+  // waits for its readout, the device may already count at 4x, so the limit
+  // compare takes the window at 4x.
   always_comb begin
     logic [NEAR_W-1:0]     lead_scaled;
     logic [NEAR_W-1:0]     exit_scaled;
     logic [NEAR_W-1:0]     acc_now;
+    logic [NEAR_W-1:0]     acc_fastest;
     logic [LEAD_STEPS+1:1] below;
     logic [LEAD_STEPS+1:1] below_exit;
     case (shift_nxt)
@@ -245,8 +288,13 @@ module bsl_refresh_rank
       end
     endcase
     acc_now = NEAR_W'({(counting ? acc_sum : {1'b0, acc_r}), 2'b00});
+    acc_fastest = acc_now;
+    if (window_open_nxt) begin
+      lead_scaled = NEAR_W'({i_lead, 4'b0000});
+      acc_fastest = acc_now + NEAR_W'({boost_fastest, 2'b00});
+    end
     for (int k = 1; k <= LEAD_STEPS + 1; k++) begin
-      below[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_now + lead_scaled;
+      below[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_fastest + lead_scaled;
       below_exit[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_now + exit_scaled;
     end
     for (int k = 0; k < LEAD_STEPS; k++) begin
@@ -482,6 +530,8 @@ module bsl_refresh_rank
       near_r <= '0;
       near_exit_r <= '0;
       limit_r <= '0;
+      window_open_r <= 1'b0;
+      window_r <= '0;
     end else begin
       acc_r <= acc_nxt;
       debt_r <= debt_nxt;
@@ -498,6 +548,8 @@ module bsl_refresh_rank
       near_r <= near_nxt;
       near_exit_r <= near_exit_nxt;
       limit_r <= limit_nxt;
+      window_open_r <= window_open_nxt;
+      window_r <= window_nxt;
     end
   end
 

@@ -94,6 +94,10 @@ module tb_refresh
   int          built_debt [MAX_RANKS];
   int          built_acc [MAX_RANKS];
   int          built_shift [MAX_RANKS];
+  int          built_rate [MAX_RANKS];
+  maint_req_t  checked_req;
+  bit          checked_ack;
+  bit          held;
   bit          built_pay_switch;
   int          prior_debt [MAX_RANKS];
   bit          built_sr [MAX_RANKS];
@@ -114,6 +118,9 @@ module tb_refresh
   int          mrr_count [MAX_RANKS];
   int          zq_count [MAX_RANKS];
   longint      last_mrr [MAX_RANKS];
+  bit          window_open [MAX_RANKS];
+  int          window_ticks [MAX_RANKS];
+  int          boost_count;
   longint      longest_mrr_gap [MAX_RANKS];
   longint      ticks_total;
   int          zq_open;
@@ -241,9 +248,23 @@ module tb_refresh
     return ((units + (1 << -shift_value) - 1) >> -shift_value) + 1;
   endfunction
 
-  // A switch must not start while the blackout would take the rank past its lead
-  function automatic bit switch_short(int debt_value, int acc_value, int shift_value);
-    return short_of_lead(debt_value + blackout_units(shift_value), acc_value, shift_value);
+  // A switch must not start while the blackout would take the rank past its
+  // lead. The blackout scales by the multiplier in force, the compare by the
+  // one the limit compare takes.
+  function automatic bit switch_short(int debt_value, int acc_value, int shift_value,
+                                      int rate_shift);
+    return short_of_lead(debt_value + blackout_units(rate_shift), acc_value, shift_value);
+  endfunction
+
+  // While an MR4 poll waits for its readout the limit compare takes the
+  // ticks since the MRR at 4x
+  function automatic int limit_acc(int rank);
+    if (!window_open[rank]) return accumulator[rank];
+    return accumulator[rank] + window_ticks[rank] * (64 - tick_step(rank));
+  endfunction
+
+  function automatic int limit_shift(int rank);
+    return window_open[rank] ? 2 : shift[rank];
   endfunction
 
   // Lowest debt that one more refresh can reach
@@ -383,6 +404,8 @@ module tb_refresh
         if (cmd.mr_addr != 6'd4) fail($sformatf("MRR of MR%0d", cmd.mr_addr));
         mrr_rank.push_back(rank);
         mrr_due.push_back(cycle + MRR_DELAY);
+        window_open[rank] = 1'b1;
+        window_ticks[rank] = rank_sr[rank] ? 0 : int'(ref_ticks);
         if (last_mrr[rank] >= 0 && cycle - last_mrr[rank] > longest_mrr_gap[rank]) begin
           longest_mrr_gap[rank] = cycle - last_mrr[rank];
         end
@@ -482,6 +505,12 @@ module tb_refresh
       fail($sformatf("%s rank %0d at class %s", req.cmd.name(), rank, req.prio.name()));
     end
 
+    // A held request keeps the class and the reason it was built with, such
+    // as a switch payment that has just ended or an MR4 window that has closed
+    held = req.valid && req == checked_req && !checked_ack;
+    checked_req = req;
+    checked_ack = ack;
+
     // Class of a refresh, from the debt less any payment just decided
     if (is_refresh(req) && rank >= 0 && rank < NUM_RANKS) begin
       if (built_debt[rank] - refresh_pay() < 1 - int'(cfg.pullin_limit)) begin
@@ -489,14 +518,16 @@ module tb_refresh
                        rank, built_debt[rank], cfg.pullin_limit));
       end
       if ((req.prio == MPRI_LIMIT)
-          != past_lead(built_debt[rank], built_acc[rank], built_shift[rank])) begin
+          != past_lead(built_debt[rank], built_acc[rank], built_shift[rank])
+          && !(held && req.prio == MPRI_LIMIT)) begin
         fail($sformatf("%s rank %0d at class %s with debt %0d, accumulator %0d, shift %0d, lead %0d",
                        req.cmd.name(), rank, req.prio.name(), built_debt[rank], built_acc[rank],
                        built_shift[rank], lead_sixteenths()));
       end
-      if (!built_round[rank] && built_debt[rank] <= 0
+      if (!built_round[rank] && built_debt[rank] <= 0 && !held
           && !(built_pay_switch
-               && switch_short(built_debt[rank], built_acc[rank], built_shift[rank]))
+               && switch_short(built_debt[rank], built_acc[rank], built_shift[rank],
+                            built_rate[rank]))
           && built_debt[rank] - refresh_pay() < 8 - int'(cfg.pullin_limit)) begin
         fail($sformatf("%s rank %0d at class %s pulled in at debt %0d, pull-in limit %0d",
                        req.cmd.name(), rank, req.prio.name(), built_debt[rank],
@@ -553,8 +584,9 @@ module tb_refresh
       built_pay_switch = pay_switch;
       for (int r = 0; r < NUM_RANKS; r++) begin
         built_debt[r] = debt[r];
-        built_acc[r] = accumulator[r];
-        built_shift[r] = shift[r];
+        built_acc[r] = limit_acc(r);
+        built_shift[r] = limit_shift(r);
+        built_rate[r] = shift[r];
         prior_debt[r] = debt[r];
         built_sr[r] = rank_sr[r];
         prior_round_owed[r] = round_owed[r];
@@ -570,12 +602,28 @@ module tb_refresh
         end
       end
 
-      // Grow at the rate in force, at most one unit per cycle
+      // Grow at the rate in force, at most one unit per cycle. A readout that
+      // raises the multiplier also adds the ticks since its MRR again at the
+      // difference between the two rates.
       if (enable_seen) begin
         ticks_total += longint'(ref_ticks);
         for (int r = 0; r < NUM_RANKS; r++) begin
           if (rank_sr[r]) continue;
           accumulator[r] += int'(ref_ticks) * tick_step(r);
+          if (window_open[r]) begin
+            window_ticks[r] += int'(ref_ticks);
+            if (window_ticks[r] > 127) window_ticks[r] = 127;
+            if (mrr.valid && int'(mrr.rank) == r) begin
+              bit out_of_range;
+              int rise_to;
+              rise_to = table_shift(mrr.data, out_of_range);
+              if (rise_to != -99 && rise_to > shift[r]) begin
+                accumulator[r] += window_ticks[r] * (64 >> (2 - rise_to)) - window_ticks[r] * tick_step(r);
+                boost_count++;
+              end
+              window_open[r] = 1'b0;
+            end
+          end
           if (accumulator[r] >= int'(cfg.refi_unit)) begin
             accumulator[r] -= int'(cfg.refi_unit);
             if (debt[r] < 127) debt[r]++;
@@ -616,6 +664,7 @@ module tb_refresh
         int rank;
         bit out_of_range;
         rank = int'(mrr.rank);
+        window_open[rank] = 1'b0;
         new_shift = table_shift(mrr.data, out_of_range);
         $display("cycle %0d: MR4 readout 0x%02h on rank %0d, table shift %0d, debt %0d", cycle,
                  mrr.data, rank, new_shift, debt[rank]);
@@ -668,7 +717,7 @@ module tb_refresh
         end
         if (!built_sr[r]
             && (prior_debt[r] > int'(cfg.switch_threshold) || prior_round_owed[r]
-                || (switch_short(prior_debt[r], built_acc[r], built_shift[r])
+                || (switch_short(prior_debt[r], built_acc[r], built_shift[r], built_rate[r])
                     && can_pay(prior_debt[r])))) begin
           switch_expected = 1'b0;
         end
@@ -763,6 +812,8 @@ module tb_refresh
       shift[r] = 0;
       round_banks[r] = '0;
       round_owed[r] = 1'b0;
+      window_open[r] = 1'b0;
+      window_ticks[r] = 0;
     end
     zq_open = -1;
     mrr_rank.delete();
@@ -1025,7 +1076,7 @@ module tb_refresh
     @(negedge clk);
     for (int r = 0; r < NUM_RANKS; r++) begin
       // A unit can come out between the readiness and the pause
-      short_at_pause[r] = switch_short(debt[r], accumulator[r], shift[r]) && !can_pay(debt[r] - 1);
+      short_at_pause[r] = switch_short(debt[r], limit_acc(r), limit_shift(r), shift[r]) && !can_pay(debt[r] - 1);
       $display("rank %0d paused at debt %0d for %0d blackout units%s", r, debt[r],
                blackout_units(shift[r]), short_at_pause[r] ? ", limits too tight to cover it" : "");
     end
@@ -1174,8 +1225,9 @@ module tb_refresh
       model_on = 1'b0;
     end
 
-    $display("%0d reference ticks in all, %0d range and %0d miss events", ticks_total, range_seen,
-             miss_seen);
+    $display("%0d reference ticks in all, %0d range and %0d miss events, %0d rises made up at readout",
+             ticks_total, range_seen, miss_seen, boost_count);
+    if (boost_count == 0) fail("no rise of the multiplier made up at its readout");
     if (range_seen != range_expected || miss_seen != miss_expected) begin
       fail($sformatf("%0d range and %0d miss events, table gives %0d and %0d", range_seen, miss_seen,
                      range_expected, miss_expected));
