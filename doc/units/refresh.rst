@@ -311,7 +311,7 @@ ranks reach the lead in the same cycle:
 * ``R`` rank terms, because the unit has one request register. When both
   ranks reach the lead together, the second rank's request is presented
   only after the first is decided, and its bank may take new commands until
-  then. The choice after an acknowledge starts with the other rank (see
+  then. The choice after a limit refresh starts with the other rank (see
   Choice among requests), so a rank at the limit class waits behind at most
   one refresh of the other rank.
 * 32 tCK are eight cycles: four of the reference crossing, one of the
@@ -414,9 +414,11 @@ A request is held until it is acknowledged. In the acknowledge cycle the
 next request is chosen from the sources as they will be after the
 acknowledge. The refresh of the acknowledged rank is rebuilt from its debt
 less the payment and its round with the bank added, and an acknowledged MRR
-or ZQ step is left out. The refresh sources are then taken in order from the
-rank after the acknowledged one, so a rank does not follow its own refresh
-while the other rank has a request of the same class. The next request is presented in the cycle after the
+or ZQ step is left out. After a refresh at the limit class, the refresh
+sources are taken in order from the rank after the acknowledged one, so a
+rank at the limit does not follow its own refresh while the other rank waits
+at the same class. After any other acknowledge the order is the one of the
+cycle, and one rank can pay several refreshes back to back. The next request is presented in the cycle after the
 decision, so back-to-back refreshes of one rank can meet ``pbr2pbr`` or
 ``rfcab`` at their smallest value.
 
