@@ -308,12 +308,17 @@ module bsl_refresh
   // List the requests of every source. The refresh of the rank served
   // last comes second, so that two ranks at their limit take turns. The
   // second list is what the sources will ask for once the held request is
-  // acknowledged. Its order starts after the rank being paid, or a rank at
-  // the limit class would follow its own refresh and wait out pbr2pbr while
-  // the other rank falls behind.
+  // acknowledged. After a limit refresh its order starts after the rank
+  // being paid, or that rank would follow its own refresh and wait out
+  // pbr2pbr while the other rank falls behind. Below the limit the paid
+  // rank may go again, so that back-to-back refreshes of one rank can meet
+  // their smallest spacing.
   always_comb begin
     first_rank = (NUM_RANKS > 1) ? last_rank_r + 1'b1 : '0;
-    next_first_rank = (NUM_RANKS > 1) ? last_rank_nxt + 1'b1 : '0;
+    next_first_rank = first_rank;
+    if ((NUM_RANKS > 1) && ack_refresh && (req_r.prio == MPRI_LIMIT)) begin
+      next_first_rank = last_rank_nxt + 1'b1;
+    end
     for (int r = 0; r < MAX_RANKS; r++) begin
       logic [RANK_W-1:0] rank;
       logic [RANK_W-1:0] rank_next;
