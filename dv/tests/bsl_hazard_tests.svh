@@ -46,6 +46,10 @@ class bsl_hazard_tests extends bsl_switch_tests;
   // Audio read of a sweep attempt, set by a forked process
   bsl_axi_txn      sweep_read;
 
+  // Highest device debt seen by the drift watcher
+  int              drift_debt_most;
+  bit              drift_watching;
+
   function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
     super.new(tb, apb_vif, axi_vifs);
   endfunction
@@ -58,6 +62,11 @@ class bsl_hazard_tests extends bsl_switch_tests;
       "maint_limit_ranks_pb", "maint_limit_ranks_ab": begin
         refresh_cfg.per_bank = base == "maint_limit_ranks_pb";
         refresh_cfg.temp_interval = 24'd50;
+        refresh_grace_ns = 0.0;
+      end
+      "maint_temp_drift": begin
+        refresh_cfg.temp_interval = 24'd50;
+        refresh_cfg.escalate_wait = 16'd8;
         refresh_grace_ns = 0.0;
       end
       "maint_audio_pay_switch", "maint_audio_pay_window": begin
@@ -100,6 +109,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
     case (base)
       "maint_limit_ranks_pb":       test_limit_ranks();
       "maint_limit_ranks_ab":       test_limit_ranks();
+      "maint_temp_drift":           test_temp_drift();
       "maint_audio_pay_switch":     audio_sweep("pay_switch");
       "maint_audio_pay_window":     audio_sweep("pay_window");
       "maint_audio_mrr":            audio_sweep("mrr");
@@ -261,9 +271,15 @@ class bsl_hazard_tests extends bsl_switch_tests;
     wait_ns(6000.0);
     refresh_cfg.enable = 1'b0;
     program_refresh();
+
+    // Start the device's accounting with the write that turns refresh on.
+    // A device that started later would be behind the unit and show a
+    // refresh at the limit class as an early one to the audio guard.
     refresh_cfg.enable = 1'b1;
-    program_refresh();
-    device_refresh_start();
+    fork
+      program_refresh();
+      device_refresh_start();
+    join
     wait_ns(6000.0);
     note("both ranks restarted at 4x, saturating traffic with the audio DMA");
     watch_lead();
@@ -295,6 +311,66 @@ class bsl_hazard_tests extends bsl_switch_tests;
     device_temperature(8'h03);
     wait_ns(6000.0);
     run_switch(0, 0, 60000.0);
+  endtask
+
+  // Wait until the refresh unit of every rank shows a rate shift
+  task wait_rate_shift(int shift, real limit_ns = 40000.0);
+    real stop_at;
+    bit  done;
+    stop_at = tb.now_ns + limit_ns;
+    do begin
+      done = 1;
+      for (int c = 0; c < num_channels; c++) begin
+        for (int r = 0; r < num_ranks; r++) begin
+          logic [APB_DATA_W-1:0] value;
+          reg_read(REG_REF_STATUS + APB_ADDR_W'(8 * c + 4 * r), value);
+          if (int'($signed(value[10:8])) != shift) done = 0;
+        end
+      end
+      if (!done) wait_ns(500.0);
+    end while (!done && tb.now_ns < stop_at);
+    check(done, $sformatf("no rank reached rate shift %0d within %0.0f ns", shift, limit_ns));
+  endtask
+
+  // Multiplier rises read at 40 MHz and falls read at 320 MHz under
+  // saturating traffic. The device counts at a new rate from the MRR on, so
+  // a unit that only took the rise at its readout would fall behind the
+  // device by the longer 40 MHz window at every pair.
+  task test_temp_drift();
+    int pairs;
+    pairs = 8;
+    switch_setup(0, 0, 0);
+    note($sformatf("%0d rises read at 40 MHz and falls read at 320 MHz, MR4 polled every %0d ticks",
+                   pairs, refresh_cfg.temp_interval));
+    drift_debt_most = -128;
+    drift_watching = 1;
+    fork
+      while (drift_watching) begin
+        @(posedge tb.clk);
+        for (int c = 0; c < num_channels; c++)
+          for (int r = 0; r < num_ranks; r++)
+            if (tb.dev_refresh_debt[c][r] > drift_debt_most) drift_debt_most = tb.dev_refresh_debt[c][r];
+      end
+    join_none
+    traffic_begin(6);
+    for (int i = 0; i < pairs; i++) begin
+      run_switch(3);
+      device_temperature(8'h05);
+      wait_rate_shift(2);
+      wait_ns(4000.0);
+      run_switch(0);
+      device_temperature(8'h03);
+      wait_rate_shift(0);
+      wait_ns(4000.0);
+      note($sformatf("pair %0d done, highest device debt %0d against the limit %0d", i + 1,
+                     drift_debt_most, refresh_cfg.postpone_limit));
+    end
+    traffic_end();
+    drain(40000);
+    drift_watching = 0;
+    require_clean("after the rises and falls");
+    measure("highest device debt over the rises and falls", real'(drift_debt_most), "units", "<=",
+            real'(refresh_cfg.postpone_limit));
   endtask
 
   // Audio arrivals swept across a maintenance decision
@@ -352,6 +428,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
     longint unsigned period;
     longint delay;
     int hits;
+    int remeasured;
     cmd_e what;
     if (kind == "pullin" && num_ranks < 2) begin
       check(0, "the pull-in case needs a second rank");
@@ -363,6 +440,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
     attempts = 24;
     early = 18;
     hits = 0;
+    remeasured = 0;
     watch_maintenance();
     if (kind == "pay_switch") switch_setup(0, 0, 0);
     if (kind == "pay_window") phy_setup('1, 1000.0, 8'h00, 8'h00, 2000.0, 0, 2, 0, 0.0, 40.0);
@@ -425,6 +503,16 @@ class bsl_hazard_tests extends bsl_switch_tests;
       // Measure the decision with no audio read
       decided = first_seen(what, rank, (kind == "pay_switch" || kind == "pay_window") ? reference : reference - 40, bank);
       if (attempt < 0) begin
+        // A poll or calibration step may go before it escalates, wherever the
+        // traffic leaves its rank a gap, and then comes earlier than one
+        // period after the last. That decision times nothing, so measure again.
+        if (decided == 0 && (kind == "mrr" || kind == "zq") && remeasured < 8) begin
+          remeasured++;
+          note($sformatf("no %s within 40 cycles before the reference at cycle %0d, measuring again",
+                         what.name(), reference));
+          attempt--;
+          continue;
+        end
         check(decided != 0, $sformatf("no %s after the reference at cycle %0d", what.name(), reference));
         delay = (decided != 0) ? longint'(decided) - DECISION_TO_DFI - longint'(reference) : 0;
         note($sformatf("%s decided %0d cycles after the reference", what.name(), delay));
