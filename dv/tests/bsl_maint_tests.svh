@@ -471,6 +471,38 @@ class bsl_maint_tests extends bsl_spacing_tests;
     drain();
     quiesce();
 
+    // Restart the debt at zero for an idle pull-in with tRRD at its smallest
+    // as well. Per-bank refreshes of two banks also keep tRRD, so with the
+    // nominal tRRD tpbR2pbR binds only when a new round starts on the bank
+    // that ended the last one.
+    if (!largest && hits(RULE_PBR2PBR) == 0) begin
+      timing_t pull_set;
+      pull_set = t;
+      pull_set.rrd = 4;
+      commit_timing(0, pull_set);
+      switch_to(0, pull_set);
+      refresh_cfg.enable = 1'b0;
+      program_refresh();
+      refresh_cfg.enable = 1'b1;
+      program_refresh();
+      device_refresh_start();
+      note("idle per-bank pull-in from zero debt with tRRD of 4 tCK");
+      wait_ns(10000.0);
+    end
+
+    // Calibrate often under traffic until a command follows a ZQ latch at
+    // exactly tZQLAT, which the traffic phases above reach only by chance
+    if (hits(RULE_ZQLAT) == 0) begin
+      refresh_cfg.zq_interval = 28'd40;
+      program_refresh();
+      note("ZQ calibration every 40 ticks under traffic until a command meets tZQLAT exactly");
+      traffic_start(2);
+      for (int k = 0; k < 50 && hits(RULE_ZQLAT) == 0; k++) wait_ns(2000.0);
+      traffic_stop();
+      drain();
+      quiesce();
+    end
+
     // Power up again with a table of no waits, so that ZQ start follows the
     // last MRW as soon as tMRD allows. A controller reset brings back the
     // reset timing sets, so this tMRD is the reset value.
