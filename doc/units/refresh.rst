@@ -479,14 +479,18 @@ learns it at the readout. The unit therefore counts the reference ticks of
 each rank from the acknowledge of its MR4 poll to the readout (the window,
 saturating at 127 ticks) and treats the window as follows:
 
-* While the window is open, the limit compare (see Limit lead) takes the
-  time left as if the window had run at 4x. It adds ``window * (64 - 16 *
-  2 ** shift)`` to the accumulator and scales the lead as at 4x. The
-  self-refresh entry compare and the accumulator itself are not changed.
+* From the cycle after the acknowledge to the readout, the limit compare
+  (see Limit lead) takes the time left as if the window had run at 4x. It
+  adds ``window * (64 - 16 * 2 ** shift)`` to the accumulator side and
+  scales the lead as at 4x. The self-refresh entry compare and the
+  accumulator itself are not changed. The MRR reaches the device two
+  cycles after the acknowledge, so the compare is never later than the
+  device.
 * A readout that raises the multiplier adds ``window * 16 * (2 ** new - 2
-  ** old)`` to the accumulator in its own cycle, so the debt catches up
-  with the device. The added units come out one per cycle, as after a
-  stretched cycle.
+  ** old)`` to the accumulator in the cycle after the readout, in which
+  the new multiplier is in force, so the debt catches up with the device.
+  The window counts the ticks of the readout cycle too. The added units
+  come out one per cycle, as after a stretched cycle.
 * A readout that lowers the multiplier adds nothing. The unit then stays
   ahead of the device by the window at the difference of the two rates.
 
@@ -631,8 +635,7 @@ Every assertion is disabled during reset.
    * - ``bsl_refresh``
      - ``a_request_held``
      - a request that is not acknowledged or withdrawn stays valid and its
-       class does not fall (checked while the settings are stable and no
-       audio request is on its way)
+       class does not fall (checked while the settings are stable)
    * - ``bsl_refresh``
      - ``a_one_rank``
      - a request names exactly one rank of the build
