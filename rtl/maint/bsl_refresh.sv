@@ -615,8 +615,8 @@ module bsl_refresh
   a_ack_needs_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ack |-> req_r.valid);
   a_request_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (req_r.valid && !i_ack && i_enable && ((req_r.cs & i_rank_sr) == '0) && !audio_hold
-      && $stable(i_cfg)) |=> (req_r.valid && (req_r.prio >= $past(req_r.prio))));
+      (req_r.valid && !i_ack && !drop && $stable(i_cfg))
+      |=> (req_r.valid && (req_r.prio >= $past(req_r.prio))));
   a_one_rank: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       req_r.valid |-> ($onehot(req_r.cs) && ((req_r.cs & ~RANK_MASK) == '0)));
   a_quiet_disabled: assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -105,11 +105,14 @@ module bsl_refresh_rank
   logic                        window_open_nxt;
   logic        [WINDOW_W-1:0]  window_r;
   logic        [WINDOW_W-1:0]  window_nxt;
+  logic        [BOOST_W-1:0]   boost_r;
+  logic        [BOOST_W-1:0]   boost_nxt;
+  logic                        readout_r;
 
   logic                        counting;
   logic        [INC_W-1:0]     increment;
   logic        [WINDOW_W-1:0]  window_ticks;
-  logic        [BOOST_W-1:0]   boost;
+  logic                        window_live;
   logic        [BOOST_W-1:0]   boost_fastest;
   logic        [ACC_W:0]       acc_sum;
   logic                        unit_due;
@@ -184,30 +187,30 @@ module bsl_refresh_rank
   // after a long stretched cycle comes out in the cycles that follow.
   assign counting = i_started && i_cfg.enable && !i_in_sr;
 
-  // Count the ticks from the acknowledge of an MR4 poll to its readout
+  // Count the ticks from the acknowledge of an MR4 poll to its readout. The
+  // window stays open for the cycle after the readout, in which the
+  // registered make-up below is added.
   always_comb begin
     logic [WINDOW_W:0] sum;
-    sum = (WINDOW_W + 1)'(counting ? i_ref_ticks : 4'd0);
-    if (!i_temp_taken) begin
-      sum = sum + (WINDOW_W + 1)'(window_r);
-    end
+    sum = (WINDOW_W + 1)'(window_r) + (WINDOW_W + 1)'(counting ? i_ref_ticks : 4'd0);
     window_ticks = sum[WINDOW_W] ? '1 : sum[WINDOW_W-1:0];
-    window_open_nxt = (window_open_r || i_temp_taken) && !i_readout && i_cfg.temp_enable;
-    window_nxt = window_open_nxt ? window_ticks : '0;
+    window_live = window_open_r && !readout_r;
+    window_open_nxt = (i_temp_taken || window_live) && i_cfg.temp_enable;
+    window_nxt = (window_open_nxt && !i_readout) ? window_ticks : '0;
   end
 
-  // Make up at the readout for a rise of the multiplier. The device counts at
-  // the new rate from the MRR on, so the ticks of the window are counted
-  // again at the difference between the two rates. A fall is not taken back,
-  // which leaves the unit ahead of the device.
+  // Make up for a rise of the multiplier in the cycle after the readout. The
+  // device counts at the new rate from the MRR on, so the ticks of the
+  // window are counted again at the difference between the two rates. A
+  // fall is not taken back, which leaves the unit ahead of the device.
   always_comb begin
     logic [2:0] new_step;
     logic [2:0] old_step;
     new_step = 3'(i_shift + 3'sd2);
     old_step = 3'(shift_r + 3'sd2);
-    boost = '0;
-    if (i_shift_load && window_open_r && (i_shift > shift_r)) begin
-      boost = (BOOST_W'({window_ticks, 2'b00}) << new_step)
+    boost_nxt = '0;
+    if (i_shift_load && window_live && (i_shift > shift_r)) begin
+      boost_nxt = (BOOST_W'({window_ticks, 2'b00}) << new_step)
           - (BOOST_W'({window_ticks, 2'b00}) << old_step);
     end
     boost_fastest = (BOOST_W'({window_ticks, 2'b00}) << 4)
@@ -215,7 +218,7 @@ module bsl_refresh_rank
   end
 
   always_comb begin
-    acc_sum = {1'b0, acc_r} + (ACC_W + 1)'(increment) + (ACC_W + 1)'(boost);
+    acc_sum = {1'b0, acc_r} + (ACC_W + 1)'(increment) + (ACC_W + 1)'(boost_r);
     unit_due = counting && (acc_sum >= (ACC_W + 1)'(i_cfg.refi_unit));
     if (!counting) begin
       acc_nxt = acc_r;
@@ -262,7 +265,6 @@ module bsl_refresh_rank
     logic [NEAR_W-1:0]     lead_scaled;
     logic [NEAR_W-1:0]     exit_scaled;
     logic [NEAR_W-1:0]     acc_now;
-    logic [NEAR_W-1:0]     acc_fastest;
     logic [LEAD_STEPS+1:1] below;
     logic [LEAD_STEPS+1:1] below_exit;
     case (shift_nxt)
@@ -287,14 +289,14 @@ module bsl_refresh_rank
         exit_scaled = NEAR_W'({i_lead_exit, 4'b0000});
       end
     endcase
-    acc_now = NEAR_W'({(counting ? acc_sum : {1'b0, acc_r}), 2'b00});
-    acc_fastest = acc_now;
-    if (window_open_nxt) begin
-      lead_scaled = NEAR_W'({i_lead, 4'b0000});
-      acc_fastest = acc_now + NEAR_W'({boost_fastest, 2'b00});
+
+    // Add the window at 4x to the lead side, alongside the accumulator sum
+    if (window_live) begin
+      lead_scaled = NEAR_W'({i_lead, 4'b0000}) + NEAR_W'({boost_fastest, 2'b00});
     end
+    acc_now = NEAR_W'({(counting ? acc_sum : {1'b0, acc_r}), 2'b00});
     for (int k = 1; k <= LEAD_STEPS + 1; k++) begin
-      below[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_fastest + lead_scaled;
+      below[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_now + lead_scaled;
       below_exit[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_now + exit_scaled;
     end
     for (int k = 0; k < LEAD_STEPS; k++) begin
@@ -532,6 +534,8 @@ module bsl_refresh_rank
       limit_r <= '0;
       window_open_r <= 1'b0;
       window_r <= '0;
+      boost_r <= '0;
+      readout_r <= 1'b0;
     end else begin
       acc_r <= acc_nxt;
       debt_r <= debt_nxt;
@@ -550,6 +554,8 @@ module bsl_refresh_rank
       limit_r <= limit_nxt;
       window_open_r <= window_open_nxt;
       window_r <= window_nxt;
+      boost_r <= boost_nxt;
+      readout_r <= i_readout;
     end
   end
 

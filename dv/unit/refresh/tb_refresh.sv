@@ -119,7 +119,11 @@ module tb_refresh
   int          zq_count [MAX_RANKS];
   longint      last_mrr [MAX_RANKS];
   bit          window_open [MAX_RANKS];
+  bit          window_read [MAX_RANKS];
+  bit          window_live [MAX_RANKS];
   int          window_ticks [MAX_RANKS];
+  int          window_step [MAX_RANKS];
+  int          boost [MAX_RANKS];
   int          boost_count;
   longint      longest_mrr_gap [MAX_RANKS];
   longint      ticks_total;
@@ -259,12 +263,12 @@ module tb_refresh
   // While an MR4 poll waits for its readout the limit compare takes the
   // ticks since the MRR at 4x
   function automatic int limit_acc(int rank);
-    if (!window_open[rank]) return accumulator[rank];
-    return accumulator[rank] + window_ticks[rank] * (64 - tick_step(rank));
+    if (!window_live[rank]) return accumulator[rank];
+    return accumulator[rank] + window_ticks[rank] * (64 - window_step[rank]);
   endfunction
 
   function automatic int limit_shift(int rank);
-    return window_open[rank] ? 2 : shift[rank];
+    return window_live[rank] ? 2 : shift[rank];
   endfunction
 
   // Lowest debt that one more refresh can reach
@@ -405,6 +409,7 @@ module tb_refresh
         mrr_rank.push_back(rank);
         mrr_due.push_back(cycle + MRR_DELAY);
         window_open[rank] = 1'b1;
+        window_read[rank] = 1'b0;
         window_ticks[rank] = rank_sr[rank] ? 0 : int'(ref_ticks);
         if (last_mrr[rank] >= 0 && cycle - last_mrr[rank] > longest_mrr_gap[rank]) begin
           longest_mrr_gap[rank] = cycle - last_mrr[rank];
@@ -603,14 +608,26 @@ module tb_refresh
       end
 
       // Grow at the rate in force, at most one unit per cycle. A readout that
-      // raises the multiplier also adds the ticks since its MRR again at the
-      // difference between the two rates.
+      // raises the multiplier adds the ticks since its MRR again at the
+      // difference between the two rates, in the next cycle. The window is
+      // live for the limit compare from the cycle after the MRR to the
+      // readout.
       if (enable_seen) begin
         ticks_total += longint'(ref_ticks);
         for (int r = 0; r < NUM_RANKS; r++) begin
-          if (rank_sr[r]) continue;
-          accumulator[r] += int'(ref_ticks) * tick_step(r);
-          if (window_open[r]) begin
+          window_live[r] = window_open[r] && !window_read[r];
+          window_step[r] = tick_step(r);
+          if (window_read[r]) begin
+            window_open[r] = 1'b0;
+            window_read[r] = 1'b0;
+          end
+          if (rank_sr[r]) begin
+            boost[r] = 0;
+            continue;
+          end
+          accumulator[r] += int'(ref_ticks) * tick_step(r) + boost[r];
+          boost[r] = 0;
+          if (window_live[r]) begin
             window_ticks[r] += int'(ref_ticks);
             if (window_ticks[r] > 127) window_ticks[r] = 127;
             if (mrr.valid && int'(mrr.rank) == r) begin
@@ -618,10 +635,9 @@ module tb_refresh
               int rise_to;
               rise_to = table_shift(mrr.data, out_of_range);
               if (rise_to != -99 && rise_to > shift[r]) begin
-                accumulator[r] += window_ticks[r] * (64 >> (2 - rise_to)) - window_ticks[r] * tick_step(r);
+                boost[r] = window_ticks[r] * (64 >> (2 - rise_to)) - window_ticks[r] * tick_step(r);
                 boost_count++;
               end
-              window_open[r] = 1'b0;
             end
           end
           if (accumulator[r] >= int'(cfg.refi_unit)) begin
@@ -664,7 +680,7 @@ module tb_refresh
         int rank;
         bit out_of_range;
         rank = int'(mrr.rank);
-        window_open[rank] = 1'b0;
+        if (window_open[rank]) window_read[rank] = 1'b1;
         new_shift = table_shift(mrr.data, out_of_range);
         $display("cycle %0d: MR4 readout 0x%02h on rank %0d, table shift %0d, debt %0d", cycle,
                  mrr.data, rank, new_shift, debt[rank]);
@@ -813,7 +829,10 @@ module tb_refresh
       round_banks[r] = '0;
       round_owed[r] = 1'b0;
       window_open[r] = 1'b0;
+      window_read[r] = 1'b0;
+      window_live[r] = 1'b0;
       window_ticks[r] = 0;
+      boost[r] = 0;
     end
     zq_open = -1;
     mrr_rank.delete();
