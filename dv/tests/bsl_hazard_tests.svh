@@ -353,12 +353,13 @@ class bsl_hazard_tests extends bsl_switch_tests;
       end
     join_none
     traffic_begin(6);
+    // The switch out of 4x pays a blackout of 37 units under traffic first
     for (int i = 0; i < pairs; i++) begin
-      run_switch(3);
+      run_switch(3, 0, 60000.0);
       device_temperature(8'h05);
       wait_rate_shift(2);
       wait_ns(4000.0);
-      run_switch(0);
+      run_switch(0, 0, 60000.0);
       device_temperature(8'h03);
       wait_rate_shift(0);
       wait_ns(4000.0);
