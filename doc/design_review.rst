@@ -295,11 +295,10 @@ commands in every top-level test.
        audio write's data is still arriving, until the entry is queued. A
        refresh paid for a switch or a PHY window is not held back while the
        audio request is on its way (a known failure).
-     - ``top_maint_audio_mrr_large``, ``top_maint_audio_zq_*``,
+     - ``top_maint_audio_mrr_*``, ``top_maint_audio_zq_*``,
        ``top_maint_audio_pullin_large``, the audio guard in every top-level
        test, and ``top_maint_audio_pay_switch_*``,
-       ``top_maint_audio_pay_window_*`` and ``top_maint_audio_mrr_small``
-       (fail)
+       ``top_maint_audio_pay_window_*`` (fail)
    * - M3
      - With refresh off, the round owed after a self-refresh exit never
        completed, so the next self-refresh entry and a switch through
@@ -366,3 +365,50 @@ commands in every top-level test.
        ``escalate_wait``.
      - ``refresh_two_ranks`` (blackout phase), ``freq_pay_wait``,
        ``top_sw_blackout_4x_*``
+   * - M11
+     - Both ranks of a channel reach the limit class in the same cycle at
+       40 MHz and 4x in per-bank mode under saturating traffic. The next
+       request after an acknowledge was chosen in the order of the cycle
+       before, so the rank just refreshed could go again and wait out
+       ``pbr2pbr`` while the other rank passed its limit (33 against 32).
+     - high
+     - After a refresh at the limit class the next choice starts with the
+       other rank, so a rank waits behind at most one refresh of the other,
+       as the lead assumes. The test starts the device model's accounting
+       with the write that restarts the unit's debt, so that the device is
+       not behind the unit and the audio guard sees no early refresh.
+     - ``top_maint_limit_ranks_pb_large``, ``top_maint_limit_ranks_ab_large``
+   * - M12
+     - The device counts at a new multiplier from the MRR of MR4, the
+       refresh unit from the readout. Rises read at 40 MHz and falls read
+       at 320 MHz leave the unit's debt lower than the device's after every
+       pair, so it drifts toward the limit.
+     - high
+     - The unit counts the ticks from the poll's acknowledge to its
+       readout. Meanwhile the limit compare takes them at 4x, and a readout
+       that raises the multiplier adds them again at the new rate.
+     - ``top_maint_temp_drift_small``, ``top_maint_temp_drift_large``, the
+       refresh unit tests
+   * - M13
+     - With the nominal tRRD, two per-bank refreshes of different banks
+       cannot be 4 tCK apart, so ``pbr2pbr`` of 4 tCK is met exactly only
+       when a new round starts on the bank that ended the last one, which
+       the minimum-spacing test stopped producing.
+     - low
+     - No design change, because the second refresh already issues at its
+       first legal cycle. The test adds an idle per-bank pull-in with tRRD
+       of 4 tCK as well, and frequent ZQ calibration for ``zqlat``, each
+       only when the earlier phases missed that rule.
+     - ``top_maint_min_spacing_low_small``, and
+       ``top_maint_min_spacing_low_large`` (hits both, fails on the audio
+       guard)
+   * - M14
+     - The audio MRR sweep timed its first attempt from the previous MR4
+       poll one period on. A background poll goes wherever traffic leaves
+       its rank a gap, up to ``escalate_wait`` before it would escalate, so
+       the sweep found no poll near its reference.
+     - low
+     - No design change, because the specification lets a background poll
+       go at any gap and holds it only while audio is on its way. The sweep
+       measures its first attempt again when the poll came early.
+     - ``top_maint_audio_mrr_small``

@@ -718,8 +718,12 @@ Tests
        at varied times with short power-down and self-refresh timers,
        polls every 60 and calibrations every 300 ticks, escalation after 8
        ticks. Then audio reads one cycle later on each attempt across a
-       self-refresh entry, switches with traffic queued, and a controller
-       reset and power-up with the same MRW table
+       self-refresh entry, and switches with traffic queued. In the run at
+       4 tCK, if no exact tpbR2pbR was seen, the debt restarts at zero for
+       an idle per-bank pull-in at point 0 with tRRD of 4 tCK as well. If no
+       exact tZQLAT was seen, ZQ calibration runs every 40 ticks under
+       traffic until one is. Then a controller reset and power-up with the
+       same MRW table
      - no device violation, and every one of these rules met exactly at its
        minimum at least once
    * - ``audio_latency``, ``util_seq``, ``util_mix``
@@ -802,11 +806,19 @@ of them.
      - per-bank or all-bank refresh with the default limits at 40 MHz and
        temperature polls every 50 ticks. Both ranks are taken to 4x by an
        MR4 readout, then refresh is turned off
-       and on again so that both debts restart together, then the audio DMA
+       and on again so that both debts restart together, the device model's
+       accounting starting with the write that turns it on, then the audio DMA
        and saturating traffic to every bank for 60 us. The device model's
        grace is 0, because the refresh unit's lead covers its counting delay
      - no device violation, the cycles in which both ranks of channel 0 are
        inside the lead with the same time left (at least one), the guard
+   * - ``temp_drift``
+     - per-bank refresh, polls every 50 ticks, escalation after 8 ticks,
+       device model grace 0, saturating traffic. Eight times: a switch to
+       40 MHz, an MR4 code for 4x until every rank shows shift +2, 4 us, a
+       switch to 320 MHz, a code for 1x until every rank shows shift 0, 4 us
+     - no device violation, the highest device debt printed against the
+       limit
    * - ``audio_pay_switch``, ``audio_pay_window``
      - all-bank refresh, pull-in limit 8, switch and window thresholds 4,
        saturating traffic on channel 0. Once the device debt of rank 0 is 8,
@@ -820,7 +832,10 @@ of them.
      - polls every 100 ticks (or ZQ every 150 ticks), escalation after 8
        ticks, saturating traffic on channel 0, so that each MRR (or ZQ
        start) of rank 0 escalates. The period is measured, then the audio
-       read is swept across the next decision as above
+       read is swept across the next decision as above. A poll or start
+       that finds a gap in the traffic goes before it escalates. If the
+       first attempt sees no decision from 40 cycles before the reference
+       on, it is repeated, up to eight times
      - as above
    * - ``audio_pullin`` (large build)
      - per-bank refresh, escalation after 8 ticks, saturating traffic on

@@ -336,8 +336,9 @@ class are spaced by ``pbr2pbr`` (or ``rfcab``), plus the close of the next
 target when it is not idle. The bank choice (see Per-bank rounds) takes a
 cold or idle bank first, which needs no close. With the nominal timing set
 at 40 MHz and 4x, a unit is 19.4 tCK and ``pbr2pbr`` is 15 tCK, and
-``top_maint_limit_ranks_pb_large`` holds both ranks inside the lead under
-saturating traffic with a highest device debt of 28 against a limit of 32.
+``top_maint_limit_ranks_pb_large`` (``make test``) holds both ranks inside
+the lead under saturating traffic with a highest device debt of 28 against
+a limit of 32.
 
 The lead does not cover time in which the unit may not refresh at all. A
 switch pays for its blackout (see Switch and PHY windows). A PHY window is
@@ -418,9 +419,10 @@ or ZQ step is left out. After a refresh at the limit class, the refresh
 sources are taken in order from the rank after the acknowledged one, so a
 rank at the limit does not follow its own refresh while the other rank waits
 at the same class. After any other acknowledge the order is the one of the
-cycle, and one rank can pay several refreshes back to back. The next request is presented in the cycle after the
-decision, so back-to-back refreshes of one rank can meet ``pbr2pbr`` or
-``rfcab`` at their smallest value.
+cycle, and one rank can pay several refreshes back to back. The next
+request is presented in the cycle after the decision, so back-to-back
+refreshes of one rank can meet ``pbr2pbr`` or ``rfcab`` at their smallest
+value.
 
 A held request is replaced when a candidate of a higher class appears, which
 may name another rank, bank or command. It is withdrawn, and replaced by the
@@ -705,6 +707,21 @@ the device model's refresh accounting on. It also passes on the design
 without the blackout payment, so on its own it does not show the break. The timing unit's
 ``timing_refpb`` test checks the per-bank refresh spacings that the unit
 relies on.
+
+``top_maint_temp_drift_*`` reads eight rises of the multiplier at 40 MHz
+and eight falls at 320 MHz under saturating traffic, with the device
+model's refresh accounting on and no grace. On the design that took a rise
+only from its readout, the small build passed the postponement limit in
+the third pair. The unit testbench's model makes up every rise at its
+readout and fails a run in which no rise was made up. After the turn to the
+other rank and the readout window were added, the unit tests,
+``top_maint_refresh_*``, ``top_maint_limit_*``, ``top_maint_min_spacing_*``,
+``top_maint_temp_drift_*``, ``top_maint_audio_mrr_*`` and
+``top_sw_blackout_4x_*`` were run in the simulator and pass, except
+``top_maint_min_spacing_low_large``. It fails on the audio guard because a
+pull-in escalated to ``MPRI_DRAIN`` starts on the bank of an audio read
+that the port has just accepted (see Limitations). The coverage simulator
+was not run on them.
 
 Limitations
 -----------

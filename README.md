@@ -286,9 +286,6 @@ Failing tests:
   later piece of an accepted audio read that still waits in the port,
   about 300 cycles after the read was accepted and far from the limit.
   The cause was not found.
-- `top_maint_audio_mrr_small` fails because its sweep finds no MR4 poll
-  after its reference point: the poll is held back while audio is on its
-  way, and the test's audio traffic leaves it little room.
 - `top_edge_wlast_ignored_*` fails: the write-data assertion of every port
   reports each beat whose WLAST disagrees with AWLEN, although the
   interface specification says the port does not look at WLAST. The data
@@ -297,14 +294,6 @@ Failing tests:
   a controller reset, the read accepted in the first cycle after the reset
   raises the SLVERR error event and is captured as the first one, although
   only handshakes from the cycle after that should be refused.
-- `top_maint_limit_ranks_pb_large` fails: with both ranks of a channel at
-  the limit in the same cycle at 40 MHz and 4x in per-bank mode, under
-  saturating traffic, the device model sees a rank owe 33 per-bank
-  refreshes against the limit of 32. The lead of the refresh unit does not
-  yet cover this case. The all-bank case passes.
-- `top_maint_min_spacing_low_small` fails because `pbr2pbr` is never hit
-  at its smallest value since the refresh payment and lead changes. It
-  passed with the switch release of the tMRD fix before them.
 - `top_maint_sr_audio_entry_large` fails because its sweep lands no audio
   read in the cycle of a self-refresh entry, so it does not reach its case.
 - Three unit tests fail in the coverage simulator only, whose random
@@ -314,9 +303,13 @@ Failing tests:
   `refresh_two_ranks_320` (the refresh unit's model and the unit disagree
   on a drain refresh pulled in at a debt of -2 with a pull-in limit of 8)
   and `init_windows_random_large` (its random windows all drain for one
-  length, which its own check refuses). `top_maint_min_spacing_low_large`
-  also fails there only, on the audio guard (a per-bank refresh decided two
-  cycles after an audio request on its bank), and is marked the same way.
+  length, which its own check refuses).
+- `top_maint_min_spacing_low_large` fails on the audio guard: a pull-in
+  escalated to the drain class after `escalate_wait` is not held back
+  while audio is on its way, and its per-bank refresh is decided a cycle
+  after an audio read to the same bank is accepted. It failed in the
+  coverage simulator only until the refresh unit's turn order and readout
+  window moved the timing, and now fails in both.
 
 Coverage, proofs and test bugs:
 
@@ -397,12 +390,17 @@ Layout and timing:
 
 Design:
 
-- The refresh limit lead does not cover a rise of the temperature
-  multiplier between an MRR and its readout, during which the device
-  already counts at the new rate while the refresh unit counts at the old
-  one. A rise read at a slow point and a fall read at a fast point leave
-  the unit's debt a little lower than the device's each time, so it can
-  drift toward the limit over many such pairs.
+- The refresh unit makes up a rise of the temperature multiplier at the
+  MR4 readout but not a fall, after which it stays ahead of the device by
+  the readout window at the difference of the two rates. The spare unit of
+  pull-in covers that only while it is under one unit, which was not
+  checked at 40 MHz.
+- The refresh limit lead covers one refresh per rank. Under sustained load
+  at 40 MHz and 4x, every unit is paid at the limit class, and the limit
+  holds only while each rank is refreshed once per unit. If every target
+  bank of both ranks took a write just before its request, a pair of
+  refreshes would take 68 tCK with the nominal set against a unit of
+  19.4 tCK, and no lead would cover that. No test produces it.
 - A PHY window relies on payment down to `window_threshold`, which you
   must keep, with the units of the window and the lead, within the
   postponement limit. A refresh paid for a PHY window waits while audio
