@@ -699,8 +699,8 @@ until the rank is paid down. The ``refresh_long_lead`` run sets the
 longest ``ras``, ``wr``, ``rppb`` and ``faw``, so that the lead at 40 MHz
 passes 16 units at 2x and 4x, and checks the early limit class. It leaves
 out the blackout and self-refresh lead phases, because with every debt at
-the limit class the stand-in scheduler has no room for their payment. The
-coverage simulator was not run again after these phases were added. ``top_sw_blackout_4x_*`` runs six switches without
+the limit class the stand-in scheduler has no room for their payment.
+``top_sw_blackout_4x_*`` runs six switches without
 self-refresh at 4x with the reset settings, each requested with a debt of
 about 12 and stretched toward 4 us by MRW waits, under traffic and with
 the device model's refresh accounting on. It also passes on the design
@@ -721,7 +721,8 @@ other rank and the readout window were added, the unit tests,
 ``top_maint_min_spacing_low_large``. It fails on the audio guard because a
 pull-in escalated to ``MPRI_DRAIN`` starts on the bank of an audio read
 that the port has just accepted (see Limitations). The coverage simulator
-was not run on them.
+ran the five refresh unit tests, and all of them pass there, including
+``refresh_two_ranks_320``. It was not run on the top-level tests.
 
 Limitations
 -----------

@@ -296,13 +296,11 @@ Failing tests:
   only handshakes from the cycle after that should be refused.
 - `top_maint_sr_audio_entry_large` fails because its sweep lands no audio
   read in the cycle of a self-refresh entry, so it does not reach its case.
-- Three unit tests fail in the coverage simulator only, whose random
+- Two unit tests fail in the coverage simulator only, whose random
   stream differs from the simulator's, and are marked `xfail-coverage`:
   `sched_random_audio` (the scheduler testbench reports a PRE issued a
-  cycle after it was legal, a first-legal finding not yet examined),
-  `refresh_two_ranks_320` (the refresh unit's model and the unit disagree
-  on a drain refresh pulled in at a debt of -2 with a pull-in limit of 8)
-  and `init_windows_random_large` (its random windows all drain for one
+  cycle after it was legal, a first-legal finding not yet examined) and
+  `init_windows_random_large` (its random windows all drain for one
   length, which its own check refuses).
 - `top_maint_min_spacing_low_large` fails on the audio guard: a pull-in
   escalated to the drain class after `escalate_wait` is not held back
@@ -314,9 +312,11 @@ Failing tests:
 Coverage, proofs and test bugs:
 
 - `make coverage` has not yet passed to its end. In the last run, on the
-  revision before the four tests above were marked, every build compiled
-  and 330 of the 334 tests had run when the session ended, with those four
-  the only failures, so its figures over every list are not
+  revision before four tests that failed only there were marked (the two
+  above, `refresh_two_ranks_320` and `top_maint_min_spacing_low_large`),
+  every build compiled and 330 of the 334 tests had run when the session
+  ended, with those four the only failures, so its figures over every list
+  are not
   known. The figures in the results table are those of the unit and model
   lists alone. An earlier partial merge with 92 of the top-level tests gave
   99.4% of lines, 98.5% of branches and 97.2% of expressions, with every
