@@ -311,7 +311,9 @@ ranks reach the lead in the same cycle:
 * ``R`` rank terms, because the unit has one request register. When both
   ranks reach the lead together, the second rank's request is presented
   only after the first is decided, and its bank may take new commands until
-  then.
+  then. The choice after a limit refresh starts with the other rank (see
+  Choice among requests), so a rank at the limit class waits behind at most
+  one refresh of the other rank.
 * 32 tCK are eight cycles: four of the reference crossing, one of the
   accumulator, one because the class is raised in the first cycle in which
   the time left is below the lead, and the two from decision to DFI.
@@ -324,6 +326,19 @@ sixteenths (0.46 us, 0.95 units) in the large build and 104 sixteenths
 it is 261 and 144 sixteenths. At 40 MHz, a set with ``close`` of 27 and
 ``wait`` of 34 tCK gives 346 sixteenths in the large build (0.88 us, 7.2
 units of 122 ns at 4x).
+
+The lead covers one refresh. At a high multiplier and a slow point the debt
+of a busy rank can stay inside the lead for long stretches, and every unit
+is then paid at the limit class as it falls due. The limit holds in that
+state only while each rank is refreshed at least once per unit on average.
+The two ranks of a channel take turns, and a rank's refreshes at the limit
+class are spaced by ``pbr2pbr`` (or ``rfcab``), plus the close of the next
+target when it is not idle. The bank choice (see Per-bank rounds) takes a
+cold or idle bank first, which needs no close. With the nominal timing set
+at 40 MHz and 4x, a unit is 19.4 tCK and ``pbr2pbr`` is 15 tCK, and
+``top_maint_limit_ranks_pb_large`` (``make test``) holds both ranks inside
+the lead under saturating traffic with a highest device debt of 28 against
+a limit of 32.
 
 The lead does not cover time in which the unit may not refresh at all. A
 switch pays for its blackout (see Switch and PHY windows). A PHY window is
@@ -400,9 +415,14 @@ A request is held until it is acknowledged. In the acknowledge cycle the
 next request is chosen from the sources as they will be after the
 acknowledge. The refresh of the acknowledged rank is rebuilt from its debt
 less the payment and its round with the bank added, and an acknowledged MRR
-or ZQ step is left out. The next request is presented in the cycle after the
-decision, so back-to-back refreshes of one rank can meet ``pbr2pbr`` or
-``rfcab`` at their smallest value.
+or ZQ step is left out. After a refresh at the limit class, the refresh
+sources are taken in order from the rank after the acknowledged one, so a
+rank at the limit does not follow its own refresh while the other rank waits
+at the same class. After any other acknowledge the order is the one of the
+cycle, and one rank can pay several refreshes back to back. The next
+request is presented in the cycle after the decision, so back-to-back
+refreshes of one rank can meet ``pbr2pbr`` or ``rfcab`` at their smallest
+value.
 
 A held request is replaced when a candidate of a higher class appears, which
 may name another rank, bank or command. It is withdrawn, and replaced by the
@@ -452,6 +472,34 @@ not interpret the value in any other way.
 
 A rank in self-refresh is not polled until it leaves. With the reset table,
 which has no valid entry, every readout raises ``o_err_miss``.
+
+Readout window
+~~~~~~~~~~~~~~
+
+The device counts at a new multiplier from the MRR on, while the unit only
+learns it at the readout. The unit therefore counts the reference ticks of
+each rank from the acknowledge of its MR4 poll to the readout (the window,
+saturating at 127 ticks) and treats the window as follows:
+
+* From the cycle after the acknowledge to the readout, the limit compare
+  (see Limit lead) takes the time left as if the window had run at 4x. It
+  adds ``window * (64 - 16 * 2 ** shift)`` to the accumulator side and
+  scales the lead as at 4x. The self-refresh entry compare and the
+  accumulator itself are not changed. The MRR reaches the device two
+  cycles after the acknowledge, so the compare is never later than the
+  device.
+* A readout that raises the multiplier adds ``window * 16 * (2 ** new - 2
+  ** old)`` to the accumulator in the cycle after the readout, in which
+  the new multiplier is in force, so the debt catches up with the device.
+  The window counts the ticks of the readout cycle too. The added units
+  come out one per cycle, as after a stretched cycle.
+* A readout that lowers the multiplier adds nothing. The unit then stays
+  ahead of the device by the window at the difference of the two rates.
+
+A refresh raised to ``MPRI_LIMIT`` while the window is open keeps that class
+until it is acknowledged, also when the readout shows no rise. The window
+counts from the acknowledge, two cycles before the MRR reaches the device,
+so the correction errs toward more refresh.
 
 ZQ calibration
 --------------
@@ -589,8 +637,7 @@ Every assertion is disabled during reset.
    * - ``bsl_refresh``
      - ``a_request_held``
      - a request that is not acknowledged or withdrawn stays valid and its
-       class does not fall (checked while the settings are stable and no
-       audio request is on its way)
+       class does not fall (checked while the settings are stable)
    * - ``bsl_refresh``
      - ``a_one_rank``
      - a request names exactly one rank of the build
@@ -618,7 +665,8 @@ Verification
 
 A verifier's model of the unit needs these rules, each given once above: the
 accumulator (``16 * 2 ** shift`` per tick against ``refi_unit``, one unit
-per cycle at most), the limit class by time left and lead, the spare
+per cycle at most), the limit class by time left and lead, the readout
+window, the spare
 unit of pull-in and the floor of plain pull-in, the class
 table with its warm banks and idle time, the hold-back while audio is on its
 way, the round and bank choice, the round paid for ``i_sr_want`` and
@@ -627,7 +675,7 @@ acknowledge, the escalation to ``MPRI_DRAIN`` and the round with refresh
 off. Reference time is the ``i_ref_ticks`` sum. The device
 model's refresh accounting checks the same limits in real time and lets a
 readout's new multiplier start at the MRR command, where the unit starts it
-a read latency and one cycle later.
+a read latency and one cycle later and makes up a rise at the readout.
 
 Every top-level test runs with refresh on, as ``REFRESH_CFG_DEFAULT``
 enables it at reset, in per-bank mode. The top-level maintenance tests of
@@ -669,9 +717,31 @@ per-bank refreshes. The timing unit's
 ``timing_refpb`` test checks the per-bank refresh spacings that the unit
 relies on.
 
+``top_maint_temp_drift_*`` reads eight rises of the multiplier at 40 MHz
+and eight falls at 320 MHz under saturating traffic, with the device
+model's refresh accounting on and no grace. On the design that took a rise
+only from its readout, the small build passed the postponement limit in
+the third pair. The unit testbench's model makes up every rise at its
+readout and fails a run in which no rise was made up. After the turn to the
+other rank and the readout window were added, the unit tests,
+``top_maint_refresh_*``, ``top_maint_limit_*``, ``top_maint_min_spacing_*``,
+``top_maint_temp_drift_*``, ``top_maint_audio_mrr_*`` and
+``top_sw_blackout_4x_*`` were run in the simulator and pass, except
+``top_maint_min_spacing_low_large``. It fails on the audio guard because a
+pull-in escalated to ``MPRI_DRAIN`` starts on the bank of an audio read
+that the port has just accepted (see Limitations). The coverage simulator
+ran the five refresh unit tests, and all of them pass there, including
+``refresh_two_ranks_320``. It was not run on the top-level tests.
+
 Limitations
 -----------
 
+* The limit class holds the postponement limit under sustained load only
+  while every rank is refreshed once per unit (see Limit lead). If every
+  target bank of both ranks took a WR just before its request, a pair of
+  refreshes at 40 MHz would take ``2 * (close + 16)``, 68 tCK with the
+  nominal set, against a unit of 19.4 tCK at 4x, and no lead would cover
+  that. No test produces it.
 * A drain refresh can start on the bank or rank of an audio request that
   the port has accepted and the queue has not yet taken (see Requests and
   priorities). The audio request then waits for it.
@@ -688,10 +758,11 @@ Limitations
   queued after the request was made. It then waits for the bank to drain or
   for the refresh to reach the limit class, and holds back the other refresh,
   MRR and ZQ requests of the channel at its class or below meanwhile.
-* The lead assumes that a new multiplier applies in the device and in the
-  unit at the same time. The unit takes it a read latency and one cycle
-  after the MRR, so a rise of the multiplier shortens the time left in
-  the device by that much before the unit sees it.
+* A fall of the multiplier is not made up at the readout (see Readout
+  window), so the unit is ahead of the device by the window at the
+  difference of the two rates. The spare unit of pull-in covers that only
+  while it is below one unit. This was not checked at 40 MHz, where the
+  window is longest.
 * The first readout of a rank after its MRR is acknowledged is taken as the
   temperature. An MRR of the same rank issued just before it by another
   unit would be taken in its place.

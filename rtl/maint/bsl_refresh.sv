@@ -137,6 +137,7 @@ module bsl_refresh
   logic                                escalate;
   logic                                audio_hold;
   logic        [RANK_W-1:0]            first_rank;
+  logic        [RANK_W-1:0]            next_first_rank;
   logic                                ack_refresh;
   logic                                ack_mrr;
   logic                                ack_zq;
@@ -249,6 +250,7 @@ module bsl_refresh
         .i_sr_want    (i_sr_want[r]),
         .i_pay_switch (i_pay_switch),
         .i_pay_window (i_pay_window),
+        .i_readout    (readout && (i_mrr.rank == RANK_W'(r))),
         .i_shift_load (shift_load[r]),
         .i_shift      (table_shift),
         .i_lead       (lead_r),
@@ -306,15 +308,25 @@ module bsl_refresh
   // List the requests of every source. The refresh of the rank served
   // last comes second, so that two ranks at their limit take turns. The
   // second list is what the sources will ask for once the held request is
-  // acknowledged.
+  // acknowledged. After a limit refresh its order starts after the rank
+  // being paid, or that rank would follow its own refresh and wait out
+  // pbr2pbr while the other rank falls behind. Below the limit the paid
+  // rank may go again, so that back-to-back refreshes of one rank can meet
+  // their smallest spacing.
   always_comb begin
     first_rank = (NUM_RANKS > 1) ? last_rank_r + 1'b1 : '0;
+    next_first_rank = first_rank;
+    if ((NUM_RANKS > 1) && ack_refresh && (req_r.prio == MPRI_LIMIT)) begin
+      next_first_rank = last_rank_nxt + 1'b1;
+    end
     for (int r = 0; r < MAX_RANKS; r++) begin
       logic [RANK_W-1:0] rank;
+      logic [RANK_W-1:0] rank_next;
       rank = RANK_W'(first_rank + RANK_W'(r));
+      rank_next = RANK_W'(next_first_rank + RANK_W'(r));
       source[r] = rank_cand[rank];
-      source_next[r] = (is_refresh(req_r.cmd) && req_r.cs[rank]) ? rank_cand_paid[rank]
-                                                                  : rank_cand[rank];
+      source_next[r] = (is_refresh(req_r.cmd) && req_r.cs[rank_next]) ? rank_cand_paid[rank_next]
+                                                                       : rank_cand[rank_next];
       if (audio_hold && (source[r].prio < MPRI_DRAIN)) begin
         source[r].valid = 1'b0;
       end
@@ -603,8 +615,8 @@ module bsl_refresh
   a_ack_needs_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ack |-> req_r.valid);
   a_request_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (req_r.valid && !i_ack && i_enable && ((req_r.cs & i_rank_sr) == '0) && !audio_hold
-      && $stable(i_cfg)) |=> (req_r.valid && (req_r.prio >= $past(req_r.prio))));
+      (req_r.valid && !i_ack && !drop && $stable(i_cfg))
+      |=> (req_r.valid && (req_r.prio >= $past(req_r.prio))));
   a_one_rank: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       req_r.valid |-> ($onehot(req_r.cs) && ((req_r.cs & ~RANK_MASK) == '0)));
   a_quiet_disabled: assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -94,11 +94,11 @@ module tb_refresh
   int          built_debt [MAX_RANKS];
   int          built_acc [MAX_RANKS];
   int          built_shift [MAX_RANKS];
-  bit          built_pay_switch;
+  int          built_rate [MAX_RANKS];
   maint_req_t  checked_req;
-  bit          checked_acked;
-  bit          raised_deep;
-  longint      raised_cycle;
+  bit          checked_ack;
+  bit          held;
+  bit          built_pay_switch;
   int          prior_debt [MAX_RANKS];
   bit          built_sr [MAX_RANKS];
   bit          built_enable;
@@ -118,6 +118,13 @@ module tb_refresh
   int          mrr_count [MAX_RANKS];
   int          zq_count [MAX_RANKS];
   longint      last_mrr [MAX_RANKS];
+  bit          window_open [MAX_RANKS];
+  bit          window_read [MAX_RANKS];
+  bit          window_live [MAX_RANKS];
+  int          window_ticks [MAX_RANKS];
+  int          window_step [MAX_RANKS];
+  int          boost [MAX_RANKS];
+  int          boost_count;
   longint      longest_mrr_gap [MAX_RANKS];
   longint      ticks_total;
   int          zq_open;
@@ -245,9 +252,23 @@ module tb_refresh
     return ((units + (1 << -shift_value) - 1) >> -shift_value) + 1;
   endfunction
 
-  // A switch must not start while the blackout would take the rank past its lead
-  function automatic bit switch_short(int debt_value, int acc_value, int shift_value);
-    return short_of_lead(debt_value + blackout_units(shift_value), acc_value, shift_value);
+  // A switch must not start while the blackout would take the rank past its
+  // lead. The blackout scales by the multiplier in force, the compare by the
+  // one the limit compare takes.
+  function automatic bit switch_short(int debt_value, int acc_value, int shift_value,
+                                      int rate_shift);
+    return short_of_lead(debt_value + blackout_units(rate_shift), acc_value, shift_value);
+  endfunction
+
+  // While an MR4 poll waits for its readout the limit compare takes the
+  // ticks since the MRR at 4x
+  function automatic int limit_acc(int rank);
+    if (!window_live[rank]) return accumulator[rank];
+    return accumulator[rank] + window_ticks[rank] * (64 - window_step[rank]);
+  endfunction
+
+  function automatic int limit_shift(int rank);
+    return window_live[rank] ? 2 : shift[rank];
   endfunction
 
   // Lowest debt that one more refresh can reach
@@ -387,6 +408,9 @@ module tb_refresh
         if (cmd.mr_addr != 6'd4) fail($sformatf("MRR of MR%0d", cmd.mr_addr));
         mrr_rank.push_back(rank);
         mrr_due.push_back(cycle + MRR_DELAY);
+        window_open[rank] = 1'b1;
+        window_read[rank] = 1'b0;
+        window_ticks[rank] = rank_sr[rank] ? 0 : int'(ref_ticks);
         if (last_mrr[rank] >= 0 && cycle - last_mrr[rank] > longest_mrr_gap[rank]) begin
           longest_mrr_gap[rank] = cycle - last_mrr[rank];
         end
@@ -486,18 +510,11 @@ module tb_refresh
       fail($sformatf("%s rank %0d at class %s", req.cmd.name(), rank, req.prio.name()));
     end
 
-    // Note whether a new refresh request may go below the pull-in floor. A
-    // request is held until it is acknowledged, and the end of a switch
-    // payment does not withdraw it, so a drain refresh raised for a short
-    // rank can still be in force once i_pay_switch has fallen.
-    if (req != checked_req || checked_acked) begin
-      raised_cycle = cycle;
-      raised_deep = is_refresh(req) && rank >= 0 && rank < NUM_RANKS
-          && (built_round[rank]
-              || (built_pay_switch && switch_short(built_debt[rank], built_acc[rank], built_shift[rank])));
-    end
+    // A held request keeps the class and the reason it was built with, such
+    // as a switch payment that has just ended or an MR4 window that has closed
+    held = req.valid && req == checked_req && !checked_ack;
     checked_req = req;
-    checked_acked = ack;
+    checked_ack = ack;
 
     // Class of a refresh, from the debt less any payment just decided
     if (is_refresh(req) && rank >= 0 && rank < NUM_RANKS) begin
@@ -506,16 +523,20 @@ module tb_refresh
                        rank, built_debt[rank], cfg.pullin_limit));
       end
       if ((req.prio == MPRI_LIMIT)
-          != past_lead(built_debt[rank], built_acc[rank], built_shift[rank])) begin
+          != past_lead(built_debt[rank], built_acc[rank], built_shift[rank])
+          && !(held && req.prio == MPRI_LIMIT)) begin
         fail($sformatf("%s rank %0d at class %s with debt %0d, accumulator %0d, shift %0d, lead %0d",
                        req.cmd.name(), rank, req.prio.name(), built_debt[rank], built_acc[rank],
                        built_shift[rank], lead_sixteenths()));
       end
-      if (!raised_deep && built_debt[rank] <= 0
+      if (!built_round[rank] && built_debt[rank] <= 0 && !held
+          && !(built_pay_switch
+               && switch_short(built_debt[rank], built_acc[rank], built_shift[rank],
+                            built_rate[rank]))
           && built_debt[rank] - refresh_pay() < 8 - int'(cfg.pullin_limit)) begin
-        fail($sformatf("%s rank %0d at class %s pulled in at debt %0d, pull-in limit %0d, raised in cycle %0d",
+        fail($sformatf("%s rank %0d at class %s pulled in at debt %0d, pull-in limit %0d",
                        req.cmd.name(), rank, req.prio.name(), built_debt[rank],
-                       cfg.pullin_limit, raised_cycle));
+                       cfg.pullin_limit));
       end
       if (req.prio == MPRI_POSTPONED && built_debt[rank] <= 0) begin
         fail($sformatf("%s rank %0d postponed with debt %0d", req.cmd.name(), rank,
@@ -568,8 +589,9 @@ module tb_refresh
       built_pay_switch = pay_switch;
       for (int r = 0; r < NUM_RANKS; r++) begin
         built_debt[r] = debt[r];
-        built_acc[r] = accumulator[r];
-        built_shift[r] = shift[r];
+        built_acc[r] = limit_acc(r);
+        built_shift[r] = limit_shift(r);
+        built_rate[r] = shift[r];
         prior_debt[r] = debt[r];
         built_sr[r] = rank_sr[r];
         prior_round_owed[r] = round_owed[r];
@@ -585,12 +607,39 @@ module tb_refresh
         end
       end
 
-      // Grow at the rate in force, at most one unit per cycle
+      // Grow at the rate in force, at most one unit per cycle. A readout that
+      // raises the multiplier adds the ticks since its MRR again at the
+      // difference between the two rates, in the next cycle. The window is
+      // live for the limit compare from the cycle after the MRR to the
+      // readout.
       if (enable_seen) begin
         ticks_total += longint'(ref_ticks);
         for (int r = 0; r < NUM_RANKS; r++) begin
-          if (rank_sr[r]) continue;
-          accumulator[r] += int'(ref_ticks) * tick_step(r);
+          window_live[r] = window_open[r] && !window_read[r];
+          window_step[r] = tick_step(r);
+          if (window_read[r]) begin
+            window_open[r] = 1'b0;
+            window_read[r] = 1'b0;
+          end
+          if (rank_sr[r]) begin
+            boost[r] = 0;
+            continue;
+          end
+          accumulator[r] += int'(ref_ticks) * tick_step(r) + boost[r];
+          boost[r] = 0;
+          if (window_live[r]) begin
+            window_ticks[r] += int'(ref_ticks);
+            if (window_ticks[r] > 127) window_ticks[r] = 127;
+            if (mrr.valid && int'(mrr.rank) == r) begin
+              bit out_of_range;
+              int rise_to;
+              rise_to = table_shift(mrr.data, out_of_range);
+              if (rise_to != -99 && rise_to > shift[r]) begin
+                boost[r] = window_ticks[r] * (64 >> (2 - rise_to)) - window_ticks[r] * tick_step(r);
+                boost_count++;
+              end
+            end
+          end
           if (accumulator[r] >= int'(cfg.refi_unit)) begin
             accumulator[r] -= int'(cfg.refi_unit);
             if (debt[r] < 127) debt[r]++;
@@ -631,6 +680,7 @@ module tb_refresh
         int rank;
         bit out_of_range;
         rank = int'(mrr.rank);
+        if (window_open[rank]) window_read[rank] = 1'b1;
         new_shift = table_shift(mrr.data, out_of_range);
         $display("cycle %0d: MR4 readout 0x%02h on rank %0d, table shift %0d, debt %0d", cycle,
                  mrr.data, rank, new_shift, debt[rank]);
@@ -683,7 +733,7 @@ module tb_refresh
         end
         if (!built_sr[r]
             && (prior_debt[r] > int'(cfg.switch_threshold) || prior_round_owed[r]
-                || (switch_short(prior_debt[r], built_acc[r], built_shift[r])
+                || (switch_short(prior_debt[r], built_acc[r], built_shift[r], built_rate[r])
                     && can_pay(prior_debt[r])))) begin
           switch_expected = 1'b0;
         end
@@ -778,6 +828,11 @@ module tb_refresh
       shift[r] = 0;
       round_banks[r] = '0;
       round_owed[r] = 1'b0;
+      window_open[r] = 1'b0;
+      window_read[r] = 1'b0;
+      window_live[r] = 1'b0;
+      window_ticks[r] = 0;
+      boost[r] = 0;
     end
     zq_open = -1;
     mrr_rank.delete();
@@ -875,6 +930,10 @@ module tb_refresh
     srx[0] <= 1'b0;
     sr_want[0] <= 1'b1;
     run_cycles(8000);
+
+    // Give entry more time where the other rank takes turns at its limit
+    for (int i = 0; i < 32 && (round_owed[0] || !round_done[0]); i++) run_cycles(1000);
+    $display("self-refresh entry allowed after %0d cycles", cycle - srx_cycle);
     sr_want[0] <= 1'b0;
     if (round_owed[0]) fail("no full round after SRX");
     if (!round_done[0]) fail("round done still low after a full round");
@@ -1036,7 +1095,7 @@ module tb_refresh
     @(negedge clk);
     for (int r = 0; r < NUM_RANKS; r++) begin
       // A unit can come out between the readiness and the pause
-      short_at_pause[r] = switch_short(debt[r], accumulator[r], shift[r]) && !can_pay(debt[r] - 1);
+      short_at_pause[r] = switch_short(debt[r], limit_acc(r), limit_shift(r), shift[r]) && !can_pay(debt[r] - 1);
       $display("rank %0d paused at debt %0d for %0d blackout units%s", r, debt[r],
                blackout_units(shift[r]), short_at_pause[r] ? ", limits too tight to cover it" : "");
     end
@@ -1185,8 +1244,9 @@ module tb_refresh
       model_on = 1'b0;
     end
 
-    $display("%0d reference ticks in all, %0d range and %0d miss events", ticks_total, range_seen,
-             miss_seen);
+    $display("%0d reference ticks in all, %0d range and %0d miss events, %0d rises made up at readout",
+             ticks_total, range_seen, miss_seen, boost_count);
+    if (boost_count == 0) fail("no rise of the multiplier made up at its readout");
     if (range_seen != range_expected || miss_seen != miss_expected) begin
       fail($sformatf("%0d range and %0d miss events, table gives %0d and %0d", range_seen, miss_seen,
                      range_expected, miss_expected));

@@ -300,24 +300,12 @@ Failing tests:
   and the last pull-in predicts the next one to the cycle in only 2 of 16
   checks, because the traffic on the other rank moves each pull-in by up to
   six cycles.
-- `top_maint_limit_ranks_pb_large` fails: with both ranks of a channel at
-  the limit in the same cycle at 40 MHz and 4x in per-bank mode, under
-  saturating traffic, the device model sees a rank owe 33 per-bank
-  refreshes against the limit of 32. The lead of the refresh unit does not
-  yet cover this case. The all-bank case passes.
-- `top_sw_blackout_4x_large` fails. With all four ranks at 4x in per-bank
-  mode under traffic from three ports, the payment of the switch from
-  40 MHz to 320 MHz does not finish within 60 us, and the device model sees
-  both ranks of each channel owe 33 and 34 per-bank refreshes against the
-  limit of 32. This looks like the case of
-  `top_maint_limit_ranks_pb_large` above. The small build passes.
-- `top_maint_min_spacing_low_small` fails because `pbr2pbr` is never hit
-  at its smallest value since the refresh payment and lead changes. It
-  passed with the switch release of the tMRD fix before them.
-- `top_maint_min_spacing_low_large` fails in the coverage simulator only,
-  whose random stream differs from the simulator's, on the audio guard (a
-  per-bank refresh decided two cycles after an audio request on its bank),
-  and is marked `xfail-coverage`.
+- `top_maint_min_spacing_low_large` fails on the audio guard: a pull-in
+  escalated to the drain class after `escalate_wait` is not held back
+  while audio is on its way, and its per-bank refresh is decided a cycle
+  after an audio read to the same bank is accepted. It failed in the
+  coverage simulator only until the refresh unit's turn order and readout
+  window moved the timing, and now fails in both.
 
 Coverage, proofs and test bugs:
 
@@ -401,12 +389,17 @@ Layout and timing:
 
 Design:
 
-- The refresh limit lead does not cover a rise of the temperature
-  multiplier between an MRR and its readout, during which the device
-  already counts at the new rate while the refresh unit counts at the old
-  one. A rise read at a slow point and a fall read at a fast point leave
-  the unit's debt a little lower than the device's each time, so it can
-  drift toward the limit over many such pairs.
+- The refresh unit makes up a rise of the temperature multiplier at the
+  MR4 readout but not a fall, after which it stays ahead of the device by
+  the readout window at the difference of the two rates. The spare unit of
+  pull-in covers that only while it is under one unit, which was not
+  checked at 40 MHz.
+- The refresh limit lead covers one refresh per rank. Under sustained load
+  at 40 MHz and 4x, every unit is paid at the limit class, and the limit
+  holds only while each rank is refreshed once per unit. If every target
+  bank of both ranks took a write just before its request, a pair of
+  refreshes would take 68 tCK with the nominal set against a unit of
+  19.4 tCK, and no lead would cover that. No test produces it.
 - A PHY window relies on payment down to `window_threshold`, which you
   must keep, with the units of the window and the lead, within the
   postponement limit. A refresh paid for a PHY window waits while audio
