@@ -23,8 +23,8 @@ module bsl_cmd_queue_order_formal
   logic     [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] q_dep;
   logic     [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] q_older;
 
-  logic                                        started = 1'b0;
   logic                                        order_ok;
+  logic                                        dep_ok;
 
   bsl_cmd_queue #(
     .NUM_RANKS(1)
@@ -47,37 +47,31 @@ module bsl_cmd_queue_order_formal
     .i_retire_idx  (retire_idx)
   );
 
-  // Check the age order over the valid entries
-  always_comb begin
-    order_ok = 1'b1;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if (q_valid[i] && q_older[i][i]) order_ok = 1'b0;
-      for (int j = 0; j < QUEUE_DEPTH; j++) begin
-        if ((i != j) && q_valid[i] && q_valid[j] && (q_older[i][j] == q_older[j][i])) order_ok = 1'b0;
-        for (int k = 0; k < QUEUE_DEPTH; k++) begin
-          if (q_valid[i] && q_valid[j] && q_valid[k] && q_older[i][j] && q_older[j][k]
-              && !q_older[i][k]) begin
-            order_ok = 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // Keep to the arbiter's rule. Retires are left free.
-  always_ff @(posedge clk) begin
-    started <= 1'b1;
-    if (!started) assume (!rst_n);
-    if (rst_n) assume (!admit_valid || !(&q_valid));
-  end
+  // Keep to the arbiter's rule and leave retires free
+  bsl_queue_rules_formal u_rules (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_admit_valid(admit_valid),
+    .i_q_valid    (q_valid),
+    .i_q_dep      (q_dep),
+    .i_q_older    (q_older),
+    .o_order_ok   (order_ok),
+    .o_dep_ok     (dep_ok)
+  );
 
 `ifdef FORMAL
   always_comb begin
-    if (rst_n) assert (order_ok);
+    if (rst_n) begin
+      assert (order_ok);
+      assert (dep_ok);
+    end
   end
 `else
   f_queue_age_order :
   assert property (@(posedge clk) disable iff (!rst_n) order_ok);
+
+  f_queue_dependencies :
+  assert property (@(posedge clk) disable iff (!rst_n) dep_ok);
 `endif
 
 endmodule

@@ -38,10 +38,10 @@ module bsl_sched_bank_formal
   localparam int NUM_RANKS = 1;
   localparam int NUM_SLOTS = 2;
 
-  // Any address map gives every entry some rank, bank and row, so the
-  // default map is used to keep the decode out of the proof. Under it a
-  // piece address holds the column from bit 0, the bank from bit 6 and the
-  // row from bit 9.
+  // Any address map gives every entry some rank, bank and row, so the proof
+  // cuts the decoder's outputs and the map matters only in the simulator.
+  // Under the default map a piece address holds the column from bit 0, the
+  // bank from bit 6 and the row from bit 9.
   localparam addr_map_t AMAP = default_addr_map(1, NUM_RANKS);
   localparam int BANK_BIT = 6;
   localparam int ROW_BIT = 9;
@@ -68,7 +68,6 @@ module bsl_sched_bank_formal
   dfi_cmd_t     [NUM_PHASES-1:0]                        dfi_cmd;
 
   admit_t                                               admit;
-  logic                                                 started = 1'b0;
   ctrl_cfg_t                                            cfg_r;
   open_map_t                                            open_r;
   row_map_t                                             row_r;
@@ -79,7 +78,9 @@ module bsl_sched_bank_formal
   logic                                                 early;
   logic         [NUM_SLOTS-1:0]                         slot_ok;
   logic         [QUEUE_DEPTH-1:0]                       entry_ok;
-  logic         [QUEUE_DEPTH-1:0]                       order_ok;
+  logic                                                 order_ok;
+  logic                                                 dep_ok;
+  logic                                                 pick_ok;
 
   // Build the admitted piece
   always_comb begin
@@ -244,25 +245,21 @@ module bsl_sched_bank_formal
     end
   end
 
-  // Keep the queue's age order and dependencies consistent. These are the
-  // queue's own invariants, repeated here so that induction starts from a
-  // queue the design can reach.
-  always_comb begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      order_ok[i] = !q_older[i][i];
-      for (int j = 0; j < QUEUE_DEPTH; j++) begin
-        if (i != j && q_valid[i] && q_valid[j]) begin
-          order_ok[i] &= (q_older[i][j] != q_older[j][i]);
-        end
-        if (q_dep[i][j]) begin
-          order_ok[i] &= q_valid[i] && q_valid[j] && q_older[i][j];
-        end
-      end
-    end
-  end
+  // Keep to the arbiter's rule. The queue's order and dependency checks are
+  // asserted below as well, so that induction starts from a queue the design
+  // can reach.
+  bsl_queue_rules_formal u_rules (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_admit_valid(admit_valid),
+    .i_q_valid    (q_valid),
+    .i_q_dep      (q_dep),
+    .i_q_older    (q_older),
+    .o_order_ok   (order_ok),
+    .o_dep_ok     (dep_ok)
+  );
 
   always_ff @(posedge clk) begin
-    started <= 1'b1;
     cfg_r <= cfg;
     if (!rst_n) begin
       open_r <= '0;
@@ -273,18 +270,34 @@ module bsl_sched_bank_formal
     end
   end
 
-  // Keep to the neighbours' rules
+  // Hold the settings, which change only while the channel is idle
   always_ff @(posedge clk) begin
-    if (!started) assume (!rst_n);
-    if (rst_n) begin
-      // Settings change only while the channel is idle, so hold them steady
-      if (started) begin
-        assume (cfg == cfg_r);
-      end
+    if (rst_n) assume (cfg == cfg_r);
+  end
 
-      // The arbiter admits only into a free entry
-      assume (!admit_valid || !(&q_valid));
+  // Keep the decoded admission to rank 0, two banks and two rows. The proof
+  // cuts the decoder's outputs, and these are the values that the default
+  // map gives the admitted address bits.
+  always_comb begin
+    if (rst_n) begin
+      assume (u_queue.new_rank == '0);
+      assume (u_queue.new_bank < BANK_W'(2));
+      assume (u_queue.new_row < ROW_W'(2));
     end
+  end
+
+  // Take the pick facts that the pick proof shows. The proof cuts the
+  // pick's decisions, so any decision that keeps to them is checked.
+  bsl_pick_rules_formal u_pick_rules (
+    .i_cand   (u_sched.cand),
+    .i_first  (u_sched.first),
+    .i_second (u_sched.second),
+    .i_link   (u_sched.u_pick.link),
+    .o_pick_ok(pick_ok)
+  );
+
+  always_comb begin
+    if (rst_n) assume (pick_ok);
   end
 
   // Check every issued command and the reported closed ranks
@@ -297,7 +310,8 @@ module bsl_sched_bank_formal
       assert (u_sched.u_bank.open_r == open_r);
       assert (u_sched.u_bank.row_r == row_r);
       assert (entry_ok == '1);
-      assert (order_ok == '1);
+      assert (order_ok);
+      assert (dep_ok);
     end
   end
 `else
@@ -316,7 +330,7 @@ module bsl_sched_bank_formal
   assert property (@(posedge clk) disable iff (!rst_n) entry_ok == '1);
 
   f_queue_order :
-  assert property (@(posedge clk) disable iff (!rst_n) order_ok == '1);
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok && dep_ok);
 `endif
 
 endmodule

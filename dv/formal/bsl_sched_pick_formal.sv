@@ -4,10 +4,7 @@ module bsl_sched_pick_formal
   import bsl_pkg::*;
   import bsl_sched_pkg::*;
 #(
-  parameter int NUM_RANKS = 2,
-  parameter int USED_QUEUE = 4,
-  parameter int USED_MAINT = 2,
-  parameter int USED_PAGE = 1
+  parameter int NUM_RANKS = 2
 ) (
   input logic                                  clk,
   input logic                                  rst_n,
@@ -44,9 +41,10 @@ module bsl_sched_pick_formal
   logic         [MAX_RANKS-1:0][NUM_BANKS-1:0] bank_queued;
   dfi_cmd_t     [NUM_PHASES-1:0]          dfi_cmd;
 
-  logic                                   started = 1'b0;
   logic                                   order_ok;
+  logic                                   dep_ok;
   logic                                   cand_ok;
+  logic                                   pick_ok;
 
   bsl_sched #(
     .NUM_RANKS(NUM_RANKS)
@@ -79,22 +77,17 @@ module bsl_sched_pick_formal
     .o_dfi_cmd      (dfi_cmd)
   );
 
-  // Check the age order over the valid entries
-  always_comb begin
-    order_ok = 1'b1;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if (q_valid[i] && q_older[i][i]) order_ok = 1'b0;
-      for (int j = 0; j < QUEUE_DEPTH; j++) begin
-        if ((i != j) && q_valid[i] && q_valid[j] && (q_older[i][j] == q_older[j][i])) order_ok = 1'b0;
-        for (int k = 0; k < QUEUE_DEPTH; k++) begin
-          if (q_valid[i] && q_valid[j] && q_valid[k] && q_older[i][j] && q_older[j][k]
-              && !q_older[i][k]) begin
-            order_ok = 1'b0;
-          end
-        end
-      end
-    end
-  end
+  // Keep to the queue's rules
+  bsl_queue_rules_formal u_rules (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_admit_valid(new_valid),
+    .i_q_valid    (q_valid),
+    .i_q_dep      (q_dep),
+    .i_q_older    (q_older),
+    .o_order_ok   (order_ok),
+    .o_dep_ok     (dep_ok)
+  );
 
   // Check the two facts of the candidate builder that the pick relies on.
   // A queue candidate belongs to a valid entry, and only a FWD needs no CA
@@ -110,13 +103,11 @@ module bsl_sched_pick_formal
     end
   end
 
-  // Keep to the queue's rules. Its age order is a strict total order over
-  // the valid entries, which the queue-order proof shows. Every other input
-  // is left free, so the rule holds for any timing, datapath and maintenance.
-  always_ff @(posedge clk) begin
-    started <= 1'b1;
-    if (!started) assume (!rst_n);
-    if (rst_n) assume (order_ok);
+  // Take the queue's age order and dependencies as the queue-order proof
+  // shows them. Every other input is left free, so the rule holds for any
+  // timing, datapath and maintenance.
+  always_comb begin
+    if (rst_n) assume (order_ok && dep_ok);
   end
 
   // Free the candidates for the pick, or check the builder's facts. The
@@ -128,17 +119,17 @@ module bsl_sched_pick_formal
     if (rst_n) assume (cand_ok);
   end
 
-  // Limit the candidates in play. The prover does not decide the order of
-  // all fourteen within minutes, so the proof covers the first USED_QUEUE
-  // queue entries, USED_MAINT maintenance sources and USED_PAGE page closes,
-  // and every other candidate stays invalid.
+  // Check the pick facts that the bank-state proof assumes
+  bsl_pick_rules_formal u_pick_rules (
+    .i_cand   (u_sched.cand),
+    .i_first  (u_sched.first),
+    .i_second (u_sched.second),
+    .i_link   (u_sched.u_pick.link),
+    .o_pick_ok(pick_ok)
+  );
+
   always_comb begin
-    for (int k = 0; k < NUM_CAND; k++) begin
-      if (!((k < USED_QUEUE) || ((k >= MAINT_BASE) && (k < MAINT_BASE + USED_MAINT))
-          || ((k >= PAGE_BASE) && (k < PAGE_BASE + USED_PAGE)))) begin
-        assume (!u_sched.cand[k].valid);
-      end
-    end
+    if (rst_n) assert (pick_ok);
   end
 `else
   always_comb begin
