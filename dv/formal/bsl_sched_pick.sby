@@ -8,8 +8,8 @@ mode prove
 pick_one_rank: depth 1
 pick_two_ranks: depth 1
 
-# The pick's one-step check with all fourteen candidates is decided by
-# bitwuzla within a minute, and by yices not within ten.
+# Bitwuzla decides the one-step check with all fourteen candidates in about
+# a minute, where yices gave no answer within several minutes.
 [engines]
 pick_one_rank: smtbmc bitwuzla
 pick_two_ranks: smtbmc bitwuzla
