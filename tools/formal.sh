@@ -35,6 +35,11 @@ option_of() {
     END {print value}' "$file"
 }
 
+# Count the source files of a proof file
+files_of() {
+  awk '/^\[files\]/ {on = 1; next} /^\[/ {on = 0} on && NF' "$1" | wc -l
+}
+
 # Run one proof task and write its result line
 run_task() {
   local file=$1 task=$2 label=$3 mode=$4 depth=$5
@@ -65,6 +70,7 @@ export out limit SBY
 
 # List every task with its mode and depth
 : >"$out/tasks.txt"
+: >"$out/order.txt"
 for file in dv/formal/*.sby; do
   name=$(basename "$file" .sby)
   tasks=$(tasks_of "$file")
@@ -80,6 +86,7 @@ for file in dv/formal/*.sby; do
     esac
     rm -f "$out/${label/:/_}.result"
     echo "$file $task $label $mode $depth" >>"$out/tasks.txt"
+    echo "$(files_of "$file") $file $task $label $mode $depth" >>"$out/order.txt"
   done
 done
 
@@ -88,8 +95,11 @@ if [ ! -s "$out/tasks.txt" ]; then
   exit 1
 fi
 
-# Run the tasks, FORMAL_JOBS at a time
-xargs -P "${FORMAL_JOBS:-1}" -L 1 bash -c 'run_task "$@"' _ <"$out/tasks.txt"
+# Run the tasks, FORMAL_JOBS at a time. The proofs with the most source
+# files start first, because the longest proof would otherwise start last
+# and end the run alone.
+sort -s -k1,1nr "$out/order.txt" | cut -d' ' -f2- \
+  | xargs -P "${FORMAL_JOBS:-1}" -L 1 bash -c 'run_task "$@"' _
 
 failed=0
 count=0
