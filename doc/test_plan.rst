@@ -1212,19 +1212,21 @@ the same expression.
        sees (ACT and REFPB to a closed bank, RD, WR and MWR to an open bank
        and its open row, REFAB, SRE, PDE, MRW and MRR with every bank of the
        rank closed)
-     - ``bsl_sched`` with ``bsl_cmd_queue``, one rank, two banks and two rows
-       in use, free timing legality, queue hold and maintenance requests
+     - ``bsl_sched`` with ``bsl_cmd_queue``, one rank, entries in two banks
+       and two rows, free timing legality, settings, queue hold and
+       maintenance requests, and free decisions that keep to the pick facts
      - unbounded
      - pass
    * - the scheduler's open flags and rows, the per-entry row match and
        hit flags, and the reported closed ranks equal the device's bank
-       state, and the queue's age order and dependencies stay consistent
+       state
      - the same
      - unbounded
      - pass
    * - the queue's age order is a strict total order over its valid entries
-       (no entry older than itself, exactly one of two entries older than
-       the other, and the order transitive)
+       (no entry older than itself or than an empty entry, exactly one of
+       two entries older than the other, and the order transitive), and
+       every dependency points at an older entry
      - ``bsl_cmd_queue``, eight entries, free admission and retirement
      - unbounded
      - pass
@@ -1233,9 +1235,13 @@ the same expression.
        a command is decided in that cycle, and the first command decided is
        such a candidate, placed in its first such phase
      - ``bsl_sched`` with its candidate vector cut free, one and two ranks,
-       seven of the fourteen candidates in play (queue entries 0 to 3,
-       maintenance sources 0 and 1, the page close of rank 0), free spill
-       register and inputs
+       all fourteen candidates in play, free spill register and inputs
+     - unbounded
+     - pass
+   * - pick facts: at most one first and one second command are decided,
+       each of them a valid candidate, and never a pair that the pick marks
+       as unable to share a cycle
+     - the same
      - unbounded
      - pass
    * - every valid queue candidate belongs to a valid queue entry
@@ -1264,20 +1270,27 @@ The ones that carry most weight are these:
 * The timing counter is loaded only with fields of at least 4, from one
   slot at a time, never while frozen or swapping, and is never rescaled
   past its width (the timing unit's own input rules).
-* In the bank-state proof the queue admits only into a free entry, the
-  settings are steady, and the default address map is used. Timing
-  legality, the queue hold and maintenance requests are left free, so the
-  proof holds for any timing set.
-* In the queue-order proof the queue admits only into a free entry.
+* In the bank-state proof the queue admits only into a free entry, and
+  each admitted entry decodes to rank 0, bank 0 or 1 and row 0 or 1. The
+  proof cuts the pick's decisions and keeps them only to the pick facts,
+  which the pick tasks prove for every candidate set. It also cuts the
+  decoder's outputs, the queue's dependencies and forwards, and the page
+  policy, age, read/write group, forward hold and write-landing state to
+  free values, because these only gate or rank candidates. Timing
+  legality, the settings, the queue hold and maintenance requests are left
+  free, so the proof holds for any timing set.
+* In the queue-order proof the queue admits only into a free entry. The
+  proof also shows that every dependency points at an older valid entry.
+  The reset, admission and order checks of the queue-order, pick and
+  bank-state proofs come from one module, ``bsl_queue_rules_formal``.
 * In the pick proof the queue's age order is a strict total order over the
-  valid entries (the queue-order proof), every valid queue candidate
-  belongs to a valid entry and only a FWD needs no CA slot (the candidate
-  proof). The candidates are otherwise free, so the rule holds for every
-  candidate set that the builder can make, but only seven candidates are
-  in play and the other seven stay invalid. Runs with all fourteen, and
-  with nine or eleven, gave no result after several minutes on a loaded
-  machine and were stopped, so the larger sizes are undecided, not failed.
-  The bind file checks the rule for all fourteen in every simulation.
+  valid entries and every dependency points at an older valid entry (the
+  queue-order proof), every valid queue candidate belongs to a valid entry
+  and only a FWD needs no CA slot (the candidate proof). The candidates are
+  otherwise free, so the rule holds for every candidate set that the
+  builder can make. The solver bitwuzla decides this one-step check with
+  all fourteen candidates in about a minute of process time, where yices
+  gave no answer within several minutes with nine or more.
 * In the stretch proof the scheduler decides queue work only while the
   queue is not held and after the boot, refresh and power raise nothing
   after the first paused cycle except a power exit that was pending, which
@@ -1302,7 +1315,10 @@ setting and tick free.
 
 The bank-state proof needs the scheduler's own bank registers and entry
 flags among its assertions, because the command check alone is not
-inductive. The pick proof reads the scheduler's candidate vector
+inductive. It also asserts that queued entries and open rows stay within
+the admitted range, and gives the prover every assertion as one property,
+so that PDR has these facts in every frame instead of finding them bit by
+bit. The pick proof reads the scheduler's candidate vector
 (``cand``) and CA spill register (``spill_r``), which the bind file
 ``dv/formal/bsl_sched_bind.sv`` connects to a checker inside every
 ``bsl_sched``. The same file is part of the top-level testbench, so every
@@ -1322,10 +1338,11 @@ handshakes with initialization in the loop are reached in simulation
 Results
 ~~~~~~~
 
-The figures below come from ``make formal`` with ``FORMAL_JOBS=9`` and
-``FORMAL_TIMEOUT=5400`` on a shared machine whose load was about ten
-times its core count, so the wall times are long. The process times are
-what each task needs on one core.
+The figures below come from ``make formal`` with ``FORMAL_JOBS=2`` and
+the default time limit, on the shared 8-core machine while other runs
+held its load average between 22 and 51, so the wall times are long. The
+process times are what each task needs on one core. The whole run took
+661 s of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -1334,54 +1351,60 @@ what each task needs on one core.
      - result
      - wall time (s)
      - process time (s)
-   * - ``bsl_cmd_queue_order``
-     - pass
-     - 50
-     - 5
-   * - ``bsl_freq_stretch:prove``
-     - pass
-     - 251
-     - 37
-   * - ``bsl_freq_stretch:reach``
-     - pass (run alone, see below)
-     - 330
-     - 117
    * - ``bsl_sched_bank``
-     - pass (second run, see below)
-     - 3014
-     - 946
+     - pass
+     - 642
+     - 372
    * - ``bsl_sched_pick:pick_one_rank``
      - pass
-     - 181
-     - 25
+     - 83
+     - 50
    * - ``bsl_sched_pick:pick_two_ranks``
      - pass
-     - 186
-     - 27
+     - 80
+     - 53
    * - ``bsl_sched_pick:candidates``
      - pass
-     - 332
-     - 68
+     - 95
+     - 63
+   * - ``bsl_freq_stretch:prove``
+     - pass
+     - 78
+     - 57
+   * - ``bsl_freq_stretch:reach``
+     - pass
+     - 277
+     - 150
+   * - ``bsl_cmd_queue_order``
+     - pass
+     - 40
+     - 21
    * - ``bsl_timing_counter:burst``
      - pass
-     - 24
-     - 2
+     - 6
+     - 3
    * - ``bsl_timing_counter:plain``
      - pass
-     - 18
-     - 1
+     - 4
+     - 2
    * - ``bsl_formal_tb`` (simulator, 20,000 cycles)
      - pass
-     - 6
+     - 8
      -
 
-The cover run was stopped in that run while its solver was writing the
-trace of step 50, which took over twenty minutes, and was then run alone
-with the trace written by simulation, as ``bsl_freq_stretch.sby`` now
-sets. The bank-state proof, which the changes here do not touch, ran out
-of the 1800-second default in a first run on the same machine, and its
-figure comes from a second run with the same settings as above, in which
-every other proof also passed (the cover run there still had the deeper
-switch covers and was stopped). Before these changes it took about ten to
-twelve minutes of process time. The simulator figure is from that second
-run.
+The bank-state proof took about 950 s of process time while it ran on
+the whole scheduler, and ran past the hour that CI gives each proof.
+With the cuts above it passed in 347 s, 599 s and 642 s of wall time in
+three runs at such loads. PDR gives up on a frame after a time limit and
+starts a new pass, so its time varies with the load. A run of the same
+model through ABC's PDR without that schedule proved it in 204 s
+of process time. Induction with yices and bitwuzla at depths 1 to 6,
+with and without the cuts, gave no answer within several minutes, so the
+proof stays with PDR.
+
+Two copies of the RTL with a planted fault showed that the changed proofs
+still fail where they should. A copy of the pick that lets a candidate
+beat one of its own class left the one-step pick check undecided, and a
+copy of the candidate builder that lets a queued write take its column
+command on an open bank with another row made the bank-state proof fail
+with a four-cycle trace.

@@ -75,26 +75,28 @@ as each starts and ends, with the end of the log of any that fails:
 
 In CI the test runs and the coverage runs may each take every core, the
 test bugs take four and the proofs two, so that no core idles once the
-shorter targets end. Each proof task has an hour in CI, because the
-bank-state proof runs past the default half hour while the coverage runs
-share the machine. Outside CI each target takes every core (`JOBS`,
-`COVERAGE_JOBS`, `MUTANT_JOBS` and `FORMAL_JOBS` set the count).
+shorter targets end. Each proof task has an hour in CI. Outside CI each
+target takes every core (`JOBS`, `COVERAGE_JOBS`, `MUTANT_JOBS` and
+`FORMAL_JOBS` set the count).
 
 `make formal` prints each proof task with its mode and depth, and fails
 when a task fails, times out or is left undecided. Every proof is
 unbounded except the reachability run of the stretch proof, which is
 bounded at 55 cycles. The sizes, assumptions and run times are in the
-test plan's formal section.
+test plan's formal section. The times below are those of the last
+`make formal` run, with `FORMAL_JOBS=2` on the shared 8-core machine
+while other runs held its load average between 22 and 51.
 
-| proof task | property | mode | depth |
-|---|---|---|---|
-| `bsl_timing_counter:burst`, `:plain` | a timing counter's legality against the load formula | prove | unbounded |
-| `bsl_sched_bank` | bank-state consistency of the scheduler with the queue | prove | unbounded |
-| `bsl_cmd_queue_order` | the queue's age order is a strict total order | prove | unbounded |
-| `bsl_sched_pick:pick_one_rank`, `:pick_two_ranks` | a legal candidate of the highest class present is decided in its cycle and first free phase, for seven of the fourteen candidates | prove | unbounded |
-| `bsl_sched_pick:candidates` | the candidate facts that the pick proof assumes | prove | unbounded |
-| `bsl_freq_stretch:prove` | no command while the clock is stretched, with the switch and initialization units | prove | unbounded |
-| `bsl_freq_stretch:reach` | the stretch proof's cover points (the boot stretch, a PREA carried into a switch) | cover | 55 cycles |
+| proof task | property | mode | depth | `make formal` time, wall (process) |
+|---|---|---|---|---|
+| `bsl_timing_counter:burst`, `:plain` | a timing counter's legality against the load formula | prove | unbounded | 6 s (3 s), 4 s (2 s) |
+| `bsl_sched_bank` | bank-state consistency of the scheduler with the queue, for any decisions that keep to the pick facts | prove | unbounded | 642 s (372 s) |
+| `bsl_cmd_queue_order` | the queue's age order is a strict total order, and every dependency points at an older entry | prove | unbounded | 40 s (21 s) |
+| `bsl_sched_pick:pick_one_rank`, `:pick_two_ranks` | a legal candidate of the highest class present is decided in its cycle and first free phase, for all fourteen candidates, and the pick facts that the bank-state proof assumes | prove | unbounded | 83 s (50 s), 80 s (53 s) |
+| `bsl_sched_pick:candidates` | the candidate facts that the pick proof assumes | prove | unbounded | 95 s (63 s) |
+| `bsl_freq_stretch:prove` | no command while the clock is stretched, with the switch and initialization units | prove | unbounded | 78 s (57 s) |
+| `bsl_freq_stretch:reach` | the stretch proof's cover points (the boot stretch, a PREA carried into a switch) | cover | 55 cycles | 277 s (150 s) |
+| `bsl_formal_tb` | the same properties as concurrent assertions in the simulator | simulation | 20,000 cycles | 8 s |
 
 The file `dv/formal/bsl_sched_bind.sv` places the first-legal rule as
 concurrent assertions in every scheduler, and both top-level file lists
@@ -334,25 +336,23 @@ Coverage, proofs and test bugs:
   not merged, and `top_sw_raw_queued_*` never has the write and the
   dependent read queued together while the switch pays refresh. Both are
   on the known-miss list of the coverage target.
-- The bank-state proof timed out at the default half hour in the last CI
-  run, with the coverage runs loading the machine. CI now gives each proof
-  an hour and runs the other targets at a lower priority. A run of that
-  proof alone at a higher priority had reached PDR frame 10 after five
-  minutes when the session ended.
+- `make formal` took 661 s with two jobs in its last run, against an aim
+  of about ten minutes, on an 8-core machine with a load average between
+  22 and 51. The bank-state proof took 642 s of it and runs first, so the
+  other tasks finish beside it. Its wall time ranged from 347 s to 642 s
+  over three runs at such loads, because the prover gives up on a frame
+  after a time limit and starts a new pass.
 - `make ci` took longer than its half-hour aim in the last run: the tests
   took 1,125 s, and the coverage runs over 45 minutes on 8 cores.
-- The pick proof covers seven of the fourteen candidates (queue entries 0
-  to 3, two maintenance sources and the page close of rank 0). Runs with
-  more gave no answer within several minutes. Every top-level test checks
-  the rule for all fourteen as concurrent assertions.
 - The stretched-clock proof runs the switch and initialization units
   against a model of the channel without timing, so it assumes that a
   PREA which a PHY master window carries into a switch is decided within
   eight paused cycles or after the switch's self-refresh exit, as tPPD and
   the rank's self-refresh make it in the design. Its cover run no longer
   reaches a switch stretch after a late power exit.
-- The bank-state proof covers one rank, two banks and two rows with the
-  default address map.
+- The bank-state proof covers one rank, with queued entries in two banks
+  and two rows. It takes the pick facts from the pick tasks instead of
+  proving them through the pick, so it holds only while those tasks pass.
 - The scheduler testbench's first-legal check leaves out page-close PREs,
   the precharges that a maintenance request sends ahead of its own
   command, and entries within two cycles of `age_limit`.
