@@ -1285,15 +1285,15 @@ The ones that carry most weight are these:
   bank-state proofs come from one module, ``bsl_queue_rules_formal``.
 * In the pick proof a new entry arrives only while an entry is free, the
   queue's age order is a strict total order over the valid entries and
-  every dependency points at an older valid entry (the
-  queue-order proof), every valid queue candidate belongs to a valid entry
-  and only a FWD needs no CA slot (the candidate proof). The candidates are
-  otherwise free, so the rule holds for every candidate set that the
-  builder can make. The pick facts come from ``bsl_pick_rules_formal``,
-  which the bank-state proof assumes and the pick tasks assert. The solver
-  bitwuzla decides this one-step check with
-  all fourteen candidates in about a minute of process time, where yices
-  gave no answer within several minutes with nine or more.
+  every dependency points at an older valid entry (the queue-order proof),
+  every valid queue candidate belongs to a valid entry and only a FWD
+  needs no CA slot (the candidate proof). The candidates are otherwise
+  free, so the rule holds for every candidate set that the builder can
+  make. The pick facts come from ``bsl_pick_rules_formal``, which the
+  bank-state proof assumes and the pick tasks assert. The solver bitwuzla
+  decides this one-step check with all fourteen candidates in about a
+  minute of process time, where yices gave no answer within several
+  minutes with nine or more.
 * In the stretch proof the scheduler decides queue work only while the
   queue is not held and after the boot, refresh and power raise nothing
   after the first paused cycle except a power exit that was pending, which
