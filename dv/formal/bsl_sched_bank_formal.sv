@@ -38,10 +38,10 @@ module bsl_sched_bank_formal
   localparam int NUM_RANKS = 1;
   localparam int NUM_SLOTS = 2;
 
-  // Any address map gives every entry some rank, bank and row, so the
-  // default map is used to keep the decode out of the proof. Under it a
-  // piece address holds the column from bit 0, the bank from bit 6 and the
-  // row from bit 9.
+  // Any address map gives every entry some rank, bank and row, so the proof
+  // cuts the decoder's outputs and the map matters only in the simulator.
+  // Under the default map a piece address holds the column from bit 0, the
+  // bank from bit 6 and the row from bit 9.
   localparam addr_map_t AMAP = default_addr_map(1, NUM_RANKS);
   localparam int BANK_BIT = 6;
   localparam int ROW_BIT = 9;
@@ -68,8 +68,6 @@ module bsl_sched_bank_formal
   dfi_cmd_t     [NUM_PHASES-1:0]                        dfi_cmd;
 
   admit_t                                               admit;
-  logic                                                 started = 1'b0;
-  ctrl_cfg_t                                            cfg_r;
   open_map_t                                            open_r;
   row_map_t                                             row_r;
   open_map_t                                            mid_open;
@@ -79,7 +77,8 @@ module bsl_sched_bank_formal
   logic                                                 early;
   logic         [NUM_SLOTS-1:0]                         slot_ok;
   logic         [QUEUE_DEPTH-1:0]                       entry_ok;
-  logic         [QUEUE_DEPTH-1:0]                       order_ok;
+  logic                                                 range_ok;
+  logic                                                 pick_ok;
 
   // Build the admitted piece
   always_comb begin
@@ -244,26 +243,37 @@ module bsl_sched_bank_formal
     end
   end
 
-  // Keep the queue's age order and dependencies consistent. These are the
-  // queue's own invariants, repeated here so that induction starts from a
-  // queue the design can reach.
+  // Check that queued entries and open rows stay within the admitted range.
+  // The property does not need this, but stating it saves the prover from
+  // finding it bit by bit for every entry and bank.
   always_comb begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      order_ok[i] = !q_older[i][i];
-      for (int j = 0; j < QUEUE_DEPTH; j++) begin
-        if (i != j && q_valid[i] && q_valid[j]) begin
-          order_ok[i] &= (q_older[i][j] != q_older[j][i]);
-        end
-        if (q_dep[i][j]) begin
-          order_ok[i] &= q_valid[i] && q_valid[j] && q_older[i][j];
-        end
+    range_ok = 1'b1;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (q_valid[e] && !((q_entry[e].rank == '0) && (q_entry[e].bank < BANK_W'(2))
+          && (q_entry[e].row < ROW_W'(2)))) begin
+        range_ok = 1'b0;
+      end
+    end
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (row_r[r][b] >= ROW_W'(2)) range_ok = 1'b0;
       end
     end
   end
 
+  // Keep to the arbiter's rule
+  bsl_queue_rules_formal u_rules (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_admit_valid(admit_valid),
+    .i_q_valid    (q_valid),
+    .i_q_dep      (q_dep),
+    .i_q_older    (q_older),
+    .o_order_ok   (),
+    .o_dep_ok     ()
+  );
+
   always_ff @(posedge clk) begin
-    started <= 1'b1;
-    cfg_r <= cfg;
     if (!rst_n) begin
       open_r <= '0;
       row_r <= '0;
@@ -273,31 +283,40 @@ module bsl_sched_bank_formal
     end
   end
 
-  // Keep to the neighbours' rules
-  always_ff @(posedge clk) begin
-    if (!started) assume (!rst_n);
+  // Keep the decoded admission to rank 0, two banks and two rows. The proof
+  // cuts the decoder's outputs, and these are the values that the default
+  // map gives the admitted address bits.
+  always_comb begin
     if (rst_n) begin
-      // Settings change only while the channel is idle, so hold them steady
-      if (started) begin
-        assume (cfg == cfg_r);
-      end
-
-      // The arbiter admits only into a free entry
-      assume (!admit_valid || !(&q_valid));
+      assume (u_queue.new_rank == '0);
+      assume (u_queue.new_bank < BANK_W'(2));
+      assume (u_queue.new_row < ROW_W'(2));
     end
+  end
+
+  // Take the pick facts that the pick proof shows. The proof cuts the
+  // pick's decisions, so any decision that keeps to them is checked.
+  bsl_pick_rules_formal u_pick_rules (
+    .i_cand   (u_sched.cand),
+    .i_first  (u_sched.first),
+    .i_second (u_sched.second),
+    .i_link   (u_sched.u_pick.link),
+    .o_pick_ok(pick_ok)
+  );
+
+  always_comb begin
+    if (rst_n) assume (pick_ok);
   end
 
   // Check every issued command and the reported closed ranks
 `ifdef FORMAL
+  // Give the prover one property, so that every part of it holds in each
+  // of its frames
   always_comb begin
     if (rst_n) begin
-      assert (slot_ok[0]);
-      assert (slot_ok[1]);
-      assert (status.banks_closed[0] == (open_r[0] == '0));
-      assert (u_sched.u_bank.open_r == open_r);
-      assert (u_sched.u_bank.row_r == row_r);
-      assert (entry_ok == '1);
-      assert (order_ok == '1);
+      assert (slot_ok[0] && slot_ok[1] && (status.banks_closed[0] == (open_r[0] == '0))
+          && (u_sched.u_bank.open_r == open_r) && (u_sched.u_bank.row_r == row_r)
+          && (entry_ok == '1) && range_ok);
     end
   end
 `else
@@ -315,8 +334,8 @@ module bsl_sched_bank_formal
   f_entry_flags :
   assert property (@(posedge clk) disable iff (!rst_n) entry_ok == '1);
 
-  f_queue_order :
-  assert property (@(posedge clk) disable iff (!rst_n) order_ok == '1);
+  f_admitted_range :
+  assert property (@(posedge clk) disable iff (!rst_n) range_ok);
 `endif
 
 endmodule
