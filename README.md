@@ -288,9 +288,6 @@ Failing tests:
   later piece of an accepted audio read that still waits in the port,
   about 300 cycles after the read was accepted and far from the limit.
   The cause was not found.
-- `top_maint_audio_mrr_small` fails because its sweep finds no MR4 poll
-  after its reference point: the poll is held back while audio is on its
-  way, and the test's audio traffic leaves it little room.
 - `top_maint_audio_mrr_large` and `top_maint_audio_pullin_large` fail
   because they cannot show that an audio read reached the cycle before the
   MRR or pull-in decision. A read holds the command back from the cycle in
