@@ -1,0 +1,127 @@
+#!/usr/bin/env python3
+"""Test list reader shared by the test, coverage and test-bug runners."""
+
+import argparse
+import os
+import statistics
+import sys
+
+MARKS = ("xfail", "xfail-coverage")
+RUNS = ("simulator", "coverage")
+DURATIONS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "durations.txt")
+
+
+class ListError(Exception):
+    pass
+
+
+class Test:
+    def __init__(self, mark, name, flist, top, seed, args, where):
+        self.mark = mark
+        self.name = name
+        self.flist = flist
+        self.top = top
+        self.seed = seed
+        self.args = args
+        self.where = where
+
+    def expect(self, run):
+        """'xfail' where the test is a known failure in this run, else 'pass'."""
+        if self.mark == "xfail" or (self.mark == "xfail-coverage" and run == "coverage"):
+            return "xfail"
+        return "pass"
+
+    def words(self):
+        return [self.name, self.flist, self.top, self.seed] + self.args
+
+
+def parse_line(text, where):
+    """One test of a list line, or None for a blank or comment line."""
+    words = text.split()
+    if not words or words[0].startswith("#"):
+        return None
+    mark = ""
+    if words[0] in MARKS:
+        mark, words = words[0], words[1:]
+    if len(words) < 4:
+        raise ListError(f"{where}: cannot parse the line: {text.strip()}")
+    name, flist, top, seed = words[:4]
+    return Test(mark, name, flist, top, seed, words[4:], where)
+
+
+def read(paths):
+    tests = []
+    for path in paths:
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                test = parse_line(text, f"{path}:{number}")
+                if test is not None:
+                    tests.append(test)
+    return tests
+
+
+def read_durations(path=DURATIONS):
+    """Expected seconds per test and run."""
+    table = {run: {} for run in RUNS}
+    if not os.path.exists(path):
+        return table
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            words = text.split()
+            if not words or words[0].startswith("#"):
+                continue
+            if len(words) != 3 or words[1] not in RUNS or not words[2].isdigit():
+                raise ListError(f"{path}:{number}: expected 'NAME simulator|coverage SECONDS'")
+            table[words[1]][words[0]] = int(words[2])
+    return table
+
+
+def longest_first(tests, run, durations=None):
+    """Order tests by their expected time, longest first.
+
+    A test without a time of this run takes its time from the simulator
+    column, or else the median of the timed tests of its testbench, so that
+    a new top-level test is not left to the end of the run.
+    """
+    if durations is None:
+        durations = read_durations()
+    own = durations.get(run, {})
+    fallback = durations.get("simulator", {})
+    by_bench = {}
+    for test in tests:
+        seconds = own.get(test.name, fallback.get(test.name))
+        if seconds is not None:
+            by_bench.setdefault((test.flist, test.top), []).append(seconds)
+
+    def expected(test):
+        seconds = own.get(test.name, fallback.get(test.name))
+        if seconds is None:
+            seconds = statistics.median(by_bench.get((test.flist, test.top), [0]))
+        return seconds
+
+    return sorted(tests, key=lambda test: -expected(test))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    plan = commands.add_parser("plan", help="print one line per test: expectation, then the test's words")
+    plan.add_argument("--run", choices=RUNS, default="simulator")
+    plan.add_argument("--order", choices=("list", "longest"), default="longest")
+    plan.add_argument("lists", nargs="+")
+    options = parser.parse_args()
+
+    try:
+        tests = read(options.lists)
+        if options.order == "longest":
+            tests = longest_first(tests, options.run)
+        for test in tests:
+            print(" ".join([test.expect(options.run)] + test.words()))
+        return 0
+    except (ListError, OSError) as error:
+        print(f"test_list: {error}", file=sys.stderr)
+        return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
