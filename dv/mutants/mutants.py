@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import glob
 import json
 import os
 import random
@@ -11,6 +12,9 @@ import shutil
 import subprocess
 import sys
 import tempfile
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "lists"))
+import test_list  # noqa: E402
 
 MOVE_LIMIT = 20
 TABLE = os.path.join(os.path.dirname(__file__), "mutants.tsv")
@@ -178,15 +182,13 @@ def run_one(row, root):
     lines[number - 1] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
         handle.writelines(lines)
-    test_lines = []
-    for listing in sorted(os.listdir(os.path.join(work, "dv", "lists"))):
-        with open(os.path.join(work, "dv", "lists", listing)) as handle:
-            for line in handle:
-                words = line.split()
-                if words and words[0] in ("xfail", "xfail-coverage"):
-                    words = words[1:]
-                if words and words[0] == row["test"]:
-                    test_lines.append(" ".join(words))
+    # Run the test as one expected to pass, whatever its mark
+    listings = sorted(glob.glob(os.path.join(work, "dv", "lists", "*.list")))
+    try:
+        tests = test_list.read(listings)
+    except (test_list.ListError, OSError) as error:
+        return "NO RUN", notes + [str(error)]
+    test_lines = [" ".join(test.words()) for test in tests if test.name == row["test"]]
     if not test_lines:
         return "NO TEST", notes + [f"{row['test']} is not in any list"]
     with open(os.path.join(work, "mutant.list"), "w") as handle:
