@@ -11,6 +11,9 @@ import subprocess
 import sys
 import time
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv", "lists"))
+import test_list  # noqa: E402
+
 TARGET = 90.0
 
 # Point kinds that the data file may hold. Only toggle points are never
@@ -54,23 +57,12 @@ def unit_of(path):
 
 
 def read_lists(paths):
-    tests = []
-    for path in paths:
-        with open(path) as handle:
-            for line in handle:
-                words = line.split()
-                if not words or words[0].startswith("#"):
-                    continue
-                expect = "pass"
-                if words[0] in ("xfail", "xfail-coverage"):
-                    expect = "xfail"
-                    words = words[1:]
-                if len(words) < 4:
-                    sys.exit(f"coverage: cannot parse a line of {path}: {line.strip()}")
-                name, flist, top, seed = words[:4]
-                tests.append(dict(name=name, flist=flist, top=top, seed=seed,
-                                  args=words[4:], expect=expect))
-    return tests
+    try:
+        tests = test_list.longest_first(test_list.read(paths), "coverage")
+    except (test_list.ListError, OSError) as error:
+        sys.exit(f"coverage: {error}")
+    return [dict(name=test.name, flist=test.flist, top=test.top, seed=test.seed,
+                 args=test.args, expect=test.expect("coverage")) for test in tests]
 
 
 def build_name(flist, top):

@@ -34,16 +34,12 @@ run_one() {
 export -f run_one
 export OUT_DIR="$out" SIM
 
-grep -h -v -e '^\s*#' -e '^\s*$' "$@" | while read -r first rest; do
-  if [ "$first" = xfail ]; then
-    echo "xfail $rest"
-  elif [ "$first" = xfail-coverage ]; then
-    # Known to fail in the coverage simulator only
-    echo "pass $rest"
-  else
-    echo "pass $first $rest"
-  fi
-done >"$out/plan.txt"
+# Read the lists, longest tests first so that none is left to run alone at the end
+lists_reader="$(dirname "$0")/../dv/lists/test_list.py"
+if ! python3 "$lists_reader" plan --run simulator "$@" >"$out/plan.txt"; then
+  echo "FAIL the test lists could not be read"
+  exit 1
+fi
 
 echo "Running $(wc -l <"$out/plan.txt") tests on $jobs jobs, logs in $out"
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$out/plan.txt" | tee "$out/results.txt"
