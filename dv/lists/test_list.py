@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import statistics
 import sys
 
@@ -102,6 +103,29 @@ def longest_first(tests, run, durations=None):
     return sorted(tests, key=lambda test: -expected(test))
 
 
+def write_durations(results, run, path=DURATIONS):
+    """Merge the times of runner result files into the table, the longest per test."""
+    table = read_durations(path)
+    measured = {}
+    for result in results:
+        with open(result) as handle:
+            for text in handle:
+                match = re.match(r"(?:PASS|FAIL|XPASS|XFAIL) (\S+) \((\d+)s\)", text)
+                if match:
+                    name, seconds = match.group(1), int(match.group(2))
+                    measured[name] = max(seconds, measured.get(name, 0))
+    table[run].update(measured)
+    with open(path, "w") as handle:
+        handle.write("# Expected seconds of each test, used only to start the longest tests\n")
+        handle.write("# first. Written by 'python3 dv/lists/test_list.py durations' from the\n")
+        handle.write("# results files of the test and coverage runners.\n")
+        for name in sorted(set(table["simulator"]) | set(table["coverage"])):
+            for column in RUNS:
+                if name in table[column]:
+                    handle.write(f"{name} {column} {table[column][name]}\n")
+    return len(measured)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
@@ -109,9 +133,16 @@ def main():
     plan.add_argument("--run", choices=RUNS, default="simulator")
     plan.add_argument("--order", choices=("list", "longest"), default="longest")
     plan.add_argument("lists", nargs="+")
+    durations = commands.add_parser("durations", help="merge the times of results files into the table")
+    durations.add_argument("--run", choices=RUNS, default="simulator")
+    durations.add_argument("results", nargs="+")
     options = parser.parse_args()
 
     try:
+        if options.command == "durations":
+            count = write_durations(options.results, options.run)
+            print(f"test_list: {count} test times merged into {DURATIONS}")
+            return 0
         tests = read(options.lists)
         if options.order == "longest":
             tests = longest_first(tests, options.run)
