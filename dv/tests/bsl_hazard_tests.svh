@@ -155,12 +155,28 @@ class bsl_hazard_tests extends bsl_switch_tests;
     join_none
   endtask
 
+  // First entry of the log at or after a cycle. Search by halves, because
+  // the waits call this every cycle and the log grows to thousands of
+  // entries over a long test.
+  function int first_index(longint unsigned from);
+    int low;
+    int high;
+    low = 0;
+    high = maint_log.size();
+    while (low < high) begin
+      int middle;
+      middle = (low + high) / 2;
+      if (maint_log[middle].cycle < from) low = middle + 1;
+      else high = middle;
+    end
+    return low;
+  endfunction
+
   // First command of a kind on channel 0 and a rank at or after a cycle, or 0
   function longint unsigned first_seen(cmd_e kind, int rank, longint unsigned from, output int bank);
     bank = -1;
-    foreach (maint_log[i]) begin
-      if (maint_log[i].cycle >= from && maint_log[i].cmd == kind && maint_log[i].channel == 0 &&
-          maint_log[i].cs[rank]) begin
+    for (int i = first_index(from); i < maint_log.size(); i++) begin
+      if (maint_log[i].cmd == kind && maint_log[i].channel == 0 && maint_log[i].cs[rank]) begin
         bank = maint_log[i].bank;
         return maint_log[i].cycle;
       end
@@ -453,9 +469,8 @@ class bsl_hazard_tests extends bsl_switch_tests;
       @(posedge tb.clk);
       all_in = 1;
       for (int c = 0; c < num_channels; c++) entered[c] = '0;
-      foreach (maint_log[i]) begin
-        if (maint_log[i].cycle >= since && maint_log[i].cmd == CMD_SRE)
-          entered[maint_log[i].channel] |= maint_log[i].cs;
+      for (int i = first_index(since); i < maint_log.size(); i++) begin
+        if (maint_log[i].cmd == CMD_SRE) entered[maint_log[i].channel] |= maint_log[i].cs;
       end
       for (int c = 0; c < num_channels; c++)
         if (entered[c] != MAX_RANKS'((1 << num_ranks) - 1)) all_in = 0;
