@@ -738,6 +738,12 @@ Tests
      - at least one read accepted in the cycle in which the entry was
        decided, every read returns the data written, and each within 150
        cycles plus tSR and tXSR
+   * - ``sr_phase``
+     - ``sr_audio_entry`` after a switch to point 1, whose tSR is 21 tCK
+       (``+SR_TCK`` sets it). An exit requested in the entry cycle waits
+       exactly tSR, so an entry at phase 0 puts the SRX in phase 1
+     - as ``sr_audio_entry``, and at least one SRX of channel 0 in DFI
+       phase 1
    * - ``polling_saturated``
      - temperature polled every 200 ticks, ZQ every 1,000, escalation after
        50, 300 us of saturating traffic on every port

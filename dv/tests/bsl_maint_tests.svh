@@ -30,6 +30,7 @@ class bsl_maint_tests extends bsl_spacing_tests;
   int              seen_refab[MAX_CHANNELS][MAX_RANKS];
   int              seen_kind[cmd_e];
   int              refpb_bank[MAX_CHANNELS][MAX_RANKS][NUM_BANKS];
+  int              srx_phase[NUM_PHASES];
   bit              watching;
 
   // Background traffic
@@ -75,7 +76,7 @@ class bsl_maint_tests extends bsl_spacing_tests;
         refresh_cfg.postpone_limit = 7'd127;
         refresh_cfg.pullin_limit = 7'd127;
       end
-      "maint_refresh_power", "maint_sr_audio_entry": begin
+      "maint_refresh_power", "maint_sr_audio_entry", "maint_sr_phase": begin
         power_cfg.pd_enable = 1'b1;
         power_cfg.pd_idle = 12'd16;
         power_cfg.sr_enable = 1'b1;
@@ -124,6 +125,7 @@ class bsl_maint_tests extends bsl_spacing_tests;
       "maint_util_mix":            test_util_mix(cycles > 0 ? cycles : 8000);
       "maint_audio_refpb_bank":    test_audio_refpb_bank();
       "maint_sr_audio_entry":      test_sr_audio_entry();
+      "maint_sr_phase":            test_sr_phase();
       "maint_polling_saturated":   test_polling_saturated();
       "maint_power_up":            test_power_up(0);
       "maint_power_up_switch":     test_power_up(1);
@@ -153,6 +155,7 @@ class bsl_maint_tests extends bsl_spacing_tests;
             cmd = tb.cmd[c][phase];
             if (cmd.cmd == CMD_NOP) continue;
             seen_kind[cmd.cmd] = seen_kind.exists(cmd.cmd) ? seen_kind[cmd.cmd] + 1 : 1;
+            if (c == 0 && cmd.cmd == CMD_SRX) srx_phase[phase]++;
             for (int r = 0; r < num_ranks; r++) begin
               if (!cmd.cs[r]) continue;
               case (cmd.cmd)
@@ -616,6 +619,29 @@ class bsl_maint_tests extends bsl_spacing_tests;
     check(seen_refpb[0][0] > 0, "no per-bank refresh seen");
     measure("worst audio read latency, refresh due on its bank", real'(model.audio_worst), "cycles", "<=",
             real'(AUDIO_LATENCY_BOUND));
+  endtask
+
+  // Self-refresh exit in DFI phase 1. An exit requested in the entry cycle
+  // waits exactly tSR, so an entry at phase 0 and a tSR of 4k+1 tCK
+  // (SR_TCK, 21 by default) put the SRX in phase 1.
+  task test_sr_phase();
+    timing_t t;
+    bsl_cfg_pkg::mrw_entry_t entries[$];
+    int sr_tck;
+    if (!$value$plusargs("SR_TCK=%d", sr_tck)) sr_tck = 21;
+    t = TIMING_DEFAULT;
+    t.sr = T_SR_W'(sr_tck);
+    commit_timing(1, t);
+    program_point(1, 1'b0, entries);
+    note($sformatf("switch to point 1 with tSR of %0d tCK", sr_tck));
+    switch_to(1, t);
+    test_sr_audio_entry();
+
+    // Report where the exits landed
+    for (int phase = 0; phase < NUM_PHASES; phase++) begin
+      note($sformatf("SRX on channel 0 in phase %0d: %0d", phase, srx_phase[phase]));
+    end
+    check(srx_phase[1] > 0, "no SRX in phase 1");
   endtask
 
   // An audio read that arrives in the cycle of a self-refresh entry decision.
