@@ -5,6 +5,7 @@ import argparse
 import collections
 import concurrent.futures
 import glob
+import heapq
 import os
 import re
 import subprocess
@@ -70,7 +71,7 @@ def build_name(flist, top):
     return f"{top}.{stem}"
 
 
-def build(key, out, verilator, flags, build_jobs):
+def build(key, out, verilator, flags, build_jobs, fast_opt):
     flist, top = key
     folder = os.path.join(out, "obj", build_name(flist, top))
     logfile = os.path.join(out, "build", build_name(flist, top) + ".log")
@@ -78,7 +79,7 @@ def build(key, out, verilator, flags, build_jobs):
     # build is the longest path of the run
     jobs = build_jobs if re.match(TOP_LEVEL, flist) else 1
     command = [verilator] + flags + ["--build-jobs", str(jobs),
-                                     "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+                                     "-MAKEFLAGS", f"OPT_FAST={fast_opt} OPT_SLOW=-O0 OPT_GLOBAL=-O0",
                                      "-Mdir", folder, "--top-module", top, "-f", flist]
     start = time.time()
     with open(logfile, "w") as handle:
@@ -312,6 +313,8 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=int(os.environ.get("BUILD_JOBS", "4")),
                         help="compiler processes of each top-level build")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per test")
+    parser.add_argument("--fast-opt", default=os.environ.get("COVERAGE_FAST_OPT", "-O0"),
+                        help="compiler optimization of the code that runs every cycle")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
     options = parser.parse_args()
@@ -332,35 +335,47 @@ def main():
                   key=lambda key: (not re.match(TOP_LEVEL, key[0]), key))
     log(f"coverage: {len(tests)} tests on {len(keys)} testbench builds, {options.jobs} jobs, output in {out}")
 
-    # Build each testbench once per file list, and run its tests once built
+    # Build each testbench once per file list. A free slot takes the next
+    # build, or else the longest test whose testbench is built, so that a
+    # long test of the last build to finish does not wait behind short ones.
     results = []
     started = time.time()
     by_build = collections.defaultdict(list)
     for test in tests:
         by_build[(test["flist"], test["top"])].append(test)
+    rank = {test["name"]: index for index, test in enumerate(tests)}
+    waiting = list(keys)
+    ready = []
+    running = set()
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        pending = {pool.submit(build, key, out, options.verilator, flags, options.build_jobs)
-                   for key in keys}
-        while pending:
-            done, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+        while waiting or ready or running:
+            while len(running) < options.jobs and (waiting or ready):
+                if waiting:
+                    running.add(pool.submit(build, waiting.pop(0), out, options.verilator, flags,
+                                            options.build_jobs, options.fast_opt))
+                else:
+                    _, _, test, binary = heapq.heappop(ready)
+                    running.add(pool.submit(run, test, binary, out, options.timeout))
+            done, running = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for job in done:
                 outcome = job.result()
                 if len(outcome) == 4:
                     key, binary, logfile, took = outcome
                     state = "built" if binary else f"BUILD FAILED, see {logfile}"
                     log(f"coverage: {build_name(*key)} {state} ({took:.0f}s)")
-                    pending |= {pool.submit(run, test, binary, out, options.timeout) for test in by_build[key]}
+                    for test in by_build[key]:
+                        heapq.heappush(ready, (rank[test["name"]], test["name"], test, binary))
                 else:
                     test, verdict, note, took, data = outcome
-                    results.append((test, verdict, data))
+                    results.append((test, verdict, data, took))
                     log(f"{verdict} {test['name']} ({took:.0f}s){' ' + note if note else ''}")
     with open(os.path.join(out, "results.txt"), "w") as handle:
-        for test, verdict, _ in sorted(results, key=lambda item: item[0]["name"]):
-            handle.write(f"{verdict} {test['name']}\n")
+        for test, verdict, _, took in sorted(results, key=lambda item: item[0]["name"]):
+            handle.write(f"{verdict} {test['name']} ({took:.0f}s)\n")
 
     # Merge the data of the passing tests
     merged = os.path.join(out, "merged.dat")
-    inputs = [data for _, verdict, data in results if verdict in ("PASS", "XPASS")]
+    inputs = [data for _, verdict, data, _ in results if verdict in ("PASS", "XPASS")]
     if not inputs:
         sys.exit("coverage: no test passed, so there is no coverage to report")
     rc = subprocess.call([options.verilator + "_coverage", "--write", merged] + inputs)
@@ -416,14 +431,14 @@ def main():
         for kind, name in sorted(cover):
             handle.write(f"{cover[(kind, name)]:>10} {kind} {name}\n")
 
-    failed = [test["name"] for test, verdict, _ in results if verdict in ("FAIL", "XPASS")]
-    xfailed = [test["name"] for test, verdict, _ in results if verdict == "XFAIL"]
+    failed = [test["name"] for test, verdict, _, _ in results if verdict in ("FAIL", "XPASS")]
+    xfailed = [test["name"] for test, verdict, _, _ in results if verdict == "XFAIL"]
     log(f"coverage: {len(inputs)} tests merged, {len(failed)} failed, {len(xfailed)} known failures not merged")
     for name in failed:
         log(f"coverage: failed {name}")
     # Gather the cover bins that the reference model prints
     bins = collections.Counter()
-    for _, verdict, data in results:
+    for _, verdict, data, _ in results:
         if verdict != "PASS":
             continue
         with open(os.path.join(os.path.dirname(data), "run.log"), errors="replace") as handle:
