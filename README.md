@@ -80,6 +80,15 @@ bank-state proof runs past the default half hour while the coverage runs
 share the machine. Outside CI each target takes every core (`JOBS`,
 `COVERAGE_JOBS`, `MUTANT_JOBS` and `FORMAL_JOBS` set the count).
 
+The test, coverage and test-bug runners read the lists through
+`dv/lists/test_list.py`, so a line means the same to each of them, and a
+line that it cannot read fails the run. The test and coverage runs start
+the longest tests first, by the expected times in `dv/lists/durations.txt`.
+A test that the table does not name is given the median time of its
+testbench. You can refresh the table from the results of a run with
+`python3 dv/lists/test_list.py durations build/test/results.txt`
+(`--run coverage` for `build/coverage/results.txt`).
+
 `make formal` prints each proof task with its mode and depth, and fails
 when a task fails, times out or is left undecided. Every proof is
 unbounded except the reachability run of the stretch proof, which is
@@ -138,6 +147,38 @@ condition (it has no line point of its own), a condition with more than 32
 combinations of its terms, toggles of signals, or the states and arcs of
 state machines. Lines and branches of the testbenches and models are not
 counted.
+
+### CI time
+
+`make ci` took 6,212 s in its last run on 8 cores, where everything ran
+about 2.5 times slower than alone. In `make coverage`, the builds of the
+coverage simulator took 10,085 s and its test runs 11,133 s, against
+8,867 s of test time in `make test` (1,125 s wall). The runs in the
+coverage simulator spend most of their time evaluating the design in
+every cycle, so the tests that run for many cycles take far longer there
+than in the simulator.
+
+| measured | figure | make target |
+|---|---|---|
+| `make ci`, whole | 6,212 s | `make ci` |
+| `make coverage` in CI | 6,193 s | `make ci` |
+| `top_maint_audio_zq_small` and `top_maint_power_up_full_small` in the coverage simulator | 1,331 s and 915 s, against 118 s and under 140 s in the simulator | `make ci` |
+| the same two, alone on the shared machine, unoptimized, before the log search was changed | both stopped at the limit of 3,600 s | `make coverage` on a list of the two |
+| build of `tb_small`, unoptimized | 863 s | `make coverage` on a list of three tests |
+| build of `tb_large`, unoptimized | 2,193 s | `make coverage` on a list of one test |
+| build of the scheduler testbench, unoptimized | 1,583 s | `make coverage` on a list of three tests |
+| three scheduler unit tests, unoptimized | 50 s to 56 s of processor time each (295 s to 318 s wall), against 12 s to 15 s in the simulator | `make coverage` on the same list |
+| `top_smoke_small`, unoptimized | 4.9 s of processor time (18 s wall) | `make coverage` on a list of three tests |
+| per-cycle code of `tb_small` compiled with full optimization | stopped after 629 s of processor time on that one file, over 3,300 s wall | `make coverage` on a list of four tests |
+
+The wall times above were taken with the machine's load between 30 and 70.
+Compiling the per-cycle code with optimization costs more than the
+unoptimized build of the whole testbench, so the coverage simulator still
+compiles everything without optimization. The coverage runner now starts
+every build before any test and then gives each free slot the longest
+test whose testbench is built, so that the long top-level tests of the
+last build to finish no longer wait behind short ones. Its effect on a
+whole coverage run has not been measured.
 
 ## Layout
 
@@ -242,7 +283,7 @@ real time, and the audio guard and the first-legal assertions on.
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
 | deliberate test bugs caught | every one, at most two waived | 50 of 54 caught, 3 proved equivalent, 1 waived with its reason | | `make mutants` |
 | full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 23 ps to spare, 124,982 cells; 371 ps short before repair | met with 19 ps to spare, 314,767 cells; 406 ps short before repair | `make synth` |
-| line, branch and expression coverage of the RTL, both builds | at least 90% of lines and of branches, and every cover point hit | not yet measured to its end: 99.2% of lines, 97.7% of branches and 96.2% of expressions over the unit and model lists alone | | `make coverage` over the unit and model lists | `make coverage` |
+| line, branch and expression coverage of the RTL, both builds | at least 90% of lines and of branches, and every cover point hit | 99.3% of lines, 98.6% of branches and 97.6% of expressions over the 304 merged tests of both builds, with one test failed and one bin and the two known corner points missed (see Known issues) | | `make coverage`, in the last `make ci` |
 | setup slack after layout at the slow corner (WC), 320 MHz | no negative slack | 239.8 ps | -272.3 ps, missed | `make pnr` |
 | hold slack after layout at the fast corner (BC) | no negative slack | -57.4 ps, missed | -206.2 ps, missed | `make pnr` |
 | nets left unrouted and router DRC violations | none | none | none | `make pnr` |
@@ -320,14 +361,27 @@ Failing tests:
 
 Coverage, proofs and test bugs:
 
-- `make coverage` has not yet passed to its end. In the last run, on the
-  revision before the four tests above were marked, every build compiled
-  and 330 of the 334 tests had run when the session ended, with those four
-  the only failures, so its figures over every list are not
-  known. The figures in the results table are those of the unit and model
-  lists alone. An earlier partial merge with 92 of the top-level tests gave
-  99.4% of lines, 98.5% of branches and 97.2% of expressions, with every
-  cover point hit but the two below.
+- `make coverage` has not yet passed to its end. In the last `make ci` it
+  merged 304 tests, with 99.3% of lines, 98.6% of branches and 97.6% of
+  expressions, and failed on `top_maint_audio_zq_large` and on the bin
+  `cg_dfi_phase.cmd_x_phase.srx_x_phase[1]`, besides the two known misses
+  below. A whole coverage run has not been repeated since the changes
+  below.
+- `top_maint_audio_zq_large` failed in the coverage simulator because it
+  runs past the runner's limit of 3,600 s a test there, not on a check. Run
+  alone on the shared machine, the old testbench also took
+  `top_maint_audio_zq_small` and `top_maint_power_up_full_small` past that
+  limit (`make coverage` on a list of the two). Most of their time goes
+  to evaluating the design every cycle. The audio sweeps also searched the
+  whole log of maintenance commands in every cycle, which took a share that
+  grew with the log (4% midway through `top_maint_audio_zq_small`), and
+  now search by halves. Whether `top_maint_audio_zq_large` now ends within
+  the limit has not been measured.
+- An SRX can start in DFI phase 1. An exit that is requested in the cycle
+  of a self-refresh entry waits exactly tSR, so its phase is that of the
+  entry plus tSR, modulo four. `top_maint_sr_phase_small` sets tSR to
+  21 tCK and saw four SRX in phase 1 in the simulator. Its run in the
+  coverage simulator is not yet merged into a whole coverage run.
 - `corner_switch_debt_audio` and `corner_switch_raw_queued`, two of the
   requirements' corner cases, are never hit. The tests that reach the first
   (`top_sw_debt_limit_audio_*`) fail on the audio guard, so their counts are
@@ -339,8 +393,10 @@ Coverage, proofs and test bugs:
   an hour and runs the other targets at a lower priority. A run of that
   proof alone at a higher priority had reached PDR frame 10 after five
   minutes when the session ended.
-- `make ci` took longer than its half-hour aim in the last run: the tests
-  took 1,125 s, and the coverage runs over 45 minutes on 8 cores.
+- `make ci` took 6,212 s in its last run, against its half-hour aim.
+  `make coverage` was the longest target at 6,193 s, and the figures
+  below are from it and from runs of short lists. A whole `make ci` has
+  not been run since the changes listed there.
 - The pick proof covers seven of the fourteen candidates (queue entries 0
   to 3, two maintenance sources and the page close of rank 0). Runs with
   more gave no answer within several minutes. Every top-level test checks
