@@ -21,11 +21,13 @@ TARGET = 90.0
 # asked for, because the target counts lines and branches.
 KINDS = ("line", "branch", "expr", "user", "covergroup")
 
-# Top-level testbenches, whose builds are the largest. Every testbench is
-# compiled without optimization, because the top-level tests run in seconds
-# to a minute that way and an optimized top-level build takes far longer
-# than its tests.
+# Top-level testbenches, whose builds are the largest
 TOP_LEVEL = r"^dv/tb/"
+
+# The code that runs every cycle is compiled at -O1 and the rest at -O0.
+# At -O0 the tests spend most of their time in calls that -O1 inlines, and
+# -O2 made the build of that code alone longer than the tests it speeds up.
+FAST_OPT = "-O1"
 
 # Units by file name, first match wins
 UNITS = [
@@ -313,7 +315,7 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=int(os.environ.get("BUILD_JOBS", "4")),
                         help="compiler processes of each top-level build")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per test")
-    parser.add_argument("--fast-opt", default=os.environ.get("COVERAGE_FAST_OPT", "-O0"),
+    parser.add_argument("--fast-opt", default=os.environ.get("COVERAGE_FAST_OPT", FAST_OPT),
                         help="compiler optimization of the code that runs every cycle")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
