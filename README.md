@@ -169,12 +169,20 @@ than in the simulator.
 | build of the scheduler testbench, unoptimized | 1,583 s | `make coverage` on a list of three tests |
 | three scheduler unit tests, unoptimized | 50 s to 56 s of processor time each (295 s to 318 s wall), against 12 s to 15 s in the simulator | `make coverage` on the same list |
 | `top_smoke_small`, unoptimized | 4.9 s of processor time (18 s wall) | `make coverage` on a list of three tests |
-| per-cycle code of `tb_small` compiled with full optimization | stopped after 629 s of processor time on that one file, over 3,300 s wall | `make coverage` on a list of four tests |
+| build of `tb_small`, per-cycle code at `-O1` | 1,521 s (559 s of processor time) | `make coverage` on a list of four tests |
+| build of the scheduler testbench, per-cycle code at `-O1` | 1,731 s (560 s of processor time) | `make coverage` on a list of three tests |
+| the three scheduler unit tests at `-O1` | 7.5 s to 9.5 s of processor time each (17 s to 23 s wall) | `make coverage` on the same list |
+| `top_smoke_small` at `-O1` | 1.5 s of processor time (4.5 s wall) | `make coverage` on a list of four tests |
+| `top_maint_audio_zq_small` at `-O1`, with the log searched by halves | passes in 430 s (219 s of processor time) | `make coverage` on a list of four tests |
+| `top_maint_sr_phase_small` at `-O1` | passes in 21 s, with four SRX in phase 1 | `make coverage` on a list of four tests |
+| build of the scheduler testbench, per-cycle code at `-O2` | stopped after 1,236 s of processor time on the per-cycle file alone | `make coverage` on a list of three tests |
 
-The wall times above were taken with the machine's load between 30 and 70.
-Compiling the per-cycle code with optimization costs more than the
-unoptimized build of the whole testbench, so the coverage simulator still
-compiles everything without optimization. The coverage runner now starts
+The wall times above were taken with the machine's load between 15 and 70,
+so compare processor times where they are given. The coverage simulator
+now compiles the per-cycle code at `-O1` and the rest unoptimized. This
+ran the measured tests three to six times faster for builds up to about
+twice as long, while `-O2` made the per-cycle file alone take longer to
+compile than the tests that it speeds up. The coverage runner now starts
 every build before any test and then gives each free slot the longest
 test whose testbench is built, so that the long top-level tests of the
 last build to finish no longer wait behind short ones. Its effect on a
@@ -375,13 +383,16 @@ Coverage, proofs and test bugs:
   to evaluating the design every cycle. The audio sweeps also searched the
   whole log of maintenance commands in every cycle, which took a share that
   grew with the log (4% midway through `top_maint_audio_zq_small`), and
-  now search by halves. Whether `top_maint_audio_zq_large` now ends within
-  the limit has not been measured.
+  now search by halves. With that and the per-cycle code at `-O1`,
+  `top_maint_audio_zq_small` passes there in 430 s. Whether
+  `top_maint_audio_zq_large` now ends within the limit has not been
+  measured.
 - An SRX can start in DFI phase 1. An exit that is requested in the cycle
   of a self-refresh entry waits exactly tSR, so its phase is that of the
   entry plus tSR, modulo four. `top_maint_sr_phase_small` sets tSR to
-  21 tCK and saw four SRX in phase 1 in the simulator. Its run in the
-  coverage simulator is not yet merged into a whole coverage run.
+  21 tCK and saw four SRX in phase 1 in the simulator and in the coverage
+  simulator, where the bin counted them. It has not yet been merged into a
+  whole coverage run.
 - `corner_switch_debt_audio` and `corner_switch_raw_queued`, two of the
   requirements' corner cases, are never hit. The tests that reach the first
   (`top_sw_debt_limit_audio_*`) fail on the audio guard, so their counts are
