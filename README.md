@@ -174,6 +174,8 @@ than in the simulator.
 | the three scheduler unit tests at `-O1` | 7.5 s to 9.5 s of processor time each (17 s to 23 s wall) | `make coverage` on the same list |
 | `top_smoke_small` at `-O1` | 1.5 s of processor time (4.5 s wall) | `make coverage` on a list of four tests |
 | `top_maint_audio_zq_small` at `-O1`, with the log searched by halves | passes in 430 s (219 s of processor time) | `make coverage` on a list of four tests |
+| `top_maint_power_up_full_small` at `-O1` | passes in 495 s (269 s of processor time) | `make coverage` on a list of four tests |
+| `top_maint_audio_zq_large`, unoptimized, with the log searched by halves | stopped at the limit of 3,600 s after 1,430 s of processor time | `make coverage` on a list of one test |
 | `top_maint_sr_phase_small` at `-O1` | passes in 21 s, with four SRX in phase 1 | `make coverage` on a list of four tests |
 | build of the scheduler testbench, per-cycle code at `-O2` | stopped after 1,236 s of processor time on the per-cycle file alone | `make coverage` on a list of three tests |
 
@@ -384,9 +386,10 @@ Coverage, proofs and test bugs:
   whole log of maintenance commands in every cycle, which took a share that
   grew with the log (4% midway through `top_maint_audio_zq_small`), and
   now search by halves. With that and the per-cycle code at `-O1`,
-  `top_maint_audio_zq_small` passes there in 430 s. Whether
-  `top_maint_audio_zq_large` now ends within the limit has not been
-  measured.
+  `top_maint_audio_zq_small` passes there in 430 s and
+  `top_maint_power_up_full_small` in 495 s. `top_maint_audio_zq_large`,
+  with the new search but unoptimized, was again stopped at the limit
+  after 1,430 s of processor time. It has not been run at `-O1`.
 - An SRX can start in DFI phase 1. An exit that is requested in the cycle
   of a self-refresh entry waits exactly tSR, so its phase is that of the
   entry plus tSR, modulo four. `top_maint_sr_phase_small` sets tSR to
