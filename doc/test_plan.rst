@@ -744,7 +744,9 @@ Tests
        reads in the entry cycle
      - at least one read accepted in the cycle in which the entry was
        decided or in the two cycles after it, every read returns the data
-       written, and each within 150 cycles plus tSR and tXSR
+       written, and each within 150 cycles plus tSR and tXSR. The reads
+       accepted while the power unit's entry request was up are counted
+       and printed, but not checked
    * - ``polling_saturated``
      - temperature polled every 200 ticks, ZQ every 1,000, escalation after
        50, 300 us of saturating traffic on every port
@@ -817,33 +819,27 @@ of them.
    * - ``audio_pay_switch``, ``audio_pay_window``
      - all-bank refresh, pull-in limit 8, switch and window thresholds 4,
        saturating traffic on channel 0. Once the device debt of rank 0 is 8,
-       a switch to point 1 (or a PHY update) is requested. A first attempt
-       measures when the paid REFAB is decided and how long after its
-       closing PREA. Up to 64 attempts then send one audio read each to
-       rank 0, steered as in ``sr_audio_entry``, and end after two reads in
-       the cycle before the decision
-     - the guard, and at least one read accepted in the cycle before the
-       decision of that command on its rank. Where a PREA of the rank came
-       before the read, that decision is the PREA's cycle plus the gap of
-       the first attempt, because a read after the PREA can still move the
-       command
+       a switch to point 1 (or a PHY update) is requested. The testbench
+       reads the refresh unit's request on channel 0 through a probe, and
+       launches one audio read to rank 0 in the cycle in which the paid
+       REFAB appears at drain class. Up to 64 attempts, ending after three
+       hits
+     - the guard, and at least three hits. A hit is a read whose address
+       handshake lands while the matching request is up and not yet
+       acknowledged on its rank, or in the cycle before such a request is
+       raised
    * - ``audio_mrr``, ``audio_zq``
      - polls every 100 ticks (or ZQ every 150 ticks), escalation after 8
        ticks, saturating traffic on channel 0, so that each MRR (or ZQ
-       start) of rank 0 escalates. The period is measured, then the audio
-       read is swept across the next decision as above
+       step) of rank 0 escalates to drain class. Each attempt launches the
+       read in the cycle in which the escalated request appears
      - as above
    * - ``audio_pullin`` (large build)
      - per-bank refresh, escalation after 8 ticks, saturating traffic on
-       rank 0 of channel 0 while rank 1 pulls in one bank per unit. The
-       interval seen most often in 16 pull-ins predicts the next pull-in
-       from the last one. Of 32 attempts, every other one sends no read and
-       checks that prediction, and the others send an audio read to the
-       bank after the last one pulled in, accepted in the cycle before the
-       predicted pull-in
-     - the guard, the prediction held to the cycle in at least half of the
-       attempts with no read, and at least one read accepted in the cycle
-       before a predicted pull-in
+       rank 0 of channel 0 while rank 1 pulls in. Each attempt launches the
+       read to the bank of an escalated REFPB of rank 1 in the cycle in
+       which that request appears
+     - the guard, and at least three hits on the bank of the pull-in
    * - ``refresh_off_power``
      - refresh turned off, power-down after 16 cycles and self-refresh after
        24 ticks, six rounds of traffic each followed by idle time

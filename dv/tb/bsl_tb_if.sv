@@ -121,4 +121,10 @@ interface bsl_tb_if #(
   logic                                              pay_switch;
   logic            [MAX_CHANNELS-1:0]                raw_queued;
 
+  // Maintenance requests of the refresh and power units, and their acknowledges
+  maint_req_t      [MAX_CHANNELS-1:0]                refresh_req;
+  logic            [MAX_CHANNELS-1:0]                refresh_ack;
+  maint_req_t      [MAX_CHANNELS-1:0]                power_req;
+  logic            [MAX_CHANNELS-1:0]                power_ack;
+
 endinterface

@@ -188,9 +188,9 @@ module tb_top
     .o_irq              (irq)
   );
 
-  // Probe the switch payment and the queue of each channel. The RTL file
-  // lists define BSL_RTL_PROBES, and the synthesized netlist, which has
-  // neither signal, leaves the probes at zero.
+  // Probe the switch payment, the queue and the maintenance requests of each
+  // channel. The RTL file lists define BSL_RTL_PROBES, and the synthesized
+  // netlist, which has none of these signals, leaves the probes at zero.
   wire [MAX_CHANNELS-1:0] raw_queued;
 
   assign tb_if.raw_queued = raw_queued;
@@ -218,13 +218,25 @@ module tb_top
       end
 
       assign raw_queued[c] = raw;
+      assign tb_if.refresh_req[c] = u_dut.g_chan[c].u_channel.maint_req[MAINT_REFRESH];
+      assign tb_if.refresh_ack[c] = u_dut.g_chan[c].u_channel.maint_ack[MAINT_REFRESH];
+      assign tb_if.power_req[c] = u_dut.g_chan[c].u_channel.maint_req[MAINT_POWER];
+      assign tb_if.power_ack[c] = u_dut.g_chan[c].u_channel.maint_ack[MAINT_POWER];
     end else begin : g_off
       assign raw_queued[c] = 1'b0;
+      assign tb_if.refresh_req[c] = '0;
+      assign tb_if.refresh_ack[c] = 1'b0;
+      assign tb_if.power_req[c] = '0;
+      assign tb_if.power_ack[c] = 1'b0;
     end
   end
 `else
   assign tb_if.pay_switch = 1'b0;
   assign raw_queued = '0;
+  assign tb_if.refresh_req = '0;
+  assign tb_if.refresh_ack = '0;
+  assign tb_if.power_req = '0;
+  assign tb_if.power_ack = '0;
 `endif
 
   // PHY and device models, one per channel

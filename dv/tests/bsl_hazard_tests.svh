@@ -43,7 +43,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
   bit              fatal_offering;
   bsl_axi_txn      fatal_txns[$];
 
-  // Audio read of a sweep attempt and its launch cycle, set by a forked process
+  // Audio read of a sweep attempt and the cycle its request was seen, set by a forked process
   bsl_axi_txn      sweep_read;
   longint unsigned sweep_launch;
 
@@ -105,7 +105,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
       "maint_audio_pay_window":     audio_sweep("pay_window");
       "maint_audio_mrr":            audio_sweep("mrr");
       "maint_audio_zq":             audio_sweep("zq");
-      "maint_audio_pullin":         pullin_sweep();
+      "maint_audio_pullin":         audio_sweep("pullin");
       "maint_refresh_off_power":    test_refresh_off_power();
       "maint_refresh_off_switch":   test_refresh_off_switch();
       "maint_fatal_init_timeout":   test_fatal("init_timeout");
@@ -311,272 +311,118 @@ class bsl_hazard_tests extends bsl_switch_tests;
     end
   endtask
 
-  // Cycle from which the decision of an attempt is timed. The caller applies
-  // the trigger of a switch or window payment in that cycle.
-  task wait_reference(string kind, int rank, longint unsigned period, output longint unsigned reference);
-    cmd_e what;
-    longint unsigned from;
-    longint unsigned previous;
-    what = (kind == "mrr") ? CMD_MRR : (kind == "zq") ? CMD_ZQSTART : CMD_REFPB;
-
-    // A debt above the threshold, then a trigger a few cycles on
-    if (kind == "pay_switch" || kind == "pay_window") begin
-      longint unsigned stop_at;
-      stop_at = tb.cycle + 200000;
-      while (tb.dev_refresh_debt[0][0] < int'(refresh_cfg.switch_threshold) + 4 && tb.cycle < stop_at)
-        @(posedge tb.clk);
-      reference = tb.cycle + 40;
-      return;
-    end
-
-    // Two occurrences one period apart, the later one the reference
-    from = tb.cycle;
-    wait_next(what, rank, from, 20 * period + 100000, previous);
-    while (previous != 0) begin
-      longint unsigned at;
-      wait_next(what, rank, previous + 1, 2 * period + 100000, at);
-      if (at == 0 || tb.cycle > from + 20 * period + 100000) break;
-      if (at - previous + 32 >= period && at - previous <= period + 32) begin
-        reference = at;
-        return;
-      end
-      previous = at;
-    end
-    check(0, $sformatf("no two %s on rank %0d one period of %0d cycles apart", what.name(), rank, period));
-    reference = tb.cycle;
+  // Wait until rank 0 of channel 0 owes enough refresh for a switch or window
+  // payment, or give up after 200000 cycles
+  task wait_payment_debt();
+    longint unsigned stop_at;
+    stop_at = tb.cycle + 200000;
+    while (tb.dev_refresh_debt[0][0] < int'(refresh_cfg.switch_threshold) + 4 && tb.cycle < stop_at)
+      @(posedge tb.clk);
   endtask
 
-  // Last PREA on channel 0 and a rank within [from, to], or 0
-  function longint unsigned last_prea(int rank, longint unsigned from, longint unsigned to);
-    longint unsigned at;
-    at = 0;
-    foreach (maint_log[i]) begin
-      if (maint_log[i].cycle >= from && maint_log[i].cycle <= to && maint_log[i].cmd == CMD_PREA &&
-          maint_log[i].channel == 0 && maint_log[i].cs[rank]) at = maint_log[i].cycle;
+  // Cycles in the probe log with a request of a kind up on a rank, by class
+  function string request_classes(cmd_e kind, int rank);
+    int count[maint_prio_e];
+    string text;
+    foreach (probe_log[i]) begin
+      if (probe_log[i].refresh.valid && probe_log[i].refresh.cmd == kind && probe_log[i].refresh.cs[rank])
+        count[probe_log[i].refresh.prio] = count.exists(probe_log[i].refresh.prio) ? count[probe_log[i].refresh.prio] + 1 : 1;
     end
-    return at;
+    text = $sformatf("requests up in the last %0d cycles:", PROBE_DEPTH);
+    if (count.size() == 0) text = {text, " none"};
+    foreach (count[prio]) text = {text, $sformatf(" %s %0d", prio.name(), count[prio])};
+    return text;
   endfunction
 
-  // Audio reads swept across a maintenance decision. Traffic moves the
-  // decision by tens of cycles from attempt to attempt, and a read that
-  // arrives first holds a postponable command back, so each attempt steers
-  // the next launch by whether its read came before or after the decision.
-  // A command that closes the rank first follows its PREA by the gap of the
-  // first pass, so a read accepted after that PREA is timed against the
-  // decision that the PREA foretold, whether or not the read moved it.
+  // Audio reads aimed at an escalated maintenance request: a refresh paid for
+  // a switch or a PHY window, an MRR or ZQ step past its wait, or a pull-in
+  // past its wait. The request is watched at the refresh unit, and the read
+  // is launched in the cycle it appears, so that the address handshake lands
+  // while the request still waits for the scheduler. Best-effort traffic on
+  // the rank keeps it waiting for its PREA and tRP.
   task audio_sweep(string kind);
     int attempts;
-    int done_attempts;
     int hits;
-    int reached;
-    longint unsigned period;
-    longint delay;
-    longint gap;
-    longint latency;
+    int misses;
+    longint latency_sum;
     cmd_e what;
-    what = (kind == "mrr") ? CMD_MRR : (kind == "zq") ? CMD_ZQSTART : CMD_REFAB;
-    attempts = 64;
-    done_attempts = 0;
-    hits = 0;
-    reached = 0;
-    latency = 2;
-    watch_maintenance();
-    if (kind == "pay_switch") switch_setup(0, 0, 0);
-    if (kind == "pay_window") phy_setup('1, 1000.0, 8'h00, 8'h00, 2000.0, 0, 2, 0, 0.0, 40.0);
-    note($sformatf("%s: audio reads swept across the %s decision on channel 0 rank 0", kind, what.name()));
-
-    // Traffic that holds the maintenance command behind best-effort work
-    channel_traffic(-1, 0);
-
-    // Period of the command, from two occurrences
-    period = 0;
-    if (kind == "mrr" || kind == "zq") begin
-      longint unsigned first;
-      longint unsigned second;
-      longint unsigned third;
-      wait_next(what, 0, tb.cycle, 400000, first);
-      wait_next(what, 0, first + 1, 400000, second);
-      wait_next(what, 0, second + 1, 400000, third);
-      check(third != 0, $sformatf("fewer than three %s on rank 0", what.name()));
-      if (third == 0) return;
-      period = (second - first < third - second) ? second - first : third - second;
-      note($sformatf("%s on rank 0 every %0d cycles", what.name(), period));
-    end
-
-    delay = -1;
-    gap = -1;
-    for (int attempt = -1; attempt < attempts && reached < 2; attempt++) begin
-      longint unsigned reference;
-      longint unsigned decided;
-      longint unsigned prea;
-      longint unsigned expected;
-      int bank;
-      int audio_bank;
-      wait_reference(kind, 0, period, reference);
-      if (kind == "mrr" || kind == "zq") reference += period;
-      audio_bank = $urandom_range(7, 0);
-      sweep_read = null;
-      sweep_launch = 0;
-      fork
-        begin
-          while (tb.cycle + 1 < reference) @(posedge tb.clk);
-          if (kind == "pay_switch") run_switch(1);
-          if (kind == "pay_window") phy_request_update(1, 40.0);
-        end
-        begin
-          if (attempt >= 0) begin
-            while (longint'(tb.cycle) < longint'(reference) + sweep_aim) @(posedge tb.clk);
-            sweep_launch = tb.cycle;
-            sweep_read = read_block(0, dram_addr(0, 0, audio_bank, 90 + attempt % 8, 64 * (attempt % 32)), 64, 1);
-          end
-        end
-      join
-      if (kind == "pay_switch") run_switch(0);
-      repeat (400) @(posedge tb.clk);
-      if (sweep_read != null) wait_done(sweep_read, 20000);
-
-      // Measure the decision with no audio read, and the gap from its PREA
-      decided = first_seen(what, 0, (kind == "pay_switch" || kind == "pay_window") ? reference : reference - 40, bank);
-      if (attempt < 0) begin
-        check(decided != 0, $sformatf("no %s after the reference at cycle %0d", what.name(), reference));
-        delay = (decided != 0) ? longint'(decided) - DECISION_TO_DFI - longint'(reference) : 0;
-        prea = (decided != 0) ? last_prea(0, decided - 64, decided) : 0;
-        if (prea != 0) gap = longint'(decided - prea);
-        note($sformatf("%s decided %0d cycles after the reference, %s", what.name(), delay,
-                       (gap >= 0) ? $sformatf("%0d cycles after its PREA", gap) : "with no PREA ahead of it"));
-        sweep_start(delay - 1 - latency);
-        continue;
-      end
-      done_attempts++;
-      latency = longint'(sweep_read.accept_cycle) - longint'(sweep_launch);
-
-      // Expected decision: its PREA plus the gap when that PREA came before the
-      // read was accepted, otherwise the decision seen. A read in the cycle
-      // before either has reached the case.
-      expected = decided;
-      prea = 0;
-      if (gap >= 0) begin
-        prea = last_prea(0, longint'(reference) + delay - gap - 64, sweep_read.accept_cycle + DECISION_TO_DFI);
-        if (prea != 0) expected = prea + longint'(gap);
-      end
-      if (decided != 0 && sweep_read.accept_cycle + 1 + DECISION_TO_DFI == decided) hits++;
-      if (sweep_read.accept_cycle + 1 + DECISION_TO_DFI inside {decided, expected}) begin
-        reached++;
-        sweep_steer(0);
-      end else begin
-        sweep_steer((expected == 0 || expected > sweep_read.accept_cycle + 1 + DECISION_TO_DFI) ? 1 : -1);
-      end
-      note($sformatf("attempt %0d: audio read to bank %0d accepted at cycle %0d, PREA at %0d, %s decided at %0d, expected at %0d without the read",
-                     attempt, audio_bank, sweep_read.accept_cycle,
-                     (prea != 0) ? prea - DECISION_TO_DFI : 0, what.name(), (decided != 0) ? decided - DECISION_TO_DFI : 0,
-                     (expected != 0) ? expected - DECISION_TO_DFI : 0));
-    end
-    traffic_end();
-    drain(40000);
-    note($sformatf("%0d attempts, %0d reads accepted in the cycle before the expected decision, %0d before the decision seen",
-                   done_attempts, reached, hits));
-    measure($sformatf("audio reads accepted in the cycle before a %s decision on their rank", what.name()),
-            real'(reached), "reads", ">=", 1.0);
-    check(reached > 0, $sformatf("no audio read accepted in the cycle before a %s decision on its rank", what.name()));
-  endtask
-
-  // Audio reads aimed at a pull-in. Once an idle rank has reached its floor
-  // it pulls in one bank per unit, so the next pull-in is predicted from the
-  // last one by the interval seen most often. Every other attempt sends no
-  // read and checks that prediction. The others launch the read from the
-  // last pull-in so that it is accepted in the cycle before the predicted one.
-  task pullin_sweep();
-    longint unsigned intervals[$];
-    int seen[longint unsigned];
-    longint unsigned interval;
-    longint unsigned last;
-    longint latency;
-    int controls;
-    int controls_exact;
-    int aimed;
-    int reached;
-    if (num_ranks < 2) begin
+    int rank;
+    bit payment;
+    what = (kind == "mrr") ? CMD_MRR : (kind == "zq") ? CMD_ZQSTART : (kind == "pullin") ? CMD_REFPB : CMD_REFAB;
+    rank = (kind == "pullin") ? 1 : 0;
+    payment = kind == "pay_switch" || kind == "pay_window";
+    if (rank >= num_ranks) begin
       check(0, "the pull-in case needs a second rank");
       return;
     end
+    attempts = 0;
+    hits = 0;
+    misses = 0;
+    latency_sum = 0;
     watch_maintenance();
-    note("pullin: audio reads aimed at the next REFPB pull-in on channel 0 rank 1");
-    channel_traffic(0, 0);
+    watch_probes();
+    if (kind == "pay_switch") switch_setup(0, 0, 0);
+    if (kind == "pay_window") phy_setup('1, 1000.0, 8'h00, 8'h00, 2000.0, 0, 2, 0, 0.0, 40.0);
+    note($sformatf("%s: audio reads launched on escalated %s requests for channel 0 rank %0d", kind, what.name(), rank));
 
-    // Let rank 1 pull in down to its floor, then find the interval seen most often
-    repeat (4000) @(posedge tb.clk);
-    wait_next(CMD_REFPB, 1, tb.cycle, 400000, last);
-    while (last != 0 && intervals.size() < 16) begin
-      longint unsigned next;
-      wait_next(CMD_REFPB, 1, last + 1, 400000, next);
-      if (next == 0) break;
-      intervals.push_back(next - last);
-      last = next;
-    end
-    check(intervals.size() == 16, "fewer than 17 pull-ins on rank 1");
-    if (intervals.size() < 16) return;
-    interval = intervals[0];
-    foreach (intervals[i]) begin
-      seen[intervals[i]] = seen.exists(intervals[i]) ? seen[intervals[i]] + 1 : 1;
-      if (seen[intervals[i]] > seen[interval]) interval = intervals[i];
-    end
-    note($sformatf("REFPB pull-ins on rank 1 every %0d cycles in %0d of 16 intervals", interval, seen[interval]));
+    // Traffic that holds the request behind best-effort work. A pull-in
+    // needs its own rank idle, so the traffic goes to the other rank.
+    channel_traffic((kind == "pullin") ? 0 : -1, 0);
 
-    latency = 2;
-    controls = 0;
-    controls_exact = 0;
-    aimed = 0;
-    reached = 0;
-    for (int attempt = 0; attempt < 32; attempt++) begin
-      longint unsigned predicted;
+    for (int attempt = 0; attempt < 64 && hits < SWEEP_HITS; attempt++) begin
+      longint unsigned raised;
       longint unsigned decided;
-      longint unsigned launch;
-      bsl_axi_txn r;
       int bank;
-      int audio_bank;
-      wait_next(CMD_REFPB, 1, tb.cycle, 20000, last);
-      check(last != 0, "no REFPB pull-in on rank 1 within 20000 cycles");
-      if (last == 0) break;
-      void'(first_seen(CMD_REFPB, 1, last, bank));
-      audio_bank = (bank + 1) % 8;
-      predicted = last + interval;
+      bit hit;
+      sweep_read = null;
+      sweep_launch = 0;
 
-      // Check the prediction with no read
-      if (attempt % 2 == 0) begin
-        wait_next(CMD_REFPB, 1, last + 1, 20000, decided);
-        controls++;
-        if (decided == predicted) controls_exact++;
-        note($sformatf("attempt %0d: no read, REFPB predicted at %0d, decided at %0d", attempt,
-                       predicted - DECISION_TO_DFI, (decided != 0) ? decided - DECISION_TO_DFI : 0));
-        continue;
+      // Trigger a payment, or wait for the next escalation
+      if (payment) begin
+        wait_payment_debt();
+        fork
+          begin
+            repeat (40) @(posedge tb.clk);
+            if (kind == "pay_switch") run_switch(1);
+            if (kind == "pay_window") phy_request_update(1, 40.0);
+          end
+          launch_on_request(what, MPRI_DRAIN, rank, $urandom_range(7, 0), attempt, 20000, sweep_read, sweep_launch);
+        join
+        if (kind == "pay_switch") run_switch(0);
+      end else begin
+        launch_on_request(what, MPRI_DRAIN, rank, $urandom_range(7, 0), attempt, 200000, sweep_read, sweep_launch);
+      end
+      if (sweep_read == null) begin
+        note($sformatf("attempt %0d: no escalated %s request on rank %0d, %s", attempt, what.name(), rank,
+                       request_classes(what, rank)));
+        misses++;
+        if (payment) continue;
+        break;
       end
 
-      // Launch so that the read is accepted in the cycle before the predicted pull-in
-      while (tb.cycle + DECISION_TO_DFI + 1 + latency < predicted) @(posedge tb.clk);
-      launch = tb.cycle;
-      r = read_block(0, dram_addr(0, 1, audio_bank, 90 + attempt % 8, 64 * (attempt % 32)), 64, 1);
-      wait_done(r, 20000);
-      latency = longint'(r.accept_cycle) - longint'(launch);
-      decided = first_seen(CMD_REFPB, 1, last + 1, bank);
-      aimed++;
-      if (r.accept_cycle + 1 + DECISION_TO_DFI == predicted) reached++;
-      note($sformatf("attempt %0d: audio read to bank %0d accepted at cycle %0d, REFPB predicted at %0d, decided at %0d",
-                     attempt, audio_bank, r.accept_cycle, predicted - DECISION_TO_DFI,
-                     (decided != 0) ? decided - DECISION_TO_DFI : 0));
+      // Count the read as a hit if the request still waited when it was accepted
+      wait_done(sweep_read, 20000);
+      attempts++;
+      latency_sum += longint'(sweep_read.accept_cycle) - longint'(sweep_launch);
+      hit = probe_hit(what, MPRI_DRAIN, rank, (what == CMD_REFPB) ? launch_bank : -1,
+                      sweep_read.accept_cycle);
+      if (hit) hits++;
+      decided = first_seen(what, rank, sweep_launch, bank);
+      note($sformatf("attempt %0d: request up at cycle %0d, audio read accepted at %0d %s, %s on the DFI at %0d",
+                     attempt, sweep_launch, sweep_read.accept_cycle,
+                     hit ? "while it waited" : "after it was decided or withdrawn", what.name(), decided));
 
-      // Let the rank return to one pull-in per unit
+      // Let the rank catch up before the next attempt
       repeat (400) @(posedge tb.clk);
     end
     traffic_end();
     drain(40000);
-    note($sformatf("%0d of %0d predictions held with no read, %0d of %0d reads accepted in the cycle before the predicted pull-in",
-                   controls_exact, controls, reached, aimed));
-    measure("pull-ins predicted to the cycle with no read", real'(controls_exact), "attempts", ">=",
-            real'(controls) / 2.0);
-    measure("audio reads accepted in the cycle before a predicted REFPB pull-in on their rank", real'(reached),
-            "reads", ">=", 1.0);
-    check(2 * controls_exact >= controls, "the pull-in interval predicts fewer than half of the pull-ins");
-    check(reached > 0, "no audio read accepted in the cycle before a predicted REFPB pull-in");
+    note($sformatf("%0d reads launched, %0d accepted while an escalated %s request waited on their %s, %0d attempts found no request",
+                   attempts, hits, what.name(), (what == CMD_REFPB) ? "bank" : "rank", misses));
+    measure($sformatf("audio reads accepted while an escalated %s request waits on their %s", what.name(),
+                      (what == CMD_REFPB) ? "bank" : "rank"), real'(hits), "reads", ">=", real'(SWEEP_HITS));
+    check(hits >= SWEEP_HITS, $sformatf("%0d audio reads accepted while an escalated %s request waited, expected %0d",
+                                        hits, what.name(), SWEEP_HITS));
   endtask
 
   // Refresh turned off

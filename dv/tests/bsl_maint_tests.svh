@@ -52,6 +52,24 @@ class bsl_maint_tests extends bsl_spacing_tests;
   int              sweep_step;
   int              sweep_heading;
 
+  // Audio reads that a sweep must land beside an undecided maintenance request
+  localparam int SWEEP_HITS = 3;
+
+  // Maintenance requests of channel 0 over the last PROBE_DEPTH cycles
+  localparam int PROBE_DEPTH = 8192;
+
+  typedef struct {
+    longint unsigned cycle;
+    maint_req_t      refresh;
+    bit              refresh_ack;
+    maint_req_t      power;
+    bit              power_ack;
+  } probe_t;
+
+  probe_t          probe_log[PROBE_DEPTH];
+  bit              probe_watching;
+  int              launch_bank;
+
   function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
     super.new(tb, apb_vif, axi_vifs);
   endfunction
@@ -177,6 +195,56 @@ class bsl_maint_tests extends bsl_spacing_tests;
       end
     join_none
   endtask
+
+  // Record the refresh and power requests of channel 0 every cycle. The
+  // probes read zero on the synthesized netlist, so a sweep finds no request there.
+  task watch_probes();
+    if (probe_watching) return;
+    probe_watching = 1;
+    fork
+      forever begin
+        probe_t entry;
+        @(posedge tb.clk);
+        entry.cycle = tb.cycle;
+        entry.refresh = tb.refresh_req[0];
+        entry.refresh_ack = tb.refresh_ack[0];
+        entry.power = tb.power_req[0];
+        entry.power_ack = tb.power_ack[0];
+        probe_log[tb.cycle % PROBE_DEPTH] = entry;
+      end
+    join_none
+  endtask
+
+  // Match a request against a kind, class, rank and bank (any bank if negative)
+  function bit request_matches(maint_req_t req, cmd_e kind, maint_prio_e prio, int rank, int bank);
+    bit same_kind;
+    same_kind = (req.cmd == kind) || (kind == CMD_ZQSTART && req.cmd == CMD_ZQLATCH);
+    return req.valid && same_kind && req.cs[rank] && req.prio == prio && (bank < 0 || int'(req.bank) == bank);
+  endfunction
+
+  // Whether a matching request was up in a cycle, and whether it was decided then
+  function bit probe_up(cmd_e kind, maint_prio_e prio, int rank, int bank, longint unsigned at, output bit acked);
+    probe_t entry;
+    bit power;
+    entry = probe_log[at % PROBE_DEPTH];
+    acked = 0;
+    if (entry.cycle != at) return 0;
+    power = kind inside {CMD_SRE, CMD_PDE};
+    acked = power ? entry.power_ack : entry.refresh_ack;
+    return request_matches(power ? entry.power : entry.refresh, kind, prio, rank, bank);
+  endfunction
+
+  // A read accepted in a cycle in which a matching request waits undecided,
+  // or in the cycle before one is raised, arrives before its decision
+  function bit probe_hit(cmd_e kind, maint_prio_e prio, int rank, int bank, longint unsigned accepted);
+    bit acked;
+    bit up_now;
+    bit up_next;
+    up_now = probe_up(kind, prio, rank, bank, accepted, acked);
+    if (up_now) return !acked;
+    up_next = probe_up(kind, prio, rank, bank, accepted + 1, acked);
+    return up_next;
+  endfunction
 
   function int seen(cmd_e kind);
     return seen_kind.exists(kind) ? seen_kind[kind] : 0;
@@ -625,6 +693,32 @@ class bsl_maint_tests extends bsl_spacing_tests;
 
   // Audio sweeps
 
+  // Launch an audio read to channel 0 as soon as a matching request is up and
+  // undecided, or give up after limit_cycles. A per-bank refresh gives its
+  // bank to the read, and other kinds take audio_bank.
+  task launch_on_request(cmd_e kind, maint_prio_e prio, int rank, int audio_bank, int tag,
+                         longint unsigned limit_cycles, output bsl_axi_txn read, output longint unsigned raised);
+    longint unsigned stop_at;
+    bit power;
+    power = kind inside {CMD_SRE, CMD_PDE};
+    read = null;
+    raised = 0;
+    stop_at = tb.cycle + limit_cycles;
+    while (tb.cycle < stop_at) begin
+      maint_req_t req;
+      bit acked;
+      @(posedge tb.clk);
+      req = power ? tb.power_req[0] : tb.refresh_req[0];
+      acked = power ? tb.power_ack[0] : tb.refresh_ack[0];
+      if (!request_matches(req, kind, prio, rank, -1) || acked) continue;
+      raised = tb.cycle;
+      if (kind == CMD_REFPB) audio_bank = int'(req.bank);
+      launch_bank = audio_bank;
+      read = read_block(0, dram_addr(0, rank, audio_bank, 90 + tag % 8, 64 * (tag % 32)), 64, 1);
+      return;
+    end
+  endtask
+
   // Start the aim of a sweep at a first estimate of its decision
   function void sweep_start(longint aim);
     sweep_aim = aim;
@@ -652,12 +746,15 @@ class bsl_maint_tests extends bsl_spacing_tests;
   // attempt steers the arrival by whether the entry came before the read.
   task test_sr_audio_entry();
     int exact;
+    int in_request;
     int attempts;
     longint delay;
     longint unsigned worst;
     longint unsigned bound;
     watch_commands();
+    watch_probes();
     exact = 0;
+    in_request = 0;
     attempts = 0;
     worst = 0;
     delay = -1;
@@ -697,6 +794,16 @@ class bsl_maint_tests extends bsl_spacing_tests;
       compare(w, r);
       attempts++;
       if (r.done_cycle - r.accept_cycle > worst) worst = r.done_cycle - r.accept_cycle;
+
+      // Count a read accepted while the power unit's entry request is up
+      begin
+        bit acked;
+        if (probe_up(CMD_SRE, MPRI_ENTRY, 0, -1, r.accept_cycle, acked)) begin
+          in_request++;
+          note($sformatf("attempt %0d: read accepted while the entry request was up, %s", attempt,
+                         acked ? "in its decision cycle" : "before its decision"));
+        end
+      end
       if (seen_sre[0][0].size() > sre_count) begin
         sre_dfi = seen_sre[0][0][sre_count];
         note($sformatf("attempt %0d: read accepted %0d cycles after the write response, SRE on the DFI %0d cycles after it, served in %0d cycles",
@@ -714,7 +821,8 @@ class bsl_maint_tests extends bsl_spacing_tests;
         sweep_steer(1);
       end
     end
-    note($sformatf("%0d attempts, %0d reads in the entry cycle", attempts, exact));
+    note($sformatf("%0d attempts, %0d reads in the entry cycle, %0d while the entry request was up",
+                   attempts, exact, in_request));
     measure("audio reads arriving in the self-refresh entry cycle", real'(exact), "reads", ">=", 1.0);
     measure("worst audio read latency across self-refresh entry", real'(worst), "cycles", "<=", real'(bound));
     check(exact > 0, "no audio read arrived in the cycle of a self-refresh entry");
