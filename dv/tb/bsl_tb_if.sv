@@ -127,4 +127,9 @@ interface bsl_tb_if #(
   maint_req_t      [MAX_CHANNELS-1:0]                power_req;
   logic            [MAX_CHANNELS-1:0]                power_ack;
 
+  // Self-refresh round of rank 0: wanted, done, and the banks paid so far
+  logic            [MAX_CHANNELS-1:0]                sr_want;
+  logic            [MAX_CHANNELS-1:0]                round_done;
+  logic            [MAX_CHANNELS-1:0][NUM_BANKS-1:0] round_banks;
+
 endinterface

@@ -222,12 +222,18 @@ module tb_top
       assign tb_if.refresh_ack[c] = u_dut.g_chan[c].u_channel.maint_ack[MAINT_REFRESH];
       assign tb_if.power_req[c] = u_dut.g_chan[c].u_channel.maint_req[MAINT_POWER];
       assign tb_if.power_ack[c] = u_dut.g_chan[c].u_channel.maint_ack[MAINT_POWER];
+      assign tb_if.sr_want[c] = u_dut.g_chan[c].u_channel.sr_want[0];
+      assign tb_if.round_done[c] = u_dut.g_chan[c].u_channel.round_done[0];
+      assign tb_if.round_banks[c] = u_dut.g_chan[c].u_channel.u_refresh.g_rank[0].g_used.u_rank.round_r;
     end else begin : g_off
       assign raw_queued[c] = 1'b0;
       assign tb_if.refresh_req[c] = '0;
       assign tb_if.refresh_ack[c] = 1'b0;
       assign tb_if.power_req[c] = '0;
       assign tb_if.power_ack[c] = 1'b0;
+      assign tb_if.sr_want[c] = 1'b0;
+      assign tb_if.round_done[c] = 1'b0;
+      assign tb_if.round_banks[c] = '0;
     end
   end
 `else
@@ -237,6 +243,9 @@ module tb_top
   assign tb_if.refresh_ack = '0;
   assign tb_if.power_req = '0;
   assign tb_if.power_ack = '0;
+  assign tb_if.sr_want = '0;
+  assign tb_if.round_done = '0;
+  assign tb_if.round_banks = '0;
 `endif
 
   // PHY and device models, one per channel

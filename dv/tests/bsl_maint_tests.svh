@@ -47,11 +47,6 @@ class bsl_maint_tests extends bsl_spacing_tests;
   int              debt_low;
   int              debt_high;
 
-  // Aim of an audio sweep in cycles after its reference point, and its step
-  longint          sweep_aim;
-  int              sweep_step;
-  int              sweep_heading;
-
   // Audio reads that a sweep must land beside an undecided maintenance request
   localparam int SWEEP_HITS = 3;
 
@@ -64,6 +59,8 @@ class bsl_maint_tests extends bsl_spacing_tests;
     bit              refresh_ack;
     maint_req_t      power;
     bit              power_ack;
+    bit              sr_want;
+    bit              round_done;
   } probe_t;
 
   probe_t          probe_log[PROBE_DEPTH];
@@ -210,6 +207,8 @@ class bsl_maint_tests extends bsl_spacing_tests;
         entry.refresh_ack = tb.refresh_ack[0];
         entry.power = tb.power_req[0];
         entry.power_ack = tb.power_ack[0];
+        entry.sr_want = tb.sr_want[0];
+        entry.round_done = tb.round_done[0];
         probe_log[tb.cycle % PROBE_DEPTH] = entry;
       end
     join_none
@@ -719,112 +718,120 @@ class bsl_maint_tests extends bsl_spacing_tests;
     end
   endtask
 
-  // Start the aim of a sweep at a first estimate of its decision
-  function void sweep_start(longint aim);
-    sweep_aim = aim;
-    sweep_step = 4;
-    sweep_heading = 0;
+  // Whether a refresh decided in the cycle just sampled completes the round
+  // that rank 0 of channel 0 owes before self-refresh
+  function bit round_completes();
+    maint_req_t req;
+    req = tb.refresh_req[0];
+    if (!tb.sr_want[0] || !tb.refresh_ack[0] || !req.valid || !req.cs[0]) return 0;
+    if (req.cmd == CMD_REFAB) return 1;
+    return req.cmd == CMD_REFPB && ((tb.round_banks[0] | (NUM_BANKS'(1) << req.bank)) == '1);
   endfunction
 
-  // Move the aim after an attempt whose read came early (heading 1) or late
-  // (heading -1). The step doubles while the heading holds and halves when it
-  // turns, so the aim follows a decision that the attempts' own traffic moves.
-  function void sweep_steer(int heading);
-    if (heading == 0) begin
-      sweep_step = 1;
-    end else begin
-      if (heading == sweep_heading) sweep_step = (sweep_step < 8) ? 2 * sweep_step : 8;
-      else if (sweep_heading != 0) sweep_step = (sweep_step > 1) ? sweep_step / 2 : 1;
-      sweep_aim += heading * sweep_step;
-    end
-    sweep_heading = heading;
+  // Whether the probe log shows the round done first in a cycle, after a
+  // cycle in which the rank wanted self-refresh
+  function bit round_done_rose(longint unsigned at);
+    probe_t now;
+    probe_t previous;
+    now = probe_log[at % PROBE_DEPTH];
+    previous = probe_log[(at - 1) % PROBE_DEPTH];
+    return now.cycle == at && previous.cycle == at - 1 && now.round_done && !previous.round_done && previous.sr_want;
   endfunction
 
-  // An audio read that arrives in the cycle of a self-refresh entry decision.
-  // A first pass measures how long after a write's response the entry comes.
-  // The entry then moves with the refresh round that precedes it, so each
-  // attempt steers the arrival by whether the entry came before the read.
+  // Audio reads that arrive at a self-refresh entry decision. The power unit
+  // offers the entry once the refresh round ahead of it is done, and the
+  // round is done in the cycle after the refresh that completes it is
+  // decided. Each attempt goes idle after a write and launches the read when
+  // that refresh is decided, so that it is accepted in the cycle in which
+  // the entry is first offered, one cycle before the entry can be decided.
+  // Every other attempt waits one cycle more, so that the read comes in the
+  // decision cycle itself and the entry goes ahead with the rank woken at once.
   task test_sr_audio_entry();
     int exact;
-    int in_request;
+    int offered;
+    int during;
     int attempts;
-    longint delay;
     longint unsigned worst;
     longint unsigned bound;
     watch_commands();
     watch_probes();
     exact = 0;
-    in_request = 0;
+    offered = 0;
+    during = 0;
     attempts = 0;
     worst = 0;
-    delay = -1;
 
     // Wake budget: the audio bound plus tSR and tXSR in controller cycles
     bound = AUDIO_LATENCY_BOUND + (longint'(timing.sr) + longint'(timing.xsr) + 3) / 4;
-    for (int attempt = -1; attempt < 160 && exact < 3; attempt++) begin
+    for (int attempt = 0; attempt < 32 && (offered < SWEEP_HITS || during < SWEEP_HITS); attempt++) begin
       bsl_axi_txn w;
       bsl_axi_txn r;
       logic [AXI_ADDR_W-1:0] a;
       longint unsigned idle_from;
+      longint unsigned completed;
       longint unsigned sre_dfi;
+      longint unsigned stop_at;
       int sre_count;
-      a = dram_addr(0, 0, (attempt + 8) % 8, 50, 64 * ((attempt + 32) % 32));
+      bit late;
+      bit entered;
+      late = attempts % 2;
+      a = dram_addr(0, 0, attempt % 8, 50, 64 * (attempt % 32));
       w = write_block(0, a, 64, 2);
       wait_done(w, 20000);
       idle_from = tb.cycle;
       sre_count = seen_sre[0][0].size();
 
-      // Measure the entry delay with no read
-      if (attempt < 0) begin
-        while (seen_sre[0][0].size() == sre_count && tb.cycle < idle_from + 20000) @(posedge tb.clk);
-        check(seen_sre[0][0].size() > sre_count, "no self-refresh entry while idle");
-        if (seen_sre[0][0].size() == sre_count) return;
-        delay = longint'(seen_sre[0][0][sre_count] - idle_from) - DECISION_TO_DFI;
-        note($sformatf("self-refresh entry decided about %0d cycles after the write response", delay));
-        sweep_start(delay - 2);
+      // Wait for the refresh that completes the round
+      completed = 0;
+      entered = 0;
+      stop_at = tb.cycle + 20000;
+      while (completed == 0 && !entered && tb.cycle < stop_at) begin
+        @(posedge tb.clk);
+        if (round_completes()) completed = tb.cycle;
+        if (tb.power_req[0].valid && tb.power_req[0].cmd == CMD_SRE) entered = 1;
+      end
+      if (completed == 0) begin
+        note($sformatf("attempt %0d: %s", attempt, entered ? "entry offered with the round already done, no read aimed"
+                                                             : "no refresh round within 20000 cycles"));
+        check(entered, $sformatf("attempt %0d: no refresh round and no self-refresh entry while idle", attempt));
+        if (!entered) break;
         r = read_block(0, a, 64, 1);
         wait_done(r, 20000);
         continue;
       end
 
-      // Arrive at the aim, then steer it by where the entry came
-      while (tb.cycle < idle_from + sweep_aim) @(posedge tb.clk);
+      // Launch in the decision cycle of that refresh, or one cycle later
+      if (late) @(posedge tb.clk);
       r = read_block(0, a, 64, 1);
       wait_done(r, 20000);
       compare(w, r);
       attempts++;
       if (r.done_cycle - r.accept_cycle > worst) worst = r.done_cycle - r.accept_cycle;
-
-      // Count a read accepted while the power unit's entry request is up
       begin
         bit acked;
-        if (probe_up(CMD_SRE, MPRI_ENTRY, 0, -1, r.accept_cycle, acked)) begin
-          in_request++;
-          note($sformatf("attempt %0d: read accepted while the entry request was up, %s", attempt,
-                         acked ? "in its decision cycle" : "before its decision"));
-        end
+        if (round_done_rose(r.accept_cycle)) offered++;
+        if (probe_up(CMD_SRE, MPRI_ENTRY, 0, -1, r.accept_cycle, acked)) during++;
       end
-      if (seen_sre[0][0].size() > sre_count) begin
-        sre_dfi = seen_sre[0][0][sre_count];
-        note($sformatf("attempt %0d: read accepted %0d cycles after the write response, SRE on the DFI %0d cycles after it, served in %0d cycles",
-                       attempt, r.accept_cycle - idle_from, longint'(sre_dfi) - longint'(r.accept_cycle),
-                       r.done_cycle - r.accept_cycle));
-        if (sre_dfi >= r.accept_cycle && sre_dfi - r.accept_cycle <= DECISION_TO_DFI + 1) begin
-          exact++;
-          sweep_steer(0);
-        end else begin
-          sweep_steer((sre_dfi < r.accept_cycle) ? -1 : 1);
-        end
-      end else begin
-        note($sformatf("attempt %0d: read accepted %0d cycles after the write response, no entry, served in %0d cycles",
-                       attempt, r.accept_cycle - idle_from, r.done_cycle - r.accept_cycle));
-        sweep_steer(1);
-      end
+      sre_dfi = (seen_sre[0][0].size() > sre_count) ? seen_sre[0][0][sre_count] : 0;
+      if (sre_dfi != 0 && sre_dfi >= r.accept_cycle && sre_dfi - r.accept_cycle <= DECISION_TO_DFI + 1) exact++;
+      note($sformatf("attempt %0d: round completed %0d cycles after the write response, read accepted %0d cycles after that, %s, served in %0d cycles",
+                     attempt, completed - idle_from, r.accept_cycle - completed,
+                     (sre_dfi != 0) ? $sformatf("SRE on the DFI %0d cycles after the read", longint'(sre_dfi) - longint'(r.accept_cycle))
+                                    : "no entry",
+                     r.done_cycle - r.accept_cycle));
     end
-    note($sformatf("%0d attempts, %0d reads in the entry cycle, %0d while the entry request was up",
-                   attempts, exact, in_request));
+    note($sformatf("%0d attempts: %0d reads as the entry was first offered, %0d while the entry request was up, %0d in the entry cycle",
+                   attempts, offered, during, exact));
+    measure("audio reads accepted as a self-refresh entry is first offered", real'(offered), "reads", ">=",
+            real'(SWEEP_HITS));
+    measure("audio reads accepted while a self-refresh entry request is up", real'(during), "reads", ">=",
+            real'(SWEEP_HITS));
     measure("audio reads arriving in the self-refresh entry cycle", real'(exact), "reads", ">=", 1.0);
     measure("worst audio read latency across self-refresh entry", real'(worst), "cycles", "<=", real'(bound));
+    check(offered >= SWEEP_HITS, $sformatf("%0d audio reads accepted as the entry was first offered, expected %0d",
+                                          offered, SWEEP_HITS));
+    check(during >= SWEEP_HITS, $sformatf("%0d audio reads accepted while the entry request was up, expected %0d",
+                                          during, SWEEP_HITS));
     check(exact > 0, "no audio read arrived in the cycle of a self-refresh entry");
     check(worst <= bound, $sformatf("audio read took %0d cycles, wake bound %0d", worst, bound));
   endtask
