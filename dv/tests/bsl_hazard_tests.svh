@@ -339,18 +339,20 @@ class bsl_hazard_tests extends bsl_switch_tests;
   // past its wait. The request is watched at the refresh unit, and the read
   // is launched in the cycle it appears, so that the address handshake lands
   // while the request still waits for the scheduler. Best-effort traffic on
-  // the rank keeps it waiting for its PREA and tRP.
+  // the rank keeps it waiting for about 30 cycles, which also moves the
+  // decision by a few cycles from one request to the next, so the reads
+  // aimed at the decision itself are counted but not required.
   task audio_sweep(string kind);
     int attempts;
     int hits;
     int misses;
-    longint latency_sum;
+    int aimed;
+    int last_cycle;
+    longint span;
     cmd_e what;
     int rank;
-    bit payment;
     what = (kind == "mrr") ? CMD_MRR : (kind == "zq") ? CMD_ZQSTART : (kind == "pullin") ? CMD_REFPB : CMD_REFAB;
     rank = (kind == "pullin") ? 1 : 0;
-    payment = kind == "pay_switch" || kind == "pay_window";
     if (rank >= num_ranks) begin
       check(0, "the pull-in case needs a second rank");
       return;
@@ -358,7 +360,6 @@ class bsl_hazard_tests extends bsl_switch_tests;
     attempts = 0;
     hits = 0;
     misses = 0;
-    latency_sum = 0;
     watch_maintenance();
     watch_probes();
     if (kind == "pay_switch") switch_setup(0, 0, 0);
@@ -369,60 +370,96 @@ class bsl_hazard_tests extends bsl_switch_tests;
     // needs its own rank idle, so the traffic goes to the other rank.
     channel_traffic((kind == "pullin") ? 0 : -1, 0);
 
+    // Launch each read in the cycle the request appears
     for (int attempt = 0; attempt < 64 && hits < SWEEP_HITS; attempt++) begin
-      longint unsigned raised;
       longint unsigned decided;
       int bank;
       bit hit;
-      sweep_read = null;
-      sweep_launch = 0;
-
-      // Trigger a payment, or wait for the next escalation
-      if (payment) begin
-        wait_payment_debt();
-        fork
-          begin
-            repeat (40) @(posedge tb.clk);
-            if (kind == "pay_switch") run_switch(1);
-            if (kind == "pay_window") phy_request_update(1, 40.0);
-          end
-          launch_on_request(what, MPRI_DRAIN, rank, $urandom_range(7, 0), attempt, 20000, sweep_read, sweep_launch);
-        join
-        if (kind == "pay_switch") run_switch(0);
-      end else begin
-        launch_on_request(what, MPRI_DRAIN, rank, $urandom_range(7, 0), attempt, 200000, sweep_read, sweep_launch);
-      end
-      if (sweep_read == null) begin
+      sweep_attempt(kind, what, rank, attempt, 0);
+      if (sweep_launch == 0) begin
         note($sformatf("attempt %0d: no escalated %s request on rank %0d, %s", attempt, what.name(), rank,
                        request_classes(what, rank)));
         misses++;
-        if (payment) continue;
+        if (kind == "pay_switch" || kind == "pay_window") continue;
         break;
       end
-
-      // Count the read as a hit if the request still waited when it was accepted
       wait_done(sweep_read, 20000);
       attempts++;
-      latency_sum += longint'(sweep_read.accept_cycle) - longint'(sweep_launch);
-      hit = probe_hit(what, MPRI_DRAIN, rank, (what == CMD_REFPB) ? launch_bank : -1,
-                      sweep_read.accept_cycle);
+      hit = probe_hit(what, MPRI_DRAIN, rank, (what == CMD_REFPB) ? launch_bank : -1, sweep_read.accept_cycle);
       if (hit) hits++;
       decided = first_seen(what, rank, sweep_launch, bank);
       note($sformatf("attempt %0d: request up at cycle %0d, audio read accepted at %0d %s, %s on the DFI at %0d",
                      attempt, sweep_launch, sweep_read.accept_cycle,
                      hit ? "while it waited" : "after it was decided or withdrawn", what.name(), decided));
+      repeat (400) @(posedge tb.clk);
+    end
 
-      // Let the rank catch up before the next attempt
+    // Aim more reads at the last cycle before the decision. Every other
+    // attempt sends no read and measures how long the request waits, and the
+    // next one launches that much later, less the cycle of the handshake.
+    aimed = 0;
+    last_cycle = 0;
+    span = -1;
+    for (int attempt = 0; attempt < 16 && hits >= SWEEP_HITS; attempt++) begin
+      longint unsigned decided;
+      bit control;
+      bit acked;
+      control = span < 2 || attempt % 2 == 0;
+      sweep_attempt(kind, what, rank, attempt, control ? -1 : int'(span) - 2);
+      if (sweep_launch == 0) continue;
+      if (control) begin
+        repeat (400) @(posedge tb.clk);
+        decided = probe_decided(what, MPRI_DRAIN, rank, sweep_launch);
+        span = (decided != 0) ? longint'(decided - sweep_launch) : -1;
+        note($sformatf("control %0d: request up at cycle %0d, decided %0d cycles later", attempt, sweep_launch, span));
+        continue;
+      end
+      wait_done(sweep_read, 20000);
+      aimed++;
+      if (probe_up(what, MPRI_DRAIN, rank, -1, sweep_read.accept_cycle, acked) && !acked) begin
+        bit up_next;
+        bit acked_next;
+        up_next = probe_up(what, MPRI_DRAIN, rank, -1, sweep_read.accept_cycle + 1, acked_next);
+        if (!up_next || acked_next) last_cycle++;
+      end
+      note($sformatf("aimed %0d: request up at cycle %0d, audio read accepted at %0d, request %s",
+                     attempt, sweep_launch, sweep_read.accept_cycle,
+                     probe_decided(what, MPRI_DRAIN, rank, sweep_launch) != 0
+                     ? $sformatf("decided at %0d", probe_decided(what, MPRI_DRAIN, rank, sweep_launch))
+                     : "withdrawn"));
       repeat (400) @(posedge tb.clk);
     end
     traffic_end();
     drain(40000);
-    note($sformatf("%0d reads launched, %0d accepted while an escalated %s request waited on their %s, %0d attempts found no request",
+    note($sformatf("%0d reads launched as the request appeared, %0d accepted while an escalated %s request waited on their %s, %0d attempts found no request",
                    attempts, hits, what.name(), (what == CMD_REFPB) ? "bank" : "rank", misses));
+    note($sformatf("%0d reads aimed at the decision, %0d accepted in the last cycle before the request was decided or withdrawn",
+                   aimed, last_cycle));
     measure($sformatf("audio reads accepted while an escalated %s request waits on their %s", what.name(),
                       (what == CMD_REFPB) ? "bank" : "rank"), real'(hits), "reads", ">=", real'(SWEEP_HITS));
     check(hits >= SWEEP_HITS, $sformatf("%0d audio reads accepted while an escalated %s request waited, expected %0d",
                                         hits, what.name(), SWEEP_HITS));
+  endtask
+
+  // One sweep attempt: trigger a payment, or wait for the next escalation,
+  // and launch the read delay cycles after the request appears
+  task sweep_attempt(string kind, cmd_e what, int rank, int attempt, int delay);
+    sweep_read = null;
+    sweep_launch = 0;
+    if (kind == "pay_switch" || kind == "pay_window") begin
+      wait_payment_debt();
+      fork
+        begin
+          repeat (40) @(posedge tb.clk);
+          if (kind == "pay_switch") run_switch(1);
+          if (kind == "pay_window") phy_request_update(1, 40.0);
+        end
+        launch_on_request(what, MPRI_DRAIN, rank, $urandom_range(7, 0), attempt, 20000, sweep_read, sweep_launch, delay);
+      join
+      if (kind == "pay_switch") run_switch(0);
+    end else begin
+      launch_on_request(what, MPRI_DRAIN, rank, $urandom_range(7, 0), attempt, 200000, sweep_read, sweep_launch, delay);
+    end
   endtask
 
   // Refresh turned off

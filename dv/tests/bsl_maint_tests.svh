@@ -233,6 +233,15 @@ class bsl_maint_tests extends bsl_spacing_tests;
     return request_matches(power ? entry.power : entry.refresh, kind, prio, rank, bank);
   endfunction
 
+  // First cycle from a given one in which a matching request was decided, or 0
+  function longint unsigned probe_decided(cmd_e kind, maint_prio_e prio, int rank, longint unsigned from);
+    for (longint unsigned at = from; at < from + PROBE_DEPTH / 2 && at < tb.cycle; at++) begin
+      bit acked;
+      if (probe_up(kind, prio, rank, -1, at, acked) && acked) return at;
+    end
+    return 0;
+  endfunction
+
   // A read accepted in a cycle in which a matching request waits undecided,
   // or in the cycle before one is raised, arrives before its decision
   function bit probe_hit(cmd_e kind, maint_prio_e prio, int rank, int bank, longint unsigned accepted);
@@ -692,11 +701,13 @@ class bsl_maint_tests extends bsl_spacing_tests;
 
   // Audio sweeps
 
-  // Launch an audio read to channel 0 as soon as a matching request is up and
-  // undecided, or give up after limit_cycles. A per-bank refresh gives its
-  // bank to the read, and other kinds take audio_bank.
+  // Launch an audio read to channel 0 delay cycles after a matching request
+  // is first seen up and undecided, or give up after limit_cycles. A negative
+  // delay sends no read. A per-bank refresh gives its bank to the read, and
+  // other kinds take audio_bank.
   task launch_on_request(cmd_e kind, maint_prio_e prio, int rank, int audio_bank, int tag,
-                         longint unsigned limit_cycles, output bsl_axi_txn read, output longint unsigned raised);
+                         longint unsigned limit_cycles, output bsl_axi_txn read, output longint unsigned raised,
+                         input int delay = 0);
     longint unsigned stop_at;
     bit power;
     power = kind inside {CMD_SRE, CMD_PDE};
@@ -713,6 +724,8 @@ class bsl_maint_tests extends bsl_spacing_tests;
       raised = tb.cycle;
       if (kind == CMD_REFPB) audio_bank = int'(req.bank);
       launch_bank = audio_bank;
+      if (delay < 0) return;
+      repeat (delay) @(posedge tb.clk);
       read = read_block(0, dram_addr(0, rank, audio_bank, 90 + tag % 8, 64 * (tag % 32)), 64, 1);
       return;
     end
