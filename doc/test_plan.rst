@@ -734,19 +734,20 @@ Tests
      - no REFPB to bank 5 while an audio read is outstanding and the debt
        is below the limit, audio latency at most 150 cycles
    * - ``sr_audio_entry``
-     - self-refresh after 24 idle ticks. A first write measures when the
-       entry comes. Each attempt then writes, waits for the response and
-       sends one audio read. The next read arrives later after a read that
-       kept the rank out of self-refresh, and earlier after one that came
-       after the entry, by a step that doubles while the direction holds and
-       halves when it turns, because the refresh round ahead of the entry
-       moves it by tens of cycles. Up to 160 attempts, ending after three
-       reads in the entry cycle
-     - at least one read accepted in the cycle in which the entry was
-       decided or in the two cycles after it, every read returns the data
-       written, and each within 150 cycles plus tSR and tXSR. The reads
-       accepted while the power unit's entry request was up are counted
-       and printed, but not checked
+     - self-refresh after 24 idle ticks. Each attempt writes, waits for the
+       response and goes idle. The testbench reads the self-refresh round
+       of rank 0 through probes and launches one audio read in the cycle in
+       which the refresh that completes the round is decided, so that the
+       read is accepted in the cycle in which the entry is first offered.
+       Every other attempt launches one cycle later, in the cycle in which
+       the entry can be decided. An attempt whose round was already done
+       sends its read after the entry. Up to 32 attempts, ending after
+       three reads of each kind
+     - at least three reads accepted as the entry is first offered, at
+       least three while the entry request is up, at least one accepted in
+       the cycle in which the entry was decided or in the two cycles after
+       it, every read returns the data written, and each within 150 cycles
+       plus tSR and tXSR
    * - ``polling_saturated``
      - temperature polled every 200 ticks, ZQ every 1,000, escalation after
        50, 300 us of saturating traffic on every port
@@ -827,7 +828,12 @@ of them.
      - the guard, and at least three hits. A hit is a read whose address
        handshake lands while the matching request is up and not yet
        acknowledged on its rank, or in the cycle before such a request is
-       raised
+       raised. Sixteen more attempts then alternate. A control attempt
+       sends no read and measures how long after the rank's closing PREA
+       (or after the request, with no PREA) the request is decided, and
+       the next attempt launches its read so that it is accepted one cycle
+       before that. The reads that land in the last cycle before the
+       request is decided or withdrawn are counted and printed
    * - ``audio_mrr``, ``audio_zq``
      - polls every 100 ticks (or ZQ every 150 ticks), escalation after 8
        ticks, saturating traffic on channel 0, so that each MRR (or ZQ

@@ -320,6 +320,17 @@ class bsl_hazard_tests extends bsl_switch_tests;
       @(posedge tb.clk);
   endtask
 
+  // Last PREA on channel 0 and a rank within [from, to], or 0
+  function longint unsigned last_prea(int rank, longint unsigned from, longint unsigned to);
+    longint unsigned at;
+    at = 0;
+    foreach (maint_log[i]) begin
+      if (maint_log[i].cycle >= from && maint_log[i].cycle <= to && maint_log[i].cmd == CMD_PREA &&
+          maint_log[i].channel == 0 && maint_log[i].cs[rank]) at = maint_log[i].cycle;
+    end
+    return at;
+  endfunction
+
   // Cycles in the probe log with a request of a kind up on a rank, by class
   function string request_classes(cmd_e kind, int rank);
     int count[maint_prio_e];
@@ -349,6 +360,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
     int aimed;
     int last_cycle;
     longint span;
+    longint gap;
     cmd_e what;
     int rank;
     what = (kind == "mrr") ? CMD_MRR : (kind == "zq") ? CMD_ZQSTART : (kind == "pullin") ? CMD_REFPB : CMD_REFAB;
@@ -395,23 +407,39 @@ class bsl_hazard_tests extends bsl_switch_tests;
     end
 
     // Aim more reads at the last cycle before the decision. Every other
-    // attempt sends no read and measures how long the request waits, and the
-    // next one launches that much later, less the cycle of the handshake.
+    // attempt sends no read and measures how long the decision follows the
+    // rank's closing PREA, or the request where no PREA comes. The next one
+    // launches its read that much after the same point, less the cycles of
+    // the DFI pipeline and the handshake.
     aimed = 0;
     last_cycle = 0;
     span = -1;
+    gap = -1;
     for (int attempt = 0; attempt < 16 && hits >= SWEEP_HITS; attempt++) begin
       longint unsigned decided;
+      longint unsigned prea;
       bit control;
       bit acked;
-      control = span < 2 || attempt % 2 == 0;
-      sweep_attempt(kind, what, rank, attempt, control ? -1 : int'(span) - 2);
+      control = (span < 2 && gap < 4) || attempt % 2 == 0;
+
+      // Launch from the PREA when the control saw one, otherwise from the request
+      if (control) sweep_attempt(kind, what, rank, attempt, -1);
+      else if (gap >= 4) sweep_attempt(kind, what, rank, attempt, 0, int'(gap) - 4);
+      else sweep_attempt(kind, what, rank, attempt, int'(span) - 2);
       if (sweep_launch == 0) continue;
       if (control) begin
         repeat (400) @(posedge tb.clk);
         decided = probe_decided(what, MPRI_DRAIN, rank, sweep_launch);
+        prea = (decided != 0) ? last_prea(rank, sweep_launch, decided + DECISION_TO_DFI) : 0;
         span = (decided != 0) ? longint'(decided - sweep_launch) : -1;
-        note($sformatf("control %0d: request up at cycle %0d, decided %0d cycles later", attempt, sweep_launch, span));
+        gap = (prea != 0) ? longint'(decided) - (longint'(prea) - DECISION_TO_DFI) : -1;
+        note($sformatf("control %0d: request up at cycle %0d, decided %0d cycles later, %s", attempt, sweep_launch,
+                       span, (gap >= 0) ? $sformatf("%0d cycles after its PREA", gap) : "with no PREA"));
+        continue;
+      end
+      if (sweep_read == null) begin
+        note($sformatf("aimed %0d: request up at cycle %0d, no PREA of the rank followed, no read", attempt,
+                       sweep_launch));
         continue;
       end
       wait_done(sweep_read, 20000);
@@ -422,11 +450,10 @@ class bsl_hazard_tests extends bsl_switch_tests;
         up_next = probe_up(what, MPRI_DRAIN, rank, -1, sweep_read.accept_cycle + 1, acked_next);
         if (!up_next || acked_next) last_cycle++;
       end
+      decided = probe_decided(what, MPRI_DRAIN, rank, sweep_launch);
       note($sformatf("aimed %0d: request up at cycle %0d, audio read accepted at %0d, request %s",
                      attempt, sweep_launch, sweep_read.accept_cycle,
-                     probe_decided(what, MPRI_DRAIN, rank, sweep_launch) != 0
-                     ? $sformatf("decided at %0d", probe_decided(what, MPRI_DRAIN, rank, sweep_launch))
-                     : "withdrawn"));
+                     (decided != 0) ? $sformatf("decided at %0d", decided) : "withdrawn"));
       repeat (400) @(posedge tb.clk);
     end
     traffic_end();
@@ -443,7 +470,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
 
   // One sweep attempt: trigger a payment, or wait for the next escalation,
   // and launch the read delay cycles after the request appears
-  task sweep_attempt(string kind, cmd_e what, int rank, int attempt, int delay);
+  task sweep_attempt(string kind, cmd_e what, int rank, int attempt, int delay, int prea_delay = -1);
     sweep_read = null;
     sweep_launch = 0;
     if (kind == "pay_switch" || kind == "pay_window") begin
@@ -454,11 +481,13 @@ class bsl_hazard_tests extends bsl_switch_tests;
           if (kind == "pay_switch") run_switch(1);
           if (kind == "pay_window") phy_request_update(1, 40.0);
         end
-        launch_on_request(what, MPRI_DRAIN, rank, $urandom_range(7, 0), attempt, 20000, sweep_read, sweep_launch, delay);
+        launch_on_request(what, MPRI_DRAIN, rank, $urandom_range(7, 0), attempt, 20000, sweep_read, sweep_launch, delay,
+                          prea_delay);
       join
       if (kind == "pay_switch") run_switch(0);
     end else begin
-      launch_on_request(what, MPRI_DRAIN, rank, $urandom_range(7, 0), attempt, 200000, sweep_read, sweep_launch, delay);
+      launch_on_request(what, MPRI_DRAIN, rank, $urandom_range(7, 0), attempt, 200000, sweep_read, sweep_launch, delay,
+                        prea_delay);
     end
   endtask
 

@@ -233,11 +233,13 @@ class bsl_maint_tests extends bsl_spacing_tests;
     return request_matches(power ? entry.power : entry.refresh, kind, prio, rank, bank);
   endfunction
 
-  // First cycle from a given one in which a matching request was decided, or 0
+  // Cycle in which a matching request that is up in a given cycle was
+  // decided, or 0 if it was withdrawn first
   function longint unsigned probe_decided(cmd_e kind, maint_prio_e prio, int rank, longint unsigned from);
     for (longint unsigned at = from; at < from + PROBE_DEPTH / 2 && at < tb.cycle; at++) begin
       bit acked;
-      if (probe_up(kind, prio, rank, -1, at, acked) && acked) return at;
+      if (!probe_up(kind, prio, rank, -1, at, acked)) return 0;
+      if (acked) return at;
     end
     return 0;
   endfunction
@@ -703,11 +705,12 @@ class bsl_maint_tests extends bsl_spacing_tests;
 
   // Launch an audio read to channel 0 delay cycles after a matching request
   // is first seen up and undecided, or give up after limit_cycles. A negative
-  // delay sends no read. A per-bank refresh gives its bank to the read, and
-  // other kinds take audio_bank.
+  // delay sends no read. With prea_delay set, the read goes that many cycles
+  // after the rank's next PREA on the DFI, and none goes if no PREA comes. A
+  // per-bank refresh gives its bank to the read, and other kinds take audio_bank.
   task launch_on_request(cmd_e kind, maint_prio_e prio, int rank, int audio_bank, int tag,
                          longint unsigned limit_cycles, output bsl_axi_txn read, output longint unsigned raised,
-                         input int delay = 0);
+                         input int delay = 0, input int prea_delay = -1);
     longint unsigned stop_at;
     bit power;
     power = kind inside {CMD_SRE, CMD_PDE};
@@ -726,6 +729,20 @@ class bsl_maint_tests extends bsl_spacing_tests;
       launch_bank = audio_bank;
       if (delay < 0) return;
       repeat (delay) @(posedge tb.clk);
+
+      // Count from the rank's PREA on the DFI instead, where asked
+      if (prea_delay >= 0) begin
+        bit seen_prea;
+        seen_prea = 0;
+        stop_at = tb.cycle + 2000;
+        while (!seen_prea && tb.cycle < stop_at) begin
+          @(posedge tb.clk);
+          for (int phase = 0; phase < NUM_PHASES; phase++)
+            if (tb.cmd[0][phase].cmd == CMD_PREA && tb.cmd[0][phase].cs[rank]) seen_prea = 1;
+        end
+        if (!seen_prea) return;
+        repeat (prea_delay) @(posedge tb.clk);
+      end
       read = read_block(0, dram_addr(0, rank, audio_bank, 90 + tag % 8, 64 * (tag % 32)), 64, 1);
       return;
     end

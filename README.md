@@ -286,20 +286,11 @@ Failing tests:
   later piece of an accepted audio read that still waits in the port,
   about 300 cycles after the read was accepted and far from the limit.
   The cause was not found.
-- `top_maint_audio_mrr_small` fails because its sweep finds no MR4 poll
-  after its reference point: the poll is held back while audio is on its
-  way, and the test's audio traffic leaves it little room.
-- `top_maint_audio_mrr_large` and `top_maint_audio_pullin_large` fail
-  because they cannot show that an audio read reached the cycle before the
-  MRR or pull-in decision. A read holds the command back from the cycle in
-  which its address is offered, so the DFI never shows the command in the
-  cycle after a read.
-  In the 64 attempts of the MRR sweep, every MRR was decided at least two
-  cycles before the read was accepted or at least 20 cycles after it.
-  Neither command has a PREA of its own ahead of it to time the read from,
-  and the last pull-in predicts the next one to the cycle in only 2 of 16
-  checks, because the traffic on the other rank moves each pull-in by up to
-  six cycles.
+- `top_maint_audio_pullin_large` fails because it never sees an escalated
+  pull-in. With saturating traffic on rank 0, every REFPB request of rank 1
+  stays in the background class and is decided within a few cycles, so in
+  200,000 cycles no request is left to escalate and no read can be aimed
+  at one.
 - `top_maint_limit_ranks_pb_large` fails: with both ranks of a channel at
   the limit in the same cycle at 40 MHz and 4x in per-bank mode, under
   saturating traffic, the device model sees a rank owe 33 per-bank
@@ -362,15 +353,15 @@ Coverage, proofs and test bugs:
 - The scheduler testbench's first-legal check leaves out page-close PREs,
   the precharges that a maintenance request sends ahead of its own
   command, and entries within two cycles of `age_limit`.
-- The audio sweeps of the ZQ and payment tests steer each read by where
-  the decision of the attempt before it came, so they reach their case in
-  only a few of their up to 64 attempts (one of 64 in
-  `top_maint_audio_zq_small`, two of 37 in `top_maint_audio_zq_large`), and
-  a change of traffic can leave a sweep with none, which fails it. A read
-  accepted in the cycle of the closing PREA counts as reaching the case, on
-  the assumption that the command follows its PREA by the gap of the first
-  attempt. `top_maint_sr_audio_entry_small` and `_large` reach the entry
-  cycle in 3 of 151 and 3 of 111 attempts.
+- The audio sweeps launch each read in the cycle in which the escalated
+  request appears at the refresh unit, so the read is accepted while the
+  request waits, but usually 7 to 30 cycles before the request would be
+  decided. Their second phase aims eight reads at the last cycle before
+  the decision, timed from a control attempt, and traffic moves the
+  decision enough that only some of them land there. That phase is
+  counted and not required. The sweeps and `top_maint_sr_audio_entry_*`
+  read the maintenance requests and the self-refresh round through
+  white-box probes, which read zero on the synthesized netlist.
 - The ordering model's four-entry pipeline run is bounded at 9 cycles,
   because the full run takes over five minutes, and the pipeline model
   leaves out one of its eleven request kinds.
