@@ -306,9 +306,10 @@ commands in every top-level test.
        audio write's data is still arriving, until the entry is queued. A
        refresh paid for a switch or a PHY window is not held back while the
        audio request is on its way (a known failure).
-     - ``top_maint_audio_zq_*``, the audio guard in every top-level test,
-       and ``top_maint_audio_pay_switch_*``, ``top_maint_audio_pay_window_*``,
-       ``top_maint_audio_mrr_*`` and ``top_maint_audio_pullin_large`` (fail)
+     - ``top_maint_audio_zq_*``, ``top_maint_audio_mrr_*``, the audio guard
+       in every top-level test, and ``top_maint_audio_pay_switch_*``,
+       ``top_maint_audio_pay_window_*`` and ``top_maint_audio_pullin_large``
+       (fail)
    * - M3
      - With refresh off, the round owed after a self-refresh exit never
        completed, so the next self-refresh entry and a switch through

@@ -420,11 +420,13 @@ class bsl_hazard_tests extends bsl_switch_tests;
       longint unsigned prea;
       bit control;
       bit acked;
-      control = (span < 2 && gap < 4) || attempt % 2 == 0;
+      control = (span < 2 && gap < 5) || attempt % 2 == 0;
 
-      // Launch from the PREA when the control saw one, otherwise from the request
+      // Launch from the PREA when the control saw one, otherwise from the
+      // request. A read launched after the PREA is seen on the DFI takes
+      // two cycles to its handshake.
       if (control) sweep_attempt(kind, what, rank, attempt, -1);
-      else if (gap >= 4) sweep_attempt(kind, what, rank, attempt, 0, int'(gap) - 4);
+      else if (gap >= 5) sweep_attempt(kind, what, rank, attempt, 0, int'(gap) - 5);
       else sweep_attempt(kind, what, rank, attempt, int'(span) - 2);
       if (sweep_launch == 0) continue;
       if (control) begin

@@ -280,7 +280,9 @@ Failing tests:
   holding it too kept switches at 40 MHz under audio traffic waiting for
   the payment bound of `escalate_wait` (83 us), far past the blackout
   target. `top_sw_debt_limit_audio_large` fails for the same reason in
-  the coverage simulator only.
+  the coverage simulator only. The payment sweeps show it with reads
+  aimed at the decision, where the REFAB is decided in the cycle after
+  the read is accepted.
 - `top_mp_audio_rready_large` fails on the audio guard: with the audio
   master holding RREADY low, a per-bank refresh starts on the bank of a
   later piece of an accepted audio read that still waits in the port,
