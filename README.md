@@ -358,12 +358,16 @@ Coverage, proofs and test bugs:
 - The audio sweeps launch each read in the cycle in which the escalated
   request appears at the refresh unit, so the read is accepted while the
   request waits, but usually 7 to 30 cycles before the request would be
-  decided. Their second phase aims eight reads at the last cycle before
-  the decision, timed from a control attempt, and traffic moves the
-  decision enough that only some of them land there. That phase is
-  counted and not required. The sweeps and `top_maint_sr_audio_entry_*`
-  read the maintenance requests and the self-refresh round through
-  white-box probes, which read zero on the synthesized netlist.
+  decided. Their second phase aims up to eight reads at the last cycle
+  before the decision, timed from the rank's closing PREA where a control
+  attempt saw one and from the request otherwise. Because traffic moves
+  the decision, only some of them land there, so that phase is counted
+  and not required. In `make test` it lands 6 of 8 reads in
+  `top_maint_audio_mrr_small`, 4 of 7 in `top_maint_audio_mrr_large`, 5 of
+  8 in `top_maint_audio_zq_small` and 4 of 6 in `top_maint_audio_zq_large`. The sweeps and
+  `top_maint_sr_audio_entry_*` read the maintenance requests and the
+  self-refresh round through white-box probes, which read zero on the
+  synthesized netlist.
 - The ordering model's four-entry pipeline run is bounded at 9 cycles,
   because the full run takes over five minutes, and the pipeline model
   leaves out one of its eleven request kinds.
