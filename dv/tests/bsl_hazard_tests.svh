@@ -300,17 +300,6 @@ class bsl_hazard_tests extends bsl_switch_tests;
 
   // Audio arrivals swept across a maintenance decision
 
-  // Wait for the next command of a kind on channel 0 and a rank, or 0 after a bound
-  task wait_next(cmd_e what, int rank, longint unsigned from, longint unsigned limit_cycles,
-                 output longint unsigned at);
-    int bank;
-    at = first_seen(what, rank, from, bank);
-    while (at == 0 && tb.cycle < from + limit_cycles) begin
-      @(posedge tb.clk);
-      at = first_seen(what, rank, from, bank);
-    end
-  endtask
-
   // Wait until rank 0 of channel 0 owes enough refresh for a switch or window
   // payment, or give up after 200000 cycles
   task wait_payment_debt();
