@@ -738,17 +738,20 @@ Tests
      - no REFPB to bank 5 while an audio read is outstanding and the debt
        is below the limit, audio latency at most 150 cycles
    * - ``sr_audio_entry``
-     - self-refresh after 24 idle ticks. A first write measures when the
-       entry comes. Each attempt then writes, waits for the response and
-       sends one audio read. The next read arrives later after a read that
-       kept the rank out of self-refresh, and earlier after one that came
-       after the entry, by a step that doubles while the direction holds and
-       halves when it turns, because the refresh round ahead of the entry
-       moves it by tens of cycles. Up to 160 attempts, ending after three
-       reads in the entry cycle
-     - at least one read accepted in the cycle in which the entry was
-       decided or in the two cycles after it, every read returns the data
-       written, and each within 150 cycles plus tSR and tXSR
+     - self-refresh after 24 idle ticks. Each attempt writes, waits for the
+       response and goes idle. The testbench reads the self-refresh round
+       of rank 0 through probes and launches one audio read in the cycle in
+       which the refresh that completes the round is decided, so that the
+       read is accepted in the cycle in which the entry is first offered.
+       Every other attempt launches one cycle later, in the cycle in which
+       the entry can be decided. An attempt whose round was already done
+       sends its read after the entry. Up to 32 attempts, ending after
+       three reads of each kind
+     - at least three reads accepted as the entry is first offered, at
+       least three while the entry request is up, at least one accepted in
+       the cycle in which the entry was decided or in the two cycles after
+       it, every read returns the data written, and each within 150 cycles
+       plus tSR and tXSR
    * - ``sr_phase``
      - ``sr_audio_entry`` after a switch to point 1, whose tSR is 21 tCK
        (``+SR_TCK`` sets it). An exit requested in the entry cycle waits
@@ -835,36 +838,32 @@ of them.
    * - ``audio_pay_switch``, ``audio_pay_window``
      - all-bank refresh, pull-in limit 8, switch and window thresholds 4,
        saturating traffic on channel 0. Once the device debt of rank 0 is 8,
-       a switch to point 1 (or a PHY update) is requested. A first attempt
-       measures when the paid REFAB is decided and how long after its
-       closing PREA. Up to 64 attempts then send one audio read each to
-       rank 0, steered as in ``sr_audio_entry``, and end after two reads in
-       the cycle before the decision
-     - the guard, and at least one read accepted in the cycle before the
-       decision of that command on its rank. Where a PREA of the rank came
-       before the read, that decision is the PREA's cycle plus the gap of
-       the first attempt, because a read after the PREA can still move the
-       command
+       a switch to point 1 (or a PHY update) is requested. The testbench
+       reads the refresh unit's request on channel 0 through a probe, and
+       launches one audio read to rank 0 in the cycle in which the paid
+       REFAB appears at drain class. Up to 64 attempts, ending after three
+       hits
+     - the guard, and at least three hits. A hit is a read whose address
+       handshake lands while the matching request is up and not yet
+       acknowledged on its rank, or in the cycle before such a request is
+       raised. Sixteen more attempts then alternate. A control attempt
+       sends no read and measures how long after the rank's closing PREA
+       (or after the request, with no PREA) the request is decided, and
+       the next attempt launches its read so that it is accepted one cycle
+       before that. The reads that land in the last cycle before the
+       request is decided or withdrawn are counted and printed
    * - ``audio_mrr``, ``audio_zq``
      - polls every 100 ticks (or ZQ every 150 ticks), escalation after 8
        ticks, saturating traffic on channel 0, so that each MRR (or ZQ
-       start) of rank 0 escalates. The period is measured, then the audio
-       read is swept across the next decision as above. A poll or start
-       that finds a gap in the traffic goes before it escalates. If the
-       first attempt sees no decision from 40 cycles before the reference
-       on, it is repeated, up to eight times
+       step) of rank 0 escalates to drain class. Each attempt launches the
+       read in the cycle in which the escalated request appears
      - as above
    * - ``audio_pullin`` (large build)
      - per-bank refresh, escalation after 8 ticks, saturating traffic on
-       rank 0 of channel 0 while rank 1 pulls in one bank per unit. The
-       interval seen most often in 16 pull-ins predicts the next pull-in
-       from the last one. Of 32 attempts, every other one sends no read and
-       checks that prediction, and the others send an audio read to the
-       bank after the last one pulled in, accepted in the cycle before the
-       predicted pull-in
-     - the guard, the prediction held to the cycle in at least half of the
-       attempts with no read, and at least one read accepted in the cycle
-       before a predicted pull-in
+       rank 0 of channel 0 while rank 1 pulls in. Each attempt launches the
+       read to the bank of an escalated REFPB of rank 1 in the cycle in
+       which that request appears
+     - the guard, and at least three hits on the bank of the pull-in
    * - ``refresh_off_power``
      - refresh turned off, power-down after 16 cycles and self-refresh after
        24 ticks, six rounds of traffic each followed by idle time

@@ -121,4 +121,15 @@ interface bsl_tb_if #(
   logic                                              pay_switch;
   logic            [MAX_CHANNELS-1:0]                raw_queued;
 
+  // Maintenance requests of the refresh and power units, and their acknowledges
+  maint_req_t      [MAX_CHANNELS-1:0]                refresh_req;
+  logic            [MAX_CHANNELS-1:0]                refresh_ack;
+  maint_req_t      [MAX_CHANNELS-1:0]                power_req;
+  logic            [MAX_CHANNELS-1:0]                power_ack;
+
+  // Self-refresh round of rank 0: wanted, done, and the banks paid so far
+  logic            [MAX_CHANNELS-1:0]                sr_want;
+  logic            [MAX_CHANNELS-1:0]                round_done;
+  logic            [MAX_CHANNELS-1:0][NUM_BANKS-1:0] round_banks;
+
 endinterface
