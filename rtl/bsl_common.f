@@ -20,6 +20,7 @@ rtl/frontend/bsl_axi_split.sv
 rtl/frontend/bsl_axi_rdata.sv
 rtl/frontend/bsl_axi_wdata.sv
 rtl/frontend/bsl_axi_stat.sv
+rtl/frontend/bsl_axi_audio_banks.sv
 rtl/frontend/bsl_axi_port.sv
 rtl/frontend/bsl_qos_arb.sv
 rtl/frontend/bsl_queue_decode.sv

@@ -39,6 +39,7 @@ module bsl_sched_cand
   input  logic        [QUEUE_DEPTH-1:0]                  i_land_hold,
   input  logic                                           i_fwd_block,
   input  logic                                           i_hold_queue,
+  input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     i_audio_banks,
   input  maint_req_t  [NUM_MAINT-1:0]                    i_maint_req,
 
   output cand_t       [NUM_CAND-1:0]                     o_cand,
@@ -81,6 +82,8 @@ module bsl_sched_cand
   logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     block_high;
   logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     block_low;
   logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     audio_bank;
+  logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     audio_wait;
+  logic     [MAX_RANKS-1:0]                    audio_wait_rank;
   cand_t    [QUEUE_DEPTH-1:0]                  entry_cand;
   cand_t    [NUM_MAINT-1:0]                    maint_cand;
   cand_t    [MAX_RANKS-1:0]                    page_cand;
@@ -107,6 +110,14 @@ module bsl_sched_cand
     for (int r = 0; r < MAX_RANKS; r++) begin
       rank_busy[r] = |o_bank_busy[r];
       audio_rank[r] = |audio_bank[r];
+    end
+  end
+
+  // Add the audio that the port has accepted and the queue not yet taken
+  always_comb begin
+    audio_wait = audio_bank | i_audio_banks;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      audio_wait_rank[r] = |audio_wait[r];
     end
   end
 
@@ -359,11 +370,11 @@ module bsl_sched_cand
       // the queue is held and that work cannot drain
       low = (maint_class(req.prio) < CLS_OTHER) && !i_hold_queue;
       below_audio = (maint_class(req.prio) < CLS_AUDIO) && !i_hold_queue;
-      // Keep refresh, MRR and ZQ below the limit class off audio work
+      // Keep refresh, MRR and ZQ below the limit class off waiting audio
       audio_block = (req.prio < MPRI_LIMIT)
           && ((((req.cmd == CMD_REFAB) || (req.cmd == CMD_MRR) || (req.cmd == CMD_ZQSTART)
-          || (req.cmd == CMD_ZQLATCH)) && (|(ranks & audio_rank)))
-          || ((req.cmd == CMD_REFPB) && audio_bank[rank][req.bank]));
+          || (req.cmd == CMD_ZQLATCH)) && (|(ranks & audio_wait_rank)))
+          || ((req.cmd == CMD_REFPB) && audio_wait[rank][req.bank]));
 
       // Combine the legal phases of every selected rank
       all_legal = '1;

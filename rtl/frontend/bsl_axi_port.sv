@@ -7,6 +7,7 @@ module bsl_axi_port
   import bsl_cfg_pkg::*;
 #(
   parameter int NUM_CHANNELS = 1,
+  parameter int NUM_RANKS = 1,
   parameter int PORT_ID = 0,
   parameter bit AUDIO = 1'b0
 ) (
@@ -14,6 +15,7 @@ module bsl_axi_port
   input  logic                                 i_rst_n,
   input  addr_map_t                            i_amap,
   input  logic                                 i_fail,
+  input  logic                                 i_hold_accept,
 
   // AXI4 slave
   input  logic                                 i_aw_valid,
@@ -46,6 +48,7 @@ module bsl_axi_port
   input  logic     [NUM_CHANNELS-1:0][QIDX_W:0] i_rt_space,
   output logic     [NUM_CHANNELS-1:0]          o_audio_pending,
   output logic     [NUM_CHANNELS-1:0]          o_audio_wake,
+  output logic     [NUM_CHANNELS-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0] o_audio_banks,
 
   // Counters and errors
   output port_stat_t                           o_stat,
@@ -154,7 +157,7 @@ module bsl_axi_port
   ) u_ar (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
-    .i_run     (run_r && !rd_stamps_full),
+    .i_run     (run_r && !rd_stamps_full && !i_hold_accept),
     .i_amap    (i_amap),
     .i_fail    (fail_seen),
     .i_ax_valid(i_ar_valid),
@@ -260,7 +263,7 @@ module bsl_axi_port
   ) u_aw (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
-    .i_run     (run_r && !wr_stamps_full),
+    .i_run     (run_r && !wr_stamps_full && !i_hold_accept),
     .i_amap    (i_amap),
     .i_fail    (fail_seen),
     .i_ax_valid(i_aw_valid),
@@ -523,6 +526,35 @@ module bsl_axi_port
                                              (i_aw_valid && aw_chan == 1'(c)));
     end
 
+    // Track the banks of accepted audio that the queue has not yet taken
+    bsl_axi_audio_banks #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_RANKS   (NUM_RANKS)
+    ) u_banks (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_amap        (i_amap),
+      .i_clear       (failed_r),
+      .i_ar_accept   (i_ar_valid && o_ar_ready),
+      .i_ar          (i_ar),
+      .i_aw_accept   (i_aw_valid && o_aw_ready),
+      .i_aw          (i_aw),
+      .i_ar_take     (ar_take),
+      .i_ar_burst    (ar_burst),
+      .i_rsplit_busy (rsplit_busy),
+      .i_aw_take     (aw_take),
+      .i_aw_burst    (aw_burst),
+      .i_wsplit_busy (wsplit_busy),
+      .i_rpiece_push (pfifo_push),
+      .i_rpiece_addr (rp.addr),
+      .i_wpiece_push (wp_valid && wp_ready && !wp.error),
+      .i_wpiece_chan ((NUM_CHANNELS > 1) && wp.chan),
+      .i_wpiece_addr (wp.addr),
+      .i_head_take   (head_take),
+      .i_head        (head_r),
+      .o_banks       (o_audio_banks)
+    );
+
 `ifndef SYNTHESIS
     a_open_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -534,6 +566,7 @@ module bsl_axi_port
     assign wr_released = 1'b1;
     assign o_audio_pending = '0;
     assign o_audio_wake = '0;
+    assign o_audio_banks = '0;
 
     // Queue reserve and acceptance state belong to the real-time port
     logic unused_audio;

@@ -43,6 +43,7 @@ module bsl_freq
 
     // Channels
     output logic                            o_hold_admit,
+    output logic                            o_hold_accept,
     output logic                            o_hold_queue,
     output logic                            o_pause,
     input  chan_status_t [NUM_CHANNELS-1:0] i_chan_status,
@@ -109,6 +110,7 @@ module bsl_freq
   logic                                          timing_swap_r;
   logic signed [             2:0]                timing_shift_r;
   logic                                          hold_admit_r;
+  logic                                          hold_accept_r;
   logic                                          hold_queue_r;
   logic                                          pause_r;
   logic                                          pay_refresh_r;
@@ -128,6 +130,7 @@ module bsl_freq
   logic                                          timing_swap_nxt;
   logic signed [             2:0]                timing_shift_nxt;
   logic                                          hold_admit_nxt;
+  logic                                          hold_accept_nxt;
   logic                                          hold_queue_nxt;
   logic                                          pause_nxt;
   logic                                          pay_refresh_nxt;
@@ -574,6 +577,7 @@ module bsl_freq
       timing_swap_r <= 1'b0;
       timing_shift_r <= '0;
       hold_admit_r <= 1'b0;
+      hold_accept_r <= 1'b0;
       hold_queue_r <= 1'b0;
       pause_r <= 1'b0;
       pay_refresh_r <= 1'b0;
@@ -608,6 +612,7 @@ module bsl_freq
       timing_swap_r <= timing_swap_nxt;
       timing_shift_r <= timing_shift_nxt;
       hold_admit_r <= hold_admit_nxt;
+      hold_accept_r <= hold_accept_nxt;
       hold_queue_r <= hold_queue_nxt;
       pause_r <= pause_nxt;
       pay_refresh_r <= pay_refresh_nxt;
@@ -618,6 +623,11 @@ module bsl_freq
       err_r <= err_nxt;
     end
   end
+
+  // Mark the admission hold of a payment that has waited. The audio port
+  // stops accepting instead, so that the audio it holds reaches the queue
+  // and no payment refresh waits behind it.
+  assign hold_accept_nxt = (step_nxt == STEP_PAY) && hold_admit_nxt;
 
   // Outputs
   assign o_boot_done = boot_done_r;
@@ -637,6 +647,7 @@ module bsl_freq
   assign o_timing_swap = timing_swap_r;
   assign o_timing_shift = timing_shift_r;
   assign o_hold_admit = hold_admit_r;
+  assign o_hold_accept = hold_accept_r;
   assign o_hold_queue = hold_queue_r;
   assign o_pause = pause_r;
   assign o_pay_refresh = pay_refresh_r;

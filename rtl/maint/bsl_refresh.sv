@@ -29,6 +29,7 @@ module bsl_refresh
   input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] i_bank_queued,
   input  logic                                   i_audio_pending,
   input  logic                                   i_audio_wake,
+  input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] i_audio_banks,
   input  logic        [MAX_RANKS-1:0]            i_rank_sr,
   input  logic        [MAX_RANKS-1:0]            i_srx,
   input  logic        [MAX_RANKS-1:0]            i_sr_want,
@@ -125,6 +126,7 @@ module bsl_refresh
   logic        [MAX_RANKS-1:0]         temp_taken;
   logic        [MAX_RANKS-1:0]         paid;
   logic        [MAX_RANKS-1:0]         shift_load;
+  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] bank_busy;
 
   // Decisions of this cycle
   maint_req_t  [NUM_SOURCES-1:0]       source;
@@ -231,6 +233,10 @@ module bsl_refresh
     end
   end
 
+  // Count the banks of audio still in the port as busy, so that a refresh
+  // picks another bank and a held one on such a bank is built again
+  assign bank_busy = i_bank_queued | i_audio_banks;
+
   // Debt, round and temperature timer of each rank
   for (genvar r = 0; r < MAX_RANKS; r++) begin : g_rank
     if (r < NUM_RANKS) begin : g_used
@@ -244,7 +250,7 @@ module bsl_refresh
         .i_enable     (i_enable),
         .i_ref_ticks  (i_ref_ticks),
         .i_in_sr      (i_rank_sr[r]),
-        .i_bank_queued(i_bank_queued[r]),
+        .i_bank_queued(bank_busy[r]),
         .i_srx        (i_srx[r]),
         .i_sr_want    (i_sr_want[r]),
         .i_pay_switch (i_pay_switch),
@@ -397,7 +403,7 @@ module bsl_refresh
     held = req_r.valid && !i_ack;
     repick = 1'b0;
     for (int r = 0; r < MAX_RANKS; r++) begin
-      if (req_r.cs[r] && i_bank_queued[r][req_r.bank]) begin
+      if (req_r.cs[r] && bank_busy[r][req_r.bank]) begin
         repick = held && (req_r.cmd == CMD_REFPB) && (req_r.prio == MPRI_DRAIN);
       end
     end

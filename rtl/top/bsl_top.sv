@@ -112,6 +112,8 @@ module bsl_top
   logic      [NUM_PORTS-1:0][NUM_CHANNELS-1:0]   port_audio_wake;
   logic      [NUM_CHANNELS-1:0]                  audio_pending;
   logic      [NUM_CHANNELS-1:0]                  audio_wake;
+  logic      [NUM_PORTS-1:0][NUM_CHANNELS-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0] port_audio_banks;
+  logic      [NUM_CHANNELS-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0] audio_banks;
   port_stat_t [NUM_PORTS-1:0]                    port_stat;
   err_event_t [NUM_PORTS-1:0]                    port_err_decerr;
   err_event_t [NUM_PORTS-1:0]                    port_err_slverr;
@@ -131,6 +133,7 @@ module bsl_top
   logic                                          timing_swap;
   logic signed [2:0]                             timing_shift;
   logic                                          freq_hold_admit;
+  logic                                          freq_hold_accept;
   logic                                          freq_hold_queue;
   logic                                          freq_pause;
   logic                                          freq_pay_refresh;
@@ -256,6 +259,7 @@ module bsl_top
     .o_timing_swap      (timing_swap),
     .o_timing_shift     (timing_shift),
     .o_hold_admit       (freq_hold_admit),
+    .o_hold_accept      (freq_hold_accept),
     .o_hold_queue       (freq_hold_queue),
     .o_pause            (freq_pause),
     .i_chan_status      (chan_status),
@@ -334,6 +338,7 @@ module bsl_top
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     bsl_axi_port #(
       .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_RANKS   (NUM_RANKS),
       .PORT_ID     (p),
       .AUDIO       (p == RT_PORT)
     ) u_port (
@@ -341,6 +346,7 @@ module bsl_top
       .i_rst_n        (i_rst_n),
       .i_amap         (amap),
       .i_fail         (port_fail),
+      .i_hold_accept  (freq_hold_accept && (p == RT_PORT)),
       .i_aw_valid     (i_axi_aw_valid[p]),
       .o_aw_ready     (o_axi_aw_ready[p]),
       .i_aw           (i_axi_aw[p]),
@@ -365,6 +371,7 @@ module bsl_top
       .i_rt_space     (rt_space),
       .o_audio_pending(port_audio_pending[p]),
       .o_audio_wake   (port_audio_wake[p]),
+      .o_audio_banks  (port_audio_banks[p]),
       .o_stat         (port_stat[p]),
       .o_err_decerr   (port_err_decerr[p]),
       .o_err_slverr   (port_err_slverr[p])
@@ -374,6 +381,7 @@ module bsl_top
   // Only the real-time port reports pending audio
   assign audio_pending = port_audio_pending[RT_PORT];
   assign audio_wake = port_audio_wake[RT_PORT];
+  assign audio_banks = port_audio_banks[RT_PORT];
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan_wire
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_wire
@@ -412,9 +420,10 @@ module bsl_top
       .i_ref_ticks       (ref_ticks),
       .i_point           (point),
       .i_maint_enable    (maint_enable[c]),
-      .i_hold_admit      (freq_hold_admit || !init_ready || init_pause[c]),
+      .i_hold_admit      ((freq_hold_admit && !freq_hold_accept) || !init_ready || init_pause[c]),
       .i_hold_queue      (freq_hold_queue || init_hold_queue[c]),
       .i_audio_wake      (audio_wake[c]),
+      .i_audio_banks     (audio_banks[c]),
       .i_pay_switch      (freq_pay_refresh),
       .i_pay_window      (init_pay_refresh[c]),
       .o_switch_ready    (switch_ready[c]),

@@ -9,6 +9,7 @@ rtl/frontend/bsl_axi_split.sv
 rtl/frontend/bsl_axi_rdata.sv
 rtl/frontend/bsl_axi_wdata.sv
 rtl/frontend/bsl_axi_stat.sv
+rtl/frontend/bsl_axi_audio_banks.sv
 rtl/frontend/bsl_axi_port.sv
 dv/unit/axi_port/tb_axi_port_env.sv
 dv/unit/axi_port/tb_axi_port.sv

@@ -119,6 +119,7 @@ module tb_axi_port_env #(
     .i_rst_n        (i_rst_n),
     .i_amap         (amap),
     .i_fail         (fail),
+    .i_hold_accept  (1'b0),
     .i_aw_valid     (aw_valid),
     .o_aw_ready     (aw_ready),
     .i_aw           (aw),

@@ -60,6 +60,7 @@ module tb_refresh
     .i_bank_queued   (bank_queued),
     .i_audio_pending (audio_pending),
     .i_audio_wake    (1'b0),
+    .i_audio_banks   ('0),
     .i_rank_sr       (rank_sr),
     .i_srx           (srx),
     .i_sr_want       (sr_want),
