@@ -84,6 +84,7 @@ module bsl_sched_cand
   logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     audio_bank;
   logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     audio_wait;
   logic     [MAX_RANKS-1:0]                    audio_wait_rank;
+  logic     [NUM_MAINT-1:0]                    maint_audio_block;
   cand_t    [QUEUE_DEPTH-1:0]                  entry_cand;
   cand_t    [NUM_MAINT-1:0]                    maint_cand;
   cand_t    [MAX_RANKS-1:0]                    page_cand;
@@ -121,6 +122,20 @@ module bsl_sched_cand
     end
   end
 
+  // Keep refresh, MRR and ZQ below the limit class off waiting audio
+  always_comb begin
+    for (int m = 0; m < NUM_MAINT; m++) begin
+      maint_req_t           req;
+      logic [MAX_RANKS-1:0] ranks;
+      req = i_maint_req[m];
+      ranks = req.cs & RANK_MASK;
+      maint_audio_block[m] = (req.prio < MPRI_LIMIT)
+          && ((((req.cmd == CMD_REFAB) || (req.cmd == CMD_MRR) || (req.cmd == CMD_ZQSTART)
+          || (req.cmd == CMD_ZQLATCH)) && (|(ranks & audio_wait_rank)))
+          || ((req.cmd == CMD_REFPB) && audio_wait[lowest_rank(ranks)][req.bank]));
+    end
+  end
+
   // Pair entries on one bank
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
@@ -137,7 +152,9 @@ module bsl_sched_cand
     end
   end
 
-  // Mark banks that a higher maintenance request must close
+  // Mark banks that a higher maintenance request must close. A request held
+  // off by waiting audio closes nothing, so that queued work on its bank can
+  // still drain for a switch.
   always_comb begin
     block_high = '0;
     block_low = '0;
@@ -152,7 +169,7 @@ module bsl_sched_cand
         default: banks = '0;
       endcase
       for (int r = 0; r < MAX_RANKS; r++) begin
-        if (i_maint_req[m].valid && i_maint_req[m].cs[r]) begin
+        if (i_maint_req[m].valid && i_maint_req[m].cs[r] && !maint_audio_block[m]) begin
           if (cls > CLS_AUDIO) begin
             block_high[r] = block_high[r] | banks;
           end
@@ -355,7 +372,6 @@ module bsl_sched_cand
       logic                 awake_ok;
       logic                 low;
       logic                 below_audio;
-      logic                 audio_block;
       phase_mask_t          all_legal;
       cand_t                cand;
       req = i_maint_req[m];
@@ -370,12 +386,6 @@ module bsl_sched_cand
       // the queue is held and that work cannot drain
       low = (maint_class(req.prio) < CLS_OTHER) && !i_hold_queue;
       below_audio = (maint_class(req.prio) < CLS_AUDIO) && !i_hold_queue;
-      // Keep refresh, MRR and ZQ below the limit class off waiting audio
-      audio_block = (req.prio < MPRI_LIMIT)
-          && ((((req.cmd == CMD_REFAB) || (req.cmd == CMD_MRR) || (req.cmd == CMD_ZQSTART)
-          || (req.cmd == CMD_ZQLATCH)) && (|(ranks & audio_wait_rank)))
-          || ((req.cmd == CMD_REFPB) && audio_wait[rank][req.bank]));
-
       // Combine the legal phases of every selected rank
       all_legal = '1;
       for (int r = 0; r < MAX_RANKS; r++) begin
@@ -408,7 +418,7 @@ module bsl_sched_cand
       cand.rank_level = 1'b1;
       cand.long_ca = (ca_length(req.cmd) == 4);
       cand.legal = all_legal;
-      cand.valid = req.valid && (ranks != '0) && !audio_block;
+      cand.valid = req.valid && (ranks != '0) && !maint_audio_block[m];
       case (req.cmd)
         CMD_REFPB, CMD_PRE: begin
           cand.cmd.cs = rank_onehot(rank);

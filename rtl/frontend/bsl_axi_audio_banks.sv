@@ -75,6 +75,7 @@ module bsl_axi_audio_banks
   bank_set_t            ar_burst_set;
   bank_set_t            aw_burst_set;
   bank_set_t            piece_set;
+  bank_set_t            write_set;
 
   // Piece address bits that land at byte address bit pos
   function automatic select_t select_at(logic [POS_W-1:0] pos, logic enable);
@@ -239,6 +240,7 @@ module bsl_axi_audio_banks
         piece_set = piece_set | piece_bank(1'(c), i_rpiece_addr);
       end
     end
+    write_set = i_wpiece_push ? piece_bank(i_wpiece_chan, i_wpiece_addr) : '0;
     take_set = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (i_head_take[c]) begin
@@ -255,10 +257,8 @@ module bsl_axi_audio_banks
         for (int b = 0; b < NUM_BANKS; b++) begin
           logic [COUNT_W-1:0] add;
           logic [COUNT_W-1:0] sub;
-          logic               write_piece;
-          write_piece = i_wpiece_push && (piece_bank(i_wpiece_chan, i_wpiece_addr)[c][r][b]);
           add = COUNT_W'(ar_set[c][r][b]) + COUNT_W'(aw_set[c][r][b])
-              + COUNT_W'(piece_set[c][r][b]) + COUNT_W'(write_piece);
+              + COUNT_W'(piece_set[c][r][b]) + COUNT_W'(write_set[c][r][b]);
           sub = COUNT_W'(i_ar_take && ar_burst_set[c][r][b])
               + COUNT_W'(i_aw_take && aw_burst_set[c][r][b]) + COUNT_W'(take_set[c][r][b]);
           count_nxt[c][r][b] = count_r[c][r][b] + add - sub;

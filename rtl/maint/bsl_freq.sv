@@ -624,10 +624,10 @@ module bsl_freq
     end
   end
 
-  // Mark the admission hold of a payment that has waited. The audio port
-  // stops accepting instead, so that the audio it holds reaches the queue
-  // and no payment refresh waits behind it.
-  assign hold_accept_nxt = (step_nxt == STEP_PAY) && hold_admit_nxt;
+  // Stop the audio port accepting while refresh is paid. The audio it
+  // already holds reaches the queue and issues, and no new audio request
+  // keeps a payment refresh off its bank.
+  assign hold_accept_nxt = (step_nxt == STEP_PAY);
 
   // Outputs
   assign o_boot_done = boot_done_r;

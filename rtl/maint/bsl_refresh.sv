@@ -397,8 +397,8 @@ module bsl_refresh
   end
 
   // Hold, replace, escalate or drop the request. A held drain REFPB whose
-  // bank has taken queued work is built again, so that it can move to an
-  // idle bank instead of waiting behind audio work on its own.
+  // bank has taken queued work or waiting audio is built again, so that it
+  // can move to an idle bank instead of waiting behind audio on its own.
   always_comb begin
     held = req_r.valid && !i_ack;
     repick = 1'b0;
