@@ -362,7 +362,28 @@ commands in every top-level test.
        could wait forever.
      - high
      - The switch pays down to a target that covers the blackout at the
-       multiplier in force, and holds admission once its payment has lasted
-       ``escalate_wait``.
+       multiplier in force, and stops the real-time port accepting while it
+       pays.
      - ``refresh_two_ranks`` (blackout phase), ``freq_pay_wait``,
        ``top_sw_blackout_4x_*``
+   * - M11
+     - A refresh paid for a switch or a PHY window, an escalated pull-in,
+       MRR or ZQ step, or a postponed refresh on a later piece of a read
+       held back by the audio master's RREADY, started on the bank or rank
+       of an audio request that the port had accepted and the queue had not
+       yet taken. Holding every drain refresh while audio was on its way
+       kept 40 MHz switches waiting for ``escalate_wait``.
+     - high
+     - The real-time port reports the banks of the audio that it holds, per
+       rank, from the cycle after the handshake, and the scheduler keeps
+       every maintenance command below the limit class off those banks and
+       ranks, as for queued audio, and a request held off this way closes
+       no bank. The refresh unit moves a drain REFPB to another bank. The
+       real-time port stops accepting while a switch pays refresh, because
+       at 40 MHz the audio stream keeps one bank busy for good.
+     - ``top_maint_audio_pay_switch_*``, ``top_maint_audio_pay_window_*``,
+       ``top_maint_audio_pullin_large``, ``top_maint_audio_mrr_*``,
+       ``top_maint_audio_zq_*``, ``top_sw_debt_audio_*``,
+       ``top_sw_debt_limit_audio_*``, ``top_sw_stretch_*``,
+       ``top_sw_underrun_*``, ``top_sw_blackout_idle_*``,
+       ``top_sw_blackout_sr_*``, ``top_mp_audio_rready_large``

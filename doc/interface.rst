@@ -260,7 +260,10 @@ Switches, PHY windows and power states
 Operating-point switch
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A switch stops admission once refresh has been paid, drains every queue and
+A switch pays refresh while traffic runs. The real-time port holds AWREADY
+and ARREADY low while the payment runs, so that the audio it has accepted
+can issue and free the banks that the payment needs. A switch stops
+admission once refresh has been paid, drains every queue and
 holds the queues until the target point's MRW table has been sent. Admission
 opens again in the cycle in which the second-to-last MRW of the table is
 requested, and the only MRW of a one-entry table is requested one cycle after
@@ -273,8 +276,8 @@ value. With an empty table, admission and the queues are released together,
 in the cycle after the PHY relock ends, or after the self-refresh exit has
 been decided when the point uses self-refresh.
 
-The ports keep accepting requests during a switch, up to their own limits,
-and hold them until admission opens. A write and a read to one address that
+Apart from that hold, the ports keep accepting requests during a switch, up
+to their own limits, and hold them until admission opens. A write and a read to one address that
 meet across a switch keep the outcome given in Requests that meet, because
 the queues hold their entries through the switch. The APB port keeps
 working during a switch, except that no transfer advances while the clock
@@ -565,15 +568,13 @@ address is as follows.
 
 The real-time port (port 0) has strict priority. Once one of its requests
 has been accepted, no best-effort request on the same channel passes it.
-From its admission to the queue until its last column command, no per-bank
-refresh starts on its bank, and no all-bank refresh, temperature poll or ZQ
-command starts on its rank, unless that refresh has come closer to its
-postponement limit than the refresh unit's lead, in which case it goes
-first. The same holds from the address handshake until the request is in
-the queue, except that a refresh paid before a switch or a PHY window, or a
-pull-in that has waited past REF_ESCALATE, can still start on its bank or
-rank then. Commands of initialization, a switch or a PHY window go ahead of
-audio. Its read latency, from the AR handshake to the last R beat, is at
+From the cycle after its address handshake until its last column command,
+no per-bank refresh starts on its bank, and no all-bank refresh, temperature
+poll or ZQ command starts on its rank, unless that refresh has come closer
+to its postponement limit than the refresh unit's lead, in which case it
+goes first. This includes a refresh paid before a switch or a PHY window
+and a pull-in, poll or ZQ step that has waited past REF_ESCALATE. Commands
+of initialization, a switch or a PHY window go ahead of audio. Its read latency, from the AR handshake to the last R beat, is at
 most 150 controller cycles at 320 MHz with the other ports saturating,
 outside operating-point switch windows, with per-bank refresh, and for
 bursts that fit its queue reserve (``rt_reserved`` pieces per channel),

@@ -417,11 +417,18 @@ candidates. From the lowest:
      - initialization, switch and PHY window commands
      - above everything, issued while the queue is held
 
-A REFPB below ``MPRI_LIMIT`` is never decided on the bank of an audio entry,
-and a REFAB, MRR, ZQSTART or ZQLATCH below ``MPRI_LIMIT`` never on its rank,
-from the entry's admission until its last column command. The refresh unit
-also withdraws such requests, except ``MPRI_DRAIN`` refresh, while an audio
-piece is on its way to the queue.
+A REFPB below ``MPRI_LIMIT`` is never decided on the bank of a waiting
+audio request, and a REFAB, MRR, ZQSTART or ZQLATCH below ``MPRI_LIMIT``
+never on its rank. An audio request waits from the cycle after its address
+handshake until its last column command. Until its entry is in the queue,
+the real-time port shows its banks to the scheduler in ``o_audio_banks``
+(one bit per rank and bank of each channel), and from then on the scheduler
+sees the entry itself. This covers every class below the limit, drain
+refresh for a switch or a PHY window and escalated pull-in, MRR and ZQ
+included. The refresh unit also withdraws requests below ``MPRI_DRAIN``
+while an audio piece is on its way to the queue, and counts the banks in
+``o_audio_banks`` as busy, so a drain REFPB moves to another bank of its
+round.
 
 ``i_hold_queue`` stops every queue command and leaves maintenance requests
 running. The arbiter stops admission while the switch holds it and until
@@ -465,7 +472,16 @@ Switch and initialization
 ``bsl_freq`` asks every channel's refresh unit to pay its debt down to the
 switch threshold, and to finish the refresh round that each rank owes since
 its last self-refresh exit (``i_pay_switch``, class ``MPRI_DRAIN``), while
-traffic still runs. It then holds admission, waits until every queue, write data buffer and
+traffic still runs. The payment waits for audio, and at 40 MHz the audio
+stream can keep one bank busy for good, so the real-time port stops
+accepting addresses while the payment runs (``o_hold_accept``). The audio
+that the port already holds reaches the queue and issues, and the payment
+completes behind it, so the payment takes no longer than that audio and the
+refreshes themselves need. An audio request that waits at the port in that
+time has not arrived, and the audio latency bound does not cover its wait.
+A refresh still owed when the payment ends is kept off waiting audio as
+usual, because the steps that follow do not wait for it. The unit then
+holds admission, waits until every queue, write data buffer and
 in-flight read is empty, holds the queues, precharges every rank and, if the
 target point's table entry says so, puts every rank into self-refresh through
 ``bsl_power``. From then until traffic resumes, refresh and power requests

@@ -18,6 +18,8 @@ Parameters
      - meaning
    * - ``NUM_CHANNELS``
      - 1 or 2, as in ``bsl_top``
+   * - ``NUM_RANKS``
+     - 1 or 2, as in ``bsl_top``, for ``o_audio_banks``
    * - ``PORT_ID``
      - port number carried in every piece and matched in read returns
    * - ``AUDIO``
@@ -47,6 +49,8 @@ The port is split into these modules, all under ``rtl/frontend``.
    * - ``bsl_axi_stat``
      - the latency stamps, byte counts and ``o_stat`` of completed bursts,
        and the error events of refused bursts
+   * - ``bsl_axi_audio_banks``
+     - the banks of accepted audio that the arbiter has not yet taken
    * - ``bsl_axi_fifo``
      - small FIFO in flops used by the others
    * - ``bsl_axi_port``
@@ -242,6 +246,21 @@ The waiting terms stop best-effort takes at least one cycle before the test,
 so every best-effort take is seen in ``i_rt_space`` when the test reads it.
 ``o_audio_wake[c]`` is AR or AW
 valid on the port with an address in channel ``c``.
+
+``o_audio_banks[c][r][b]`` is set while the port holds audio for bank ``b``
+of rank ``r`` on channel ``c`` that the arbiter has not taken, from the
+cycle after the address handshake, and for two cycles after the take,
+until the entry can be seen in the queue. It is decoded with the address
+map as the queue decodes it. A burst that has not yet been cut into pieces
+marks every bank between its first and last byte (the whole wrap container
+for WRAP), and every bank of the rank when those bytes differ above the
+bank field or, with ``bank_hash``, in the hashed row bits. The pieces in
+the read piece FIFOs, the plan and complete-piece FIFOs and the head
+registers mark their own banks. Every mark is in a register, so the
+scheduler and the refresh unit can use it in the same cycle.
+
+``i_hold_accept`` holds AWREADY and ARREADY low. It is set on the real-time
+port only, while the switch unit pays refresh (Operating-point switch).
 
 Errors
 ------

@@ -31,8 +31,8 @@ the step code.
      - the step ends when
    * - 1
      - ``PAY``
-     - ``o_pay_refresh``, and ``o_hold_admit`` once the step has lasted
-       ``i_pay_wait`` reference ticks
+     - ``o_pay_refresh`` and ``o_hold_accept``, and ``o_hold_admit`` once the
+       step has lasted ``i_pay_wait`` reference ticks
      - every channel reports ``i_refresh_ready``
    * - 2
      - ``DRAIN``
@@ -98,13 +98,18 @@ drain and the precharge, so debt that grows meanwhile is paid too.
 The refresh unit pays far enough that the longest blackout (4 us) without
 self-refresh, at the multiplier in force, leaves every rank its limit lead
 (Refresh unit, Switch and PHY windows). A payment refresh is kept off the
-bank or rank of a queued audio entry, so under unbroken audio traffic to
-every bank of a rank the payment could wait for good. Once ``PAY`` has
-lasted ``i_pay_wait`` reference ticks (the refresh setting ``escalate_wait``,
-83 us by default), the unit therefore holds admission of every port, the
-audio port included. The queued audio entries then drain and the payment
-completes. The audio latency bound does not hold across a switch, and this
-hold only lengthens the time before the blackout. The
+bank or rank of every audio request from its address handshake on. At
+40 MHz the audio stream keeps one bank busy for good, so the payment could
+wait for ever. ``o_hold_accept`` is therefore set for the whole ``PAY``
+step, and the top level stops the real-time port accepting addresses while
+it is set. The audio that the port holds reaches the queue, issues and
+frees its banks for the payment. Once ``PAY`` has lasted ``i_pay_wait``
+reference ticks (the refresh setting ``escalate_wait``, 83 us by default),
+the unit also sets ``o_hold_admit``. The top level ignores that hold while
+``o_hold_accept`` is set, because holding admission would leave the audio
+in the port, where it keeps the payment off its banks. The audio
+latency bound does not hold across a switch, and these holds only lengthen
+the time before the blackout. The
 states that the drain and the precharge test come from registers, so each of
 these steps lasts at least three cycles (``SETTLE_CYCLES``) before it reads
 them.
@@ -223,6 +228,10 @@ Ports
    * - ``o_hold_admit``, ``o_hold_queue``, ``o_pause``
      - out
      - admission held, queue commands held, refresh and power paused
+   * - ``o_hold_accept``
+     - out
+     - the ``PAY`` step runs. The real-time port stops accepting addresses,
+       and ``o_hold_admit`` does not hold admission.
    * - ``i_chan_status``
      - in
      - queue, in-flight reads, write data and open banks, per channel

@@ -62,6 +62,10 @@ Ports
    * - ``i_audio_wake``
      - in
      - the real-time port's address valid for this channel
+   * - ``i_audio_banks[r][b]``
+     - in
+     - the real-time port holds accepted audio for the bank that the queue
+       has not yet taken
    * - ``i_rank_sr[r]``, ``i_srx[r]``, ``i_sr_want[r]``
      - in
      - rank in self-refresh, self-refresh exit decided, the power unit wants
@@ -207,14 +211,19 @@ counts from the start of the debt, so the first refresh comes at least 8
 ticks after initialization. From half the postponement limit on, a postponed
 refresh goes to a warm bank with no queued work as well.
 
-Only ``MPRI_LIMIT`` refresh may start on the bank or rank of an audio
-entry. Every refresh below it, and every MRR and ZQ step, whether
-escalated or not, is kept off that bank or rank in two ways:
+Only ``MPRI_LIMIT`` refresh may start on the bank or rank of a waiting
+audio request. Every refresh below it, and every MRR and ZQ step, whether
+escalated or not, is kept off that bank or rank in these ways:
 
 * From the cycle in which its entry is in the queue (or is being admitted),
   the scheduler decides no such REFPB on the audio entry's bank and no such
   REFAB, MRR or ZQ step on its rank, nor the PRE or PREA that would close
   them, until the entry's last column command has been decided.
+* Before that, from the cycle after the address handshake, the real-time
+  port marks the banks of the request in ``i_audio_banks``, which the
+  scheduler treats in the same way. The unit counts these banks as having
+  queued work, so a refresh picks another bank and a held drain REFPB on
+  one of them is built again.
 * While ``i_audio_pending`` or ``i_audio_wake`` is set, and for two cycles
   after, no refresh below ``MPRI_DRAIN`` and no MRR or ZQ step below
   ``MPRI_LIMIT`` is requested, and a held one is withdrawn. In those cycles
@@ -224,12 +233,13 @@ escalated or not, is kept off that bank or rank in two ways:
   handshake would otherwise be decided in that cycle.
 
 Drain refresh, which pays for a switch or a PHY window or is a pull-in
-escalated past its wait, is not held back while audio is on its way. The
-audio port stays busy for long stretches at 40 MHz, and holding the payment
-back then kept the debt above ``switch_threshold`` for good, so the switch
-never started. A held drain REFPB whose bank takes queued work is built
-again in every such cycle, so it moves to another bank of the round that
-has no queued work, if there is one.
+escalated past its wait, is not withdrawn while audio is on its way. It is
+kept off the banks of that audio only. The audio port stays busy for long
+stretches at 40 MHz, and a payment held back on every bank kept the debt
+above ``switch_threshold`` for good, so the switch never started. A held
+drain REFPB whose bank takes queued work or waiting audio is built again in
+every such cycle, so it moves to another bank of the round that is free, if
+there is one.
 
 Limit lead
 ~~~~~~~~~~
@@ -411,7 +421,8 @@ its rank enters self-refresh (the scheduler cannot acknowledge it then),
 when its enable bit in the settings is cleared, when it is a refresh below
 ``MPRI_DRAIN`` or an MRR or ZQ step below ``MPRI_LIMIT`` and an audio
 request is on its way to the queue, or when it is a drain REFPB whose bank
-has taken queued work (then with the rank's new candidate).
+has taken queued work or waiting audio (then with the rank's new
+candidate).
 
 Escalation
 ----------
@@ -663,15 +674,17 @@ relies on.
 Limitations
 -----------
 
-* A drain refresh can start on the bank or rank of an audio request that
-  the port has accepted and the queue has not yet taken (see Requests and
-  priorities). The audio request then waits for it.
-* A refresh paid for a PHY window waits while audio entries hold its bank
-  (REFPB) or rank (REFAB). Under unbroken audio traffic to every bank of a
-  rank, the payment, and with it the window, waits until the traffic breaks
-  or the PHY withdraws its request. A switch holds admission once its
-  payment has waited ``escalate_wait`` ticks (Operating-point switch,
-  Switch sequence), so its payment completes.
+* A refresh paid for a PHY window waits while audio holds its bank (REFPB)
+  or rank (REFAB). Under unbroken audio traffic to every bank of a rank, the
+  payment, and with it the window, waits until the traffic breaks or the
+  PHY withdraws its request. A switch stops the real-time port accepting
+  while it pays (Operating-point switch, Switch sequence), so its payment
+  completes.
+* The port marks every bank between the first and the last byte of a
+  burst, and every bank of the rank when the burst crosses the bank field's
+  group or, with bank hashing, changes the hashed row bits. A long burst
+  can therefore hold a bank that none of its pieces uses until it has been
+  cut into pieces.
 * The switch payment covers the blackout with the lead of the point in
   force. After a switch into a slower point the lead is longer, and the
   debt after the blackout can be closer to the limit than the new lead.

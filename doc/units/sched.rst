@@ -76,6 +76,10 @@ Ports
    * - ``i_hold_queue``
      - in
      - stops every queue command and page close
+   * - ``i_audio_banks``
+     - in
+     - banks of audio that the real-time port has accepted and the queue
+       not yet taken
    * - ``i_rank_awake``
      - in
      - ranks that take commands other than power-down and self-refresh exit
@@ -211,6 +215,10 @@ These rules hold while an audio entry is in the queue:
   closes and maintenance precharges below the audio class leave it alone.
 * No REFPB below ``MPRI_LIMIT`` is started on the audio entry's bank, and no
   REFAB, MRR, ZQSTART or ZQLATCH below ``MPRI_LIMIT`` on its rank.
+
+The last rule also holds for every bank set in ``i_audio_banks``, and for
+the rank of such a bank, so that it covers an audio request from its address
+handshake on.
 
 Note that when two audio entries need different rows of one bank, the younger
 waits for the older. Without the ownership rule the two could hold each other
