@@ -237,7 +237,7 @@ real time, and the audio guard and the first-legal assertions on.
 | data-bus utilization, random 2:1 read/write mix, three ports | at least 55% | not applicable | 65.6% to 65.9% | `make test` (`top_util_mix_large`, `top_maint_util_mix_large`) |
 | worst audio read latency, other ports saturating | at most 150 cycles | 69 cycles | 70 cycles | `make test` (`top_r6_audio_latency_*`, `top_maint_audio_latency_*`) |
 | worst audio read latency with PHY update windows | at most 150 cycles | 72 cycles | 78 cycles | `make test` (`top_maint_update_windows_*`) |
-| switch blackout, worst of every pair of points, precharged idle or self-refresh | at most 4 us | 3.48 us | 3.50 us | `make test` (`top_sw_blackout_idle_*`, `top_sw_blackout_sr_*`, `top_sw_underrun_*`) |
+| switch blackout, worst of every pair of points, precharged idle or self-refresh | at most 4 us | 3.48 us | 3.57 us | `make test` (`top_sw_blackout_idle_*`, `top_sw_blackout_sr_*`, `top_sw_underrun_*`) |
 | audio DMA FIFO underruns over 100 random switches | none | none over 100 switches | none over 100 switches | `make test` (`top_sw_underrun_*`) |
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
 | deliberate test bugs caught | every one, at most two waived | 50 of 54 caught, 3 proved equivalent, 1 waived with its reason | | `make mutants` |
@@ -249,11 +249,10 @@ real time, and the audio guard and the first-legal assertions on.
 | routed netlist proved equal to the RTL | proved | proved | not run | `make pnr` |
 | synthesized netlist: `top_smoke_small`, and control outputs known after a reset from unknown state | both pass | both pass | not run | `make pnr`, `make netlist-sim` |
 
-The switch blackout tests and `top_sw_underrun_*` print their figures but
-fail on the audio guard (see Known issues). Synthesis figures are the
+Synthesis figures are the
 synthesis estimate of the layout (wires, clock tree and port buffers), taken
-before the last merges of the maintenance units and the port's statistics
-stage. The figures before repair time the netlist as synthesis leaves it,
+before the last merges of the maintenance units, the port's statistics
+stage and the port's audio bank output. The figures before repair time the netlist as synthesis leaves it,
 with ideal clocks and wires by fan-out and no buffers added. Before repair,
 the latest path of the large build runs inside the audio port's read data
 ordering, and the latest through the scheduler (279 ps short) runs from an
@@ -269,23 +268,22 @@ with its reason. The tests named here are marked `xfail` in their lists.
 
 Failing tests:
 
-- The audio guard fails `top_sw_blackout_idle_*`, `top_sw_blackout_sr_*`,
-  `top_sw_debt_audio_*`, `top_sw_debt_limit_audio_small`,
-  `top_sw_stretch_*`, `top_sw_underrun_*` and
-  `top_maint_audio_pay_switch_*` and `top_maint_audio_pay_window_*`: a
-  refresh paid for a switch or a PHY window starts on
-  the bank or rank of an audio request that the port has accepted and the
-  queue has not yet taken. The refresh unit holds back every other
-  postponable request while audio is on its way, but not this one, because
-  holding it too kept switches at 40 MHz under audio traffic waiting for
-  the payment bound of `escalate_wait` (83 us), far past the blackout
-  target. `top_sw_debt_limit_audio_large` fails for the same reason in
-  the coverage simulator only.
-- `top_mp_audio_rready_large` fails on the audio guard: with the audio
-  master holding RREADY low, a per-bank refresh starts on the bank of a
-  later piece of an accepted audio read that still waits in the port,
-  about 300 cycles after the read was accepted and far from the limit.
-  The cause was not found.
+- `top_sw_debt_audio_large` fails on the audio guard: after the switch into
+  40 MHz, with a debt of 9 left, an all-bank refresh at the limit class is
+  decided beside a waiting audio write 1047.3 ns before the limit, while
+  the guard's lead at that point is 1019.8 ns. The refresh unit raises the
+  class about one 40 MHz cycle earlier than the guard allows.
+- `top_mp_audio_rready_large` fails on the audio guard. Its 4 KB audio read
+  on channel 1 starts at byte 0x800 of a 4 KB page, so it crosses the page
+  and is answered with SLVERR without reaching the DRAM. The guard keeps
+  its blocks waiting until the last R beat, which the held RREADY delays,
+  and flags per-bank refreshes on channel 0 bank 1 about 300 cycles later.
+  The port drops the burst's banks once it leaves the splitter, because an
+  error burst has no column command to wait for.
+- `top_sw_debt_limit_audio_large` is marked as failing in the coverage
+  simulator only, where it failed on the audio guard before the port
+  reported its audio banks. It passes in the simulator and was not run in
+  the coverage simulator since.
 - `top_maint_audio_mrr_small` fails because its sweep finds no MR4 poll
   after its reference point: the poll is held back while audio is on its
   way, and the test's audio traffic leaves it little room.
@@ -330,8 +328,10 @@ Coverage, proofs and test bugs:
   cover point hit but the two below.
 - `corner_switch_debt_audio` and `corner_switch_raw_queued`, two of the
   requirements' corner cases, are never hit. The tests that reach the first
-  (`top_sw_debt_limit_audio_*`) fail on the audio guard, so their counts are
-  not merged, and `top_sw_raw_queued_*` never has the write and the
+  (`top_sw_debt_limit_audio_*`) failed on the audio guard, so their counts
+  were not merged. They now pass in the simulator, but coverage has not
+  been run since, and once the point is hit it must leave the known-miss
+  list. `top_sw_raw_queued_*` never has the write and the
   dependent read queued together while the switch pays refresh. Both are
   on the known-miss list of the coverage target.
 - The bank-state proof timed out at the default half hour in the last CI
