@@ -382,8 +382,8 @@ commands in every top-level test.
        real-time port stops accepting while a switch pays refresh, because
        at 40 MHz the audio stream keeps one bank busy for good.
      - ``top_maint_audio_pay_switch_*``, ``top_maint_audio_pay_window_*``,
-       ``top_maint_audio_pullin_large``, ``top_maint_audio_mrr_*``,
-       ``top_maint_audio_zq_*``, ``top_sw_debt_audio_*``,
+       ``top_maint_audio_pullin_large``, ``top_maint_audio_mrr_large``,
+       ``top_maint_audio_zq_*``, ``top_sw_debt_audio_small``,
        ``top_sw_debt_limit_audio_*``, ``top_sw_stretch_*``,
        ``top_sw_underrun_*``, ``top_sw_blackout_idle_*``,
-       ``top_sw_blackout_sr_*``, ``top_mp_audio_rready_large``
+       ``top_sw_blackout_sr_*``

@@ -293,9 +293,9 @@ of 1 or more to the limit class, early rather than late.
 
 A refresh, MRR or ZQ step that reaches the DFI on the bank or rank of an
 audio entry in the queue while the time left exceeds ``lead_ns`` is
-therefore an error, unless the lead is longer than 16 units. The same holds for an audio request that the
-port has accepted and the queue has not yet taken, except for drain
-refresh. The unit counts ticks up to one tick and five cycles
+therefore an error, unless the lead is longer than 16 units. The same holds
+for an audio request that the port has accepted and the queue has not yet
+taken. The unit counts ticks up to one tick and five cycles
 after their reference edges, so the time left in real time is never longer
 than the unit's. This does not hold while the reference domain is in reset,
 nor after it for as long as the fallback count has run ahead of real time.
