@@ -377,8 +377,8 @@ commands in every top-level test.
      - The real-time port reports the banks of the audio that it holds, per
        rank, from the cycle after the handshake, and the scheduler keeps
        every maintenance command below the limit class off those banks and
-       ranks, as for queued audio, and a request held off this way closes
-       no bank. The refresh unit moves a drain REFPB to another bank. The
+       ranks, as for queued audio, and a request held off by audio in the
+       port closes no bank. The refresh unit moves a drain REFPB to another bank. The
        real-time port stops accepting while a switch pays refresh, because
        at 40 MHz the audio stream keeps one bank busy for good.
      - ``top_maint_audio_pay_switch_*``, ``top_maint_audio_pay_window_*``,

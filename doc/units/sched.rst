@@ -218,7 +218,10 @@ These rules hold while an audio entry is in the queue:
 
 The last rule also holds for every bank set in ``i_audio_banks``, and for
 the rank of such a bank, so that it covers an audio request from its address
-handshake on.
+handshake on. A maintenance request that such a bank holds off closes no
+bank and blocks no queue entry. While a switch holds admission, the audio in
+the port cannot move, and a blocked payment refresh would otherwise keep
+best-effort entries on its bank from draining.
 
 Note that when two audio entries need different rows of one bank, the younger
 waits for the older. Without the ownership rule the two could hold each other

@@ -84,7 +84,9 @@ module bsl_sched_cand
   logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     audio_bank;
   logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     audio_wait;
   logic     [MAX_RANKS-1:0]                    audio_wait_rank;
+  logic     [MAX_RANKS-1:0]                    port_rank;
   logic     [NUM_MAINT-1:0]                    maint_audio_block;
+  logic     [NUM_MAINT-1:0]                    maint_port_block;
   cand_t    [QUEUE_DEPTH-1:0]                  entry_cand;
   cand_t    [NUM_MAINT-1:0]                    maint_cand;
   cand_t    [MAX_RANKS-1:0]                    page_cand;
@@ -119,20 +121,32 @@ module bsl_sched_cand
     audio_wait = audio_bank | i_audio_banks;
     for (int r = 0; r < MAX_RANKS; r++) begin
       audio_wait_rank[r] = |audio_wait[r];
+      port_rank[r] = |i_audio_banks[r];
     end
   end
 
-  // Keep refresh, MRR and ZQ below the limit class off waiting audio
+  // Keep refresh, MRR and ZQ below the limit class off waiting audio. The
+  // audio held in the port is also kept apart, from registers only, because
+  // it gates the bank blocks of every queue entry.
   always_comb begin
     for (int m = 0; m < NUM_MAINT; m++) begin
       maint_req_t           req;
       logic [MAX_RANKS-1:0] ranks;
+      logic [RANK_W-1:0]    rank;
+      logic                 rank_level;
+      logic                 below_limit;
       req = i_maint_req[m];
       ranks = req.cs & RANK_MASK;
-      maint_audio_block[m] = (req.prio < MPRI_LIMIT)
-          && ((((req.cmd == CMD_REFAB) || (req.cmd == CMD_MRR) || (req.cmd == CMD_ZQSTART)
-          || (req.cmd == CMD_ZQLATCH)) && (|(ranks & audio_wait_rank)))
-          || ((req.cmd == CMD_REFPB) && audio_wait[lowest_rank(ranks)][req.bank]));
+      rank = lowest_rank(ranks);
+      rank_level = (req.cmd == CMD_REFAB) || (req.cmd == CMD_MRR) || (req.cmd == CMD_ZQSTART)
+          || (req.cmd == CMD_ZQLATCH);
+      below_limit = req.prio < MPRI_LIMIT;
+      maint_audio_block[m] = below_limit
+          && ((rank_level && (|(ranks & audio_wait_rank)))
+          || ((req.cmd == CMD_REFPB) && audio_wait[rank][req.bank]));
+      maint_port_block[m] = below_limit
+          && ((rank_level && (|(ranks & port_rank)))
+          || ((req.cmd == CMD_REFPB) && i_audio_banks[rank][req.bank]));
     end
   end
 
@@ -153,8 +167,8 @@ module bsl_sched_cand
   end
 
   // Mark banks that a higher maintenance request must close. A request held
-  // off by waiting audio closes nothing, so that queued work on its bank can
-  // still drain for a switch.
+  // off by audio in the port closes nothing, so that queued work on its bank
+  // can still drain while a switch holds admission.
   always_comb begin
     block_high = '0;
     block_low = '0;
@@ -169,7 +183,7 @@ module bsl_sched_cand
         default: banks = '0;
       endcase
       for (int r = 0; r < MAX_RANKS; r++) begin
-        if (i_maint_req[m].valid && i_maint_req[m].cs[r] && !maint_audio_block[m]) begin
+        if (i_maint_req[m].valid && i_maint_req[m].cs[r] && !maint_port_block[m]) begin
           if (cls > CLS_AUDIO) begin
             block_high[r] = block_high[r] | banks;
           end
@@ -386,6 +400,7 @@ module bsl_sched_cand
       // the queue is held and that work cannot drain
       low = (maint_class(req.prio) < CLS_OTHER) && !i_hold_queue;
       below_audio = (maint_class(req.prio) < CLS_AUDIO) && !i_hold_queue;
+
       // Combine the legal phases of every selected rank
       all_legal = '1;
       for (int r = 0; r < MAX_RANKS; r++) begin

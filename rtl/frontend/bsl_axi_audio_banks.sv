@@ -46,7 +46,6 @@ module bsl_axi_audio_banks
 
   typedef logic [PIECE_ADDR_W-1:0] select_t;
   typedef logic [NUM_CHANNELS-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0] bank_set_t;
-  typedef logic [MAX_RANKS-1:0][NUM_BANKS-1:0] rank_set_t;
 
   select_t [BANK_W-1:0] bank_select_nxt;
   select_t [BANK_W-1:0] bank_select_r;
