@@ -277,12 +277,12 @@ in the cycle after the PHY relock ends, or after the self-refresh exit has
 been decided when the point uses self-refresh.
 
 Apart from that hold, the ports keep accepting requests during a switch, up
-to their own limits, and hold them until admission opens. A write and a read to one address that
-meet across a switch keep the outcome given in Requests that meet, because
-the queues hold their entries through the switch. The APB port keeps
-working during a switch, except that no transfer advances while the clock
-generator holds ``i_clk`` high, and a second switch start is refused (see the
-register reference).
+to their own limits, and hold them until admission opens. A write and a read
+to one address that meet across a switch keep the outcome given in Requests
+that meet, because the queues hold their entries through the switch. The APB
+port keeps working during a switch, except that no transfer advances while
+the clock generator holds ``i_clk`` high, and a second switch start is
+refused (see the register reference).
 
 PHY windows
 ~~~~~~~~~~~
@@ -568,17 +568,18 @@ address is as follows.
 
 The real-time port (port 0) has strict priority. Once one of its requests
 has been accepted, no best-effort request on the same channel passes it.
-From the cycle after its address handshake until its last column command,
-no per-bank refresh starts on its bank, and no all-bank refresh, temperature
+From the cycle after its address handshake until its last column command, no
+per-bank refresh starts on its bank, and no all-bank refresh, temperature
 poll or ZQ command starts on its rank, unless that refresh has come closer
 to its postponement limit than the refresh unit's lead, in which case it
-goes first. This includes a refresh paid before a switch or a PHY window
-and a pull-in, poll or ZQ step that has waited past REF_ESCALATE. Commands
-of initialization, a switch or a PHY window go ahead of audio. Its read latency, from the AR handshake to the last R beat, is at
-most 150 controller cycles at 320 MHz with the other ports saturating,
-outside operating-point switch windows, with per-bank refresh, and for
-bursts that fit its queue reserve (``rt_reserved`` pieces per channel),
-while the audio master holds RREADY high. All-bank refresh with a same-address chain can exceed it.
+goes first. This includes a refresh paid before a switch or a PHY window and
+a pull-in, poll or ZQ step that has waited past REF_ESCALATE. Commands of
+initialization, a switch or a PHY window go ahead of audio. Its read
+latency, from the AR handshake to the last R beat, is at most 150 controller
+cycles at 320 MHz with the other ports saturating, outside operating-point
+switch windows, with per-bank refresh, and for bursts that fit its queue
+reserve (``rt_reserved`` pieces per channel), while the audio master holds
+RREADY high. All-bank refresh with a same-address chain can exceed it.
 
 Fatal errors
 ~~~~~~~~~~~~
