@@ -315,6 +315,9 @@ Failing tests:
   length, which its own check refuses). `top_maint_min_spacing_low_large`
   also fails there only, on the audio guard (a per-bank refresh decided two
   cycles after an audio request on its bank), and is marked the same way.
+  Neither it nor `top_sw_debt_limit_audio_large` has been run in the
+  coverage simulator since the port began to report its audio banks, which
+  is the case that both failed on.
 
 Coverage, proofs and test bugs:
 
