@@ -76,7 +76,7 @@ module bsl_axi_audio_banks
   bank_set_t            piece_set;
   bank_set_t            write_set;
 
-  // Piece address bits that land at byte address bit pos
+  // Select the piece address bits that land at byte address bit pos
   function automatic select_t select_at(logic [POS_W-1:0] pos, logic enable);
     select_t select;
     for (int j = 0; j < PIECE_ADDR_W; j++) begin
@@ -85,7 +85,7 @@ module bsl_axi_audio_banks
     return select;
   endfunction
 
-  // Piece address bits at byte address bit pos and above
+  // Select the piece address bits at byte address bit pos and above
   function automatic select_t select_from(logic [POS_W-1:0] pos, logic enable);
     select_t select;
     for (int j = 0; j < PIECE_ADDR_W; j++) begin
@@ -122,6 +122,7 @@ module bsl_axi_audio_banks
     chan_above_r <= chan_above_nxt;
   end
 
+  // Gather the bank and hash fields
   function automatic logic [BANK_W-1:0] bank_field(select_t addr);
     logic [BANK_W-1:0] field;
     for (int i = 0; i < BANK_W; i++) begin
@@ -138,7 +139,7 @@ module bsl_axi_audio_banks
     return field;
   endfunction
 
-  // One bank of one piece
+  // Decode the bank of one piece
   function automatic bank_set_t piece_bank(logic chan, select_t addr);
     bank_set_t set;
     logic [RANK_W-1:0] rank;
@@ -148,7 +149,7 @@ module bsl_axi_audio_banks
     return set;
   endfunction
 
-  // Every bank that pieces from lo to hi can reach. Within one group of the
+  // Mark every bank that pieces from lo to hi can reach. Within one group of the
   // bits above the bank field the banks run from the bank of lo to that of
   // hi, and otherwise every bank is taken.
   function automatic bank_set_t span_banks(select_t lo, select_t hi);
@@ -195,7 +196,7 @@ module bsl_axi_audio_banks
     return set;
   endfunction
 
-  // Pieces from the first to the last byte of a burst. A wrap burst takes
+  // Mark the banks from the first to the last byte of a burst. A wrap burst takes
   // its whole container and a burst that leaves its page stops at the end
   // of it. The split burst carries an aligned wrap address, which gives the
   // same span as the address of the handshake.
