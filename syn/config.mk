@@ -35,6 +35,7 @@ export TNS_END_PERCENT = 100
 # tree on.
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)reset_untimed.tcl
 export PRE_CTS_TCL = $(SYN_DIR)reset_timed.tcl
+export POST_CTS_TCL = $(SYN_DIR)hold_repair.tcl
 
 # Per-corner slack, failing paths and unrouted nets for the report check
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)corner_report.tcl
