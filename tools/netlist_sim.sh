@@ -4,9 +4,10 @@ set -u -o pipefail
 : "${FLOW_HOME:?set FLOW_HOME to the OpenROAD-flow-scripts flow folder}"
 : "${SIM:?set SIM to the simulator command, as tools/tools.mk does}"
 
-netlist=${NETLIST:-build/pnr/small-bsl_top/synth/bsl_top.v}
+pnr_out=${PNR_OUT:-build/pnr}
+netlist=${NETLIST:-$pnr_out/small-bsl_top/synth/bsl_top.v}
 test_name=${NETLIST_TEST:-top_smoke_small}
-out=$(realpath -m "${NETLIST_OUT:-build/pnr/netlist-sim}")
+out=$(realpath -m "${NETLIST_OUT:-$pnr_out/netlist-sim}")
 cell_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
 
 [ -f "$netlist" ] || { echo "netlist-sim: no netlist at $netlist, run make pnr first"; exit 1; }
