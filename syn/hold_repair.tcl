@@ -1,7 +1,10 @@
 # Hold repair after the clock tree
 
-# Pad the remaining hold ends with the buffer share open
-log_cmd repair_timing -hold -max_buffer_percent 100 -verbose
+# The flow's own repair stops once its hold buffers reach a fifth of the
+# cell count. The fast corner needs padding on nearly every register pair,
+# a register's path back to itself included, so the repair is run again
+# here with no limit on the share.
+repair_timing_helper -hold -max_buffer_percent 100
 
 # Legalize the new buffers
 detailed_placement
