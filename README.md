@@ -169,28 +169,47 @@ placer left pin edges facing other macros across gaps of 2 to 5 um, and
 the router could not clear the 465 violations in such a gap. The core is
 sized for 45% utilization.
 
+The constraints apply the 100 ps clock uncertainty to hold as well as to
+setup, so at the fast corner nearly every register pair needs padding, a
+register's path back to itself included. The flow's repair after the
+clock tree stops with a warning once its hold buffers reach a fifth of the
+cell count, which left 20,579 ends short in the small build.
+`syn/hold_repair.tcl` runs the hold repair again right after it, with no
+limit on that share, and in the small build it padded every end with a
+further 92,275 buffers. Setup at WC kept 295.5 ps.
+
 The report check passes only when every net is routed, the router reports
 no DRC violation, and no setup slack at WC and no hold slack at BC is
 negative. It fails on a missing report, a missing section or a line that
-it cannot read. The small build was taken through `make pnr` on the RTL
-just before the last change of the refresh unit and the switch (the
-blackout payment and the bounded switch payment, about 140 lines), which
-was not laid out again. The large build was taken whole, with the same
-synthesis, flow command and report check, on the RTL before the last
-merges of the maintenance units and of the port's statistics stage, which
-moved the writes of the latency stamps off the reset path that fails
-below. Its run on a later revision was stopped to leave the machine to the
-test runs. Both were run on a shared machine with three or four threads.
+it cannot read. The small build was taken whole through `make pnr` on the
+RTL of this revision, with the second hold repair, on a shared machine
+with three threads. The large build was started whole in the same way,
+but its run had only reached the second hold repair after the clock tree
+(the flow's own repair had added 75,593 buffers and left 42,786 ends
+short) when these figures were written, so it has no result on this
+revision. Its row below is from the flow's repair alone on earlier RTL,
+where setup missed on the reset input into the latency stamps of AXI
+port 2. The stamps have since been moved a cycle after their handshake,
+off that path.
 
 | block | cells | macros | area | setup at WC, worst and total | hold at BC, worst and total | unrouted nets | DRC violations | flow time |
 |---|---|---|---|---|---|---|---|---|
-| small build, whole | 211,064 | 15 | 28,626 um2 | 239.8 ps, 0 ps | -57.4 ps, -635,212 ps | 0 of 213,115 | 0 | 2,218 s |
-| large build, whole, earlier RTL | 508,035 | 38 | 67,221 um2 | -272.3 ps, -1,601.7 ps | -206.2 ps, -1,263,502 ps | 0 of 514,241 | 0 | 2,845 s |
+| small build, whole | 270,239 | 15 | 33,986 um2 | 295.5 ps, 0 ps | -20.5 ps, -49.5 ps | 0 of 272,378 | 0 | 2,999 s |
+| large build, whole, earlier RTL, flow's repair alone | 508,035 | 38 | 67,221 um2 | -272.3 ps, -1,601.7 ps | -206.2 ps, -1,263,502 ps | 0 of 514,241 | 0 | 2,845 s |
 
-Cell counts include the clock tree and the hold buffers that the repair
-adds, and leave out fillers and taps. Synthesis gave 135,796 cells for the
-small build and 337,874 for the large one on the RTL of the small build's layout. The large
-build's equivalence check was not run.
+Cell counts include the clock tree and the hold buffers, and leave out
+fillers and taps. Synthesis gave 136,660 cells for the small build and
+336,237 for the large one, with 24,666 and 52,443 registers.
+
+The small build misses hold at BC on 8 ends, all of them write data pins
+of the read-data macros of the two ports, fed from the channel's read
+return (`o_rret`). The global routes showed these ends at 3.5 ps or more,
+and the routed wires took up to 24 ps of that. A second attempt ran the routing again from the same clock
+tree with a hold margin of 25 ps (`HOLD_SLACK_MARGIN`). The repair on the
+global routes then padded every end to 25 ps with 24,305 more buffers,
+which crowded the die so much that global routing started over, and that
+run had not finished when these figures were written. The margin is not
+set in `syn/config.mk`.
 
 The equivalence check proves the routed netlist equal to the RTL with the
 macros compared at their pins. Values that the RTL leaves unknown are taken
@@ -243,9 +262,9 @@ real time, and the audio guard and the first-legal assertions on.
 | deliberate test bugs caught | every one, at most two waived | 50 of 54 caught, 3 proved equivalent, 1 waived with its reason | | `make mutants` |
 | full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 23 ps to spare, 124,982 cells; 371 ps short before repair | met with 19 ps to spare, 314,767 cells; 406 ps short before repair | `make synth` |
 | line, branch and expression coverage of the RTL, both builds | at least 90% of lines and of branches, and every cover point hit | not yet measured to its end: 99.2% of lines, 97.7% of branches and 96.2% of expressions over the unit and model lists alone | | `make coverage` over the unit and model lists | `make coverage` |
-| setup slack after layout at the slow corner (WC), 320 MHz | no negative slack | 239.8 ps | -272.3 ps, missed | `make pnr` |
-| hold slack after layout at the fast corner (BC) | no negative slack | -57.4 ps, missed | -206.2 ps, missed | `make pnr` |
-| nets left unrouted and router DRC violations | none | none | none | `make pnr` |
+| setup slack after layout at the slow corner (WC), 320 MHz | no negative slack | 295.5 ps | -272.3 ps on earlier RTL, missed | `make pnr` |
+| hold slack after layout at the fast corner (BC) | no negative slack | -20.5 ps, missed | -206.2 ps on earlier RTL, missed | `make pnr` |
+| nets left unrouted and router DRC violations | none | none | none on earlier RTL | `make pnr` |
 | routed netlist proved equal to the RTL | proved | proved | not run | `make pnr` |
 | synthesized netlist: `top_smoke_small`, and control outputs known after a reset from unknown state | both pass | both pass | not run | `make pnr`, `make netlist-sim` |
 
@@ -260,7 +279,7 @@ ordering, and the latest through the scheduler (279 ps short) runs from an
 entry's bank code through the pick and the queue's forward check into the
 write data buffer's slot state. The latest path of the small build runs
 from the APB address into the latency counters. The layout figures of the
-large build were taken on the RTL before the last merges (see Layout).
+large build were taken on earlier RTL (see Layout).
 
 ## Known issues
 
@@ -373,21 +392,18 @@ Coverage, proofs and test bugs:
 
 Layout and timing:
 
-- `make pnr` fails on hold at the fast corner in both builds, the best
-  figure being -57.4 ps worst and -635,212 ps total in the small build. The
-  constraints apply their 100 ps clock uncertainty to hold as well as to
-  setup, so at the fast corner most register pairs need padding, including
-  a register's path back to itself, which no RTL change shortens. The
-  repair adds tens of thousands of hold buffers and reports that it cannot
-  repair the rest. The same flow with a copy of the constraints that keeps
-  100 ps for setup and takes 20 ps for hold passed the report check on the
-  small build of an earlier revision (hold 9.9 ps at BC, setup 497.1 ps at
-  WC). The constraints here are not eased.
-- The large build missed setup at WC by up to 272.3 ps (-1,601.7 ps in
-  total) on the earlier RTL, on 15 endpoints from the reset input into the
-  latency stamps of AXI port 2. The stamps are now written a cycle after
-  their handshake, off that path, but the large build has not been laid
-  out again since. Its routed netlist has not been proved equal to the RTL.
+- `make pnr` fails on hold at the fast corner in the small build by
+  20.5 ps (49.5 ps in total) on 8 write data pins of the ports' read-data
+  macros, whose routed wires took up to 24 ps of the slack that the global
+  routes showed. The flow has no hold repair after detailed routing.
+  A rerun of the routing with a 25 ps hold margin had not finished (see
+  Layout).
+- The large build has no layout result on this revision. Its `make pnr`
+  run had reached the second hold repair after the clock tree when the
+  figures were written. On earlier RTL, with the flow's repair alone, it
+  routed with no DRC violation but missed setup at WC by 272.3 ps and hold
+  at BC by 206.2 ps. Its routed netlist has not been proved equal to the
+  RTL.
 - Before repair, synthesis misses 320 MHz in both builds (371 ps and
   406 ps), as does `bsl_channel` alone. The scheduler's decision loop
   still runs through the candidates, the pick and a select with fan-outs
