@@ -184,10 +184,10 @@ negative. It fails on a missing report, a missing section or a line that
 it cannot read. The small build was taken whole through `make pnr` on the
 RTL of this revision, with the second hold repair, on a shared machine
 with three threads. The large build was started whole in the same way,
-but its run had only reached the second hold repair after the clock tree
-(the flow's own repair had added 75,593 buffers and left 42,786 ends
-short) when these figures were written, so it has no result on this
-revision. Its row below is from the flow's repair alone on earlier RTL,
+but its run had only reached global routing when these figures were
+written, so it has no result on this revision. After the clock tree the
+flow's own repair had added 75,593 hold buffers and left 42,786 ends
+short, and the second repair padded all of them with 168,485 more. Its row below is from the flow's repair alone on earlier RTL,
 where setup missed on the reset input into the latency stamps of AXI
 port 2. The stamps have since been moved a cycle after their handshake,
 off that path.
@@ -207,9 +207,10 @@ return (`o_rret`). The global routes showed these ends at 3.5 ps or more,
 and the routed wires took up to 24 ps of that. A second attempt ran the routing again from the same clock
 tree with a hold margin of 25 ps (`HOLD_SLACK_MARGIN`). The repair on the
 global routes then padded every end to 25 ps with 24,305 more buffers,
-which crowded the die so much that global routing started over, and that
-run had not finished when these figures were written. The margin is not
-set in `syn/config.mk`.
+and global routing stopped on congestion (GRT-0232) after starting over,
+so the first attempt's figure stands. The margin is not set in
+`syn/config.mk`. A margin on the write data pins of the macros alone, or
+a core sized for a lower utilization, would be the next tries.
 
 The equivalence check proves the routed netlist equal to the RTL with the
 macros compared at their pins. Values that the RTL leaves unknown are taken
@@ -396,11 +397,11 @@ Layout and timing:
   20.5 ps (49.5 ps in total) on 8 write data pins of the ports' read-data
   macros, whose routed wires took up to 24 ps of the slack that the global
   routes showed. The flow has no hold repair after detailed routing.
-  A rerun of the routing with a 25 ps hold margin had not finished (see
-  Layout).
+  A rerun of the routing with a 25 ps hold margin stopped on global
+  routing congestion (see Layout).
 - The large build has no layout result on this revision. Its `make pnr`
-  run had reached the second hold repair after the clock tree when the
-  figures were written. On earlier RTL, with the flow's repair alone, it
+  run had reached global routing when the figures were written, with
+  hold met after the clock tree by the second repair. On earlier RTL, with the flow's repair alone, it
   routed with no DRC violation but missed setup at WC by 272.3 ps and hold
   at BC by 206.2 ps. Its routed netlist has not been proved equal to the
   RTL.
