@@ -187,7 +187,9 @@ with three threads. The large build was started whole in the same way,
 but its run had only reached global routing when these figures were
 written, so it has no result on this revision. After the clock tree the
 flow's own repair had added 75,593 hold buffers and left 42,786 ends
-short, and the second repair padded all of them with 168,485 more. Its row below is from the flow's repair alone on earlier RTL,
+short, and the second repair padded all of them with 168,485 more. The
+setup repair there reached 307.4 ps at WC on the placement's wire
+estimate, from 3,528 failing ends. Its row below is from the flow's repair alone on earlier RTL,
 where setup missed on the reset input into the latency stamps of AXI
 port 2. The stamps have since been moved a cycle after their handshake,
 off that path.
