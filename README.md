@@ -189,8 +189,8 @@ written, so it has no result on this revision. After the clock tree the
 flow's own repair had added 75,593 hold buffers and left 42,786 ends
 short, and the second repair padded all of them with 168,485 more. The
 setup repair there reached 307.4 ps at WC on the placement's wire
-estimate, from 3,528 failing ends. Its row below is from the flow's repair alone on earlier RTL,
-where setup missed on the reset input into the latency stamps of AXI
+estimate, from 3,528 failing ends. Its row below is from the flow's
+repair alone on earlier RTL, where setup missed on the reset input into the latency stamps of AXI
 port 2. The stamps have since been moved a cycle after their handshake,
 off that path.
 
@@ -206,10 +206,10 @@ fillers and taps. Synthesis gave 136,660 cells for the small build and
 The small build misses hold at BC on 8 ends, all of them write data pins
 of the read-data macros of the two ports, fed from the channel's read
 return (`o_rret`). The global routes showed these ends at 3.5 ps or more,
-and the routed wires took up to 24 ps of that. A second attempt ran the routing again from the same clock
-tree with a hold margin of 25 ps (`HOLD_SLACK_MARGIN`). The repair on the
+and the routed wires took up to 24 ps of that. A second attempt ran the
+routing again from the same clock tree with a hold margin of 25 ps (`HOLD_SLACK_MARGIN`). The repair on the
 global routes then padded every end to 25 ps with 24,305 more buffers,
-and global routing stopped on congestion (GRT-0232) after starting over,
+and global routing stopped on congestion after starting over,
 so the first attempt's figure stands. The margin is not set in
 `syn/config.mk`. A margin on the write data pins of the macros alone, or
 a core sized for a lower utilization, would be the next tries.
