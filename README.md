@@ -316,6 +316,7 @@ real time, and the audio guard and the first-legal assertions on.
 | audio DMA FIFO underruns over 100 random switches | none | none over 100 switches | none over 100 switches | `make test` (`top_sw_underrun_*`) |
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
 | deliberate test bugs caught | every one, at most two waived | 50 of 54 caught, 3 proved equivalent, 1 waived with its reason | | `make mutants` |
+| ordering models: every shipped configuration passes and every rejected rule fails | all ten as expected | three configurations pass, seven rejected rules fail, in 625 s | | `make model` |
 | full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 23 ps to spare, 124,982 cells; 371 ps short before repair | met with 19 ps to spare, 314,767 cells; 406 ps short before repair | `make synth` |
 | line, branch and expression coverage of the RTL, both builds | at least 90% of lines and of branches, and every cover point hit | 99.3% of lines, 98.6% of branches and 97.6% of expressions over the 304 merged tests of both builds, with one test failed and one bin and the two known corner points missed (see Known issues) | | `make coverage`, in the last `make ci` |
 | setup slack after layout at the slow corner (WC), 320 MHz | no negative slack | 295.5 ps | -272.3 ps on earlier RTL, missed | `make pnr` |
