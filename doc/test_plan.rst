@@ -107,7 +107,10 @@ before the audio request arrived is not flagged. A write block counts once a
 beat with a strobe set has arrived for it, and a block that no such beat
 addresses stops waiting at the write's last beat. A read forwarded from a
 queued write takes no RD and stops waiting at its last R beat, and a write
-answered with an error stops at its B.
+answered with an error stops at its B. A burst that the reference model
+expects the port to refuse (an SLVERR or DECERR burst, such as an INCR
+burst that crosses a 4 KB boundary) makes no DRAM access, so it never
+waits.
 
 With ``+GUARD_VERBOSE`` the guard prints every block that starts and stops
 waiting.

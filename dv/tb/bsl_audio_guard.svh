@@ -16,13 +16,16 @@ endclass
 // DFI. A write block counts once a beat with a strobe set has come for it,
 // and one with no strobe set stops waiting at the last beat. A read that
 // completes without a column command (forwarded from a queued write) and a
-// write answered with an error stop waiting at their response.
+// write answered with an error stop waiting at their response. A burst that
+// the port refuses (its expected response is an error) takes no column
+// command and never waits.
 class bsl_audio_guard;
   virtual bsl_tb_if  tb;
   virtual bsl_axi_if audio;
   int                num_channels;
   int                num_ranks;
   addr_map_t         amap;
+  bsl_ref_model      model;
 
   // Judged only after initialization, and the SRE of a switch is left out
   bit                enabled;
@@ -63,12 +66,13 @@ class bsl_audio_guard;
   real               unit_ns[4][MAX_CHANNELS][MAX_RANKS];
 
   function new(virtual bsl_tb_if tb, virtual bsl_axi_if audio, int num_channels, int num_ranks,
-               addr_map_t amap);
+               addr_map_t amap, bsl_ref_model model);
     this.tb = tb;
     this.audio = audio;
     this.num_channels = num_channels;
     this.num_ranks = num_ranks;
     this.amap = amap;
+    this.model = model;
     verbose = $test$plusargs("GUARD_VERBOSE");
     timing = TIMING_DEFAULT;
     point = 0;
@@ -164,9 +168,21 @@ class bsl_audio_guard;
     endcase
   endfunction
 
+  // Tell whether the port answers a burst with an error and no DRAM access
+  function bit refused(axi_ax_t ax, bit write);
+    bsl_axi_txn t;
+    if (ax.size > 4) return 1;
+    t = new(write, 0, ax.id, ax.addr, int'(ax.len), int'(ax.size), ax.burst);
+    return model.predict(t) != RESP_OKAY;
+  endfunction
+
   // Every block that the beats of a burst address
   function void add_burst(axi_ax_t ax, bit write, int burst, longint unsigned cycle);
     bit seen[longint unsigned];
+    if (refused(ax, write)) begin
+      if (verbose) $display("guard: audio %s burst %0d refused, nothing waits", write ? "write" : "read", burst);
+      return;
+    end
     for (int beat = 0; beat <= int'(ax.len); beat++) begin
       longint unsigned block;
       block = beat_address(ax, beat) >> 6;

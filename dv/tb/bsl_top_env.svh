@@ -115,7 +115,7 @@ class bsl_top_env;
     audio = new("audio", masters[0]);
     if ($test$plusargs("VERBOSE")) foreach (masters[p]) masters[p].verbose = 1;
     spacing = new(tb, num_channels, num_ranks);
-    guard = new(tb, axi_vifs[0], num_channels, num_ranks, amap);
+    guard = new(tb, axi_vifs[0], num_channels, num_ranks, amap, model);
     power_up_mode = $test$plusargs("POWER_UP");
     refresh_check_mode = power_up_mode || $test$plusargs("REFRESH_CHECK");
     refresh_cfg = bsl_cfg_pkg::REFRESH_CFG_DEFAULT;

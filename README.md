@@ -348,13 +348,6 @@ Failing tests:
   decided beside a waiting audio write 1047.3 ns before the limit, while
   the guard's lead at that point is 1019.8 ns. The refresh unit raises the
   class about one 40 MHz cycle earlier than the guard allows.
-- `top_mp_audio_rready_large` fails on the audio guard. Its 4 KB audio read
-  on channel 1 starts at byte 0x800 of a 4 KB page, so it crosses the page
-  and is answered with SLVERR without reaching the DRAM. The guard keeps
-  its blocks waiting until the last R beat, which the held RREADY delays,
-  and flags per-bank refreshes on channel 0 bank 1 about 300 cycles later.
-  The port drops the burst's banks once it leaves the splitter, because an
-  error burst has no column command to wait for.
 - `top_sw_debt_limit_audio_large` is marked as failing in the coverage
   simulator only, where it failed on the audio guard before the port
   reported its audio banks. It passes in the simulator and was not run in
