@@ -93,8 +93,10 @@ or SRE on the rank, of a waiting audio request is decided while the device
 model's time left before the postponement limit is longer than the refresh
 unit's lead. The lead comes from the refresh unit's specification, computed
 from the timing set and operating point in force, the number of ranks and
-the refresh mode, and is capped at 16 units of the rank's rate. The SRE of a
-switch is left out, because a switch drains audio first.
+the refresh mode, and is capped at 16 units of the rank's rate. Two cycles
+of the point in force are added to it, because the unit resumes counting at
+the SRX decision and the device at the SRX. The SRE of a switch is left out,
+because a switch drains audio first.
 
 An audio request waits on each 64-byte block that it addresses, from the
 cycle of its address handshake until a RD (for a read) or a WR or MWR (for

@@ -304,6 +304,13 @@ exactly ``refi_unit / 2`` reference ticks (3.886 us for 191), the tREFI
 that the unit counts. With a longer tREFI in the model, its debt falls
 behind the unit's over a long run.
 
+The debt holds from the decision of an SRE to the decision of the SRX,
+while the device holds it from the SRE to the SRX at the device, two cycles
+later each. A self-refresh that ends at a slower point than it began
+therefore leaves the unit's time left shorter than the device's, by up to
+two cycles of the point in force (6.25 ns at 320 MHz, 50 ns at 40 MHz). A
+check against the device model must allow the lead plus these two cycles.
+
 The terms cover the worst case, which is a large-build channel in which both
 ranks reach the lead in the same cycle:
 

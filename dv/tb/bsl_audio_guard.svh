@@ -36,6 +36,7 @@ class bsl_audio_guard;
   int                point;
   bit                per_bank;
   real               lead;
+  real               exit_margin;
 
   int                flagged;
   int                judged;
@@ -100,6 +101,11 @@ class bsl_audio_guard;
     path = num_ranks * (wait_tck + 16) + 32;
     lead16 = (5 * path * (1 << point) + 15) / 16 + 16;
     lead = real'(lead16) * 2.5431;
+
+    // The unit resumes counting at the SRX decision and the device at the SRX,
+    // so after a switch to a slower point the unit can raise the class up to
+    // that many cycles of the new point early.
+    exit_margin = real'(DECISION_TO_DFI) * 3.125 * real'(1 << point);
   endfunction
 
   function void set_conditions(timing_t t, int point, bit per_bank);
@@ -131,7 +137,7 @@ class bsl_audio_guard;
   function real lead_ns(int slot, int channel, int rank);
     real cap;
     cap = 16.0 * unit_ns[slot][channel][rank];
-    return (lead < cap) ? lead : cap;
+    return ((lead < cap) ? lead : cap) + exit_margin;
   endfunction
 
   function piece_t make_piece(int burst, bit write, longint unsigned block, longint unsigned cycle);

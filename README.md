@@ -343,11 +343,6 @@ with its reason. The tests named here are marked `xfail` in their lists.
 
 Failing tests:
 
-- `top_sw_debt_audio_large` fails on the audio guard: after the switch into
-  40 MHz, with a debt of 9 left, an all-bank refresh at the limit class is
-  decided beside a waiting audio write 1047.3 ns before the limit, while
-  the guard's lead at that point is 1019.8 ns. The refresh unit raises the
-  class about one 40 MHz cycle earlier than the guard allows.
 - `top_sw_debt_limit_audio_large` is marked as failing in the coverage
   simulator only, where it failed on the audio guard before the port
   reported its audio banks. It passes in the simulator and was not run in
