@@ -102,9 +102,9 @@ class bsl_audio_guard;
     lead16 = (5 * path * (1 << point) + 15) / 16 + 16;
     lead = real'(lead16) * 2.5431;
 
-    // The unit resumes counting at the SRX decision and the device at the SRX,
-    // so after a switch to a slower point the unit can raise the class up to
-    // that many cycles of the new point early.
+    // Allow the cycles from decision to DFI at the point in force, because the
+    // unit resumes counting at the SRX decision and the device at the SRX. A
+    // switch to a slower point leaves the unit up to that much ahead.
     exit_margin = real'(DECISION_TO_DFI) * 3.125 * real'(1 << point);
   endfunction
 
