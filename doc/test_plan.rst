@@ -93,8 +93,10 @@ or SRE on the rank, of a waiting audio request is decided while the device
 model's time left before the postponement limit is longer than the refresh
 unit's lead. The lead comes from the refresh unit's specification, computed
 from the timing set and operating point in force, the number of ranks and
-the refresh mode, and is capped at 16 units of the rank's rate. The SRE of a
-switch is left out, because a switch drains audio first.
+the refresh mode, and is capped at 16 units of the rank's rate. Two cycles
+of the point in force are added to it, because the unit resumes counting at
+the SRX decision and the device at the SRX. The SRE of a switch is left out,
+because a switch drains audio first.
 
 An audio request waits on each 64-byte block that it addresses, from the
 cycle of its address handshake until a RD (for a read) or a WR or MWR (for
@@ -107,7 +109,10 @@ before the audio request arrived is not flagged. A write block counts once a
 beat with a strobe set has arrived for it, and a block that no such beat
 addresses stops waiting at the write's last beat. A read forwarded from a
 queued write takes no RD and stops waiting at its last R beat, and a write
-answered with an error stops at its B.
+answered with an error stops at its B. A burst that the reference model
+expects the port to refuse (an SLVERR or DECERR burst, such as an INCR
+burst that crosses a 4 KB boundary) makes no DRAM access, so it never
+waits.
 
 With ``+GUARD_VERBOSE`` the guard prints every block that starts and stops
 waiting.
