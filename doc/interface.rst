@@ -262,7 +262,8 @@ Operating-point switch
 
 A switch pays refresh while traffic runs. The real-time port holds AWREADY
 and ARREADY low while the payment runs, so that the audio it has accepted
-can issue and free the banks that the payment needs. A switch stops
+can issue and free the banks that the payment needs. Once the payment has
+lasted ``escalate_wait``, the best-effort ports are held too. A switch stops
 admission once refresh has been paid, drains every queue and
 holds the queues until the target point's MRW table has been sent. Admission
 opens again in the cycle in which the second-to-last MRW of the table is

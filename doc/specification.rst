@@ -69,7 +69,8 @@ the queue in the next cycle (``o_admit_valid``). It keeps these rules:
 * ``o_rt_space`` is the number of free queue entries less the admission in
   flight, registered. The real-time port subtracts the pieces that it has
   accepted and not yet presented.
-* Nothing is taken while ``i_hold_admit`` is set.
+* Nothing is taken while ``i_hold_admit`` is set, and no best-effort head
+  while ``i_hold_best_effort`` is set.
 
 Queue
 ~~~~~
@@ -476,8 +477,9 @@ traffic still runs. The payment waits for audio, and at 40 MHz the audio
 stream can keep one bank busy for good, so the real-time port stops
 accepting addresses while the payment runs (``o_hold_accept``). The audio
 that the port already holds reaches the queue and issues, and the payment
-completes behind it, so the payment takes no longer than that audio and the
-refreshes themselves need. An audio request that waits at the port in that
+completes behind it. Once the payment has lasted ``escalate_wait``, the
+best-effort ports are held as well, so the payment then takes no longer
+than the queued work and the refreshes themselves need. An audio request that waits at the port in that
 time has not arrived, and the audio latency bound does not cover its wait.
 A refresh still owed when the payment ends is kept off waiting audio as
 usual, because the steps that follow do not wait for it. The unit then

@@ -105,9 +105,12 @@ step, and the top level stops the real-time port accepting addresses while
 it is set. The audio that the port holds reaches the queue, issues and
 frees its banks for the payment. Once ``PAY`` has lasted ``i_pay_wait``
 reference ticks (the refresh setting ``escalate_wait``, 83 us by default),
-the unit also sets ``o_hold_admit``. The top level ignores that hold while
-``o_hold_accept`` is set, because holding admission would leave the audio
-in the port, where it keeps the payment off its banks. The audio
+the unit also sets ``o_hold_admit``. While ``o_hold_accept`` is set, the
+top level applies that hold to the best-effort ports only, so that
+saturating best-effort traffic can no longer keep the payment off its
+banks, while the audio that the real-time port holds still reaches the
+queue. Holding the real-time port too would leave that audio in the port,
+where it keeps the payment off its banks. The audio
 latency bound does not hold across a switch, and these holds only lengthen
 the time before the blackout. The
 states that the drain and the precharge test come from registers, so each of

@@ -24,6 +24,9 @@ Ports
    * - ``i_hold_admit``
      - in
      - nothing is taken while it is set
+   * - ``i_hold_best_effort``
+     - in
+     - no best-effort head is taken while it is set
    * - ``i_piece_valid``, ``i_piece``
      - in
      - head piece of each port for this channel, port 0 is the audio port

@@ -9,6 +9,7 @@ module bsl_qos_arb
     input logic      i_rst_n,
     input ctrl_cfg_t i_cfg,
     input logic      i_hold_admit,
+    input logic      i_hold_best_effort,
 
     // Port heads for this channel
     input  logic   [NUM_PORTS-1:0] i_piece_valid,
@@ -144,7 +145,7 @@ module bsl_qos_arb
 
   // Take nothing in reset, even from a head that a port still drives
   assign audio_take = i_rst_n && !i_hold_admit && audio_space_ok && head_ok[RT_PORT];
-  assign be_open = i_rst_n && !i_hold_admit && !i_audio_pending && be_space_ok && !audio_take;
+  assign be_open = i_rst_n && !i_hold_admit && !i_hold_best_effort && !i_audio_pending && be_space_ok && !audio_take;
 
   // Pick urgent heads first, then rotate from the turn port
   logic [NUM_PORTS-1:0] be_req;
@@ -358,6 +359,10 @@ module bsl_qos_arb
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold_admit |-> o_piece_take == '0)
   else $error("take while admission is held");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_hold_best_effort |-> (o_piece_take & BE_PORTS) == '0)
+  else $error("best-effort take while best-effort admission is held");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_audio_pending |-> (o_piece_take & BE_PORTS) == '0)

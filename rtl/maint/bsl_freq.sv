@@ -306,8 +306,10 @@ module bsl_freq
       end
 
       // Pay refresh down while traffic runs. A payment refresh is kept off
-      // the banks of queued audio entries, so once it has waited i_pay_wait
-      // ticks admission is held for every port to let those entries drain.
+      // the banks of waiting audio, so once it has waited i_pay_wait ticks
+      // admission is held. During the payment the top level holds only the
+      // best-effort ports, so that audio that the real-time port already
+      // holds can still reach the queue and free its banks.
       STEP_PAY: begin
         if (timeout_r < TIMEOUT_W'(i_pay_wait)) begin
           timeout_nxt = timeout_r + TIMEOUT_W'(i_ref_ticks);

@@ -40,6 +40,7 @@ module bsl_channel
 
   // Holds and requests of the switch and initialization units
   input  logic                                  i_hold_admit,
+  input  logic                                  i_hold_best_effort,
   input  logic                                  i_hold_queue,
   input  logic                                  i_audio_wake,
   input  logic     [MAX_RANKS-1:0][NUM_BANKS-1:0] i_audio_banks,
@@ -130,6 +131,7 @@ module bsl_channel
     .i_rst_n        (i_rst_n),
     .i_cfg          (i_ctrl_cfg),
     .i_hold_admit   (i_hold_admit),
+    .i_hold_best_effort(i_hold_best_effort),
     .i_piece_valid  (i_piece_valid),
     .i_piece        (i_piece),
     .o_piece_take   (o_piece_take),

@@ -421,6 +421,7 @@ module bsl_top
       .i_point           (point),
       .i_maint_enable    (maint_enable[c]),
       .i_hold_admit      ((freq_hold_admit && !freq_hold_accept) || !init_ready || init_pause[c]),
+      .i_hold_best_effort(freq_hold_admit && freq_hold_accept),
       .i_hold_queue      (freq_hold_queue || init_hold_queue[c]),
       .i_audio_wake      (audio_wake[c]),
       .i_audio_banks     (audio_banks[c]),

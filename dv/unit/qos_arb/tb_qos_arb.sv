@@ -43,6 +43,7 @@ module tb_qos_arb #(
     .i_rst_n         (i_rst_n),
     .i_cfg           (cfg),
     .i_hold_admit    (hold_admit),
+    .i_hold_best_effort(1'b0),
     .i_piece_valid   (piece_valid),
     .i_piece         (piece),
     .o_piece_take    (piece_take),

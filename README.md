@@ -344,21 +344,25 @@ with its reason. The tests named here are marked `xfail` in their lists.
 
 Failing tests:
 
-- `top_sw_debt_limit_audio_large` is marked as failing in the coverage
-  simulator only, where it failed on the audio guard before the port
-  reported its audio banks. It passes in the simulator and was not run in
-  the coverage simulator since.
+- `top_maint_audio_pay_switch_small` and `_large` fail because no audio
+  read is accepted while the switch's payment refresh waits. The
+  real-time port stops accepting addresses for the whole payment, so the
+  sweep's reads, launched when the payment request appears, are accepted
+  only after it has been decided. The case that the test must show (an
+  audio read arriving in the cycle before the payment's decision) then
+  needs a read accepted just before the payment starts, which the sweep
+  does not aim at yet. The guard found no refresh on waiting audio in
+  these runs.
+- `top_sw_blackout_4x_large` fails: with all four ranks at 4x in per-bank
+  mode under traffic from three ports, the payment of the switch from
+  40 MHz to 320 MHz does not finish within the test's 60 us, and the
+  device model sees ranks owe 33 and 34 per-bank refreshes against the
+  limit of 32. The small build passes.
 - `top_maint_audio_pullin_large` fails because it never sees an escalated
   pull-in. With saturating traffic on rank 0, every REFPB request of rank 1
   stays in the background class and is decided within a few cycles, so in
   200,000 cycles no request is left to escalate and no read can be aimed
   at one.
-- `top_maint_min_spacing_low_large` fails on the audio guard: a pull-in
-  escalated to the drain class after `escalate_wait` is not held back
-  while audio is on its way, and its per-bank refresh is decided a cycle
-  after an audio read to the same bank is accepted. It failed in the
-  coverage simulator only until the refresh unit's turn order and readout
-  window moved the timing, and now fails in both.
 
 Coverage, proofs and test bugs:
 
