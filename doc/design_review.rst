@@ -437,13 +437,16 @@ commands in every top-level test.
        ranks, as for queued audio, and a request held off by audio in the
        port closes no bank. The refresh unit moves a drain REFPB to another bank. The
        real-time port stops accepting while a switch pays refresh, because
-       at 40 MHz the audio stream keeps one bank busy for good.
+       at 40 MHz the audio stream keeps one bank busy for good. Once the
+       payment has waited ``escalate_wait``, the best-effort ports are held
+       as well, so that saturating traffic at 40 MHz and 4x cannot keep the
+       payment from completing.
      - ``top_maint_audio_pay_switch_*``, ``top_maint_audio_pay_window_*``,
        ``top_maint_audio_pullin_large``, ``top_maint_audio_mrr_large``,
        ``top_maint_audio_zq_*``, ``top_sw_debt_audio_small``,
        ``top_sw_debt_limit_audio_*``, ``top_sw_stretch_*``,
        ``top_sw_underrun_*``, ``top_sw_blackout_idle_*``,
-       ``top_sw_blackout_sr_*``
+       ``top_sw_blackout_sr_*``, ``top_maint_temp_drift_large``
 
 Faults found by the edge tests
 ------------------------------
