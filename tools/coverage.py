@@ -228,23 +228,6 @@ def resolve(place, where):
     return numbers
 
 
-def read_known_unhit(path):
-    """Cover points known to be missed, each with its reason."""
-    known = {}
-    if not os.path.exists(path):
-        return known
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            text = line.strip()
-            if not text or text.startswith("#"):
-                continue
-            words = text.split(None, 1)
-            if len(words) < 2:
-                sys.exit(f"coverage: {path}:{number}: a known miss needs its reason")
-            known[words[0]] = words[1]
-    return known
-
-
 def read_exclusions(path):
     rules = []
     with open(path) as handle:
@@ -460,25 +443,11 @@ def main():
     log(f"coverage: expressions {expr_total:.1f}% (reported, no target)")
     if not cover:
         problems.append("no cover point in the data")
-    # Cover points known to be missed are reported, and fail once they are hit
-    known = read_known_unhit("dv/cover/known_unhit.txt")
-    def own_name(name):
-        return name.split(" ")[0].split(".")[-1]
-
-    unknown = []
+    # Every cover point must be hit
     for name in unhit:
-        if own_name(name) in known:
-            log(f"coverage: cover point never hit, a known issue: {name} ({known[own_name(name)]})")
-        else:
-            log(f"coverage: cover point never hit: {name}")
-            unknown.append(name)
-    hit_known = [name for name in known if name not in {own_name(miss) for miss in unhit}]
-    for name in hit_known:
-        log(f"coverage: cover point now hit, take it off the known list: {name}")
-    if unknown:
-        problems.append(f"{len(unknown)} cover points never hit")
-    if hit_known:
-        problems.append(f"{len(hit_known)} known misses now hit")
+        log(f"coverage: cover point never hit: {name}")
+    if unhit:
+        problems.append(f"{len(unhit)} cover points never hit")
     log(f"coverage: wall time {time.time() - started:.0f}s")
     log("coverage: target " + ("met" if not problems else "MISSED, " + ", ".join(problems)))
     return 1 if problems else 0
