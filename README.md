@@ -130,9 +130,7 @@ when lines or branches fall below 90%, when a cover point of `dv/cover` was
 never hit or is placed in no build, and when a data file is missing or holds
 a line that it cannot read. Every exclusion is in `dv/coverage_exclusions.txt` with its reason.
 A test line marked `xfail-coverage` is a known failure in the coverage
-simulator only. Cover points that no test reaches yet are listed with their
-reasons in `dv/cover/known_unhit.txt`: the target reports them without
-failing, and fails once one of them is hit. The
+simulator only. The
 log shows the figures per unit and every cover point with its hit count, and
 `build/coverage` keeps the missed points (`missed.txt`), the cover points
 (`cover_points.txt`) and the annotated sources.
@@ -391,15 +389,12 @@ Coverage, proofs and test bugs:
   21 tCK and saw four SRX in phase 1 in the simulator and in the coverage
   simulator, where the bin counted them. It has not yet been merged into a
   whole coverage run.
-- `corner_switch_debt_audio`, one of the requirements' corner cases, is
-  never hit. The tests that reach it (`top_sw_debt_limit_audio_*`) fail on
-  the audio guard, so their counts are not merged. It is on the known-miss
-  list of the coverage target. `corner_switch_raw_queued` is also still on
-  that list, although `top_sw_raw_queued_*` now reach it and fail if they
-  do not. In the simulator the small and large builds reach it in 2 and 4
-  of their 6 switches, and `top_sw_raw_queued_small` run alone in the
-  coverage simulator hit the cover point 235 times. The coverage target
-  will therefore fail until the point leaves that list.
+- `corner_switch_debt_audio` and `corner_switch_raw_queued` are now
+  reached (57 hits in `top_sw_debt_limit_audio_small` and 235 in
+  `top_sw_raw_queued_small`, each run alone in the coverage simulator), so
+  the coverage target no longer keeps a list of known misses and fails on
+  every cover point that is never hit. A whole coverage run has not yet
+  confirmed them.
 - `make formal` took 661 s with two jobs in its last run, against an aim
   of about ten minutes, on an 8-core machine with a load average between
   22 and 51. The bank-state proof took 642 s of it and runs first, so the
