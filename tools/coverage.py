@@ -80,8 +80,12 @@ def build(key, out, verilator, flags, build_jobs, fast_opt):
     # Compile the top-level testbench's many files in parallel, because its
     # build is the longest path of the run
     jobs = build_jobs if re.match(TOP_LEVEL, flist) else 1
+    # Optimize only the top-level testbenches, whose tests run longest. At
+    # -O1 the compiler spent over an hour on the queue testbench's per-cycle
+    # file, whose tests take seconds.
+    opt = fast_opt if re.match(TOP_LEVEL, flist) else "-O0"
     command = [verilator] + flags + ["--build-jobs", str(jobs),
-                                     "-MAKEFLAGS", f"OPT_FAST={fast_opt} OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+                                     "-MAKEFLAGS", f"OPT_FAST={opt} OPT_SLOW=-O0 OPT_GLOBAL=-O0",
                                      "-Mdir", folder, "--top-module", top, "-f", flist]
     start = time.time()
     with open(logfile, "w") as handle:
