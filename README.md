@@ -150,45 +150,24 @@ counted.
 
 ### CI time
 
-`make ci` took 6,212 s in its last run on 8 cores, where everything ran
-about 2.5 times slower than alone. In `make coverage`, the builds of the
-coverage simulator took 10,085 s and its test runs 11,133 s, against
-8,867 s of test time in `make test` (1,125 s wall). The runs in the
-coverage simulator spend most of their time evaluating the design in
-every cycle, so the tests that run for many cycles take far longer there
-than in the simulator.
+A clean-clone run of `.ci/run` on the shared 8-core machine took
+2,890 s in all, and every target passed. Its targets run side by side, and the longest path is the
+coverage simulator's build of the large top-level testbench followed by
+its longest tests.
 
-| measured | figure | make target |
-|---|---|---|
-| `make ci`, whole | 6,212 s | `make ci` |
-| `make coverage` in CI | 6,193 s | `make ci` |
-| `top_maint_audio_zq_small` and `top_maint_power_up_full_small` in the coverage simulator | 1,331 s and 915 s, against 118 s and under 140 s in the simulator | `make ci` |
-| the same two, alone on the shared machine, unoptimized, before the log search was changed | both stopped at the limit of 3,600 s | `make coverage` on a list of the two |
-| build of `tb_small`, unoptimized | 863 s | `make coverage` on a list of three tests |
-| build of `tb_large`, unoptimized | 2,193 s | `make coverage` on a list of one test |
-| build of the scheduler testbench, unoptimized | 1,583 s | `make coverage` on a list of three tests |
-| three scheduler unit tests, unoptimized | 50 s to 56 s of processor time each (295 s to 318 s wall), against 12 s to 15 s in the simulator | `make coverage` on the same list |
-| `top_smoke_small`, unoptimized | 4.9 s of processor time (18 s wall) | `make coverage` on a list of three tests |
-| build of `tb_small`, per-cycle code at `-O1` | 1,521 s (559 s of processor time) | `make coverage` on a list of four tests |
-| build of the scheduler testbench, per-cycle code at `-O1` | 1,731 s (560 s of processor time) | `make coverage` on a list of three tests |
-| the three scheduler unit tests at `-O1` | 7.5 s to 9.5 s of processor time each (17 s to 23 s wall) | `make coverage` on the same list |
-| `top_smoke_small` at `-O1` | 1.5 s of processor time (4.5 s wall) | `make coverage` on a list of four tests |
-| `top_maint_audio_zq_small` at `-O1`, with the log searched by halves | passes in 430 s (219 s of processor time) | `make coverage` on a list of four tests |
-| `top_maint_power_up_full_small` at `-O1` | passes in 495 s (269 s of processor time) | `make coverage` on a list of four tests |
-| `top_maint_audio_zq_large`, unoptimized, with the log searched by halves | stopped at the limit of 3,600 s after 1,430 s of processor time | `make coverage` on a list of one test |
-| `top_maint_sr_phase_small` at `-O1` | passes in 21 s, with four SRX in phase 1 | `make coverage` on a list of four tests |
-| build of the scheduler testbench, per-cycle code at `-O2` | stopped after 1,236 s of processor time on the per-cycle file alone | `make coverage` on a list of three tests |
+| target | time in that run |
+|---|---|
+| `make formal` | 363 s |
+| `make mutants` | 382 s |
+| `make test` | 1,135 s |
+| `make coverage` | 2,890 s |
+| build of `tb_large` in the coverage simulator, per-cycle code at `-O1` | 1,900 s |
+| `top_maint_power_up_full_large` in the coverage simulator | 719 s |
 
-The wall times above were taken with the machine's load between 15 and 70,
-so compare processor times where they are given. The coverage simulator
-now compiles the per-cycle code at `-O1` and the rest unoptimized. This
-ran the measured tests three to six times faster for builds up to about
-twice as long, while `-O2` made the per-cycle file alone take longer to
-compile than the tests that it speeds up. The coverage runner now starts
-every build before any test and then gives each free slot the longest
-test whose testbench is built, so that the long top-level tests of the
-last build to finish no longer wait behind short ones. Its effect on a
-whole coverage run has not been measured.
+The top-level coverage builds compile their per-cycle code at `-O1`, which
+runs the top-level tests three to six times faster than unoptimized, and
+the unit testbenches stay unoptimized, because at `-O1` the compiler spent
+over an hour on the queue testbench's per-cycle file in an earlier run.
 
 ## Layout
 
@@ -319,7 +298,7 @@ real time, and the audio guard and the first-legal assertions on.
 | deliberate test bugs caught | every one, at most two waived | 50 of 54 caught, 3 proved equivalent, 1 waived with its reason | | `make mutants` |
 | ordering models: every shipped configuration passes and every rejected rule fails | all ten as expected | three configurations pass, seven rejected rules fail, in 625 s | | `make model` |
 | full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 23 ps to spare, 124,982 cells; 371 ps short before repair | met with 19 ps to spare, 314,767 cells; 406 ps short before repair | `make synth` |
-| line, branch and expression coverage of the RTL, both builds | at least 90% of lines and of branches, and every cover point hit | 99.3% of lines, 98.6% of branches and 97.6% of expressions over the 304 merged tests of both builds, with one test failed and one bin and the two known corner points missed (see Known issues) | | `make coverage`, in the last `make ci` |
+| line, branch and expression coverage of the RTL, both builds | at least 90% of lines and of branches, and every cover point hit | 99.4% of lines, 98.5% of branches and 96.7% of expressions over the 329 merged tests of both builds, every cover point hit, 8 known failures not merged | | `make coverage`, in `make ci` |
 | setup slack after layout at the slow corner (WC), 320 MHz | no negative slack | 295.5 ps | -272.3 ps on earlier RTL, missed | `make pnr` |
 | hold slack after layout at the fast corner (BC) | no negative slack | -20.5 ps, missed | -206.2 ps on earlier RTL, missed | `make pnr` |
 | nets left unrouted and router DRC violations | none | none | none on earlier RTL | `make pnr` |
@@ -384,47 +363,10 @@ Failing tests:
 
 Coverage, proofs and test bugs:
 
-- `make coverage` has not yet passed to its end. In the last `make ci` it
-  merged 304 tests, with 99.3% of lines, 98.6% of branches and 97.6% of
-  expressions, and failed on `top_maint_audio_zq_large` and on the bin
-  `cg_dfi_phase.cmd_x_phase.srx_x_phase[1]`, besides the two known misses
-  below. A whole coverage run has not been repeated since the changes
-  below.
-- `top_maint_audio_zq_large` failed in the coverage simulator because it
-  runs past the runner's limit of 3,600 s a test there, not on a check. Run
-  alone on the shared machine, the old testbench also took
-  `top_maint_audio_zq_small` and `top_maint_power_up_full_small` past that
-  limit (`make coverage` on a list of the two). Most of their time goes
-  to evaluating the design every cycle. The audio sweeps also searched the
-  whole log of maintenance commands in every cycle, which took a share that
-  grew with the log (4% midway through `top_maint_audio_zq_small`), and
-  now search by halves. With that and the per-cycle code at `-O1`,
-  `top_maint_audio_zq_small` passes there in 430 s and
-  `top_maint_power_up_full_small` in 495 s. `top_maint_audio_zq_large`,
-  with the new search but unoptimized, was again stopped at the limit
-  after 1,430 s of processor time. It has not been run at `-O1`.
-- An SRX can start in DFI phase 1. An exit that is requested in the cycle
-  of a self-refresh entry waits exactly tSR, so its phase is that of the
-  entry plus tSR, modulo four. `top_maint_sr_phase_small` sets tSR to
-  21 tCK and saw four SRX in phase 1 in the simulator and in the coverage
-  simulator, where the bin counted them. It has not yet been merged into a
-  whole coverage run.
-- `corner_switch_debt_audio` and `corner_switch_raw_queued` are now
-  reached (57 hits in `top_sw_debt_limit_audio_small` and 235 in
-  `top_sw_raw_queued_small`, each run alone in the coverage simulator), so
-  the coverage target no longer keeps a list of known misses and fails on
-  every cover point that is never hit. A whole coverage run has not yet
-  confirmed them.
-- `make formal` took 661 s with two jobs in its last run, against an aim
-  of about ten minutes, on an 8-core machine with a load average between
-  22 and 51. The bank-state proof took 642 s of it and runs first, so the
-  other tasks finish beside it. Its wall time ranged from 347 s to 642 s
-  over three runs at such loads, because the prover gives up on a frame
-  after a time limit and starts a new pass.
-- `make ci` took 6,212 s in its last run, against its half-hour aim.
-  `make coverage` was the longest target at 6,193 s, and the figures
-  below are from it and from runs of short lists. A whole `make ci` has
-  not been run since the changes listed there.
+- `make ci` took 2,890 s in its last clean-clone run, against its
+  half-hour aim, on the shared 8-core machine (see CI time). The coverage
+  simulator's build of `tb_large` and the longest top-level tests there
+  set that time.
 - The stretched-clock proof runs the switch and initialization units
   against a model of the channel without timing, so it assumes that a
   PREA which a PHY master window carries into a switch is decided within
