@@ -30,9 +30,16 @@ Builds
 Ports
 -----
 
-Every signal except ``i_ref_clk`` and ``i_ref_rst_n`` is sampled on the
-rising edge of ``i_clk``. Array indices are ``[port]`` or ``[channel]``, and
-the DFI buses add ``[phase]``.
+Every signal except ``i_ref_clk`` and ``i_ref_rst_n`` belongs to the
+``i_clk`` domain, and the controller samples these inputs on the rising edge
+of ``i_clk``. Per-port signals are
+packed arrays indexed by port, per-channel signals are indexed by channel,
+and the DFI buses add the phase (``o_dfi_cmd[channel][phase]``). The reset
+column gives the value that an output holds while the controller reset is
+applied, as described in Resets. Inputs have no reset value.
+
+Clocks and resets
+~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -40,101 +47,284 @@ the DFI buses add ``[phase]``.
    * - signal
      - direction
      - width
+     - clock
+     - reset
      - meaning
    * - ``i_clk``
      - in
      - 1
+     -
+     -
      - controller clock, 320, 160, 80 or 40 MHz, held high by the clock
        generator during a divider change
    * - ``i_rst_n``
      - in
      - 1
-     - controller-domain reset, synchronous, active low
+     - ``i_clk``
+     -
+     - controller reset, synchronous, active low. It also resets the APB
+       port and every register
    * - ``i_ref_clk``
      - in
      - 1
+     -
+     -
      - 24.576 MHz always-on reference clock
    * - ``i_ref_rst_n``
      - in
      - 1
-     - reference-domain reset, synchronous to ``i_ref_clk``, active low
-   * - ``i_axi_aw*``, ``i_axi_w*``, ``o_axi_b*``, ``i_axi_ar*``,
-       ``o_axi_r*`` and their valid and ready signals
-     - both
-     - per port
-     - AXI4 slave, 128-bit data, 33-bit address, 6-bit ID
-       (``axi_ax_t``, ``axi_w_t``, ``axi_b_t``, ``axi_r_t``)
+     - ``i_ref_clk``
+     -
+     - reference-domain reset, synchronous, active low
+
+AXI ports
+~~~~~~~~~
+
+Port 0 is the real-time port. The structures are given under AXI channel
+structures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - width
+     - clock
+     - reset
+     - meaning
+   * - ``i_axi_aw_valid``, ``o_axi_aw_ready``
+     - in, out
+     - 1 per port
+     - ``i_clk``
+     - ready 0
+     - write address handshake
+   * - ``i_axi_aw``
+     - in
+     - ``axi_ax_t`` (64) per port
+     - ``i_clk``
+     -
+     - write address
+   * - ``i_axi_w_valid``, ``o_axi_w_ready``
+     - in, out
+     - 1 per port
+     - ``i_clk``
+     - ready 0
+     - write data handshake
+   * - ``i_axi_w``
+     - in
+     - ``axi_w_t`` (145) per port
+     - ``i_clk``
+     -
+     - write data, strobes and WLAST
+   * - ``o_axi_b_valid``, ``i_axi_b_ready``
+     - out, in
+     - 1 per port
+     - ``i_clk``
+     - valid 0
+     - write response handshake
+   * - ``o_axi_b``
+     - out
+     - ``axi_b_t`` (8) per port
+     - ``i_clk``
+     - not defined
+     - write response, meaningful only while ``o_axi_b_valid`` is 1
+   * - ``i_axi_ar_valid``, ``o_axi_ar_ready``
+     - in, out
+     - 1 per port
+     - ``i_clk``
+     - ready 0
+     - read address handshake
+   * - ``i_axi_ar``
+     - in
+     - ``axi_ax_t`` (64) per port
+     - ``i_clk``
+     -
+     - read address
+   * - ``o_axi_r_valid``, ``i_axi_r_ready``
+     - out, in
+     - 1 per port
+     - ``i_clk``
+     - valid 0
+     - read data handshake
+   * - ``o_axi_r``
+     - out
+     - ``axi_r_t`` (137) per port
+     - ``i_clk``
+     - not defined
+     - read data, response and RLAST, meaningful only while
+       ``o_axi_r_valid`` is 1
+
+APB port
+~~~~~~~~
+
+The APB port has no clock or reset of its own. It runs on ``i_clk`` and is
+reset by ``i_rst_n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - width
+     - clock
+     - reset
+     - meaning
    * - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``
      - in
      - 1 each
-     - APB4 select, enable and direction, on ``i_clk``
+     - ``i_clk``
+     -
+     - select, enable and direction
    * - ``i_apb_paddr``
      - in
      - 12
+     - ``i_clk``
+     -
      - byte address, bits 1:0 ignored
    * - ``i_apb_pwdata``, ``i_apb_pstrb``
      - in
      - 32, 4
+     - ``i_clk``
+     -
      - write data and byte strobes
    * - ``i_apb_pprot``
      - in
      - 3
+     - ``i_clk``
+     -
      - ignored
    * - ``o_apb_pready``, ``o_apb_prdata``, ``o_apb_pslverr``
      - out
      - 1, 32, 1
-     - APB4 response (see the register reference for wait states and
-       PSLVERR)
+     - ``i_clk``
+     - 0, 0, 0
+     - response (see the register reference for wait states and PSLVERR)
+
+Clock generator and PHY control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every signal below except the clock-generator handshake has one bit, or one
+field, per channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - width
+     - clock
+     - reset
+     - meaning
    * - ``o_clkgen_req``, ``o_clkgen_point``, ``i_clkgen_ack``
      - out, out, in
      - 1, 2, 1
+     - ``i_clk``
+     - 0, 0
      - clock-generator handshake for an operating-point switch
    * - ``o_dram_reset_n``
      - out
-     - 1 per channel
+     - 1
+     - ``i_clk``
+     - 0
      - DRAM reset, active low
    * - ``o_phy_init_start``, ``o_phy_freq``, ``i_phy_init_complete``
      - out, out, in
-     - 1, 2, 1 per channel
+     - 1, 2, 1
+     - ``i_clk``
+     - 0, 0
      - PHY initialization and frequency handshake, ``o_phy_freq`` is the
        operating point
    * - ``o_phy_train_req``, ``o_phy_train_step``, ``i_phy_train_done``,
        ``i_phy_train_fail``
      - out, out, in, in
-     - 1, 3, 1, 1 per channel
+     - 1, 3, 1, 1
+     - ``i_clk``
+     - 0, 0
      - training steps run by the PHY
    * - ``i_phyupd_req``, ``o_phyupd_ack``
      - in, out
-     - 1 per channel
+     - 1, 1
+     - ``i_clk``
+     - 0
      - PHY-requested update window
    * - ``o_ctrlupd_req``, ``i_ctrlupd_ack``
      - out, in
-     - 1 per channel
+     - 1, 1
+     - ``i_clk``
+     - 0
      - controller-requested update window
    * - ``i_phymstr_req``, ``o_phymstr_ack``
      - in, out
-     - 1 per channel
+     - 1, 1
+     - ``i_clk``
+     - 0
      - PHY master window
    * - ``i_phy_error``
      - in
-     - 1 per channel
+     - 1
+     - ``i_clk``
+     -
      - PHY error status, taken on its rising edge
+
+DFI-style command and data
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - width
+     - clock
+     - reset
+     - meaning
    * - ``o_dfi_cmd``
      - out
-     - per channel and phase, ``dfi_cmd_t``
+     - ``dfi_cmd_t`` (52) per channel and phase
+     - ``i_clk``
+     - ``CMD_NOP`` with every field 0, in every phase
      - decoded command starting in that phase
-   * - ``o_dfi_wrdata_en``, ``o_dfi_wrdata``, ``o_dfi_wrdata_mask``
+   * - ``o_dfi_wrdata_en``
      - out
-     - per channel: 4, 128, 16
-     - write data, 32 bits and 4 mask bits per phase
+     - 4 per channel
+     - ``i_clk``
+     - 0
+     - write data phase enables
+   * - ``o_dfi_wrdata``, ``o_dfi_wrdata_mask``
+     - out
+     - 128, 16 per channel
+     - ``i_clk``
+     - not reset
+     - write data, 32 bits and 4 mask bits per phase, not defined while
+       ``o_dfi_wrdata_en`` is 0
    * - ``i_dfi_rddata_valid``, ``i_dfi_rddata``
      - in
-     - per channel: 4, 128
+     - 4, 128 per channel
+     - ``i_clk``
+     -
      - read data, 32 bits per phase
+
+Interrupt
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - width
+     - clock
+     - reset
+     - meaning
    * - ``o_irq``
      - out
      - 1
-     - level interrupt
+     - ``i_clk``
+     - 0
+     - level interrupt (see IRQ_STATUS and IRQ_ENABLE)
+
+AXI channel structures
+~~~~~~~~~~~~~~~~~~~~~~
 
 The AXI channels are packed structures. The fields below are listed from the
 most significant bit down. Fields marked ignored have no effect, and the
@@ -387,61 +577,67 @@ only by the switch's own sequence.
 Resets
 ------
 
-A controller-domain reset clears every queue, buffer and state machine and
-drops every AXI ready and ``o_apb_pready`` for as long as it lasts. The
+The controller has one reset per clock domain. ``i_rst_n`` resets the
+controller domain, which includes the APB port and every register, and
+``i_ref_rst_n`` resets the reference domain. There is no separate APB reset.
+``o_dram_reset_n`` is an output, which the controller drives from its
+power-up sequence.
+
+Order at power-up
+~~~~~~~~~~~~~~~~~
+
+Apply both resets with both clocks running. You can release them in either
+order. The reference fault is raised when the reference is still invalid
+16 fallback ticks after the controller reset has ended, for example because
+``i_ref_rst_n`` is still held, so release ``i_ref_rst_n`` before then to
+avoid a REF_FAULT at boot. Once the
+controller reset has ended, the controller takes the clock generator and
+the PHY to point 0 and holds ``o_dram_reset_n`` low. You then program the
+registers and write INIT_CTRL.START, which starts the power-up sequence
+given under Handshakes. The DRAM leaves reset only in that sequence.
+
+Controller reset
+~~~~~~~~~~~~~~~~
+
+A controller reset clears every queue, buffer and state machine, returns
+every register to its reset value and drops every AXI ready and ``o_apb_pready`` for as long as it lasts. The
 responses of transactions that were outstanding when it started are lost, so
 reset the masters with the controller or make them discard what they have
 outstanding. The reset is also the only way out of the failed state that a
-fatal error leaves (see Fatal errors). The reset also drives ``o_dram_reset_n`` low, and power-up
-runs again once firmware starts initialization, so the DRAM's contents are
-lost. The first
-cycle after the reset is the one that starts at the first rising edge of
-``i_clk`` that samples ``i_rst_n`` high. Every port holds its AW and AR
-ready high in that cycle, so an address offered in it is accepted at its
-end, and its burst waits in the port until initialization completes.
-``o_apb_pready`` rises in the same cycle, so an APB access phase in it
-completes.
+fatal error leaves (see Fatal errors). The reset drives ``o_dram_reset_n``
+low, and power-up runs again once firmware starts initialization, so the
+DRAM's contents are lost and the registers must be programmed again.
 
 From the first rising edge of ``i_clk`` that samples ``i_rst_n`` low up to
-the first cycle after the reset, the outputs hold the values below. The AXI
-readies are low in every cycle in which ``i_rst_n`` is low as well.
+the first cycle after the reset, every output holds the value in the reset
+column of the port tables. The AXI readies are low in every cycle in which
+``i_rst_n`` is low as well. ``o_dram_reset_n`` and the request outputs stay
+at their reset values after the reset until power-up and the boot handshake
+drive them.
 
-.. list-table::
-   :header-rows: 1
+The first cycle after the reset is the one that starts at the first rising
+edge of ``i_clk`` that samples ``i_rst_n`` high. Every port holds its AW and
+AR ready high in that cycle, so an address offered in it is accepted at its
+end, and its burst waits in the port until initialization completes.
+``o_apb_pready`` rises in the same cycle, so an APB access phase in it
+completes. A request at a port while ``i_rst_n`` is low is not accepted,
+because every ready is low. A master that keeps its valid high through the
+reset has its transfer accepted in the first cycle after it.
 
-   * - outputs
-     - value
-   * - every AXI ready and valid, ``o_apb_pready``, ``o_apb_pslverr``,
-       ``o_apb_prdata``
-     - 0
-   * - ``o_clkgen_req``, ``o_clkgen_point``, ``o_phy_init_start``,
-       ``o_phy_freq``, ``o_phy_train_req``, ``o_phy_train_step``
-     - 0
-   * - ``o_phyupd_ack``, ``o_ctrlupd_req``, ``o_phymstr_ack``
-     - 0
-   * - ``o_dram_reset_n``
-     - 0, so the DRAM is held in reset
-   * - ``o_dfi_cmd``
-     - ``CMD_NOP`` with every field 0, in every phase
-   * - ``o_dfi_wrdata_en``
-     - 0
-   * - ``o_dfi_wrdata``, ``o_dfi_wrdata_mask``
-     - not reset, and not defined while ``o_dfi_wrdata_en`` is 0
-   * - ``o_irq``
-     - 0
+Because the reset drops every request at once, a reset can end a
+clock-generator, PHY, training or window handshake before its acknowledge.
+The clock generator and the PHY must then finish or abandon that handshake
+and drop their acknowledge. The boot handshake that follows takes an
+``i_clkgen_ack`` that is still high as the answer to its own request and
+then waits for it to fall. Reset the PHY with the controller if it cannot
+abandon a handshake.
 
-``o_dram_reset_n`` and the request outputs stay at these values after the
-reset until power-up and the boot handshake drive them. Because the reset
-drops every request at once, a reset can end a clock-generator, PHY,
-training or window handshake before its acknowledge. The clock generator and
-the PHY must then finish or abandon that handshake and drop their
-acknowledge. The boot handshake that follows takes an ``i_clkgen_ack`` that
-is still high as the answer to its own request and then waits for it to
-fall. Reset the PHY with the controller if it cannot abandon a handshake.
+A controller reset alone restarts the controller's side of the reference
+crossing. It follows the reference again three cycles after the reset,
+without a fault, when the reference runs.
 
-A request at a port while ``i_rst_n`` is low is not accepted, because every
-ready is low. A master that keeps its valid high through the reset has its
-transfer accepted in the first cycle after it, as above.
+Reference reset
+~~~~~~~~~~~~~~~
 
 A reset of the reference domain alone leaves traffic, the ports and the
 registers running. The controller counts reference time from its own clock
@@ -451,12 +647,6 @@ of the counter is never counted as elapsed time. Across the fault the counted
 time is never behind real time by more than one tick, and runs ahead by at
 most two ticks plus the rounding of REF_FALLBACK, so refresh is never owed
 unseen. Nothing at the ports marks the first cycle after a reference reset.
-
-A reset of the controller domain alone restarts the controller's side of
-the reference crossing. It follows the reference again three cycles after
-the reset, without a fault, when the reference runs. If the reference is still invalid 16 fallback ticks
-after the controller reset, for example because its own reset is held, the
-reference fault is raised.
 
 AXI behaviour
 -------------
@@ -566,12 +756,21 @@ address is as follows.
        row or 32-byte piece (any ports)
      - each byte takes the newest write to it in queue order, and no write
        changes the bytes of the other
+   * - write after the B of a write to the same bytes (any ports)
+     - the later write wins
    * - AR or AW handshakes on several ports in the same cycle
      - as for requests from different ports outstanding at once. The
        real-time port is admitted first
 
 The real-time port (port 0) has strict priority. Once one of its requests
 has been accepted, no best-effort request on the same channel passes it.
+While an audio entry is queued, the oldest audio entry on a bank owns that
+bank. Only it and the entries that it waits for send commands to the bank,
+so a best-effort row hit or page close there waits. An older best-effort
+entry that overlaps the audio entry's bytes (other than a read ahead of an
+audio read) takes audio priority and issues first, so an audio read returns
+the data of an older best-effort write to its bytes. When two audio entries
+need different rows of one bank, the younger waits for the older.
 From the cycle after its address handshake until its last column command, no
 per-bank refresh starts on its bank, and no all-bank refresh, temperature
 poll or ZQ command starts on its rank, unless that refresh has come closer
@@ -584,6 +783,9 @@ cycles at 320 MHz with the other ports saturating, outside operating-point
 switch windows, with per-bank refresh, and for bursts that fit its queue
 reserve (``rt_reserved`` pieces per channel), while the audio master holds
 RREADY high. All-bank refresh with a same-address chain can exceed it.
+
+Requests that meet a switch, a PHY window, a power-down or self-refresh
+period, a fatal error or a reset are given in the sections on each.
 
 Fatal errors
 ~~~~~~~~~~~~
