@@ -28,7 +28,13 @@ belong to a channel, rank or port that the build lacks are still mapped, and
 they read 0.
 
 Access types in the tables: RO is read-only, RW is read-write, W1C is
-cleared by writing 1, and WO is write-only and reads 0.
+cleared by writing 1, and WO is write-only and reads 0. A reset given as
+input marks a field that shows the live state of a unit and has no stored
+value of its own.
+
+The register file is reset by the controller reset (``i_rst_n``), which
+returns every field to its reset value, and has no reset of its own. A
+reset of the reference domain alone does not reset them.
 
 Writes while the controller runs
 --------------------------------
