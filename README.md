@@ -46,8 +46,9 @@ DMA. It is written in SystemVerilog for ASAP7 at 320 MHz.
 - Power-up sequencing after every controller reset, PHY training steps, PHY
   update, controller update and PHY master windows.
 - Fatal errors (initialization timeout, training failure, PHY error,
-  switch handshake timeout) end every outstanding and later AXI burst with
-  SLVERR, without waiting for the channels, until a controller reset.
+  switch handshake timeout) answer every later AXI burst with SLVERR, and
+  the rest of every outstanding burst from two cycles after detection,
+  without waiting for the channels, until a controller reset.
 - APB4 registers for every setting and table, status, error capture,
   interrupts and per-port latency and bandwidth counters, with a C header.
 
@@ -290,11 +291,12 @@ real time, and the audio guard and the first-legal assertions on.
 |---|---|---|---|---|
 | data-bus utilization, 64-byte sequential reads, one port | at least 85% | 98.0% | 99.9% | `make test` (`top_util_seq_*`, `top_maint_util_seq_*`) |
 | data-bus utilization, random 2:1 read/write mix, three ports | at least 55% | not applicable | 65.6% to 65.9% | `make test` (`top_util_mix_large`, `top_maint_util_mix_large`) |
-| worst audio read latency, other ports saturating | at most 150 cycles | 69 cycles | 70 cycles | `make test` (`top_r6_audio_latency_*`, `top_maint_audio_latency_*`) |
-| worst audio read latency with PHY update windows | at most 150 cycles | 72 cycles | 78 cycles | `make test` (`top_maint_update_windows_*`) |
+| worst audio read latency in the latency tests, other ports saturating | at most 150 cycles | 69 cycles | 70 cycles | `make test` (`top_r6_audio_latency_*`, `top_maint_audio_latency_*`) |
+| worst audio read latency in the window tests, with PHY update windows | at most 150 cycles | 72 cycles | 78 cycles | `make test` (`top_maint_update_windows_*`) |
 | switch blackout, worst of every pair of points, precharged idle or self-refresh | at most 4 us | 3.48 us | 3.57 us | `make test` (`top_sw_blackout_idle_*`, `top_sw_blackout_sr_*`, `top_sw_underrun_*`) |
 | audio DMA FIFO underruns over 100 random switches | none | none over 100 switches | none over 100 switches | `make test` (`top_sw_underrun_*`) |
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
+| constraints of the requirements met at exactly their minimum in a directed test | every one | every one except tRPab (see Known issues) | every one except tRPab | `make test` (`top_min_spacing_4tck_*`, `top_max_spacing_*`, `top_maint_min_spacing_low_*`, `top_maint_min_spacing_high_*`) |
 | deliberate test bugs caught | every one, at most two waived | 50 of 54 caught, 3 proved equivalent, 1 waived with its reason | | `make mutants` |
 | ordering models: every shipped configuration passes and every rejected rule fails | all ten as expected | three configurations pass, seven rejected rules fail, in 625 s | | `make model` |
 | full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 23 ps to spare, 124,982 cells; 371 ps short before repair | met with 19 ps to spare, 314,767 cells; 406 ps short before repair | `make synth` |
@@ -304,6 +306,14 @@ real time, and the audio guard and the first-legal assertions on.
 | nets left unrouted and router DRC violations | none | none | none on earlier RTL | `make pnr` |
 | routed netlist proved equal to the RTL | proved | proved | not run | `make pnr` |
 | synthesized netlist: `top_smoke_small`, and control outputs known after a reset from unknown state | both pass | both pass | not run | `make pnr`, `make netlist-sim` |
+
+The latency and underrun figures are the worst of the tests named in
+their rows, in the simulator. Other tests saw longer audio reads and one
+underrun (see Known issues): 147 cycles after a switch in
+`top_sw_stretch_small`, and in the coverage simulator 171 cycles, over the
+bound, in `top_sw_underrun_large` and an underrun in `top_sw_stretch_large`.
+The exact-minimum tests require each of their rules to be met at exactly
+its programmed value at least once.
 
 Synthesis figures are the
 synthesis estimate of the layout (wires, clock tree and port buffers), taken
@@ -396,6 +406,14 @@ Coverage, proofs and test bugs:
   `top_maint_sr_audio_entry_*` read the maintenance requests and the
   self-refresh round through white-box probes, which read zero on the
   synthesized netlist.
+- No test requires tRPab, the spacing after a PREA, to be met at exactly
+  its programmed value, so the device model checks it only as a minimum.
+- No top-level test programs the address map (AMAP0, AMAP1), bank hashing
+  or the page policy (SCHED), or checks the page predictor or two commands
+  decided in one cycle. The top-level tests run with the reset-default map,
+  hashing off and the default policy, and only the queue and scheduler
+  testbenches (`dv/lists/unit_cmd_queue.list`, `dv/lists/unit_sched.list`)
+  check these.
 - The ordering model's four-entry pipeline run is bounded at 9 cycles,
   because the full run takes over five minutes, and the pipeline model
   leaves out one of its eleven request kinds.
