@@ -590,19 +590,19 @@ Apply both resets with both clocks running. You can release them in either
 order. The reference fault is raised when the reference is still invalid
 16 fallback ticks after the controller reset has ended, for example because
 ``i_ref_rst_n`` is still held, so release ``i_ref_rst_n`` before then to
-avoid a REF_FAULT at boot. Once the
-controller reset has ended, the controller takes the clock generator and
-the PHY to point 0 and holds ``o_dram_reset_n`` low. You then program the
-registers and write INIT_CTRL.START, which starts the power-up sequence
-given under Handshakes. The DRAM leaves reset only in that sequence.
+avoid a REF_FAULT at boot. Once the controller reset has ended, the
+controller takes the clock generator and the PHY to point 0 and holds
+``o_dram_reset_n`` low. You then program the registers and write
+INIT_CTRL.START, which starts the power-up sequence given under Handshakes.
+The DRAM leaves reset only in that sequence.
 
 Controller reset
 ~~~~~~~~~~~~~~~~
 
-A controller reset clears every queue, buffer and state machine, returns
-every register to its reset value and drops every AXI ready and ``o_apb_pready`` for as long as it lasts. The
-responses of transactions that were outstanding when it started are lost, so
-reset the masters with the controller or make them discard what they have
+A controller reset clears every queue, buffer and state machine and drops
+every AXI ready and ``o_apb_pready`` for as long as it lasts. The responses
+of transactions that were outstanding when it started are lost, so reset the
+masters with the controller or make them discard what they have
 outstanding. The reset is also the only way out of the failed state that a
 fatal error leaves (see Fatal errors). The reset drives ``o_dram_reset_n``
 low, and power-up runs again once firmware starts initialization, so the
