@@ -1323,7 +1323,12 @@ The ones that carry most weight are these:
 * In the queue-order proof the queue admits only into a free entry. The
   proof also shows that every dependency points at an older valid entry.
   The reset, admission and order checks of the queue-order, pick and
-  bank-state proofs come from one module, ``bsl_queue_rules_formal``.
+  bank-state proofs come from one module, ``bsl_queue_rules_formal``. The
+  three harnesses take the queue, the scheduler, these checks and the
+  candidate and pick facts from ``bsl_sched_harness_formal``, which holds
+  the scheduler's audio-bank input at zero. The pick proof gives it a free
+  queue view in place of the queue, and the queue-order proof drives the
+  retires itself and holds the scheduler idle.
 * In the pick proof a new entry arrives only while an entry is free, the
   queue's age order is a strict total order over the valid entries and
   every dependency points at an older valid entry (the queue-order proof),

@@ -11,52 +11,51 @@ module bsl_cmd_queue_order_formal
   input logic [QIDX_W-1:0] retire_idx
 );
 
-  localparam addr_map_t AMAP = default_addr_map(1, 1);
+  logic [QUEUE_DEPTH-1:0] q_valid;
+  logic                   order_ok;
+  logic                   dep_ok;
 
-  logic     [QIDX_W:0]                         free_count;
-  logic     [QIDX_W:0]                         audio_count;
-  logic                                        new_valid;
-  logic     [QIDX_W-1:0]                       new_idx;
-  q_entry_t                                    new_entry;
-  logic     [QUEUE_DEPTH-1:0]                  q_valid;
-  q_entry_t [QUEUE_DEPTH-1:0]                  q_entry;
-  logic     [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] q_dep;
-  logic     [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] q_older;
-
-  logic                                        order_ok;
-  logic                                        dep_ok;
-
-  bsl_cmd_queue #(
-    .NUM_RANKS(1)
-  ) u_queue (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n),
-    .i_amap        (AMAP),
-    .i_admit_valid (admit_valid),
-    .i_admit       (admit),
-    .o_free_count  (free_count),
-    .o_audio_count (audio_count),
-    .o_new_valid   (new_valid),
-    .o_new_idx     (new_idx),
-    .o_new_entry   (new_entry),
-    .o_valid       (q_valid),
-    .o_entry       (q_entry),
-    .o_dep         (q_dep),
-    .o_older       (q_older),
-    .i_retire_valid(retire_valid),
-    .i_retire_idx  (retire_idx)
-  );
-
-  // Keep to the arbiter's rule and leave retires free
-  bsl_queue_rules_formal u_rules (
-    .i_clk        (clk),
-    .i_rst_n      (rst_n),
-    .i_admit_valid(admit_valid),
-    .i_q_valid    (q_valid),
-    .i_q_dep      (q_dep),
-    .i_q_older    (q_older),
-    .o_order_ok   (order_ok),
-    .o_dep_ok     (dep_ok)
+  // Keep to the arbiter's rule and leave retires free. The scheduler's queue
+  // is held and it sees no legal phase and no request, so it decides nothing.
+  bsl_sched_harness_formal #(
+    .NUM_RANKS  (1),
+    .FREE_RETIRE(1'b1)
+  ) u_harness (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_cfg          ('0),
+    .i_wrdata       ('0),
+    .i_admit_valid  (admit_valid),
+    .i_admit        (admit),
+    .i_retire_valid (retire_valid),
+    .i_retire_idx   (retire_idx),
+    .i_q_valid      ('0),
+    .i_q_entry      ('0),
+    .i_q_dep        ('0),
+    .i_q_older      ('0),
+    .i_new_valid    (1'b0),
+    .i_new_idx      ('0),
+    .i_new_entry    ('0),
+    .i_legal        ('0),
+    .i_wslot_ready  ('0),
+    .i_inflight_full(1'b0),
+    .i_fwd_ready    (1'b0),
+    .i_hold_queue   (1'b1),
+    .i_rank_awake   ('0),
+    .i_maint_req    ('0),
+    .o_q_valid      (q_valid),
+    .o_q_entry      (),
+    .o_q_dep        (),
+    .o_q_older      (),
+    .o_retire_valid (),
+    .o_retire_idx   (),
+    .o_issue        (),
+    .o_maint_ack    (),
+    .o_status       (),
+    .o_order_ok     (order_ok),
+    .o_dep_ok       (dep_ok),
+    .o_cand_ok      (),
+    .o_pick_ok      ()
   );
 
 `ifdef FORMAL

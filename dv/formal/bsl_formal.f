@@ -19,6 +19,7 @@ rtl/maint/bsl_init_window.sv
 rtl/maint/bsl_init.sv
 dv/formal/bsl_queue_rules_formal.sv
 dv/formal/bsl_pick_rules_formal.sv
+dv/formal/bsl_sched_harness_formal.sv
 dv/formal/bsl_timing_counter_formal.sv
 dv/formal/bsl_freq_stretch_formal.sv
 dv/formal/bsl_sched_bank_formal.sv

@@ -273,7 +273,7 @@ module bsl_formal_tb;
         s_maint_req[m] = '0;
         if ($urandom_range(0, 15) == 0) begin
           s_maint_req[m].valid = 1'b1;
-          if (u_sched.u_sched.u_bank.asleep_r[0]) begin
+          if (u_sched.u_harness.u_sched.u_bank.asleep_r[0]) begin
             s_maint_req[m].cmd = ($urandom_range(0, 1) == 0) ? CMD_SRX : CMD_PDX;
           end else begin
             s_maint_req[m].cmd = maint_cmds[$urandom_range(0, 7)];

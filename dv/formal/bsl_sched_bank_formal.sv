@@ -40,20 +40,14 @@ module bsl_sched_bank_formal
 
   // Any address map gives every entry some rank, bank and row, so the proof
   // cuts the decoder's outputs and the map matters only in the simulator.
-  // Under the default map a piece address holds the column from bit 0, the
-  // bank from bit 6 and the row from bit 9.
-  localparam addr_map_t AMAP = default_addr_map(1, NUM_RANKS);
+  // Under the default map, which the queue uses, a piece address holds the
+  // column from bit 0, the bank from bit 6 and the row from bit 9.
   localparam int BANK_BIT = 6;
   localparam int ROW_BIT = 9;
 
   typedef logic [MAX_RANKS-1:0][NUM_BANKS-1:0] open_map_t;
   typedef logic [MAX_RANKS-1:0][NUM_BANKS-1:0][ROW_W-1:0] row_map_t;
 
-  logic         [QIDX_W:0]                              free_count;
-  logic         [QIDX_W:0]                              audio_count;
-  logic                                                 new_valid;
-  logic         [QIDX_W-1:0]                            new_idx;
-  q_entry_t                                             new_entry;
   logic         [QUEUE_DEPTH-1:0]                       q_valid;
   q_entry_t     [QUEUE_DEPTH-1:0]                       q_entry;
   logic         [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0]      q_dep;
@@ -61,11 +55,8 @@ module bsl_sched_bank_formal
   logic                                                 retire_valid;
   logic         [QIDX_W-1:0]                            retire_idx;
   issue_t       [NUM_SLOTS-1:0]                         issue;
-  dp_cmd_t                                              dp_cmd;
   logic         [NUM_MAINT-1:0]                         maint_ack;
   chan_status_t                                         status;
-  logic         [MAX_RANKS-1:0][NUM_BANKS-1:0]          bank_queued;
-  dfi_cmd_t     [NUM_PHASES-1:0]                        dfi_cmd;
 
   admit_t                                               admit;
   open_map_t                                            open_r;
@@ -96,57 +87,45 @@ module bsl_sched_bank_formal
     admit.wslot = WSLOT_W'(admit_wslot);
   end
 
-  bsl_cmd_queue #(
+  // Run the queue from the reduced admission and the scheduler from the queue
+  bsl_sched_harness_formal #(
     .NUM_RANKS(NUM_RANKS)
-  ) u_queue (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n),
-    .i_amap        (AMAP),
-    .i_admit_valid (admit_valid),
-    .i_admit       (admit),
-    .o_free_count  (free_count),
-    .o_audio_count (audio_count),
-    .o_new_valid   (new_valid),
-    .o_new_idx     (new_idx),
-    .o_new_entry   (new_entry),
-    .o_valid       (q_valid),
-    .o_entry       (q_entry),
-    .o_dep         (q_dep),
-    .o_older       (q_older),
-    .i_retire_valid(retire_valid),
-    .i_retire_idx  (retire_idx)
-  );
-
-  bsl_sched #(
-    .NUM_RANKS(NUM_RANKS)
-  ) u_sched (
+  ) u_harness (
     .i_clk          (clk),
     .i_rst_n        (rst_n),
     .i_cfg          (cfg),
     .i_wrdata       (wrdata),
-    .i_q_valid      (q_valid),
-    .i_q_entry      (q_entry),
-    .i_q_dep        (q_dep),
-    .i_q_older      (q_older),
-    .i_new_valid    (new_valid),
-    .i_new_idx      (new_idx),
-    .i_new_entry    (new_entry),
-    .o_retire_valid (retire_valid),
-    .o_retire_idx   (retire_idx),
+    .i_admit_valid  (admit_valid),
+    .i_admit        (admit),
+    .i_retire_valid (1'b0),
+    .i_retire_idx   ('0),
+    .i_q_valid      ('0),
+    .i_q_entry      ('0),
+    .i_q_dep        ('0),
+    .i_q_older      ('0),
+    .i_new_valid    (1'b0),
+    .i_new_idx      ('0),
+    .i_new_entry    ('0),
     .i_legal        (legal),
-    .o_issue        (issue),
     .i_wslot_ready  (wslot_ready),
     .i_inflight_full(inflight_full),
     .i_fwd_ready    (fwd_ready),
-    .o_dp_cmd       (dp_cmd),
     .i_hold_queue   (hold_queue),
-    .i_audio_banks  ('0),
     .i_rank_awake   (rank_awake),
     .i_maint_req    (maint_req),
+    .o_q_valid      (q_valid),
+    .o_q_entry      (q_entry),
+    .o_q_dep        (q_dep),
+    .o_q_older      (q_older),
+    .o_retire_valid (retire_valid),
+    .o_retire_idx   (retire_idx),
+    .o_issue        (issue),
     .o_maint_ack    (maint_ack),
     .o_status       (status),
-    .o_bank_queued  (bank_queued),
-    .o_dfi_cmd      (dfi_cmd)
+    .o_order_ok     (),
+    .o_dep_ok       (),
+    .o_cand_ok      (),
+    .o_pick_ok      (pick_ok)
   );
 
   // Apply one command to the device's bank state
@@ -233,12 +212,12 @@ module bsl_sched_bank_formal
       logic              match;
       bank = q_entry[e].bank;
       match = (row_r[0][bank] == q_entry[e].row);
-      entry_ok[e] = !q_valid[e] || ((u_sched.u_entry.row_match_r[e] == match)
-          && (u_sched.u_entry.hit_r[e] == (match && open_r[0][bank]))
-          && (u_sched.u_entry.bank_code_r[e] == (MAX_RANKS * NUM_BANKS)'(NUM_BANKS'(1) << bank)));
+      entry_ok[e] = !q_valid[e] || ((u_harness.u_sched.u_entry.row_match_r[e] == match)
+          && (u_harness.u_sched.u_entry.hit_r[e] == (match && open_r[0][bank]))
+          && (u_harness.u_sched.u_entry.bank_code_r[e] == (MAX_RANKS * NUM_BANKS)'(NUM_BANKS'(1) << bank)));
       for (int j = 0; j < QUEUE_DEPTH; j++) begin
         if (q_valid[e] && q_valid[j]) begin
-          entry_ok[e] &= (u_sched.u_entry.same_bank_r[e][j] == (q_entry[j].bank == bank));
+          entry_ok[e] &= (u_harness.u_sched.u_entry.same_bank_r[e][j] == (q_entry[j].bank == bank));
         end
       end
     end
@@ -262,18 +241,6 @@ module bsl_sched_bank_formal
     end
   end
 
-  // Keep to the arbiter's rule
-  bsl_queue_rules_formal u_rules (
-    .i_clk        (clk),
-    .i_rst_n      (rst_n),
-    .i_admit_valid(admit_valid),
-    .i_q_valid    (q_valid),
-    .i_q_dep      (q_dep),
-    .i_q_older    (q_older),
-    .o_order_ok   (),
-    .o_dep_ok     ()
-  );
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_r <= '0;
@@ -289,22 +256,14 @@ module bsl_sched_bank_formal
   // map gives the admitted address bits.
   always_comb begin
     if (rst_n) begin
-      assume (u_queue.new_rank == '0);
-      assume (u_queue.new_bank < BANK_W'(2));
-      assume (u_queue.new_row < ROW_W'(2));
+      assume (u_harness.u_queue.new_rank == '0);
+      assume (u_harness.u_queue.new_bank < BANK_W'(2));
+      assume (u_harness.u_queue.new_row < ROW_W'(2));
     end
   end
 
   // Take the pick facts that the pick proof shows. The proof cuts the
   // pick's decisions, so any decision that keeps to them is checked.
-  bsl_pick_rules_formal u_pick_rules (
-    .i_cand   (u_sched.cand),
-    .i_first  (u_sched.first),
-    .i_second (u_sched.second),
-    .i_link   (u_sched.u_pick.link),
-    .o_pick_ok(pick_ok)
-  );
-
   always_comb begin
     if (rst_n) assume (pick_ok);
   end
@@ -316,7 +275,7 @@ module bsl_sched_bank_formal
   always_comb begin
     if (rst_n) begin
       assert (slot_ok[0] && slot_ok[1] && (status.banks_closed[0] == (open_r[0] == '0))
-          && (u_sched.u_bank.open_r == open_r) && (u_sched.u_bank.row_r == row_r)
+          && (u_harness.u_sched.u_bank.open_r == open_r) && (u_harness.u_sched.u_bank.row_r == row_r)
           && (entry_ok == '1) && range_ok);
     end
   end
@@ -330,7 +289,7 @@ module bsl_sched_bank_formal
 
   f_bank_registers :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (u_sched.u_bank.open_r == open_r) && (u_sched.u_bank.row_r == row_r));
+      (u_harness.u_sched.u_bank.open_r == open_r) && (u_harness.u_sched.u_bank.row_r == row_r));
 
   f_entry_flags :
   assert property (@(posedge clk) disable iff (!rst_n) entry_ok == '1);
