@@ -1389,9 +1389,9 @@ Results
 
 The figures below come from ``make formal`` with ``FORMAL_JOBS=2`` and
 the default time limit, on the shared 8-core machine while other runs
-held its load average between 22 and 51, so the wall times are long. The
+held its load average between 30 and 60, so the wall times are long. The
 process times are what each task needs on one core. The whole run took
-661 s of wall time.
+797 s of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -1402,39 +1402,39 @@ process times are what each task needs on one core. The whole run took
      - process time (s)
    * - ``bsl_sched_bank``
      - pass
-     - 642
-     - 372
+     - 611
+     - 315
    * - ``bsl_sched_pick:pick_one_rank``
      - pass
-     - 83
-     - 50
+     - 92
+     - 44
    * - ``bsl_sched_pick:pick_two_ranks``
      - pass
-     - 80
-     - 53
+     - 118
+     - 57
    * - ``bsl_sched_pick:candidates``
      - pass
-     - 95
-     - 63
+     - 117
+     - 67
    * - ``bsl_freq_stretch:prove``
      - pass
-     - 78
-     - 57
+     - 276
+     - 134
    * - ``bsl_freq_stretch:reach``
      - pass
-     - 277
-     - 150
+     - 250
+     - 138
    * - ``bsl_cmd_queue_order``
      - pass
-     - 40
-     - 21
+     - 60
+     - 30
    * - ``bsl_timing_counter:burst``
      - pass
-     - 6
-     - 3
+     - 8
+     - 2
    * - ``bsl_timing_counter:plain``
      - pass
-     - 4
+     - 5
      - 2
    * - ``bsl_formal_tb`` (simulator, 20,000 cycles)
      - pass
@@ -1443,8 +1443,8 @@ process times are what each task needs on one core. The whole run took
 
 The bank-state proof took about 950 s of process time while it ran on
 the whole scheduler, and ran past the hour that CI gives each proof.
-With the cuts above it passed in 347 s, 599 s and 642 s of wall time in
-three runs at such loads. PDR gives up on a frame after a time limit and
+With the cuts above it passed in 347 s, 599 s, 642 s and 611 s of wall
+time in four runs at such loads. PDR gives up on a frame after a time limit and
 starts a new pass, so its time varies with the load. A run of the same
 model through ABC's PDR without that schedule proved it in 204 s
 of process time. Induction with yices and bitwuzla at depths 1 to 6,
