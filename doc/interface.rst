@@ -433,11 +433,17 @@ After every controller reset, the controller first takes the clock
 generator and the PHY to operating point 0 by these handshakes, whatever
 point they were left at, and sends no DRAM command before that. It holds
 ``o_dram_reset_n`` low until firmware starts initialization (INIT_CTRL),
-and then runs the power-up sequence: DRAM reset for the programmed time,
-CKE after the programmed wait, signalled by one PDX with the chip select of
-every rank, the first command after the next programmed wait, the PHY
-initialization handshake, the firmware's MRW table to every rank at once,
-ZQ start and latch on each rank in turn, and each enabled training step.
+and then runs the power-up sequence:
+
+#. ``o_dram_reset_n`` stays low for INIT_TIMES0.RESET_TICKS and then rises.
+#. CKE rises INIT_TIMES0.CKE_TICKS later, signalled by one PDX with the chip
+   select of every rank.
+#. The first command follows INIT_TIMES1.FIRST_CMD_TICKS after that.
+#. The PHY initialization handshake runs.
+#. The initialization MRW table goes to every rank at once.
+#. ZQ start and latch run on each rank in turn.
+#. Each training step enabled in INIT_STEPS runs.
+
 The ports accept requests meanwhile and hold them until initialization
 completes. A failed training step, a handshake that outlasts the programmed
 timeout or a rising ``i_phy_error`` stops initialization, sets the error
