@@ -204,7 +204,9 @@ Clock generator and PHY control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every signal below except the clock-generator handshake has one bit, or one
-field, per channel.
+field, per channel. The inputs are sampled on ``i_clk`` without a
+synchronizer, so the clock generator and the PHY must drive them from the
+controller clock's domain, as a DFI PHY does.
 
 .. list-table::
    :header-rows: 1
@@ -592,8 +594,11 @@ power-up sequence.
 Order at power-up
 ~~~~~~~~~~~~~~~~~
 
-Apply both resets with both clocks running. You can release them in either
-order. The reference fault is raised when the reference is still invalid
+Apply both resets with both clocks running. Both are synchronous, so each
+must be low across at least one rising edge of its own clock. The top-level
+tests hold ``i_ref_rst_n`` for 16 cycles and ``i_rst_n`` for 20 at power-up,
+and apply controller resets of 8 to 20 cycles later in a run. You can
+release the two resets in either order. The reference fault is raised when the reference is still invalid
 16 fallback ticks after the controller reset has ended, for example because
 ``i_ref_rst_n`` is still held, so release ``i_ref_rst_n`` before then to
 avoid a REF_FAULT at boot. Once the controller reset has ended, the
