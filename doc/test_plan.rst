@@ -856,7 +856,11 @@ of them.
        (or after the request, with no PREA) the request is decided, and
        the next attempt launches its read so that it is accepted one cycle
        before that. The reads that land in the last cycle before the
-       request is decided or withdrawn are counted and printed
+       request is decided or withdrawn are counted and printed. In
+       ``audio_pay_switch`` the second phase runs even without the hits, its
+       reads are timed from the payment request alone, and at least one of
+       them must be accepted no earlier than one cycle before the decision
+       that the control measured while the payment still waits
    * - ``audio_mrr``, ``audio_zq``
      - polls every 100 ticks (or ZQ every 150 ticks), escalation after 8
        ticks, saturating traffic on channel 0, so that each MRR (or ZQ
@@ -864,10 +868,13 @@ of them.
        read in the cycle in which the escalated request appears
      - as above
    * - ``audio_pullin`` (large build)
-     - per-bank refresh, escalation after 8 ticks, saturating traffic on
-       rank 0 of channel 0 while rank 1 pulls in. Each attempt launches the
-       read to the bank of an escalated REFPB of rank 1 in the cycle in
-       which that request appears
+     - per-bank refresh, escalation after 2 ticks, power-down after 16 idle
+       cycles and no traffic on channel 0. A pull-in does not wake its
+       rank, so it waits in power-down until it escalates, and the wake of
+       the escalated request then takes the rank out. Each attempt launches
+       the read to the bank of an escalated REFPB of rank 1 in the cycle in
+       which that request appears, and the aimed reads of the second phase
+       follow as above
      - the guard, and at least three hits on the bank of the pull-in
    * - ``refresh_off_power``
      - refresh turned off, power-down after 16 cycles and self-refresh after

@@ -84,7 +84,15 @@ class bsl_hazard_tests extends bsl_switch_tests;
         refresh_cfg.zq_interval = 28'd150;
         refresh_cfg.escalate_wait = 16'd8;
       end
-      "maint_audio_pullin": refresh_cfg.escalate_wait = 16'd8;
+      // Escalate after 2 ticks. A sleeping rank is woken at the limit class
+      // and pays down to a debt of 0, and its pull-in then waits asleep
+      // only until the next unit falls due and turns it into a postponed
+      // refresh, at most 12 ticks later.
+      "maint_audio_pullin": begin
+        refresh_cfg.escalate_wait = 16'd2;
+        power_cfg.pd_enable = 1'b1;
+        power_cfg.pd_idle = 12'd16;
+      end
       "maint_refresh_off_power", "maint_refresh_off_switch": begin
         refresh_cfg.enable = 1'b0;
         power_cfg.pd_enable = 1'b1;
@@ -441,6 +449,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
     int misses;
     int aimed;
     int last_cycle;
+    int on_time;
     longint span;
     longint gap;
     cmd_e what;
@@ -461,8 +470,10 @@ class bsl_hazard_tests extends bsl_switch_tests;
     note($sformatf("%s: audio reads launched on escalated %s requests for channel 0 rank %0d", kind, what.name(), rank));
 
     // Traffic that holds the request behind best-effort work. A pull-in
-    // needs its own rank idle, so the traffic goes to the other rank.
-    channel_traffic((kind == "pullin") ? 0 : -1, 0);
+    // needs its own rank idle instead. Channel 0 then stays idle with
+    // power-down on, and since a pull-in wakes no rank, each one waits in
+    // power-down until it escalates and its wake takes the rank out.
+    if (kind != "pullin") channel_traffic(-1, 0);
 
     // Launch each read in the cycle the request appears
     for (int attempt = 0; attempt < 64 && hits < SWEEP_HITS; attempt++) begin
@@ -495,20 +506,24 @@ class bsl_hazard_tests extends bsl_switch_tests;
     // the DFI pipeline and the handshake.
     aimed = 0;
     last_cycle = 0;
+    on_time = 0;
     span = -1;
     gap = -1;
-    for (int attempt = 0; attempt < 16 && hits >= SWEEP_HITS; attempt++) begin
+    for (int attempt = 0; attempt < 16 && (hits >= SWEEP_HITS || kind == "pay_switch"); attempt++) begin
       longint unsigned decided;
       longint unsigned prea;
       bit control;
       bit acked;
-      control = (span < 2 && gap < 5) || attempt % 2 == 0;
+      bit from_prea;
+      from_prea = gap >= 5 && kind != "pay_switch";
+      control = (span < 2 && !from_prea) || attempt % 2 == 0;
 
       // Launch from the PREA when the control saw one, otherwise from the
       // request. A read launched after the PREA is seen on the DFI takes
-      // two cycles to its handshake.
+      // two cycles to its handshake. A switch payment is timed from its
+      // request alone.
       if (control) sweep_attempt(kind, what, rank, attempt, -1);
-      else if (gap >= 5) sweep_attempt(kind, what, rank, attempt, 0, int'(gap) - 5);
+      else if (from_prea) sweep_attempt(kind, what, rank, attempt, 0, int'(gap) - 5);
       else sweep_attempt(kind, what, rank, attempt, int'(span) - 2);
       if (sweep_launch == 0) continue;
       if (control) begin
@@ -533,6 +548,10 @@ class bsl_hazard_tests extends bsl_switch_tests;
         bit acked_next;
         up_next = probe_up(what, MPRI_DRAIN, rank, -1, sweep_read.accept_cycle + 1, acked_next);
         if (!up_next || acked_next) last_cycle++;
+
+        // Count a read that lands no earlier than the cycle before the
+        // decision that the control measured, while the request still waits
+        if (!from_prea && sweep_read.accept_cycle + 1 >= sweep_launch + longint'(span)) on_time++;
       end
       decided = probe_decided(what, MPRI_DRAIN, rank, sweep_launch);
       note($sformatf("aimed %0d: request up at cycle %0d, audio read accepted at %0d, request %s",
@@ -544,12 +563,21 @@ class bsl_hazard_tests extends bsl_switch_tests;
     drain(40000);
     note($sformatf("%0d reads launched as the request appeared, %0d accepted while an escalated %s request waited on their %s, %0d attempts found no request",
                    attempts, hits, what.name(), (what == CMD_REFPB) ? "bank" : "rank", misses));
-    note($sformatf("%0d reads aimed at the decision, %0d accepted in the last cycle before the request was decided or withdrawn",
-                   aimed, last_cycle));
+    note($sformatf("%0d reads aimed at the decision, %0d accepted in the last cycle before the request was decided or withdrawn, %0d accepted while it waited no earlier than a cycle before the measured decision",
+                   aimed, last_cycle, on_time));
     measure($sformatf("audio reads accepted while an escalated %s request waits on their %s", what.name(),
                       (what == CMD_REFPB) ? "bank" : "rank"), real'(hits), "reads", ">=", real'(SWEEP_HITS));
     check(hits >= SWEEP_HITS, $sformatf("%0d audio reads accepted while an escalated %s request waited, expected %0d",
                                         hits, what.name(), SWEEP_HITS));
+
+    // A switch payment REFAB cannot move to another rank or be withdrawn, so
+    // a read aimed at the cycle before its decision must find it waiting
+    if (kind == "pay_switch") begin
+      measure("audio reads accepted in the cycle before a switch payment decision, or later while it waits",
+              real'(on_time), "reads", ">=", 1.0);
+      check(on_time > 0, $sformatf("none of %0d reads aimed at the cycle before a switch payment decision was accepted while the payment waited",
+                                   aimed));
+    end
   endtask
 
   // One sweep attempt: trigger a payment, or wait for the next escalation,

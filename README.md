@@ -326,13 +326,13 @@ Failing tests:
 
 - `top_maint_audio_pay_switch_small` and `_large` fail because no audio
   read is accepted while the switch's payment refresh waits. The
-  real-time port stops accepting addresses for the whole payment, so the
-  sweep's reads, launched when the payment request appears, are accepted
-  only after it has been decided. The case that the test must show (an
-  audio read arriving in the cycle before the payment's decision) then
-  needs a read accepted just before the payment starts, which the sweep
-  does not aim at yet. The guard found no refresh on waiting audio in
-  these runs.
+  real-time port stops accepting addresses for the whole payment, so both
+  the reads launched when the payment request appears and the reads aimed
+  at the cycle before its decision are accepted only after the payment
+  REFAB has been decided (3 to 26 cycles after it in the last runs). The
+  test needs the port to accept audio while a payment refresh waits, so
+  that the refresh then waits for that audio's column command. The guard
+  found no refresh on waiting audio in these runs.
 - `top_sw_blackout_4x_large` fails: with all four ranks at 4x in per-bank
   mode under traffic from three ports, the payment of the switch from
   40 MHz to 320 MHz does not finish within the test's 60 us, and the
@@ -355,11 +355,6 @@ Failing tests:
   the audio master holding RREADY low: a REFPB on bank 1 of channel 0
   about 290 cycles after an audio read to that bank was accepted, far
   from the limit.
-- `top_maint_audio_pullin_large` fails because it never sees an escalated
-  pull-in. With saturating traffic on rank 0, every REFPB request of rank 1
-  stays in the background class and is decided within a few cycles, so in
-  200,000 cycles no request is left to escalate and no read can be aimed
-  at one.
 
 Coverage, proofs and test bugs:
 
