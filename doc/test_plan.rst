@@ -855,12 +855,12 @@ of them.
        sends no read and measures how long after the rank's closing PREA
        (or after the request, with no PREA) the request is decided, and
        the next attempt launches its read so that it is accepted one cycle
-       before that. The reads that land in the last cycle before the
-       request is decided or withdrawn are counted and printed. In
-       ``audio_pay_switch`` the second phase runs even without the hits, its
-       reads are timed from the payment request alone, and at least one of
-       them must be accepted no earlier than one cycle before the decision
-       that the control measured while the payment still waits
+       before that. At least one of these reads must be accepted while the
+       request still waits, either in the last cycle before the request is
+       decided or withdrawn, or no earlier than one cycle before the
+       decision that the control measured. Both counts are printed. In
+       ``audio_pay_switch`` the second phase runs even without the hits,
+       and its reads are timed from the payment request alone
    * - ``audio_mrr``, ``audio_zq``
      - polls every 100 ticks (or ZQ every 150 ticks), escalation after 8
        ticks, saturating traffic on channel 0, so that each MRR (or ZQ
@@ -875,7 +875,7 @@ of them.
        the read to the bank of an escalated REFPB of rank 1 in the cycle in
        which that request appears, and the aimed reads of the second phase
        follow as above
-     - the guard, and at least three hits on the bank of the pull-in
+     - as above, with the hits on the bank of the pull-in
    * - ``refresh_off_power``
      - refresh turned off, power-down after 16 cycles and self-refresh after
        24 ticks, six rounds of traffic each followed by idle time
@@ -900,7 +900,8 @@ of them.
      - every burst ends within ``2 * N + 200`` cycles of the end of the
        offers, with ``N`` the beats left. With the interrupt first seen
        high in cycle ``i``, every burst accepted in ``i`` or later is
-       SLVERR on every beat, every B and last R beat after ``i`` is SLVERR,
+       SLVERR on every beat, every port has a burst accepted before ``i``
+       and still open in ``i``, every B and last R beat after ``i`` is SLVERR,
        no OKAY beat follows an SLVERR beat in a burst, and no burst of a
        port ends with an OKAY beat or B after an SLVERR response of that
        port. Traffic after the reset is OKAY
@@ -955,11 +956,10 @@ that the specification forces an exact hit:
 A controller reset brings back the reset timing sets, and point 0 keeps
 them until the first switch into it, so power-up always runs with tMRD at
 its reset value of 18 tCK. Outside power-up, an MRW comes only from a
-switch, and the release and the next request take at least two cycles
-after the last MRW. tMRD at 4 tCK (one cycle) therefore never binds.
-``min_spacing_low`` still requires a tMRD hit while its own set is in
-force and fails for this reason, and the power-up hit at 18 tCK is counted
-apart.
+switch, whose queues are released in the cycle after the last MRW is
+decided, so a command queued across the switch can follow it at exactly
+tMRD. ``min_spacing_low`` requires a tMRD hit at 4 tCK while its own set is
+in force, and counts the power-up hit at 18 tCK apart.
 
 Every top-level test also checks that no command is on the DFI in a cycle in
 which the clock-generator model holds the clock high, and counts those

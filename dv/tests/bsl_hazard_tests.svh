@@ -546,12 +546,19 @@ class bsl_hazard_tests extends bsl_switch_tests;
       if (probe_up(what, MPRI_DRAIN, rank, -1, sweep_read.accept_cycle, acked) && !acked) begin
         bit up_next;
         bit acked_next;
+        longint expected;
         up_next = probe_up(what, MPRI_DRAIN, rank, -1, sweep_read.accept_cycle + 1, acked_next);
         if (!up_next || acked_next) last_cycle++;
 
-        // Count a read that lands no earlier than the cycle before the
-        // decision that the control measured, while the request still waits
-        if (!from_prea && sweep_read.accept_cycle + 1 >= sweep_launch + longint'(span)) on_time++;
+        // A read also lands on time when it comes no earlier than the cycle
+        // before the decision that the control measured, while the request
+        // still waits
+        expected = longint'(sweep_launch) + span;
+        if (from_prea) begin
+          int prea_bank;
+          expected = longint'(first_seen(CMD_PREA, rank, sweep_launch + 1, prea_bank)) - DECISION_TO_DFI + gap;
+        end
+        if (!up_next || acked_next || longint'(sweep_read.accept_cycle) + 1 >= expected) on_time++;
       end
       decided = probe_decided(what, MPRI_DRAIN, rank, sweep_launch);
       note($sformatf("aimed %0d: request up at cycle %0d, audio read accepted at %0d, request %s",
@@ -563,21 +570,17 @@ class bsl_hazard_tests extends bsl_switch_tests;
     drain(40000);
     note($sformatf("%0d reads launched as the request appeared, %0d accepted while an escalated %s request waited on their %s, %0d attempts found no request",
                    attempts, hits, what.name(), (what == CMD_REFPB) ? "bank" : "rank", misses));
-    note($sformatf("%0d reads aimed at the decision, %0d accepted in the last cycle before the request was decided or withdrawn, %0d accepted while it waited no earlier than a cycle before the measured decision",
+    note($sformatf("%0d reads aimed at the decision, %0d accepted in the last cycle before the request was decided or withdrawn, %0d either so or while it waited no earlier than a cycle before the measured decision",
                    aimed, last_cycle, on_time));
     measure($sformatf("audio reads accepted while an escalated %s request waits on their %s", what.name(),
                       (what == CMD_REFPB) ? "bank" : "rank"), real'(hits), "reads", ">=", real'(SWEEP_HITS));
     check(hits >= SWEEP_HITS, $sformatf("%0d audio reads accepted while an escalated %s request waited, expected %0d",
                                         hits, what.name(), SWEEP_HITS));
 
-    // A switch payment REFAB cannot move to another rank or be withdrawn, so
-    // a read aimed at the cycle before its decision must find it waiting
-    if (kind == "pay_switch") begin
-      measure("audio reads accepted in the cycle before a switch payment decision, or later while it waits",
-              real'(on_time), "reads", ">=", 1.0);
-      check(on_time > 0, $sformatf("none of %0d reads aimed at the cycle before a switch payment decision was accepted while the payment waited",
-                                   aimed));
-    end
+    measure($sformatf("audio reads accepted while an escalated %s request waits, from the cycle before its measured decision on",
+                      what.name()), real'(on_time), "reads", ">=", 1.0);
+    check(on_time > 0, $sformatf("none of %0d reads aimed at the cycle before an escalated %s decision was accepted while the request waited",
+                                 aimed, what.name()));
   endtask
 
   // One sweep attempt: trigger a payment, or wait for the next escalation,
@@ -745,6 +748,17 @@ class bsl_hazard_tests extends bsl_switch_tests;
     foreach (fatal_txns[i]) by_port[fatal_txns[i].port].push_back(fatal_txns[i]);
     for (int p = 0; p < num_ports; p++) begin
       bsl_axi_txn done[$];
+      int in_flight;
+
+      // Require a burst of the port accepted before the error and still open at it
+      in_flight = 0;
+      foreach (by_port[p][i]) begin
+        bsl_axi_txn t;
+        t = by_port[p][i];
+        if (t.accepted && t.accept_cycle < irq_rise && (!t.done || t.done_cycle > irq_rise)) in_flight++;
+      end
+      note($sformatf("%s: port %0d had %0d bursts in flight at the interrupt", what, p, in_flight));
+      check(in_flight > 0, $sformatf("%s: no burst of port %0d was in flight at the interrupt", what, p));
 
       // Completed bursts of the port in response order
       foreach (by_port[p][i]) begin

@@ -329,7 +329,7 @@ Failing tests:
   real-time port stops accepting addresses for the whole payment, so both
   the reads launched when the payment request appears and the reads aimed
   at the cycle before its decision are accepted only after the payment
-  REFAB has been decided (3 to 26 cycles after it in the last runs). The
+  REFAB has been decided (3 to 19 cycles after it in the last runs). The
   test needs the port to accept audio while a payment refresh waits, so
   that the refresh then waits for that audio's column command. The guard
   found no refresh on waiting audio in these runs.
@@ -384,10 +384,15 @@ Coverage, proofs and test bugs:
   decided. Their second phase aims up to eight reads at the last cycle
   before the decision, timed from the rank's closing PREA where a control
   attempt saw one and from the request otherwise. Because traffic moves
-  the decision, only some of them land there, so that phase is counted
-  and not required. In `make test` it lands 6 of 8 reads in
-  `top_maint_audio_mrr_small`, 4 of 7 in `top_maint_audio_mrr_large`, 5 of
-  8 in `top_maint_audio_zq_small` and 4 of 6 in `top_maint_audio_zq_large`. The sweeps and
+  the decision, only some of them land there, and one landing is
+  required. In the last runs 6 of 8 land in `top_maint_audio_mrr_small`, 4
+  of 7 in `top_maint_audio_mrr_large`, 5 of 8 in
+  `top_maint_audio_zq_small`, 4 of 6 in `top_maint_audio_zq_large`, 6 of
+  8 in each `top_maint_audio_pay_window_*` and 8 of 8 in
+  `top_maint_audio_pullin_large`. The pull-in sweep reaches its
+  escalations only in power-down, because a pull-in on a bank that takes
+  queued work is withdrawn as soon as it escalates, when its rank, no
+  longer idle, has no pull-in to replace it. The sweeps and
   `top_maint_sr_audio_entry_*` read the maintenance requests and the
   self-refresh round through white-box probes, which read zero on the
   synthesized netlist.
