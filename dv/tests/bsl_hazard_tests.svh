@@ -441,8 +441,8 @@ class bsl_hazard_tests extends bsl_switch_tests;
   // is launched in the cycle it appears, so that the address handshake lands
   // while the request still waits for the scheduler. Best-effort traffic on
   // the rank keeps it waiting for about 30 cycles, which also moves the
-  // decision by a few cycles from one request to the next, so the reads
-  // aimed at the decision itself are counted but not required.
+  // decision by a few cycles from one request to the next, so only one of
+  // the reads aimed at the decision itself must land there.
   task audio_sweep(string kind);
     int attempts;
     int hits;
