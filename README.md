@@ -396,6 +396,11 @@ Coverage, proofs and test bugs:
   `top_maint_sr_audio_entry_*` read the maintenance requests and the
   self-refresh round through white-box probes, which read zero on the
   synthesized netlist.
+- The audio sweeps and the fatal-error tests have not been run in the
+  coverage simulator since they were given the aimed-read requirement,
+  the pull-in stimulus in power-down and the in-flight check. Two builds
+  of `tb_large` there were stopped when the compiler ran out of memory on
+  the shared machine.
 - The ordering model's four-entry pipeline run is bounded at 9 cycles,
   because the full run takes over five minutes, and the pipeline model
   leaves out one of its eleven request kinds.
