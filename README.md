@@ -336,13 +336,13 @@ Failing tests:
 
 - `top_maint_audio_pay_switch_small` and `_large` fail because no audio
   read is accepted while the switch's payment refresh waits. The
-  real-time port stops accepting addresses for the whole payment, so the
-  sweep's reads, launched when the payment request appears, are accepted
-  only after it has been decided. The case that the test must show (an
-  audio read arriving in the cycle before the payment's decision) then
-  needs a read accepted just before the payment starts, which the sweep
-  does not aim at yet. The guard found no refresh on waiting audio in
-  these runs.
+  real-time port stops accepting addresses for the whole payment, so both
+  the reads launched when the payment request appears and the reads aimed
+  at the cycle before its decision are accepted only after the payment
+  REFAB has been decided (3 to 19 cycles after it in the last runs). The
+  test needs the port to accept audio while a payment refresh waits, so
+  that the refresh then waits for that audio's column command. The guard
+  found no refresh on waiting audio in these runs.
 - `top_sw_blackout_4x_large` fails: with all four ranks at 4x in per-bank
   mode under traffic from three ports, the payment of the switch from
   40 MHz to 320 MHz does not finish within the test's 60 us, and the
@@ -365,11 +365,6 @@ Failing tests:
   the audio master holding RREADY low: a REFPB on bank 1 of channel 0
   about 290 cycles after an audio read to that bank was accepted, far
   from the limit.
-- `top_maint_audio_pullin_large` fails because it never sees an escalated
-  pull-in. With saturating traffic on rank 0, every REFPB request of rank 1
-  stays in the background class and is decided within a few cycles, so in
-  200,000 cycles no request is left to escalate and no read can be aimed
-  at one.
 
 Coverage, proofs and test bugs:
 
@@ -399,10 +394,15 @@ Coverage, proofs and test bugs:
   decided. Their second phase aims up to eight reads at the last cycle
   before the decision, timed from the rank's closing PREA where a control
   attempt saw one and from the request otherwise. Because traffic moves
-  the decision, only some of them land there, so that phase is counted
-  and not required. In `make test` it lands 6 of 8 reads in
-  `top_maint_audio_mrr_small`, 4 of 7 in `top_maint_audio_mrr_large`, 5 of
-  8 in `top_maint_audio_zq_small` and 4 of 6 in `top_maint_audio_zq_large`. The sweeps and
+  the decision, only some of them land there, and one landing is
+  required. In the last runs 6 of 8 land in `top_maint_audio_mrr_small`, 4
+  of 7 in `top_maint_audio_mrr_large`, 5 of 8 in
+  `top_maint_audio_zq_small`, 4 of 6 in `top_maint_audio_zq_large`, 6 of
+  8 in each `top_maint_audio_pay_window_*` and 8 of 8 in
+  `top_maint_audio_pullin_large`. The pull-in sweep reaches its
+  escalations only in power-down, because a pull-in on a bank that takes
+  queued work is withdrawn as soon as it escalates, when its rank, no
+  longer idle, has no pull-in to replace it. The sweeps and
   `top_maint_sr_audio_entry_*` read the maintenance requests and the
   self-refresh round through white-box probes, which read zero on the
   synthesized netlist.
@@ -414,6 +414,11 @@ Coverage, proofs and test bugs:
   hashing off and the default policy, and only the queue and scheduler
   testbenches (`dv/lists/unit_cmd_queue.list`, `dv/lists/unit_sched.list`)
   check these.
+- The audio sweeps and the fatal-error tests have not been run in the
+  coverage simulator since they were given the aimed-read requirement,
+  the pull-in stimulus in power-down and the in-flight check. Two builds
+  of `tb_large` there were stopped when the compiler ran out of memory on
+  the shared machine.
 - The ordering model's four-entry pipeline run is bounded at 9 cycles,
   because the full run takes over five minutes, and the pipeline model
   leaves out one of its eleven request kinds.
