@@ -499,6 +499,17 @@ exactly tMRD after it. A PHY master window that arrives during a switch is
 granted between the drain and the clock request (``o_quiet``,
 ``i_window_busy``), so it counts in the blackout.
 
+The two ranks of a channel take turns in the payment. After a refresh at
+``MPRI_DRAIN`` or ``MPRI_LIMIT`` the refresh unit offers the other rank's
+refresh first, and the same rank goes again only when the other rank has no
+refresh of that class. A rank takes at most one REFPB per ``pbr2pbr`` (one
+REFAB per ``rfcab``), so the payment gains on the debt only by the
+difference between that spacing and a unit at the multiplier in force. You
+must therefore keep ``pbr2pbr`` shorter than a unit at the highest
+multiplier in use, or the payment of a switch in per-bank mode never ends.
+At 40 MHz and 4x with the nominal set, ``pbr2pbr`` is 15 tCK against a unit
+of 19.4 tCK, so the payment nets at best one unit per 0.41 us on each rank.
+
 ``bsl_init`` runs after every controller reset. It asks ``bsl_freq`` to take
 the clock generator and the PHY to the boot point (``o_boot_req``), waits
 for firmware's start, and then runs the power-up sequence, the MRW table,

@@ -426,20 +426,21 @@ The unit has one request register. Each cycle it takes the candidate of the
 highest class from these sources, the first in this order on a tie: the
 refresh of each rank, starting with the rank after the one that was
 refreshed last, then the MRR of rank 0, the MRR of rank 1, and the ZQ
-sequence. Two ranks at the limit class therefore take turns.
+sequence. Two ranks at the drain or limit class therefore take turns.
 
 A request is held until it is acknowledged. In the acknowledge cycle the
 next request is chosen from the sources as they will be after the
 acknowledge. The refresh of the acknowledged rank is rebuilt from its debt
 less the payment and its round with the bank added, and an acknowledged MRR
-or ZQ step is left out. After a refresh at the limit class, the refresh
-sources are taken in order from the rank after the acknowledged one, so a
-rank at the limit does not follow its own refresh while the other rank waits
-at the same class. After any other acknowledge the order is the one of the
-cycle, and one rank can pay several refreshes back to back. The next
-request is presented in the cycle after the decision, so back-to-back
-refreshes of one rank can meet ``pbr2pbr`` or ``rfcab`` at their smallest
-value.
+or ZQ step is left out. After a refresh at the drain or limit class, the
+refresh sources are taken in order from the rank after the acknowledged one,
+so a rank does not follow its own refresh while the other rank waits at the
+same class. It would then wait out ``pbr2pbr`` with the register, and the
+other rank would lose a refresh meanwhile. After any other acknowledge the
+order is the one of the cycle, and one rank can pay several refreshes back
+to back. The next request is presented in the cycle after the decision, so
+back-to-back refreshes of one rank can meet ``pbr2pbr`` or ``rfcab`` at
+their smallest value.
 
 A held request is replaced when a candidate of a higher class appears, which
 may name another rank, bank or command. It is withdrawn, and replaced by the
@@ -603,6 +604,17 @@ units plus 1 at the highest multiplier in use, and a ``refi_unit`` of 93 or
 more. Below 93 the unit takes ``B`` as 31, which no payment covers. The
 compare uses the lead of the point in force, and a switch into a slower
 point has a longer lead after it.
+
+While both ranks of a channel pay, they take turns (see Choice among
+requests), so each refresh gains on its rank's debt by the units it pays
+less those that fall due in ``pbr2pbr`` (or ``rfcab``). At 40 MHz and
+4x the 4x target lies further down than at 320 MHz, because the lead is
+longer. In ``top_sw_blackout_4x_large`` (``make test``) the switch from
+40 MHz to 320 MHz, requested with a debt of 23 on channel 0 rank 0 under
+traffic from three ports, released traffic 26.0 us after its request, of
+which 4.1 us were the blackout. When one rank was served back to back
+instead, the two ranks gained nothing and the switch had not started after
+60 us.
 
 Settings
 --------
