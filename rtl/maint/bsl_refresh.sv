@@ -314,15 +314,17 @@ module bsl_refresh
   // List the requests of every source. The refresh of the rank served
   // last comes second, so that two ranks at their limit take turns. The
   // second list is what the sources will ask for once the held request is
-  // acknowledged. After a limit refresh its order starts after the rank
-  // being paid, or that rank would follow its own refresh and wait out
-  // pbr2pbr while the other rank falls behind. Below the limit the paid
-  // rank may go again, so that back-to-back refreshes of one rank can meet
-  // their smallest spacing.
+  // acknowledged. After a drain or limit refresh its order starts after the
+  // rank being paid, or that rank would follow its own refresh and wait out
+  // pbr2pbr while the other rank falls behind. At 40 MHz and 4x a unit is
+  // barely longer than pbr2pbr, so a payment that served one rank at a time
+  // lost ground on the other. Below the drain class the paid rank may go
+  // again, so that back-to-back refreshes of one rank can meet their
+  // smallest spacing.
   always_comb begin
     first_rank = (NUM_RANKS > 1) ? last_rank_r + 1'b1 : '0;
     next_first_rank = first_rank;
-    if ((NUM_RANKS > 1) && ack_refresh && (req_r.prio == MPRI_LIMIT)) begin
+    if ((NUM_RANKS > 1) && ack_refresh && (req_r.prio >= MPRI_DRAIN)) begin
       next_first_rank = last_rank_nxt + 1'b1;
     end
     for (int r = 0; r < MAX_RANKS; r++) begin
