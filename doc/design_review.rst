@@ -447,6 +447,24 @@ commands in every top-level test.
        ``top_sw_debt_limit_audio_*``, ``top_sw_stretch_*``,
        ``top_sw_underrun_*``, ``top_sw_blackout_idle_*``,
        ``top_sw_blackout_sr_*``, ``top_maint_temp_drift_large``
+   * - M16
+     - With all four ranks at 4x in per-bank mode under traffic from three
+       ports, the switch from 40 MHz to 320 MHz did not leave its payment
+       within 60 us, and the device model once saw ranks owe 33 and 34
+       per-bank refreshes against the limit of 32. Both ranks of a channel
+       paid at the drain class, and the next request after an acknowledge
+       kept the order of the cycle before. Each rank therefore took two
+       refreshes in a row, the second waiting out ``pbr2pbr`` while the
+       other rank had none, and at 40 MHz and 4x the pair gained nothing on
+       its debts.
+     - high
+     - After a drain refresh, as after a limit refresh, the next choice
+       starts with the other rank, so each rank of the channel can take one
+       refresh per ``pbr2pbr``. The specification states that the payment
+       gains only the difference between ``pbr2pbr`` and a unit, which you
+       must keep positive at the highest multiplier in use.
+     - ``top_sw_blackout_4x_large``, ``top_maint_limit_ranks_pb_large``,
+       ``top_maint_limit_ranks_ab_large``
 
 Faults found by the edge tests
 ------------------------------

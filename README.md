@@ -333,11 +333,6 @@ Failing tests:
   needs a read accepted just before the payment starts, which the sweep
   does not aim at yet. The guard found no refresh on waiting audio in
   these runs.
-- `top_sw_blackout_4x_large` fails: with all four ranks at 4x in per-bank
-  mode under traffic from three ports, the payment of the switch from
-  40 MHz to 320 MHz does not finish within the test's 60 us, and the
-  device model sees ranks owe 33 and 34 per-bank refreshes against the
-  limit of 32. The small build passes.
 - Four top-level tests fail in the coverage simulator only, whose random
   stream differs from the simulator's, and are marked `xfail-coverage`.
   Each is a design finding not yet examined. `top_sw_stretch_large`
@@ -440,6 +435,12 @@ Design:
   entries hold its bank or rank, so under unbroken audio traffic to every
   bank of a rank the window waits until the traffic breaks or the PHY
   withdraws its request.
+- A switch payment in per-bank mode gains on each rank's debt only by the
+  units that a refresh pays less those that fall due in `pbr2pbr`. With
+  `pbr2pbr` at or above a unit at the multiplier in force the payment never
+  ends, and the switch waits with no error. At 40 MHz and 4x under traffic
+  the switch to 320 MHz in `top_sw_blackout_4x_large` released traffic
+  26 us after its request.
 - The switch payment covers a 4 us blackout with the limit lead of the
   point in force. After a switch into a slower point the lead is longer,
   so the debt after the blackout can be inside the new lead. With refresh
