@@ -533,6 +533,16 @@ is printed apart.
        port streams row hits to bank 0. Four switches must each end within
        30 us
      - switch under a stream of row hits (S2)
+   * - ``top_sw_blackout_4x``
+     - the reset refresh settings, with MR4 polled every 100 ticks and a
+       readout of tREFI times 0.25 on every rank. Six switches in
+       precharged idle (0 to 3, 3 to 0, 0 to 2, 2 to 3, 3 to 1 and 1 to
+       0), each requested once the debt of channel 0 rank 0 reaches 12,
+       under traffic from every best-effort port and with MRW waits that
+       stretch the blackout toward 4 us. Each switch must end within
+       60 us and the device model's refresh accounting must hold
+     - blackout payment at 4x, and in the large build both ranks of a
+       channel paying at 40 MHz
    * - ``top_sw_sr_320``
      - tSR at 31 tCK at every point, switches into point 0 through
        self-refresh, so that the SRX follows the clock change from 40 MHz
