@@ -763,6 +763,14 @@ that the port has just accepted (see Limitations). The coverage simulator
 ran the five refresh unit tests, and all of them pass there, including
 ``refresh_two_ranks_320``. It was not run on the top-level tests.
 
+Once the ranks also took turns at the drain class, the refresh and switch
+unit tests, ``top_sw_blackout_*``, ``top_sw_debt_*``,
+``top_maint_refresh_*``, ``top_maint_limit_*``, ``top_maint_min_spacing_*``
+and ``top_maint_temp_drift_*`` were run in the simulator on both builds,
+and all of them pass, ``top_sw_blackout_4x_large`` and
+``top_maint_min_spacing_low_large`` included. The rest of the top-level
+tests were not run again.
+
 Limitations
 -----------
 
