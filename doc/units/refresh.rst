@@ -768,8 +768,11 @@ unit tests, ``top_sw_blackout_*``, ``top_sw_debt_*``,
 ``top_maint_refresh_*``, ``top_maint_limit_*``, ``top_maint_min_spacing_*``
 and ``top_maint_temp_drift_*`` were run in the simulator on both builds,
 and all of them pass, ``top_sw_blackout_4x_large`` and
-``top_maint_min_spacing_low_large`` included. The rest of the top-level
-tests were not run again.
+``top_maint_min_spacing_low_large`` included. Every other ``top_sw_*``
+test of the large build, ``top_maint_audio_pay_window_large`` and
+``top_maint_window_drain_large`` pass as well, and
+``top_maint_audio_pay_switch_large`` still fails for its known reason. The
+rest of the top-level tests were not run again.
 
 Limitations
 -----------
