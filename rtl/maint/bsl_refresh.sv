@@ -619,6 +619,7 @@ module bsl_refresh
     end
   end
 
+`ifndef SYNTHESIS
   // Assertions
   a_ack_needs_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ack |-> req_r.valid);
@@ -631,5 +632,6 @@ module bsl_refresh
       !i_enable |=> !req_r.valid);
   a_refi_unit_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cfg.enable |-> (i_cfg.refi_unit >= 16'(REFI_UNIT_MIN)));
+`endif
 
 endmodule
