@@ -98,9 +98,9 @@ drain and the precharge, so debt that grows meanwhile is paid too.
 The refresh unit pays far enough that the longest blackout (4 us) without
 self-refresh, at the multiplier in force, leaves every rank its limit lead
 (Refresh unit, Switch and PHY windows). The two ranks of a channel take
-turns, so at 40 MHz and 4x, where a unit is barely longer than ``pbr2pbr``,
-the step can last tens of microseconds under traffic. A payment refresh is kept off the
-bank or rank of every audio request from its address handshake on. At
+turns, but at 40 MHz and 4x a unit is barely longer than ``pbr2pbr``, so
+each refresh gains little and the step can last tens of microseconds under
+traffic. A payment refresh is kept off the bank or rank of every audio request from its address handshake on. At
 40 MHz the audio stream keeps one bank busy for good, so the payment could
 wait for ever. ``o_hold_accept`` is therefore set for the whole ``PAY``
 step, and the top level stops the real-time port accepting addresses while

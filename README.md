@@ -438,9 +438,7 @@ Design:
 - A switch payment in per-bank mode gains on each rank's debt only by the
   units that a refresh pays less those that fall due in `pbr2pbr`. With
   `pbr2pbr` at or above a unit at the multiplier in force the payment never
-  ends, and the switch waits with no error. At 40 MHz and 4x under traffic
-  the switch to 320 MHz in `top_sw_blackout_4x_large` released traffic
-  26 us after its request.
+  ends, and the switch waits with no error.
 - The switch payment covers a 4 us blackout with the limit lead of the
   point in force. After a switch into a slower point the lead is longer,
   so the debt after the blackout can be inside the new lead. With refresh
