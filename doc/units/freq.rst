@@ -100,9 +100,9 @@ self-refresh, at the multiplier in force, leaves every rank its limit lead
 (Refresh unit, Switch and PHY windows). The two ranks of a channel take
 turns, but at 40 MHz and 4x a unit is barely longer than ``pbr2pbr``, so
 each refresh gains little and the step can last tens of microseconds under
-traffic. A payment refresh is kept off the bank or rank of every audio request from its address handshake on. At
-40 MHz the audio stream keeps one bank busy for good, so the payment could
-wait for ever. ``o_hold_accept`` is therefore set for the whole ``PAY``
+traffic. A payment refresh is kept off the bank or rank of every audio
+request from its address handshake on. At 40 MHz the audio stream keeps
+one bank busy for good, so the payment could wait for ever. ``o_hold_accept`` is therefore set for the whole ``PAY``
 step, and the top level stops the real-time port accepting addresses while
 it is set. The audio that the port holds reaches the queue, issues and
 frees its banks for the payment. Once ``PAY`` has lasted ``i_pay_wait``
