@@ -771,7 +771,8 @@ and all of them pass, ``top_sw_blackout_4x_large`` and
 ``top_maint_min_spacing_low_large`` included. Every other ``top_sw_*``
 test of the large build, ``top_maint_audio_pay_window_large`` and
 ``top_maint_window_drain_large`` pass as well, and
-``top_maint_audio_pay_switch_large`` still fails for its known reason. The
+``top_maint_audio_pay_switch_large`` still fails for its known reason.
+``top_sw_blackout_4x_large`` also passes in the coverage simulator. The
 rest of the top-level tests were not run again.
 
 Limitations
