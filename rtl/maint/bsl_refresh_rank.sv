@@ -66,10 +66,13 @@ module bsl_refresh_rank
   localparam int IDLE_W = 4;
   localparam int WINDOW_W = 7;
   localparam int BOOST_W = WINDOW_W + 6;
+  localparam int AGE_W = 3;
+  localparam logic [AGE_W-1:0] FALL_START = AGE_W'(6);
   localparam logic [IDLE_W-1:0] PULLIN_IDLE_TICKS = IDLE_W'(8);
   localparam logic [IDLE_W-1:0] WARM_TICKS = IDLE_W'(8);
   localparam logic [ACC_W-1:0] ACC_MAX = '1;
   localparam logic signed [DEBT_W-1:0] DEBT_MAX = {1'b0, {(DEBT_W - 1) {1'b1}}};
+  localparam logic signed [DEBT_W-1:0] DEBT_MIN = {1'b1, {(DEBT_W - 1) {1'b0}}};
 
   logic        [ACC_W-1:0]     acc_r;
   logic        [ACC_W-1:0]     acc_nxt;
@@ -107,15 +110,24 @@ module bsl_refresh_rank
   logic        [WINDOW_W-1:0]  window_nxt;
   logic        [BOOST_W-1:0]   boost_r;
   logic        [BOOST_W-1:0]   boost_nxt;
+  logic        [AGE_W-1:0]     age_r;
+  logic        [AGE_W-1:0]     age_nxt;
+  logic        [WINDOW_W-1:0]  late_r;
+  logic        [WINDOW_W-1:0]  late_nxt;
+  logic        [BOOST_W-1:0]   drop_r;
+  logic        [BOOST_W-1:0]   drop_nxt;
   logic                        readout_r;
 
   logic                        counting;
   logic        [INC_W-1:0]     increment;
   logic        [WINDOW_W-1:0]  window_ticks;
+  logic        [WINDOW_W-1:0]  late_ticks;
   logic                        window_live;
   logic        [BOOST_W-1:0]   boost_fastest;
   logic        [ACC_W:0]       acc_sum;
   logic                        unit_due;
+  logic                        take_back;
+  logic                        unit_back;
   logic signed [WIDE_W-1:0]    debt_wide;
   logic signed [WIDE_W-1:0]    pay;
   logic signed [WIDE_W-1:0]    pullin;
@@ -199,13 +211,33 @@ module bsl_refresh_rank
     window_nxt = (window_open_nxt && !i_readout) ? window_ticks : '0;
   end
 
+  // Count the ticks that reach the unit from the sixth cycle after the
+  // acknowledge on. The MRR reaches the device two cycles after the
+  // acknowledge and a reference edge reaches the unit up to four cycles
+  // after it happens, so these ticks all follow the MRR at the device.
+  always_comb begin
+    logic [WINDOW_W:0] sum;
+    logic              late;
+    late = window_live && counting && (age_r >= FALL_START);
+    sum = (WINDOW_W + 1)'(late_r) + (WINDOW_W + 1)'(late ? i_ref_ticks : 4'd0);
+    late_ticks = sum[WINDOW_W] ? '1 : sum[WINDOW_W-1:0];
+    late_nxt = (window_open_nxt && !i_readout && !i_temp_taken) ? late_ticks : '0;
+    if (i_temp_taken) begin
+      age_nxt = AGE_W'(1);
+    end else if (window_live && (age_r != '1)) begin
+      age_nxt = age_r + 1'b1;
+    end else begin
+      age_nxt = age_r;
+    end
+  end
+
   // Make up for a rise of the multiplier in the cycle after the readout. The
   // device counts at the new rate from the MRR on, so the ticks of the
-  // window are counted again at the difference between the two rates. A
-  // fall is not taken back, which leaves the unit ahead of the device.
+  // window are counted again at the difference between the two rates.
   always_comb begin
-    logic [2:0] new_step;
-    logic [2:0] old_step;
+    logic [2:0]          new_step;
+    logic [2:0]          old_step;
+    logic [WINDOW_W-1:0] fall_ticks;
     new_step = 3'(i_shift + 3'sd2);
     old_step = 3'(shift_r + 3'sd2);
     boost_nxt = '0;
@@ -213,15 +245,40 @@ module bsl_refresh_rank
       boost_nxt = (BOOST_W'({window_ticks, 2'b00}) << new_step)
           - (BOOST_W'({window_ticks, 2'b00}) << old_step);
     end
+
+    // Take a fall back from the late ticks less one, because the first of
+    // them can straddle the MRR. What is left errs toward more refresh.
+    fall_ticks = (late_ticks != '0) ? late_ticks - 1'b1 : '0;
+    drop_nxt = drop_r;
+    if (!i_cfg.enable) begin
+      drop_nxt = '0;
+    end else if (i_shift_load && window_live && (i_shift < shift_r)) begin
+      drop_nxt = (BOOST_W'({fall_ticks, 2'b00}) << old_step)
+          - (BOOST_W'({fall_ticks, 2'b00}) << new_step);
+    end else if (take_back) begin
+      if (!unit_back || (BOOST_W'(drop_r) <= i_cfg.refi_unit)) begin
+        drop_nxt = '0;
+      end else begin
+        drop_nxt = drop_r - BOOST_W'(i_cfg.refi_unit);
+      end
+    end
     boost_fastest = (BOOST_W'({window_ticks, 2'b00}) << 4)
         - (BOOST_W'({window_ticks, 2'b00}) << old_step);
   end
 
+  // A take-back comes out of the accumulator when it holds enough, and
+  // otherwise out of the debt, one unit a cycle. No unit falls due meanwhile.
   always_comb begin
     acc_sum = {1'b0, acc_r} + (ACC_W + 1)'(increment) + (ACC_W + 1)'(boost_r);
-    unit_due = counting && (acc_sum >= (ACC_W + 1)'(i_cfg.refi_unit));
+    take_back = counting && (drop_r != '0);
+    unit_back = take_back && (acc_sum < (ACC_W + 1)'(drop_r));
+    unit_due = counting && !take_back && (acc_sum >= (ACC_W + 1)'(i_cfg.refi_unit));
     if (!counting) begin
       acc_nxt = acc_r;
+    end else if (take_back && !unit_back) begin
+      acc_nxt = ACC_W'(acc_sum - (ACC_W + 1)'(drop_r));
+    end else if (unit_back && ((ACC_W + 1)'(drop_r) <= (ACC_W + 1)'(i_cfg.refi_unit))) begin
+      acc_nxt = ACC_W'(acc_sum + (ACC_W + 1)'(i_cfg.refi_unit) - (ACC_W + 1)'(drop_r));
     end else if (unit_due) begin
       acc_nxt = ACC_W'(acc_sum - (ACC_W + 1)'(i_cfg.refi_unit));
     end else if (acc_sum > (ACC_W + 1)'(ACC_MAX)) begin
@@ -240,6 +297,9 @@ module bsl_refresh_rank
     sum = WIDE_W'(debt_r);
     if (unit_due && (debt_r != DEBT_MAX)) begin
       sum = sum + WIDE_W'(1);
+    end
+    if (unit_back && (debt_r != DEBT_MIN)) begin
+      sum = sum - WIDE_W'(1);
     end
     if (i_paid) begin
       sum = sum - (i_paid_all ? WIDE_W'(NUM_BANKS) : WIDE_W'(1));
@@ -265,8 +325,8 @@ module bsl_refresh_rank
     logic [NEAR_W-1:0]     lead_scaled;
     logic [NEAR_W-1:0]     exit_scaled;
     logic [NEAR_W-1:0]     acc_now;
-    logic [LEAD_STEPS+1:1] below;
-    logic [LEAD_STEPS+1:1] below_exit;
+    logic [LEAD_STEPS+1:0] below;
+    logic [LEAD_STEPS+1:0] below_exit;
     case (shift_nxt)
       -3'sd2:  begin
         lead_scaled = NEAR_W'(i_lead);
@@ -295,13 +355,26 @@ module bsl_refresh_rank
       lead_scaled = NEAR_W'({i_lead, 4'b0000}) + NEAR_W'({boost_fastest, 2'b00});
     end
     acc_now = NEAR_W'({(counting ? acc_sum : {1'b0, acc_r}), 2'b00});
+    below[0] = 1'b1;
+    below_exit[0] = 1'b1;
     for (int k = 1; k <= LEAD_STEPS + 1; k++) begin
       below[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_now + lead_scaled;
       below_exit[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_now + exit_scaled;
     end
+
+    // Compare against one multiple less in a cycle that takes a unit back,
+    // which leaves out the take-back and so errs toward an earlier class
     for (int k = 0; k < LEAD_STEPS; k++) begin
-      near_nxt[k] = unit_due ? below[k+2] : below[k+1];
-      near_exit_nxt[k] = unit_due ? below_exit[k+2] : below_exit[k+1];
+      if (unit_due) begin
+        near_nxt[k] = below[k+2];
+        near_exit_nxt[k] = below_exit[k+2];
+      end else if (unit_back) begin
+        near_nxt[k] = below[k];
+        near_exit_nxt[k] = below_exit[k];
+      end else begin
+        near_nxt[k] = below[k+1];
+        near_exit_nxt[k] = below_exit[k+1];
+      end
     end
   end
 
@@ -535,6 +608,9 @@ module bsl_refresh_rank
       window_open_r <= 1'b0;
       window_r <= '0;
       boost_r <= '0;
+      age_r <= '0;
+      late_r <= '0;
+      drop_r <= '0;
       readout_r <= 1'b0;
     end else begin
       acc_r <= acc_nxt;
@@ -555,6 +631,9 @@ module bsl_refresh_rank
       window_open_r <= window_open_nxt;
       window_r <= window_nxt;
       boost_r <= boost_nxt;
+      age_r <= age_nxt;
+      late_r <= late_nxt;
+      drop_r <= drop_nxt;
       readout_r <= i_readout;
     end
   end

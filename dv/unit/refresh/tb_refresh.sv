@@ -126,6 +126,10 @@ module tb_refresh
   int          window_step [MAX_RANKS];
   int          boost [MAX_RANKS];
   int          boost_count;
+  int          window_age [MAX_RANKS];
+  int          late_ticks [MAX_RANKS];
+  int          take_back [MAX_RANKS];
+  int          take_back_count;
   longint      longest_mrr_gap [MAX_RANKS];
   longint      ticks_total;
   int          zq_open;
@@ -412,6 +416,8 @@ module tb_refresh
         window_open[rank] = 1'b1;
         window_read[rank] = 1'b0;
         window_ticks[rank] = rank_sr[rank] ? 0 : int'(ref_ticks);
+        window_age[rank] = 0;
+        late_ticks[rank] = 0;
         if (last_mrr[rank] >= 0 && cycle - last_mrr[rank] > longest_mrr_gap[rank]) begin
           longest_mrr_gap[rank] = cycle - last_mrr[rank];
         end
@@ -610,18 +616,21 @@ module tb_refresh
 
       // Grow at the rate in force, at most one unit per cycle. A readout that
       // raises the multiplier adds the ticks since its MRR again at the
-      // difference between the two rates, in the next cycle. The window is
-      // live for the limit compare from the cycle after the MRR to the
-      // readout.
+      // difference between the two rates, in the next cycle. A readout that
+      // lowers it takes back the ticks from the sixth cycle after the MRR's
+      // acknowledge, less one, from the next cycle on. The window is live for
+      // the limit compare from the cycle after the MRR to the readout.
       if (enable_seen) begin
         ticks_total += longint'(ref_ticks);
         for (int r = 0; r < NUM_RANKS; r++) begin
           window_live[r] = window_open[r] && !window_read[r];
           window_step[r] = tick_step(r);
+          if (window_live[r] && window_age[r] < 7) window_age[r]++;
           if (window_read[r]) begin
             window_open[r] = 1'b0;
             window_read[r] = 1'b0;
           end
+          if (!cfg.enable) take_back[r] = 0;
           if (rank_sr[r]) begin
             boost[r] = 0;
             continue;
@@ -631,21 +640,44 @@ module tb_refresh
           if (window_live[r]) begin
             window_ticks[r] += int'(ref_ticks);
             if (window_ticks[r] > 127) window_ticks[r] = 127;
-            if (mrr.valid && int'(mrr.rank) == r) begin
-              bit out_of_range;
-              int rise_to;
-              rise_to = table_shift(mrr.data, out_of_range);
-              if (rise_to != -99 && rise_to > shift[r]) begin
-                boost[r] = window_ticks[r] * (64 >> (2 - rise_to)) - window_ticks[r] * tick_step(r);
-                boost_count++;
+            if (window_age[r] >= 6) late_ticks[r] += int'(ref_ticks);
+            if (late_ticks[r] > 127) late_ticks[r] = 127;
+          end
+
+          // Take a fall back out of the accumulator, or one unit of debt
+          if (take_back[r] > 0) begin
+            if (accumulator[r] >= take_back[r]) begin
+              accumulator[r] -= take_back[r];
+              take_back[r] = 0;
+            end else begin
+              if (debt[r] > -128) debt[r]--;
+              if (take_back[r] <= int'(cfg.refi_unit)) begin
+                accumulator[r] += int'(cfg.refi_unit) - take_back[r];
+                take_back[r] = 0;
+              end else begin
+                take_back[r] -= int'(cfg.refi_unit);
               end
             end
-          end
-          if (accumulator[r] >= int'(cfg.refi_unit)) begin
+          end else if (accumulator[r] >= int'(cfg.refi_unit)) begin
             accumulator[r] -= int'(cfg.refi_unit);
             if (debt[r] < 127) debt[r]++;
           end
           if (accumulator[r] > 2 ** 18 - 1) accumulator[r] = 2 ** 18 - 1;
+
+          if (window_live[r] && mrr.valid && int'(mrr.rank) == r) begin
+            bit out_of_range;
+            int new_shift;
+            int fall;
+            new_shift = table_shift(mrr.data, out_of_range);
+            if (new_shift != -99 && new_shift > shift[r]) begin
+              boost[r] = window_ticks[r] * (64 >> (2 - new_shift)) - window_ticks[r] * tick_step(r);
+              boost_count++;
+            end else if (new_shift != -99 && new_shift < shift[r]) begin
+              fall = (late_ticks[r] > 0) ? late_ticks[r] - 1 : 0;
+              take_back[r] = fall * tick_step(r) - fall * (64 >> (2 - new_shift));
+              if (take_back[r] > 0) take_back_count++;
+            end
+          end
         end
       end
 
@@ -834,6 +866,9 @@ module tb_refresh
       window_live[r] = 1'b0;
       window_ticks[r] = 0;
       boost[r] = 0;
+      window_age[r] = 0;
+      late_ticks[r] = 0;
+      take_back[r] = 0;
     end
     zq_open = -1;
     mrr_rank.delete();
@@ -1245,9 +1280,10 @@ module tb_refresh
       model_on = 1'b0;
     end
 
-    $display("%0d reference ticks in all, %0d range and %0d miss events, %0d rises made up at readout",
-             ticks_total, range_seen, miss_seen, boost_count);
+    $display("%0d reference ticks in all, %0d range and %0d miss events, %0d rises made up and %0d falls taken back at readout",
+             ticks_total, range_seen, miss_seen, boost_count, take_back_count);
     if (boost_count == 0) fail("no rise of the multiplier made up at its readout");
+    if (take_back_count == 0) fail("no fall of the multiplier taken back at its readout");
     if (range_seen != range_expected || miss_seen != miss_expected) begin
       fail($sformatf("%0d range and %0d miss events, table gives %0d and %0d", range_seen, miss_seen,
                      range_expected, miss_expected));
