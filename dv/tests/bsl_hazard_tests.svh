@@ -65,7 +65,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
         refresh_cfg.temp_interval = 24'd50;
         refresh_grace_ns = 0.0;
       end
-      "maint_temp_drift": begin
+      "maint_temp_drift", "maint_temp_drift_falls": begin
         refresh_cfg.temp_interval = 24'd50;
         refresh_cfg.escalate_wait = 16'd8;
         refresh_grace_ns = 0.0;
@@ -111,6 +111,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
       "maint_limit_ranks_pb":       test_limit_ranks();
       "maint_limit_ranks_ab":       test_limit_ranks();
       "maint_temp_drift":           test_temp_drift();
+      "maint_temp_drift_falls":     test_temp_drift_falls();
       "maint_audio_pay_switch":     audio_sweep("pay_switch");
       "maint_audio_pay_window":     audio_sweep("pay_window");
       "maint_audio_mrr":            audio_sweep("mrr");
@@ -426,6 +427,42 @@ class bsl_hazard_tests extends bsl_switch_tests;
     foreach (count[prio]) text = {text, $sformatf(" %s %0d", prio.name(), count[prio])};
     return text;
   endfunction
+
+  // Multiplier rises from 0.25x to 4x read at 320 MHz, and falls back read at
+  // 40 MHz, where the readout window is longest, each followed by an idle
+  // stretch in which the ranks pull in to the plain pull-in floor. A unit
+  // that kept counting a fall's window at the old rate would end up ahead of
+  // the device by the window at the difference of the rates, at every fall.
+  task test_temp_drift_falls();
+    int pairs;
+    real unit_ns;
+    pairs = 8;
+    switch_setup(0, 0, 0);
+    watch_debt();
+    unit_ns = programmed_trefi_ns() / 8.0;
+    note($sformatf("%0d rises read at 320 MHz and falls read at 40 MHz with idle ranks, MR4 polled every %0d ticks",
+                   pairs, refresh_cfg.temp_interval));
+    device_temperature(8'h01);
+    wait_rate_shift(-2);
+    for (int i = 0; i < pairs; i++) begin
+      device_temperature(8'h05);
+      wait_rate_shift(2);
+      wait_ns(4000.0);
+      run_switch(3, 0, 60000.0);
+      device_temperature(8'h01);
+      wait_rate_shift(-2);
+
+      // Stay idle for a few units at 0.25x, so that every rank pulls in to the floor
+      wait_ns(4.0 * 4.0 * unit_ns);
+      run_switch(0, 0, 60000.0);
+      note($sformatf("pair %0d done, device debt from %0d to %0d against the limits -%0d and +%0d", i + 1,
+                     debt_low, debt_high, refresh_cfg.pullin_limit, refresh_cfg.postpone_limit));
+    end
+    drain(40000);
+    require_clean("after the rises and falls");
+    measure("lowest device debt over the rises and falls", real'(debt_low), "units", ">=",
+            -real'(refresh_cfg.pullin_limit));
+  endtask
 
   // Audio reads aimed at an escalated maintenance request: a refresh paid for
   // a switch or a PHY window, an MRR or ZQ step past its wait, or a pull-in
