@@ -36,11 +36,13 @@ module bsl_sched
   // Maintenance
   input  logic                                         i_hold_queue,
   input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]   i_audio_banks,
+  input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]   i_limit_banks,
   input  logic        [MAX_RANKS-1:0]                  i_rank_awake,
   input  maint_req_t  [NUM_MAINT-1:0]                  i_maint_req,
   output logic        [NUM_MAINT-1:0]                  o_maint_ack,
   output chan_status_t                                 o_status,
   output logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]   o_bank_queued,
+  output logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]   o_bank_ready,
 
   // DFI commands, DECISION_TO_DFI cycles after the decision
   output dfi_cmd_t    [NUM_PHASES-1:0]                 o_dfi_cmd
@@ -145,9 +147,11 @@ module bsl_sched
     .i_fwd_block           (fwd_block_r),
     .i_hold_queue          (i_hold_queue),
     .i_audio_banks         (i_audio_banks),
+    .i_limit_banks         (i_limit_banks),
     .i_maint_req           (i_maint_req),
     .o_cand                (cand),
     .o_bank_busy           (bank_busy),
+    .o_bank_ready          (o_bank_ready),
     .o_read_can_issue      (read_can_issue),
     .o_write_can_issue     (write_can_issue),
     .o_audio_read_can_issue(audio_read_can_issue),

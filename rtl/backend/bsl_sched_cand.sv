@@ -40,10 +40,12 @@ module bsl_sched_cand
   input  logic                                           i_fwd_block,
   input  logic                                           i_hold_queue,
   input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     i_audio_banks,
+  input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     i_limit_banks,
   input  maint_req_t  [NUM_MAINT-1:0]                    i_maint_req,
 
   output cand_t       [NUM_CAND-1:0]                     o_cand,
   output logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     o_bank_busy,
+  output logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     o_bank_ready,
   output logic                                           o_read_can_issue,
   output logic                                           o_write_can_issue,
   output logic                                           o_audio_read_can_issue,
@@ -117,6 +119,15 @@ module bsl_sched_cand
     for (int r = 0; r < MAX_RANKS; r++) begin
       rank_busy[r] = |o_bank_busy[r];
       audio_rank[r] = |audio_bank[r];
+    end
+  end
+
+  // Mark banks that a refresh could take without waiting for a close
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        o_bank_ready[r][b] = !i_open[r][b] || (i_legal[r].bank[b].pre != '0);
+      end
     end
   end
 
@@ -266,6 +277,7 @@ module bsl_sched_cand
       in_group = ((entry.write == i_write_group) && !i_group_yield) || i_aged[e];
       base_ok = i_q_valid[e] && !i_hold_queue && i_awake[rank]
           && !(|(i_bank_code[e] & (audio_class ? block_high : block_low)))
+          && !(|(i_bank_code[e] & i_limit_banks))
           && !foreign_bank;
       if (i_q_valid[e] && entry.write && deps_clear) begin
         o_write_count = o_write_count + 1'b1;

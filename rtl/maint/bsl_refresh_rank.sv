@@ -18,6 +18,7 @@ module bsl_refresh_rank
   // Rank state
   input  logic                        i_in_sr,
   input  logic        [NUM_BANKS-1:0] i_bank_queued,
+  input  logic        [NUM_BANKS-1:0] i_bank_ready,
   input  logic                        i_srx,
   input  logic                        i_sr_want,
   input  logic                        i_pay_switch,
@@ -66,8 +67,9 @@ module bsl_refresh_rank
   localparam int IDLE_W = 4;
   localparam int WINDOW_W = 7;
   localparam int BOOST_W = WINDOW_W + 6;
-  localparam int AGE_W = 3;
-  localparam logic [AGE_W-1:0] FALL_START = AGE_W'(6);
+  localparam int AGE_W = 4;
+  localparam logic [AGE_W-1:0] RISE_START = AGE_W'(5);
+  localparam logic [AGE_W-1:0] FALL_START = AGE_W'(8);
   localparam logic [IDLE_W-1:0] PULLIN_IDLE_TICKS = IDLE_W'(8);
   localparam logic [IDLE_W-1:0] WARM_TICKS = IDLE_W'(8);
   localparam logic [ACC_W-1:0] ACC_MAX = '1;
@@ -112,8 +114,10 @@ module bsl_refresh_rank
   logic        [BOOST_W-1:0]   boost_nxt;
   logic        [AGE_W-1:0]     age_r;
   logic        [AGE_W-1:0]     age_nxt;
-  logic        [WINDOW_W-1:0]  late_r;
-  logic        [WINDOW_W-1:0]  late_nxt;
+  logic        [WINDOW_W-1:0]  rise_window_r;
+  logic        [WINDOW_W-1:0]  rise_window_nxt;
+  logic        [WINDOW_W-1:0]  fall_window_r;
+  logic        [WINDOW_W-1:0]  fall_window_nxt;
   logic        [BOOST_W-1:0]   drop_r;
   logic        [BOOST_W-1:0]   drop_nxt;
   logic                        readout_r;
@@ -121,7 +125,8 @@ module bsl_refresh_rank
   logic                        counting;
   logic        [INC_W-1:0]     increment;
   logic        [WINDOW_W-1:0]  window_ticks;
-  logic        [WINDOW_W-1:0]  late_ticks;
+  logic        [WINDOW_W-1:0]  rise_ticks;
+  logic        [WINDOW_W-1:0]  fall_ticks;
   logic                        window_live;
   logic        [BOOST_W-1:0]   boost_fastest;
   logic        [ACC_W:0]       acc_sum;
@@ -211,17 +216,25 @@ module bsl_refresh_rank
     window_nxt = (window_open_nxt && !i_readout) ? window_ticks : '0;
   end
 
-  // Count the ticks that reach the unit from the sixth cycle after the
-  // acknowledge on. The MRR reaches the device two cycles after the
-  // acknowledge and a reference edge reaches the unit up to four cycles
-  // after it happens, so these ticks all follow the MRR at the device.
+  // Count the ticks of the window again for the make-up at the readout, from
+  // the cycle after the acknowledge given by RISE_START for a rise and by
+  // FALL_START for a fall. The MRR reaches the device two or three cycles
+  // after the acknowledge, and a tick reaches the unit more than three and at
+  // most five cycles after its reference edge. A rise therefore counts every
+  // tick whose edge can follow the MRR, and a fall only ticks whose edges do.
   always_comb begin
-    logic [WINDOW_W:0] sum;
-    logic              late;
-    late = window_live && counting && (age_r >= FALL_START);
-    sum = (WINDOW_W + 1)'(late_r) + (WINDOW_W + 1)'(late ? i_ref_ticks : 4'd0);
-    late_ticks = sum[WINDOW_W] ? '1 : sum[WINDOW_W-1:0];
-    late_nxt = (window_open_nxt && !i_readout && !i_temp_taken) ? late_ticks : '0;
+    logic [WINDOW_W:0] rise_sum;
+    logic [WINDOW_W:0] fall_sum;
+    logic              rise_late;
+    logic              fall_late;
+    rise_late = window_live && counting && (age_r >= RISE_START);
+    fall_late = window_live && counting && (age_r >= FALL_START);
+    rise_sum = (WINDOW_W + 1)'(rise_window_r) + (WINDOW_W + 1)'(rise_late ? i_ref_ticks : 4'd0);
+    fall_sum = (WINDOW_W + 1)'(fall_window_r) + (WINDOW_W + 1)'(fall_late ? i_ref_ticks : 4'd0);
+    rise_ticks = rise_sum[WINDOW_W] ? '1 : rise_sum[WINDOW_W-1:0];
+    fall_ticks = fall_sum[WINDOW_W] ? '1 : fall_sum[WINDOW_W-1:0];
+    rise_window_nxt = (window_open_nxt && !i_readout && !i_temp_taken) ? rise_ticks : '0;
+    fall_window_nxt = (window_open_nxt && !i_readout && !i_temp_taken) ? fall_ticks : '0;
     if (i_temp_taken) begin
       age_nxt = AGE_W'(1);
     end else if (window_live && (age_r != '1)) begin
@@ -232,29 +245,29 @@ module bsl_refresh_rank
   end
 
   // Make up for a rise of the multiplier in the cycle after the readout. The
-  // device counts at the new rate from the MRR on, so the ticks of the
-  // window are counted again at the difference between the two rates.
+  // device counts at the new rate from the MRR on, so the ticks since then
+  // are counted again at the difference between the two rates.
   always_comb begin
     logic [2:0]          new_step;
     logic [2:0]          old_step;
-    logic [WINDOW_W-1:0] fall_ticks;
+    logic [WINDOW_W-1:0] fall_whole;
     new_step = 3'(i_shift + 3'sd2);
     old_step = 3'(shift_r + 3'sd2);
     boost_nxt = '0;
     if (i_shift_load && window_live && (i_shift > shift_r)) begin
-      boost_nxt = (BOOST_W'({window_ticks, 2'b00}) << new_step)
-          - (BOOST_W'({window_ticks, 2'b00}) << old_step);
+      boost_nxt = (BOOST_W'({rise_ticks, 2'b00}) << new_step)
+          - (BOOST_W'({rise_ticks, 2'b00}) << old_step);
     end
 
-    // Take a fall back from the late ticks less one, because the first of
-    // them can straddle the MRR. What is left errs toward more refresh.
-    fall_ticks = (late_ticks != '0) ? late_ticks - 1'b1 : '0;
+    // Take a fall back, less one tick, because the first tick counted can
+    // still cover time before the MRR. What is left errs toward more refresh.
+    fall_whole = (fall_ticks != '0) ? fall_ticks - 1'b1 : '0;
     drop_nxt = drop_r;
     if (!i_cfg.enable) begin
       drop_nxt = '0;
     end else if (i_shift_load && window_live && (i_shift < shift_r)) begin
-      drop_nxt = (BOOST_W'({fall_ticks, 2'b00}) << old_step)
-          - (BOOST_W'({fall_ticks, 2'b00}) << new_step);
+      drop_nxt = (BOOST_W'({fall_whole, 2'b00}) << old_step)
+          - (BOOST_W'({fall_whole, 2'b00}) << new_step);
     end else if (take_back) begin
       if (!unit_back || (BOOST_W'(drop_r) <= i_cfg.refi_unit)) begin
         drop_nxt = '0;
@@ -465,7 +478,10 @@ module bsl_refresh_rank
       && short_of_lead(view_debt[1], limit_r, near_exit_r);
 
   // Build the refresh request of each view. The next bank of the round is a
-  // bank with no recent work, then one with no queued work, then any.
+  // bank with no recent work, then one with no queued work that needs no
+  // close, then one with no queued work, then any. A bank that has just
+  // taken a write leaves the queue at once but would hold the refresh for
+  // tWR, and at 40 MHz and 4x two such closes a unit fall behind.
   always_comb begin
     for (int v = 0; v < 2; v++) begin
       logic                 allowed;
@@ -476,6 +492,7 @@ module bsl_refresh_rank
       logic [NUM_BANKS-1:0] avail;
       logic [NUM_BANKS-1:0] avail_cold;
       logic [NUM_BANKS-1:0] avail_idle;
+      logic [NUM_BANKS-1:0] avail_ready;
       logic [NUM_BANKS-1:0] choose_from;
       logic [BANK_W-1:0]    pick;
       owed = view_debt[v] > 0;
@@ -499,8 +516,11 @@ module bsl_refresh_rank
       avail = ~view_round[v];
       avail_cold = avail & ~warm;
       avail_idle = avail & ~i_bank_queued;
+      avail_ready = avail_idle & i_bank_ready;
       if (avail_cold != '0) begin
         choose_from = avail_cold;
+      end else if (avail_ready != '0) begin
+        choose_from = avail_ready;
       end else if (avail_idle != '0) begin
         choose_from = avail_idle;
       end else begin
@@ -609,7 +629,8 @@ module bsl_refresh_rank
       window_r <= '0;
       boost_r <= '0;
       age_r <= '0;
-      late_r <= '0;
+      rise_window_r <= '0;
+      fall_window_r <= '0;
       drop_r <= '0;
       readout_r <= 1'b0;
     end else begin
@@ -632,7 +653,8 @@ module bsl_refresh_rank
       window_r <= window_nxt;
       boost_r <= boost_nxt;
       age_r <= age_nxt;
-      late_r <= late_nxt;
+      rise_window_r <= rise_window_nxt;
+      fall_window_r <= fall_window_nxt;
       drop_r <= drop_nxt;
       readout_r <= i_readout;
     end

@@ -14,7 +14,9 @@ module tb_refresh
   // shift from -2 to 2 divides exactly
   localparam longint TICK_Q = 64;
   localparam int ACK_DELAY_MAX = 4;
-  localparam int MRR_DELAY = 6;
+  // Cycles from an MRR's acknowledge to its readout, as the channel's
+  // datapath takes them at every point
+  localparam int MRR_DELAY = 14;
 
   logic                                  clk;
   logic                                  rst_n;
@@ -29,6 +31,7 @@ module tb_refresh
   logic                                  switch_ready;
   logic                                  window_ready;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] bank_queued;
+  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] limit_banks;
   logic                                  audio_pending;
   logic        [MAX_RANKS-1:0]           rank_sr;
   logic        [MAX_RANKS-1:0]           srx;
@@ -58,6 +61,7 @@ module tb_refresh
     .o_switch_ready  (switch_ready),
     .o_window_ready  (window_ready),
     .i_bank_queued   (bank_queued),
+    .i_bank_ready    ('1),
     .i_audio_pending (audio_pending),
     .i_audio_wake    (1'b0),
     .i_audio_banks   ('0),
@@ -67,6 +71,7 @@ module tb_refresh
     .o_round_done    (round_done),
     .o_wake          (wake),
     .o_req           (req),
+    .o_limit_banks   (limit_banks),
     .i_ack           (ack),
     .i_mrr           (mrr),
     .o_status        (status),
@@ -127,7 +132,8 @@ module tb_refresh
   int          boost [MAX_RANKS];
   int          boost_count;
   int          window_age [MAX_RANKS];
-  int          late_ticks [MAX_RANKS];
+  int          rise_ticks [MAX_RANKS];
+  int          fall_ticks [MAX_RANKS];
   int          take_back [MAX_RANKS];
   int          take_back_count;
   longint      longest_mrr_gap [MAX_RANKS];
@@ -417,7 +423,8 @@ module tb_refresh
         window_read[rank] = 1'b0;
         window_ticks[rank] = rank_sr[rank] ? 0 : int'(ref_ticks);
         window_age[rank] = 0;
-        late_ticks[rank] = 0;
+        rise_ticks[rank] = 0;
+        fall_ticks[rank] = 0;
         if (last_mrr[rank] >= 0 && cycle - last_mrr[rank] > longest_mrr_gap[rank]) begin
           longest_mrr_gap[rank] = cycle - last_mrr[rank];
         end
@@ -518,7 +525,8 @@ module tb_refresh
     end
 
     // A held request keeps the class and the reason it was built with, such
-    // as a switch payment that has just ended or an MR4 window that has closed
+    // as a switch payment that has just ended, an MR4 window that has closed
+    // or a debt that a fall of the multiplier has taken back
     held = req.valid && req == checked_req && !checked_ack;
     checked_req = req;
     checked_ack = ack;
@@ -545,7 +553,7 @@ module tb_refresh
                        req.cmd.name(), rank, req.prio.name(), built_debt[rank],
                        cfg.pullin_limit));
       end
-      if (req.prio == MPRI_POSTPONED && built_debt[rank] <= 0) begin
+      if (req.prio == MPRI_POSTPONED && built_debt[rank] <= 0 && !held) begin
         fail($sformatf("%s rank %0d postponed with debt %0d", req.cmd.name(), rank,
                        built_debt[rank]));
       end
@@ -615,17 +623,17 @@ module tb_refresh
       end
 
       // Grow at the rate in force, at most one unit per cycle. A readout that
-      // raises the multiplier adds the ticks since its MRR again at the
-      // difference between the two rates, in the next cycle. A readout that
-      // lowers it takes back the ticks from the sixth cycle after the MRR's
-      // acknowledge, less one, from the next cycle on. The window is live for
+      // raises the multiplier adds the ticks from the fifth cycle after the
+      // MRR's acknowledge again at the difference between the two rates, in
+      // the next cycle. A readout that lowers it takes back the ticks from the
+      // eighth cycle, less one, from the next cycle on. The window is live for
       // the limit compare from the cycle after the MRR to the readout.
       if (enable_seen) begin
         ticks_total += longint'(ref_ticks);
         for (int r = 0; r < NUM_RANKS; r++) begin
           window_live[r] = window_open[r] && !window_read[r];
           window_step[r] = tick_step(r);
-          if (window_live[r] && window_age[r] < 7) window_age[r]++;
+          if (window_live[r] && window_age[r] < 15) window_age[r]++;
           if (window_read[r]) begin
             window_open[r] = 1'b0;
             window_read[r] = 1'b0;
@@ -640,8 +648,10 @@ module tb_refresh
           if (window_live[r]) begin
             window_ticks[r] += int'(ref_ticks);
             if (window_ticks[r] > 127) window_ticks[r] = 127;
-            if (window_age[r] >= 6) late_ticks[r] += int'(ref_ticks);
-            if (late_ticks[r] > 127) late_ticks[r] = 127;
+            if (window_age[r] >= 5) rise_ticks[r] += int'(ref_ticks);
+            if (window_age[r] >= 8) fall_ticks[r] += int'(ref_ticks);
+            if (rise_ticks[r] > 127) rise_ticks[r] = 127;
+            if (fall_ticks[r] > 127) fall_ticks[r] = 127;
           end
 
           // Take a fall back out of the accumulator, or one unit of debt
@@ -670,10 +680,10 @@ module tb_refresh
             int fall;
             new_shift = table_shift(mrr.data, out_of_range);
             if (new_shift != -99 && new_shift > shift[r]) begin
-              boost[r] = window_ticks[r] * (64 >> (2 - new_shift)) - window_ticks[r] * tick_step(r);
+              boost[r] = rise_ticks[r] * (64 >> (2 - new_shift)) - rise_ticks[r] * tick_step(r);
               boost_count++;
             end else if (new_shift != -99 && new_shift < shift[r]) begin
-              fall = (late_ticks[r] > 0) ? late_ticks[r] - 1 : 0;
+              fall = (fall_ticks[r] > 0) ? fall_ticks[r] - 1 : 0;
               take_back[r] = fall * tick_step(r) - fall * (64 >> (2 - new_shift));
               if (take_back[r] > 0) take_back_count++;
             end
@@ -867,7 +877,8 @@ module tb_refresh
       window_ticks[r] = 0;
       boost[r] = 0;
       window_age[r] = 0;
-      late_ticks[r] = 0;
+      rise_ticks[r] = 0;
+      fall_ticks[r] = 0;
       take_back[r] = 0;
     end
     zq_open = -1;
