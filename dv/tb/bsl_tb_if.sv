@@ -132,4 +132,8 @@ interface bsl_tb_if #(
   logic            [MAX_CHANNELS-1:0]                round_done;
   logic            [MAX_CHANNELS-1:0][NUM_BANKS-1:0] round_banks;
 
+  // Refresh candidate and round of each rank of channel 0
+  maint_req_t      [MAX_RANKS-1:0]                   refresh_cand;
+  logic            [MAX_RANKS-1:0][NUM_BANKS-1:0]    refresh_round;
+
 endinterface

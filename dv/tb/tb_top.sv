@@ -197,6 +197,15 @@ module tb_top
 
 `ifdef BSL_RTL_PROBES
   assign tb_if.pay_switch = u_dut.freq_pay_refresh;
+  assign tb_if.refresh_cand = u_dut.g_chan[0].u_channel.u_refresh.rank_cand;
+
+  for (genvar r = 0; r < MAX_RANKS; r++) begin : g_round_probe
+    if (r < NUM_RANKS) begin : g_on
+      assign tb_if.refresh_round[r] = u_dut.g_chan[0].u_channel.u_refresh.g_rank[r].g_used.u_rank.round_r;
+    end else begin : g_off
+      assign tb_if.refresh_round[r] = '0;
+    end
+  end
 
   for (genvar c = 0; c < MAX_CHANNELS; c++) begin : g_raw_probe
     if (c < NUM_CHANNELS) begin : g_on
@@ -246,6 +255,8 @@ module tb_top
   assign tb_if.sr_want = '0;
   assign tb_if.round_done = '0;
   assign tb_if.round_banks = '0;
+  assign tb_if.refresh_cand = '0;
+  assign tb_if.refresh_round = '0;
 `endif
 
   // PHY and device models, one per channel

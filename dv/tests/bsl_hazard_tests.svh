@@ -60,8 +60,8 @@ class bsl_hazard_tests extends bsl_switch_tests;
     base = base_name(test_name);
     super.configure_maintenance();
     case (base)
-      "maint_limit_ranks_pb", "maint_limit_ranks_ab": begin
-        refresh_cfg.per_bank = base == "maint_limit_ranks_pb";
+      "maint_limit_ranks_pb", "maint_limit_ranks_ab", "maint_limit_aimed": begin
+        refresh_cfg.per_bank = base != "maint_limit_ranks_ab";
         refresh_cfg.temp_interval = 24'd50;
         refresh_grace_ns = 0.0;
       end
@@ -110,6 +110,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
     case (base)
       "maint_limit_ranks_pb":       test_limit_ranks();
       "maint_limit_ranks_ab":       test_limit_ranks();
+      "maint_limit_aimed":          test_limit_aimed();
       "maint_temp_drift":           test_temp_drift();
       "maint_temp_drift_falls":     test_temp_drift_falls();
       "maint_audio_pay_switch":     audio_sweep("pay_switch");
@@ -324,6 +325,104 @@ class bsl_hazard_tests extends bsl_switch_tests;
     note($sformatf("highest device debt %0d against the limit %0d", debt_most, refresh_cfg.postpone_limit));
     measure("cycles with both ranks of channel 0 inside the lead together", real'(same_cycle_lead), "cycles", ">=", 1.0);
     check(same_cycle_lead > 0 || num_ranks == 1, "the ranks never came inside the lead together");
+
+    // Back to the nominal rate before the switch to 320 MHz
+    device_temperature(8'h03);
+    wait_ns(6000.0);
+    run_switch(0, 0, 60000.0);
+  endtask
+
+  // Both ranks restarted at 40 MHz and 4x, as in test_limit_ranks, with
+  // writes to other rows aimed at every bank that is still to be refreshed in
+  // each rank's round, so that near the end of a round every bank left holds
+  // queued writes and the refresh must take one of them. A write that reaches
+  // such a bank just before its refresh makes the refresh wait for tRAS and
+  // tWR first, and if the closes of the two ranks added up, the device debt
+  // would pass the limit.
+  task test_limit_aimed();
+    int debt_most;
+    int aimed;
+    int close_calls;
+    int gap_least;
+    bit aiming;
+    longint unsigned last_write [MAX_RANKS][NUM_BANKS];
+    switch_setup(0, 0, 0);
+    run_switch(3);
+    note($sformatf("per-bank refresh at 40 MHz and 4x, limits +%0d -%0d, lead %0.1f ns, writes aimed at the next targets",
+                   refresh_cfg.postpone_limit, refresh_cfg.pullin_limit, guard.lead));
+    device_temperature(8'h05);
+    wait_ns(6000.0);
+    refresh_cfg.enable = 1'b0;
+    program_refresh();
+    refresh_cfg.enable = 1'b1;
+    fork
+      program_refresh();
+      device_refresh_start();
+    join
+    wait_ns(6000.0);
+
+    // Note the last write to every bank of channel 0, and how soon after it each REFPB came
+    for (int r = 0; r < MAX_RANKS; r++)
+      for (int b = 0; b < NUM_BANKS; b++) last_write[r][b] = 0;
+    for (int p = 1; p < num_ports; p++) masters[p].max_writes = 8;
+    aimed = 0;
+    close_calls = 0;
+    gap_least = 1000000;
+    aiming = 1;
+    fork
+      while (aiming) begin
+        @(posedge tb.clk);
+        for (int phase = 0; phase < NUM_PHASES; phase++) begin
+          dfi_cmd_t cmd;
+          cmd = tb.cmd[0][phase];
+          for (int r = 0; r < num_ranks; r++) begin
+            if (!cmd.cs[r]) continue;
+            if (cmd.cmd inside {CMD_WR, CMD_MWR}) last_write[r][int'(cmd.bank)] = tb.cycle;
+            if (cmd.cmd == CMD_REFPB && last_write[r][int'(cmd.bank)] != 0) begin
+              int gap;
+              gap = int'(tb.cycle - last_write[r][int'(cmd.bank)]);
+              if (gap < gap_least) gap_least = gap;
+              if (gap <= 12) close_calls++;
+            end
+          end
+        end
+      end
+      while (aiming) begin
+        @(posedge tb.clk);
+        for (int r = 0; r < num_ranks; r++) begin
+          for (int b = 0; b < NUM_BANKS; b++) begin
+            int port;
+            if (tb.refresh_round[r][b] || $countones(tb.refresh_round[r]) < 4) continue;
+            port = 1 + ((r * NUM_BANKS + b) % (num_ports - 1));
+            if (masters[port].aw_q.size() < 12) begin
+              void'(write_block(port, dram_addr(0, r, b, 600 + $urandom_range(63, 0), 64 * $urandom_range(31, 0)),
+                                64, 4));
+              aimed++;
+            end
+          end
+        end
+      end
+    join_none
+    debt_most = -128;
+    for (int k = 0; k < 600; k++) begin
+      wait_ns(100.0);
+      for (int c = 0; c < num_channels; c++)
+        for (int r = 0; r < num_ranks; r++)
+          if (tb.dev_refresh_debt[c][r] > debt_most) debt_most = tb.dev_refresh_debt[c][r];
+      if (k % 100 == 99) begin
+        note($sformatf("%0d us: device debt %0d and %0d on channel 0, %0d aimed writes, %0d REFPBs within 12 cycles of a write to their bank",
+                       (k + 1) / 10, tb.dev_refresh_debt[0][0], tb.dev_refresh_debt[0][num_ranks - 1], aimed,
+                       close_calls));
+      end
+    end
+    aiming = 0;
+    drain(40000);
+    require_clean("with writes aimed at the refresh targets");
+    note($sformatf("highest device debt %0d against the limit %0d, closest REFPB %0d cycles after a write to its bank",
+                   debt_most, refresh_cfg.postpone_limit, gap_least));
+    measure("highest device debt with writes aimed at the refresh targets", real'(debt_most), "units", "<=",
+            real'(refresh_cfg.postpone_limit));
+    check(close_calls > 0, "no REFPB came within 12 cycles of a write to its bank");
 
     // Back to the nominal rate before the switch to 320 MHz
     device_temperature(8'h03);
