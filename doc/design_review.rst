@@ -447,6 +447,33 @@ commands in every top-level test.
        ``top_sw_debt_limit_audio_*``, ``top_sw_stretch_*``,
        ``top_sw_underrun_*``, ``top_sw_blackout_idle_*``,
        ``top_sw_blackout_sr_*``, ``top_maint_temp_drift_large``
+   * - M16
+     - The refresh unit made up a rise of the multiplier at the MR4 readout
+       but not a fall. Falls from 4x to 0.25x read at 40 MHz left it about
+       1.6 units ahead of the device each, so idle ranks that pulled in to
+       the plain pull-in floor took the device 33 units ahead, past a
+       pull-in limit of 32, in the fourth or fifth fall.
+     - high
+     - A fall is taken back at the readout, counted from the eighth cycle
+       after the poll's acknowledge less one tick, and a rise is made up
+       from the fifth cycle, so both leave the unit slightly ahead of the
+       device. The small error that each readout leaves still adds up.
+     - ``top_maint_temp_drift_falls_*``, ``top_maint_temp_drift_*``, the
+       refresh unit tests
+   * - M17
+     - At 40 MHz and 4x under sustained load, the target of the rank whose
+       refresh waited behind the other rank's could take a WR until its own
+       request was presented, so the two closes of 18 tCK ran one after
+       the other, 68 tCK for a pair of refreshes against 38.8 tCK for the
+       two units.
+     - high
+     - The refresh unit shows the target of every rank at the limit class
+       to the scheduler, which sends it no new command, so the closes of
+       both ranks run side by side. The unit also takes a bank that needs
+       no close before one that does. Four or more written targets in one
+       round still fall behind.
+     - ``top_maint_limit_aimed_*`` (passes without the fix as well),
+       ``top_maint_limit_ranks_pb_large``
 
 Faults found by the edge tests
 ------------------------------

@@ -431,6 +431,22 @@ while an audio piece is on its way to the queue, and counts the banks in
 ``o_audio_banks`` as busy, so a drain REFPB moves to another bank of its
 round.
 
+Once a rank's refresh reaches ``MPRI_LIMIT``, its target bank (REFPB) or
+every bank of the rank (REFAB) takes no new queue command, also while the
+refresh unit's one request register still serves the other rank. The
+refresh unit shows these targets to the scheduler in ``o_limit_banks`` from
+the cycle after the class is raised, as it would present a request, so the
+closes of both ranks' targets run side by side. The refresh unit takes a bank that is closed, or whose PRE is
+legal, before one that would still have to wait for ``ras``, ``wr`` or
+``rtp``.
+
+A readout of MR4 that changes a rank's multiplier corrects the debt for
+the time since the MRR, in which the device already counted at the new
+rate. A rise adds that time again at the difference of the two rates, and
+a fall takes it back. The Readout window section of the refresh unit gives
+the ticks that each correction counts, which leave the unit ahead of the
+device rather than behind.
+
 ``i_hold_queue`` stops every queue command and leaves maintenance requests
 running. The arbiter stops admission while the switch holds it and until
 initialization completes, and the ports keep accepting requests into their

@@ -54,6 +54,9 @@ Ports
    * - ``i_bank_queued[r][b]``
      - in
      - the queue holds work for the bank
+   * - ``i_bank_ready[r][b]``
+     - in
+     - the bank is closed, or a PRE to it is legal in this cycle
    * - ``i_audio_pending``
      - in
      - the real-time port has accepted audio pieces for this channel that
@@ -81,6 +84,11 @@ Ports
    * - ``o_req``, ``i_ack``
      - out, in
      - the request (registered) and its acknowledge in the decision cycle
+   * - ``o_limit_banks[r][b]``
+     - out
+     - the bank (REFPB) or every bank (REFAB) of each rank whose refresh is
+       at ``MPRI_LIMIT``, registered, which the scheduler closes to new
+       commands
    * - ``i_mrr``
      - in
      - MRR readout from the datapath
@@ -164,9 +172,9 @@ Requests and priorities
 
 The refresh request of a rank is made when paying it keeps the debt one unit
 inside the pull-in limit (``debt - pay >= 1 - pullin_limit``, with ``pay`` 1
-or 8) and the rank is not in self-refresh. The spare unit covers the few
-cycles in which a new multiplier is already in force in the device but not
-yet in the unit, between the MRR and its readout.
+or 8) and the rank is not in self-refresh. The spare unit covers the cycles
+between an MRR and its readout, in which the device may already count at a
+lower multiplier than the unit (see Readout window).
 
 A plain pull-in, made while the debt is 0 or below and not for the round
 owed since the last self-refresh exit (below), stops eight units inside the
@@ -315,8 +323,9 @@ The terms cover the worst case, which is a large-build channel in which both
 ranks reach the lead in the same cycle:
 
 * ``close`` is the time to close the target bank (REFPB) or rank (REFAB)
-  that took an ACT, a WR of BL32 or a RD of BL32 in the cycle before the request
-  was visible. From then on the scheduler sends no other command to it.
+  that took an ACT, a WR of BL32 or a RD of BL32 in the cycle before the
+  scheduler saw the request or the target in ``o_limit_banks``. From then on
+  the scheduler sends no other command to it.
 * ``wait`` is the longest spacing that the refresh can still meet: the
   close, the same bank's or another bank's refresh (``rfcpb``,
   ``pbr2pbr``, ``rfcab``), a power-down exit (``cke``, then ``xp``), a ZQ
@@ -327,10 +336,11 @@ ranks reach the lead in the same cycle:
   the CA bus.
 * ``R`` rank terms, because the unit has one request register. When both
   ranks reach the lead together, the second rank's request is presented
-  only after the first is decided, and its bank may take new commands until
-  then. The choice after a limit refresh starts with the other rank (see
-  Choice among requests), so a rank at the limit class waits behind at most
-  one refresh of the other rank.
+  only after the first is decided. Its target takes no new command from the
+  cycle after the class is raised (``o_limit_banks``), so its close runs
+  alongside the first rank's refresh. The choice after a limit refresh
+  starts with the other rank (see Choice among requests), so a rank at the
+  limit class waits behind at most one refresh of the other rank.
 * 32 tCK are eight cycles: four of the reference crossing, one of the
   accumulator, one because the class is raised in the first cycle in which
   the time left is below the lead, and the two from decision to DFI.
@@ -344,18 +354,34 @@ it is 261 and 144 sixteenths. At 40 MHz, a set with ``close`` of 27 and
 ``wait`` of 34 tCK gives 346 sixteenths in the large build (0.88 us, 7.2
 units of 122 ns at 4x).
 
-The lead covers one refresh. At a high multiplier and a slow point the debt
-of a busy rank can stay inside the lead for long stretches, and every unit
-is then paid at the limit class as it falls due. The limit holds in that
-state only while each rank is refreshed at least once per unit on average.
-The two ranks of a channel take turns, and a rank's refreshes at the limit
-class are spaced by ``pbr2pbr`` (or ``rfcab``), plus the close of the next
-target when it is not idle. The bank choice (see Per-bank rounds) takes a
-cold or idle bank first, which needs no close. With the nominal timing set
-at 40 MHz and 4x, a unit is 19.4 tCK and ``pbr2pbr`` is 15 tCK, and
-``top_maint_limit_ranks_pb_large`` (``make test``) holds both ranks inside
-the lead under saturating traffic with a highest device debt of 28 against
-a limit of 32.
+The lead covers one refresh per rank. At a high multiplier and a slow point
+the debt of a busy rank can stay inside the lead for long stretches, and
+every unit is then paid at the limit class as it falls due. The limit holds
+in that state only while each rank is refreshed at least once per unit on
+average. The two ranks of a channel take turns, and a rank's refreshes at
+the limit class are spaced by ``pbr2pbr`` (or ``rfcab``), plus the close of
+the next target when it took a command just before it was chosen.
+
+With the nominal timing set at 40 MHz and 4x, a unit is 19.4 tCK, and
+``pbr2pbr`` of 15 tCK spaces a rank's refreshes by four cycles (16 tCK),
+which leaves 3.4 tCK per unit. A target that took a WR needs ``max(ras, wr +
+8, rtp + 8) + rppb`` = 18 tCK to close. Because a rank's target is closed to
+new commands from two cycles after it is chosen, which is two cycles after
+the rank's previous refresh, such a close delays the rank's next refresh by
+two cycles (8 tCK) at most, and it runs alongside the other rank's refresh.
+The spare 3.4 tCK per unit therefore cover three such targets in a round of
+eight. The bank choice takes a cold bank and then a ready bank with no
+queued work first, so a target needs a close only when every bank left in
+the round has queued work or is still closing. Without the block on the
+target, a rank's target could take a WR until its own request was
+presented, so the closes of the two ranks ran one after the other, 2 *
+(18 + 16) = 68 tCK for a pair, against 38.8 tCK for the two units.
+
+Under saturating traffic, ``top_maint_limit_ranks_pb_large`` holds both
+ranks inside the lead with a highest device debt of 28 against a limit of
+32, and with writes aimed at every bank left in each rank's round,
+``top_maint_limit_aimed_large`` reaches 28 and ``top_maint_limit_aimed_small``
+31 (``make test``).
 
 The lead does not cover time in which the unit may not refresh at all. A
 switch pays for its blackout (see Switch and PHY windows). A PHY window is
@@ -379,7 +405,10 @@ Per-bank refreshes go in rounds. A round refreshes each of the eight banks
 once, in any order, and no bank is refreshed twice in one round. The unit
 keeps the banks of the current round in a mask. The next bank is the lowest
 bank not yet in the round that is cold, else the lowest that has no queued
-work, else the lowest not yet in the round. The bank is chosen when the
+work and is ready (``i_bank_ready``), else the lowest that has no queued
+work, else the lowest not yet in the round. A bank that has just taken a
+write has no queued work but would hold the refresh for ``wr``, which is
+why a ready bank goes first. The bank is chosen when the
 request is made. A per-bank refresh that would fall on a bank with queued
 work, such as the bank of an audio entry, therefore goes to another bank of
 the round while there is one.
@@ -497,7 +526,9 @@ Readout window
 The device counts at a new multiplier from the MRR on, while the unit only
 learns it at the readout. The unit therefore counts the reference ticks of
 each rank from the acknowledge of its MR4 poll to the readout (the window,
-saturating at 127 ticks) and treats the window as follows:
+saturating at 127 ticks). The channel returns the readout 14 cycles after
+the acknowledge at every point, so the window is about 1 tick at 320 MHz and
+9 ticks at 40 MHz. The unit treats the window as follows:
 
 * From the cycle after the acknowledge to the readout, the limit compare
   (see Limit lead) takes the time left as if the window had run at 4x. It
@@ -506,18 +537,40 @@ saturating at 127 ticks) and treats the window as follows:
   accumulator itself are not changed. The MRR reaches the device two
   cycles after the acknowledge, so the compare is never later than the
   device.
-* A readout that raises the multiplier adds ``window * 16 * (2 ** new - 2
-  ** old)`` to the accumulator in the cycle after the readout, in which
-  the new multiplier is in force, so the debt catches up with the device.
-  The window counts the ticks of the readout cycle too. The added units
-  come out one per cycle, as after a stretched cycle.
-* A readout that lowers the multiplier adds nothing. The unit then stays
-  ahead of the device by the window at the difference of the two rates.
+* A readout that raises the multiplier adds ``rise * 16 * (2 ** new - 2 **
+  old)`` to the accumulator in the cycle after the readout, in which the
+  new multiplier is in force, so the debt catches up with the device.
+  ``rise`` counts the ticks that reach the unit from the fifth cycle after
+  the acknowledge to the readout cycle. The added units come out one per
+  cycle, as after a stretched cycle.
+* A readout that lowers the multiplier takes ``(fall - 1) * 16 * (2 ** old
+  - 2 ** new)`` back, where ``fall`` counts the ticks from the eighth cycle
+  after the acknowledge to the readout cycle. From the cycle after the
+  readout, the take-back comes out of the accumulator if it holds enough,
+  and otherwise out of the debt, one unit per cycle. No unit falls due
+  while a take-back is pending, and the limit compare leaves the take-back
+  out, so it errs toward an earlier limit class.
+
+The MRR reaches the device two or three cycles after the acknowledge (by
+its phase), and a tick reaches the unit more than three and at most five
+cycles after its reference edge. Every tick that can cover time after the
+MRR is therefore in ``rise``, and every tick in ``fall`` but the first
+covers only time after it. Both corrections err toward more refresh, and
+each readout leaves the unit ahead of the device by less than three cycles
+and one tick at the difference of the two rates. For a change between 4x
+and 0.25x at ``refi_unit`` 191, that is 0.9 units at 40 MHz and 0.4 units
+at 320 MHz. The error is not corrected later, so it adds up over readouts
+(see Limitations).
+
+Until the readout, the unit counts a fall's window at the old rate. The
+spare unit of pull-in covers that only while the window at the difference
+of the rates is under one unit. At 40 MHz that does not hold for a fall
+from 4x, whose window reaches 1.1 units (to 2x) to 2.0 units (to 0.25x).
 
 A refresh raised to ``MPRI_LIMIT`` while the window is open keeps that class
-until it is acknowledged, also when the readout shows no rise. The window
-counts from the acknowledge, two cycles before the MRR reaches the device,
-so the correction errs toward more refresh.
+until it is acknowledged, also when the readout shows no rise. A refresh
+held at ``MPRI_POSTPONED`` keeps that class when a take-back brings its debt
+to 0.
 
 ZQ calibration
 --------------
@@ -751,15 +804,33 @@ that the port has just accepted (see Limitations). The coverage simulator
 ran the five refresh unit tests, and all of them pass there, including
 ``refresh_two_ranks_320``. It was not run on the top-level tests.
 
+``top_maint_temp_drift_falls_*`` reads eight rises from 0.25x to 4x at
+320 MHz and eight falls back at 40 MHz, and leaves the ranks idle after
+every fall, so that they pull in to the plain pull-in floor. On the design
+that counted a fall at the old rate through its window, both builds took
+the device 33 units ahead, past the pull-in limit of 32, in the fourth or
+fifth pair. With the take-back, the lowest device debt is -29 in the small
+build and -30 in the large one. The unit testbench's model takes back
+every fall at its readout and fails a run in which none was taken back.
+
+``top_maint_limit_aimed_*`` restarts both ranks at 40 MHz and 4x, as
+``top_maint_limit_ranks_pb_large`` does, and from the fifth bank of each
+round on aims writes to other rows at every bank left in the round. It
+counts the REFPBs that follow a write to their bank within 12 cycles.
+It passes with a highest device debt of 28 (large) and 31 (small) against
+32. On the design without the block on limit-class targets and the ready
+bank choice it passed too, with 29 and 31, so it does not show that they
+are needed.
+
 Limitations
 -----------
 
 * The limit class holds the postponement limit under sustained load only
-  while every rank is refreshed once per unit (see Limit lead). If every
-  target bank of both ranks took a WR just before its request, a pair of
-  refreshes at 40 MHz would take ``2 * (close + 16)``, 68 tCK with the
-  nominal set, against a unit of 19.4 tCK at 4x, and no lead would cover
-  that. No test produces it.
+  while every rank is refreshed once per unit (see Limit lead). At 40 MHz
+  and 4x with the nominal set, a round of eight in which four or more
+  targets took a WR in the two cycles before they were chosen falls
+  behind, and no lead covers a long run of such rounds. No test produces
+  it.
 * A refresh paid for a PHY window waits while audio holds its bank (REFPB)
   or rank (REFAB). Under unbroken audio traffic to every bank of a rank, the
   payment, and with it the window, waits until the traffic breaks or the
@@ -778,11 +849,18 @@ Limitations
   queued after the request was made. It then waits for the bank to drain or
   for the refresh to reach the limit class, and holds back the other refresh,
   MRR and ZQ requests of the channel at its class or below meanwhile.
-* A fall of the multiplier is not made up at the readout (see Readout
-  window), so the unit is ahead of the device by the window at the
-  difference of the two rates. The spare unit of pull-in covers that only
-  while it is below one unit. This was not checked at 40 MHz, where the
-  window is longest.
+* Each readout that changes the multiplier leaves the unit ahead of the
+  device by up to 0.9 units at 40 MHz (see Readout window), and nothing
+  takes that back later. After enough changes, a rank that pulls in to the
+  plain pull-in floor takes the device past ``pullin_limit``. The floor
+  leaves seven units for this, and ``top_maint_temp_drift_falls_*`` moves
+  the lowest device debt from -25 to -29 over eight pairs of changes
+  between 4x and 0.25x.
+* Until a fall is read, the unit counts its window at the old rate. At
+  40 MHz a fall from 4x exceeds the spare unit of pull-in (see Readout
+  window), so a refresh decided in that window at the floor of a round or
+  a switch payment can take the device past ``pullin_limit``. No test
+  produces it.
 * The first readout of a rank after its MRR is acknowledged is taken as the
   temperature. An MRR of the same rank issued just before it by another
   unit would be taken in its place.
