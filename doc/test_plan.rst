@@ -840,6 +840,20 @@ of them.
        switch to 320 MHz, a code for 1x until every rank shows shift 0, 4 us
      - no device violation, the highest device debt printed against the
        limit
+   * - ``temp_drift_falls``
+     - as ``temp_drift``, without traffic. Eight times: a code for 4x until
+       every rank shows shift +2 at 320 MHz, 4 us, a switch to 40 MHz, a
+       code for 0.25x until every rank shows shift -2, four units at 0.25x
+       idle, a switch to 320 MHz
+     - no device violation, the lowest device debt at or above
+       ``-pullin_limit``
+   * - ``limit_aimed``
+     - as ``limit_ranks_pb``, without the audio DMA and random traffic.
+       Writes of 64 bytes to rows 600 to 663 of every bank of channel 0 that
+       is still to be refreshed in its rank's round, once four banks of the
+       round are done, read from the refresh unit through a probe
+     - no device violation, the highest device debt at or below the limit,
+       at least one REFPB within 12 cycles of a write to its bank
    * - ``audio_pay_switch``, ``audio_pay_window``
      - all-bank refresh, pull-in limit 8, switch and window thresholds 4,
        saturating traffic on channel 0. Once the device debt of rank 0 is 8,

@@ -423,17 +423,24 @@ Layout and timing:
 
 Design:
 
-- The refresh unit makes up a rise of the temperature multiplier at the
-  MR4 readout but not a fall, after which it stays ahead of the device by
-  the readout window at the difference of the two rates. The spare unit of
-  pull-in covers that only while it is under one unit, which was not
-  checked at 40 MHz.
-- The refresh limit lead covers one refresh per rank. Under sustained load
-  at 40 MHz and 4x, every unit is paid at the limit class, and the limit
-  holds only while each rank is refreshed once per unit. If every target
-  bank of both ranks took a write just before its request, a pair of
-  refreshes would take 68 tCK with the nominal set against a unit of
-  19.4 tCK, and no lead would cover that. No test produces it.
+- Each MR4 readout that changes the temperature multiplier leaves the
+  refresh unit ahead of the device by up to 0.9 units at 40 MHz, and
+  nothing takes that back, so after enough changes an idle rank that pulls
+  in to the plain pull-in floor takes the device past its pull-in limit.
+  `top_maint_temp_drift_falls_large` ends eight pairs of changes between 4x
+  and 0.25x at a device debt of -30 against -32.
+- Until a fall of the multiplier is read, the unit counts at the old rate.
+  At 40 MHz a fall from 4x adds 1.1 to 2.0 units over the readout window,
+  more than the spare unit of pull-in, so a refresh decided in the window at
+  the floor of a round or a switch payment can pass the pull-in limit. No
+  test produces it.
+- Under sustained load at 40 MHz and 4x, every unit is paid at the limit
+  class, and a rank's refreshes are four cycles apart against a unit of
+  19.4 tCK. A round of eight in which four or more targets took a write in
+  the two cycles before they were chosen falls behind, and no lead covers a
+  long run of such rounds. `top_maint_limit_aimed_*` aims writes at the
+  banks left in each round but passes on the design without the block on
+  limit-class targets as well, so no test shows that the block is needed.
 - A PHY window relies on payment down to `window_threshold`, which you
   must keep, with the units of the window and the lead, within the
   postponement limit. A refresh paid for a PHY window waits while audio
