@@ -133,6 +133,7 @@ module bsl_refresh_rank
   logic                        unit_due;
   logic                        take_back;
   logic                        unit_back;
+  logic                        window_hold;
   logic signed [WIDE_W-1:0]    debt_wide;
   logic signed [WIDE_W-1:0]    pay;
   logic signed [WIDE_W-1:0]    pullin;
@@ -472,6 +473,12 @@ module bsl_refresh_rank
     view_round_done[1] = round_done_r || i_paid_all || (round_paid == '1);
   end
 
+  // Pull in nothing while an MR4 readout is awaited or a fall is being taken
+  // back, because the device may already count at a lower multiplier. At
+  // 40 MHz a fall from 4x adds up to two units over the window, more than
+  // the spare unit of pull-in.
+  assign window_hold = window_live || i_temp_taken || (drop_r != '0);
+
   // Hold self-refresh entry while the rank would leave it inside its lead
   assign exit_short = !i_in_sr && can_pay && short_of_lead(view_debt[0], limit_r, near_exit_r);
   assign exit_short_paid = !i_in_sr && ((view_debt[1] + pullin) >= pay)
@@ -480,8 +487,7 @@ module bsl_refresh_rank
   // Build the refresh request of each view. The next bank of the round is a
   // bank with no recent work, then one with no queued work that needs no
   // close, then one with no queued work, then any. A bank that has just
-  // taken a write leaves the queue at once but would hold the refresh for
-  // tWR, and at 40 MHz and 4x two such closes a unit fall behind.
+  // taken a write is no longer queued but would hold the refresh for tWR.
   always_comb begin
     for (int v = 0; v < 2; v++) begin
       logic                 allowed;
@@ -511,6 +517,9 @@ module bsl_refresh_rank
         allowed = (view_debt[v] + pullin) >= pay;
       end else begin
         allowed = (view_debt[v] + pullin) >= (pay + WIDE_W'(ROUND_RESERVE));
+      end
+      if (window_hold && !view_at_limit[v]) begin
+        allowed = allowed && (view_debt[v] >= pay);
       end
 
       avail = ~view_round[v];
