@@ -1002,6 +1002,9 @@ module tb_refresh
     int held_cycles;
     int waited;
     int tick_saved;
+    int paid_held;
+    int gaps;
+    bit paid_last;
     all = '1;
     tick_saved = tick_max;
     tick_max = 1;
@@ -1014,18 +1017,39 @@ module tb_refresh
     $display("rank 0 at debt %0d before the entry request", debt[0]);
     held_cycles = 0;
     waited = 0;
+    paid_held = 0;
+    gaps = 0;
+    paid_last = 1'b0;
     sr_want[0] <= 1'b1;
     @(posedge clk);
+
+    // Count the refreshes paid while the entry is held, and the cycles after
+    // them with no request although the rank is still short and no audio
+    // holds refresh back. The view after a payment takes the lead compare of
+    // the cycle before, so a unit that falls due in the acknowledge cycle
+    // can leave one such cycle.
     while (waited < 20000) begin
       @(negedge clk);
       if (round_done[0]) break;
-      if (exit_short(debt[0], accumulator[0], shift[0])) held_cycles++;
+      if (exit_short(debt[0], accumulator[0], shift[0])) begin
+        held_cycles++;
+        if (paid_last && !req.valid && !built_audio) begin
+          gaps++;
+          $display("cycle %0d: no request after a paid refresh, debt %0d, accumulator %0d", cycle,
+                   debt[0], accumulator[0]);
+        end
+      end
+      paid_last = ack && is_refresh(req) && req.cs[0];
+      if (paid_last) paid_held++;
       waited++;
     end
     if (!round_done[0]) fail("self-refresh entry still held after 20000 cycles");
     $display("entry allowed after %0d cycles at debt %0d, %0d of them inside the lead plus tXSR",
              waited, debt[0], held_cycles);
     if (held_cycles == 0 && cfg.postpone_limit > 8) fail("the entry was never held");
+    $display("%0d refreshes paid while the entry was held, %0d cycles after them without a request",
+             paid_held, gaps);
+    if (gaps > 1) fail("refreshes owed for the entry did not follow the ones before at once");
 
     // Enter and leave with the round paid. The wish drops between edges,
     // so that the model and the unit see it fall in the same cycle.
