@@ -679,6 +679,7 @@ module bsl_refresh_rank
       || ((debt_wide <= switch_level) && round_done_r && (!view_switch_short[0] || !can_pay));
   assign o_window_ok = !i_cfg.enable || i_in_sr || (debt_wide <= window_level);
 
+`ifndef SYNTHESIS
   // Assertions
   a_round_never_full: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       round_r != '1);
@@ -688,5 +689,6 @@ module bsl_refresh_rank
       !i_cfg.enable |=> round_done_r);
   a_shift_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_shift_load |-> ((i_shift >= -3'sd2) && (i_shift <= 3'sd2)));
+`endif
 
 endmodule
