@@ -445,10 +445,7 @@ the time since the MRR, in which the device already counted at the new
 rate. A rise adds that time again at the difference of the two rates, and
 a fall takes it back. The Readout window section of the refresh unit gives
 the ticks that each correction counts, which leave the unit ahead of the
-device rather than behind. From the acknowledge of the MRR until the
-readout, and until a fall has been taken back, a refresh of the rank below
-``MPRI_LIMIT`` is only requested while its debt covers it, so no pull-in
-lands while the device may already count at a lower rate.
+device rather than behind.
 
 ``i_hold_queue`` stops every queue command and leaves maintenance requests
 running. The arbiter stops admission while the switch holds it and until

@@ -172,10 +172,9 @@ Requests and priorities
 
 The refresh request of a rank is made when paying it keeps the debt one unit
 inside the pull-in limit (``debt - pay >= 1 - pullin_limit``, with ``pay`` 1
-or 8) and the rank is not in self-refresh. The spare unit covers what an
-MR4 readout leaves the unit ahead of the device (see Readout window).
-Between an MR4 poll and its readout no refresh below the limit class pays
-past a debt of 0.
+or 8) and the rank is not in self-refresh. The spare unit covers the cycles
+between an MRR and its readout, in which the device may already count at a
+lower multiplier than the unit (see Readout window).
 
 A plain pull-in, made while the debt is 0 or below and not for the round
 owed since the last self-refresh exit (below), stops eight units inside the
@@ -563,13 +562,14 @@ and 0.25x at ``refi_unit`` 191, that is 0.9 units at 40 MHz and 0.4 units
 at 320 MHz. The error is not corrected later, so it adds up over readouts
 (see Limitations).
 
-Until the readout, the unit counts a fall's window at the old rate, which
-at 40 MHz puts it up to 1.1 units (a fall from 4x to 2x) to 2.0 units (4x
-to 0.25x) ahead of the device, more than the spare unit of pull-in. From
-the acknowledge of its MR4 poll until the readout, and until a fall has
-been taken back, a rank therefore requests no refresh that would take its
-debt below 0, unless the refresh is at ``MPRI_LIMIT``. A pull-in, a round
-and a switch payment below 0 wait for the readout, 14 cycles.
+Until the readout, the unit counts a fall's window at the old rate. The
+spare unit of pull-in covers that only while the window at the difference
+of the rates is under one unit. At 40 MHz that does not hold for a fall
+from 4x, whose window reaches 1.1 units (to 2x) to 2.0 units (to 0.25x).
+Stopping every pull-in below a debt of 0 while the window is open does not
+work, because at 40 MHz and 4x a rank pulls in only 3.4 tCK per unit
+faster than its debt grows. With that hold, no switch from 40 MHz at 4x in
+``top_maint_temp_drift_large`` finished its payment within 60 us.
 
 A refresh raised to ``MPRI_LIMIT`` while the window is open keeps that class
 until it is acknowledged, also when the readout shows no rise. A refresh
@@ -860,10 +860,11 @@ Limitations
   leaves seven units for this, and ``top_maint_temp_drift_falls_*`` moves
   the lowest device debt from -25 to -29 over eight pairs of changes
   between 4x and 0.25x.
-* A REFAB at the limit class goes ahead while a readout is awaited. With
-  a debt under 8 it pulls in, and if the readout then shows a fall from 4x
-  at 40 MHz, the device can be up to two units further ahead than the unit,
-  which a ``pullin_limit`` of 10 or more covers. No test produces it.
+* Until a fall is read, the unit counts its window at the old rate. At
+  40 MHz a fall from 4x exceeds the spare unit of pull-in (see Readout
+  window), so a refresh decided in that window at the floor of a round or
+  a switch payment can take the device past ``pullin_limit``. No test
+  produces it.
 * The first readout of a rank after its MRR is acknowledged is taken as the
   temperature. An MRR of the same rank issued just before it by another
   unit would be taken in its place.

@@ -133,7 +133,6 @@ module bsl_refresh_rank
   logic                        unit_due;
   logic                        take_back;
   logic                        unit_back;
-  logic                        window_hold;
   logic signed [WIDE_W-1:0]    debt_wide;
   logic signed [WIDE_W-1:0]    pay;
   logic signed [WIDE_W-1:0]    pullin;
@@ -473,12 +472,6 @@ module bsl_refresh_rank
     view_round_done[1] = round_done_r || i_paid_all || (round_paid == '1);
   end
 
-  // Pull in nothing while an MR4 readout is awaited or a fall is being taken
-  // back, because the device may already count at a lower multiplier. At
-  // 40 MHz a fall from 4x adds up to two units over the window, more than
-  // the spare unit of pull-in.
-  assign window_hold = window_live || i_temp_taken || (drop_r != '0);
-
   // Hold self-refresh entry while the rank would leave it inside its lead
   assign exit_short = !i_in_sr && can_pay && short_of_lead(view_debt[0], limit_r, near_exit_r);
   assign exit_short_paid = !i_in_sr && ((view_debt[1] + pullin) >= pay)
@@ -517,9 +510,6 @@ module bsl_refresh_rank
         allowed = (view_debt[v] + pullin) >= pay;
       end else begin
         allowed = (view_debt[v] + pullin) >= (pay + WIDE_W'(ROUND_RESERVE));
-      end
-      if (window_hold && !view_at_limit[v]) begin
-        allowed = allowed && (view_debt[v] >= pay);
       end
 
       avail = ~view_round[v];

@@ -107,7 +107,6 @@ module tb_refresh
   bit          built_pay_switch;
   int          prior_debt [MAX_RANKS];
   bit          built_sr [MAX_RANKS];
-  bit          built_hold [MAX_RANKS];
   bit          built_enable;
   bit          built_audio;
   int          audio_after;
@@ -554,11 +553,6 @@ module tb_refresh
                        req.cmd.name(), rank, req.prio.name(), built_debt[rank],
                        cfg.pullin_limit));
       end
-      if (built_hold[rank] && req.prio != MPRI_LIMIT && !held
-          && built_debt[rank] - refresh_pay() < 0) begin
-        fail($sformatf("%s rank %0d at class %s pulled in at debt %0d while its MR4 readout was awaited",
-                       req.cmd.name(), rank, req.prio.name(), built_debt[rank]));
-      end
       if (req.prio == MPRI_POSTPONED && built_debt[rank] <= 0 && !held) begin
         fail($sformatf("%s rank %0d postponed with debt %0d", req.cmd.name(), rank,
                        built_debt[rank]));
@@ -615,8 +609,6 @@ module tb_refresh
         built_rate[r] = shift[r];
         prior_debt[r] = debt[r];
         built_sr[r] = rank_sr[r];
-        built_hold[r] = (window_open[r] && !window_read[r]) || take_back[r] != 0
-            || (ack && req.cmd == CMD_MRR && req.cs[r]);
         prior_round_owed[r] = round_owed[r];
       end
       if (ack && is_refresh(req)) built_debt[lowest_rank(req.cs)] -= refresh_pay();

@@ -429,10 +429,12 @@ Design:
   in to the plain pull-in floor takes the device past its pull-in limit.
   `top_maint_temp_drift_falls_large` ends eight pairs of changes between 4x
   and 0.25x at a device debt of -30 against -32.
-- A REFAB at the refresh limit class can pull in while an MR4 readout is
-  awaited, and a fall read at 40 MHz then leaves the device up to two units
-  further ahead than the refresh unit counts. A `pullin_limit` under 10 in
-  all-bank mode can then be passed. No test produces it.
+- Until a fall of the multiplier is read, the unit counts at the old rate.
+  At 40 MHz a fall from 4x adds 1.1 to 2.0 units over the readout window,
+  more than the spare unit of pull-in, so a refresh decided in the window at
+  the floor of a round or a switch payment can pass the pull-in limit. No
+  test produces it. Holding all pull-in during the window stalled the
+  40 MHz switch payments of `top_maint_temp_drift_large`.
 - Under sustained load at 40 MHz and 4x, every unit is paid at the limit
   class, and a rank's refreshes are four cycles apart against a unit of
   19.4 tCK. A round of eight in which four or more targets took a write in
