@@ -40,7 +40,6 @@ module bsl_refresh
   // Scheduler
   output maint_req_t                             o_req,
   input  logic                                   i_ack,
-  output logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] o_limit_banks,
   input  mrr_data_t                              i_mrr,
 
   // Status and errors
@@ -114,8 +113,6 @@ module bsl_refresh
   logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] multiple_nxt;
   logic        [BLACKOUT_W-1:0]        blackout_r;
   logic        [BLACKOUT_W-1:0]        blackout_nxt;
-  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] limit_banks_r;
-  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] limit_banks_nxt;
 
   // Per-rank views
   maint_req_t  [MAX_RANKS-1:0]         rank_cand;
@@ -568,7 +565,6 @@ module bsl_refresh
       lead_exit_r <= '0;
       multiple_r <= '0;
       blackout_r <= '0;
-      limit_banks_r <= '0;
     end else begin
       started_r <= started_nxt;
       req_r <= req_nxt;
@@ -593,24 +589,6 @@ module bsl_refresh
       lead_exit_r <= lead_exit_nxt;
       multiple_r <= multiple_nxt;
       blackout_r <= blackout_nxt;
-      limit_banks_r <= limit_banks_nxt;
-    end
-  end
-
-  // Close the targets of every rank at the limit class to new commands, also
-  // while the request register serves the other rank. Otherwise a target
-  // could take a write until its own request is presented, and the closes of
-  // two ranks would add up instead of running side by side.
-  always_comb begin
-    limit_banks_nxt = '0;
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      if (rank_cand[r].valid && (rank_cand[r].prio == MPRI_LIMIT)) begin
-        if (rank_cand[r].cmd == CMD_REFPB) begin
-          limit_banks_nxt[r] = NUM_BANKS'(1) << rank_cand[r].bank;
-        end else begin
-          limit_banks_nxt[r] = '1;
-        end
-      end
     end
   end
 
@@ -626,7 +604,6 @@ module bsl_refresh
 
   // Outputs
   assign o_req = req_r;
-  assign o_limit_banks = limit_banks_r;
   assign o_switch_ready = switch_ready_r;
   assign o_window_ready = window_ready_r;
   assign o_round_done = rank_round_done;
@@ -652,8 +629,6 @@ module bsl_refresh
       req_r.valid |-> ($onehot(req_r.cs) && ((req_r.cs & ~RANK_MASK) == '0)));
   a_quiet_disabled: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_enable |=> !req_r.valid);
-  a_limit_banks_quiet: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_enable |=> (o_limit_banks == '0));
   a_refi_unit_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cfg.enable |-> (i_cfg.refi_unit >= 16'(REFI_UNIT_MIN)));
 

@@ -111,7 +111,6 @@ module bsl_channel
   logic        [MAX_RANKS-1:0]       rank_busy;
   chan_status_t                      sched_status;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] bank_queued;
-  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] limit_banks;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] bank_ready;
   mrr_data_t                         mrr;
 
@@ -197,7 +196,6 @@ module bsl_channel
     .o_dp_cmd       (dp_cmd),
     .i_hold_queue   (i_hold_queue),
     .i_audio_banks  (i_audio_banks),
-    .i_limit_banks  (limit_banks),
     .i_rank_awake   (rank_awake),
     .i_maint_req    (maint_req),
     .o_maint_ack    (maint_ack),
@@ -279,7 +277,6 @@ module bsl_channel
     .o_wake        (refresh_wake),
     .o_req         (maint_req[MAINT_REFRESH]),
     .i_ack         (maint_ack[MAINT_REFRESH]),
-    .o_limit_banks (limit_banks),
     .i_mrr         (mrr),
     .o_status      (o_refresh_status),
     .o_err_range   (o_err_temp_range),

@@ -31,7 +31,6 @@ module tb_refresh
   logic                                  switch_ready;
   logic                                  window_ready;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] bank_queued;
-  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] limit_banks;
   logic                                  audio_pending;
   logic        [MAX_RANKS-1:0]           rank_sr;
   logic        [MAX_RANKS-1:0]           srx;
@@ -71,7 +70,6 @@ module tb_refresh
     .o_round_done    (round_done),
     .o_wake          (wake),
     .o_req           (req),
-    .o_limit_banks   (limit_banks),
     .i_ack           (ack),
     .i_mrr           (mrr),
     .o_status        (status),
