@@ -295,7 +295,7 @@ real time, and the audio guard and the first-legal assertions on.
 | switch blackout, worst of every pair of points, precharged idle or self-refresh | at most 4 us | 3.48 us | 3.57 us | `make test` (`top_sw_blackout_idle_*`, `top_sw_blackout_sr_*`, `top_sw_underrun_*`) |
 | audio DMA FIFO underruns over 100 random switches | none | none over 100 switches | none over 100 switches | `make test` (`top_sw_underrun_*`) |
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
-| deliberate test bugs caught | every one, at most two waived | 50 of 54 caught, 3 proved equivalent, 1 waived with its reason | | `make mutants` |
+| deliberate test bugs caught | every one, at most two waived | 50 of 54 caught, 3 proved equivalent, 1 waived with its reason; of the four rows drawn since for the per-rank refresh accounting, run alone, 3 caught and 1 waived | | `make mutants` |
 | ordering models: every shipped configuration passes and every rejected rule fails | all ten as expected | three configurations pass, seven rejected rules fail, in 625 s | | `make model` |
 | full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 23 ps to spare, 124,982 cells; 371 ps short before repair | met with 19 ps to spare, 314,767 cells; 406 ps short before repair | `make synth` |
 | line, branch and expression coverage of the RTL, both builds | at least 90% of lines and of branches, and every cover point hit | 99.4% of lines, 98.5% of branches and 96.7% of expressions over the 329 merged tests of both builds, every cover point hit, 8 known failures not merged | | `make coverage`, in `make ci` |
