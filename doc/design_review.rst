@@ -465,13 +465,13 @@ commands in every top-level test.
        refresh waited behind the other rank's could take a WR until its own
        request was presented, so the two closes of 18 tCK ran one after
        the other, 68 tCK for a pair of refreshes against 38.8 tCK for the
-       two units.
+       two units. The target was chosen among banks without queued work,
+       which a bank that has just taken a write is.
      - high
-     - The refresh unit shows the target of every rank at the limit class
-       to the scheduler, which sends it no new command, so the closes of
-       both ranks run side by side. The unit also takes a bank that needs
-       no close before one that does. Four or more written targets in one
-       round still fall behind.
+     - The refresh unit takes a target that is closed or can be closed at
+       once before one that cannot. The case remains when no such bank is
+       left in the round. A block on every rank's limit-class target was
+       tried and taken out.
      - ``top_maint_limit_aimed_*`` (passes without the fix as well),
        ``top_maint_limit_ranks_pb_large``
 

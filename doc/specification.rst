@@ -431,14 +431,10 @@ while an audio piece is on its way to the queue, and counts the banks in
 ``o_audio_banks`` as busy, so a drain REFPB moves to another bank of its
 round.
 
-Once a rank's refresh reaches ``MPRI_LIMIT``, its target bank (REFPB) or
-every bank of the rank (REFAB) takes no new queue command, also while the
-refresh unit's one request register still serves the other rank. The
-refresh unit shows these targets to the scheduler in ``o_limit_banks`` from
-the cycle after the class is raised, as it would present a request, so the
-closes of both ranks' targets run side by side. The refresh unit takes a bank that is closed, or whose PRE is
-legal, before one that would still have to wait for ``ras``, ``wr`` or
-``rtp``.
+Among the banks of a round that have no queued work, the refresh unit
+takes a bank that is closed, or whose PRE is legal, before one that would
+still have to wait for ``ras``, ``wr`` or ``rtp``. The scheduler reports
+these banks in ``o_bank_ready``.
 
 A readout of MR4 that changes a rank's multiplier corrects the debt for
 the time since the MRR, in which the device already counted at the new

@@ -84,11 +84,6 @@ Ports
    * - ``o_req``, ``i_ack``
      - out, in
      - the request (registered) and its acknowledge in the decision cycle
-   * - ``o_limit_banks[r][b]``
-     - out
-     - the bank (REFPB) or every bank (REFAB) of each rank whose refresh is
-       at ``MPRI_LIMIT``, registered, which the scheduler closes to new
-       commands
    * - ``i_mrr``
      - in
      - MRR readout from the datapath
@@ -324,8 +319,8 @@ ranks reach the lead in the same cycle:
 
 * ``close`` is the time to close the target bank (REFPB) or rank (REFAB)
   that took an ACT, a WR of BL32 or a RD of BL32 in the cycle before the
-  scheduler saw the request or the target in ``o_limit_banks``. From then on
-  the scheduler sends no other command to it.
+  request was visible. From then on the scheduler sends no other command to
+  it.
 * ``wait`` is the longest spacing that the refresh can still meet: the
   close, the same bank's or another bank's refresh (``rfcpb``,
   ``pbr2pbr``, ``rfcab``), a power-down exit (``cke``, then ``xp``), a ZQ
@@ -336,11 +331,10 @@ ranks reach the lead in the same cycle:
   the CA bus.
 * ``R`` rank terms, because the unit has one request register. When both
   ranks reach the lead together, the second rank's request is presented
-  only after the first is decided. Its target takes no new command from the
-  cycle after the class is raised (``o_limit_banks``), so its close runs
-  alongside the first rank's refresh. The choice after a limit refresh
-  starts with the other rank (see Choice among requests), so a rank at the
-  limit class waits behind at most one refresh of the other rank.
+  only after the first is decided, and its bank may take new commands until
+  then. The choice after a limit refresh starts with the other rank (see
+  Choice among requests), so a rank at the limit class waits behind at most
+  one refresh of the other rank.
 * 32 tCK are eight cycles: four of the reference crossing, one of the
   accumulator, one because the class is raised in the first cycle in which
   the time left is below the lead, and the two from decision to DFI.
@@ -365,23 +359,22 @@ the next target when it took a command just before it was chosen.
 With the nominal timing set at 40 MHz and 4x, a unit is 19.4 tCK, and
 ``pbr2pbr`` of 15 tCK spaces a rank's refreshes by four cycles (16 tCK),
 which leaves 3.4 tCK per unit. A target that took a WR needs ``max(ras, wr +
-8, rtp + 8) + rppb`` = 18 tCK to close. Because a rank's target is closed to
-new commands from two cycles after it is chosen, which is two cycles after
-the rank's previous refresh, such a close delays the rank's next refresh by
-two cycles (8 tCK) at most, and it runs alongside the other rank's refresh.
-The spare 3.4 tCK per unit therefore cover three such targets in a round of
-eight. The bank choice takes a cold bank and then a ready bank with no
-queued work first, so a target needs a close only when every bank left in
-the round has queued work or is still closing. Without the block on the
-target, a rank's target could take a WR until its own request was
-presented, so the closes of the two ranks ran one after the other, 2 *
-(18 + 16) = 68 tCK for a pair, against 38.8 tCK for the two units.
+8, rtp + 8) + rppb`` = 18 tCK to close. The rank waiting behind the other
+rank's refresh has its request presented only after that refresh is
+decided, and its target may take a WR until then, so if every target of
+both ranks had just taken one, the closes would run one after the other,
+``2 * (18 + 16)`` = 68 tCK for a pair against 38.8 tCK for the two units.
+The bank choice avoids this where it can. It takes a cold bank, then a bank
+with no queued work that is ready (closed, or with its PRE legal), and only
+then a bank that still has to close. A bank that has just taken a write is
+not ready for ``wr + 8`` tCK, so it is passed over while another bank of the
+round is idle and ready. A target needs a close only when every bank left
+in the round has queued work or is still closing, which is most likely at
+the end of a round.
 
 Under saturating traffic, ``top_maint_limit_ranks_pb_large`` holds both
 ranks inside the lead with a highest device debt of 28 against a limit of
-32, and with writes aimed at every bank left in each rank's round,
-``top_maint_limit_aimed_large`` reaches 28 and ``top_maint_limit_aimed_small``
-31 (``make test``).
+32 (``make test``).
 
 The lead does not cover time in which the unit may not refresh at all. A
 switch pays for its blackout (see Switch and PHY windows). A PHY window is
@@ -408,8 +401,8 @@ bank not yet in the round that is cold, else the lowest that has no queued
 work and is ready (``i_bank_ready``), else the lowest that has no queued
 work, else the lowest not yet in the round. A bank that has just taken a
 write has no queued work but would hold the refresh for ``wr``, which is
-why a ready bank goes first. The bank is chosen when the
-request is made. A per-bank refresh that would fall on a bank with queued
+why a ready bank goes first. The bank is chosen when the request is made.
+A per-bank refresh that would fall on a bank with queued
 work, such as the bank of an audio entry, therefore goes to another bank of
 the round while there is one.
 
@@ -831,10 +824,17 @@ Limitations
 
 * The limit class holds the postponement limit under sustained load only
   while every rank is refreshed once per unit (see Limit lead). At 40 MHz
-  and 4x with the nominal set, a round of eight in which four or more
-  targets took a WR in the two cycles before they were chosen falls
-  behind, and no lead covers a long run of such rounds. No test produces
-  it.
+  and 4x with the nominal set, when no idle and ready bank is left in a
+  round, the waiting rank's target can take a WR until its request is
+  presented, and the closes of the two ranks add up to 68 tCK for a pair
+  against 38.8 tCK for two units. No lead covers a long run of such pairs.
+  No test produces it.
+* Closing the target of every rank at the limit class to best-effort
+  commands, so that both closes run side by side, was tried. With it,
+  ``top_sw_debt_audio_large`` saw two REFABs decided on the rank of a
+  waiting audio write 28 and 42 ns before the audio guard's lead, so the
+  block was taken out. Why the limit class came that early has not been
+  examined.
 * A refresh paid for a PHY window waits while audio holds its bank (REFPB)
   or rank (REFAB). Under unbroken audio traffic to every bank of a rank, the
   payment, and with it the window, waits until the traffic breaks or the

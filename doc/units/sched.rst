@@ -89,6 +89,10 @@ Ports
    * - ``o_status``
      - out
      - ``queue_empty``, ``audio_queued`` and ``banks_closed``, registered
+   * - ``o_bank_ready``
+     - out
+     - per rank and bank, the bank is closed or a PRE to it is legal in this
+       cycle, for the refresh unit's choice of target
    * - ``o_dfi_cmd``
      - out
      - decided commands in their phases, ``DECISION_TO_DFI`` cycles later

@@ -435,13 +435,18 @@ Design:
   the floor of a round or a switch payment can pass the pull-in limit. No
   test produces it. Holding all pull-in during the window stalled the
   40 MHz switch payments of `top_maint_temp_drift_large`.
-- Under sustained load at 40 MHz and 4x, every unit is paid at the limit
-  class, and a rank's refreshes are four cycles apart against a unit of
-  19.4 tCK. A round of eight in which four or more targets took a write in
-  the two cycles before they were chosen falls behind, and no lead covers a
-  long run of such rounds. `top_maint_limit_aimed_*` aims writes at the
-  banks left in each round but passes on the design without the block on
-  limit-class targets as well, so no test shows that the block is needed.
+- Under sustained load at 40 MHz and 4x, every unit is paid at the
+  refresh limit class. When no idle bank that needs no close is left in a
+  round, the target of the rank that waits behind the other rank's refresh
+  can take a write until its own request is presented, and a pair of
+  refreshes then takes 68 tCK against 38.8 tCK for two units.
+  `top_maint_limit_aimed_*` aims writes at the banks left in each round and
+  does not produce it.
+- A block on the targets of every rank at the refresh limit class, which
+  would let both closes run side by side, made `top_sw_debt_audio_large`
+  fail on the audio guard with two REFABs decided on the rank of a waiting
+  audio write 28 and 42 ns before the guard's lead, so it is not in the
+  design. Why the limit class came that early is not yet examined.
 - A PHY window relies on payment down to `window_threshold`, which you
   must keep, with the units of the window and the lead, within the
   postponement limit. A refresh paid for a PHY window waits while audio
