@@ -560,9 +560,10 @@ spare unit of pull-in covers that only while the window at the difference
 of the rates is under one unit. At 40 MHz that does not hold for a fall
 from 4x, whose window reaches 1.1 units (to 2x) to 2.0 units (to 0.25x).
 Stopping every pull-in below a debt of 0 while the window is open does not
-work, because at 40 MHz and 4x a rank pulls in only 3.4 tCK per unit
-faster than its debt grows. With that hold, no switch from 40 MHz at 4x in
-``top_maint_temp_drift_large`` finished its payment within 60 us.
+work. At 40 MHz and 4x a rank pays only a little faster than its debt
+grows (16 tCK per refresh against 19.4 tCK per unit), and with that hold
+no switch from 40 MHz at 4x in ``top_maint_temp_drift_large`` finished its
+payment within 60 us.
 
 A refresh raised to ``MPRI_LIMIT`` while the window is open keeps that class
 until it is acknowledged, also when the readout shows no rise. A refresh
