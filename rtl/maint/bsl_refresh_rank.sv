@@ -269,7 +269,7 @@ module bsl_refresh_rank
       drop_nxt = (BOOST_W'({fall_whole, 2'b00}) << old_step)
           - (BOOST_W'({fall_whole, 2'b00}) << new_step);
     end else if (take_back) begin
-      if (!unit_back || (BOOST_W'(drop_r) <= i_cfg.refi_unit)) begin
+      if (!unit_back || ((ACC_W + 1)'(drop_r) <= (ACC_W + 1)'(i_cfg.refi_unit))) begin
         drop_nxt = '0;
       end else begin
         drop_nxt = drop_r - BOOST_W'(i_cfg.refi_unit);
