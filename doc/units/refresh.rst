@@ -815,10 +815,9 @@ every fall at its readout and fails a run in which none was taken back.
 ``top_maint_limit_ranks_pb_large`` does, and from the fifth bank of each
 round on aims writes to other rows at every bank left in the round. It
 counts the REFPBs that follow a write to their bank within 12 cycles.
-It passes with a highest device debt of 28 (large) and 31 (small) against
-32. On the design without the block on limit-class targets and the ready
-bank choice it passed too, with 29 and 31, so it does not show that they
-are needed.
+It passes with a highest device debt of 29 (large) and 31 (small) against
+32, the same figures as on the design without the ready bank choice, so it
+does not show that the choice is needed.
 
 Limitations
 -----------
@@ -859,8 +858,8 @@ Limitations
   takes that back later. After enough changes, a rank that pulls in to the
   plain pull-in floor takes the device past ``pullin_limit``. The floor
   leaves seven units for this, and ``top_maint_temp_drift_falls_*`` moves
-  the lowest device debt from -25 to -29 over eight pairs of changes
-  between 4x and 0.25x.
+  the lowest device debt from -25 to -29 (small) and -30 (large) over eight
+  pairs of changes between 4x and 0.25x.
 * Until a fall is read, the unit counts its window at the old rate. At
   40 MHz a fall from 4x exceeds the spare unit of pull-in (see Readout
   window), so a refresh decided in that window at the floor of a round or
