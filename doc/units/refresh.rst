@@ -802,6 +802,16 @@ that the port has just accepted (see Limitations). The coverage simulator
 ran the five refresh unit tests, and all of them pass there, including
 ``refresh_two_ranks_320``. It was not run on the top-level tests.
 
+After the take-back of falls and the ready bank choice were added, every
+test of ``unit_refresh.list`` and ``unit_sched.list``, and
+``top_maint_refresh_*``, ``top_maint_limit_*``, ``top_maint_temp_drift_*``
+and ``top_sw_debt_*`` in both builds, were run in the simulator and pass.
+The rest of the top-level tests were not run again. In the coverage
+simulator the five refresh unit tests pass, ``refresh_two_ranks_320`` and
+``refresh_fast_ticks`` with the testbench's allowance after a take-back,
+which ``refresh_two_ranks_320`` needed there. The proofs of ``make formal``
+pass with the scheduler's new output.
+
 ``top_maint_temp_drift_falls_*`` reads eight rises from 0.25x to 4x at
 320 MHz and eight falls back at 40 MHz, and leaves the ranks idle after
 every fall, so that they pull in to the plain pull-in floor. On the design
@@ -810,6 +820,9 @@ the device 33 units ahead, past the pull-in limit of 32, in the fourth or
 fifth pair. With the take-back, the lowest device debt is -29 in the small
 build and -30 in the large one. The unit testbench's model takes back
 every fall at its readout and fails a run in which none was taken back.
+For three cycles after a take-back it allows the unit an earlier limit
+class and a later ``o_switch_ready``, because the lead compares leave the
+take-back out.
 
 ``top_maint_limit_aimed_*`` restarts both ranks at 40 MHz and 4x, as
 ``top_maint_limit_ranks_pb_large`` does, and from the fifth bank of each
