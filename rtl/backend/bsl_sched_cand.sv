@@ -44,6 +44,7 @@ module bsl_sched_cand
 
   output cand_t       [NUM_CAND-1:0]                     o_cand,
   output logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     o_bank_busy,
+  output logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     o_bank_ready,
   output logic                                           o_read_can_issue,
   output logic                                           o_write_can_issue,
   output logic                                           o_audio_read_can_issue,
@@ -117,6 +118,15 @@ module bsl_sched_cand
     for (int r = 0; r < MAX_RANKS; r++) begin
       rank_busy[r] = |o_bank_busy[r];
       audio_rank[r] = |audio_bank[r];
+    end
+  end
+
+  // Mark banks that a refresh could take without waiting for a close
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        o_bank_ready[r][b] = !i_open[r][b] || (i_legal[r].bank[b].pre != '0);
+      end
     end
   end
 

@@ -27,6 +27,7 @@ module bsl_refresh
 
   // Channel and power state
   input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] i_bank_queued,
+  input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] i_bank_ready,
   input  logic                                   i_audio_pending,
   input  logic                                   i_audio_wake,
   input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] i_audio_banks,
@@ -252,6 +253,7 @@ module bsl_refresh
         .i_ref_ticks  (i_ref_ticks),
         .i_in_sr      (i_rank_sr[r]),
         .i_bank_queued(bank_busy[r]),
+        .i_bank_ready (i_bank_ready[r]),
         .i_srx        (i_srx[r]),
         .i_sr_want    (i_sr_want[r]),
         .i_pay_switch (i_pay_switch),

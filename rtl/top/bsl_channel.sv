@@ -111,6 +111,7 @@ module bsl_channel
   logic        [MAX_RANKS-1:0]       rank_busy;
   chan_status_t                      sched_status;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] bank_queued;
+  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] bank_ready;
   mrr_data_t                         mrr;
 
   // Maintenance units
@@ -200,6 +201,7 @@ module bsl_channel
     .o_maint_ack    (maint_ack),
     .o_status       (sched_status),
     .o_bank_queued  (bank_queued),
+    .o_bank_ready   (bank_ready),
     .o_dfi_cmd      (o_dfi_cmd)
   );
 
@@ -264,6 +266,7 @@ module bsl_channel
     .o_switch_ready(o_switch_ready),
     .o_window_ready(o_window_ready),
     .i_bank_queued (bank_queued),
+    .i_bank_ready  (bank_ready),
     .i_audio_pending(i_audio_pending),
     .i_audio_wake  (i_audio_wake),
     .i_audio_banks (i_audio_banks),

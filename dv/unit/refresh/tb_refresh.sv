@@ -14,7 +14,9 @@ module tb_refresh
   // shift from -2 to 2 divides exactly
   localparam longint TICK_Q = 64;
   localparam int ACK_DELAY_MAX = 4;
-  localparam int MRR_DELAY = 6;
+  // Cycles from an MRR's acknowledge to its readout, as the channel's
+  // datapath takes them at every point
+  localparam int MRR_DELAY = 14;
 
   logic                                  clk;
   logic                                  rst_n;
@@ -58,6 +60,7 @@ module tb_refresh
     .o_switch_ready  (switch_ready),
     .o_window_ready  (window_ready),
     .i_bank_queued   (bank_queued),
+    .i_bank_ready    ('1),
     .i_audio_pending (audio_pending),
     .i_audio_wake    (1'b0),
     .i_audio_banks   ('0),
@@ -126,6 +129,12 @@ module tb_refresh
   int          window_step [MAX_RANKS];
   int          boost [MAX_RANKS];
   int          boost_count;
+  int          window_age [MAX_RANKS];
+  int          rise_ticks [MAX_RANKS];
+  int          fall_ticks [MAX_RANKS];
+  int          take_back [MAX_RANKS];
+  int          take_back_recent [MAX_RANKS];
+  int          take_back_count;
   longint      longest_mrr_gap [MAX_RANKS];
   longint      ticks_total;
   int          zq_open;
@@ -412,6 +421,9 @@ module tb_refresh
         window_open[rank] = 1'b1;
         window_read[rank] = 1'b0;
         window_ticks[rank] = rank_sr[rank] ? 0 : int'(ref_ticks);
+        window_age[rank] = 0;
+        rise_ticks[rank] = 0;
+        fall_ticks[rank] = 0;
         if (last_mrr[rank] >= 0 && cycle - last_mrr[rank] > longest_mrr_gap[rank]) begin
           longest_mrr_gap[rank] = cycle - last_mrr[rank];
         end
@@ -512,7 +524,8 @@ module tb_refresh
     end
 
     // A held request keeps the class and the reason it was built with, such
-    // as a switch payment that has just ended or an MR4 window that has closed
+    // as a switch payment that has just ended, an MR4 window that has closed
+    // or a debt that a fall of the multiplier has taken back
     held = req.valid && req == checked_req && !checked_ack;
     checked_req = req;
     checked_ack = ack;
@@ -525,7 +538,8 @@ module tb_refresh
       end
       if ((req.prio == MPRI_LIMIT)
           != past_lead(built_debt[rank], built_acc[rank], built_shift[rank])
-          && !(held && req.prio == MPRI_LIMIT)) begin
+          && !(held && req.prio == MPRI_LIMIT)
+          && !(take_back_recent[rank] > 0 && req.prio == MPRI_LIMIT)) begin
         fail($sformatf("%s rank %0d at class %s with debt %0d, accumulator %0d, shift %0d, lead %0d",
                        req.cmd.name(), rank, req.prio.name(), built_debt[rank], built_acc[rank],
                        built_shift[rank], lead_sixteenths()));
@@ -539,7 +553,7 @@ module tb_refresh
                        req.cmd.name(), rank, req.prio.name(), built_debt[rank],
                        cfg.pullin_limit));
       end
-      if (req.prio == MPRI_POSTPONED && built_debt[rank] <= 0) begin
+      if (req.prio == MPRI_POSTPONED && built_debt[rank] <= 0 && !held) begin
         fail($sformatf("%s rank %0d postponed with debt %0d", req.cmd.name(), rank,
                        built_debt[rank]));
       end
@@ -609,19 +623,22 @@ module tb_refresh
       end
 
       // Grow at the rate in force, at most one unit per cycle. A readout that
-      // raises the multiplier adds the ticks since its MRR again at the
-      // difference between the two rates, in the next cycle. The window is
-      // live for the limit compare from the cycle after the MRR to the
-      // readout.
+      // raises the multiplier adds the ticks from the fifth cycle after the
+      // MRR's acknowledge again at the difference between the two rates, in
+      // the next cycle. A readout that lowers it takes back the ticks from the
+      // eighth cycle, less one, from the next cycle on. The window is live for
+      // the limit compare from the cycle after the MRR to the readout.
       if (enable_seen) begin
         ticks_total += longint'(ref_ticks);
         for (int r = 0; r < NUM_RANKS; r++) begin
           window_live[r] = window_open[r] && !window_read[r];
           window_step[r] = tick_step(r);
+          if (window_live[r] && window_age[r] < 15) window_age[r]++;
           if (window_read[r]) begin
             window_open[r] = 1'b0;
             window_read[r] = 1'b0;
           end
+          if (!cfg.enable) take_back[r] = 0;
           if (rank_sr[r]) begin
             boost[r] = 0;
             continue;
@@ -631,21 +648,50 @@ module tb_refresh
           if (window_live[r]) begin
             window_ticks[r] += int'(ref_ticks);
             if (window_ticks[r] > 127) window_ticks[r] = 127;
-            if (mrr.valid && int'(mrr.rank) == r) begin
-              bit out_of_range;
-              int rise_to;
-              rise_to = table_shift(mrr.data, out_of_range);
-              if (rise_to != -99 && rise_to > shift[r]) begin
-                boost[r] = window_ticks[r] * (64 >> (2 - rise_to)) - window_ticks[r] * tick_step(r);
-                boost_count++;
+            if (window_age[r] >= 5) rise_ticks[r] += int'(ref_ticks);
+            if (window_age[r] >= 8) fall_ticks[r] += int'(ref_ticks);
+            if (rise_ticks[r] > 127) rise_ticks[r] = 127;
+            if (fall_ticks[r] > 127) fall_ticks[r] = 127;
+          end
+
+          // Take a fall back out of the accumulator, or one unit of debt.
+          // The unit's lead compares leave it out for a cycle or two, which
+          // only makes them earlier, so the checks of those cycles allow it.
+          if (take_back_recent[r] > 0) take_back_recent[r]--;
+          if (take_back[r] > 0) begin
+            take_back_recent[r] = 3;
+            if (accumulator[r] >= take_back[r]) begin
+              accumulator[r] -= take_back[r];
+              take_back[r] = 0;
+            end else begin
+              if (debt[r] > -128) debt[r]--;
+              if (take_back[r] <= int'(cfg.refi_unit)) begin
+                accumulator[r] += int'(cfg.refi_unit) - take_back[r];
+                take_back[r] = 0;
+              end else begin
+                take_back[r] -= int'(cfg.refi_unit);
               end
             end
-          end
-          if (accumulator[r] >= int'(cfg.refi_unit)) begin
+          end else if (accumulator[r] >= int'(cfg.refi_unit)) begin
             accumulator[r] -= int'(cfg.refi_unit);
             if (debt[r] < 127) debt[r]++;
           end
           if (accumulator[r] > 2 ** 18 - 1) accumulator[r] = 2 ** 18 - 1;
+
+          if (window_live[r] && mrr.valid && int'(mrr.rank) == r) begin
+            bit out_of_range;
+            int new_shift;
+            int fall;
+            new_shift = table_shift(mrr.data, out_of_range);
+            if (new_shift != -99 && new_shift > shift[r]) begin
+              boost[r] = rise_ticks[r] * (64 >> (2 - new_shift)) - rise_ticks[r] * tick_step(r);
+              boost_count++;
+            end else if (new_shift != -99 && new_shift < shift[r]) begin
+              fall = (fall_ticks[r] > 0) ? fall_ticks[r] - 1 : 0;
+              take_back[r] = fall * tick_step(r) - fall * (64 >> (2 - new_shift));
+              if (take_back[r] > 0) take_back_count++;
+            end
+          end
         end
       end
 
@@ -742,6 +788,9 @@ module tb_refresh
       end
 
       // Readiness is registered from the debt of the cycle before
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (take_back_recent[r] > 0 && !switch_ready) switch_expected = 1'b0;
+      end
       if (switch_ready != switch_expected) begin
         fail($sformatf("switch ready %0b, model %0b", switch_ready, switch_expected));
       end
@@ -834,6 +883,11 @@ module tb_refresh
       window_live[r] = 1'b0;
       window_ticks[r] = 0;
       boost[r] = 0;
+      window_age[r] = 0;
+      rise_ticks[r] = 0;
+      fall_ticks[r] = 0;
+      take_back[r] = 0;
+      take_back_recent[r] = 0;
     end
     zq_open = -1;
     mrr_rank.delete();
@@ -948,6 +1002,9 @@ module tb_refresh
     int held_cycles;
     int waited;
     int tick_saved;
+    int paid_held;
+    int gaps;
+    bit paid_last;
     all = '1;
     tick_saved = tick_max;
     tick_max = 1;
@@ -960,18 +1017,39 @@ module tb_refresh
     $display("rank 0 at debt %0d before the entry request", debt[0]);
     held_cycles = 0;
     waited = 0;
+    paid_held = 0;
+    gaps = 0;
+    paid_last = 1'b0;
     sr_want[0] <= 1'b1;
     @(posedge clk);
+
+    // Count the refreshes paid while the entry is held, and the cycles after
+    // them with no request although the rank is still short and no audio
+    // holds refresh back. The view after a payment takes the lead compare of
+    // the cycle before, so a unit that falls due in the acknowledge cycle
+    // can leave one such cycle.
     while (waited < 20000) begin
       @(negedge clk);
       if (round_done[0]) break;
-      if (exit_short(debt[0], accumulator[0], shift[0])) held_cycles++;
+      if (exit_short(debt[0], accumulator[0], shift[0])) begin
+        held_cycles++;
+        if (paid_last && !req.valid && !built_audio) begin
+          gaps++;
+          $display("cycle %0d: no request after a paid refresh, debt %0d, accumulator %0d", cycle,
+                   debt[0], accumulator[0]);
+        end
+      end
+      paid_last = ack && is_refresh(req) && req.cs[0];
+      if (paid_last) paid_held++;
       waited++;
     end
     if (!round_done[0]) fail("self-refresh entry still held after 20000 cycles");
     $display("entry allowed after %0d cycles at debt %0d, %0d of them inside the lead plus tXSR",
              waited, debt[0], held_cycles);
     if (held_cycles == 0 && cfg.postpone_limit > 8) fail("the entry was never held");
+    $display("%0d refreshes paid while the entry was held, %0d cycles after them without a request",
+             paid_held, gaps);
+    if (gaps > 1) fail("refreshes owed for the entry did not follow the ones before at once");
 
     // Enter and leave with the round paid. The wish drops between edges,
     // so that the model and the unit see it fall in the same cycle.
@@ -1245,9 +1323,10 @@ module tb_refresh
       model_on = 1'b0;
     end
 
-    $display("%0d reference ticks in all, %0d range and %0d miss events, %0d rises made up at readout",
-             ticks_total, range_seen, miss_seen, boost_count);
+    $display("%0d reference ticks in all, %0d range and %0d miss events, %0d rises made up and %0d falls taken back at readout",
+             ticks_total, range_seen, miss_seen, boost_count, take_back_count);
     if (boost_count == 0) fail("no rise of the multiplier made up at its readout");
+    if (take_back_count == 0) fail("no fall of the multiplier taken back at its readout");
     if (range_seen != range_expected || miss_seen != miss_expected) begin
       fail($sformatf("%0d range and %0d miss events, table gives %0d and %0d", range_seen, miss_seen,
                      range_expected, miss_expected));

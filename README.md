@@ -297,7 +297,7 @@ real time, and the audio guard and the first-legal assertions on.
 | audio DMA FIFO underruns over 100 random switches | none | none over 100 switches | none over 100 switches | `make test` (`top_sw_underrun_*`) |
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
 | constraints of the requirements met at exactly their minimum in a directed test | every one | every one except tRPab (see Known issues) | every one except tRPab | `make test` (`top_min_spacing_4tck_*`, `top_max_spacing_*`, `top_maint_min_spacing_low_*`, `top_maint_min_spacing_high_*`) |
-| deliberate test bugs caught | every one, at most two waived | 50 of 54 caught, 3 proved equivalent, 1 waived with its reason | | `make mutants` |
+| deliberate test bugs caught | every one, at most two waived | 50 of 54 caught, 3 proved equivalent, 1 waived with its reason; of the four rows drawn since for the per-rank refresh accounting, run alone, 3 caught and 1 waived | | `make mutants` |
 | ordering models: every shipped configuration passes and every rejected rule fails | all ten as expected | three configurations pass, seven rejected rules fail, in 625 s | | `make model` |
 | full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 23 ps to spare, 124,982 cells; 371 ps short before repair | met with 19 ps to spare, 314,767 cells; 406 ps short before repair | `make synth` |
 | line, branch and expression coverage of the RTL, both builds | at least 90% of lines and of branches, and every cover point hit | 99.4% of lines, 98.5% of branches and 96.7% of expressions over the 329 merged tests of both builds, every cover point hit, 8 known failures not merged | | `make coverage`, in `make ci` |
@@ -441,17 +441,30 @@ Layout and timing:
 
 Design:
 
-- The refresh unit makes up a rise of the temperature multiplier at the
-  MR4 readout but not a fall, after which it stays ahead of the device by
-  the readout window at the difference of the two rates. The spare unit of
-  pull-in covers that only while it is under one unit, which was not
-  checked at 40 MHz.
-- The refresh limit lead covers one refresh per rank. Under sustained load
-  at 40 MHz and 4x, every unit is paid at the limit class, and the limit
-  holds only while each rank is refreshed once per unit. If every target
-  bank of both ranks took a write just before its request, a pair of
-  refreshes would take 68 tCK with the nominal set against a unit of
-  19.4 tCK, and no lead would cover that. No test produces it.
+- Each MR4 readout that changes the temperature multiplier leaves the
+  refresh unit ahead of the device by up to 0.9 units at 40 MHz, and
+  nothing takes that back, so after enough changes an idle rank that pulls
+  in to the plain pull-in floor takes the device past its pull-in limit.
+  `top_maint_temp_drift_falls_large` ends eight pairs of changes between 4x
+  and 0.25x at a device debt of -30 against -32.
+- Until a fall of the multiplier is read, the unit counts at the old rate.
+  At 40 MHz a fall from 4x adds 1.1 to 2.0 units over the readout window,
+  more than the spare unit of pull-in, so a refresh decided in the window at
+  the floor of a round or a switch payment can pass the pull-in limit. No
+  test produces it. Holding all pull-in during the window stalled the
+  40 MHz switch payments of `top_maint_temp_drift_large`.
+- Under sustained load at 40 MHz and 4x, every unit is paid at the
+  refresh limit class. When no idle bank that needs no close is left in a
+  round, the target of the rank that waits behind the other rank's refresh
+  can take a write until its own request is presented, and a pair of
+  refreshes then takes 68 tCK against 38.8 tCK for two units.
+  `top_maint_limit_aimed_*` aims writes at the banks left in each round and
+  does not produce it.
+- A block on the targets of every rank at the refresh limit class, which
+  would let both closes run side by side, made `top_sw_debt_audio_large`
+  fail on the audio guard with two REFABs decided on the rank of a waiting
+  audio write 28 and 42 ns before the guard's lead, so it is not in the
+  design. Why the limit class came that early is not yet examined.
 - A PHY window relies on payment down to `window_threshold`, which you
   must keep, with the units of the window and the lead, within the
   postponement limit. A refresh paid for a PHY window waits while audio
