@@ -433,7 +433,7 @@ module tb_top
 
   // Select and run the test
   initial begin
-    bsl_corner_tests tests;
+    bsl_feature_tests tests;
     string name;
     longint unsigned limit;
     tb_if.num_channels = NUM_CHANNELS;

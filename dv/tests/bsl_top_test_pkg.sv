@@ -17,5 +17,6 @@ package bsl_top_test_pkg;
   `include "bsl_hazard_tests.svh"
   `include "bsl_edge_tests.svh"
   `include "bsl_corner_tests.svh"
+  `include "bsl_feature_tests.svh"
 
 endpackage
