@@ -1078,6 +1078,116 @@ the coverage simulator the large-build run of ``top_edge_reset_handshake``
 predates its last check (the reset position), so on the large build that
 check has run in the simulator only.
 
+Feature tests
+-------------
+
+These tests exercise the address map, the page policy, dual issue, the
+starvation timers and tRPab through the registers and the AXI ports. Each is
+a line of ``dv/lists/top_feature.list`` for both builds, except
+``top_feat_urgency``, which needs two best-effort ports besides the victim
+and runs on the large build only. Each runs the power-up sequence and
+refresh accounting of the maintenance tests. The tests read the commands of
+every channel from the DFI outputs, and an open row is taken from the last
+ACT to its bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked
+   * - ``top_feat_addr_map``
+     - before any traffic, AMAP0 and AMAP1 set to 4 Gb with bank hashing on,
+       two column bits at bit 5, the bank at bit 7, then the channel and
+       rank bits, the other four column bits and the row. A 32-byte write
+       to address zero and to a walking one on every address bit below the
+       capacity, and to 24 random addresses, then a read of each
+     - the registers read back as written, every WR and RD lands on the
+       channel, rank, bank, row and column that the decode rules of the
+       specification give (bank XOR the three low row bits), no command is
+       left over or missing, the data comes back as written, and a read at
+       the 4 Gb capacity returns DECERR
+   * - ``top_feat_page_policy``
+     - refresh, MR4 polling and ZQ off. Single reads to fresh rows of one
+       bank with PAGE_IDLE at 48 and 120, two pairs of reads to two rows of
+       bank 2, a read of a fresh row, then two reads of that row again
+     - an open-predicted bank is closed 48 to 52 (120 to 124) cycles after
+       its read, and after each conflict, the fresh row and the first
+       reopen the bank closes within 40 cycles. The second reopen turns the
+       predictor back to open, so the bank stays open 120 to 124 cycles
+   * - ``top_feat_dual_issue``
+     - 4,000 cycles of random 64-byte reads and writes from every
+       best-effort port over three rows of every bank, rank and channel,
+       with refresh on
+     - at least one cycle decides two commands, no cycle decides more, no
+       two commands of a cycle are linked as the scheduler specification
+       defines it, and no command starts inside the CA slot (2 or 4 tCK) of
+       the one before it. The pairs seen are printed by kind
+   * - ``top_feat_urgency``
+     - AGE_LIMIT 255, PAGE_IDLE 255 and weights 1, 15 and 15. Ports 2 and 3
+       keep 64-byte row hits to bank 4 of channel 0 queued, and port 1 reads
+       another row of that bank eight times. A run with a starvation limit
+       of 1,023, then one with 16. A port 1 read still waiting after 4,000
+       cycles stops the hits
+     - the first run must show a port 1 read waiting at least 255 cycles,
+       so the traffic starves it. In the second run every port 1 read must
+       complete in under 255 cycles, because an urgent entry takes the aged
+       class from its admission
+   * - ``top_feat_rpab_exact``
+     - all-bank refresh and PAGE_IDLE 255, with 40,000 cycles of random
+       reads and writes to two rows of six banks of every rank, so that
+       each refresh finds several banks open
+     - at least one PREA is sent and at least one command comes at exactly
+       tRPab after it, by the device model's exact-minimum count. The
+       device model checks every other spacing as a minimum
+
+``top_feat_urgency`` does not measure the arbiter's bound of
+``starve_limit + 4 * B + 1`` open cycles, because an open cycle depends on
+the queue's free count, which the ports do not show. The arbiter testbench
+checks that bound.
+
+Results
+~~~~~~~
+
+The results below come from ``make test`` on the lines of
+``dv/lists/top_feature.list`` with ``JOBS=2``. The coverage simulator has
+not run these tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - small build
+     - large build
+   * - ``top_feat_addr_map``
+     - pass, 55 of 55 writes and reads placed
+     - pass, 55 of 55 writes and reads placed
+   * - ``top_feat_page_policy``
+     - pass, open pages closed 49 and 121 cycles after the read,
+       closed-predicted pages 7 to 8 cycles after it
+     - pass, the same gaps
+   * - ``top_feat_dual_issue``
+     - pass, 25 cycles with two commands
+     - pass, 202 cycles with two commands
+   * - ``top_feat_urgency``
+     - not run
+     - fails (``xfail``), see below
+   * - ``top_feat_rpab_exact``
+     - pass, 38 of 38 PREAs followed at exactly 27 tCK
+     - pass, 127 commands at exactly 27 tCK after 138 PREAs
+
+``top_feat_urgency_large`` fails. With a starvation limit of 1,023 a port 1
+read still waited after 4,000 cycles, so neither the age limit nor the
+timer brought it out, and with a limit of 16 the worst read took 2,917
+cycles. The reads completed soon after the hits stopped, so the entry most
+likely waits for its PRE while younger hits to the open row keep coming.
+With the reset-default set a BL32 RD needs 18 tCK before a PRE (``rtp`` of
+10 plus 8) and the next BL32 RD only 16 tCK (``ccd``), so a hit is ready in
+every cycle before the PRE is, and the aged class of the waiting entry does
+not stop younger hits to its bank. A copy of the test that kept the AMAP0 BANK_HASH bit clear
+failed on the first WR, which shows that the address map test checks the
+placement, not only the data.
+
 Measurements
 ------------
 

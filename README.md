@@ -296,7 +296,7 @@ real time, and the audio guard and the first-legal assertions on.
 | switch blackout, worst of every pair of points, precharged idle or self-refresh | at most 4 us | 3.48 us | 3.57 us | `make test` (`top_sw_blackout_idle_*`, `top_sw_blackout_sr_*`, `top_sw_underrun_*`) |
 | audio DMA FIFO underruns over 100 random switches | none | none over 100 switches | none over 100 switches | `make test` (`top_sw_underrun_*`) |
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
-| constraints of the requirements met at exactly their minimum in a directed test | every one | every one except tRPab (see Known issues) | every one except tRPab | `make test` (`top_min_spacing_4tck_*`, `top_max_spacing_*`, `top_maint_min_spacing_low_*`, `top_maint_min_spacing_high_*`) |
+| constraints of the requirements met at exactly their minimum in a directed test | every one | every one | every one | `make test` (`top_min_spacing_4tck_*`, `top_max_spacing_*`, `top_maint_min_spacing_low_*`, `top_maint_min_spacing_high_*`, `top_feat_rpab_exact_*`) |
 | deliberate test bugs caught | every one, at most two waived | 50 of 54 caught, 3 proved equivalent, 1 waived with its reason | | `make mutants` |
 | ordering models: every shipped configuration passes and every rejected rule fails | all ten as expected | three configurations pass, seven rejected rules fail, in 625 s | | `make model` |
 | full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 23 ps to spare, 124,982 cells; 371 ps short before repair | met with 19 ps to spare, 314,767 cells; 406 ps short before repair | `make synth` |
@@ -343,6 +343,15 @@ Failing tests:
   needs a read accepted just before the payment starts, which the sweep
   does not aim at yet. The guard found no refresh on waiting audio in
   these runs.
+- `top_feat_urgency_large` fails because a best-effort read that needs a
+  PRE on a bank whose open row keeps taking younger row hits waits as long
+  as the hits last. With ports 2 and 3 keeping 64-byte hits to one row of
+  bank 4 queued, a port 1 read of another row of that bank still waited
+  after 4,000 cycles with an age limit of 255, and took up to 2,917 cycles
+  with a starvation limit of 16. Neither the aged class nor urgency stops
+  younger hits to the entry's bank. With the reset-default set a hit is
+  ready 2 tCK before the PRE after every BL32 read (`ccd` 16 tCK against
+  `rtp` 18 tCK), which is the likely cause.
 - `top_sw_blackout_4x_large` fails: with all four ranks at 4x in per-bank
   mode under traffic from three ports, the payment of the switch from
   40 MHz to 320 MHz does not finish within the test's 60 us, and the
@@ -406,14 +415,16 @@ Coverage, proofs and test bugs:
   `top_maint_sr_audio_entry_*` read the maintenance requests and the
   self-refresh round through white-box probes, which read zero on the
   synthesized netlist.
-- No test requires tRPab, the spacing after a PREA, to be met at exactly
-  its programmed value, so the device model checks it only as a minimum.
-- No top-level test programs the address map (AMAP0, AMAP1), bank hashing
-  or the page policy (SCHED), or checks the page predictor or two commands
-  decided in one cycle. The top-level tests run with the reset-default map,
-  hashing off and the default policy, and only the queue and scheduler
-  testbenches (`dv/lists/unit_cmd_queue.list`, `dv/lists/unit_sched.list`)
-  check these.
+- Only `top_feat_addr_map_*` programs the address map, and only
+  `top_feat_page_policy_*`, `top_feat_urgency_large` and
+  `top_feat_rpab_exact_*` change SCHED. The other top-level tests run with
+  the reset-default map, hashing off and a page idle time of 16 cycles.
+- `top_feat_urgency_large` checks the end-to-end effect of urgency, not the
+  arbiter's bound of `starve_limit + 4 * B + 1` open cycles, because open
+  cycles depend on the queue's free count, which the ports do not show.
+  Only the arbiter testbench checks that bound.
+- The tests of `dv/lists/top_feature.list` have not run in the coverage
+  simulator.
 - The ordering model's four-entry pipeline run is bounded at 9 cycles,
   because the full run takes over five minutes, and the pipeline model
   leaves out one of its eleven request kinds.
