@@ -457,6 +457,7 @@ class bsl_feature_tests extends bsl_corner_tests;
       bit late;
       victim = null;
       late = 0;
+      dfi_log_start();
       while (victim == null || (!victim.done && !late)) begin
         for (int p = 2; p < num_ports; p++) begin
           if (masters[p].ar_q.size() < 4) begin
@@ -471,8 +472,18 @@ class bsl_feature_tests extends bsl_corner_tests;
 
       // Stop the hits once a read has starved, so that it can finish
       if (late) begin
-        note($sformatf("port 1 read of row %0d still waits after %0d cycles, hits stopped", 501 + v,
-                       STARVED_CYCLES));
+        int hits;
+        int precharges;
+        hits = 0;
+        precharges = 0;
+        foreach (dfi_log[i]) begin
+          if (dfi_log[i].channel != 0 || !dfi_log[i].cmd.cs[0] || dfi_log[i].cmd.bank != 4 ||
+              dfi_log[i].cycle <= victim.accept_cycle) continue;
+          if (dfi_log[i].cmd.cmd == CMD_RD) hits++;
+          if (dfi_log[i].cmd.cmd inside {CMD_PRE, CMD_PREA}) precharges++;
+        end
+        note($sformatf("port 1 read of row %0d still waits after %0d cycles, in which bank 4 took %0d RDs and %0d precharges",
+                       501 + v, STARVED_CYCLES, hits, precharges));
         wait_done(victim, 20000);
         worst = tb.cycle - victim.accept_cycle;
         break;
