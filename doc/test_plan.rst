@@ -1179,8 +1179,8 @@ not run these tests.
 ``top_feat_urgency_large`` fails. With a starvation limit of 1,023 a port 1
 read still waited after 4,000 cycles, so neither the age limit nor the
 timer brought it out, and with a limit of 16 the worst read took 2,917
-cycles. The reads completed soon after the hits stopped, so the entry most
-likely waits for its PRE while younger hits to the open row keep coming.
+cycles. In the 4,000 cycles bank 4 took 1,000 RDs and no precharge, so the
+entry waits for its PRE while younger hits to the open row keep coming.
 With the reset-default set a BL32 RD needs 18 tCK before a PRE (``rtp`` of
 10 plus 8) and the next BL32 RD only 16 tCK (``ccd``), so a hit is ready in
 every cycle before the PRE is, and the aged class of the waiting entry does

@@ -347,11 +347,11 @@ Failing tests:
   PRE on a bank whose open row keeps taking younger row hits waits as long
   as the hits last. With ports 2 and 3 keeping 64-byte hits to one row of
   bank 4 queued, a port 1 read of another row of that bank still waited
-  after 4,000 cycles with an age limit of 255, and took up to 2,917 cycles
-  with a starvation limit of 16. Neither the aged class nor urgency stops
-  younger hits to the entry's bank. With the reset-default set a hit is
-  ready 2 tCK before the PRE after every BL32 read (`ccd` 16 tCK against
-  `rtp` 18 tCK), which is the likely cause.
+  after 4,000 cycles with an age limit of 255, while bank 4 took 1,000 RDs
+  and no precharge, and it took up to 2,917 cycles with a starvation limit
+  of 16. Neither the aged class nor urgency stops younger hits to the
+  entry's bank. With the reset-default set a hit is ready 2 tCK before the
+  PRE after every BL32 read (`ccd` 16 tCK against `rtp` 18 tCK).
 - `top_sw_blackout_4x_large` fails: with all four ranks at 4x in per-bank
   mode under traffic from three ports, the payment of the switch from
   40 MHz to 320 MHz does not finish within the test's 60 us, and the
