@@ -1150,8 +1150,10 @@ Results
 ~~~~~~~
 
 The results below come from ``make test`` on the lines of
-``dv/lists/top_feature.list`` with ``JOBS=2``. The coverage simulator has
-not run these tests.
+``dv/lists/top_feature.list`` with ``JOBS=2``. In the coverage simulator
+the four small-build tests pass. Its build of the large testbench was
+stopped when the compiler ran out of memory on the shared machine, so the
+large-build tests have not run there.
 
 .. list-table::
    :header-rows: 1
