@@ -1150,10 +1150,9 @@ Results
 ~~~~~~~
 
 The results below come from ``make test`` on the lines of
-``dv/lists/top_feature.list`` with ``JOBS=2``. In the coverage simulator
-the four small-build tests pass. Its build of the large testbench was
-stopped when the compiler ran out of memory on the shared machine, so the
-large-build tests have not run there.
+``dv/lists/top_feature.list`` with ``JOBS=2``. The same lines were run in
+the coverage simulator, where every test passes except
+``top_feat_urgency_large``, which fails there with the same figures.
 
 .. list-table::
    :header-rows: 1

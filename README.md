@@ -423,9 +423,6 @@ Coverage, proofs and test bugs:
   arbiter's bound of `starve_limit + 4 * B + 1` open cycles, because open
   cycles depend on the queue's free count, which the ports do not show.
   Only the arbiter testbench checks that bound.
-- The large-build tests of `dv/lists/top_feature.list` have not run in
-  the coverage simulator, whose build of the large testbench ran out of
-  memory on the shared machine. The small-build tests pass there.
 - The ordering model's four-entry pipeline run is bounded at 9 cycles,
   because the full run takes over five minutes, and the pipeline model
   leaves out one of its eleven request kinds.
