@@ -39,28 +39,21 @@ module bsl_axi_audio_banks
   output logic        [NUM_CHANNELS-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0] o_banks
 );
 
-  localparam int OFFSET_BITS = 5;
-  localparam int POS_W = AMAP_POS_W + 1;
   localparam int COUNT_W = 6;
   localparam int SPAN_W = 16;
 
-  typedef logic [PIECE_ADDR_W-1:0] select_t;
   typedef logic [NUM_CHANNELS-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0] bank_set_t;
 
-  select_t [BANK_W-1:0] bank_select_nxt;
-  select_t [BANK_W-1:0] bank_select_r;
-  select_t [BANK_W-1:0] hash_select_nxt;
-  select_t [BANK_W-1:0] hash_select_r;
-  select_t              rank_select_nxt;
-  select_t              rank_select_r;
-  select_t              chan_select_nxt;
-  select_t              chan_select_r;
-  select_t              bank_above_nxt;
-  select_t              bank_above_r;
-  select_t              rank_above_nxt;
-  select_t              rank_above_r;
-  select_t              chan_above_nxt;
-  select_t              chan_above_r;
+  bank_select_t         bank_select_nxt;
+  bank_select_t         bank_select_r;
+  piece_select_t        chan_select_nxt;
+  piece_select_t        chan_select_r;
+  piece_select_t        bank_above_nxt;
+  piece_select_t        bank_above_r;
+  piece_select_t        rank_above_nxt;
+  piece_select_t        rank_above_r;
+  piece_select_t        chan_above_nxt;
+  piece_select_t        chan_above_r;
 
   logic      [NUM_CHANNELS-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0][COUNT_W-1:0] count_r;
   logic      [NUM_CHANNELS-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0][COUNT_W-1:0] count_nxt;
@@ -76,107 +69,69 @@ module bsl_axi_audio_banks
   bank_set_t            piece_set;
   bank_set_t            write_set;
 
-  // Select the piece address bits that land at byte address bit pos
-  function automatic select_t select_at(logic [POS_W-1:0] pos, logic enable);
-    select_t select;
-    for (int j = 0; j < PIECE_ADDR_W; j++) begin
-      select[j] = enable && (pos == POS_W'(j + OFFSET_BITS));
-    end
-    return select;
-  endfunction
-
-  // Select the piece address bits at byte address bit pos and above
-  function automatic select_t select_from(logic [POS_W-1:0] pos, logic enable);
-    select_t select;
-    for (int j = 0; j < PIECE_ADDR_W; j++) begin
-      select[j] = enable && (POS_W'(j + OFFSET_BITS) >= pos);
-    end
-    return select;
-  endfunction
-
-  // Turn the map into bit selects, as the queue decode does
+  // Decode the map as the queue does, with the channel and span selects added
   always_comb begin
     logic two_channels;
     logic two_ranks;
     two_channels = (NUM_CHANNELS > 1) && i_amap.two_channels;
     two_ranks = (NUM_RANKS > 1) && i_amap.two_ranks;
-    for (int i = 0; i < BANK_W; i++) begin
-      bank_select_nxt[i] = select_at(POS_W'(i_amap.bank_pos) + POS_W'(i), 1'b1);
-      hash_select_nxt[i] = select_at(POS_W'(i_amap.row_pos) + POS_W'(i), i_amap.bank_hash);
-    end
-    rank_select_nxt = select_at(POS_W'(i_amap.rank_pos), two_ranks);
-    chan_select_nxt = select_at(POS_W'(i_amap.chan_pos), two_channels);
-    bank_above_nxt = select_from(POS_W'(i_amap.bank_pos) + POS_W'(BANK_W), 1'b1);
-    rank_above_nxt = select_from(POS_W'(i_amap.rank_pos), two_ranks);
-    chan_above_nxt = select_from(POS_W'(i_amap.chan_pos), two_channels);
+    bank_select_nxt = bank_selects(i_amap, two_ranks);
+    chan_select_nxt = select_at(SELECT_POS_W'(i_amap.chan_pos), two_channels);
+    bank_above_nxt = select_from(SELECT_POS_W'(i_amap.bank_pos) + SELECT_POS_W'(BANK_W), 1'b1);
+    rank_above_nxt = select_from(SELECT_POS_W'(i_amap.rank_pos), two_ranks);
+    chan_above_nxt = select_from(SELECT_POS_W'(i_amap.chan_pos), two_channels);
   end
 
   // Register the selects, loaded in every cycle like the queue decode
   always_ff @(posedge i_clk) begin
     bank_select_r <= bank_select_nxt;
-    hash_select_r <= hash_select_nxt;
-    rank_select_r <= rank_select_nxt;
     chan_select_r <= chan_select_nxt;
     bank_above_r <= bank_above_nxt;
     rank_above_r <= rank_above_nxt;
     chan_above_r <= chan_above_nxt;
   end
 
-  // Gather the bank and hash fields
-  function automatic logic [BANK_W-1:0] bank_field(select_t addr);
-    logic [BANK_W-1:0] field;
-    for (int i = 0; i < BANK_W; i++) begin
-      field[i] = |(addr & bank_select_r[i]);
-    end
-    return field;
-  endfunction
-
-  function automatic logic [BANK_W-1:0] hash_field(select_t addr);
-    logic [BANK_W-1:0] field;
-    for (int i = 0; i < BANK_W; i++) begin
-      field[i] = |(addr & hash_select_r[i]);
-    end
-    return field;
-  endfunction
-
   // Decode the bank of one piece
-  function automatic bank_set_t piece_bank(logic chan, select_t addr);
-    bank_set_t set;
+  function automatic bank_set_t piece_bank(logic chan, logic [PIECE_ADDR_W-1:0] addr);
+    bank_set_t         set;
     logic [RANK_W-1:0] rank;
+    logic [BANK_W-1:0] bank;
+    rank = select_rank(bank_select_r, addr);
+    bank = select_bank(bank_select_r, addr);
     set = '0;
-    rank = RANK_W'(|(addr & rank_select_r));
-    set[(NUM_CHANNELS > 1) ? chan : 1'b0][rank][bank_field(addr) ^ hash_field(addr)] = 1'b1;
+    set[(NUM_CHANNELS > 1) ? chan : 1'b0][rank][bank] = 1'b1;
     return set;
   endfunction
 
   // Mark every bank that pieces from lo to hi can reach. Within one group of the
   // bits above the bank field the banks run from the bank of lo to that of
   // hi, and otherwise every bank is taken.
-  function automatic bank_set_t span_banks(select_t lo, select_t hi);
-    bank_set_t            set;
-    select_t              differ;
-    logic [NUM_BANKS-1:0] banks;
-    logic [NUM_BANKS-1:0] run;
-    logic [MAX_RANKS-1:0] ranks;
-    logic [1:0]           chans;
-    logic [BANK_W-1:0]    first;
-    logic [BANK_W-1:0]    last;
-    logic [BANK_W-1:0]    hash;
+  function automatic bank_set_t span_banks(logic [PIECE_ADDR_W-1:0] lo,
+                                           logic [PIECE_ADDR_W-1:0] hi);
+    bank_set_t               set;
+    logic [PIECE_ADDR_W-1:0] differ;
+    logic [NUM_BANKS-1:0]    banks;
+    logic [NUM_BANKS-1:0]    run;
+    logic [MAX_RANKS-1:0]    ranks;
+    logic [1:0]              chans;
+    logic [BANK_W-1:0]       first;
+    logic [BANK_W-1:0]       last;
+    logic [BANK_W-1:0]       hash;
     differ = lo ^ hi;
-    first = bank_field(lo);
-    last = bank_field(hi);
-    hash = hash_field(lo);
+    first = gather_field(bank_select_r.bank, lo);
+    last = gather_field(bank_select_r.bank, hi);
+    hash = gather_field(bank_select_r.hash, lo);
     for (int b = 0; b < NUM_BANKS; b++) begin
       run[b] = (BANK_W'(b) >= first) && (BANK_W'(b) <= last);
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       banks[BANK_W'(b) ^ hash] = run[b];
     end
-    if (((differ & bank_above_r) != '0) || (hash_field(differ) != '0)) begin
+    if (((differ & bank_above_r) != '0) || (gather_field(bank_select_r.hash, differ) != '0)) begin
       banks = '1;
     end
 
-    ranks = MAX_RANKS'(1) << RANK_W'(|(lo & rank_select_r));
+    ranks = MAX_RANKS'(1) << select_rank(bank_select_r, lo);
     if ((differ & rank_above_r) != '0) begin
       ranks = '1;
     end
@@ -225,7 +180,7 @@ module bsl_axi_audio_banks
     end
     lo = {aligned[AXI_ADDR_W-1:PAGE_W], base_offset};
     hi = {aligned[AXI_ADDR_W-1:PAGE_W], top_offset};
-    return span_banks(lo[AXI_ADDR_W-1:OFFSET_BITS], hi[AXI_ADDR_W-1:OFFSET_BITS]);
+    return span_banks(lo[AXI_ADDR_W-1:PIECE_OFFSET_BITS], hi[AXI_ADDR_W-1:PIECE_OFFSET_BITS]);
   endfunction
 
   // Decode what moves in this cycle

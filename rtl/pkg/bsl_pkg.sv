@@ -333,6 +333,66 @@ package bsl_pkg;
     return amap;
   endfunction
 
+  // Address map as bit selects on a piece address
+  localparam int PIECE_OFFSET_BITS = 5;
+  localparam int SELECT_POS_W = AMAP_POS_W + 1;
+
+  typedef logic [PIECE_ADDR_W-1:0] piece_select_t;
+
+  typedef struct packed {
+    piece_select_t [BANK_W-1:0] bank;
+    piece_select_t [BANK_W-1:0] hash;
+    piece_select_t              rank;
+  } bank_select_t;
+
+  // Select the piece address bits that land at byte address bit pos
+  function automatic piece_select_t select_at(logic [SELECT_POS_W-1:0] pos, logic enable);
+    piece_select_t select;
+    for (int j = 0; j < PIECE_ADDR_W; j++) begin
+      select[j] = enable && (pos == SELECT_POS_W'(j + PIECE_OFFSET_BITS));
+    end
+    return select;
+  endfunction
+
+  // Select the piece address bits at byte address bit pos and above
+  function automatic piece_select_t select_from(logic [SELECT_POS_W-1:0] pos, logic enable);
+    piece_select_t select;
+    for (int j = 0; j < PIECE_ADDR_W; j++) begin
+      select[j] = enable && (SELECT_POS_W'(j + PIECE_OFFSET_BITS) >= pos);
+    end
+    return select;
+  endfunction
+
+  function automatic bank_select_t bank_selects(addr_map_t amap, logic two_ranks);
+    bank_select_t selects;
+    for (int i = 0; i < BANK_W; i++) begin
+      selects.bank[i] = select_at(SELECT_POS_W'(amap.bank_pos) + SELECT_POS_W'(i), 1'b1);
+      selects.hash[i] = select_at(SELECT_POS_W'(amap.row_pos) + SELECT_POS_W'(i), amap.bank_hash);
+    end
+    selects.rank = select_at(SELECT_POS_W'(amap.rank_pos), two_ranks);
+    return selects;
+  endfunction
+
+  // Gather a bank-wide field, one select per bit
+  function automatic logic [BANK_W-1:0] gather_field(piece_select_t [BANK_W-1:0] selects,
+                                                     logic [PIECE_ADDR_W-1:0] addr);
+    logic [BANK_W-1:0] field;
+    for (int i = 0; i < BANK_W; i++) begin
+      field[i] = |(addr & selects[i]);
+    end
+    return field;
+  endfunction
+
+  function automatic logic [BANK_W-1:0] select_bank(bank_select_t selects,
+                                                    logic [PIECE_ADDR_W-1:0] addr);
+    return gather_field(selects.bank, addr) ^ gather_field(selects.hash, addr);
+  endfunction
+
+  function automatic logic [RANK_W-1:0] select_rank(bank_select_t selects,
+                                                    logic [PIECE_ADDR_W-1:0] addr);
+    return RANK_W'(|(addr & selects.rank));
+  endfunction
+
   // Queue, scheduler and arbiter settings
   typedef struct packed {
     logic [2:0]                  rt_reserved;
