@@ -72,6 +72,25 @@ module bsl_sched_cand
     return '0;
   endfunction
 
+  // Tell whether a request below the limit class lands on a marked bank or rank
+  function automatic logic meets_audio(maint_req_t                          req,
+                                       logic [MAX_RANKS-1:0][NUM_BANKS-1:0] banks);
+    logic [MAX_RANKS-1:0] ranks;
+    logic [MAX_RANKS-1:0] marked_ranks;
+    logic [RANK_W-1:0]    rank;
+    logic                 rank_level;
+    ranks = req.cs & RANK_MASK;
+    rank = lowest_rank(ranks);
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      marked_ranks[r] = |banks[r];
+    end
+    rank_level = (req.cmd == CMD_REFAB) || (req.cmd == CMD_MRR) || (req.cmd == CMD_ZQSTART)
+        || (req.cmd == CMD_ZQLATCH);
+    return (req.prio < MPRI_LIMIT)
+        && ((rank_level && (|(ranks & marked_ranks)))
+        || ((req.cmd == CMD_REFPB) && banks[rank][req.bank]));
+  endfunction
+
   // Entry and maintenance views
   logic     [QUEUE_DEPTH-1:0]                  audio_valid;
   logic     [QUEUE_DEPTH-1:0]                  pending_hit;
@@ -84,8 +103,6 @@ module bsl_sched_cand
   logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     block_low;
   logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     audio_bank;
   logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     audio_wait;
-  logic     [MAX_RANKS-1:0]                    audio_wait_rank;
-  logic     [MAX_RANKS-1:0]                    port_rank;
   logic     [NUM_MAINT-1:0]                    maint_audio_block;
   logic     [NUM_MAINT-1:0]                    maint_port_block;
   cand_t    [QUEUE_DEPTH-1:0]                  entry_cand;
@@ -121,36 +138,15 @@ module bsl_sched_cand
   end
 
   // Add the audio that the port has accepted and the queue not yet taken
-  always_comb begin
-    audio_wait = audio_bank | i_audio_banks;
-    for (int r = 0; r < MAX_RANKS; r++) begin
-      audio_wait_rank[r] = |audio_wait[r];
-      port_rank[r] = |i_audio_banks[r];
-    end
-  end
+  assign audio_wait = audio_bank | i_audio_banks;
 
   // Keep refresh, MRR and ZQ below the limit class off waiting audio. The
   // audio held in the port is also kept apart, from registers only, because
   // it gates the bank blocks of every queue entry.
   always_comb begin
     for (int m = 0; m < NUM_MAINT; m++) begin
-      maint_req_t           req;
-      logic [MAX_RANKS-1:0] ranks;
-      logic [RANK_W-1:0]    rank;
-      logic                 rank_level;
-      logic                 below_limit;
-      req = i_maint_req[m];
-      ranks = req.cs & RANK_MASK;
-      rank = lowest_rank(ranks);
-      rank_level = (req.cmd == CMD_REFAB) || (req.cmd == CMD_MRR) || (req.cmd == CMD_ZQSTART)
-          || (req.cmd == CMD_ZQLATCH);
-      below_limit = req.prio < MPRI_LIMIT;
-      maint_audio_block[m] = below_limit
-          && ((rank_level && (|(ranks & audio_wait_rank)))
-          || ((req.cmd == CMD_REFPB) && audio_wait[rank][req.bank]));
-      maint_port_block[m] = below_limit
-          && ((rank_level && (|(ranks & port_rank)))
-          || ((req.cmd == CMD_REFPB) && i_audio_banks[rank][req.bank]));
+      maint_audio_block[m] = meets_audio(i_maint_req[m], audio_wait);
+      maint_port_block[m] = meets_audio(i_maint_req[m], i_audio_banks);
     end
   end
 
