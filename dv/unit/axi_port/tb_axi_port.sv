@@ -29,3 +29,11 @@ module tb_axi_port_rt_2ch;
     .AUDIO       (1'b1)
   ) u_env ();
 endmodule
+
+module tb_axi_port_rt_2rank;
+  tb_axi_port_env #(
+    .NUM_CHANNELS(2),
+    .NUM_RANKS   (2),
+    .AUDIO       (1'b1)
+  ) u_env ();
+endmodule

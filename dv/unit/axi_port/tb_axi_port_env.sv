@@ -4,6 +4,7 @@
 
 module tb_axi_port_env #(
   parameter int NUM_CHANNELS = 1,
+  parameter int NUM_RANKS = 1,
   parameter bit AUDIO = 1'b0
 );
   import bsl_pkg::*;
@@ -28,6 +29,7 @@ module tb_axi_port_env #(
     int                      burst_pieces;
     int                      slot;
     int                      burst;
+    int                      hold;
   } exp_piece_t;
 
   typedef struct {
@@ -68,6 +70,16 @@ module tb_axi_port_env #(
     int                    next_row;
   } ret_t;
 
+  // Bank of an audio piece, reported from the cycle after its address
+  // handshake until two cycles after its take
+  typedef struct {
+    int                    chan;
+    int                    rank;
+    int                    bank;
+    int                    accepted;
+    int                    released;
+  } held_t;
+
   // Clock and reset
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -106,12 +118,14 @@ module tb_axi_port_env #(
   logic     [NUM_CHANNELS-1:0][QIDX_W:0]   rt_space;
   logic     [NUM_CHANNELS-1:0]             audio_pending;
   logic     [NUM_CHANNELS-1:0]             audio_wake;
+  logic     [NUM_CHANNELS-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0] audio_banks;
   port_stat_t                              stat;
   err_event_t                              err_decerr;
   err_event_t                              err_slverr;
 
   bsl_axi_port #(
     .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_RANKS   (NUM_RANKS),
     .PORT_ID     (PORT_ID),
     .AUDIO       (AUDIO)
   ) u_dut (
@@ -144,6 +158,7 @@ module tb_axi_port_env #(
     .i_rt_space     (rt_space),
     .o_audio_pending(audio_pending),
     .o_audio_wake   (audio_wake),
+    .o_audio_banks  (audio_banks),
     .o_stat         (stat),
     .o_err_decerr   (err_decerr),
     .o_err_slverr   (err_slverr)
@@ -229,6 +244,11 @@ module tb_axi_port_env #(
   int            be_takes[NUM_CHANNELS];
   int            audio_waits = 0;
 
+  // Banks of audio pieces held in the port
+  held_t         held[int];
+  int            next_hold = 0;
+  int            banks_checked = 0;
+
   function automatic void fail_check(string what);
     $error("%0t: %s", $time, what);
     errors++;
@@ -256,6 +276,47 @@ module tb_axi_port_env #(
       return int'(addr[amap.chan_pos]);
     end
     return 0;
+  endfunction
+
+  function automatic int rank_of(logic [AXI_ADDR_W-1:0] addr);
+    if (NUM_RANKS > 1 && amap.two_ranks) begin
+      return int'(addr[amap.rank_pos]);
+    end
+    return 0;
+  endfunction
+
+  function automatic int bank_of(logic [AXI_ADDR_W-1:0] addr);
+    int bank;
+    bank = int'((addr >> amap.bank_pos) & 7);
+    if (amap.bank_hash) begin
+      bank = bank ^ int'((addr >> amap.row_pos) & 7);
+    end
+    return bank;
+  endfunction
+
+  // Note the bank of every piece of an accepted audio burst
+  function automatic void hold_pieces(ref exp_piece_t pieces[$]);
+    if (!AUDIO) return;
+    foreach (pieces[p]) begin
+      held_t h;
+      logic [AXI_ADDR_W-1:0] byte_addr;
+      byte_addr = AXI_ADDR_W'(pieces[p].addr) << 5;
+      h.chan = pieces[p].chan;
+      h.rank = rank_of(byte_addr);
+      h.bank = bank_of(byte_addr);
+      h.accepted = cycle;
+      h.released = -1;
+      held[next_hold] = h;
+      pieces[p].hold = next_hold;
+      next_hold++;
+    end
+  endfunction
+
+  // Release a taken piece two cycles on, when its entry is in the queue
+  function automatic void release_piece(exp_piece_t e);
+    if (AUDIO && held.exists(e.hold)) begin
+      held[e.hold].released = cycle + 2;
+    end
   endfunction
 
   function automatic int capacity_bits();
@@ -552,6 +613,7 @@ module tb_axi_port_env #(
       end
       check_stat();
       check_events();
+      check_banks();
       check_pieces();
       check_wbeat();
       check_audio();
@@ -589,6 +651,7 @@ module tb_axi_port_env #(
     end
     if (resp == RESP_OKAY) begin
       make_pieces(ax, none, 1'b0, pieces);
+      hold_pieces(pieces);
       foreach (pieces[p]) begin
         pieces[p].slot = rd_slot_count[pieces[p].chan] % RD_SLOTS;
         rd_slot_count[pieces[p].chan]++;
@@ -622,6 +685,7 @@ module tb_axi_port_env #(
     e.w_start = e.w_end - int'(ax.len) - 1;
     if (resp == RESP_OKAY) begin
       make_pieces(ax, aw_data_front(), 1'b1, pieces);
+      hold_pieces(pieces);
       foreach (pieces[p]) begin
         pieces[p].burst = write_bursts;
         exp_wr.push_back(pieces[p]);
@@ -780,6 +844,7 @@ module tb_axi_port_env #(
                                  piece[c].addr, piece[c].len64, c, piece[c].half_full, e.addr,
                                  e.len64, e.chan, e.half_full));
           end
+          release_piece(e);
           wr_taken[e.burst]++;
           wr_stream_end[e.burst] = cycle + (e.len64 ? 4 : 2);
           for (int k = 0; k < (e.len64 ? 4 : 2); k++) begin
@@ -798,6 +863,7 @@ module tb_axi_port_env #(
             continue;
           end
           e = exp_rd[c].pop_front();
+          release_piece(e);
           if (piece[c].addr !== e.addr || piece[c].len64 !== e.len64 ||
               piece[c].half_full !== 2'b00 || int'(piece[c].rslot) != e.slot) begin
             fail_check($sformatf({"read piece on channel %0d: got addr %h len64 %0d slot %0d, ",
@@ -850,6 +916,33 @@ module tb_axi_port_env #(
   endtask
 
   // Real-time port rules against the queue model
+  // Every held audio piece shows its bank
+  task automatic check_banks();
+    int done[$];
+    if (!AUDIO) return;
+    if (fail_cycle >= 0) begin
+      held.delete();
+      return;
+    end
+    foreach (held[k]) begin
+      held_t h;
+      h = held[k];
+      if (h.released >= 0 && cycle > h.released) begin
+        done.push_back(k);
+        continue;
+      end
+      if (h.accepted >= cycle) continue;
+      banks_checked++;
+      if (!audio_banks[h.chan][h.rank][h.bank]) begin
+        fail_check($sformatf({"audio piece accepted in cycle %0d (taken in cycle %0d) not shown ",
+                              "on channel %0d rank %0d bank %0d"},
+                             h.accepted, (h.released >= 0) ? h.released - 2 : -1, h.chan, h.rank, h.bank));
+        done.push_back(k);
+      end
+    end
+    foreach (done[i]) held.delete(done[i]);
+  endtask
+
   task automatic check_audio();
     if (!AUDIO) return;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -964,6 +1057,7 @@ module tb_axi_port_env #(
 
   // Clear everything that reset throws away
   task automatic flush_all();
+    held.delete();
     ar_todo.delete();
     aw_todo.delete();
     aw_w_end.delete();
@@ -1412,10 +1506,11 @@ module tb_axi_port_env #(
     void'($value$plusargs("bursts=%d", num_bursts));
     void'($value$plusargs("error_pct=%d", error_pct));
     verbose = $test$plusargs("verbose");
-    amap = default_addr_map(NUM_CHANNELS, 1);
+    amap = default_addr_map(NUM_CHANNELS, NUM_RANKS);
     if (NUM_CHANNELS > 1) begin
       amap.chan_pos = AMAP_POS_W'($urandom_range(6, 12));
     end
+    amap.bank_hash = $test$plusargs("bank_hash");
     fail = 1'b0;
     piece_take = '0;
     rret = '0;
@@ -1445,6 +1540,9 @@ module tb_axi_port_env #(
              r_beats, b_count, audio_waits);
     $display("%s: %0d completions and %0d error events checked", test_name, stats_seen,
              events_seen);
+    if (AUDIO) begin
+      $display("%s: %0d audio bank samples checked", test_name, banks_checked);
+    end
     $display("PASS %s", test_name);
     $finish;
   end
