@@ -66,6 +66,10 @@ class bsl_audio_guard;
   real               left_ns[4][MAX_CHANNELS][MAX_RANKS];
   real               unit_ns[4][MAX_CHANNELS][MAX_RANKS];
 
+  // Class of the refresh unit's request acknowledged in each of the last cycles
+  bit                refresh_taken[4][MAX_CHANNELS];
+  maint_req_t        refresh_taken_req[4][MAX_CHANNELS];
+
   function new(virtual bsl_tb_if tb, virtual bsl_axi_if audio, int num_channels, int num_ranks,
                addr_map_t amap, bsl_ref_model model);
     this.tb = tb;
@@ -176,9 +180,17 @@ class bsl_audio_guard;
 
   // Tell whether the port answers a burst with an error and no DRAM access
   function bit refused(axi_ax_t ax, bit write);
-    bsl_axi_txn t;
+    bsl_axi_txn            t;
+    logic [AXI_ADDR_W-1:0] addr;
+    axi_burst_e            burst;
     if (ax.size > 4) return 1;
-    t = new(write, 0, ax.id, ax.addr, int'(ax.len), int'(ax.size), ax.burst);
+
+    // Copy the fields before the constructor call. The coverage simulator
+    // passes a wrong address and burst type when they are taken from the
+    // struct in the argument list, and then takes a refused burst as legal.
+    addr = ax.addr;
+    burst = ax.burst;
+    t = new(write, 0, ax.id, addr, int'(ax.len), int'(ax.size), burst);
     return model.predict(t) != RESP_OKAY;
   endfunction
 
@@ -295,6 +307,14 @@ class bsl_audio_guard;
     end
   endfunction
 
+  // Name the refresh unit's class of a judged command, where it came from there
+  function string source_of(int channel, dfi_cmd_t cmd, int slot);
+    maint_req_t req;
+    req = refresh_taken_req[slot][channel];
+    if (!refresh_taken[slot][channel] || req.cmd != cmd.cmd) return "not from the refresh unit";
+    return $sformatf("refresh unit class %s", req.prio.name());
+  endfunction
+
   function void judge(int channel, dfi_cmd_t cmd, longint unsigned decided, int slot);
     bit counted;
     counted = 0;
@@ -308,9 +328,10 @@ class bsl_audio_guard;
       if (left_ns[slot][channel][p.rank] > lead_ns(slot, channel, p.rank)) begin
         flagged++;
         if (flagged <= shown_max) begin
-          $error("cycle %0d: %s to channel %0d rank %0d bank %0d decided in cycle %0d, while the audio %s accepted in cycle %0d waits on bank %0d, %0.1f ns before the limit, lead time %0.1f ns",
-                 tb.cycle, cmd.cmd.name(), channel, p.rank, cmd.bank, decided, p.write ? "write" : "read",
-                 p.arrival, p.bank, left_ns[slot][channel][p.rank], lead_ns(slot, channel, p.rank));
+          $error("cycle %0d: %s to channel %0d rank %0d bank %0d decided in cycle %0d (%s), while the audio %s accepted in cycle %0d waits on bank %0d, %0.1f ns before the limit, lead time %0.1f ns",
+                 tb.cycle, cmd.cmd.name(), channel, p.rank, cmd.bank, decided, source_of(channel, cmd, slot),
+                 p.write ? "write" : "read", p.arrival, p.bank, left_ns[slot][channel][p.rank],
+                 lead_ns(slot, channel, p.rank));
         end
         return;
       end
@@ -332,6 +353,8 @@ class bsl_audio_guard;
         left_ns[slot][c][r] = tb.dev_refresh_left_ns[c][r];
         unit_ns[slot][c][r] = tb.dev_refresh_unit_ns[c][r];
       end
+      refresh_taken[slot][c] = tb.refresh_ack[c];
+      refresh_taken_req[slot][c] = tb.refresh_req[c];
     end
     sample_port();
     if (tb.cycle < DECISION_TO_DFI) return;
