@@ -463,12 +463,18 @@ or goes on returning rows, and stray rows to random slots of the port, with
 a marker pattern that must never reach R. ``i_fail`` is held high or pulsed
 for one cycle, each on half of the seeds unless the list sets it.
 
-The unit list registers 23 tests over the seven modes and the four
-configurations (one or two channels, with and without ``AUDIO``). All of
-them pass in the simulator. The nine ``fail`` and ``error`` tests also pass
-in the coverage simulator, and the others have not been run there since the
+The unit list registers 25 tests over the seven modes and five
+configurations: one or two channels, with and without ``AUDIO``, and a
+real-time port with two channels and two ranks (``tb_axi_port_rt_2rank``),
+which runs with ``bank_hash`` set in its ``random`` test. All of them pass
+in the simulator. The nine ``fail`` and ``error`` tests also pass in the
+coverage simulator, and the others have not been run there since the
 fatal-error changes.
 
 On the real-time port the testbench also checks that a head is never shown
 without ``o_audio_pending``, that no piece of a burst of up to four pieces
-waits for a queue entry, and ``o_audio_wake``.
+waits for a queue entry, and ``o_audio_wake``. It decodes the channel, rank
+and bank of every expected audio piece from the address map on its own, and
+in every cycle from the one after the address handshake to the second
+cycle after the piece is taken it requires that bank to be set in
+``o_audio_banks``. The check is off after a failure.
