@@ -253,8 +253,9 @@ cycle after the address handshake, and for two cycles after the take,
 until the entry can be seen in the queue. It is decoded with the address
 map as the queue decodes it. A burst that has not yet been cut into pieces
 marks every bank between its first and last byte (the whole wrap container
-for WRAP), and every bank of the rank when those bytes differ above the
-bank field or, with ``bank_hash``, in the hashed row bits. The pieces in
+for WRAP), and every bank when those bytes differ above the bank field or,
+with ``bank_hash``, in the hashed row bits. It marks them on every channel
+and rank that those bytes reach. The pieces in
 the read piece FIFOs, the plan and complete-piece FIFOs and the head
 registers mark their own banks. Every mark is in a register, so the
 scheduler and the refresh unit can use it in the same cycle.
@@ -463,11 +464,12 @@ or goes on returning rows, and stray rows to random slots of the port, with
 a marker pattern that must never reach R. ``i_fail`` is held high or pulsed
 for one cycle, each on half of the seeds unless the list sets it.
 
-The unit list registers 25 tests over the seven modes and five
+The unit list registers 26 tests over the seven modes and five
 configurations: one or two channels, with and without ``AUDIO``, and a
-real-time port with two channels and two ranks (``tb_axi_port_rt_2rank``),
-which runs with ``bank_hash`` set in its ``random`` test. All of them pass
-in the simulator. The nine ``fail`` and ``error`` tests also pass in the
+real-time port with two channels and two ranks (``tb_axi_port_rt_2rank``).
+Its two ``random`` tests set ``bank_hash``, and one of them (``low_map``)
+places the bank, channel and rank bits inside a 4 KB page, so that one
+burst reaches several of each. All of them pass in the simulator. The nine ``fail`` and ``error`` tests also pass in the
 coverage simulator, and the others have not been run there since the
 fatal-error changes.
 
@@ -477,4 +479,6 @@ waits for a queue entry, and ``o_audio_wake``. It decodes the channel, rank
 and bank of every expected audio piece from the address map on its own, and
 in every cycle from the one after the address handshake to the second
 cycle after the piece is taken it requires that bank to be set in
-``o_audio_banks``. The check is off after a failure.
+``o_audio_banks``. It also requires every bank set there to lie in the
+marks above of a burst that still has a piece held, except while a refused
+burst waits for its response. The checks are off after a failure.

@@ -72,12 +72,15 @@ module tb_axi_port_env #(
 
   // Bank of an audio piece, reported from the cycle after its address
   // handshake until two cycles after its take
+  typedef logic [NUM_CHANNELS-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0] bank_set_t;
+
   typedef struct {
     int                    chan;
     int                    rank;
     int                    bank;
     int                    accepted;
     int                    released;
+    bank_set_t             span;
   } held_t;
 
   // Clock and reset
@@ -248,6 +251,7 @@ module tb_axi_port_env #(
   held_t         held[int];
   int            next_hold = 0;
   int            banks_checked = 0;
+  int            refused_open = 0;
 
   function automatic void fail_check(string what);
     $error("%0t: %s", $time, what);
@@ -294,9 +298,58 @@ module tb_axi_port_env #(
     return bank;
   endfunction
 
+  // Banks that the port may mark for a burst before it is cut into pieces:
+  // those of the bytes it covers on every channel and rank it covers, and
+  // every bank when the bytes cross a group above the bank field or differ in
+  // the hashed row bits
+  function automatic bank_set_t span_of(axi_ax_t ax);
+    bank_set_t             span;
+    longint unsigned       addrs[$];
+    logic [AXI_ADDR_W-1:0] lo;
+    logic [AXI_ADDR_W-1:0] hi;
+    logic [AXI_ADDR_W-1:0] differ;
+    logic [1:0]            chans;
+    logic [MAX_RANKS-1:0]  ranks;
+    logic [NUM_BANKS-1:0]  banks;
+    span = '0;
+    chans = '0;
+    ranks = '0;
+    banks = '0;
+    beat_addresses(ax, addrs);
+    lo = '1;
+    hi = '0;
+    foreach (addrs[i]) begin
+      logic [AXI_ADDR_W-1:0] first;
+      logic [AXI_ADDR_W-1:0] last;
+      first = AXI_ADDR_W'(addrs[i]) & ~AXI_ADDR_W'((1 << ax.size) - 1);
+      last = first + AXI_ADDR_W'((1 << ax.size) - 1);
+      if (first < lo) lo = first;
+      if (last > hi) hi = last;
+      chans[channel_of(first)] = 1'b1;
+      chans[channel_of(last)] = 1'b1;
+      ranks[rank_of(first)] = 1'b1;
+      ranks[rank_of(last)] = 1'b1;
+      banks[bank_of(first)] = 1'b1;
+      banks[bank_of(last)] = 1'b1;
+    end
+    differ = lo ^ hi;
+    if (((differ >> (amap.bank_pos + BANK_W)) != '0) ||
+        (amap.bank_hash && ((differ >> amap.row_pos) & 7) != '0)) begin
+      banks = '1;
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        if (chans[c] && ranks[r]) span[c][r] = banks;
+      end
+    end
+    return span;
+  endfunction
+
   // Note the bank of every piece of an accepted audio burst
-  function automatic void hold_pieces(ref exp_piece_t pieces[$]);
+  function automatic void hold_pieces(axi_ax_t ax, ref exp_piece_t pieces[$]);
+    bank_set_t span;
     if (!AUDIO) return;
+    span = span_of(ax);
     foreach (pieces[p]) begin
       held_t h;
       logic [AXI_ADDR_W-1:0] byte_addr;
@@ -306,6 +359,7 @@ module tb_axi_port_env #(
       h.bank = bank_of(byte_addr);
       h.accepted = cycle;
       h.released = -1;
+      h.span = span;
       held[next_hold] = h;
       pieces[p].hold = next_hold;
       next_hold++;
@@ -639,6 +693,7 @@ module tb_axi_port_env #(
     if (resp != RESP_OKAY) begin
       rd_err_q.push_back(err_of(ax, resp));
       refused++;
+      refused_open++;
     end
     beat_addresses(ax, addrs);
     for (int i = 0; i <= int'(ax.len); i++) begin
@@ -651,7 +706,7 @@ module tb_axi_port_env #(
     end
     if (resp == RESP_OKAY) begin
       make_pieces(ax, none, 1'b0, pieces);
-      hold_pieces(pieces);
+      hold_pieces(ax, pieces);
       foreach (pieces[p]) begin
         pieces[p].slot = rd_slot_count[pieces[p].chan] % RD_SLOTS;
         rd_slot_count[pieces[p].chan]++;
@@ -674,6 +729,7 @@ module tb_axi_port_env #(
     if (resp != RESP_OKAY) begin
       wr_err_q.push_back(err_of(ax, resp));
       refused++;
+      refused_open++;
     end
     e.id = ax.id;
     e.resp = resp;
@@ -685,7 +741,7 @@ module tb_axi_port_env #(
     e.w_start = e.w_end - int'(ax.len) - 1;
     if (resp == RESP_OKAY) begin
       make_pieces(ax, aw_data_front(), 1'b1, pieces);
-      hold_pieces(pieces);
+      hold_pieces(ax, pieces);
       foreach (pieces[p]) begin
         pieces[p].burst = write_bursts;
         exp_wr.push_back(pieces[p]);
@@ -767,6 +823,7 @@ module tb_axi_port_env #(
       return;
     end
     e = exp_r.pop_front();
+    if (e.last && e.resp != RESP_OKAY) refused_open--;
     r_beats++;
     if (r_first < 0) r_first = cycle;
     r_last = cycle;
@@ -793,6 +850,7 @@ module tb_axi_port_env #(
       return;
     end
     e = exp_b.pop_front();
+    if (e.resp != RESP_OKAY) refused_open--;
     b_count++;
     if (failed_at(b_shown)) begin
       e.resp = RESP_SLVERR;
@@ -916,14 +974,18 @@ module tb_axi_port_env #(
   endtask
 
   // Real-time port rules against the queue model
-  // Every held audio piece shows its bank
+  // Every held audio piece shows its bank, and every bank shown belongs to
+  // the span of a burst with a piece still held. A refused burst may mark
+  // anything until its response, so the second check waits for none open.
   task automatic check_banks();
-    int done[$];
+    int        done[$];
+    bank_set_t allowed;
     if (!AUDIO) return;
     if (fail_cycle >= 0) begin
       held.delete();
       return;
     end
+    allowed = '0;
     foreach (held[k]) begin
       held_t h;
       h = held[k];
@@ -932,15 +994,21 @@ module tb_axi_port_env #(
         continue;
       end
       if (h.accepted >= cycle) continue;
+      allowed = allowed | h.span;
       banks_checked++;
       if (!audio_banks[h.chan][h.rank][h.bank]) begin
         fail_check($sformatf({"audio piece accepted in cycle %0d (taken in cycle %0d) not shown ",
                               "on channel %0d rank %0d bank %0d"},
-                             h.accepted, (h.released >= 0) ? h.released - 2 : -1, h.chan, h.rank, h.bank));
+                             h.accepted, (h.released >= 0) ? h.released - 2 : -1, h.chan, h.rank,
+                             h.bank));
         done.push_back(k);
       end
     end
     foreach (done[i]) held.delete(done[i]);
+    if (refused_open == 0 && (bank_set_t'(audio_banks) & ~allowed) != '0) begin
+      fail_check($sformatf("audio banks %h shown beyond the spans of the held bursts %h",
+                           bank_set_t'(audio_banks), allowed));
+    end
   endtask
 
   task automatic check_audio();
@@ -1058,6 +1126,7 @@ module tb_axi_port_env #(
   // Clear everything that reset throws away
   task automatic flush_all();
     held.delete();
+    refused_open = 0;
     ar_todo.delete();
     aw_todo.delete();
     aw_w_end.delete();
@@ -1511,6 +1580,17 @@ module tb_axi_port_env #(
       amap.chan_pos = AMAP_POS_W'($urandom_range(6, 12));
     end
     amap.bank_hash = $test$plusargs("bank_hash");
+
+    // Put the bank, channel and rank bits inside a 4 KB page, so that one
+    // burst spans several of each
+    if ($test$plusargs("low_map")) begin
+      amap.col_low_bits = 3'd2;
+      amap.bank_pos = AMAP_POS_W'(7);
+      amap.chan_pos = AMAP_POS_W'(10);
+      amap.rank_pos = AMAP_POS_W'(11);
+      amap.col_high_pos = AMAP_POS_W'(12);
+      amap.row_pos = AMAP_POS_W'(16);
+    end
     fail = 1'b0;
     piece_take = '0;
     rret = '0;
