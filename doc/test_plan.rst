@@ -114,7 +114,11 @@ expects the port to refuse (an SLVERR or DECERR burst, such as an INCR
 burst that crosses a 4 KB boundary) makes no DRAM access, so it never
 waits.
 
-With ``+GUARD_VERBOSE`` the guard prints every block that starts and stops
+Each report names the class of the refresh unit's request when the
+refresh unit acknowledged the command in its decision cycle, so that a
+refresh in the limit class, which the scheduler lets past waiting audio, can
+be told from one that the scheduler should have held. With
+``+GUARD_VERBOSE`` the guard prints every block that starts and stops
 waiting.
 
 Reference model

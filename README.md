@@ -338,23 +338,24 @@ Failing tests:
   40 MHz to 320 MHz does not finish within the test's 60 us, and the
   device model sees ranks owe 33 and 34 per-bank refreshes against the
   limit of 32. The small build passes.
-- Four top-level tests fail in the coverage simulator only, whose random
+- Three top-level tests fail in the coverage simulator only, whose random
   stream differs from the simulator's, and are marked `xfail-coverage`.
-  Each is a design finding not yet examined. `top_sw_stretch_large`
+  The first two are design findings not yet examined. `top_sw_stretch_large`
   underran the audio DMA's playback FIFO at cycle 9,329, in a run of
   switches a few hundred cycles apart, the last through self-refresh
   releasing traffic after 5.3 us. `top_sw_underrun_large` saw an audio
   read take 171 cycles against the bound of 150, just after a switch from
   40 MHz through self-refresh. The real-time port stops accepting during
   a switch payment, which lengthens the audio stall around a switch, and
-  may cause both. `top_maint_min_spacing_high_large` failed on the audio
+  may cause both. `top_maint_min_spacing_high_large` fails on the audio
   guard: a REFPB was decided on bank 4 seven cycles after an audio read to
-  that bank was accepted, 4.4 us before the limit, so the port's report of
-  its audio banks or the scheduler's block leaves a gap.
-  `top_mp_audio_rready_large` failed there on the audio guard too, with
-  the audio master holding RREADY low: a REFPB on bank 1 of channel 0
-  about 290 cycles after an audio read to that bank was accepted, far
-  from the limit.
+  that bank was accepted, while the device model had 4.4 us left before the
+  limit against the guard's lead of 1.13 us. The refresh unit had raised
+  the request to its limit class, which the scheduler lets past waiting
+  audio, so its count ran at least 3.3 us ahead of the device model's. This
+  happened in the per-bank phase at point 1 with the largest maintenance
+  timings, power-down and self-refresh. Its cause in the refresh unit has
+  not been found.
 - `top_maint_audio_pullin_large` fails because it never sees an escalated
   pull-in. With saturating traffic on rank 0, every REFPB request of rank 1
   stays in the background class and is decided within a few cycles, so in
