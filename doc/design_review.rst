@@ -447,6 +447,24 @@ commands in every top-level test.
        ``top_sw_debt_limit_audio_*``, ``top_sw_stretch_*``,
        ``top_sw_underrun_*``, ``top_sw_blackout_idle_*``,
        ``top_sw_blackout_sr_*``, ``top_maint_temp_drift_large``
+   * - M16
+     - In the coverage simulator the audio guard flagged a REFPB on the bank
+       of a waiting audio read in two tests. In one, the read was a 4 KB
+       INCR burst across its page, which the port refuses, and the guard's
+       own check took it as legal because the coverage simulator passed a
+       wrong address and burst type to a constructor from struct fields. In
+       the other, the REFPB was in the refresh unit's limit class while the
+       device model had 4.4 us left against a lead of 1.13 us.
+     - medium
+     - No change to the port or the scheduler, because neither run showed a
+       fault in the port's report or in the scheduler's block. The guard
+       copies the burst fields before its check and names the refresh
+       unit's class in each report. The port unit tests check every audio
+       bank shown against the expected pieces and bursts. The limit-class
+       refresh is a known issue of the refresh unit.
+     - ``top_mp_audio_rready_large``, ``top_maint_min_spacing_high_large``
+       (still fails in the coverage simulator),
+       ``unit_axi_port_rt_2rank_*``
 
 Faults found by the edge tests
 ------------------------------
