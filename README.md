@@ -377,7 +377,10 @@ Coverage, proofs and test bugs:
 - The formal harnesses hold the scheduler's input of the audio banks that
   the real-time port holds at zero, so no proof covers how that input keeps
   maintenance off waiting audio. The audio guard checks it in every
-  top-level test.
+  top-level test, and the port unit tests check the port's side of it.
+- The test bugs M58 to M61, in the audio banks of the real-time port, were
+  drawn after the last `make mutants` run, so the figure in the results
+  table leaves them out. Each was caught when its row was run alone.
 - The bank-state proof covers one rank, with queued entries in two banks
   and two rows. It takes the pick facts from the pick tasks instead of
   proving them through the pick, so it holds only while those tasks pass.
