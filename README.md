@@ -352,23 +352,24 @@ Failing tests:
   of 16. Neither the aged class nor urgency stops younger hits to the
   entry's bank. With the reset-default set a hit is ready 2 tCK before the
   PRE after every BL32 read (`ccd` 16 tCK against `rtp` 18 tCK).
-- Four top-level tests fail in the coverage simulator only, whose random
+- Three top-level tests fail in the coverage simulator only, whose random
   stream differs from the simulator's, and are marked `xfail-coverage`.
-  Each is a design finding not yet examined. `top_sw_stretch_large`
+  The first two are design findings not yet examined. `top_sw_stretch_large`
   underran the audio DMA's playback FIFO at cycle 9,329, in a run of
   switches a few hundred cycles apart, the last through self-refresh
   releasing traffic after 5.3 us. `top_sw_underrun_large` saw an audio
   read take 171 cycles against the bound of 150, just after a switch from
   40 MHz through self-refresh. The real-time port stops accepting during
   a switch payment, which lengthens the audio stall around a switch, and
-  may cause both. `top_maint_min_spacing_high_large` failed on the audio
+  may cause both. `top_maint_min_spacing_high_large` fails on the audio
   guard: a REFPB was decided on bank 4 seven cycles after an audio read to
-  that bank was accepted, 4.4 us before the limit, so the port's report of
-  its audio banks or the scheduler's block leaves a gap.
-  `top_mp_audio_rready_large` failed there on the audio guard too, with
-  the audio master holding RREADY low: a REFPB on bank 1 of channel 0
-  about 290 cycles after an audio read to that bank was accepted, far
-  from the limit.
+  that bank was accepted, while the device model had 4.4 us left before the
+  limit against the guard's lead of 1.13 us. The refresh unit had raised
+  the request to its limit class, which the scheduler lets past waiting
+  audio, so its count ran at least 3.3 us ahead of the device model's. This
+  happened in the per-bank phase at point 1 with the largest maintenance
+  timings, power-down and self-refresh. Its cause in the refresh unit has
+  not been found.
 
 Coverage, proofs and test bugs:
 
@@ -385,7 +386,10 @@ Coverage, proofs and test bugs:
 - The formal harnesses hold the scheduler's input of the audio banks that
   the real-time port holds at zero, so no proof covers how that input keeps
   maintenance off waiting audio. The audio guard checks it in every
-  top-level test.
+  top-level test, and the port unit tests check the port's side of it.
+- The test bugs M58 to M61, in the audio banks of the real-time port, were
+  drawn after the last `make mutants` run, so the figure in the results
+  table leaves them out. Each was caught when its row was run alone.
 - The bank-state proof covers one rank, with queued entries in two banks
   and two rows. It takes the pick facts from the pick tasks instead of
   proving them through the pick, so it holds only while those tasks pass.
