@@ -142,6 +142,7 @@ module bsl_freq_stretch_formal
     .i_chan_status      (chan_status),
     .o_pay_refresh      (pay_refresh),
     .i_refresh_ready    (refresh_ready),
+    .i_pay_blocked      ('0),
     .o_sr_enter         (sr_enter),
     .o_sr_exit          (sr_exit),
     .i_all_sr           (all_sr),

@@ -43,6 +43,7 @@ module bsl_freq
 
     // Channels
     output logic                            o_hold_admit,
+    output logic                            o_hold_best_effort,
     output logic                            o_hold_accept,
     output logic                            o_hold_queue,
     output logic                            o_pause,
@@ -50,6 +51,7 @@ module bsl_freq
     output logic                            o_pay_refresh,
     input  logic         [NUM_CHANNELS-1:0] i_refresh_ready,
     input  logic         [            15:0] i_pay_wait,
+    input  logic         [NUM_CHANNELS-1:0] i_pay_blocked,
     output logic                            o_sr_enter,
     output logic                            o_sr_exit,
     input  logic         [NUM_CHANNELS-1:0] i_all_sr,
@@ -110,6 +112,7 @@ module bsl_freq
   logic                                          timing_swap_r;
   logic signed [             2:0]                timing_shift_r;
   logic                                          hold_admit_r;
+  logic                                          hold_best_effort_r;
   logic                                          hold_accept_r;
   logic                                          hold_queue_r;
   logic                                          pause_r;
@@ -130,6 +133,7 @@ module bsl_freq
   logic                                          timing_swap_nxt;
   logic signed [             2:0]                timing_shift_nxt;
   logic                                          hold_admit_nxt;
+  logic                                          hold_best_effort_nxt;
   logic                                          hold_accept_nxt;
   logic                                          hold_queue_nxt;
   logic                                          pause_nxt;
@@ -255,6 +259,7 @@ module bsl_freq
     timing_swap_nxt = 1'b0;
     timing_shift_nxt = timing_shift_r;
     hold_admit_nxt = hold_admit_r;
+    hold_best_effort_nxt = hold_best_effort_r;
     hold_queue_nxt = hold_queue_r;
     pause_nxt = pause_r;
     pay_refresh_nxt = pay_refresh_r;
@@ -305,22 +310,22 @@ module bsl_freq
         end
       end
 
-      // Pay refresh down while traffic runs. A payment refresh is kept off
-      // the banks of waiting audio, so once it has waited i_pay_wait ticks
-      // admission is held. During the payment the top level holds only the
-      // best-effort ports, so that audio that the real-time port already
-      // holds can still reach the queue and free its banks.
+      // Pay refresh down while traffic runs. Once the payment has waited
+      // i_pay_wait ticks the best-effort ports are held, so that saturating
+      // best-effort work cannot keep it off its banks. The real-time port is
+      // held apart from this, by o_hold_accept.
       STEP_PAY: begin
         if (timeout_r < TIMEOUT_W'(i_pay_wait)) begin
           timeout_nxt = timeout_r + TIMEOUT_W'(i_ref_ticks);
         end else begin
-          hold_admit_nxt = 1'b1;
+          hold_best_effort_nxt = 1'b1;
         end
         if (dwelt(dwell_r, SETTLE_CYCLES) && refresh_ready) begin
           step_nxt = STEP_DRAIN;
           dwell_nxt = '0;
           timeout_nxt = '0;
           hold_admit_nxt = 1'b1;
+          hold_best_effort_nxt = 1'b1;
         end
       end
 
@@ -538,6 +543,7 @@ module bsl_freq
     // holds its request back for the one cycle that admission needs.
     if (raise && hold_admit_r && ((MRW_IDX_W + 1)'(mrw_count_r) <= mrw_index_nxt + (MRW_IDX_W + 1)'(2))) begin
       hold_admit_nxt = 1'b0;
+      hold_best_effort_nxt = 1'b0;
       if ((MRW_IDX_W + 1)'(mrw_count_r) == mrw_index_nxt + 1'b1) begin
         req_nxt = '0;
       end
@@ -547,6 +553,7 @@ module bsl_freq
     if (resume) begin
       step_nxt = STEP_IDLE;
       hold_admit_nxt = 1'b0;
+      hold_best_effort_nxt = 1'b0;
       hold_queue_nxt = 1'b0;
       pause_nxt = 1'b0;
     end
@@ -579,6 +586,7 @@ module bsl_freq
       timing_swap_r <= 1'b0;
       timing_shift_r <= '0;
       hold_admit_r <= 1'b0;
+      hold_best_effort_r <= 1'b0;
       hold_accept_r <= 1'b0;
       hold_queue_r <= 1'b0;
       pause_r <= 1'b0;
@@ -614,6 +622,7 @@ module bsl_freq
       timing_swap_r <= timing_swap_nxt;
       timing_shift_r <= timing_shift_nxt;
       hold_admit_r <= hold_admit_nxt;
+      hold_best_effort_r <= hold_best_effort_nxt;
       hold_accept_r <= hold_accept_nxt;
       hold_queue_r <= hold_queue_nxt;
       pause_r <= pause_nxt;
@@ -626,10 +635,11 @@ module bsl_freq
     end
   end
 
-  // Stop the audio port accepting while refresh is paid. The audio it
-  // already holds reaches the queue and issues, and no new audio request
-  // keeps a payment refresh off its bank.
-  assign hold_accept_nxt = (step_nxt == STEP_PAY);
+  // Stop the real-time port accepting while a payment refresh waits on its
+  // audio. A channel reports the wait until that refresh is decided, so the
+  // hold lasts as long as the audio already accepted needs to issue, and
+  // audio that keeps a bank busy for good cannot stall the payment.
+  assign hold_accept_nxt = (step_nxt == STEP_PAY) && (i_pay_blocked != '0);
 
   // Outputs
   assign o_boot_done = boot_done_r;
@@ -649,6 +659,7 @@ module bsl_freq
   assign o_timing_swap = timing_swap_r;
   assign o_timing_shift = timing_shift_r;
   assign o_hold_admit = hold_admit_r;
+  assign o_hold_best_effort = hold_best_effort_r;
   assign o_hold_accept = hold_accept_r;
   assign o_hold_queue = hold_queue_r;
   assign o_pause = pause_r;
@@ -790,6 +801,15 @@ module bsl_freq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_hold_queue && !o_hold_admit |-> step_r inside {STEP_MRW, STEP_MRW_WAIT})
   else $error("queue held while admission runs outside the MRW table");
+
+  a_hold_classes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold_admit |-> o_hold_best_effort)
+  else $error("every port held but the best-effort ports released");
+
+  a_accept_in_payment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hold_accept |-> step_r == STEP_PAY && $past(i_pay_blocked != '0))
+  else $error("real-time port held outside a blocked payment");
 
   a_admit_lead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -48,6 +48,7 @@ module bsl_channel
   input  logic                                  i_pay_window,
   output logic                                  o_switch_ready,
   output logic                                  o_window_ready,
+  output logic                                  o_pay_blocked,
   input  logic                                  i_cke_req,
   output logic                                  o_cke_done,
   input  logic     [MAX_RANKS-1:0]              i_wake,
@@ -324,6 +325,60 @@ module bsl_channel
   assign o_freq_ack = maint_ack[MAINT_FREQ];
   assign o_init_ack = maint_ack[MAINT_INIT];
 
+  // Report a switch payment refresh that waits on audio in the port
+  //
+  // A match must last two cycles, because the refresh unit moves a drain
+  // REFPB off a bank that has just turned busy when another bank of its
+  // round is free. The report then holds until that refresh is decided, so
+  // that audio arriving behind the freed bank cannot take it again first.
+  maint_req_t pay_req;
+  logic       pay_ack;
+  logic       pay_audio;
+  logic       pay_audio_r;
+  logic       pay_audio_nxt;
+  logic       pay_blocked_r;
+  logic       pay_blocked_nxt;
+
+  assign pay_req = maint_req[MAINT_REFRESH];
+  assign pay_ack = maint_ack[MAINT_REFRESH];
+
+  always_comb begin
+    pay_audio = 1'b0;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      if (pay_req.cs[r]) begin
+        if (pay_req.cmd == CMD_REFPB) begin
+          pay_audio = pay_audio || i_audio_banks[r][pay_req.bank];
+        end else if (pay_req.cmd == CMD_REFAB) begin
+          pay_audio = pay_audio || (i_audio_banks[r] != '0);
+        end
+      end
+    end
+    pay_audio = pay_audio && i_pay_switch && pay_req.valid && (pay_req.prio == MPRI_DRAIN)
+        && !pay_ack;
+  end
+
+  always_comb begin
+    pay_audio_nxt = pay_audio;
+    pay_blocked_nxt = pay_blocked_r;
+    if (!i_pay_switch || !pay_req.valid || pay_ack) begin
+      pay_blocked_nxt = 1'b0;
+    end else if (pay_audio && pay_audio_r) begin
+      pay_blocked_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pay_audio_r <= 1'b0;
+      pay_blocked_r <= 1'b0;
+    end else begin
+      pay_audio_r <= pay_audio_nxt;
+      pay_blocked_r <= pay_blocked_nxt;
+    end
+  end
+
+  assign o_pay_blocked = pay_blocked_r;
+
   // Channel status
   always_comb begin
     o_status = sched_status;
@@ -331,5 +386,17 @@ module bsl_channel
     o_status.wdb_empty = wdb_empty;
     o_status.wdata_empty = wdata_empty;
   end
+
+`ifndef SYNTHESIS
+  a_pay_blocked_in_payment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pay_blocked |-> i_pay_switch || $fell(
+      i_pay_switch
+  ))
+  else $error("payment reported blocked outside a switch payment");
+
+  a_pay_blocked_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pay_ack |=> !o_pay_blocked)
+  else $error("payment still reported blocked after its refresh was decided");
+`endif
 
 endmodule

@@ -133,6 +133,7 @@ module bsl_top
   logic                                          timing_swap;
   logic signed [2:0]                             timing_shift;
   logic                                          freq_hold_admit;
+  logic                                          freq_hold_best_effort;
   logic                                          freq_hold_accept;
   logic                                          freq_hold_queue;
   logic                                          freq_pause;
@@ -141,6 +142,7 @@ module bsl_top
   logic                                          freq_sr_exit;
   logic                                          freq_quiet;
   maint_req_t      [NUM_CHANNELS-1:0]            freq_req;
+  logic            [NUM_CHANNELS-1:0]            pay_blocked;
   logic            [NUM_CHANNELS-1:0]            freq_ack;
   logic            [NUM_CHANNELS-1:0]            freq_phy_init_start;
   logic                                          boot_done;
@@ -259,6 +261,7 @@ module bsl_top
     .o_timing_swap      (timing_swap),
     .o_timing_shift     (timing_shift),
     .o_hold_admit       (freq_hold_admit),
+    .o_hold_best_effort (freq_hold_best_effort),
     .o_hold_accept      (freq_hold_accept),
     .o_hold_queue       (freq_hold_queue),
     .o_pause            (freq_pause),
@@ -266,6 +269,7 @@ module bsl_top
     .o_pay_refresh      (freq_pay_refresh),
     .i_refresh_ready    (switch_ready),
     .i_pay_wait         (refresh_cfg.escalate_wait),
+    .i_pay_blocked      (pay_blocked),
     .o_sr_enter         (freq_sr_enter),
     .o_sr_exit          (freq_sr_exit),
     .i_all_sr           (all_sr),
@@ -420,8 +424,8 @@ module bsl_top
       .i_ref_ticks       (ref_ticks),
       .i_point           (point),
       .i_maint_enable    (maint_enable[c]),
-      .i_hold_admit      ((freq_hold_admit && !freq_hold_accept) || !init_ready || init_pause[c]),
-      .i_hold_best_effort(freq_hold_admit && freq_hold_accept),
+      .i_hold_admit      (freq_hold_admit || !init_ready || init_pause[c]),
+      .i_hold_best_effort(freq_hold_best_effort),
       .i_hold_queue      (freq_hold_queue || init_hold_queue[c]),
       .i_audio_wake      (audio_wake[c]),
       .i_audio_banks     (audio_banks[c]),
@@ -429,6 +433,7 @@ module bsl_top
       .i_pay_window      (init_pay_refresh[c]),
       .o_switch_ready    (switch_ready[c]),
       .o_window_ready    (window_ready[c]),
+      .o_pay_blocked     (pay_blocked[c]),
       .i_cke_req         (cke_req),
       .o_cke_done        (cke_done[c]),
       .i_wake            (init_wake[c]),

@@ -71,11 +71,15 @@ module tb_freq
   logic                                             timing_swap;
   logic signed  [             2:0]                  timing_shift;
   logic                                             hold_admit;
+  logic                                             hold_best_effort;
+  logic                                             hold_accept;
   logic                                             hold_queue;
   logic                                             pause;
   chan_status_t [NUM_CHANNELS-1:0]                  chan_status;
   logic                                             pay_refresh;
   logic         [NUM_CHANNELS-1:0]                  refresh_ready;
+  logic         [NUM_CHANNELS-1:0]                  pay_blocked;
+  logic         [NUM_CHANNELS-1:0]                  chan_pay_blocked;
   logic                                             sr_enter;
   logic                                             sr_exit;
   logic         [NUM_CHANNELS-1:0]                  all_sr;
@@ -115,12 +119,15 @@ module tb_freq
       .o_timing_swap      (timing_swap),
       .o_timing_shift     (timing_shift),
       .o_hold_admit       (hold_admit),
+      .o_hold_best_effort (hold_best_effort),
+      .o_hold_accept      (hold_accept),
       .o_hold_queue       (hold_queue),
       .o_pause            (pause),
       .i_chan_status      (chan_status),
       .o_pay_refresh      (pay_refresh),
       .i_refresh_ready    (refresh_ready),
       .i_pay_wait         (16'(pay_wait)),
+      .i_pay_blocked      (pay_blocked),
       .o_sr_enter         (sr_enter),
       .o_sr_exit          (sr_exit),
       .i_all_sr           (all_sr),
@@ -137,6 +144,7 @@ module tb_freq
   int                                     wake_pct = 0;
   int                                     threshold = 2;
   logic                                   audio_block = 1'b0;
+  logic                                   late_report = 1'b0;
   int                                     pay_ticks = 0;
   int                                     max_ack_delay = 3;
   logic [NUM_CHANNELS-1:0]                cmd_valid;
@@ -170,6 +178,7 @@ module tb_freq
         .i_wake_pct      (wake_pct),
         .i_audio_block   (audio_block),
         .i_hold_admit    (hold_admit),
+        .i_hold_accept   (hold_accept),
         .i_hold_queue    (hold_queue),
         .i_pause         (pause),
         .i_pay_refresh   (pay_refresh),
@@ -179,6 +188,7 @@ module tb_freq
         .o_ack           (ack[c]),
         .o_status        (chan_status[c]),
         .o_refresh_ready (refresh_ready[c]),
+        .o_pay_blocked   (chan_pay_blocked[c]),
         .o_all_sr        (all_sr[c]),
         .o_cmd_valid     (cmd_valid[c]),
         .o_cmd           (cmd[c]),
@@ -210,6 +220,10 @@ module tb_freq
       u_phy.stuck = phy_stuck[c];
     end
   end
+
+  // Hold a late report back until the best-effort ports are held, so that
+  // the escalation comes first
+  assign pay_blocked = chan_pay_blocked & {NUM_CHANNELS{!late_report || hold_best_effort}};
 
   // PHY master window stand-in: granted after a number of quiet cycles
   bit   in_switch = 1'b0;
@@ -311,6 +325,13 @@ module tb_freq
   cmd_e       [NUM_CHANNELS-1:0] dfi_cmd;
   logic                          freeze_d = 1'b0;
   logic                          hold_admit_d = 1'b0;
+  logic                          hold_best_effort_d = 1'b0;
+  logic                          hold_accept_d = 1'b0;
+  logic [NUM_CHANNELS-1:0]       pay_blocked_d = '0;
+  int                            accept_holds = 0;
+  int                            accept_cycles = 0;
+  int                            accept_longest = 0;
+  int                            escalations = 0;
   logic                          hold_queue_d = 1'b0;
   logic                          clkgen_req_d = 1'b0;
   logic                          sr_enter_d = 1'b0;
@@ -359,16 +380,35 @@ module tb_freq
         $display("%0t: blackout %0.1f ns into point %0d", $realtime, blackout_last, expected_point);
       end
 
-      // Admission stops only once refresh is paid or the payment has waited
+      // Admission stops only once refresh is paid
       if (hold_admit && !hold_admit_d) begin
         if (!in_switch) fail("admission held outside a switch");
         for (int c = 0; c < NUM_CHANNELS; c++) begin
-          if (chan_debt[c] > threshold + 1 && pay_ticks < pay_wait) begin
+          if (chan_debt[c] > threshold + 1) begin
             fail($sformatf("channel %0d: drain started with debt %0d", c, chan_debt[c]));
           end
         end
       end
-      pay_ticks = (pay_refresh && !hold_admit) ? pay_ticks + int'(ref_ticks) : 0;
+      if (hold_admit && !hold_best_effort) fail("best-effort ports run while admission is held");
+
+      // Best-effort ports are held in the payment only once it has waited
+      if (hold_best_effort && !hold_best_effort_d && !hold_admit) begin
+        if (!in_switch || !pay_refresh) fail("best-effort ports held outside a payment");
+        if (pay_ticks < pay_wait) fail($sformatf("best-effort ports held after %0d ticks", pay_ticks));
+        escalations++;
+      end
+      pay_ticks = (pay_refresh && !hold_best_effort) ? pay_ticks + int'(ref_ticks) : 0;
+
+      // The real-time port is held only while a reported payment waits
+      if (hold_accept) begin
+        if (!pay_refresh || hold_admit) fail("real-time port held outside the payment");
+        if (pay_blocked_d == '0) fail("real-time port held with no payment reported blocked");
+        if (!hold_accept_d) accept_holds++;
+        accept_cycles++;
+        if (accept_cycles > accept_longest) accept_longest = accept_cycles;
+      end else begin
+        accept_cycles = 0;
+      end
 
       // The queue is held only once every channel is drained
       if (hold_queue && !hold_queue_d) begin
@@ -607,6 +647,9 @@ module tb_freq
     dfi_cmd <= cmd;
     freeze_d <= timing_freeze;
     hold_admit_d <= hold_admit;
+    hold_best_effort_d <= hold_best_effort;
+    hold_accept_d <= hold_accept;
+    pay_blocked_d <= pay_blocked;
     hold_queue_d <= hold_queue;
     clkgen_req_d <= clkgen_req;
     sr_enter_d <= sr_enter;
@@ -997,12 +1040,14 @@ module tb_freq
         end
       end
 
-      // Payment blocked by audio entries on every bank until admission stops
+      // Payment blocked by audio entries on every bank until the real-time
+      // port is held, reported at once or only after the escalation
       "freq_pay_wait": begin
         audio_block = 1'b1;
         pay_wait = 200;
         threshold = 0;
         for (int i = 0; i < count; i++) begin
+          late_report = (i % 2 == 1);
           settle(400);
           switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
         end
@@ -1037,6 +1082,11 @@ module tb_freq
              test_name, switches_done, switches_sr, mrw_total, blackout_max);
     $display("%s: %0d queue releases timed against the last MRW, %0d admissions opened ahead of it",
              test_name, releases_timed, admit_leads);
+    $display("%s: %0d real-time port holds, longest %0d cycles, %0d best-effort escalations",
+             test_name, accept_holds, accept_longest, escalations);
+    if (test_name == "freq_pay_wait" && (accept_holds == 0 || escalations == 0)) begin
+      fail("payment ran without a real-time port hold or an escalation");
+    end
     $display("%s: %0d switches with a rank in power-down at the clock request, %0d exits paused",
              test_name, switches_pd, exits_paused);
     $display("%s: shifts -3 to 3 seen %0d %0d %0d %0d %0d %0d %0d, %0d errors", test_name,

@@ -20,6 +20,7 @@ module tb_freq_channel
 
     // Switch unit
     input  logic         i_hold_admit,
+    input  logic         i_hold_accept,
     input  logic         i_hold_queue,
     input  logic         i_pause,
     input  logic         i_pay_refresh,
@@ -29,6 +30,7 @@ module tb_freq_channel
     output logic         o_ack,
     output chan_status_t o_status,
     output logic         o_refresh_ready,
+    output logic         o_pay_blocked,
     output logic         o_all_sr,
 
     // Decisions of the previous cycle, for the checkers
@@ -200,9 +202,10 @@ module tb_freq_channel
           debt++;
         end
       end
-      // With audio blocking, every bank holds a queued audio entry until admission stops
+      // With audio blocking, every bank holds a queued audio entry until the
+      // audio stops coming and the queue is empty
       if (!decided && i_traffic && !pause_d && rank_sr == '0 && debt > 0
-          && (!i_audio_block || (i_hold_admit && queue_count == 0))
+          && (!i_audio_block || ((i_hold_admit || i_hold_accept) && queue_count == 0))
           && (i_pay_refresh && debt > i_threshold || $urandom_range(
               99
           ) < 3)) begin
@@ -285,7 +288,8 @@ module tb_freq_channel
       // Admission, with the status a cycle behind the queue as in the real channel
       if (admit) queue_count++;
       admit = take;
-      take  = i_traffic && !i_hold_admit && queue_count < QUEUE_DEPTH - 2
+      take  = i_traffic && !i_hold_admit && !(i_audio_block && i_hold_accept)
+          && queue_count < QUEUE_DEPTH - 2
           && (i_audio_block || $urandom_range(2) == 0);
     end
 
@@ -300,6 +304,8 @@ module tb_freq_channel
       o_status.banks_closed[r] <= (open[r] == '0);
     end
     o_refresh_ready <= (debt <= i_threshold);
+    o_pay_blocked <= i_audio_block && i_traffic && i_pay_refresh && (debt > i_threshold)
+        && (queue_count != 0);
     o_all_sr <= ((rank_sr & ALL_RANKS) == ALL_RANKS);
     o_cmd_valid <= decided;
     o_cmd <= cmd;
