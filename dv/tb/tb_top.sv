@@ -236,6 +236,34 @@ module tb_top
       assign tb_if.round_banks[c] = '0;
     end
   end
+
+  // Time the real-time port's acceptance holds of the switch payment
+  int      accept_holds = 0;
+  int      accept_cycles = 0;
+  int      accept_longest = 0;
+  realtime accept_start = 0.0;
+  realtime accept_longest_ns = 0.0;
+
+  always @(posedge clk) begin
+    if (u_dut.freq_hold_accept) begin
+      if (accept_cycles == 0) begin
+        accept_holds++;
+        accept_start = $realtime;
+      end
+      accept_cycles++;
+      if (accept_cycles > accept_longest) accept_longest = accept_cycles;
+      if ($realtime - accept_start > accept_longest_ns) accept_longest_ns = $realtime - accept_start;
+    end else begin
+      accept_cycles = 0;
+    end
+  end
+
+  final begin
+    if (accept_holds != 0) begin
+      $display("tb_top: %0d real-time port holds in switch payments, longest %0d cycles, %0.1f ns",
+               accept_holds, accept_longest, accept_longest_ns);
+    end
+  end
 `else
   assign tb_if.pay_switch = 1'b0;
   assign raw_queued = '0;
