@@ -260,10 +260,14 @@ Switches, PHY windows and power states
 Operating-point switch
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A switch pays refresh while traffic runs. The real-time port holds AWREADY
-and ARREADY low while the payment runs, so that the audio it has accepted
-can issue and free the banks that the payment needs. Once the payment has
-lasted ``escalate_wait``, the best-effort ports are held too. A switch stops
+A switch pays refresh while traffic runs. When a payment refresh waits on a
+bank that audio accepted by the real-time port still needs, that port holds
+AWREADY and ARREADY low until the refresh has been decided, so that the
+audio it has accepted can issue and free the bank. Each hold ends with a
+refresh paid and lasts at most the audio latency bound plus the bank's
+precharge and a few cycles, so the audio DMA sees short stalls during the
+payment, never one as long as the payment. Once the payment has lasted
+``escalate_wait``, the best-effort ports are held too. A switch stops
 admission once refresh has been paid, drains every queue and
 holds the queues until the target point's MRW table has been sent. Admission
 opens again in the cycle in which the second-to-last MRW of the table is

@@ -474,13 +474,20 @@ Switch and initialization
 switch threshold, and to finish the refresh round that each rank owes since
 its last self-refresh exit (``i_pay_switch``, class ``MPRI_DRAIN``), while
 traffic still runs. The payment waits for audio, and at 40 MHz the audio
-stream can keep one bank busy for good, so the real-time port stops
-accepting addresses while the payment runs (``o_hold_accept``). The audio
-that the port already holds reaches the queue and issues, and the payment
-completes behind it. Once the payment has lasted ``escalate_wait``, the
-best-effort ports are held as well, so the payment then takes no longer
-than the queued work and the refreshes themselves need. An audio request that waits at the port in that
-time has not arrived, and the audio latency bound does not cover its wait.
+stream can keep one bank busy for good. A channel therefore reports when its
+payment refresh has waited two cycles on a bank (or, for a REFAB, a rank)
+that the real-time port marks in ``o_audio_banks``, and keeps the report
+until that refresh is decided. While any channel reports, the real-time
+port stops accepting addresses (``o_hold_accept``). The audio that the port
+already holds reaches the queue and issues, the refresh is decided on the
+freed bank, and the port accepts again two cycles later. Each such pulse
+ends with a payment refresh decided, so the payment finishes under unbroken
+audio. A pulse lasts no longer than the audio latency bound (150 cycles)
+plus the bank's precharge, the refresh decision and three register cycles.
+Audio that arrives during a pulse waits at the port, and the latency bound
+does not cover that wait. Once the payment has lasted ``escalate_wait``,
+the best-effort ports are held (``o_hold_best_effort``), so that saturating
+best-effort work can no longer keep the payment off its banks.
 A refresh still owed when the payment ends is kept off waiting audio as
 usual, because the steps that follow do not wait for it. The unit then
 holds admission, waits until every queue, write data buffer and

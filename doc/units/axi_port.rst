@@ -260,7 +260,8 @@ registers mark their own banks. Every mark is in a register, so the
 scheduler and the refresh unit can use it in the same cycle.
 
 ``i_hold_accept`` holds AWREADY and ARREADY low. It is set on the real-time
-port only, while the switch unit pays refresh (Operating-point switch).
+port only, while a switch payment refresh waits on audio that the port has
+accepted (Operating-point switch).
 
 Errors
 ------

@@ -31,12 +31,13 @@ the step code.
      - the step ends when
    * - 1
      - ``PAY``
-     - ``o_pay_refresh`` and ``o_hold_accept``, and ``o_hold_admit`` once the
-       step has lasted ``i_pay_wait`` reference ticks
+     - ``o_pay_refresh``, ``o_hold_accept`` while a channel reports
+       ``i_pay_blocked``, and ``o_hold_best_effort`` once the step has
+       lasted ``i_pay_wait`` reference ticks
      - every channel reports ``i_refresh_ready``
    * - 2
      - ``DRAIN``
-     - ``o_hold_admit`` as well
+     - ``o_hold_admit`` and ``o_hold_best_effort`` as well
      - every channel has an empty queue, no read in flight and an empty
        write data buffer
    * - 3
@@ -82,13 +83,13 @@ the step code.
      - ``MRW``, ``MRW_WAIT``
      - one MRW request per channel at class ``MPRI_HOLD`` for each table
        entry, to every rank at once, then the entry's ``wait_cycles``, and
-       ``o_hold_admit`` dropped ahead of the last entry
+       both admission holds dropped ahead of the last entry
      - the last entry has been acknowledged on every channel and its wait
        has passed
    * -
      - release
-     - ``o_hold_queue`` and ``o_pause`` dropped, and ``o_hold_admit`` if
-       the table is empty
+     - ``o_hold_queue`` and ``o_pause`` dropped, and both admission holds
+       if the table is empty
      -
 
 Steps 1 to 3 run while traffic still runs or drains, so refresh is paid at
@@ -97,23 +98,45 @@ drain and the precharge, so debt that grows meanwhile is paid too.
 
 The refresh unit pays far enough that the longest blackout (4 us) without
 self-refresh, at the multiplier in force, leaves every rank its limit lead
-(Refresh unit, Switch and PHY windows). A payment refresh is kept off the
-bank or rank of every audio request from its address handshake on. At
-40 MHz the audio stream keeps one bank busy for good, so the payment could
-wait for ever. ``o_hold_accept`` is therefore set for the whole ``PAY``
-step, and the top level stops the real-time port accepting addresses while
-it is set. The audio that the port holds reaches the queue, issues and
-frees its banks for the payment. Once ``PAY`` has lasted ``i_pay_wait``
-reference ticks (the refresh setting ``escalate_wait``, 83 us by default),
-the unit also sets ``o_hold_admit``. While ``o_hold_accept`` is set, the
-top level applies that hold to the best-effort ports only, so that
-saturating best-effort traffic can no longer keep the payment off its
-banks, while the audio that the real-time port holds still reaches the
-queue. Holding the real-time port too would leave that audio in the port,
-where it keeps the payment off its banks. The audio
-latency bound does not hold across a switch, and these holds only lengthen
-the time before the blackout. The
-states that the drain and the precharge test come from registers, so each of
+(Refresh unit, Switch and PHY windows). A payment refresh below the limit
+class is kept off the bank or rank of every audio request from its address
+handshake on. At 40 MHz the audio stream can keep one bank busy for good, so
+the payment could wait for ever behind new audio.
+
+Each channel therefore reports ``i_pay_blocked`` while its payment refresh
+waits on audio. The report is set once the refresh request (class
+``MPRI_DRAIN``, while ``i_pay_switch`` is set) has named a bank, or for a
+REFAB a rank, that the real-time port marks in ``o_audio_banks`` for two
+cycles in a row. It stays set until that refresh is decided, the request is
+withdrawn or the payment ends. A match of one cycle is ignored, because the
+refresh unit moves a drain REFPB to a free bank of its round in the next
+cycle. ``o_hold_accept`` is set in the cycle after any channel reports, and
+the top level stops the real-time port accepting addresses while it is set.
+The audio that the port already holds reaches the queue and issues, the
+refresh is decided on the freed bank, and the port accepts again two cycles
+later. Holding the port until the decision, not only until the bank is
+free, is needed because a new audio address on that bank would otherwise
+block the refresh again before its precharge and tRP have passed.
+
+The real-time port is therefore held only in pulses, one for each payment
+refresh that audio actually blocks. A pulse lasts no longer than the audio
+accepted before it takes to reach its column commands, which the audio
+latency bound (150 cycles) covers, plus the precharge of the bank and the
+refresh decision, and three cycles of report and hold registers. At
+40 MHz, where the audio stream blocks a payment, this is under 4 us of
+reference time for each pulse. Every pulse ends with a refresh decided, so
+the payment finishes under unbroken audio.
+
+Once ``PAY`` has lasted ``i_pay_wait`` reference ticks (the refresh setting
+``escalate_wait``, 83 us by default), the unit sets ``o_hold_best_effort``,
+which stops admission from the best-effort ports only. Saturating
+best-effort work then can no longer keep the payment off its banks, while
+the real-time port keeps to the rule above. From ``DRAIN`` on,
+``o_hold_admit`` stops admission from every port, and ``o_hold_best_effort``
+stays set with it. The audio latency bound does not hold across a switch,
+and these holds lengthen only the time before the blackout.
+
+The states that the drain and the precharge test come from registers, so each of
 these steps lasts at least three cycles (``SETTLE_CYCLES``) before it reads
 them.
 
@@ -152,8 +175,8 @@ cycle.
 Admission opens earlier than the release, while the queues stay held,
 because a piece taken in cycle ``t`` is a queue entry only from cycle
 ``t + 2`` and an MRW can be decided in the first cycle of its request.
-``o_hold_admit`` falls in the first cycle of the request of the
-second-to-last entry, so the last entry is decided at least one cycle after
+``o_hold_admit`` and ``o_hold_best_effort`` fall in the first cycle of the
+request of the second-to-last entry, so the last entry is decided at least one cycle after
 admission opens. With a table of one entry, ``o_hold_admit`` falls in the
 cycle in which the request would have been raised, and the request follows
 one cycle later. Only a one-entry table lengthens the switch, by that cycle.
@@ -227,14 +250,22 @@ Ports
      - refresh paid down for the switch, per channel
    * - ``i_pay_wait``
      - in
-     - reference ticks of payment before admission is held
-   * - ``o_hold_admit``, ``o_hold_queue``, ``o_pause``
+     - reference ticks of payment before the best-effort ports are held
+   * - ``i_pay_blocked``
+     - in
+     - per channel, a payment refresh waits on audio in the real-time port
+   * - ``o_hold_admit``
      - out
-     - admission held, queue commands held, refresh and power paused
+     - admission held for every port
+   * - ``o_hold_best_effort``
+     - out
+     - admission held for the best-effort ports
    * - ``o_hold_accept``
      - out
-     - the ``PAY`` step runs. The real-time port stops accepting addresses,
-       and ``o_hold_admit`` does not hold admission.
+     - the real-time port stops accepting addresses
+   * - ``o_hold_queue``, ``o_pause``
+     - out
+     - queue commands held, refresh and power paused
    * - ``i_chan_status``
      - in
      - queue, in-flight reads, write data and open banks, per channel
@@ -496,8 +527,10 @@ a load or swap outside a switch, a wrong shift, a swap before the clock has
 changed, a PHY started before the swap or at the wrong frequency, an SRX or
 MRW out of turn, an MRW with the wrong entry, the wrong chip selects or
 before its wait, a release before every entry has been sent, and any
-unexpected error. Admission may be held before refresh is paid only once
-``PAY`` has lasted ``i_pay_wait`` ticks. It also fails when admission opens in another cycle than
+unexpected error. It fails when ``o_hold_admit`` is set without
+``o_hold_best_effort``, when the best-effort ports are held in ``PAY``
+before it has lasted ``i_pay_wait`` ticks, and when ``o_hold_accept`` is set
+outside ``PAY`` or without a report from a channel in the cycle before. It also fails when admission opens in another cycle than
 the first of the second-to-last entry's request (or the cycle before a
 one-entry table's request), and when the queue is released in any cycle but
 the one after the last entry's acknowledge and wait. It also fails on ``o_quiet`` outside
@@ -554,9 +587,12 @@ a power-down entry after the first paused cycle.
        MRW acknowledge
    * - ``freq_pay_wait``
      - eight switches with ``i_pay_wait`` of 200 ticks, where the stand-in
-       keeps its queue full and pays refresh only once admission is held
-       and the queue is empty, as under audio traffic to every bank. The
-       switch watchdog (40 us) fails a switch that never completes.
+       keeps its queue full of audio and pays refresh only once the
+       real-time port is held and the queue is empty, as under audio
+       traffic to every bank. Every other switch hides the stand-in's
+       report until the best-effort ports are held. The test fails
+       without at least one real-time port hold and one escalation, and
+       the switch watchdog (40 us) fails a switch that never completes.
 
 Every test passes in the simulator. The coverage simulator was not run
 again after ``freq_pay_wait`` was added. Coverage has not been measured yet. The
