@@ -324,15 +324,6 @@ with its reason. The tests named here are marked `xfail` in their lists.
 
 Failing tests:
 
-- `top_maint_audio_pay_switch_small` and `_large` fail because no audio
-  read is accepted while the switch's payment refresh waits. The
-  real-time port stops accepting addresses for the whole payment, so the
-  sweep's reads, launched when the payment request appears, are accepted
-  only after it has been decided. The case that the test must show (an
-  audio read arriving in the cycle before the payment's decision) then
-  needs a read accepted just before the payment starts, which the sweep
-  does not aim at yet. The guard found no refresh on waiting audio in
-  these runs.
 - `top_sw_blackout_4x_large` fails: with all four ranks at 4x in per-bank
   mode under traffic from three ports, the payment of the switch from
   40 MHz to 320 MHz does not finish within the test's 60 us, and the
@@ -460,7 +451,8 @@ Design:
 - The reference-time crossing rejects a step above 15 ticks (0.61 us), and
   its fallback count runs up to 63% fast at 40 MHz, where one controller
   cycle stands for one tick.
-- The worst audio read latency outside switch windows in
-  `top_sw_stretch_small` was 147 cycles after the earlier admission at the
-  end of a switch, against 112 before it, close to the bound. The cause
-  was not analysed.
+- No assertion bounds how long the real-time port is held while a switch
+  payment refresh waits on its audio. The bound in the specification is
+  derived from the audio latency bound, and the longest hold printed by
+  `make test` on the switch and audio payment tests was 52 cycles
+  (650 ns, `top_sw_underrun_large`).
