@@ -436,8 +436,9 @@ commands in every top-level test.
        every maintenance command below the limit class off those banks and
        ranks, as for queued audio, and a request held off by audio in the
        port closes no bank. The refresh unit moves a drain REFPB to another bank. The
-       real-time port stops accepting while a switch pays refresh, because
-       at 40 MHz the audio stream keeps one bank busy for good. Once the
+       real-time port stops accepting while a switch payment refresh waits
+       on its audio (M16), because at 40 MHz the audio stream keeps one
+       bank busy for good. Once the
        payment has waited ``escalate_wait``, the best-effort ports are held
        as well, so that saturating traffic at 40 MHz and 4x cannot keep the
        payment from completing.
@@ -447,6 +448,24 @@ commands in every top-level test.
        ``top_sw_debt_limit_audio_*``, ``top_sw_stretch_*``,
        ``top_sw_underrun_*``, ``top_sw_blackout_idle_*``,
        ``top_sw_blackout_sr_*``, ``top_maint_temp_drift_large``
+   * - M16
+     - The real-time port stopped accepting for the whole switch payment,
+       so the audio DMA saw a stall as long as the payment and the latency
+       bound did not cover a read that waited at the port. In the coverage
+       simulator ``top_sw_stretch_large`` underran the playback FIFO and
+       ``top_sw_underrun_large`` saw an audio read of 171 cycles. The top
+       level also built the admission holds of the two port classes from
+       two complementary expressions.
+     - medium
+     - A channel reports a payment refresh that has waited two cycles on a
+       bank or rank marked by the real-time port, until that refresh is
+       decided, and the port is held only while a channel reports. Every
+       hold ends with a refresh paid, so the payment still finishes under
+       unbroken audio. The switch unit drives one admission hold for every
+       port and one for the best-effort ports.
+     - ``freq_pay_wait``, ``top_maint_audio_pay_switch_*``,
+       ``top_sw_stretch_*``, ``top_sw_underrun_*``, ``top_sw_debt_*``,
+       ``top_maint_temp_drift_*``
 
 Faults found by the edge tests
 ------------------------------

@@ -122,10 +122,10 @@ The real-time port is therefore held only in pulses, one for each payment
 refresh that audio actually blocks. A pulse lasts no longer than the audio
 accepted before it takes to reach its column commands, which the audio
 latency bound (150 cycles) covers, plus the precharge of the bank and the
-refresh decision, and three cycles of report and hold registers. At
-40 MHz, where the audio stream blocks a payment, this is under 4 us of
-reference time for each pulse. Every pulse ends with a refresh decided, so
-the payment finishes under unbroken audio.
+refresh decision, and three cycles of report and hold registers. Every
+pulse ends with a refresh decided, so the payment finishes under unbroken
+audio. The top-level testbench prints the number of pulses and the longest
+one at the end of each test.
 
 Once ``PAY`` has lasted ``i_pay_wait`` reference ticks (the refresh setting
 ``escalate_wait``, 83 us by default), the unit sets ``o_hold_best_effort``,
