@@ -485,7 +485,7 @@ ends with a payment refresh decided, so the payment finishes under unbroken
 audio. A pulse lasts no longer than the audio latency bound (150 cycles)
 plus the bank's precharge, the refresh decision and three register cycles.
 Pulses can follow one another, at most one for each refresh of the payment,
-and the port accepts for at least four cycles between two of them. Audio
+and the port accepts for at least two cycles between two of them. Audio
 that arrives during a pulse waits at the port, and the latency bound does
 not cover that wait. Once the payment has lasted ``escalate_wait``,
 the best-effort ports are held (``o_hold_best_effort``), so that saturating

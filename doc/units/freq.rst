@@ -124,8 +124,9 @@ accepted before it takes to reach its column commands, which the audio
 latency bound (150 cycles) covers, plus the precharge of the bank and the
 refresh decision, and three cycles of report and hold registers. Pulses
 can follow one another, at most one for each refresh of the payment, with
-at least four accepting cycles between them, because a new report needs a
-two-cycle match and the report and hold registers. Every pulse ends with a
+at least two accepting cycles between them, because a new report needs a
+two-cycle match and the report and hold registers. In all-bank mode under
+unbroken audio at 40 MHz every payment REFAB can take a pulse. Every pulse ends with a
 refresh decided, so the payment finishes under unbroken
 audio. The top-level testbench prints the number of pulses and the longest
 one at the end of each test.

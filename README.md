@@ -456,5 +456,6 @@ Design:
   derived from the audio latency bound, and the longest hold printed by
   `make test` on the switch and audio payment tests was 52 cycles
   (650 ns, `top_sw_underrun_large`). Pulses may follow one another with
-  as few as four accepting cycles between them, and no test measures the
+  as few as two accepting cycles between them, one for each REFAB of an
+  all-bank payment under unbroken audio, and no test measures the
   audio DMA's stall over a run of them.
