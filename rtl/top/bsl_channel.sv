@@ -342,6 +342,7 @@ module bsl_channel
   assign pay_req = maint_req[MAINT_REFRESH];
   assign pay_ack = maint_ack[MAINT_REFRESH];
 
+  // Match the refresh target against the port's audio banks
   always_comb begin
     pay_audio = 1'b0;
     for (int r = 0; r < MAX_RANKS; r++) begin
@@ -357,6 +358,7 @@ module bsl_channel
         && !pay_ack;
   end
 
+  // Set the report on a two-cycle match and clear it on the decision
   always_comb begin
     pay_audio_nxt = pay_audio;
     pay_blocked_nxt = pay_blocked_r;
