@@ -464,8 +464,8 @@ commands in every top-level test.
        unbroken audio. The switch unit drives one admission hold for every
        port and one for the best-effort ports.
      - ``freq_pay_wait``, ``top_maint_audio_pay_switch_*``,
-       ``top_sw_stretch_*``, ``top_sw_underrun_*``, ``top_sw_debt_*``,
-       ``top_maint_temp_drift_*``
+       ``top_sw_stretch_*``, ``top_sw_underrun_*`` (``_large`` also in the
+       coverage simulator), ``top_sw_debt_*``, ``top_maint_temp_drift_*``
 
 Faults found by the edge tests
 ------------------------------

@@ -329,16 +329,10 @@ Failing tests:
   40 MHz to 320 MHz does not finish within the test's 60 us, and the
   device model sees ranks owe 33 and 34 per-bank refreshes against the
   limit of 32. The small build passes.
-- Four top-level tests fail in the coverage simulator only, whose random
+- Two top-level tests fail in the coverage simulator only, whose random
   stream differs from the simulator's, and are marked `xfail-coverage`.
-  Each is a design finding not yet examined. `top_sw_stretch_large`
-  underran the audio DMA's playback FIFO at cycle 9,329, in a run of
-  switches a few hundred cycles apart, the last through self-refresh
-  releasing traffic after 5.3 us. `top_sw_underrun_large` saw an audio
-  read take 171 cycles against the bound of 150, just after a switch from
-  40 MHz through self-refresh. The real-time port stops accepting during
-  a switch payment, which lengthens the audio stall around a switch, and
-  may cause both. `top_maint_min_spacing_high_large` failed on the audio
+  Each is a design finding not yet examined.
+  `top_maint_min_spacing_high_large` failed on the audio
   guard: a REFPB was decided on bank 4 seven cycles after an audio read to
   that bank was accepted, 4.4 us before the limit, so the port's report of
   its audio banks or the scheduler's block leaves a gap.
