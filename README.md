@@ -324,6 +324,17 @@ with its reason. The tests named here are marked `xfail` in their lists.
 
 Failing tests:
 
+- `top_maint_min_spacing_low_small` fails since the real-time port is held
+  only while a payment refresh waits on its audio: the test never hits tSR
+  at its minimum. Its self-refresh entry sweep aims each audio read from an
+  entry delay measured once (356 cycles after the write response in this
+  run), but the entries that followed came 150 to 280 cycles earlier, so
+  no read arrived at the entry. The switch at the start of the test no
+  longer stops the audio port for its whole payment, which moves the
+  phase of the traffic and refresh that follow. Measuring the delay again
+  after an early entry brought the reads to within a few cycles of the
+  entry but still hit neither tSR nor, in that run, tZQLAT, so the sweep
+  needs a better aim.
 - `top_sw_blackout_4x_large` fails: with all four ranks at 4x in per-bank
   mode under traffic from three ports, the payment of the switch from
   40 MHz to 320 MHz does not finish within the test's 60 us, and the
