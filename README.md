@@ -334,15 +334,6 @@ with its reason. The tests named here are marked `xfail` in their lists.
 
 Failing tests:
 
-- `top_maint_audio_pay_switch_small` and `_large` fail because no audio
-  read is accepted while the switch's payment refresh waits. The
-  real-time port stops accepting addresses for the whole payment, so both
-  the reads launched when the payment request appears and the reads aimed
-  at the cycle before its decision are accepted only after the payment
-  REFAB has been decided (3 to 19 cycles after it in the last runs). The
-  test needs the port to accept audio while a payment refresh waits, so
-  that the refresh then waits for that audio's column command. The guard
-  found no refresh on waiting audio in these runs.
 - `top_feat_urgency_large` fails because a best-effort read that needs a
   PRE on a bank whose open row keeps taking younger row hits waits as long
   as the hits last. With ports 2 and 3 keeping 64-byte hits to one row of
@@ -352,16 +343,20 @@ Failing tests:
   of 16. Neither the aged class nor urgency stops younger hits to the
   entry's bank. With the reset-default set a hit is ready 2 tCK before the
   PRE after every BL32 read (`ccd` 16 tCK against `rtp` 18 tCK).
-- Three top-level tests fail in the coverage simulator only, whose random
-  stream differs from the simulator's, and are marked `xfail-coverage`.
-  The first two are design findings not yet examined. `top_sw_stretch_large`
-  underran the audio DMA's playback FIFO at cycle 9,329, in a run of
-  switches a few hundred cycles apart, the last through self-refresh
-  releasing traffic after 5.3 us. `top_sw_underrun_large` saw an audio
-  read take 171 cycles against the bound of 150, just after a switch from
-  40 MHz through self-refresh. The real-time port stops accepting during
-  a switch payment, which lengthens the audio stall around a switch, and
-  may cause both. `top_maint_min_spacing_high_large` fails on the audio
+- `top_maint_min_spacing_low_small` fails since the real-time port is held
+  only while a payment refresh waits on its audio: the test never hits tSR
+  at its minimum. Its self-refresh entry sweep aims each audio read from an
+  entry delay measured once (356 cycles after the write response in this
+  run), but the entries that followed came 150 to 280 cycles earlier, so
+  no read arrived at the entry. The switch at the start of the test no
+  longer stops the audio port for its whole payment, which moves the
+  phase of the traffic and refresh that follow. Measuring the delay again
+  after an early entry brought the reads to within a few cycles of the
+  entry but still hit neither tSR nor, in that run, tZQLAT, so the sweep
+  needs a better aim.
+- `top_maint_min_spacing_high_large` fails in the coverage simulator only,
+  whose random stream differs from the simulator's, and is marked
+  `xfail-coverage`. It failed on the audio
   guard: a REFPB was decided on bank 4 seven cycles after an audio read to
   that bank was accepted, while the device model had 4.4 us left before the
   limit against the guard's lead of 1.13 us. The refresh unit had raised
@@ -508,7 +503,11 @@ Design:
 - The reference-time crossing rejects a step above 15 ticks (0.61 us), and
   its fallback count runs up to 63% fast at 40 MHz, where one controller
   cycle stands for one tick.
-- The worst audio read latency outside switch windows in
-  `top_sw_stretch_small` was 147 cycles after the earlier admission at the
-  end of a switch, against 112 before it, close to the bound. The cause
-  was not analysed.
+- No assertion bounds how long the real-time port is held while a switch
+  payment refresh waits on its audio. The bound in the specification is
+  derived from the audio latency bound, and the longest hold printed by
+  `make test` on the switch and audio payment tests was 52 cycles
+  (650 ns, `top_sw_underrun_large`). Pulses may follow one another with
+  as few as two accepting cycles between them, one for each REFAB of an
+  all-bank payment under unbroken audio, and no test measures the
+  audio DMA's stall over a run of them.
