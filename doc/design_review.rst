@@ -289,11 +289,11 @@ commands in every top-level test.
      - high
      - The class is decided on the reference time left before the limit,
        against a lead derived from the timing set and point in force. The
-       per-bank case of two ranks at 40 MHz and 4x still passes the limit
-       by one unit (a known failure).
+       per-bank case of two ranks at 40 MHz and 4x, which still passed the
+       limit by one unit, was fixed by the rank turn order of M11.
      - ``top_maint_limit_ranks_ab_large``, ``refresh_fast_ticks`` (both
        simulators), ``refresh_two_ranks_320``, ``refresh_long_lead``, the
-       audio guard, and ``top_maint_limit_ranks_pb_large`` (fails)
+       audio guard, and ``top_maint_limit_ranks_pb_large``
    * - M2
      - A refresh paid for a switch or a PHY window, an escalated pull-in, MRR
        or ZQ step, and a refresh decided in the cycle after an audio
@@ -304,12 +304,12 @@ commands in every top-level test.
        off a queued audio entry's bank or rank. The refresh unit holds such
        requests back from the audio port's address valid, and while an
        audio write's data is still arriving, until the entry is queued. A
-       refresh paid for a switch or a PHY window is not held back while the
-       audio request is on its way (a known failure).
+       refresh paid for a switch or a PHY window, which was not held back
+       while the audio request was on its way, is kept off it by the port's
+       audio banks (M15) and the payment's acceptance hold (M20).
      - ``top_maint_audio_zq_*``, ``top_maint_audio_mrr_*``, the audio guard
        in every top-level test, and ``top_maint_audio_pay_switch_*``,
        ``top_maint_audio_pay_window_*`` and ``top_maint_audio_pullin_large``
-       (fail)
    * - M3
      - With refresh off, the round owed after a self-refresh exit never
        completed, so the next self-refresh entry and a switch through
