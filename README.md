@@ -343,17 +343,6 @@ Failing tests:
   of 16. Neither the aged class nor urgency stops younger hits to the
   entry's bank. With the reset-default set a hit is ready 2 tCK before the
   PRE after every BL32 read (`ccd` 16 tCK against `rtp` 18 tCK).
-- `top_maint_min_spacing_low_small` fails since the real-time port is held
-  only while a payment refresh waits on its audio: the test never hits tSR
-  at its minimum. Its self-refresh entry sweep aims each audio read from an
-  entry delay measured once (356 cycles after the write response in this
-  run), but the entries that followed came 150 to 280 cycles earlier, so
-  no read arrived at the entry. The switch at the start of the test no
-  longer stops the audio port for its whole payment, which moves the
-  phase of the traffic and refresh that follow. Measuring the delay again
-  after an early entry brought the reads to within a few cycles of the
-  entry but still hit neither tSR nor, in that run, tZQLAT, so the sweep
-  needs a better aim.
 - `top_maint_min_spacing_high_large` fails in the coverage simulator only,
   whose random stream differs from the simulator's, and is marked
   `xfail-coverage`. It failed on the audio
