@@ -410,9 +410,8 @@ commands in every top-level test.
        first legal cycle. The test adds an idle per-bank pull-in with tRRD
        of 4 tCK as well, and frequent ZQ calibration for ``zqlat``, each
        only when the earlier phases missed that rule.
-     - ``top_maint_min_spacing_low_small``, and
-       ``top_maint_min_spacing_low_large`` (hits both, fails on the audio
-       guard)
+     - ``top_maint_min_spacing_low_small`` and
+       ``top_maint_min_spacing_low_large``, which hit both
    * - M14
      - The audio MRR sweep timed its first attempt from the previous MR4
        poll one period on. A background poll goes wherever traffic leaves
