@@ -63,11 +63,13 @@ run_block() {
   grep -E 'FLOW-040|FLOW-042|FLOW-046' "$out/synth/synth.log" | sed "s/^/pnr: $name: /"
 
   # Port delays count from a virtual clock, which follows the clock tree
-  # from the end of the floorplan on
+  # from the end of the floorplan on. Hold is repaired once more on the
+  # extracted wires after detailed routing.
   echo "pnr: $name: place and route"
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$project/syn/config.mk" \
     WORK_HOME="$out/flow" DESIGN_NAME="$top" OPENROAD_EXE="$router" \
     POST_FLOORPLAN_TCL="$project/tools/align_clocks.tcl" \
+    POST_DETAIL_ROUTE_TCL="$project/tools/route_hold.tcl" \
     SYNTH_NETLIST_FILES="$out/synth/$top.v" NUM_CORES="$threads" \
     >"$out/flow/make.log" 2>&1 || {
       echo "pnr: $name: the flow failed, see $out/flow/make.log"; return 1; }
