@@ -27,10 +27,11 @@ if {[llength $ref_ports] > 0} {
 set_clock_uncertainty 100 [all_clocks]
 
 # Tighter hold at the register-file write pins
-# The routed wires into these pins came out up to 24 ps slower than their
-# global routes, and the flow repairs no hold after detailed routing, so the
-# repair pads them against 50 ps more uncertainty than the other ends. Setup
-# keeps the clock's own figure, which a pin setting would otherwise replace.
+# The read-return wires into these pins time up to 48 ps faster once
+# extracted than on their global routes. The extra 50 ps has the repairs
+# before routing pad these ends, which leaves the repair on the extracted
+# wires little to add beside the macros. Setup keeps the clock's own figure,
+# which a pin setting would otherwise replace.
 set macro_write_clocks [get_pins -quiet -hierarchical */wclk]
 if {[llength $macro_write_clocks] > 0} {
   set_clock_uncertainty -setup 100 $macro_write_clocks
