@@ -297,7 +297,7 @@ real time, and the audio guard and the first-legal assertions on.
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
 | deliberate test bugs caught | every one, at most two waived | 50 of 54 caught, 3 proved equivalent, 1 waived with its reason | | `make mutants` |
 | ordering models: every shipped configuration passes and every rejected rule fails | all ten as expected | three configurations pass, seven rejected rules fail, in 625 s | | `make model` |
-| full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 23 ps to spare, 124,982 cells; 371 ps short before repair | met with 19 ps to spare, 314,767 cells; 406 ps short before repair | `make synth` |
+| full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 13 ps to spare, 133,770 cells; 299 ps short before repair | met with 8 ps to spare, 327,582 cells; 596 ps short before repair | `make synth` |
 | line, branch and expression coverage of the RTL, both builds | at least 90% of lines and of branches, and every cover point hit | 99.4% of lines, 98.5% of branches and 96.7% of expressions over the 329 merged tests of both builds, every cover point hit, 8 known failures not merged | | `make coverage`, in `make ci` |
 | setup slack after layout at the slow corner (WC), 320 MHz | no negative slack | 295.5 ps | -272.3 ps on earlier RTL, missed | `make pnr` |
 | hold slack after layout at the fast corner (BC) | no negative slack | -20.5 ps, missed | -206.2 ps on earlier RTL, missed | `make pnr` |
@@ -305,17 +305,17 @@ real time, and the audio guard and the first-legal assertions on.
 | routed netlist proved equal to the RTL | proved | proved | not run | `make pnr` |
 | synthesized netlist: `top_smoke_small`, and control outputs known after a reset from unknown state | both pass | both pass | not run | `make pnr`, `make netlist-sim` |
 
-Synthesis figures are the
-synthesis estimate of the layout (wires, clock tree and port buffers), taken
-before the last merges of the maintenance units, the port's statistics
-stage and the port's audio bank output. The figures before repair time the netlist as synthesis leaves it,
-with ideal clocks and wires by fan-out and no buffers added. Before repair,
-the latest path of the large build runs inside the audio port's read data
-ordering, and the latest through the scheduler (279 ps short) runs from an
-entry's bank code through the pick and the queue's forward check into the
-write data buffer's slot state. The latest path of the small build runs
-from the APB address into the latency counters. The layout figures of the
-large build were taken on earlier RTL (see Layout).
+The `make synth` figures are the synthesis estimate of the layout (wires,
+clock tree and port buffers) on revision 7cb8e51. The figures before
+repair time the netlist as synthesis leaves it, with ideal clocks and wires
+by fan-out and no buffers added. Before repair, the latest path of the
+large build runs from the channel arbiter's admission register
+(`u_arb.admit_r`) into the refresh unit's request register and the write
+data buffer's ready flags, and that of the small build runs from the read
+splitter's address register through the audio port's bank count
+(`u_banks.count_r`). The latest path of the large build's estimate runs
+from a queue entry into the timing unit's legality registers. The layout
+figures of the large build were taken on earlier RTL (see Layout).
 
 ## Known issues
 
@@ -414,10 +414,12 @@ Layout and timing:
   routed with no DRC violation but missed setup at WC by 272.3 ps and hold
   at BC by 206.2 ps. Its routed netlist has not been proved equal to the
   RTL.
-- Before repair, synthesis misses 320 MHz in both builds (371 ps and
-  406 ps), as does `bsl_channel` alone. The scheduler's decision loop
-  still runs through the candidates, the pick and a select with fan-outs
-  of 60 to 100 that only repair buffers.
+- Before repair, `make synth` misses 320 MHz by 299 ps in the small build
+  and by 596 ps in the large one (1.1 us in total), and meets it only on
+  the estimate after repair (13 ps and 8 ps to spare). The large build's
+  worst paths run about 40 gates from the channel arbiter's admission
+  register into the refresh unit's request and the write data buffer's
+  ready flags.
 - The port delays count from one virtual clock, whose latency spans both
   corners, so paths through ports read worse at each corner than they are.
 
