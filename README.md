@@ -417,7 +417,7 @@ Layout and timing:
 - Before repair, `make synth` misses 320 MHz by 299 ps in the small build
   and by 596 ps in the large one (1.1 us in total), and meets it only on
   the estimate after repair (13 ps and 8 ps to spare). The large build's
-  worst paths run about 40 gates from the channel arbiter's admission
+  worst paths run about 50 gates from the channel arbiter's admission
   register into the refresh unit's request and the write data buffer's
   ready flags.
 - The port delays count from one virtual clock, whose latency spans both
