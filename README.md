@@ -176,76 +176,87 @@ stock OpenROAD-flow-scripts flow on ASAP7 under the router, checks the
 flow's reports, proves the routed netlist equal to the RTL, and then runs
 the synthesized small build in the simulator. It runs outside CI. The flow
 settings are in `syn/config.mk`, the constraints in `syn/bsl_top.sdc` and
-the report check in `syn/check_pnr.py`. You can select blocks with
+the report check in `syn/check_pnr.py`. The two flow hooks that use the
+router's own commands are in `tools/` (see
+[tools/README.rst](tools/README.rst)). You can select blocks with
 `PNR_BLOCKS` (pairs of build and top module, `small:bsl_top large:bsl_top`
 by default), and results go to `build/pnr/BUILD-TOP`.
 
+### Constraints
+
 The block is timed at 320 MHz (3,125 ps). Setup is checked at the slow
-corner (WC) and hold at the fast corner (BC). Every data port has a
-maximum delay of a fifth of the period and a minimum delay of 20 ps. These
-delays count from a virtual copy of the controller clock, which the router
-aligns with the clock tree from the end of the floorplan on, so that the
-neighbours that drive and take the ports are taken to sit on the same
-tree. The reference reset has the same share of the reference period,
-against the reference clock. The reset inputs are left out of timing until the clock tree is
-built, because only the placement repair buffers their nets.
+corner (WC) and hold at the fast corner (BC), with 100 ps of clock
+uncertainty on both. Every data port has a maximum delay of a fifth of the
+period and a minimum delay of 20 ps. These delays count from a virtual copy
+of the controller clock, which the router aligns with the clock tree from
+the end of the floorplan on, so that the neighbours that drive and take the
+ports are taken to sit on the same tree. The reference reset has the same
+share of the reference period, against the reference clock. The reset
+inputs are left out of timing until the clock tree is built, because only
+the placement repair buffers their nets.
+
+The hold check at the write pins of the register-file macros (write data,
+address, enable and mask) carries 150 ps of uncertainty. The read-return
+wires into these pins time up to 48 ps faster once extracted than on their
+global routes, and the extra margin has the repairs before routing pad
+them.
+
+### Macros
 
 RAMs over 4,096 bits are placed as the platform's register-file macros
 (64x64 and 128x64, one read and one write port), 15 in the small build
-and 38 in the large one. `syn/macro_place.tcl`
-stacks them in columns at the left and right edges of the core, with
-their pins toward the core and a halo of 2 um. The flow's own macro
-placer left pin edges facing other macros across gaps of 2 to 5 um, and
-the router could not clear the 465 violations in such a gap. The core is
-sized for 45% utilization.
+and 38 in the large one. `syn/macro_place.tcl` stacks them in columns at
+the left and right edges of the core, with their pins toward the core and
+a halo of 2 um. The flow's own macro placer left pin edges facing other
+macros across gaps of 2 to 5 um, and the router could not clear the 465
+violations in such a gap. The core is sized for 45% utilization.
 
-The constraints apply the 100 ps clock uncertainty to hold as well as to
-setup, so at the fast corner nearly every register pair needs padding, a
-register's path back to itself included. The flow's repair after the
-clock tree stops with a warning once its hold buffers reach a fifth of the
-cell count, which left 20,579 ends short in the small build.
+### Hold repair
+
+At the fast corner nearly every register pair needs padding, a register's
+path back to itself included. The flow's repair after the clock tree stops
+with a warning once its hold buffers reach a fifth of the cell count.
 `syn/hold_repair.tcl` runs the hold repair again right after it, with no
-limit on that share, and in the small build it padded every end with a
-further 92,275 buffers. Setup at WC kept 295.5 ps.
+limit on that share. After detailed routing, a hook repairs hold once more
+on the extracted wires and routes the changed nets again, in rounds, and
+undoes a round that leaves timing worse. Without it, ends
+that the repair on global routes had left at zero slack came out of
+routing up to 48 ps short.
 
-The report check passes only when every net is routed, the router reports
-no DRC violation, and no setup slack at WC and no hold slack at BC is
-negative. It fails on a missing report, a missing section or a line that
-it cannot read. The small build was taken whole through `make pnr`, with the
-second hold repair, on a shared machine with three threads, on the RTL
-before the last changes of this revision (the refresh unit's turn order
-and readout window, the audio port's bank tracking, the scheduler's
-candidates and the arbiter's best-effort hold), which have not been laid
-out. The large build was started whole in the same way,
-but its run had only reached global routing when these figures were
-written, so it has no result on this revision. After the clock tree the
-flow's own repair had added 75,593 hold buffers and left 42,786 ends
-short, and the second repair padded all of them with 168,485 more. The
-setup repair there reached 307.4 ps at WC on the placement's wire
-estimate, from 3,528 failing ends. Its row below is from the flow's
-repair alone on earlier RTL, where setup missed on the reset input into the latency stamps of AXI
-port 2. The stamps have since been moved a cycle after their handshake,
-off that path.
+### Results
 
-| block | cells | macros | area | setup at WC, worst and total | hold at BC, worst and total | unrouted nets | DRC violations | flow time |
-|---|---|---|---|---|---|---|---|---|
-| small build, whole | 270,239 | 15 | 33,986 um2 | 295.5 ps, 0 ps | -20.5 ps, -49.5 ps | 0 of 272,378 | 0 | 2,999 s |
-| large build, whole, earlier RTL, flow's repair alone | 508,035 | 38 | 67,221 um2 | -272.3 ps, -1,601.7 ps | -206.2 ps, -1,263,502 ps | 0 of 514,241 | 0 | 2,845 s |
+Both builds were laid out on revision 7cb8e51. The small build was taken
+whole through `make pnr` on a shared machine with three threads, before
+the hold repair on extracted wires was added. The flow's repair after the
+clock tree added 31,115 hold buffers and stopped at its limit with 22,181
+ends short, and the second repair padded them with 93,403 more. The run
+routed with no DRC violation and met setup at both corners, but it missed
+hold at BC by 47.7 ps on 387 ends: 159 write pins of the ports' read-data
+macros fed from the channel's read return (`o_rret`), and 228 other ends
+by up to 7 ps. Timed with 100 ps of uncertainty at every end, it missed
+by 23.2 ps on 240 ends. The second attempt took the first run's global routes
+through detailed routing again with the hold repair on extracted wires,
+and passed every check. Its first round found 4,020 ends under the 2 ps
+margin that the hook aims for, padded them with 2,257 buffers and resized
+30,863 cells, which cost 6 ps of setup at WC.
+
+The large build has no routed result on this revision. Its whole
+`make pnr` run and a run resumed from its placement were each stopped by
+the machine's out-of-memory killer during the clock tree stage, while
+other work on the shared machine held most of its 23 GB. A third run,
+resumed from the same placement, was still running when these figures
+were written. Its row below is from the flow's repair alone on earlier
+RTL.
+
+| block | cells | macros | area | setup at WC, worst and total | hold at WC | setup at BC | hold at BC, worst and total | unrouted nets | DRC violations | flow time |
+|---|---|---|---|---|---|---|---|---|---|---|
+| small build, second attempt, with the hold repair on extracted wires | 278,328 | 15 | 33,196 um2 | 68.8 ps, 0 ps | 2.2 ps | 950.9 ps | 2.2 ps, 0 ps | 0 of 280,620 | 0 | 3,163 s (stages up to global routing from the first run) |
+| small build, whole, first run | 276,065 | 15 | 33,411 um2 | 74.8 ps, 0 ps | 1.4 ps | 970.3 ps | -47.7 ps, -1,525.7 ps | 0 of 278,357 | 0 | 3,142 s |
+| large build, whole, earlier RTL, flow's repair alone | 508,035 | 38 | 67,221 um2 | -272.3 ps, -1,601.7 ps | not recorded | not recorded | -206.2 ps, -1,263,502 ps | 0 of 514,241 | 0 | 2,845 s |
 
 Cell counts include the clock tree and the hold buffers, and leave out
-fillers and taps. Synthesis gave 136,660 cells for the small build and
-336,237 for the large one, with 24,666 and 52,443 registers.
-
-The small build misses hold at BC on 8 ends, all of them write data pins
-of the read-data macros of the two ports, fed from the channel's read
-return (`o_rret`). The global routes showed these ends at 3.5 ps or more,
-and the routed wires took up to 24 ps of that. A second attempt ran the
-routing again from the same clock tree with a hold margin of 25 ps (`HOLD_SLACK_MARGIN`). The repair on the
-global routes then padded every end to 25 ps with 24,305 more buffers,
-and global routing stopped on congestion after starting over,
-so the first attempt's figure stands. The margin is not set in
-`syn/config.mk`. A margin on the write data pins of the macros alone, or
-a core sized for a lower utilization, would be the next tries.
+fillers and taps. Synthesis in `make pnr` gave 142,035 cells for the small
+build and 340,602 for the large one, with 24,747 and 52,829 registers.
 
 The equivalence check proves the routed netlist equal to the RTL with the
 macros compared at their pins. Values that the RTL leaves unknown are taken
@@ -264,9 +275,9 @@ the command field.
 
 | check | small build | large build |
 |---|---|---|
-| routed netlist equal to the RTL | proved, with the 15 macros compared at their pins | not run |
-| `top_smoke_small` on the synthesized netlist | passes | not run |
-| control outputs known after reset from unknown state | every one known for 256 cycles after release | not run |
+| routed netlist equal to the RTL | EQ2 | not run |
+| `top_smoke_small` on the synthesized netlist | SMOKE | not run |
+| control outputs known after reset from unknown state | RESETX | not run |
 
 ## Documents
 
@@ -299,9 +310,9 @@ real time, and the audio guard and the first-legal assertions on.
 | ordering models: every shipped configuration passes and every rejected rule fails | all ten as expected | three configurations pass, seven rejected rules fail, in 625 s | | `make model` |
 | full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 13 ps to spare, 133,770 cells; 299 ps short before repair | met with 8 ps to spare, 327,582 cells; 596 ps short before repair | `make synth` |
 | line, branch and expression coverage of the RTL, both builds | at least 90% of lines and of branches, and every cover point hit | 99.4% of lines, 98.5% of branches and 96.7% of expressions over the 329 merged tests of both builds, every cover point hit, 8 known failures not merged | | `make coverage`, in `make ci` |
-| setup slack after layout at the slow corner (WC), 320 MHz | no negative slack | 295.5 ps | -272.3 ps on earlier RTL, missed | `make pnr` |
-| hold slack after layout at the fast corner (BC) | no negative slack | -20.5 ps, missed | -206.2 ps on earlier RTL, missed | `make pnr` |
-| nets left unrouted and router DRC violations | none | none | none on earlier RTL | `make pnr` |
+| setup slack after layout at the slow corner (WC), 320 MHz | no negative slack | 68.8 ps | -272.3 ps on earlier RTL, missed | `make pnr`, second attempt from global routing for the small build |
+| hold slack after layout at the fast corner (BC) | no negative slack | 2.2 ps (-47.7 ps in the whole run, before the hold repair on extracted wires) | -206.2 ps on earlier RTL, missed | `make pnr`, second attempt from global routing for the small build |
+| nets left unrouted and router DRC violations | none | none | none on earlier RTL | `make pnr`, both attempts for the small build |
 | routed netlist proved equal to the RTL | proved | proved | not run | `make pnr` |
 | synthesized netlist: `top_smoke_small`, and control outputs known after a reset from unknown state | both pass | both pass | not run | `make pnr`, `make netlist-sim` |
 
@@ -402,18 +413,17 @@ Coverage, proofs and test bugs:
 
 Layout and timing:
 
-- `make pnr` fails on hold at the fast corner in the small build by
-  20.5 ps (49.5 ps in total) on 8 write data pins of the ports' read-data
-  macros, whose routed wires took up to 24 ps of the slack that the global
-  routes showed. The flow has no hold repair after detailed routing.
-  A rerun of the routing with a 25 ps hold margin stopped on global
-  routing congestion (see Layout).
-- The large build has no layout result on this revision. Its `make pnr`
-  run had reached global routing when the figures were written, with
-  hold met after the clock tree by the second repair. On earlier RTL, with the flow's repair alone, it
-  routed with no DRC violation but missed setup at WC by 272.3 ps and hold
-  at BC by 206.2 ps. Its routed netlist has not been proved equal to the
-  RTL.
+- `make pnr` has not been run whole with the hold repair on extracted
+  wires. The small build passed every check in a second attempt that took
+  the whole run's global routes through detailed routing again with it.
+  The whole run missed hold at BC by 47.7 ps (1,525.7 ps in total) on 387
+  ends, 159 of them write pins of the ports' read-data macros (see
+  Layout).
+- The large build has no layout result on this revision, because the
+  machine's out-of-memory killer stopped two runs during the clock tree
+  stage. On earlier RTL, with the flow's repair alone, it routed with no
+  DRC violation but missed setup at WC by 272.3 ps and hold at BC by
+  206.2 ps. Its routed netlist has not been proved equal to the RTL.
 - Before repair, `make synth` misses 320 MHz by 299 ps in the small build
   and by 596 ps in the large one (1.1 us in total), and meets it only on
   the estimate after repair (13 ps and 8 ps to spare). The large build's
