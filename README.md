@@ -225,18 +225,18 @@ routing up to 48 ps short.
 
 ### Results
 
-Both builds were laid out on revision 7cb8e51. The small build was taken
-whole through `make pnr` on a shared machine with three threads, before
-the hold repair on extracted wires was added. The flow's repair after the
+The small build was laid out on revision 7cb8e51, taken whole through
+`make pnr` on a shared machine with three threads, before the hold repair
+on extracted wires was added. The flow's repair after the
 clock tree added 31,115 hold buffers and stopped at its limit with 22,181
 ends short, and the second repair padded them with 93,403 more. The run
 routed with no DRC violation and met setup at both corners, but it missed
 hold at BC by 47.7 ps on 387 ends: 159 write pins of the ports' read-data
 macros fed from the channel's read return (`o_rret`), and 228 other ends
 by up to 7 ps. Timed with 100 ps of uncertainty at every end, it missed
-by 23.2 ps on 240 ends. The second attempt took the first run's global routes
-through detailed routing again with the hold repair on extracted wires,
-and passed every check. Its first round found 4,020 ends under the 2 ps
+by 23.2 ps on 240 ends. The second attempt took the first run's global
+routes through detailed routing again with the hold repair on extracted
+wires, and passed every check. Its first round found 4,020 ends under the 2 ps
 margin that the hook aims for, padded them with 2,257 buffers and resized
 30,863 cells, which cost 6 ps of setup at WC.
 
