@@ -275,7 +275,7 @@ the command field.
 
 | check | small build | large build |
 |---|---|---|
-| routed netlist equal to the RTL | not decided: the check of the whole run's netlist ran out of its 3,600 s wall budget with no difference found (exit 2, a failure) | not run |
+| routed netlist equal to the RTL | proved for the second attempt's netlist, with the 15 macros compared at their pins. The check of the whole run's netlist ran out of its 3,600 s wall budget with no answer. | not run |
 | `top_smoke_small` on the synthesized netlist | passes | not run |
 | control outputs known after reset from unknown state | every one known for 256 cycles after release | not run |
 
@@ -313,7 +313,7 @@ real time, and the audio guard and the first-legal assertions on.
 | setup slack after layout at the slow corner (WC), 320 MHz | no negative slack | 68.8 ps | -272.3 ps on earlier RTL, missed | `make pnr`, second attempt from global routing for the small build |
 | hold slack after layout at the fast corner (BC) | no negative slack | 2.2 ps (-47.7 ps in the whole run, before the hold repair on extracted wires) | -206.2 ps on earlier RTL, missed | `make pnr`, second attempt from global routing for the small build |
 | nets left unrouted and router DRC violations | none | none | none on earlier RTL | `make pnr`, both attempts for the small build |
-| routed netlist proved equal to the RTL | proved | not decided in the wall budget, a failure | not run | `make pnr` |
+| routed netlist proved equal to the RTL | proved | proved (second attempt) | not run | `make pnr`, second attempt from global routing for the small build |
 | synthesized netlist: `top_smoke_small`, and control outputs known after a reset from unknown state | both pass | both pass | not run | `make pnr`, `make netlist-sim` |
 
 The `make synth` figures are the synthesis estimate of the layout (wires,
@@ -419,11 +419,10 @@ Layout and timing:
   The whole run missed hold at BC by 47.7 ps (1,525.7 ps in total) on 387
   ends, 159 of them write pins of the ports' read-data macros (see
   Layout).
-- The equivalence check of the small build's routed netlist on this
-  revision gave no answer. In the whole run it ran out of its 3,600 s wall
-  budget with no difference found, on a shared machine that gave it half
-  of its three threads. The check of the second attempt's netlist was
-  still running when these figures were written.
+- The equivalence check of the whole `make pnr` run's routed netlist of
+  the small build ran out of its 3,600 s wall budget with no answer, on a
+  shared machine that gave it half of its three threads. The second
+  attempt's netlist, which the layout figures describe, was proved equal.
 - The large build has no layout result on this revision, because the
   machine's out-of-memory killer stopped two runs during the clock tree
   stage. On earlier RTL, with the flow's repair alone, it routed with no
