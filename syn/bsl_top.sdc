@@ -26,6 +26,18 @@ if {[llength $ref_ports] > 0} {
 }
 set_clock_uncertainty 100 [all_clocks]
 
+# Tighter hold at the register-file write pins
+# The read-return wires into these pins time up to 48 ps faster once
+# extracted than on their global routes. The extra 50 ps has the repairs
+# before routing pad these ends, which leaves the repair on the extracted
+# wires little to add beside the macros. Setup keeps the clock's own figure,
+# which a pin setting would otherwise replace.
+set macro_write_clocks [get_pins -quiet -hierarchical */wclk]
+if {[llength $macro_write_clocks] > 0} {
+  set_clock_uncertainty -setup 100 $macro_write_clocks
+  set_clock_uncertainty -hold 150 $macro_write_clocks
+}
+
 # Ports: a fifth of the period outside the block, at least 20 ps held
 set data_inputs {}
 foreach port [all_inputs] {
