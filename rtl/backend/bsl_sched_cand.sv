@@ -79,6 +79,8 @@ module bsl_sched_cand
   logic     [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] same_bank;
   logic     [QUEUE_DEPTH-1:0]                  can_issue;
   logic     [QUEUE_DEPTH-1:0]                  bank_owner;
+  logic     [QUEUE_DEPTH-1:0]                  aged_miss;
+  logic     [QUEUE_DEPTH-1:0]                  aged_close;
   logic     [MAX_RANKS-1:0]                    rank_busy;
   logic     [MAX_RANKS-1:0]                    audio_rank;
   logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     block_high;
@@ -177,6 +179,19 @@ module bsl_sched_cand
   always_comb begin
     for (int a = 0; a < QUEUE_DEPTH; a++) begin
       bank_owner[a] = audio_valid[a] && !(|(audio_valid & same_bank[a] & i_q_older[a]));
+    end
+  end
+
+  // Hold younger best-effort hits off a bank that an aged miss must close.
+  // Each of their column commands pushes tRTP or tWR out again, so the aged
+  // PRE would otherwise never become legal while the hits keep coming.
+  always_comb begin
+    for (int a = 0; a < QUEUE_DEPTH; a++) begin
+      aged_miss[a] = i_q_valid[a] && i_aged[a] && !i_q_entry[a].audio && !i_audio_class[a]
+          && !i_q_entry[a].fwd && !i_hit[a] && (|(i_bank_code[a] & i_open));
+    end
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      aged_close[e] = |(aged_miss & same_bank[e] & i_q_older[e]);
     end
   end
 
@@ -351,9 +366,10 @@ module bsl_sched_cand
       end else if (i_hit[e]) begin
         // A read held for a forward still counts as ready for grouping
         cand.valid = base_ok && deps_clear && col_ready && !held && (entry.audio || !younger)
-            && (audio_class || in_group);
+            && (audio_class || (in_group && !aged_close[e]));
         cand.cls = audio_class ? CLS_AUDIO : (i_aged[e] ? CLS_AGED : CLS_HIT);
-        can_issue[e] = base_ok && deps_clear && col_ready && (entry.audio || !younger);
+        can_issue[e] = base_ok && deps_clear && col_ready && (entry.audio || !younger)
+            && (audio_class || !aged_close[e]);
         if (!entry.write && (audio_class || in_group) && can_issue[e]) begin
           o_read_waiting = 1'b1;
         end
