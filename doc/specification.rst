@@ -328,6 +328,13 @@ A RD or MRR is decided only while ``i_inflight_full`` is low. A WR, MWR or
 FWD is decided only when its ``wslot`` is ready (``i_wslot_ready``). A FWD is
 decided only while ``i_fwd_ready`` is set.
 
+A best-effort entry is aged once it has waited AGE_LIMIT cycles, or from its
+admission when the arbiter marks it urgent. An aged entry ranks above
+best-effort row hits in either read/write group. While an aged best-effort
+entry needs its bank closed, no column operation of a younger best-effort
+entry is decided on that bank, so the older hits drain and its PRE becomes
+legal. Audio entries keep their own order.
+
 Read beats go ahead of FWD beats on ``o_rret``, so the scheduler keeps
 return cycles free for every FWD. A FWD of ``N`` beats (2 for BL16, 4 for
 BL32) holds every RD and MRR decision for ``N`` cycles after the last cycle

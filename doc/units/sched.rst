@@ -207,6 +207,15 @@ or rank, and a request below the audio class never closes a bank or rank that
 holds a queued audio entry. Both waits are dropped while ``i_hold_queue`` is
 set, because the queued work cannot drain then.
 
+An aged best-effort entry whose row is not the open one stops the column
+operations of younger best-effort entries to its bank until its PRE is
+decided. Every hit's RD or WR pushes ``rtp`` or ``wr`` out again, and with
+the reset-default set the next BL32 RD is legal 2 tCK before the PRE, so the
+aged class alone never gets the PRE out while younger hits keep arriving.
+Older hits, FWDs and audio entries are not stopped, so the bank drains and
+the PRE becomes legal. The stop is built from the registered aged, hit and
+open flags only, and an urgent entry sets it from its admission.
+
 Audio rule
 ----------
 
