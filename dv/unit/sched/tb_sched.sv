@@ -876,6 +876,15 @@ module tb_sched
         if (prev_valid[a] && qm_entry[a].audio && qm_older[e][a]) younger = 1'b1;
       end
       if (younger || prev_audio_bank[r][b] || !prev_in_group(e)) return 1'b0;
+
+      // Skip hits behind an older entry that may be aged and must close the bank
+      for (int a = 0; a < QUEUE_DEPTH; a++) begin
+        if (prev_valid[a] && qm_older[e][a] && entry_on(a, r, b) && !qm_entry[a].audio
+            && !qm_entry[a].fwd && int'(qm_entry[a].row) != bm_row[r][b]
+            && (qm_entry[a].urgent || cycle - 1 - qm_since[a] + AGE_MARGIN >= longint'(cfg.age_limit))) begin
+          return 1'b0;
+        end
+      end
     end
     if (x.write) return prev_wslot_ready[x.wslot];
     return !prev_inflight_full && rm_hold_prev == 0 && !landing(e, cycle - 1);
