@@ -262,6 +262,17 @@ A later reading of the main path's code found the following faults.
      - The older-hit rule of a best-effort PRE leaves FWD entries out.
      - ``sched_random_audio`` in both simulators, every test of
        ``unit_sched.list``
+   * - C7
+     - An aged or urgent best-effort entry whose row missed the open row
+       waited for its PRE while younger row hits to that bank kept issuing.
+       Each BL32 RD pushed ``rtp`` out again, so the PRE never became legal
+       and the entry waited as long as the hits lasted. Found by a top-level
+       urgency test.
+     - medium
+     - While such an entry waits for its PRE, younger best-effort column
+       operations to its bank are not offered. Older hits, FWDs and audio
+       entries keep their rules.
+     - ``top_feat_urgency_large``, every test of ``unit_sched.list``
 
 Code review of the maintenance units
 ------------------------------------

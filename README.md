@@ -343,15 +343,6 @@ Failing tests:
   test needs the port to accept audio while a payment refresh waits, so
   that the refresh then waits for that audio's column command. The guard
   found no refresh on waiting audio in these runs.
-- `top_feat_urgency_large` fails because a best-effort read that needs a
-  PRE on a bank whose open row keeps taking younger row hits waits as long
-  as the hits last. With ports 2 and 3 keeping 64-byte hits to one row of
-  bank 4 queued, a port 1 read of another row of that bank still waited
-  after 4,000 cycles with an age limit of 255, while bank 4 took 1,000 RDs
-  and no precharge, and it took up to 2,917 cycles with a starvation limit
-  of 16. Neither the aged class nor urgency stops younger hits to the
-  entry's bank. With the reset-default set a hit is ready 2 tCK before the
-  PRE after every BL32 read (`ccd` 16 tCK against `rtp` 18 tCK).
 - Four top-level tests fail in the coverage simulator only, whose random
   stream differs from the simulator's, and are marked `xfail-coverage`.
   Each is a design finding not yet examined. `top_sw_stretch_large`
