@@ -1182,8 +1182,10 @@ Results
 
 The results below come from ``make test`` on the lines of
 ``dv/lists/top_feature.list`` with ``JOBS=2``. The same lines were run in
-the coverage simulator, where every test passes except
-``top_feat_urgency_large``, which fails there with the same figures.
+the coverage simulator, where every test passed except
+``top_feat_urgency_large``, which failed there with the same figures. That
+run came before the aged entries' stop on younger hits, and
+``top_feat_urgency_large`` has not been run in the coverage simulator since.
 
 .. list-table::
    :header-rows: 1
@@ -1203,22 +1205,22 @@ the coverage simulator, where every test passes except
      - pass, 202 cycles with two commands
    * - ``top_feat_urgency``
      - not run
-     - fails (``xfail``), see below
+     - pass, worst port 1 read 386 cycles with a starvation limit of 1,023
+       and 80 cycles with 16
    * - ``top_feat_rpab_exact``
      - pass, 38 of 38 PREAs followed at exactly 27 tCK
      - pass, 127 commands at exactly 27 tCK after 138 PREAs
 
-``top_feat_urgency_large`` fails. With a starvation limit of 1,023 a port 1
-read still waited after 4,000 cycles, so neither the age limit nor the
-timer brought it out, and with a limit of 16 the worst read took 2,917
-cycles. In the 4,000 cycles bank 4 took 1,000 RDs and no precharge, so the
-entry waits for its PRE while younger hits to the open row keep coming.
-With the reset-default set a BL32 RD needs 18 tCK before a PRE (``rtp`` of
-10 plus 8) and the next BL32 RD only 16 tCK (``ccd``), so a hit is ready in
-every cycle before the PRE is, and the aged class of the waiting entry does
-not stop younger hits to its bank. A copy of the test that kept the AMAP0 BANK_HASH bit clear
-failed on the first WR, which shows that the address map test checks the
-placement, not only the data.
+``top_feat_urgency_large`` failed before the aged entries' stop on younger
+hits was added. With a starvation limit of 1,023 a port 1 read still waited
+after 4,000 cycles, and with a limit of 16 the worst read took 2,917 cycles.
+Bank 4 took 1,000 RDs and no precharge in those 4,000 cycles, because with
+the reset-default set a BL32 RD needs 18 tCK before a PRE (``rtp`` of 10
+plus 8) and the next BL32 RD only 16 tCK (``ccd``).
+
+A copy of the address map test that kept the AMAP0 BANK_HASH bit clear
+failed on the first WR, which shows that the test checks the placement, not
+only the data.
 
 Measurements
 ------------
