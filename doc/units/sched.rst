@@ -548,7 +548,9 @@ The checks come from the specification, not from the RTL:
   awake, and the entry met the rules above: its bank not held for an audio
   entry, no older pending hit for a best-effort PRE, no dependency and the
   datapath ready for a column command, and for best-effort commands its
-  group. The group is read from the scheduler's group and yield registers
+  group. A best-effort column command is also left out when an older
+  best-effort entry on its bank needs a PRE and may be aged (urgent, or at
+  most two cycles short of ``age_limit``). The group is read from the scheduler's group and yield registers
   (``write_group_r``, ``group_yield_r``), because the testbench does not
   model the grouping rules. An entry counts as aged only when it is urgent
   or more than two cycles past ``age_limit``, and entries nearer the limit
@@ -705,13 +707,16 @@ Results
    * - eight seeds of ``sched_random_audio`` in the simulator, after that
        change
      - 8 of 8 pass
+   * - every test of ``unit_sched.list`` in the simulator, after the stop
+       on younger hits behind an aged entry that needs a PRE
+     - pass
 
 The other tests under the coverage simulator and the six seeds of eight
 configurations were not run again after the urgent promotion and the forward
 turns.
 
 ``sched_stub_random`` and ``sched_random`` decide exactly the same commands
-(6,185 in the simulator), so the testbench's constraint model and the
+(6,266 in the simulator), so the testbench's constraint model and the
 timing unit agree on every legality mask that this traffic reaches.
 
 The counts of the directed tests depend on the simulator's random sequence.
