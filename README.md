@@ -95,18 +95,18 @@ unbounded except the reachability run of the stretch proof, which is
 bounded at 55 cycles. The sizes, assumptions and run times are in the
 test plan's formal section. The times below are those of the last
 `make formal` run, with `FORMAL_JOBS=2` on the shared 8-core machine
-while other runs held its load average between 30 and 60.
+while other runs held its load average above 20.
 
 | proof task | property | mode | depth | `make formal` time, wall (process) |
 |---|---|---|---|---|
-| `bsl_timing_counter:burst`, `:plain` | a timing counter's legality against the load formula | prove | unbounded | 8 s (2 s), 5 s (2 s) |
-| `bsl_sched_bank` | bank-state consistency of the scheduler with the queue, for any decisions that keep to the pick facts | prove | unbounded | 611 s (315 s) |
-| `bsl_cmd_queue_order` | the queue's age order is a strict total order, and every dependency points at an older entry | prove | unbounded | 60 s (30 s) |
-| `bsl_sched_pick:pick_one_rank`, `:pick_two_ranks` | a legal candidate of the highest class present is decided in its cycle and first free phase, for all fourteen candidates, and the pick facts that the bank-state proof assumes | prove | unbounded | 92 s (44 s), 118 s (57 s) |
-| `bsl_sched_pick:candidates` | the candidate facts that the pick proof assumes | prove | unbounded | 117 s (67 s) |
-| `bsl_freq_stretch:prove` | no command while the clock is stretched, with the switch and initialization units | prove | unbounded | 276 s (134 s) |
-| `bsl_freq_stretch:reach` | the stretch proof's cover points (the boot stretch, a PREA carried into a switch) | cover | 55 cycles | 250 s (138 s) |
-| `bsl_formal_tb` | the same properties as concurrent assertions in the simulator | simulation | 20,000 cycles | 8 s |
+| `bsl_timing_counter:burst`, `:plain` | a timing counter's legality against the load formula | prove | unbounded | 7 s (2 s), 5 s (2 s) |
+| `bsl_sched_bank` | bank-state consistency of the scheduler with the queue, for any decisions that keep to the pick facts | prove | unbounded | 642 s (369 s) |
+| `bsl_cmd_queue_order` | the queue's age order is a strict total order, and every dependency points at an older entry | prove | unbounded | 65 s (32 s) |
+| `bsl_sched_pick:pick_one_rank`, `:pick_two_ranks` | a legal candidate of the highest class present is decided in its cycle and first free phase, for all fourteen candidates, and the pick facts that the bank-state proof assumes | prove | unbounded | 177 s (43 s), 256 s (59 s) |
+| `bsl_sched_pick:candidates` | the candidate facts that the pick proof assumes | prove | unbounded | 177 s (69 s) |
+| `bsl_freq_stretch:prove` | no command while the clock is stretched, with the switch and initialization units | prove | unbounded | 127 s (63 s) |
+| `bsl_freq_stretch:reach` | the stretch proof's cover points (the boot stretch, a PREA carried into a switch) | cover | 55 cycles | 219 s (138 s) |
+| `bsl_formal_tb` | the same properties as concurrent assertions in the simulator | simulation | 20,000 cycles | 7 s |
 
 The file `dv/formal/bsl_sched_bind.sv` places the first-legal rule as
 concurrent assertions in every scheduler, and both top-level file lists
