@@ -1533,9 +1533,9 @@ Results
 
 The figures below come from ``make formal`` with ``FORMAL_JOBS=2`` and
 the default time limit, on the shared 8-core machine while other runs
-held its load average between 30 and 60, so the wall times are long. The
+held its load average above 20, so the wall times are long. The
 process times are what each task needs on one core. The whole run took
-797 s of wall time.
+about 970 s of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -1546,35 +1546,35 @@ process times are what each task needs on one core. The whole run took
      - process time (s)
    * - ``bsl_sched_bank``
      - pass
-     - 611
-     - 315
+     - 642
+     - 369
    * - ``bsl_sched_pick:pick_one_rank``
      - pass
-     - 92
-     - 44
+     - 177
+     - 43
    * - ``bsl_sched_pick:pick_two_ranks``
      - pass
-     - 118
-     - 57
+     - 256
+     - 59
    * - ``bsl_sched_pick:candidates``
      - pass
-     - 117
-     - 67
+     - 177
+     - 69
    * - ``bsl_freq_stretch:prove``
      - pass
-     - 276
-     - 134
+     - 127
+     - 63
    * - ``bsl_freq_stretch:reach``
      - pass
-     - 250
+     - 219
      - 138
    * - ``bsl_cmd_queue_order``
      - pass
-     - 60
-     - 30
+     - 65
+     - 32
    * - ``bsl_timing_counter:burst``
      - pass
-     - 8
+     - 7
      - 2
    * - ``bsl_timing_counter:plain``
      - pass
@@ -1582,7 +1582,7 @@ process times are what each task needs on one core. The whole run took
      - 2
    * - ``bsl_formal_tb`` (simulator, 20,000 cycles)
      - pass
-     - 8
+     - 7
      -
 
 The bank-state proof took about 950 s of process time while it ran on
