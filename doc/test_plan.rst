@@ -1184,8 +1184,9 @@ The results below come from ``make test`` on the lines of
 ``dv/lists/top_feature.list`` with ``JOBS=2``. The same lines were run in
 the coverage simulator, where every test passed except
 ``top_feat_urgency_large``, which failed there with the same figures. That
-run came before the aged entries' stop on younger hits, and
-``top_feat_urgency_large`` has not been run in the coverage simulator since.
+run came before the aged entries' stop on younger hits. Since the stop,
+``top_feat_urgency_large`` passes in the coverage simulator too, and the
+other feature tests have not been run there again.
 
 .. list-table::
    :header-rows: 1

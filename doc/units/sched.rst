@@ -707,8 +707,10 @@ Results
    * - eight seeds of ``sched_random_audio`` in the simulator, after that
        change
      - 8 of 8 pass
-   * - every test of ``unit_sched.list`` in the simulator, after the stop
-       on younger hits behind an aged entry that needs a PRE
+   * - every test of ``unit_sched.list`` in the simulator, and
+       ``sched_random``, ``sched_random_audio`` and ``sched_timing_random``
+       under the coverage simulator, after the stop on younger hits behind
+       an aged entry that needs a PRE
      - pass
 
 The other tests under the coverage simulator and the six seeds of eight

@@ -363,6 +363,12 @@ Failing tests:
 
 Coverage, proofs and test bugs:
 
+- Since the scheduler stopped younger hits behind an aged entry that
+  needs a PRE, only `top_feat_urgency_large`, `sched_random`,
+  `sched_random_audio` and `sched_timing_random` have been run in the
+  coverage simulator. They pass, and the other tests there have not been
+  run again.
+
 - `make ci` took 2,890 s in its last clean-clone run, against its
   half-hour aim, on the shared 8-core machine (see CI time). The coverage
   simulator's build of `tb_large` and the longest top-level tests there
