@@ -1186,8 +1186,11 @@ Results
 
 The results below come from ``make test`` on the lines of
 ``dv/lists/top_feature.list`` with ``JOBS=2``. The same lines were run in
-the coverage simulator, where every test passes except
-``top_feat_urgency_large``, which fails there with the same figures.
+the coverage simulator, where every test passed except
+``top_feat_urgency_large``, which failed there with the same figures. That
+run came before the aged entries' stop on younger hits. Since the stop,
+``top_feat_urgency_large`` passes in the coverage simulator too, and the
+other feature tests have not been run there again.
 
 .. list-table::
    :header-rows: 1
@@ -1207,22 +1210,22 @@ the coverage simulator, where every test passes except
      - pass, 202 cycles with two commands
    * - ``top_feat_urgency``
      - not run
-     - fails (``xfail``), see below
+     - pass, worst port 1 read 386 cycles with a starvation limit of 1,023
+       and 80 cycles with 16
    * - ``top_feat_rpab_exact``
      - pass, 38 of 38 PREAs followed at exactly 27 tCK
      - pass, 127 commands at exactly 27 tCK after 138 PREAs
 
-``top_feat_urgency_large`` fails. With a starvation limit of 1,023 a port 1
-read still waited after 4,000 cycles, so neither the age limit nor the
-timer brought it out, and with a limit of 16 the worst read took 2,917
-cycles. In the 4,000 cycles bank 4 took 1,000 RDs and no precharge, so the
-entry waits for its PRE while younger hits to the open row keep coming.
-With the reset-default set a BL32 RD needs 18 tCK before a PRE (``rtp`` of
-10 plus 8) and the next BL32 RD only 16 tCK (``ccd``), so a hit is ready in
-every cycle before the PRE is, and the aged class of the waiting entry does
-not stop younger hits to its bank. A copy of the test that kept the AMAP0 BANK_HASH bit clear
-failed on the first WR, which shows that the address map test checks the
-placement, not only the data.
+``top_feat_urgency_large`` failed before the aged entries' stop on younger
+hits was added. With a starvation limit of 1,023 a port 1 read still waited
+after 4,000 cycles, and with a limit of 16 the worst read took 2,917 cycles.
+Bank 4 took 1,000 RDs and no precharge in those 4,000 cycles, because with
+the reset-default set a BL32 RD needs 18 tCK before a PRE (``rtp`` of 10
+plus 8) and the next BL32 RD only 16 tCK (``ccd``).
+
+A copy of the address map test that kept the AMAP0 BANK_HASH bit clear
+failed on the first WR, which shows that the test checks the placement, not
+only the data.
 
 Measurements
 ------------
@@ -1535,9 +1538,9 @@ Results
 
 The figures below come from ``make formal`` with ``FORMAL_JOBS=2`` and
 the default time limit, on the shared 8-core machine while other runs
-held its load average between 30 and 60, so the wall times are long. The
+held its load average above 20, so the wall times are long. The
 process times are what each task needs on one core. The whole run took
-797 s of wall time.
+about 970 s of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -1548,35 +1551,35 @@ process times are what each task needs on one core. The whole run took
      - process time (s)
    * - ``bsl_sched_bank``
      - pass
-     - 611
-     - 315
+     - 642
+     - 369
    * - ``bsl_sched_pick:pick_one_rank``
      - pass
-     - 92
-     - 44
+     - 177
+     - 43
    * - ``bsl_sched_pick:pick_two_ranks``
      - pass
-     - 118
-     - 57
+     - 256
+     - 59
    * - ``bsl_sched_pick:candidates``
      - pass
-     - 117
-     - 67
+     - 177
+     - 69
    * - ``bsl_freq_stretch:prove``
      - pass
-     - 276
-     - 134
+     - 127
+     - 63
    * - ``bsl_freq_stretch:reach``
      - pass
-     - 250
+     - 219
      - 138
    * - ``bsl_cmd_queue_order``
      - pass
-     - 60
-     - 30
+     - 65
+     - 32
    * - ``bsl_timing_counter:burst``
      - pass
-     - 8
+     - 7
      - 2
    * - ``bsl_timing_counter:plain``
      - pass
@@ -1584,7 +1587,7 @@ process times are what each task needs on one core. The whole run took
      - 2
    * - ``bsl_formal_tb`` (simulator, 20,000 cycles)
      - pass
-     - 8
+     - 7
      -
 
 The bank-state proof took about 950 s of process time while it ran on

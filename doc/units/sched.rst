@@ -207,6 +207,15 @@ or rank, and a request below the audio class never closes a bank or rank that
 holds a queued audio entry. Both waits are dropped while ``i_hold_queue`` is
 set, because the queued work cannot drain then.
 
+An aged best-effort entry whose row is not the open one stops the column
+operations of younger best-effort entries to its bank until its PRE is
+decided. Every hit's RD or WR pushes ``rtp`` or ``wr`` out again, and with
+the reset-default set the next BL32 RD is legal 2 tCK before the PRE, so the
+aged class alone never gets the PRE out while younger hits keep arriving.
+Older hits, FWDs and audio entries are not stopped, so the bank drains and
+the PRE becomes legal. The stop is built from the registered aged, hit and
+open flags only, and an urgent entry sets it from its admission.
+
 Audio rule
 ----------
 
@@ -539,7 +548,9 @@ The checks come from the specification, not from the RTL:
   awake, and the entry met the rules above: its bank not held for an audio
   entry, no older pending hit for a best-effort PRE, no dependency and the
   datapath ready for a column command, and for best-effort commands its
-  group. The group is read from the scheduler's group and yield registers
+  group. A best-effort column command is also left out when an older
+  best-effort entry on its bank needs a PRE and may be aged (urgent, or at
+  most two cycles short of ``age_limit``). The group is read from the scheduler's group and yield registers
   (``write_group_r``, ``group_yield_r``), because the testbench does not
   model the grouping rules. An entry counts as aged only when it is urgent
   or more than two cycles past ``age_limit``, and entries nearer the limit
@@ -696,13 +707,18 @@ Results
    * - eight seeds of ``sched_random_audio`` in the simulator, after that
        change
      - 8 of 8 pass
+   * - every test of ``unit_sched.list`` in the simulator, and
+       ``sched_random``, ``sched_random_audio`` and ``sched_timing_random``
+       under the coverage simulator, after the stop on younger hits behind
+       an aged entry that needs a PRE
+     - pass
 
 The other tests under the coverage simulator and the six seeds of eight
 configurations were not run again after the urgent promotion and the forward
 turns.
 
 ``sched_stub_random`` and ``sched_random`` decide exactly the same commands
-(6,185 in the simulator), so the testbench's constraint model and the
+(6,266 in the simulator), so the testbench's constraint model and the
 timing unit agree on every legality mask that this traffic reaches.
 
 The counts of the directed tests depend on the simulator's random sequence.
