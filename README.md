@@ -319,7 +319,10 @@ real time, and the audio guard and the first-legal assertions on.
 | synthesized netlist: `top_smoke_small`, and control outputs known after a reset from unknown state | both pass | both pass | not run | `make pnr`, `make netlist-sim` |
 
 The latency and underrun figures are the worst of the tests named in
-their rows, in the simulator. The exact-minimum tests require each of their
+their rows, in the simulator. The blackout row leaves out `top_sw_blackout_4x_*`,
+which programs MRW waits of about 0.9 us per point to stretch every
+blackout toward 4 us, and whose longest blackout in the large build was
+4.13 us; that test checks refresh accounting, not the blackout. The exact-minimum tests require each of their
 rules to be met at exactly its programmed value at least once.
 
 The `make synth` figures are the synthesis estimate of the layout (wires,
@@ -342,17 +345,17 @@ with its reason. The tests named here are marked `xfail` in their lists.
 
 Failing tests:
 
-- `top_maint_min_spacing_high_large` fails in the coverage simulator only,
-  whose random stream differs from the simulator's, and is marked
-  `xfail-coverage`. It failed on the audio
-  guard: a REFPB was decided on bank 4 seven cycles after an audio read to
-  that bank was accepted, while the device model had 4.4 us left before the
-  limit against the guard's lead of 1.13 us. The refresh unit had raised
-  the request to its limit class, which the scheduler lets past waiting
-  audio, so its count ran at least 3.3 us ahead of the device model's. This
-  happened in the per-bank phase at point 1 with the largest maintenance
-  timings, power-down and self-refresh. Its cause in the refresh unit has
-  not been found.
+- The refresh unit can raise a refresh to its limit class while the device
+  model has more time left than the lead. In the coverage simulator
+  `top_maint_min_spacing_high_large` once failed on the audio guard that
+  way: a REFPB in the limit class was decided on bank 4 seven cycles after
+  an audio read to that bank was accepted, while the device model had
+  4.4 us left against the guard's lead of 1.13 us, in the per-bank phase at
+  point 1 with the largest maintenance timings, power-down and
+  self-refresh. On the current revision the test passes in both
+  simulators, and the audio guard judged no command beside waiting audio
+  in its coverage simulator run, so the case was not reached. The cause
+  has not been found.
 
 Coverage, proofs and test bugs:
 
@@ -488,6 +491,11 @@ Design:
   limits too tight for the blackout at the multiplier in force, or a
   `refi_unit` below 93, the payment stops at the pull-in limit and the
   debt can pass the postponement limit in the blackout.
+- When an urgent best-effort entry needs a PRE on a bank where an older
+  entry of the other read/write group has a hit, younger best-effort hits
+  to that bank wait until the group turns, because the older hit keeps the
+  PRE back and the aged entry's block keeps the younger hits back. This was
+  found by reading the rule and is not tested.
 - Firmware cannot send its own MRW or MRR to the DRAM. Mode registers are
   written only from the initialization and per-point tables.
 - An update window requested during a switch waits until the switch ends.
