@@ -245,8 +245,9 @@ The large build has no routed result on this revision. Its whole
 `make pnr` run and a run resumed from its placement were each stopped by
 the machine's out-of-memory killer during the clock tree stage, while
 other work on the shared machine held most of its 23 GB. A third run,
-resumed from the same placement, was still running when these figures
-were written. Its row below is from the flow's repair alone on earlier
+resumed from the same placement, ended after the second hold repair of
+the clock tree stage (187,357 buffers added, worst setup -19.3 ps on the
+placement estimate before setup repair) without writing a result. Its row below is from the flow's repair alone on earlier
 RTL.
 
 | block | cells | macros | area | setup at WC, worst and total | hold at WC | setup at BC | hold at BC, worst and total | unrouted nets | DRC violations | flow time |
@@ -437,7 +438,7 @@ Layout and timing:
   attempt's netlist, which the layout figures describe, was proved equal.
 - The large build has no layout result on this revision, because the
   machine's out-of-memory killer stopped two runs during the clock tree
-  stage. On earlier RTL, with the flow's repair alone, it routed with no
+  stage and a third ended there without a result. On earlier RTL, with the flow's repair alone, it routed with no
   DRC violation but missed setup at WC by 272.3 ps and hold at BC by
   206.2 ps. Its routed netlist has not been proved equal to the RTL.
 - Before repair, `make synth` misses 320 MHz by 299 ps in the small build
@@ -446,6 +447,11 @@ Layout and timing:
   worst paths run about 50 gates from the channel arbiter's admission
   register into the refresh unit's request and the write data buffer's
   ready flags.
+- The layout and `make synth` figures are on revision 7cb8e51. The
+  refresh unit's turn order and readout take-back, the payment's
+  acceptance hold, the shared address decode and the scheduler's aged-miss
+  block and ready-bank output came after it and have not been laid out or
+  synthesized.
 - The port delays count from one virtual clock, whose latency spans both
   corners, so paths through ports read worse at each corner than they are.
 
