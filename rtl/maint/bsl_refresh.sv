@@ -109,6 +109,8 @@ module bsl_refresh
   logic        [LEAD_W-1:0]            lead_nxt;
   logic        [LEAD_W-1:0]            lead_exit_r;
   logic        [LEAD_W-1:0]            lead_exit_nxt;
+  logic        [LEAD_W-1:0]            lead_poll_r;
+  logic        [LEAD_W-1:0]            lead_poll_nxt;
   logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] multiple_r;
   logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] multiple_nxt;
   logic        [BLACKOUT_W-1:0]        blackout_r;
@@ -123,6 +125,7 @@ module bsl_refresh
   logic        [MAX_RANKS-1:0]         rank_wake;
   logic        [MAX_RANKS-1:0]         rank_switch_ok;
   logic        [MAX_RANKS-1:0]         rank_window_ok;
+  logic        [MAX_RANKS-1:0]         rank_poll_ok;
   logic        [MAX_RANKS-1:0]         temp_due;
   logic        [MAX_RANKS-1:0]         temp_taken;
   logic        [MAX_RANKS-1:0]         paid;
@@ -213,6 +216,15 @@ module bsl_refresh
     lead_exit_nxt = sum[LEAD_W] ? '1 : sum[LEAD_W-1:0];
   end
 
+  // Add the longest readout window for the poll hold, saturating. The window
+  // is 14 cycles to the readout and one after it, taken as 64 tCK, plus two
+  // ticks for the tick count lag on both ends.
+  always_comb begin
+    logic [LEAD_W:0] sum;
+    sum = (LEAD_W + 1)'(lead_r) + (LEAD_W + 1)'(20 << i_point) + (LEAD_W + 1)'(2 * TICK_SIXTEENTHS);
+    lead_poll_nxt = sum[LEAD_W] ? '1 : sum[LEAD_W-1:0];
+  end
+
   // List the first multiples of refi_unit for the limit compare
   always_comb begin
     for (int k = 0; k <= LEAD_STEPS; k++) begin
@@ -263,6 +275,7 @@ module bsl_refresh
         .i_shift      (table_shift),
         .i_lead       (lead_r),
         .i_lead_exit  (lead_exit_r),
+        .i_lead_poll  (lead_poll_r),
         .i_unit_multiple(multiple_r),
         .i_blackout   (blackout_r),
         .i_paid       (paid[r]),
@@ -277,7 +290,8 @@ module bsl_refresh
         .o_round_done (rank_round_done[r]),
         .o_wake       (rank_wake[r]),
         .o_switch_ok  (rank_switch_ok[r]),
-        .o_window_ok  (rank_window_ok[r])
+        .o_window_ok  (rank_window_ok[r]),
+        .o_poll_ok    (rank_poll_ok[r])
       );
     end else begin : g_unused
       assign temp_due[r] = 1'b0;
@@ -289,6 +303,7 @@ module bsl_refresh
       assign rank_wake[r] = 1'b0;
       assign rank_switch_ok[r] = 1'b1;
       assign rank_window_ok[r] = 1'b1;
+      assign rank_poll_ok[r] = 1'b1;
     end
   end
 
@@ -345,7 +360,8 @@ module bsl_refresh
       end
       source[MAX_RANKS+r] = '0;
       source[MAX_RANKS+r].valid = i_enable && i_cfg.temp_enable && temp_due[r]
-          && !mrr_wait_r[r] && !i_rank_sr[r] && RANK_MASK[r] && !audio_hold;
+          && !mrr_wait_r[r] && !i_rank_sr[r] && RANK_MASK[r] && !audio_hold
+          && (rank_poll_ok[r] || (mrr_age_r[r] >= i_cfg.escalate_wait));
       source[MAX_RANKS+r].cmd = CMD_MRR;
       source[MAX_RANKS+r].cs = MAX_RANKS'(1) << r;
       source[MAX_RANKS+r].mr_addr = MR_TEMPERATURE;
@@ -565,6 +581,7 @@ module bsl_refresh
       span_r <= '0;
       lead_r <= '0;
       lead_exit_r <= '0;
+      lead_poll_r <= '0;
       multiple_r <= '0;
       blackout_r <= '0;
     end else begin
@@ -589,6 +606,7 @@ module bsl_refresh
       span_r <= span_nxt;
       lead_r <= lead_nxt;
       lead_exit_r <= lead_exit_nxt;
+      lead_poll_r <= lead_poll_nxt;
       multiple_r <= multiple_nxt;
       blackout_r <= blackout_nxt;
     end

@@ -32,6 +32,7 @@ module bsl_refresh_rank
   // Limit lead and the first multiples of refi_unit
   input  logic        [LEAD_W-1:0]    i_lead,
   input  logic        [LEAD_W-1:0]    i_lead_exit,
+  input  logic        [LEAD_W-1:0]    i_lead_poll,
   input  logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] i_unit_multiple,
 
   // Units that accrue over the longest switch blackout at 1x
@@ -53,7 +54,8 @@ module bsl_refresh_rank
   output logic                        o_round_done,
   output logic                        o_wake,
   output logic                        o_switch_ok,
-  output logic                        o_window_ok
+  output logic                        o_window_ok,
+  output logic                        o_poll_ok
 );
 
   // A tick adds 16 sixteenths scaled by the multiplier, which is a whole
@@ -104,6 +106,8 @@ module bsl_refresh_rank
   logic        [LEAD_STEPS-1:0] near_nxt;
   logic        [LEAD_STEPS-1:0] near_exit_r;
   logic        [LEAD_STEPS-1:0] near_exit_nxt;
+  logic        [LEAD_STEPS-1:0] near_poll_r;
+  logic        [LEAD_STEPS-1:0] near_poll_nxt;
   logic signed [WIDE_W-1:0]    limit_r;
   logic signed [WIDE_W-1:0]    limit_nxt;
   logic                        window_open_r;
@@ -340,6 +344,7 @@ module bsl_refresh_rank
     logic [NEAR_W-1:0]     acc_now;
     logic [LEAD_STEPS+1:0] below;
     logic [LEAD_STEPS+1:0] below_exit;
+    logic [LEAD_STEPS+1:0] below_poll;
     case (shift_nxt)
       -3'sd2:  begin
         lead_scaled = NEAR_W'(i_lead);
@@ -370,9 +375,11 @@ module bsl_refresh_rank
     acc_now = NEAR_W'({(counting ? acc_sum : {1'b0, acc_r}), 2'b00});
     below[0] = 1'b1;
     below_exit[0] = 1'b1;
+    below_poll[0] = 1'b1;
     for (int k = 1; k <= LEAD_STEPS + 1; k++) begin
       below[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_now + lead_scaled;
       below_exit[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_now + exit_scaled;
+      below_poll[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_now + NEAR_W'({i_lead_poll, 4'b0000});
     end
 
     // Compare against one multiple less in a cycle that takes a unit back,
@@ -381,12 +388,15 @@ module bsl_refresh_rank
       if (unit_due) begin
         near_nxt[k] = below[k+2];
         near_exit_nxt[k] = below_exit[k+2];
+        near_poll_nxt[k] = below_poll[k+2];
       end else if (unit_back) begin
         near_nxt[k] = below[k];
         near_exit_nxt[k] = below_exit[k];
+        near_poll_nxt[k] = below_poll[k];
       end else begin
         near_nxt[k] = below[k+1];
         near_exit_nxt[k] = below_exit[k+1];
+        near_poll_nxt[k] = below_poll[k+1];
       end
     end
   end
@@ -623,6 +633,7 @@ module bsl_refresh_rank
       warm_old_r <= '0;
       near_r <= '0;
       near_exit_r <= '0;
+      near_poll_r <= '0;
       limit_r <= '0;
       window_open_r <= 1'b0;
       window_r <= '0;
@@ -647,6 +658,7 @@ module bsl_refresh_rank
       warm_old_r <= warm_old_nxt;
       near_r <= near_nxt;
       near_exit_r <= near_exit_nxt;
+      near_poll_r <= near_poll_nxt;
       limit_r <= limit_nxt;
       window_open_r <= window_open_nxt;
       window_r <= window_nxt;
@@ -668,6 +680,13 @@ module bsl_refresh_rank
   assign o_switch_ok = !i_cfg.enable || i_in_sr
       || ((debt_wide <= switch_level) && round_done_r && (!view_switch_short[0] || !can_pay));
   assign o_window_ok = !i_cfg.enable || i_in_sr || (debt_wide <= window_level);
+
+  // Hold an MR4 poll while the rank is short of the poll lead at 4x. The
+  // limit compare takes an open window at 4x, so a poll there would raise a
+  // refresh to the limit class with up to four leads left and let it past
+  // waiting audio. At 4x the window changes nothing.
+  assign o_poll_ok = !i_cfg.enable || (shift_r == 3'sd2)
+      || !short_of_lead(debt_wide, limit_r, near_poll_r);
 
 `ifndef SYNTHESIS
   // Assertions
