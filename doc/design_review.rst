@@ -505,10 +505,10 @@ commands in every top-level test.
        fault in the port's report or in the scheduler's block. The guard
        copies the burst fields before its check and names the refresh
        unit's class in each report. The port unit tests check every audio
-       bank shown against the expected pieces and bursts. The limit-class
-       refresh is a known issue of the refresh unit.
+       bank shown against the expected pieces and bursts. Row M21 fixes
+       the limit-class refresh.
      - ``top_mp_audio_rready_large``, ``top_maint_min_spacing_high_large``
-       (still fails in the coverage simulator),
+       (in the coverage simulator since M21),
        ``unit_axi_port_rt_2rank_*``
    * - M20
      - The real-time port stopped accepting for the whole switch payment,
@@ -528,6 +528,19 @@ commands in every top-level test.
      - ``freq_pay_wait``, ``top_maint_audio_pay_switch_*``,
        ``top_sw_stretch_*``, ``top_sw_underrun_*`` (``_large`` also in the
        coverage simulator), ``top_sw_debt_*``, ``top_maint_temp_drift_*``
+   * - M21
+     - In the coverage simulator a REFPB in the refresh unit's limit class
+       was decided on the bank of a waiting audio read while the device
+       model had 4.4 us left against a lead of 1.13 us. An MR4 poll of the
+       rank was open at 1x, and the limit compare took its window at 4x, so
+       it raised the class with up to four leads left.
+     - medium
+     - The unit holds the MR4 poll of a rank that is short of the lead plus
+       the longest window at 4x, until the poll has waited
+       ``escalate_wait``.
+     - ``unit_refresh.list``, ``top_maint_min_spacing_high_large`` (both
+       simulators), ``top_maint_refresh_*_large``, ``top_maint_limit_*``,
+       ``top_maint_temp_drift_*``
 
 Faults found by the edge tests
 ------------------------------

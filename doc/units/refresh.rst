@@ -566,6 +566,23 @@ grows (16 tCK per refresh against 19.4 tCK per unit), and with that hold
 no switch from 40 MHz at 4x in ``top_maint_temp_drift_large`` finished its
 payment within 60 us.
 
+Because the limit compare takes an open window at 4x, a poll issued while
+the rank is close to its limit can raise a refresh to ``MPRI_LIMIT`` with up
+to four leads left at 1x, and that refresh passes waiting audio. The unit
+therefore holds the MR4 poll of a rank while the time left at 4x is below
+the poll lead, unless the rank is at 4x, where the window changes nothing.
+The poll lead is the lead plus the longest window, taken as 64 tCK of the
+point in force and two ticks::
+
+   poll16 = lead16 + 20 * 2 ** p + 32
+
+The compare is the limit compare with ``poll16`` scaled as at 4x, with the
+same 16-unit cap. The hold ends once the poll has waited ``escalate_wait``
+ticks, so that a rank whose refresh cannot be paid is still polled. A poll
+that goes out after that wait can still raise a refresh early as above.
+When ``poll16`` is longer than 16 units at 4x, every poll of a rank below
+4x waits ``escalate_wait``.
+
 A refresh raised to ``MPRI_LIMIT`` while the window is open keeps that class
 until it is acknowledged, also when the readout shows no rise. A refresh
 held at ``MPRI_POSTPONED`` keeps that class when a take-back brings its debt
@@ -856,6 +873,21 @@ It passes with a highest device debt of 29 (large) and 31 (small) against
 32, the same figures as on the design without the ready bank choice, so it
 does not show that the choice is needed.
 
+A probe of the rank state in the coverage simulator's run of
+``top_maint_min_spacing_high_large`` (seed 116), on the design without the
+poll hold, found 282 cycles in which a refresh was in the limit class with
+more than the lead left. In one of them a rank at 1x had a debt of 24
+against a ``postpone_limit`` of 32 and 4.26 us left, against a lead of 440
+sixteenths (1.12 us). Every one of them fell in an open readout window or
+in the cycle in which it closed. That run passed, because no audio waited
+on those banks at the time. With the poll hold, ``unit_refresh.list``,
+``top_maint_refresh_*_large``, ``top_maint_limit_*``,
+``top_maint_temp_drift_*`` and ``top_maint_min_spacing_high_large`` were
+run in the simulator and pass, and ``top_maint_min_spacing_high_large``
+passes in the coverage simulator. That build did not yet let polls pass
+while refresh is off, and its run was not probed, so it does not show on
+its own that the hold removed those cycles.
+
 Limitations
 -----------
 
@@ -902,6 +934,9 @@ Limitations
   window), so a refresh decided in that window at the floor of a round or
   a switch payment can take the device past ``pullin_limit``. No test
   produces it.
+* An MR4 poll that has waited ``escalate_wait`` goes out even when its rank
+  is short of the poll lead, and its window can then raise a refresh to the
+  limit class with up to four leads left at 1x, ahead of waiting audio.
 * The first readout of a rank after its MRR is acknowledged is taken as the
   temperature. An MRR of the same rank issued just before it by another
   unit would be taken in its place.

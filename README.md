@@ -343,17 +343,6 @@ Failing tests:
   of 16. Neither the aged class nor urgency stops younger hits to the
   entry's bank. With the reset-default set a hit is ready 2 tCK before the
   PRE after every BL32 read (`ccd` 16 tCK against `rtp` 18 tCK).
-- `top_maint_min_spacing_high_large` fails in the coverage simulator only,
-  whose random stream differs from the simulator's, and is marked
-  `xfail-coverage`. It failed on the audio
-  guard: a REFPB was decided on bank 4 seven cycles after an audio read to
-  that bank was accepted, while the device model had 4.4 us left before the
-  limit against the guard's lead of 1.13 us. The refresh unit had raised
-  the request to its limit class, which the scheduler lets past waiting
-  audio, so its count ran at least 3.3 us ahead of the device model's. This
-  happened in the per-bank phase at point 1 with the largest maintenance
-  timings, power-down and self-refresh. Its cause in the refresh unit has
-  not been found.
 
 Coverage, proofs and test bugs:
 
@@ -461,7 +450,13 @@ Design:
   would let both closes run side by side, made `top_sw_debt_audio_large`
   fail on the audio guard with two REFABs decided on the rank of a waiting
   audio write 28 and 42 ns before the guard's lead, so it is not in the
-  design. Why the limit class came that early is not yet examined.
+  design. Why the limit class came that early is not yet examined. The
+  limit compare's readout window at 4x can raise the class early by any
+  amount up to three leads at 1x, but that run was not probed.
+- An MR4 poll that has waited `escalate_wait` goes out even when its rank
+  is close to the limit, and the limit compare, which takes the readout
+  window at 4x, can then raise a refresh to the limit class with up to
+  four leads left at 1x, so it passes waiting audio. No test produces it.
 - A PHY window relies on payment down to `window_threshold`, which you
   must keep, with the units of the window and the lead, within the
   postponement limit. A refresh paid for a PHY window waits while audio
