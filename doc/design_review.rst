@@ -531,9 +531,10 @@ commands in every top-level test.
    * - M21
      - In the coverage simulator a REFPB in the refresh unit's limit class
        was decided on the bank of a waiting audio read while the device
-       model had 4.4 us left against a lead of 1.13 us. An MR4 poll of the
-       rank was open at 1x, and the limit compare took its window at 4x, so
-       it raised the class with up to four leads left.
+       model had 4.4 us left against a lead of 1.13 us. A probe of the same
+       test showed every such early limit class in an open MR4 readout
+       window at 1x, which the limit compare takes at 4x, so it raised the
+       class with up to four leads left.
      - medium
      - The unit holds the MR4 poll of a rank that is short of the lead plus
        the longest window at 4x, until the poll has waited
