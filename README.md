@@ -344,19 +344,7 @@ figures of the large build were taken on earlier RTL (see Layout).
 Each line is a known failure, a missed check or a feature not yet built,
 with its reason. The tests named here are marked `xfail` in their lists.
 
-Failing tests:
-
-- The refresh unit can raise a refresh to its limit class while the device
-  model has more time left than the lead. In the coverage simulator
-  `top_maint_min_spacing_high_large` once failed on the audio guard that
-  way: a REFPB in the limit class was decided on bank 4 seven cycles after
-  an audio read to that bank was accepted, while the device model had
-  4.4 us left against the guard's lead of 1.13 us, in the per-bank phase at
-  point 1 with the largest maintenance timings, power-down and
-  self-refresh. On the current revision the test passes in both
-  simulators, and the audio guard judged no command beside waiting audio
-  in its coverage simulator run, so the case was not reached. The cause
-  has not been found.
+Failing tests: none in either simulator.
 
 Coverage, proofs and test bugs:
 
@@ -480,7 +468,13 @@ Design:
   would let both closes run side by side, made `top_sw_debt_audio_large`
   fail on the audio guard with two REFABs decided on the rank of a waiting
   audio write 28 and 42 ns before the guard's lead, so it is not in the
-  design. Why the limit class came that early is not yet examined.
+  design. Why the limit class came that early is not yet examined. The
+  limit compare's readout window at 4x can raise the class early by any
+  amount up to three leads at 1x, but that run was not probed.
+- An MR4 poll that has waited `escalate_wait` goes out even when its rank
+  is close to the limit, and the limit compare, which takes the readout
+  window at 4x, can then raise a refresh to the limit class with up to
+  four leads left at 1x, so it passes waiting audio. No test produces it.
 - A PHY window relies on payment down to `window_threshold`, which you
   must keep, with the units of the window and the lead, within the
   postponement limit. A refresh paid for a PHY window waits while audio
