@@ -344,7 +344,18 @@ figures of the large build were taken on earlier RTL (see Layout).
 Each line is a known failure, a missed check or a feature not yet built,
 with its reason. The tests named here are marked `xfail` in their lists.
 
-Failing tests: none in either simulator.
+Failing tests:
+
+- `top_sw_debt_audio_large` fails on the audio guard since the merges of
+  this revision, after passing on each branch alone. After a switch from
+  point 0 to point 2 through self-refresh, a REFAB in the refresh unit's
+  limit class is decided on the rank of a waiting audio write while the
+  device model has 850.8 ns left against the guard's lead of 841.3 ns,
+  9.5 ns early, which is less than one controller cycle at point 2. The
+  unit's compare runs for the next cycle and its self-refresh accounting
+  can leave it ahead of the device by two cycles of the point in force,
+  which the guard allows, so the cause of the rest is not known. The
+  refresh unit tests and the other switch and audio tests pass.
 
 Coverage, proofs and test bugs:
 
