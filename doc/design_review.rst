@@ -447,7 +447,7 @@ commands in every top-level test.
        ranks, as for queued audio, and a request held off by audio in the
        port closes no bank. The refresh unit moves a drain REFPB to another bank. The
        real-time port stops accepting while a switch payment refresh waits
-       on its audio (M16), because at 40 MHz the audio stream keeps one
+       on its audio (M20), because at 40 MHz the audio stream keeps one
        bank busy for good. Once the
        payment has waited ``escalate_wait``, the best-effort ports are held
        as well, so that saturating traffic at 40 MHz and 4x cannot keep the
