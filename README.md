@@ -339,6 +339,19 @@ splitter's address register through the audio port's bank count
 from a queue entry into the timing unit's legality registers. The layout
 figures of the large build were taken on earlier RTL (see Layout).
 
+## Release
+
+Release 1.0 is not named yet. It needs every feature of the requirements
+built and tested at the top level, every target met or listed as a miss,
+and a known-issues list with no data corruption and no hang. The list
+below still holds broken invariants of the refresh and audio rules: the
+early limit-class refresh of `top_sw_debt_audio_large` and of an escalated
+MR4 poll, the pull-in limit that repeated multiplier changes can pass, and
+the refresh limit that the sustained-load case at 40 MHz and 4x can pass.
+It also holds waits with no bound: a switch payment that never ends when
+`pbr2pbr` is at or above a unit, and a PHY window under unbroken audio to
+every bank of a rank. The large build has no layout result.
+
 ## Known issues
 
 Each line is a known failure, a missed check or a feature not yet built,
