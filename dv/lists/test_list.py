@@ -7,7 +7,7 @@ import re
 import statistics
 import sys
 
-MARKS = ("xfail", "xfail-coverage")
+MARKS = ("xfail", "xfail-coverage", "xfail-simulator")
 RUNS = ("simulator", "coverage")
 DURATIONS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "durations.txt")
 
@@ -28,7 +28,8 @@ class Test:
 
     def expect(self, run):
         """'xfail' where the test is a known failure in this run, else 'pass'."""
-        if self.mark == "xfail" or (self.mark == "xfail-coverage" and run == "coverage"):
+        if (self.mark == "xfail" or (self.mark == "xfail-coverage" and run == "coverage")
+                or (self.mark == "xfail-simulator" and run == "simulator")):
             return "xfail"
         return "pass"
 

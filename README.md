@@ -131,7 +131,7 @@ when lines or branches fall below 90%, when a cover point of `dv/cover` was
 never hit or is placed in no build, and when a data file is missing or holds
 a line that it cannot read. Every exclusion is in `dv/coverage_exclusions.txt` with its reason.
 A test line marked `xfail-coverage` is a known failure in the coverage
-simulator only. The
+simulator only, and one marked `xfail-simulator` in the simulator only. The
 log shows the figures per unit and every cover point with its hit count, and
 `build/coverage` keeps the missed points (`missed.txt`), the cover points
 (`cover_points.txt`) and the annotated sources.
@@ -350,7 +350,9 @@ MR4 poll, the pull-in limit that repeated multiplier changes can pass, and
 the refresh limit that the sustained-load case at 40 MHz and 4x can pass.
 It also holds waits with no bound: a switch payment that never ends when
 `pbr2pbr` is at or above a unit, and a PHY window under unbroken audio to
-every bank of a rank. The large build has no layout result.
+every bank of a rank. In the coverage simulator the traffic of
+`top_maint_limit_aimed_*` does not drain, which may be a hang. The large
+build has no layout result.
 
 ## Known issues
 
@@ -359,8 +361,9 @@ with its reason. The tests named here are marked `xfail` in their lists.
 
 Failing tests:
 
-- `top_sw_debt_audio_large` fails on the audio guard since the merges of
-  this revision, after passing on each branch alone. After a switch from
+- `top_sw_debt_audio_large` fails on the audio guard in the simulator
+  since the merges of this revision, after passing on each branch alone,
+  and passes in the coverage simulator (marked `xfail-simulator`). After a switch from
   point 0 to point 2 through self-refresh, a REFAB in the refresh unit's
   limit class is decided on the rank of a waiting audio write while the
   device model has 850.8 ns left against the guard's lead of 841.3 ns,
@@ -369,6 +372,18 @@ Failing tests:
   can leave it ahead of the device by two cycles of the point in force,
   which the guard allows, so the cause of the rest is not known. The
   refresh unit tests and the other switch and audio tests pass.
+- `top_maint_limit_aimed_small` and `_large` fail in the coverage
+  simulator only (marked `xfail-coverage`): after 60 us of writes aimed at
+  the banks left in each rank's refresh round at 40 MHz and 4x, the traffic
+  does not drain within 40,000 cycles (1 ms). Writes stay queued at the
+  ports with 7 or 8 write responses outstanding per port, while the device
+  debt stayed at 27 to 30 against 32. This may be a hang and has not been
+  examined. It passes in the simulator.
+- `top_maint_audio_pay_window_small` and `_large` fail in the coverage
+  simulator only (marked `xfail-coverage`): none of the 8 (small) and 7
+  (large) reads aimed at the cycle before an escalated REFAB's decision
+  was accepted while the request waited, so the sweep did not reach its
+  case there. The audio guard flagged nothing. They pass in the simulator.
 
 Coverage, proofs and test bugs:
 
