@@ -151,19 +151,20 @@ counted.
 
 ### CI time
 
-A clean-clone run of `.ci/run` on the shared 8-core machine took
-2,890 s in all, and every target passed. Its targets run side by side, and the longest path is the
+The last clean-clone run of `.ci/run` on the shared 8-core machine took
+2,651 s in all. Every target passed except `make coverage`, which failed
+only on the five tests whose marks were then set (see Known issues). Its targets run side by side, and the longest path is the
 coverage simulator's build of the large top-level testbench followed by
 its longest tests.
 
 | target | time in that run |
 |---|---|
-| `make formal` | 363 s |
-| `make mutants` | 382 s |
-| `make test` | 1,135 s |
-| `make coverage` | 2,890 s |
-| build of `tb_large` in the coverage simulator, per-cycle code at `-O1` | 1,900 s |
-| `top_maint_power_up_full_large` in the coverage simulator | 719 s |
+| `make formal` | 409 s |
+| `make mutants` | 415 s |
+| `make test` | 1,215 s |
+| `make coverage` | 2,651 s |
+| build of `tb_large` in the coverage simulator, per-cycle code at `-O1` | 1,919 s |
+| `top_maint_power_up_full_large` in the coverage simulator | 703 s |
 
 The top-level coverage builds compile their per-cycle code at `-O1`, which
 runs the top-level tests three to six times faster than unoptimized, and
@@ -309,10 +310,10 @@ real time, and the audio guard and the first-legal assertions on.
 | audio DMA FIFO underruns over 100 random switches | none | none over 100 switches | none over 100 switches | `make test` (`top_sw_underrun_*`) |
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
 | constraints of the requirements met at exactly their minimum in a directed test | every one | every one | every one | `make test` (`top_min_spacing_4tck_*`, `top_max_spacing_*`, `top_maint_min_spacing_low_*`, `top_maint_min_spacing_high_*`, `top_feat_rpab_exact_*`) |
-| deliberate test bugs caught | every one, at most two waived | 50 of 54 caught, 3 proved equivalent, 1 waived with its reason; of the four rows drawn since for the per-rank refresh accounting, run alone, 3 caught and 1 waived | | `make mutants` |
-| ordering models: every shipped configuration passes and every rejected rule fails | all ten as expected | three configurations pass, seven rejected rules fail, in 625 s | | `make model` |
+| deliberate test bugs caught | every one, at most two waived | 66 of 72 caught, 4 proved equivalent, 2 waived with their reasons | | `make mutants` |
+| ordering models: every shipped configuration passes and every rejected rule fails | all ten as expected | three configurations pass, seven rejected rules fail, in 625 s, on the RTL before this revision's changes | | `make model` |
 | full-size synthesis at the slow corner, 320 MHz | no negative slack | met with 13 ps to spare, 133,770 cells; 299 ps short before repair | met with 8 ps to spare, 327,582 cells; 596 ps short before repair | `make synth` |
-| line, branch and expression coverage of the RTL, both builds | at least 90% of lines and of branches, and every cover point hit | 99.4% of lines, 98.5% of branches and 96.7% of expressions over the 329 merged tests of both builds, every cover point hit, 8 known failures not merged | | `make coverage`, in `make ci` |
+| line, branch and expression coverage of the RTL, both builds | at least 90% of lines and of branches, and every cover point hit | 99.4% of lines, 98.4% of branches and 97.5% of expressions over the 349 merged tests of both builds, every cover point hit; that run failed on five tests, four known coverage-simulator failures since marked and one known simulator failure that passed there | | `make coverage`, in `make ci` |
 | setup slack after layout at the slow corner (WC), 320 MHz | no negative slack | 68.8 ps | -272.3 ps on earlier RTL, missed | `make pnr`, second attempt from global routing for the small build |
 | hold slack after layout at the fast corner (BC) | no negative slack | 2.2 ps (-47.7 ps in the whole run, before the hold repair on extracted wires) | -206.2 ps on earlier RTL, missed | `make pnr`, second attempt from global routing for the small build |
 | nets left unrouted and router DRC violations | none | none | none on earlier RTL | `make pnr`, both attempts for the small build |
@@ -393,7 +394,7 @@ Coverage, proofs and test bugs:
   coverage simulator. They pass, and the other tests there have not been
   run again.
 
-- `make ci` took 2,890 s in its last clean-clone run, against its
+- `make ci` took 2,651 s in its last clean-clone run, against its
   half-hour aim, on the shared 8-core machine (see CI time). The coverage
   simulator's build of `tb_large` and the longest top-level tests there
   set that time.
