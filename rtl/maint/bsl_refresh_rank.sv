@@ -165,6 +165,14 @@ module bsl_refresh_rank
   logic        [1:0]                view_round_due;
   maint_req_t  [1:0]                view_cand;
 
+  // Add a cycle's ticks to a window count, saturating
+  function automatic logic [WINDOW_W-1:0] add_ticks(logic [WINDOW_W-1:0] count,
+                                                    logic [3:0]          ticks);
+    logic [WINDOW_W:0] sum;
+    sum = (WINDOW_W + 1)'(count) + (WINDOW_W + 1)'(ticks);
+    return sum[WINDOW_W] ? '1 : sum[WINDOW_W-1:0];
+  endfunction
+
   // Tell whether the time left before a debt passes the limit is below the
   // lead. Past the last step the compare of the last step stands in, so a
   // lead longer than the steps raises the class early rather than late.
@@ -212,9 +220,7 @@ module bsl_refresh_rank
   // window stays open for the cycle after the readout, in which the
   // registered make-up below is added.
   always_comb begin
-    logic [WINDOW_W:0] sum;
-    sum = (WINDOW_W + 1)'(window_r) + (WINDOW_W + 1)'(counting ? i_ref_ticks : 4'd0);
-    window_ticks = sum[WINDOW_W] ? '1 : sum[WINDOW_W-1:0];
+    window_ticks = add_ticks(window_r, counting ? i_ref_ticks : 4'd0);
     window_live = window_open_r && !readout_r;
     window_open_nxt = (i_temp_taken || window_live) && i_cfg.temp_enable;
     window_nxt = (window_open_nxt && !i_readout) ? window_ticks : '0;
@@ -227,16 +233,12 @@ module bsl_refresh_rank
   // most five cycles after its reference edge. A rise therefore counts every
   // tick whose edge can follow the MRR, and a fall only ticks whose edges do.
   always_comb begin
-    logic [WINDOW_W:0] rise_sum;
-    logic [WINDOW_W:0] fall_sum;
-    logic              rise_late;
-    logic              fall_late;
+    logic rise_late;
+    logic fall_late;
     rise_late = window_live && counting && (age_r >= RISE_START);
     fall_late = window_live && counting && (age_r >= FALL_START);
-    rise_sum = (WINDOW_W + 1)'(rise_window_r) + (WINDOW_W + 1)'(rise_late ? i_ref_ticks : 4'd0);
-    fall_sum = (WINDOW_W + 1)'(fall_window_r) + (WINDOW_W + 1)'(fall_late ? i_ref_ticks : 4'd0);
-    rise_ticks = rise_sum[WINDOW_W] ? '1 : rise_sum[WINDOW_W-1:0];
-    fall_ticks = fall_sum[WINDOW_W] ? '1 : fall_sum[WINDOW_W-1:0];
+    rise_ticks = add_ticks(rise_window_r, rise_late ? i_ref_ticks : 4'd0);
+    fall_ticks = add_ticks(fall_window_r, fall_late ? i_ref_ticks : 4'd0);
     rise_window_nxt = (window_open_nxt && !i_readout && !i_temp_taken) ? rise_ticks : '0;
     fall_window_nxt = (window_open_nxt && !i_readout && !i_temp_taken) ? fall_ticks : '0;
     if (i_temp_taken) begin
