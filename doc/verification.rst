@@ -1,0 +1,224 @@
+Verification flow
+=================
+
+The design is verified by self-checking tests in the simulator, by the same
+tests in the coverage simulator, by proofs of the properties that simulation
+misses most easily, and by deliberate test bugs that the tests must catch.
+``make ci`` runs all of it and is the test command of the project. What each
+test checks is given in the test plan.
+
+Continuous integration
+----------------------
+
+``make ci`` runs six targets side by side (``lint``, ``elab``, ``test``,
+``coverage``, ``formal`` and ``mutants``). Each target writes its output to
+``build/ci/TARGET.log``, and ``make ci`` prints a line as each target starts
+and ends, with the end of the log of any target that fails. It fails when
+any target fails.
+
+The long targets share the cores as follows, so that no core idles once the
+shorter targets end. The test, coverage and test-bug runs are started at a
+lower scheduling priority, so that the single-threaded proofs get their
+cores first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - share in CI
+     - setting
+   * - ``make test``
+     - every core
+     - ``JOBS``
+   * - ``make coverage``
+     - every core
+     - ``COVERAGE_JOBS``
+   * - ``make mutants``
+     - 4 cores
+     - ``MUTANT_JOBS``
+   * - ``make formal``
+     - 2 cores, one hour per proof task
+     - ``FORMAL_JOBS``, ``FORMAL_TIMEOUT``
+   * - ``make lint``, ``make elab``
+     - not limited
+     -
+
+Outside CI each target takes every core unless you set its variable, and a
+proof task has 1,800 s.
+
+The last clean-clone run on the shared 8-core machine took 2,651 s in all,
+against the half-hour aim. Every target passed except ``make coverage``,
+which failed only on the five tests that have since been marked as known
+failures. The longest path is the coverage simulator's build of the large
+top-level testbench followed by its longest tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - time in that run
+   * - ``make formal``
+     - 409 s
+   * - ``make mutants``
+     - 415 s
+   * - ``make test``
+     - 1,215 s
+   * - ``make coverage``
+     - 2,651 s
+   * - build of ``tb_large`` in the coverage simulator
+     - 1,919 s
+   * - ``top_maint_power_up_full_large`` in the coverage simulator
+     - 703 s
+
+Test lists
+----------
+
+Every test is one line of a list in ``dv/lists``: its name, file list, top
+module, seed and plusargs. The test, coverage and test-bug runners all read
+the lists through ``dv/lists/test_list.py``, so a line means the same to
+each of them, and a line that cannot be read fails the run. A test passes
+when the simulator exits with 0 and the log holds ``PASS`` and the test
+name.
+
+A line may begin with a mark for a known failure. Such a test is reported
+as a known failure when it fails. When it passes, the run fails and asks
+you to remove the mark, because the known-issues list must stay current.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mark
+     - known failure in
+   * - ``xfail``
+     - the simulator and the coverage simulator
+   * - ``xfail-simulator``
+     - the simulator only
+   * - ``xfail-coverage``
+     - the coverage simulator only
+
+The test and coverage runs start the longest tests first, by the times in
+``dv/lists/durations.txt``. A test that the table does not name is given
+the median time of its testbench. You can refresh the table from the
+results of a run with
+``python3 dv/lists/test_list.py durations build/test/results.txt``, or from
+``build/coverage/results.txt`` with ``--run coverage``.
+
+Coverage
+--------
+
+``make coverage`` builds each testbench of the lists once in the coverage
+simulator, runs every test there with its own seed and plusargs, and merges
+the counts of the passing tests by source line. A line of ``rtl/`` is
+therefore hit when any instance in either build reached it. The target
+fails when a test fails, when lines or branches fall below 90%, when a cover
+point of ``dv/cover`` was never hit or is placed in no build, and when a
+data file is missing or holds a line that cannot be read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - one point is
+     - target
+   * - lines
+     - a block of statements in a procedural block
+     - at least 90%
+   * - branches
+     - an arm of an ``if``, a ``case`` or a conditional operator, also in a
+       continuous assignment
+     - at least 90%
+   * - expressions
+     - a term of a logical condition that decides its result, in procedural
+       code and in continuous assignments
+     - reported only
+   * - cover points
+     - a bin of a covergroup or a cover property of ``dv/cover``
+     - every one hit
+
+Note that the coverage simulator does not count a continuous assignment
+without a condition (it has no line point of its own), a condition with
+more than 32 combinations of its terms, toggles of signals, or the states
+and arcs of state machines. Lines and branches of the testbenches and
+models are not counted.
+
+Every exclusion is listed in ``dv/coverage_exclusions.txt`` with its
+reason. The log gives the figures per unit and every cover point with its
+hit count, and ``build/coverage`` keeps the missed points (``missed.txt``),
+the cover points (``cover_points.txt``) and the annotated sources.
+
+The top-level testbenches compile their per-cycle code at ``-O1``, which
+runs the top-level tests three to six times faster. The unit testbenches
+are compiled without optimization, because at ``-O1`` the compiler took
+over an hour on the queue testbench.
+
+Formal proofs
+-------------
+
+``make formal`` runs every proof task of ``dv/formal`` and then the same
+properties as concurrent assertions in the simulator. It prints each task
+with its mode, depth and result, and fails when a task fails, times out or
+is left undecided. Every proof is unbounded except the cover run of the
+stretch proof, which is bounded at 55 cycles. The scope, assumptions and
+properties of each proof are given in the test plan.
+
+The times are those of the last ``make formal`` run with ``FORMAL_JOBS=2``
+on the shared 8-core machine, whose load average stayed above 20. The
+process time is what a task needs on one core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - property
+     - mode
+     - depth
+     - wall time (process time)
+   * - ``bsl_timing_counter:burst``, ``:plain``
+     - a timing counter's legality against the load formula
+     - prove
+     - unbounded
+     - 7 s (2 s), 5 s (2 s)
+   * - ``bsl_sched_bank``
+     - bank-state consistency of the scheduler with the queue, for any
+       decisions that keep to the pick facts
+     - prove
+     - unbounded
+     - 642 s (369 s)
+   * - ``bsl_cmd_queue_order``
+     - the queue's age order is a strict total order, and every dependency
+       points at an older entry
+     - prove
+     - unbounded
+     - 65 s (32 s)
+   * - ``bsl_sched_pick:pick_one_rank``, ``:pick_two_ranks``
+     - a legal candidate of the highest class present is decided in its
+       cycle and first free phase, and the pick facts hold
+     - prove
+     - unbounded
+     - 177 s (43 s), 256 s (59 s)
+   * - ``bsl_sched_pick:candidates``
+     - the candidate facts that the pick proof assumes
+     - prove
+     - unbounded
+     - 177 s (69 s)
+   * - ``bsl_freq_stretch:prove``
+     - no command while the clock is stretched, with the switch and
+       initialization units
+     - prove
+     - unbounded
+     - 127 s (63 s)
+   * - ``bsl_freq_stretch:reach``
+     - the stretch proof's cover points (the boot stretch, a PREA carried
+       into a switch)
+     - cover
+     - 55 cycles
+     - 219 s (138 s)
+   * - ``bsl_formal_tb``
+     - the same properties as concurrent assertions in the simulator
+     - simulation
+     - 20,000 cycles
+     - 7 s
+
+The bind file ``dv/formal/bsl_sched_bind.sv`` places the first-legal rule as
+concurrent assertions in every scheduler. Both top-level file lists include
+it, so every top-level test checks the rule.
