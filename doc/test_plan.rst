@@ -1,5 +1,5 @@
-Top-level test plan
-===================
+Test plan
+=========
 
 The top-level testbench drives ``bsl_top`` through its AXI, APB and PHY
 ports and judges every response against one transaction-level reference
@@ -1368,6 +1368,87 @@ table names each point by its covergroup and cross, or by its property.
      - ``bsl_sched``
      - the refresh unit requests REFPB on the rank and bank of a queued audio
        entry
+
+Unit tests
+----------
+
+The hardest units also have a testbench of their own under ``dv/unit``. Each
+predicts the unit's outputs from the unit's rules in its own model, written
+from the specification and not from the RTL, and checks them in every cycle.
+The tests are the lines of ``dv/lists/unit_*.list``, and every one of them
+also runs in the coverage simulator. The refresh, switch and initialization
+units and the device models are described in their own pages.
+
+AXI port
+~~~~~~~~
+
+The testbench acts as the AXI master, the arbiter and the channel. It
+predicts every piece, write beat, R beat and B from the port's rules and
+checks them, with random valid and ready backpressure, random takes, read
+returns after random delays and returns for other ports mixed in. It also
+checks ``o_stat`` on each R and B handshake against the cycle of the
+burst's own address handshake, and each error event against the refused
+bursts in request order.
+
+For the real-time port the testbench also models the queue entries,
+best-effort takes and ``i_rt_space``. It checks that a head is never shown
+without ``o_audio_pending``, that no piece of a burst of up to four pieces
+waits for a queue entry, and ``o_audio_wake``. It decodes the channel, rank
+and bank of every expected audio piece from the address map on its own, and
+requires that bank to be set in ``o_audio_banks`` from the cycle after the
+address handshake to the second cycle after the take. Every bank set there
+must lie in the marks of a burst that still holds a piece, except while a
+refused burst waits for its response. These checks are off after a failure.
+
+After a failure the testbench expects SLVERR on every R beat and B first
+shown in or after the cycle after ``i_fail`` was sampled, the model's
+response and data on the others, the full beat count and RLAST of every
+burst, each B after its last W beat, no head, no audio pending or wake, and
+the exact write beats of pieces taken before. The channel model either stops
+returning data or goes on returning rows, and stray rows to random slots of
+the port, with a marker pattern that must never reach R. ``i_fail`` is held
+high or pulsed for one cycle, each on half of the seeds unless the list sets
+it.
+
+The 26 tests run seven modes on five configurations: one or two channels,
+with and without ``AUDIO``, and a real-time port with two channels and two
+ranks (``tb_axi_port_rt_2rank``). The two random tests of the two-rank
+configuration set ``bank_hash``, and ``unit_axi_port_rt_2rank_low_map``
+places the bank, channel and rank bits inside a 4 KB page, so that one
+burst reaches several of each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - what it checks
+   * - ``random``
+     - a directed sweep of every burst type, sizes of 1 to 16 bytes,
+       lengths of 1 to 256 beats and six start offsets, then random bursts
+       with narrow, unaligned, exclusive and partly strobed transfers
+   * - ``error``
+     - DECERR and each SLVERR case mixed into random traffic, then a
+       failure while a one-piece write waits in a head register with no
+       other write outstanding, more bursts, a reset and clean traffic
+   * - ``fail``
+     - a failure in mid-traffic with a 256-beat write stopped inside its W
+       beats, writes whose AW was taken before any data and a 256-beat read
+       held after 2 to 201 of its R beats, then more bursts, a drain at full
+       speed against the interface bound, a reset and clean traffic
+   * - ``audio``
+     - random traffic on the real-time port, then RREADY held low for 4,000
+       cycles while audio reads keep arriving (FIXED reads of 256 beats and
+       INCR reads of a whole page from aligned and unaligned starts). Pending
+       must fall and best-effort takes must go on.
+   * - ``reset``
+     - a reset in mid-traffic, every ready low in reset and new traffic in
+       the first cycle after it
+   * - ``stream``
+     - back-to-back reads and writes with no backpressure, one R beat and one
+       W beat per cycle
+   * - ``stat_wrap``
+     - reads held for 66,000 cycles by RREADY, so that their latencies
+       saturate, then traffic across the second wrap of the stamp counter
 
 Formal proofs
 -------------

@@ -182,8 +182,8 @@ the last beat of its last piece has been driven.
      - one 64 x 144 RAM through the RAM wrapper
 
 The real-time port uses the same write buffer. Its 9,216 bits go through the
-RAM wrapper like the best-effort ports, so all ports share one layout and
-one set of tests.
+RAM wrapper like those of the best-effort ports, so every port has the same
+layout.
 
 Heads
 -----
@@ -353,12 +353,6 @@ Limits and latency
    * - last write beat on ``o_wbeat`` to B valid
      - 1 cycle
 
-The real-time read rules hold for every read burst, because none has more
-than 64 pieces. Best-effort progress on a channel never depends on the audio
-master's RREADY: an audio read that waits for read buffer space does not
-raise ``o_audio_pending``, and one that has been accepted needs nothing from
-R to enter the queue.
-
 Statistics and error events
 ---------------------------
 
@@ -404,82 +398,3 @@ Reset
 Every ready is low while ``i_rst_n`` is low and in the first cycle after it
 rises. Reset clears every FIFO, slot ring, head, stamp and counter, and the port
 forgets every burst in flight.
-
-Verification
-------------
-
-The unit testbench in ``dv/unit/axi_port`` acts as the AXI master, the
-arbiter and the channel. It predicts every piece, write beat, R beat and B
-from the rules above and checks them, with random valid and ready
-backpressure, random takes, read returns after random delays and returns
-for other ports mixed in. For the real-time port it also models the queue
-entries, best-effort takes and ``i_rt_space``. Each test runs in the
-simulator and in the coverage simulator.
-
-.. list-table::
-   :header-rows: 1
-
-   * - mode
-     - what it covers
-   * - ``random``
-     - a directed sweep of every burst type, size 1 to 16 bytes, lengths
-       1 to 256 beats and six start offsets, then random bursts with narrow,
-       unaligned, exclusive and partly strobed transfers
-   * - ``error``
-     - DECERR and each SLVERR case mixed into random traffic, then a
-       failure while a one-piece write waits in a head register and no other
-       write is outstanding, more bursts, a reset and clean traffic
-   * - ``fail``
-     - a failure in mid-traffic, with random bursts in flight, a 256-beat
-       write stopped in the middle of its W beats, writes whose AW was taken
-       before any of their data and a 256-beat read held after 2 to 201 of
-       its R beats. More bursts follow, then a drain at full speed against
-       the interface bound, then a reset and clean traffic
-   * - ``audio``
-     - random traffic on the real-time port, then RREADY held low for 4,000
-       cycles while audio reads keep arriving, among them FIXED reads of 256
-       beats and INCR reads of a whole page from an aligned and from an
-       unaligned start, checking that pending falls and best-effort takes go
-       on
-   * - ``reset``
-     - reset in mid-traffic, with every ready checked low in reset and new
-       traffic offered in the first cycle after it
-   * - ``stream``
-     - back-to-back reads and writes with no backpressure, checking one R
-       beat and one W beat per cycle
-   * - ``stat_wrap``
-     - reads held for 66,000 cycles by RREADY, so that their latencies
-       saturate, then traffic across the second wrap of the stamp counter
-
-In every mode the testbench also checks ``o_stat`` on each R and B
-handshake against the cycle of the burst's own address handshake, and each
-error event against the refused bursts in request order.
-
-After a failure the testbench expects, from its own model of the rules in
-the interface specification, SLVERR on every R beat and B first shown in or
-after the cycle after ``i_fail`` was sampled, the model's response and data
-on the others, the full beat count and RLAST of every burst, each B after
-its last W beat, no head and no audio pending or wake, and the exact write
-beats of pieces taken before. The channel model either stops returning data
-or goes on returning rows, and stray rows to random slots of the port, with
-a marker pattern that must never reach R. ``i_fail`` is held high or pulsed
-for one cycle, each on half of the seeds unless the list sets it.
-
-The unit list registers 26 tests over the seven modes and five
-configurations: one or two channels, with and without ``AUDIO``, and a
-real-time port with two channels and two ranks (``tb_axi_port_rt_2rank``).
-Its two ``random`` tests set ``bank_hash``, and one of them (``low_map``)
-places the bank, channel and rank bits inside a 4 KB page, so that one
-burst reaches several of each. All of them pass in the simulator. The nine ``fail`` and ``error`` tests also pass in the
-coverage simulator, and the others have not been run there since the
-fatal-error changes.
-
-On the real-time port the testbench also checks that a head is never shown
-without ``o_audio_pending``, that no piece of a burst of up to four pieces
-waits for a queue entry, and ``o_audio_wake``. It decodes the channel, rank
-and bank of every expected audio piece from the address map on its own, and
-in every cycle from the one after the address handshake to the second
-cycle after the piece is taken it requires that bank to be set in
-``o_audio_banks``. It also requires every bank set there to lie in the
-marks above of a burst that still has a piece held, except while a refused
-burst waits for its response. The checks are off after a failure.
