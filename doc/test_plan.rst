@@ -1450,6 +1450,39 @@ burst reaches several of each.
      - reads held for 66,000 cycles by RREADY, so that their latencies
        saturate, then traffic across the second wrap of the stamp counter
 
+Admission arbiter
+~~~~~~~~~~~~~~~~~
+
+The testbench drives random read and write heads of 32 and 64 bytes, audio
+bursts on port 0, random admission holds, a queue model with random
+retirement and a write data buffer model that frees slots at random. In
+every cycle it predicts whether a take must happen and whether it must be
+the audio head. It checks each admission and its ``urgent`` flag (from its
+own count of the cycles each head has waited), ``o_rt_space`` and every
+write beat. It also measures the grant shares with every best-effort port
+saturated and the longest open wait of every head against the bound of
+``starve_limit + 4 * B + 1`` cycles. A reset is applied in mid-traffic with
+heads presented throughout, and a head is presented in the first cycle
+after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``qos_arb_random_large``, ``qos_arb_random_small``
+     - random traffic and holds, with a reset in mid-traffic
+   * - ``qos_arb_random_state``
+     - random traffic from random register contents
+   * - ``qos_arb_starve_large``
+     - write-heavy traffic with a starvation limit of 16 to 20, so that
+       urgency decides often
+   * - ``qos_arb_audio_large``
+     - frequent audio bursts and a nearly full queue
+   * - ``qos_arb_weights_large``, ``qos_arb_weights_small``
+     - grant shares within 1% of the weights, and no run of grants longer
+       than the weight
+
 Formal proofs
 -------------
 

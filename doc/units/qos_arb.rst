@@ -127,31 +127,3 @@ Reset
 
 While ``i_rst_n`` is low nothing is taken, even from heads that a port still
 presents. The first cycle after reset can take a head.
-
-Verification
-------------
-
-The testbench in ``dv/unit/qos_arb`` drives random heads of reads and writes,
-32 and 64 bytes, with audio bursts on port 0, random admission holds, a queue
-model with random retirement and a write data buffer model that frees slots
-at random. It predicts in every cycle whether a take must happen and whether
-it must be the audio head, and checks the admission (with its ``urgent``
-flag, from the testbench's own count of the cycles each head has waited),
-``o_rt_space`` and every write beat against its models. It also measures the grant shares with every
-best-effort port saturated, and the longest open wait of every head against
-the bound above. A controller reset is applied in mid-traffic with heads
-presented throughout, and a head is presented in the first cycle after it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - what it covers
-   * - ``qos_arb_random_large``, ``qos_arb_random_small``
-     - random traffic and holds, reset in mid-traffic
-   * - ``qos_arb_starve_large``
-     - write-heavy traffic and a starvation limit of 16 to 20, so urgency decides often
-   * - ``qos_arb_audio_large``
-     - frequent audio bursts and a nearly full queue
-   * - ``qos_arb_weights_large``, ``qos_arb_weights_small``
-     - grant shares within 1% of the weights, and no run longer than the weight
