@@ -1483,6 +1483,51 @@ after it.
      - grant shares within 1% of the weights, and no run of grants longer
        than the weight
 
+Command queue
+~~~~~~~~~~~~~
+
+The testbench drives a two-rank and a one-rank queue side by side and
+checks both against its own model of the queue rules. Every admission is
+checked for its index, decode, ``fwd``, ``wslot`` and copied fields
+(``urgent`` among them), and every cycle for the valid, dependency and age
+tables and both counts. Every test starts with a reset under random inputs
+and an admission in the first cycle after it. You select a test with
+``+test=<name>``, and the random tests also take ``+seed``, ``+cycles`` and
+``+reset_at``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``cmd_queue_random_1`` to ``_3``
+     - 20,000 cycles of random admissions and retires over three 64-byte
+       blocks and random addresses, with a new random map every 2,000 cycles
+       and a reset in mid-traffic
+   * - ``cmd_queue_random_state``
+     - random traffic from random register contents
+   * - ``cmd_queue_r3``
+     - the R3 sequence of the design review, with Wb retiring first
+   * - ``cmd_queue_war``
+     - a write behind two overlapping reads waits for both
+   * - ``cmd_queue_split_write``
+     - a read behind a masked 64-byte write, a forward from its full half,
+       and a forward that outlives its write
+   * - ``cmd_queue_forward``
+     - a forward from a full write, no forward behind a newer read or from a
+       masked write, write after read and write after write
+   * - ``cmd_queue_audio_masked``
+     - an audio read and a best-effort masked write to one block, in both
+       orders
+   * - ``cmd_queue_same_cycle``
+     - admissions in the cycle in which an overlapping write or read retires
+   * - ``cmd_queue_full``
+     - a full queue, a retire, and admission into the lowest free entry while
+       another entry retires
+   * - ``cmd_queue_decode``
+     - 1,440 admissions over each density, with and without hashing, on the
+       four default maps and eight random maps
+
 Formal proofs
 -------------
 

@@ -125,77 +125,3 @@ The module contains assertions for an admission into a full queue, a retire
 of an empty entry, the free count against ``o_valid``, a dependency on an
 invalid or younger entry, an age matrix that is not antisymmetric, and a
 forwarded entry with dependency bits or a write flag.
-
-Verification
-------------
-
-The testbench drives the queue with a two-rank and a one-rank instance side
-by side and checks both against a reference that it keeps from the rules
-above, not from the RTL. Every admission is checked for its index, decode,
-``fwd``, ``wslot`` and the copied fields, ``urgent`` among them, and every
-cycle for the valid, dependency and age
-tables and both counts. Every test starts with a reset under random inputs
-and an admission in the first cycle after it. You run a test with
-``+test=<name>``, and the random tests also take ``+seed``, ``+cycles`` and
-``+reset_at``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - what it covers
-   * - ``cmd_queue_random_1`` to ``_3``
-     - 20,000 cycles of random admissions and retires over three 64-byte
-       blocks and random addresses, with a new random map every 2,000
-       cycles and a reset in mid-traffic
-   * - ``cmd_queue_r3``
-     - the R3 sequence of the design review, with Wb retiring first
-   * - ``cmd_queue_war``
-     - a write behind two overlapping reads waits for both
-   * - ``cmd_queue_split_write``
-     - a read behind a masked 64-byte write, a forward from its full half,
-       and a forward that outlives its write
-   * - ``cmd_queue_forward``
-     - forward from a full write, no forward behind a newer read or from a
-       masked write, write after read and write after write
-   * - ``cmd_queue_audio_masked``
-     - an audio read and a best-effort masked write to one block, in both
-       orders
-   * - ``cmd_queue_same_cycle``
-     - admissions in the cycle in which an overlapping write or read retires
-   * - ``cmd_queue_full``
-     - a full queue, a retire, and admission into the lowest free entry
-       while another entry retires
-   * - ``cmd_queue_decode``
-     - 1,440 admissions over each density, with and without hashing, on
-       the four default maps and eight random maps
-
-The counterexamples of the ordering models map to these tests as the
-ordering model page lists. The random tests reach about 8,900 admissions,
-850 forwards and 3,900 admissions in a retire cycle per seed.
-
-Results
--------
-
-The queue alone was synthesized for the large build at the ASAP7 slow
-corner and 320 MHz, with a fifth of the period (625 ps) kept outside the
-block on every input and output.
-
-.. list-table::
-   :header-rows: 1
-
-   * - figure
-     - value
-   * - cells
-     - 3,289
-   * - registers
-     - 705
-   * - worst setup slack
-     - +154 ps, from ``i_retire_idx`` through the forward check to
-       ``o_new_entry.wslot``
-
-``i_retire_idx`` comes from the scheduler's pick. In the whole channel
-the forward check ends at registers: the write data buffer counts the
-reference one cycle after the admission, and the scheduler's landing hold
-does not read ``fwd``. That run predates the registered address map
-selects.
