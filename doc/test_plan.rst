@@ -1528,6 +1528,141 @@ and an admission in the first cycle after it. You select a test with
      - 1,440 admissions over each density, with and without hashing, on the
        four default maps and eight random maps
 
+Scheduler
+~~~~~~~~~
+
+The testbench runs the scheduler with the timing unit. A queue model admits
+random or scripted pieces and keeps the queue rules of the specification.
+Write slots become ready one to six cycles after admission,
+``i_inflight_full`` and ``i_fwd_ready`` toggle at random, and four
+maintenance sources request refresh (escalated to ``MPRI_LIMIT`` after 300
+cycles), power-down and self-refresh with exit, MRW, PRE and PREA under
+``i_hold_queue``, and MRR and ZQ. It checks:
+
+* every command on ``o_dfi_cmd`` against every row of the timing table, the
+  whole-burst spacing of same-direction column commands and the CA
+  occupancy, exactly in tCK, with a history model of its own that also
+  counts every constraint met at exactly its minimum,
+* that ``o_dfi_cmd`` carries each decided command in its phase two cycles
+  later, and NOP elsewhere,
+* that every command starts in the first phase in which the model finds it
+  legal and the CA bus free of the previous cycle's spill and of the other
+  command of the cycle,
+* that after a cycle in which nothing was decided, a command decided now was
+  not legal with a free CA bus in the idle cycle if it was surely offered
+  there, for every queue command kind and the own command of every
+  maintenance request,
+* that in a cycle with fewer than two decisions and no queue hold, every
+  queue command that is surely offered, legal in a free phase and not linked
+  to the cycle's decision is decided,
+* the bank state of every command, and no command to a sleeping rank,
+* that each column operation matches its entry (operation, burst length,
+  half, column, last flag, slots) and its datapath readiness,
+* that no RD that overlaps an earlier write is decided before that write's
+  data has reached the DFI,
+* the audio rule, and no ``MPRI_POSTPONED`` refresh acknowledged on an
+  audio entry's rank or bank,
+* no RD or MRR inside the hold of a FWD, with a return path model that
+  places read and FWD beats on ``o_rret`` and fails a FWD that takes longer
+  than ``+fwd_bound`` cycles,
+* that every acknowledge matches a decided command, and that ``o_status``
+  matches the queue and bank state of the previous cycle,
+* that no entry or request waits longer than its watchdog limit, and that
+  the queue drains at the end. ``+urgent_bound`` and ``+read_bound`` set
+  tighter limits for urgent entries and for the entries that a scenario
+  watches.
+
+A queue command counts as surely offered when no queue hold and no
+maintenance request on its rank was present, its rank was awake, its bank
+was not held for an audio entry, a best-effort PRE had no older pending hit,
+a column command had no dependency and its datapath resource, and a
+best-effort command was in the current group. The group is read from the
+scheduler's ``write_group_r`` and ``group_yield_r``, because the testbench
+does not model the grouping rules. An entry counts as aged only when it is
+urgent or more than two cycles past ``age_limit``, and a best-effort column
+command behind an older entry on its bank that needs a PRE and may be aged
+is left out. A maintenance request counts as offered when it was the same
+request in the idle cycle, its ranks were awake (except for PDX and SRX),
+its bank or ranks were closed where its command needs that, a postponed
+refresh had no audio entry on its rank or bank, and an MRR had the tracker
+and the return path free. Page-close PREs and the precharges that a
+maintenance request sends ahead of its own command are not checked across
+cycles. The missed-command check leaves out ranks with a maintenance
+request, sleeping ranks, banks owned by an audio entry, FWD entries, and
+best-effort PREs and column commands once writes have appeared.
+
+With ``+fwd_throttle``, ``i_fwd_ready`` is low while more than four forward
+beats wait for the return path model, as in the datapath. A test that names
+constraints in ``+require`` fails unless each was met at exactly its minimum
+at least once (``bl_pairs`` stands for the four burst-length pairs of
+``ccd``, ``pre_hit`` for a PRE while a hit on the open row is queued, and
+``bypass`` for an admission in the cycle of an ACT or PRE to its bank).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``sched_random``
+     - random traffic with maintenance, nominal timing, two ranks
+   * - ``sched_random_audio``
+     - the same with 40% audio pieces
+   * - ``sched_page_idle``
+     - a short page idle time and more rows per bank
+   * - ``sched_one_rank``
+     - the one-rank build
+   * - ``sched_timing_min``, ``sched_timing_max``
+     - every timing field at its smallest and at its largest encodable value
+   * - ``sched_timing_random``
+     - every timing field random within its range
+   * - ``sched_stub_random``
+     - ``sched_random`` against the testbench's own behavioral timing unit,
+       which must decide exactly the same commands
+   * - ``sched_r2_read``
+     - a masked write and a dependent read in a read group with one write
+       below the high watermark
+   * - ``sched_r2_write``
+     - two writes waiting on older reads in a write group
+   * - ``sched_r4_pre``
+     - audio reads closing a bank while an older hit waits, with ``rcd``,
+       ``rppb`` and ``rtp`` at 4 tCK
+   * - ``sched_r4_min``
+     - ``rcd``, ``rppb`` and ``rrd`` at 4 tCK, each met at exactly its
+       minimum
+   * - ``sched_r10``
+     - reads and writes of both burst lengths at the column spacing, each
+       pair met exactly
+   * - ``sched_reset``
+     - a reset with a full queue in mid-traffic, and an admission in the
+       first cycle after it
+   * - ``sched_fwd_starve``
+     - BL32 reads at ``ccd`` that fill the return path, with 28 FWDs of both
+       lengths, each bounded to 26 cycles (``16 + ceil(rddata / 4)``)
+   * - ``sched_ppd_pair``, ``sched_ppd_pair_max``
+     - a maintenance PRE and a queue PRE to two banks of one rank, legal in
+       one cycle, with the request above and below the entry's class in
+       turn. They must go out in priority order, exactly ``ppd`` apart, with
+       ``ppd`` nominal and at its largest value (7 tCK).
+   * - ``sched_rank_pair``
+     - PRE on both ranks, PRE on one rank with ACT on the other, and REFPB on
+       one rank with ACT on the other, each pair released together from a
+       queue hold and decided in one cycle
+   * - ``sched_refresh_close``
+     - four rounds of a read that opens bank 5 of the second rank, a
+       per-bank refresh that closes it with its own precharge and a read of
+       the same row. With ``page_idle`` at 40 the bank must stay open for 40
+       cycles after each column command.
+   * - ``sched_urgent``
+     - best-effort and audio reads back to back on one row, which keep the
+       channel in a read group, with full and masked writes of an urgent port
+       to two other banks. With ``age_limit`` at 255 every urgent entry must
+       retire within 80 cycles of its admission.
+   * - ``sched_fwd_stream``
+     - eight rounds of a best-effort DRAM read to a bank that holds another
+       row open, a full write to each of two blocks and 96 forwarded 32-byte
+       reads of those blocks, one a cycle. With ``age_limit`` at 255 each
+       DRAM read must retire within 40 cycles of its admission.
+
 Formal proofs
 -------------
 

@@ -413,23 +413,9 @@ keeps them one-hot from the admission, and keeps which pairs of entries share
 a bank. A candidate then selects its legality masks, open flag and
 maintenance blocks with an AND-OR of registers and compares no banks.
 
-Synthesis of the scheduler alone, two-rank build, at the ASAP7 slow corner,
-gives about 24,700 cells (1,063 registers) and meets the 3,125 ps clock by
-9 ps in its estimate of the layout, with 600 ps of input and output delay on
-every port. The latest path runs from ``i_q_entry`` to ``o_dp_cmd``. That
-run predates the forward return rule and the registered predictor events.
-
-Synthesis of the whole large build (``make synth``) meets the clock with
-19 ps to spare in its estimate of the layout. Timed before repair, with
-ideal clocks and wires by fan-out, the latest path through the scheduler
-misses by 279 ps. It runs from an entry's bank code through the pick, the
-queue's forward check and the write slot of the admission into the write
-data buffer. Before the decoded candidates, the registered map selects and
-the one-hot entry banks, the latest path ran from a queue entry register
-into the timing unit's legality registers and missed by 551 ps before
-repair, with 1.3 us of total negative slack (0.24 us after, most of it
-outside the scheduler). What remains before repair is mostly fan-out: the
-first pick selects about a hundred bits, and only repair buffers it.
+The first pick selects about a hundred bits, so the longest paths through
+the scheduler are fan-out after the pick, which synthesis buffers only in
+its repair step.
 
 The costs in cycles are:
 
@@ -514,247 +500,6 @@ that only a FWD needs no CA slot. A change that moves the pick away from
 ``cand`` and ``spill_r``, or registers the candidates before it, must move
 the bind with it.
 
-Testbench
----------
-
-The testbench in ``dv/unit/sched`` runs the scheduler with the timing unit. A
-queue model admits random or scripted pieces and keeps the specification's
-queue rules: dependency bits on every older overlapping entry except
-read-on-read, forwarding for reads fully covered by the newest write, and
-clearing on retire. Write slots become ready one to six cycles after
-admission, ``i_inflight_full`` and ``i_fwd_ready`` toggle at random, and four
-maintenance sources request refresh (escalated to ``MPRI_LIMIT`` after 300
-cycles), power-down and self-refresh with exit, MRW, PRE and PREA under
-``i_hold_queue``, and MRR and ZQ.
-
-The checks come from the specification, not from the RTL:
-
-* Every command on ``o_dfi_cmd`` is checked against every row of the timing
-  table, the whole-burst spacing of same-direction column commands and the CA
-  occupancy, exactly in tCK, by a history model of its own.
-  The same model counts every constraint met at exactly its minimum.
-* ``o_dfi_cmd`` carries each decided command in its phase two cycles later, and
-  NOP elsewhere.
-* Within a cycle, every command starts at the first phase in which the
-  testbench's model finds it legal and the CA bus free of the previous cycle's
-  spill and of the other command of the cycle.
-* Across cycles, after a cycle in which nothing was decided, a command
-  decided now must not have been legal with a free CA bus in that idle cycle
-  if it was surely offered there. This is checked for every command kind:
-  ACT, PRE, RD, WR and MWR of queue entries, and the own command of every
-  maintenance request (REFAB, REFPB, SRE, SRX, PDE, PDX, MRW, MRR, ZQSTART,
-  ZQLATCH, PRE and PREA). A queue command counts as offered when no queue
-  hold and no maintenance request on its rank was present, its rank was
-  awake, and the entry met the rules above: its bank not held for an audio
-  entry, no older pending hit for a best-effort PRE, no dependency and the
-  datapath ready for a column command, and for best-effort commands its
-  group. A best-effort column command is also left out when an older
-  best-effort entry on its bank needs a PRE and may be aged (urgent, or at
-  most two cycles short of ``age_limit``). The group is read from the scheduler's group and yield registers
-  (``write_group_r``, ``group_yield_r``), because the testbench does not
-  model the grouping rules. An entry counts as aged only when it is urgent
-  or more than two cycles past ``age_limit``, and entries nearer the limit
-  are left out. A maintenance request counts as offered when it was the
-  same request in the idle cycle, its ranks were awake (but for PDX and
-  SRX), its bank or ranks were closed where its command needs that, a
-  postponed refresh had no audio entry on its rank or bank, and an MRR had
-  the in-flight tracker and the return path free. Page-close PREs and the
-  precharges that a maintenance request sends ahead of its own command are
-  not checked this way.
-* In a cycle that decides fewer than two commands, with no queue hold, every
-  queue command that is surely offered, legal in a phase where the CA bus is
-  free and not linked to the cycle's decision is decided in that cycle. Ranks
-  with a maintenance request, sleeping ranks, banks owned by an audio entry,
-  FWD entries, and best-effort PREs and column commands once writes have
-  appeared are left out, because the read/write group is not modelled.
-* Bank state: ACT only to a closed bank, column commands only to the entry's
-  open row, REFPB to a closed bank, rank commands to a closed rank, and no
-  command to a sleeping rank.
-* Each column operation matches its entry (operation, burst length, half,
-  column, last flag, slots) and its datapath readiness.
-* No RD that overlaps an earlier write is decided before that write's data
-  has reached the DFI, counted from the write's last column command as the
-  specification states. The idle-cycle and missed-command checks leave such a
-  read out while it waits.
-* The audio rule as stated above, and no ``MPRI_POSTPONED`` refresh acknowledged
-  on an audio entry's rank or bank.
-* No RD or MRR inside the hold of a FWD, from the testbench's own copy of the
-  forward return rule. A return path model places each RD's beats on
-  ``o_rret`` from ``rddata`` and sends FWD beats in order in the free cycles,
-  from four cycles after the decision. It reports the longest time from a
-  FWD's decision to its last beat, and fails a FWD that takes longer than
-  ``+fwd_bound`` cycles.
-* Every acknowledgement matches a decided command, and every maintenance
-  command has one.
-* ``o_status`` matches the queue and bank state of the previous cycle.
-* A watchdog fails any entry or request that waits longer than its limit, and
-  the queue must drain at the end. Two tighter limits apply where a test sets
-  them: ``+urgent_bound`` to entries marked ``urgent`` and ``+read_bound`` to
-  the entries that the scenario watches.
-* With ``+fwd_throttle``, ``i_fwd_ready`` is low while more than four
-  forward beats wait for the return path model, as in the datapath.
-
-Tests that name constraints in ``+require`` also fail unless each one was met
-at exactly its minimum at least once (``bl_pairs`` stands for the four
-burst-length pairs of ``ccd``, ``pre_hit`` for a PRE while a hit on the open
-row is queued, and ``bypass`` for an admission in the cycle of an ACT or PRE to
-its bank).
-
-Run a test from the repository root with the simulator, for example
-``sched_r4_pre``, using the line of ``dv/lists/unit_sched.list``. The same
-testbench builds under the coverage simulator.
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - what it covers
-   * - ``sched_random``
-     - random traffic with maintenance, nominal timing, two ranks
-   * - ``sched_random_audio``
-     - 40% audio pieces
-   * - ``sched_page_idle``
-     - short page idle time, more rows per bank
-   * - ``sched_one_rank``
-     - the one-rank build
-   * - ``sched_timing_min``, ``sched_timing_max``
-     - every timing field at its smallest and at its largest encodable value
-   * - ``sched_timing_random``
-     - every timing field random within its range
-   * - ``sched_r2_read``
-     - a masked write and a dependent read in a read group with one write below
-       the high watermark
-   * - ``sched_r2_write``
-     - two writes waiting on older reads in a write group
-   * - ``sched_r4_pre``
-     - audio reads closing a bank while an older hit waits, with rcd, rppb and
-       rtp at 4 tCK
-   * - ``sched_r4_min``
-     - rcd, rppb and rrd at 4 tCK, each met at exactly its minimum
-   * - ``sched_r10``
-     - reads and writes of both burst lengths at the column spacing, each pair
-       met exactly
-   * - ``sched_reset``
-     - a reset with a full queue in mid-traffic, and an admission in the first
-       cycle after it
-   * - ``sched_fwd_starve``
-     - BL32 reads at ``ccd`` that fill the return path, with 28 FWDs of both
-       lengths, each bounded to 26 cycles (``16 + ceil(rddata / 4)``)
-   * - ``sched_ppd_pair``
-     - a maintenance PRE and a queue PRE to two banks of one rank, legal in
-       the same cycle, with the request above and below the entry's class in
-       turn. The two go out in priority order, exactly ``ppd`` apart.
-   * - ``sched_ppd_pair_max``
-     - ``sched_ppd_pair`` with ``ppd`` at its largest value (7 tCK)
-   * - ``sched_rank_pair``
-     - PRE on both ranks, PRE on one rank with ACT on the other, and REFPB on
-       one rank with ACT on the other, each pair released together from a
-       queue hold and decided in one cycle
-   * - ``sched_refresh_close``
-     - four rounds of a read that opens bank 5 of the second rank, a per-bank
-       refresh that closes it with its own precharge, and a read of the same
-       row with nothing else queued for the bank. ``page_idle`` is 40, and the
-       bank must stay open for 40 cycles after each column command.
-   * - ``sched_stub_random``
-     - ``sched_random`` against the testbench's own behavioral timing unit
-   * - ``sched_urgent``
-     - best-effort and audio reads back to back on one row, which keep the
-       channel in a read group, with full and masked writes of an urgent port
-       to two other banks. ``age_limit`` is 255, and every urgent entry must
-       retire within 80 cycles of its admission.
-   * - ``sched_fwd_stream``
-     - eight rounds of a best-effort DRAM read to a bank that holds another
-       row open, a full write to each of two blocks, and 96 32-byte reads
-       of those blocks, one a cycle, which are all forwarded. ``i_fwd_ready``
-       follows the return path as the datapath's does, and ``age_limit`` is
-       255. Each DRAM read must retire within 40 cycles of its admission.
-
-Results
-~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - run
-     - result
-   * - every test of ``unit_sched.list`` in the simulator, with the check
-       across cycles for every command kind
-     - pass
-   * - the tests of ``unit_sched.list`` up to ``sched_rank_pair`` under the
-       coverage simulator, before the urgent promotion and the forward turns
-     - pass
-   * - ``sched_urgent``, ``sched_fwd_stream``, ``sched_random`` and
-       ``sched_random_audio`` under the coverage simulator
-     - pass
-   * - six more seeds of eight random configurations in the simulator, each
-       10,000 cycles (nominal, one rank, 40% audio, smallest, largest and
-       random timing, short page idle with watermarks 3 and 0, rcd, rppb and
-       rrd at 4 tCK with 90% admission), before the urgent promotion and the
-       forward turns
-     - 48 of 48 pass
-   * - eight more seeds of ``sched_timing_min`` and three each of
-       ``sched_timing_random`` and ``sched_random_audio`` in the simulator,
-       with the urgent promotion, the forward turns and the write data landing
-     - 14 of 14 pass
-   * - ``sched_random_audio`` under the coverage simulator, before FWD
-       entries were taken out of the older-hit rule
-     - fails: a PRE a cycle after the first legal one
-   * - every test of ``unit_sched.list`` in the simulator, and
-       ``sched_random_audio``, ``sched_random``, ``sched_fwd_stream``,
-       ``sched_fwd_starve`` and ``sched_r4_pre`` under the coverage
-       simulator, after that change
-     - pass
-   * - eight seeds of ``sched_random_audio`` in the simulator, after that
-       change
-     - 8 of 8 pass
-   * - every test of ``unit_sched.list`` in the simulator, and
-       ``sched_random``, ``sched_random_audio`` and ``sched_timing_random``
-       under the coverage simulator, after the stop on younger hits behind
-       an aged entry that needs a PRE
-     - pass
-
-The other tests under the coverage simulator and the six seeds of eight
-configurations were not run again after the urgent promotion and the forward
-turns.
-
-``sched_stub_random`` and ``sched_random`` decide exactly the same commands
-(6,266 in the simulator), so the testbench's constraint model and the
-timing unit agree on every legality mask that this traffic reaches.
-
-The counts of the directed tests depend on the simulator's random sequence.
-In the simulator they are:
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - event
-     - count
-   * - ``sched_r10``
-     - ``ccd`` met exactly, BL16 to BL16, BL16 to BL32, BL32 to BL16, BL32 to
-       BL32
-     - 39, 34, 38, 39
-   * - ``sched_r4_min``
-     - ``rcd``, ``rppb`` and ``rrd`` met at exactly 4 tCK
-     - 128, 321, 113
-   * - ``sched_r4_min``
-     - admissions meeting an ACT or PRE to their bank in the admission cycle
-     - 57
-   * - ``sched_r4_pre``
-     - PRE of a row with a queued hit, every one checked against the bank state
-     - 10
-   * - ``sched_fwd_starve``
-     - longest time from a FWD decision to its last beat
-     - 19 cycles
-   * - ``sched_urgent``
-     - longest time from admission to retirement of an urgent entry (262
-       cycles without the promotion)
-     - 25 cycles
-   * - ``sched_fwd_stream``
-     - longest time from admission to retirement of the DRAM read (198
-       cycles without the forward turns, held until the write ages out)
-     - 8 cycles
-
 Known limits
 ------------
 
@@ -764,4 +509,3 @@ Known limits
 * A FWD holds every MRR for its return cycles, and the turn-taking covers
   only queue reads, so a MRR can wait through a stream of FWDs until it
   escalates.
-* The timing figures above are estimates before placement.
