@@ -1663,6 +1663,59 @@ at least once (``bl_pairs`` stands for the four burst-length pairs of
        reads of those blocks, one a cycle. With ``age_limit`` at 255 each
        DRAM read must retire within 40 cycles of its admission.
 
+Timing unit
+~~~~~~~~~~~
+
+The testbench drives random command streams and compares every mask of
+``o_legal`` and ``o_timing`` with its own model in every cycle. The model
+is written from the constraint table. It keeps the expiry time of each rule
+for each rank and bank that started it, and the window ends of the last four
+activates per rank, in units of the fastest tCK. At a swap each pending time
+moves onto the new tCK grid, rounding toward later, and no time passes while
+frozen.
+
+The stimulus issues only commands that the model finds legal at the chosen
+phase. It also picks a command, waits until it is legal and issues it at
+its first legal phase, so that constraints are hit at exactly their
+spacing. It places a second command after a 2-tCK command in the same
+cycle, keeps the CA bus free of overlaps, uses either slot for either
+command, sends MRW and SRX to both ranks at once, and fills the row,
+column, mode-register and unused bank fields with random values. Each test
+prints how often each rule held a command to exactly its spacing, the four
+BL16 and BL32 pairs of tCCD, and the shifts used. A test fails on any
+mismatch or assertion, and when it did not reach its aim (every shift in
+``timing_swap``, a window across a swap in ``timing_faw_swap``, all four
+tCCD burst pairs in the random tests).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``timing_random_1`` to ``_3``
+     - random sets with each field at 4, at its largest value or between,
+       and a switch to a random point about every 200 cycles, for 40,000
+       cycles. The second seed also resets the unit in mid-traffic and
+       issues in the first cycle after the reset.
+   * - ``timing_min``
+     - every field at 4, no switch
+   * - ``timing_max``
+     - every field at its largest value, a switch about every 400 cycles
+   * - ``timing_swap``
+     - sets at their smallest, largest or random values, a switch about
+       every 30 cycles, every shift from -3 to +3, frozen and unfrozen swaps,
+       and loads in the swap cycle
+   * - ``timing_faw_swap``
+     - a long window, short activate spacing and a switch about every 25
+       cycles, so that windows straddle the swap
+   * - ``timing_one_rank``
+     - the one-rank build with random sets and switches
+   * - ``timing_refpb``
+     - one REFPB from each phase, and the first legal tCK of a REFPB and an
+       ACT to the same and to another bank, with ``pbr2pbr`` at 4 and 127
+       against ``rfcpb`` at 255, and ``rrd`` at 31 against ``rfcpb`` at 4.
+       The expected tCK are written from the constraint table.
+
 Formal proofs
 -------------
 

@@ -392,72 +392,3 @@ Every assertion is disabled during reset.
    * - ``bsl_timing_faw``
      - ``a_rescale_fits``
      - a rescaled window entry fits its width
-
-Verification
-------------
-
-The unit testbench (``dv/unit/timing``) drives random command streams and
-compares every mask of ``o_legal`` and ``o_timing`` with its own reference
-model in every cycle. The model is written from the constraint table. It
-keeps, for each rule of the table and each rank and bank that issued it, the
-time at which the rule expires, and the window ends of the last four
-activates per rank. Time is kept in units of the fastest tCK, so every
-operating point's tCK is a whole number of units. At a swap each
-pending time is moved onto the new tCK grid, rounding toward later. Time
-does not pass while frozen.
-
-The stimulus only issues commands that the model says are legal at the
-chosen phase. It also picks a command, waits until the model says it is
-legal, and then issues it at its first legal phase, so that constraints are
-hit at exactly their spacing. It places a second command after a 2-tCK
-command in the same cycle, keeps the CA bus free of overlaps, puts the two
-commands in either slot, sends MRW and SRX to both ranks at once, and fills
-the row, column, mode-register and unused bank fields with random values.
-Each test prints how often each rule held a command to exactly its spacing,
-the four BL16 and BL32 pairs of tCCD, and the shifts used.
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - timing sets and switches
-   * - ``timing_random_1`` to ``_3``
-     - random sets, each field at 4, at its largest value or between, a
-       switch about every 200 cycles to a random operating point, 40,000
-       cycles. The second seed also resets the unit in mid-traffic and
-       issues in the first cycle after the reset.
-   * - ``timing_min``
-     - every field at 4, no switch
-   * - ``timing_max``
-     - every field at its largest value, switches about every 400 cycles
-   * - ``timing_swap``
-     - sets at their smallest, largest or random values, a switch about
-       every 30 cycles, every shift from -3 to +3, frozen and unfrozen swaps,
-       loads in the swap cycle
-   * - ``timing_faw_swap``
-     - a long window and short activate spacing, activate-heavy traffic,
-       a switch about every 25 cycles, so windows straddle the swap
-   * - ``timing_one_rank``
-     - the one-rank build with random sets and switches
-   * - ``timing_refpb``
-     - a directed test of the refresh spacing. It issues one REFPB from
-       each phase and finds the first legal tCK of a REFPB and an ACT to the
-       same bank and to another bank, with ``pbr2pbr`` at 4 and 127 against
-       ``rfcpb`` at 255, and ``rrd`` at 31 against ``rfcpb`` at 4. The
-       expected tCK are written from the constraint table, not taken from
-       the reference model.
-
-Each test fails on any mismatch, on any assertion, and when it did not reach
-what it is for (every shift in ``timing_swap``, a window that crossed a swap
-in ``timing_faw_swap``, all four tCCD burst pairs in the random tests).
-Every test passes in the simulator and in the coverage simulator. Over the seven
-random two-rank tests, the coverage simulator counts every line of the unit's RTL as covered.
-
-An unbounded proof (``make formal``) checks one counter with a 3-bit field,
-with and without the burst length, against the load formula written out
-directly, over every load, freeze, swap and shift that the input rules
-allow. It passes.
-
-Synthesis of the unit alone (two ranks) at the slow corner, with ``i_issue``
-arriving 1.5 ns into the 3.125 ns cycle, gives about 45,800 cells and 2,744
-flops, and meets the clock by the estimate of the layout.
