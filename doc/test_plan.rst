@@ -1716,6 +1716,46 @@ tCCD burst pairs in the random tests).
        against ``rfcpb`` at 255, and ``rrd`` at 31 against ``rfcpb`` at 4.
        The expected tCK are written from the constraint table.
 
+Datapath
+~~~~~~~~
+
+The testbench acts as the arbiter, the scheduler and the PHY. It allocates
+slots and writes beats with random strobes, decides WR, MWR, RD, MRR and
+FWD operations at random phases with legal spacing and returns read data at
+``rddata``. It checks every write data phase at its exact tCK, every
+returned beat, every MRR readout, the slot offers, ``o_wslot_ready`` and
+every flag (``o_wdata_empty`` and ``o_rank_busy`` of both ranks among them)
+against its own model in every cycle. Each test ends with a drain, after
+which every slot must be free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``dp_random_1`` to ``dp_random_3``
+     - a random mix with random ``wrdata`` and ``rddata``
+   * - ``dp_min_latency``
+     - ``wrdata`` and ``rddata`` at 4 tCK
+   * - ``dp_max_latency``
+     - ``wrdata`` at 63 tCK and ``rddata`` at 127 tCK
+   * - ``dp_masked``
+     - partial strobes on every piece, mostly MWR
+   * - ``dp_full_rate``
+     - writes alone and reads alone at tCCD, then all together
+   * - ``dp_fwd``
+     - heavy forwarding with reads at full rate and FWDs spaced as reads
+   * - ``dp_fwd_starve``
+     - the same without the spacing, so that FWD beats wait for the reads
+   * - ``dp_tracker_full``
+     - BL16 reads at tCCD with ``rddata`` at 127 tCK, which fill the tracker
+   * - ``dp_reset``
+     - three resets in mid-traffic, with traffic from the first cycle after
+       each
+   * - ``dp_status``
+     - sparse traffic with long gaps on two ranks, so that the write data
+       status and each rank's busy flag rise and fall often
+
 Formal proofs
 -------------
 

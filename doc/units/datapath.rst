@@ -277,60 +277,6 @@ Each module carries its own concurrent assertions.
        MRR rank within the build; no write data phase in the cycle after
        one with ``o_wdata_empty`` set
 
-Verification
-------------
-
-The unit testbench (``dv/unit/datapath``) acts as the arbiter, the
-scheduler and the PHY. It allocates slots and writes beats with random
-strobes, decides WR, MWR, RD, MRR and FWD operations at random phases with
-legal spacing, returns read data at ``rddata`` and checks every write data
-phase at its exact tCK, every returned beat, every MRR readout, the slot
-offers, ``o_wslot_ready`` and each flag against its own model in every
-cycle, including ``o_wdata_empty`` and ``o_rank_busy`` of both ranks. Each test ends by draining and checking that every slot is free.
-The tests run in the simulator and in the coverage simulator with assertions on.
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - case
-   * - ``dp_random_1`` to ``dp_random_3``
-     - random mix with random ``wrdata`` and ``rddata``
-   * - ``dp_min_latency``
-     - ``wrdata`` 4 tCK and ``rddata`` 4 tCK
-   * - ``dp_max_latency``
-     - ``wrdata`` 63 tCK and ``rddata`` 127 tCK
-   * - ``dp_masked``
-     - partial strobes on every piece, mostly MWR
-   * - ``dp_full_rate``
-     - writes alone and reads alone at tCCD, then all together
-   * - ``dp_fwd``
-     - heavy forwarding with reads at full rate and FWDs spaced as reads
-   * - ``dp_fwd_starve``
-     - the same without the spacing, so FWD beats wait for the reads
-   * - ``dp_tracker_full``
-     - BL16 reads at tCCD with ``rddata`` 127 tCK fill the tracker
-   * - ``dp_reset``
-     - three resets in mid-traffic, with the testbench driving traffic from
-       the first cycle after each
-   * - ``dp_status``
-     - sparse traffic with long gaps on two ranks, so that the write data
-       status and each rank's busy flag rise and fall often
-
-.. list-table::
-   :header-rows: 1
-
-   * - result
-     - value
-   * - write data bus use, writes alone
-     - 100% over about 5,950 tCK
-   * - return path use, reads alone
-     - 100% over about 1,400 cycles
-   * - line and branch points of the datapath modules hit by the list
-     - all but the gap flag inside one assertion
-   * - synthesis of the datapath alone, slow corner, 3.125 ns
-     - 8,368 cells, 2,595 registers, about 0.45 ns of slack
-
 Known limits
 ------------
 
