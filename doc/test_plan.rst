@@ -1756,6 +1756,67 @@ which every slot must be free.
      - sparse traffic with long gaps on two ranks, so that the write data
        status and each rank's busy flag rise and fall often
 
+Power states
+~~~~~~~~~~~~
+
+The testbench runs the power unit with stand-ins for the scheduler and the
+refresh unit. The scheduler stand-in acknowledges a request in its first
+legal cycle by its own tXP, tCKE, tSR and tXSR model, or later when a
+random stall stands in for a command of a higher class. The refresh
+stand-in drops the round on ``o_srx`` and completes it a fixed number of
+awake cycles after ``o_sr_want`` rises, waking the rank meanwhile. The
+testbench keeps its own model of every rank's state and checks in every
+cycle:
+
+* ``o_rank_awake`` and ``o_rank_sr`` against the model, ``o_all_sr`` only
+  with every rank in self-refresh and no SRX pending, and ``o_srx`` against
+  the acknowledge,
+* every decided command against the rank's state, the power-up order and
+  the chip selects,
+* no PDE before ``pd_idle + 1`` quiet cycles, no entry-class SRE before
+  ``sr_idle`` ticks without traffic, and no SRE before the refresh round,
+* that a woken rank is out within its exit time and a margin for stalls.
+
+Directed phases check the exact power-down entry time, each wake source,
+``i_rank_busy`` of each rank (a busy rank stays awake while the other
+enters power-down and self-refresh at its exact idle time), the disabled
+unit (work and audio do not wake a rank, ``i_wake`` does), self-refresh
+through power-down, the refresh round after an exit, an audio wake in the
+SRE decision cycle (SRX exactly at the first cycle that tSR allows) and one
+cycle before it (the entry is withdrawn), and a switch that starts from
+power-down with one rank waiting for its round. A random phase then mixes
+traffic, wakes, settings, stalls and switches, and a reset under traffic is
+followed by a second power-up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - timing or phase
+   * - ``power_all``
+     - two ranks
+     - tXP 12, tCKE 12, tSR 60, tXSR 96 tCK
+   * - ``power_min_timing``
+     - two ranks
+     - 4 tCK each
+   * - ``power_max_timing``
+     - two ranks
+     - tXP, tCKE and tSR 124, tXSR 2044 tCK
+   * - ``power_one_rank``, ``power_one_rank_min``
+     - one rank
+     - default, 4 tCK each
+   * - ``power_random_state``
+     - two ranks
+     - the random phase from random register contents
+   * - ``power_random_seed_7``
+     - two ranks
+     - the random phase on another seed
+   * - ``power_rank_busy``
+     - two ranks
+     - the per-rank phase alone: each rank idle beside the other with data
+       in flight, self-refresh beside a busy rank, both busy
+
 Formal proofs
 -------------
 
