@@ -1817,6 +1817,38 @@ followed by a second power-up.
      - the per-rank phase alone: each rank idle beside the other with data
        in flight, self-refresh beside a busy rank, both busy
 
+Reference time
+~~~~~~~~~~~~~~
+
+The testbench runs the reference clock and the controller clock from
+unrelated periods and counts real reference edges on its own. In every
+window the summed ticks must be within one of the real count, at most one
+tick may be counted per cycle during a fault, and the fallback count must
+never fall behind real time by more than one tick.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - controller clock
+     - what it checks
+   * - ``reftime_320``
+     - 320 MHz, 13 cycles a tick
+     - power-up with the reference first, five 5 us windows each with one
+       0.25 us stretch, a 5 us reference reset in mid-run (fault raised and
+       cleared), windows after it, a controller reset alone and windows
+       after it
+   * - ``reftime_160``
+     - 160 MHz, 6 cycles a tick
+     - the same sequence
+   * - ``reftime_40``
+     - 40 MHz, 1 cycle a tick
+     - the same sequence
+   * - ``reftime_late_320``, ``reftime_late_40``
+     - 320 and 40 MHz
+     - power-up with the reference held in reset for 3 us after the
+       controller (fault raised after the grace), then the same sequence
+
 Formal proofs
 -------------
 

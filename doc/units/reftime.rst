@@ -85,34 +85,3 @@ ticks until the first valid sample, which takes three cycles when the
 reference runs, and then follows the reference again without a fault. If the
 reference is still invalid after 16 fallback ticks from a controller reset,
 for example because its own reset is held, ``o_fault`` is raised.
-
-Verification
-------------
-
-The testbench in ``dv/unit/reftime`` runs the reference clock and the
-controller clock from unrelated periods, and counts real reference edges
-independently of the design.
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - controller clock
-     - what it covers
-   * - ``reftime_320``
-     - 320 MHz, 13 cycles a tick
-     - power-up with the reference first, five 5 us windows each with one 0.25 us stretch
-       (ticks within one of the real count), a 5 us reference reset in mid-run
-       (fault raised and cleared, at most one tick a cycle, count within bounds),
-       windows after it, a controller reset alone and windows after it
-   * - ``reftime_160``
-     - 160 MHz, 6 cycles a tick
-     - the same sequence
-   * - ``reftime_40``
-     - 40 MHz, 1 cycle a tick
-     - the same sequence
-   * - ``reftime_late_320``, ``reftime_late_40``
-     - 320 and 40 MHz
-     - power-up with the reference held in reset for 3 us after the controller
-       (fault raised after the grace, time counted from the controller clock
-       and never behind real time by more than one tick), then the same sequence
