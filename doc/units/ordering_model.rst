@@ -1,8 +1,8 @@
 Ordering models
 ===============
 
-The ordering rules of the queue were model-checked with Rumur before the
-queue RTL was written. There are two models in ``model/``. One follows the
+The ordering rules of the queue are model-checked with Rumur. There are two
+models in ``model/``. One follows the
 messages of a request from its port to the DRAM and back. The other follows
 the queue pipeline cycle by cycle, with every table that the RTL keeps. You
 run both, and every rejected rule, with ``make model``, which calls
@@ -99,14 +99,13 @@ The message model leaves out timing, refresh, ranks and banks (all
 requests go to one bank), the in-flight read limit and the split of a burst
 into pieces.
 
-Results
--------
+Rejected rules
+--------------
 
-Every shipped rule passes in both models. On an otherwise busy eight-core
-machine the three shipped runs took 58 s, 30 s and 7 s. Each rejected rule
-below is kept as a constant in its model, and ``model/run.sh`` checks that
-it still fails. The checker runs on several threads, so the counterexample
-it prints can differ from run to run. The table gives the one that each
+Every shipped rule must pass in both models. Each rejected rule below is
+kept as a constant in its model, and ``model/run.sh`` checks that it still
+fails. The checker runs on several threads, so the counterexample that it
+prints can differ from run to run. The table gives the one that each
 directed test reproduces.
 
 .. list-table::
@@ -162,10 +161,9 @@ states:
   then goes to the DRAM after the retiring write's command.
 * The lowest free entry is taken among the entries free at the start of the
   cycle, so the retiring entry is not reused in its own cycle.
-* A forwarded read can issue after its write has retired. The first message
-  model deadlocked in this case because the slot stopped being ready when
-  its write was sent, so ``i_wslot_ready`` stays set until the slot is
-  freed.
+* A forwarded read can issue after its write has retired, so
+  ``i_wslot_ready`` stays set until the slot is freed. A slot that stopped
+  being ready when its write was sent would deadlock the read.
 * A read whose newest overlapping entry is a read is not forwarded, even
   when a forwardable write lies behind it. It depends on that write instead.
 * An audio read ends a write group only when it can issue. A queued audio
