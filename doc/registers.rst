@@ -1485,6 +1485,43 @@ The live state of the switch unit.
      - input
      - Step of the switch sequence, 0 when idle
 
+STEP gives the step in force with these codes. A switch passes only through
+the steps that its point needs, and a switch to the point in force passes
+through none.
+
+.. list-table::
+   :header-rows: 1
+
+   * - STEP
+     - step
+   * - 0
+     - idle
+   * - 1
+     - refresh payment
+   * - 2
+     - drain
+   * - 3
+     - precharge of every rank
+   * - 4
+     - self-refresh entry
+   * - 5
+     - pause until the last commands have left the DFI, and any PHY master
+       window inside the switch
+   * - 6
+     - timing load and counter freeze
+   * - 7
+     - clock-generator handshake
+   * - 8
+     - PHY relock
+   * - 9
+     - self-refresh exit
+   * - 10
+     - MRW table
+   * - 11
+     - wait after an MRW table entry
+   * - 15
+     - stopped on a HANDSHAKE error until the controller reset
+
 Switch timeout (SWITCH_TIMEOUT)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1613,6 +1650,38 @@ The live state of the initialization unit.
      - RO
      - input
      - PHY training step running or last run
+
+STEP gives the step of the power-up sequence with these codes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - STEP
+     - step
+   * - 0
+     - boot handshake to point 0 after a controller reset
+   * - 1
+     - waiting for INIT_CTRL.START
+   * - 2
+     - DRAM reset held low
+   * - 3
+     - wait before CKE
+   * - 4
+     - CKE rise (the power-up PDX)
+   * - 5
+     - wait before the first command
+   * - 6
+     - PHY initialization handshake
+   * - 7
+     - initialization MRW table
+   * - 8
+     - ZQ calibration
+   * - 9
+     - PHY training
+   * - 10
+     - done
+   * - 11
+     - stopped on an error
 
 Power-up waits (INIT_TIMES0)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1798,43 +1867,51 @@ here, and a field that a source does not use reads 0.
    * - 0
      - DECERR
      - 1
-     - port and burst address
+     - port in PORT, burst address in ADDR and ADDR_HIGH, AXI ID in INFO
    * - 1
      - SLVERR
      - 2
-     - port and burst address
+     - port in PORT, burst address in ADDR and ADDR_HIGH, AXI ID in INFO
    * - 2
      - INIT_TIMEOUT
      - 3
-     - cause in INFO
+     - the power-up step that timed out (INIT_STATUS.STEP code) in INFO
    * - 3
      - TRAIN_FAIL
      - 4
-     - training step in INFO
+     - channel in PORT, training step in INFO
    * - 4
      - PHY
      - 5
-     - cause in INFO
+     - channel in PORT, the power-up step in force when the error rose
+       (INIT_STATUS.STEP code, 10 after initialization) in INFO
    * - 5
      - HANDSHAKE
      - 6
-     - cause in INFO
+     - the handshake in INFO (below), and in PORT the lowest channel whose
+       PHY had not relocked, or 0 for the clock generator
    * - 6
      - TEMP_RANGE
      - 7
-     - rank in PORT, readout in INFO
+     - rank in PORT and readout in INFO. The channel is not captured.
    * - 7
      - TEMP_MISS
      - 8
-     - rank in PORT, readout in INFO
+     - rank in PORT and readout in INFO. The channel is not captured.
    * - 8
      - WINDOW
      - 9
-     - cause in INFO
+     - channel in PORT, the window in INFO (0 PHY update, 1 controller
+       update, 2 PHY master)
    * - 9
      - REF_FAULT
      - 0
      - none, the capture stays 0
+
+For HANDSHAKE, INFO bits 3:0 hold the switch step that timed out (7 for the
+clock-generator handshake, 8 for the PHY relock, as in SWITCH_STATUS.STEP),
+bits 5:4 the target point, and bit 6 is set when the timeout came in the
+boot handshake after a controller reset.
 
 Captured address (ERR_ADDR)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2052,6 +2129,8 @@ A write acts at the end of its access phase, and a burst that completes in
 that cycle counts as completing after it. A snapshot copies the counters as
 they stood before the write, so a write of START and SNAPSHOT together
 copies the window that ends and opens the next one with nothing lost.
+A write of START and STOP together clears every counter and leaves the
+window closed.
 
 .. list-table::
    :header-rows: 1
