@@ -1412,7 +1412,9 @@ it.
 
 The 26 tests run seven modes on five configurations: one or two channels,
 with and without ``AUDIO``, and a real-time port with two channels and two
-ranks (``tb_axi_port_rt_2rank``). The two random tests of the two-rank
+ranks (``tb_axi_port_rt_2rank``). Each test name gives its configuration
+(``rt``, ``2ch``, ``rt_2ch``, ``rt_2rank``, or none for one best-effort
+channel) and its mode, with ``rstall`` for the ``audio`` mode. The two random tests of the two-rank
 configuration set ``bank_hash``, and ``unit_axi_port_rt_2rank_low_map``
 places the bank, channel and rank bits inside a 4 KB page, so that one
 burst reaches several of each.
@@ -1848,6 +1850,40 @@ never fall behind real time by more than one tick.
      - 320 and 40 MHz
      - power-up with the reference held in reset for 3 us after the
        controller (fault raised after the grace), then the same sequence
+
+Register file
+~~~~~~~~~~~~~
+
+The testbench drives ``bsl_regs`` over APB. It takes every offset, field
+mask, access type and reset value from the C header, which is compiled into
+the testbench, so a difference between the header and the RTL fails the
+test. Each test checks, in this order:
+
+* the reset values, through APB and at the outputs,
+* a write and read-back of every copy of every read-write field outside the
+  timing sets, and unused bits reading 0 after a write of ones,
+* that writes to a timing set leave the outputs alone until its commit,
+  with one point committed alone and then the rest together,
+* byte strobes,
+* the response and read data of every mapped word, every read-only register
+  and every unmapped address, the unused ranges included,
+* that every live status field follows its input,
+* the reference-fault interrupt, the error capture, the start commands and
+  the per-port counters,
+* a reset in the middle of a write, with a setup phase in the cycle that
+  releases the reset and the reset values checked again after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``regs_small``, ``regs_small_seed3``
+     - the sequence on the small build, on two seeds
+   * - ``regs_large``, ``regs_large_seed4``
+     - the sequence on the large build, on two seeds
+   * - ``regs_random_state``
+     - the sequence on the small build from random register contents
 
 Formal proofs
 -------------
