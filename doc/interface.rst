@@ -757,6 +757,8 @@ address is as follows.
      - the read returned the old data
    * - two writes from one port to the same bytes
      - the later AW wins
+   * - beats of one FIXED write
+     - each byte takes the last beat that strobes it
    * - two reads and writes from one port, outstanding at once
      - writes are ordered among themselves and reads among themselves, in
        AW and AR order. A read and a write that are outstanding at once are
