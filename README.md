@@ -79,7 +79,7 @@ before the later refresh, switch-hold, port and scheduler changes.
 | constraints met at exactly their minimum in a directed test | every one | every one | every one | `make test` (`top_min_spacing_4tck_*`, `top_max_spacing_*`, `top_maint_min_spacing_low_*`, `top_maint_min_spacing_high_*`, `top_feat_rpab_exact_*`) |
 | test bugs caught | every one, at most two waived | 66 of 72 caught, 4 proved equivalent, 2 waived | | `make mutants` |
 | ordering models | every shipped configuration passes, every rejected rule fails | 3 pass, 7 fail as expected | | `make model` |
-| line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.4% of lines, 98.4% of branches (97.5% of expressions, reported only), every cover point hit | | `make coverage` |
+| line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.4% of lines, 98.4% of branches (97.5% of expressions, reported only), every cover point hit, in a run that failed on five tests since marked | | `make coverage` |
 | full-size synthesis, slow corner | no negative slack | 13 ps (299 ps short before repair) | 8 ps (596 ps short before repair) | `make synth` |
 | setup slack after layout, WC | no negative slack | 68.8 ps | -272.3 ps, earlier RTL | `make pnr` |
 | hold slack after layout, BC | no negative slack | 2.2 ps | -206.2 ps, earlier RTL | `make pnr` |
@@ -90,11 +90,9 @@ before the later refresh, switch-hold, port and scheduler changes.
 
 The latency and blackout figures are the worst of the named tests. The
 blackout row leaves out `top_sw_blackout_4x_*`, which stretches the MRW waits
-toward 4 us to test refresh accounting (its longest blackout was 4.13 us).
-The small build's layout figures come from a second attempt that took the
-first run's global routes through detailed routing with the hold repair on
-extracted wires. The coverage run failed on five tests that have since been
-marked (see Known issues).
+toward 4 us to test refresh accounting (4.13 us at most). The small build's
+layout is a second attempt that took the first run's global routes through
+routing again with the hold repair on extracted wires.
 
 ## Layout
 
@@ -116,14 +114,11 @@ The layout flow, its constraints and its results are described in `doc/implement
 
 ## Release
 
-Release 1.0 is not named yet. It needs every feature built and tested at the
-top level, every target met or listed as a miss, and no known data corruption
-or hang. The list below still holds broken refresh and audio invariants
-(the early limit-class refresh, the pull-in limit under repeated multiplier
-changes and the refresh limit under sustained load at 40 MHz and 4x), waits
-with no bound (the per-bank switch payment and a PHY window under unbroken
-audio), a possible hang in the coverage simulator, and no layout of the large
-build.
+Release 1.0 is not named yet, because the known issues below still include
+broken refresh and audio invariants, waits with no bound, a possible hang in
+the coverage simulator and no layout of the large build. A release needs
+every feature built and tested at the top level, every target met or listed
+as a miss, and no known data corruption or hang.
 
 ## Known issues
 
