@@ -152,8 +152,7 @@ directed test reproduces.
 Decisions
 ---------
 
-Writing the models needed these decisions, which the specification now
-states:
+The models fix these rules, which the specification also states:
 
 * The entry retiring in a cycle is left out of the whole admission compare,
   for forwarding as well as dependencies. Every entry older than it that
