@@ -419,7 +419,8 @@ candidates. From the lowest:
      - above best-effort work, below audio
    * - ``MPRI_LIMIT``
      - refresh whose time left before its postponement limit is below the
-       lead of the refresh unit's page
+       lead of the refresh unit's page, and the payment of a PHY window that
+       is late (see PHY windows)
      - above audio
    * - ``MPRI_WINDOW``, ``MPRI_HOLD``
      - initialization, switch and PHY window commands
@@ -543,12 +544,12 @@ the clock generator and the PHY to the boot point (``o_boot_req``), waits
 for firmware's start, and then runs the power-up sequence, the MRW table,
 ZQ calibration and the training steps. CKE rises with one PDX to every rank
 of a channel, which ``bsl_power`` issues at its request. Refresh and power
-start when initialization completes. For a PHY update window it first asks
-refresh to pay the debt above the window threshold (``i_pay_window``, class
-``MPRI_DRAIN``), so audio entries keep issuing, and holds the queue only
-after that. It grants the window once at least 12 cycles have passed and the
-channel status shows no read and no write data in flight
-(``inflight_empty``, ``wdata_empty``).
+start when initialization completes. For a PHY window it first asks
+refresh to pay the debt above the window threshold (``i_pay_window``), and
+holds the queue only after that. It grants the window once at least 12
+cycles have passed and the channel status shows no read and no write data in
+flight (``inflight_empty``, ``wdata_empty``). The PHY windows section below
+gives the payment, its class and the bounds.
 
 The rules that these units keep are:
 
@@ -581,3 +582,170 @@ The rules that these units keep are:
   A failed port answers every burst that it holds or later accepts with
   SLVERR and never waits for its channel, because a channel's queue may
   never drain after such an error.
+
+PHY windows
+~~~~~~~~~~~
+
+A PHY update, or a PHY master request run outside a switch, holds its
+channel from the drain to the end of the window, and refresh is paused for
+that whole hold. The refresh unit therefore pays the debt of every rank of
+the channel down to ``window_threshold`` (REF_LIMITS.WINDOW_THRESHOLD)
+before the drain starts, so that the debt that accrues over the hold never
+brings a rank inside its limit lead. A controller update is paid for in the
+same way.
+
+**Window threshold.** You must program a threshold that leaves every rank
+its lead after the longest hold, at the slowest point and the highest
+multiplier in use::
+
+   window_threshold <= postpone_limit - 1 - ceil((lead16 + hold16) * 2 ** s / refi_unit)
+   hold16 = ceil(5 * H * 2 ** p / 4)
+
+``lead16`` is the limit lead of the refresh unit's page in sixteenths of a
+reference tick, ``s`` the multiplier shift (-2 for 0.25x to +2 for 4x),
+``p`` the operating point (controller clock ``320 / 2 ** p`` MHz) and ``H``
+the longest hold in controller cycles. The spare unit covers the debt that
+can accrue between the readiness of the refresh unit and the start of the
+drain. A threshold at the largest value that the rule allows makes a window
+pay only what its own hold accrues, at those conditions, and a few units
+more at a faster point or a lower multiplier.
+
+The threshold is a setting and is not derived in hardware, because the
+payment then has one target that does not move with each temperature
+readout. A target derived from the multiplier in force would drop by
+several units at each MR4 readout that raises it, so the time to the grant
+would depend on when the last readout came, which the PHY cannot see. You
+choose the threshold once, together with ``postpone_limit``, for the
+conditions in use.
+
+The longest hold is::
+
+   H = D + L + 2                                   (PHY update, controller update)
+   H = D + R * (ceil(close / 4) + 3) + 5 + L + 2   (PHY master alone)
+   D = max(12, 17 + ceil(rddata / 4), 3 + ceil((wrdata + 16) / 4))
+
+``D`` is the longest drain, ``L`` the window's maximum (``update_max``, or
+the smaller of ``update_max`` and ``master_max`` for a PHY master alone),
+``R`` the number of ranks of the channel and ``close`` the close term of the
+limit lead in tCK. ``rddata`` and ``wrdata`` are in tCK of the timing set
+in force.
+
+.. list-table:: Largest window threshold with the reset settings (``update_max`` 20, ``H`` 49 cycles, ``postpone_limit`` 32, ``refi_unit`` 191)
+   :header-rows: 1
+
+   * - point and multiplier
+     - ``lead16``, large build
+     - threshold, large build
+     - threshold, small build
+   * - 320 MHz, 1x
+     - 181
+     - 29
+     - 30
+   * - 320 MHz, 4x
+     - 181
+     - 25
+     - 27
+   * - 40 MHz, 4x, lead of the refresh unit's example set
+     - 346
+     - 13
+     -
+
+The reset value of ``window_threshold`` (16) therefore meets the rule at
+320 MHz at every multiplier, and you must lower it before you use 40 MHz at
+4x.
+
+**Payment and its class.** The window's payment is a refresh at
+``MPRI_DRAIN``. Below its response time it yields to audio exactly like a
+postponable refresh: it is never decided on the bank (REFPB) or rank (REFAB)
+of a waiting audio request, and audio entries keep issuing around it. Audio
+that keeps every bank of a rank busy can therefore hold the payment off. A
+PHY update or PHY master window becomes late once its request has been high
+for ``response`` controller cycles (WINDOW_RESPONSE.CYCLES) without its
+grant. ``bsl_init`` shows this per channel on ``o_window_late``, and the
+channel's refresh unit takes it on ``i_window_late``:
+
+* ``o_window_late`` is set in cycle ``t0 + response`` and later, where
+  ``t0`` is the first cycle of the request, while the window is in its pay,
+  drain, close or quiet phase. It is low from the grant on, and whenever the
+  window is idle, given up or a controller update.
+* While ``i_pay_window`` and ``i_window_late`` are both set, every refresh
+  that the window's payment asks for is at ``MPRI_LIMIT``, so it is placed
+  ahead of audio, and a request already held at ``MPRI_DRAIN`` is replaced
+  by the same refresh at ``MPRI_LIMIT``. The payment cannot be postponed
+  further without breaking the PHY's handshake.
+* A PHY master request counts from its own first cycle, so one that has
+  waited out its deferral is usually late at once. A PHY master window
+  stands outside the audio latency bound.
+
+Set ``response`` to the PHY's response time less the late part of the bound
+below. A ``response`` of 0 makes every window payment late.
+
+**Bound from request to grant.** A PHY update request raised while the
+channel runs no other window and no switch is granted within::
+
+   t_grant = response + t_pay + D + 5   controller cycles
+   t_pay   = N * c
+   c       = ceil((wait + 16) / 4)
+   N       = ceil(R * E * u / (u - R * c))
+
+under any traffic. ``wait`` is the wait term of the limit lead in tCK (the
+per-bank or all-bank column, as the mode in force), ``E`` the refreshes of
+one rank that the debt allows above the threshold (``postpone_limit + 1 -
+window_threshold`` in per-bank mode, the same divided by 8 and rounded up in
+all-bank mode), and ``u`` a unit in controller cycles at the multiplier in
+force, ``0.8138 * refi_unit / 2 ** (p + s)``. Every late payment refresh is
+decided within ``c`` cycles of the one before, with the ranks taking turns,
+and ``N`` counts the refreshes that fall due meanwhile. The bound holds only
+while ``R * c`` is below ``u``. Otherwise a late payment may not gain on the
+debt, and the window can wait without bound. A request that arrives during
+another window of the channel or during a switch counts the bound from the
+end of that window or switch, and a PHY master alone counts it from the end
+of its deferral and adds ``R * (ceil(close / 4) + 3) + 5`` cycles for its
+close and quiet phases.
+
+With the reset-default timing set at 320 MHz and 1x, and ``window_threshold``
+at the largest value of the table above, ``c`` is 62 cycles and ``u`` 155.4
+cycles. The large build has ``E`` of 4 and ``N`` of 40, and grants within
+``response + 2,512`` cycles. The small build has ``E`` of 3, ``N`` of 5,
+and grants within ``response + 342`` cycles. Both are worst cases in which
+every refresh target must first be closed and waits for the four-activate
+window.
+
+**Audio budget.** The audio latency bound (150 cycles at 320 MHz) counts one
+window of the channel together with its payment. With per-bank refresh at
+the reset-default timing set the terms are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - cycles
+   * - port, arbiter, queue admission, worst bank conflict, ``rcd``, DFI
+       registers, read latency, PHY path, burst and return
+     - 50
+   * - one REFPB on the audio bank, started just before the audio arrived
+       (``rfcpb``)
+     - 45
+   * - a best-effort read and masked write to the same address that the
+       audio read depends on (``rtw``, ``wtr``)
+     - 20
+   * - the drain, ``D`` at its least
+     - 12
+   * - the window, ``L``
+     - 20
+   * - the end of the window and the queue's restart
+     - 2
+   * - total
+     - 149
+
+The payment adds no term of its own. Below the response time it is kept off
+the audio bank. After it, its refreshes at ``MPRI_LIMIT`` visit each bank of
+a round once and are spaced by at least ``pbr2pbr``, so while eight
+``pbr2pbr`` last longer than 150 cycles (232 cycles at the reset values),
+the audio bank takes at most one refresh in the wait of one audio request,
+which is the REFPB term above. A drain that reads data still in flight at
+the hold lasts up to ``D`` (27 cycles at the reset values) and adds up to
+``D - 12`` cycles, which the 150 cycles cover only while ``D + L`` is at
+most 33. The budget holds for one window per audio request, so the PHY must
+space its windows by more than the bound. All-bank refresh (``rfcab``),
+self-refresh exit and PHY master windows are outside it.
