@@ -728,7 +728,7 @@ the reset-default timing set the terms are:
      - 45
    * - a best-effort read and masked write to the same address that the
        audio read depends on (``rtw``, ``wtr``)
-     - 20
+     - 18
    * - the drain, ``D`` at its least
      - 12
    * - the window, ``L``
@@ -736,7 +736,7 @@ the reset-default timing set the terms are:
    * - the end of the window and the queue's restart
      - 2
    * - total
-     - 149
+     - 147
 
 The payment adds no term of its own. Below the response time it is kept off
 the audio bank. After it, its refreshes at ``MPRI_LIMIT`` visit each bank of
@@ -746,6 +746,6 @@ the audio bank takes at most one refresh in the wait of one audio request,
 which is the REFPB term above. A drain that reads data still in flight at
 the hold lasts up to ``D`` (27 cycles at the reset values) and adds up to
 ``D - 12`` cycles, which the 150 cycles cover only while ``D + L`` is at
-most 33. The budget holds for one window per audio request, so the PHY must
+most 35. The budget holds for one window per audio request, so the PHY must
 space its windows by more than the bound. All-bank refresh (``rfcab``),
 self-refresh exit and PHY master windows are outside it.
