@@ -515,6 +515,12 @@
 #define BSL_PHY_MASTER_DEFER_SHIFT          16
 #define BSL_PHY_MASTER_DEFER_MASK           0xFFFF0000u
 
+/* Response time of PHY update and PHY master requests */
+#define BSL_WINDOW_RESPONSE_OFFSET          0x42Cu
+#define BSL_WINDOW_RESPONSE_RESET           0x00001000u
+#define BSL_WINDOW_RESPONSE_CYCLES_SHIFT    0
+#define BSL_WINDOW_RESPONSE_CYCLES_MASK     0x0000FFFFu
+
 /* Error sources. Source e has interrupt bit e + 1, except REF_FAULT at bit 0 */
 #define BSL_ERR_DECERR                      0
 #define BSL_ERR_SLVERR                      1

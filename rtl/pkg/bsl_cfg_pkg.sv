@@ -124,6 +124,7 @@ package bsl_cfg_pkg;
     logic [23:0]                     ctrlupd_interval;
     logic [15:0]                     master_max;
     logic [15:0]                     master_defer;
+    logic [15:0]                     response;
   } init_cfg_t;
 
   // tINIT1 200 us, tINIT3 2 ms, tINIT5 2 us at 24.576 MHz, rounded up
@@ -138,7 +139,8 @@ package bsl_cfg_pkg;
     ctrlupd_enable:   1'b0,
     ctrlupd_interval: 24'd245760,
     master_max:       16'd96,
-    master_defer:     16'd2458
+    master_defer:     16'd2458,
+    response:         16'd4096
   };
 
   // Unit status for the register file

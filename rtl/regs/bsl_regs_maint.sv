@@ -95,6 +95,7 @@ module bsl_regs_maint
         word[15:0]  = init.master_max;
         word[31:16] = init.master_defer;
       end
+      ADDR_WINDOW_RESPONSE: word[15:0] = init.response;
       default: begin
         if (point_hit(index)) begin
           word[0]    = freq.point[point_of(index)].self_refresh;
@@ -175,6 +176,7 @@ module bsl_regs_maint
           init_nxt.master_max   = updated[15:0];
           init_nxt.master_defer = updated[31:16];
         end
+        ADDR_WINDOW_RESPONSE: init_nxt.response = updated[15:0];
         default: begin
           freq_nxt.point[point_of(i_write.index)].self_refresh = updated[0];
           freq_nxt.point[point_of(i_write.index)].mrw_count = updated[11:8];

@@ -60,6 +60,7 @@ package bsl_regs_pkg;
   localparam index_t ADDR_PHY_UPDATE = word_index('h420);
   localparam index_t ADDR_CTRLUPD_INTERVAL = word_index('h424);
   localparam index_t ADDR_PHY_MASTER = word_index('h428);
+  localparam index_t ADDR_WINDOW_RESPONSE = word_index('h42C);
 
   // Tables and blocks
   localparam int TIMING_SET_BASE = 'h100;

@@ -308,6 +308,7 @@ module tb_regs #(
       "CTRLUPD_INTERVAL.TICKS": value = 32'(init_cfg.ctrlupd_interval);
       "PHY_MASTER.MAX": value = 32'(init_cfg.master_max);
       "PHY_MASTER.DEFER": value = 32'(init_cfg.master_defer);
+      "WINDOW_RESPONSE.CYCLES": value = 32'(init_cfg.response);
       "MRW_ENTRY.MR_ADDR": value = 32'(mrw.mr_addr);
       "MRW_ENTRY.MR_DATA": value = 32'(mrw.mr_data);
       "MRW_ENTRY.WAIT_CYCLES": value = 32'(mrw.wait_cycles);
