@@ -51,6 +51,7 @@ module bsl_init
     input  chan_status_t [NUM_CHANNELS-1:0]                i_chan_status,
     output logic         [NUM_CHANNELS-1:0]                o_hold_queue,
     output logic         [NUM_CHANNELS-1:0]                o_pay_refresh,
+    output logic         [NUM_CHANNELS-1:0]                o_window_late,
     input  logic         [NUM_CHANNELS-1:0]                i_refresh_ready,
     output logic         [NUM_CHANNELS-1:0][MAX_RANKS-1:0] o_wake,
     output maint_req_t   [NUM_CHANNELS-1:0]                o_req,
@@ -493,6 +494,7 @@ module bsl_init
         .o_req          (win_req[c]),
         .i_ack          (i_ack[c]),
         .o_window_busy  (win_busy[c]),
+        .o_window_late  (o_window_late[c]),
         .o_overrun      (win_overrun[c]),
         .o_overrun_kind (win_overrun_kind[c])
     );

@@ -37,6 +37,7 @@ module bsl_init_window
 
     // Window state and errors
     output logic         o_window_busy,
+    output logic         o_window_late,
     output logic         o_overrun,
     output window_kind_e o_overrun_kind
 );
@@ -46,6 +47,7 @@ module bsl_init_window
   localparam int DEFER_W = 17;
   localparam int INTERVAL_W = 25;
   localparam int TIMEOUT_W = 17;
+  localparam int RESPONSE_W = $bits(i_cfg.response);
   localparam logic [MAX_RANKS-1:0] RANK_MASK = MAX_RANKS'((1 << NUM_RANKS) - 1);
 
   window_state_e                  state_r;
@@ -74,6 +76,12 @@ module bsl_init_window
   maint_req_t                     req_nxt;
   logic                           overrun_r;
   logic                           overrun_nxt;
+  logic          [RESPONSE_W-1:0] phyupd_wait_r;
+  logic          [RESPONSE_W-1:0] phyupd_wait_nxt;
+  logic          [RESPONSE_W-1:0] master_wait_r;
+  logic          [RESPONSE_W-1:0] master_wait_nxt;
+  logic                           late_r;
+  logic                           late_nxt;
 
   logic                           defer_done;
   logic          [  LENGTH_W-1:0] alone_max;
@@ -86,6 +94,7 @@ module bsl_init_window
   logic          [ MAX_RANKS-1:0] open_ranks;
   logic          [    RANK_W-1:0] close_rank;
   logic                           drained;
+  logic                           serving;
 
   // Window limits
   assign alone_max = (LENGTH_W'(i_cfg.update_max) < i_cfg.master_max) ?
@@ -144,6 +153,33 @@ module bsl_init_window
       defer_nxt = '0;
     end else if (!defer_done) begin
       defer_nxt = defer_r + DEFER_W'(i_ref_ticks);
+    end
+  end
+
+  // Count the cycles that each PHY request has waited, saturating
+  always_comb begin
+    phyupd_wait_nxt = '0;
+    master_wait_nxt = '0;
+    if (phyupd_req) begin
+      phyupd_wait_nxt = (phyupd_wait_r == '1) ? phyupd_wait_r : phyupd_wait_r + 1'b1;
+    end
+    if (master_req) begin
+      master_wait_nxt = (master_wait_r == '1) ? master_wait_r : master_wait_r + 1'b1;
+    end
+  end
+
+  // Flag a PHY request that has waited its response time before its grant
+  assign serving = (state_nxt inside {WSTATE_PAY, WSTATE_DRAIN, WSTATE_CLOSE, WSTATE_QUIET})
+      && (kind_nxt != WINDOW_CTRLUPD);
+
+  always_comb begin
+    late_nxt = 1'b0;
+    if (serving) begin
+      if (kind_nxt == WINDOW_PHYUPD) begin
+        late_nxt = phyupd_req && (phyupd_wait_nxt >= i_cfg.response);
+      end else begin
+        late_nxt = master_req && (master_wait_nxt >= i_cfg.response);
+      end
     end
   end
 
@@ -319,6 +355,9 @@ module bsl_init_window
       phyupd_ignore_r <= 1'b0;
       master_ignore_r <= 1'b0;
       overrun_r <= 1'b0;
+      phyupd_wait_r <= '0;
+      master_wait_r <= '0;
+      late_r <= 1'b0;
       end_ticks_r <= '0;
       defer_r <= '0;
       interval_r <= '0;
@@ -333,6 +372,9 @@ module bsl_init_window
       phyupd_ignore_r <= phyupd_ignore_nxt;
       master_ignore_r <= master_ignore_nxt;
       overrun_r <= overrun_nxt;
+      phyupd_wait_r <= phyupd_wait_nxt;
+      master_wait_r <= master_wait_nxt;
+      late_r <= late_nxt;
       end_ticks_r <= end_ticks_nxt;
       defer_r <= defer_nxt;
       interval_r <= interval_nxt;
@@ -359,6 +401,7 @@ module bsl_init_window
       || ((state_r == WSTATE_SWITCH) && i_switch_quiet);
   assign o_overrun = overrun_r;
   assign o_overrun_kind = kind_r;
+  assign o_window_late = late_r;
 
 `ifndef SYNTHESIS
   logic grant_any;
@@ -419,6 +462,20 @@ module bsl_init_window
   a_grant_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_any |-> o_window_busy)
   else $error("PHY window granted without the busy flag");
+
+  // A late window is one that still waits for its grant
+  a_late_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_window_late |-> !grant_any && (kind_r != WINDOW_CTRLUPD)
+      && (state_r inside {WSTATE_PAY, WSTATE_DRAIN, WSTATE_CLOSE, WSTATE_QUIET}))
+  else $error("window flagged late outside its wait for the grant");
+
+  // A PHY request that has waited its response time while paying is late
+  a_late_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == WSTATE_PAY) && (kind_r == WINDOW_PHYUPD) && phyupd_req
+      && (phyupd_wait_r >= i_cfg.response) && $stable(i_cfg.response) |-> o_window_late)
+  else $error("PHY update past its response time not flagged late");
 
   // No window before initialization completes
   a_enabled :

@@ -22,6 +22,7 @@ module bsl_refresh
   // Debt payment before a switch or a PHY window
   input  logic                                   i_pay_switch,
   input  logic                                   i_pay_window,
+  input  logic                                   i_window_late,
   output logic                                   o_switch_ready,
   output logic                                   o_window_ready,
 
@@ -352,6 +353,13 @@ module bsl_refresh
       source[r] = rank_cand[rank];
       source_next[r] = (is_refresh(req_r.cmd) && req_r.cs[rank_next]) ? rank_cand_paid[rank_next]
                                                                        : rank_cand[rank_next];
+      // Raise the payment of a late PHY window above audio
+      if (i_pay_window && i_window_late && (source[r].prio == MPRI_DRAIN)) begin
+        source[r].prio = MPRI_LIMIT;
+      end
+      if (i_pay_window && i_window_late && (source_next[r].prio == MPRI_DRAIN)) begin
+        source_next[r].prio = MPRI_LIMIT;
+      end
       if (audio_hold && (source[r].prio < MPRI_DRAIN)) begin
         source[r].valid = 1'b0;
       end

@@ -159,6 +159,7 @@ module bsl_top
   logic            [NUM_CHANNELS-1:0]            init_phy_init_start;
   logic            [NUM_CHANNELS-1:0]            init_hold_queue;
   logic            [NUM_CHANNELS-1:0]            init_pay_refresh;
+  logic            [NUM_CHANNELS-1:0]            window_late;
   logic            [NUM_CHANNELS-1:0][MAX_RANKS-1:0] init_wake;
   maint_req_t      [NUM_CHANNELS-1:0]            init_req;
   logic            [NUM_CHANNELS-1:0]            init_ack;
@@ -319,6 +320,7 @@ module bsl_top
     .i_chan_status      (chan_status),
     .o_hold_queue       (init_hold_queue),
     .o_pay_refresh      (init_pay_refresh),
+    .o_window_late      (window_late),
     .i_refresh_ready    (window_ready),
     .o_wake             (init_wake),
     .o_req              (init_req),
@@ -431,6 +433,7 @@ module bsl_top
       .i_audio_banks     (audio_banks[c]),
       .i_pay_switch      (freq_pay_refresh),
       .i_pay_window      (init_pay_refresh[c]),
+      .i_window_late     (window_late[c]),
       .o_switch_ready    (switch_ready[c]),
       .o_window_ready    (window_ready[c]),
       .o_pay_blocked     (pay_blocked[c]),

@@ -57,6 +57,7 @@ module tb_refresh
     .i_point         (point),
     .i_pay_switch    (pay_switch),
     .i_pay_window    (pay_window),
+    .i_window_late   (1'b0),
     .o_switch_ready  (switch_ready),
     .o_window_ready  (window_ready),
     .i_bank_queued   (bank_queued),
