@@ -80,6 +80,7 @@ module tb_init;
   chan_status_t [    NUM_CHANNELS-1:0]                   chan_status;
   logic         [    NUM_CHANNELS-1:0]                   hold_queue;
   logic         [    NUM_CHANNELS-1:0]                   pay_refresh;
+  logic         [    NUM_CHANNELS-1:0]                   window_late;
   logic         [    NUM_CHANNELS-1:0]                   refresh_ready = '0;
   logic         [    NUM_CHANNELS-1:0][   MAX_RANKS-1:0] wake;
   maint_req_t   [    NUM_CHANNELS-1:0]                   req;
@@ -129,6 +130,7 @@ module tb_init;
       .i_chan_status      (chan_status),
       .o_hold_queue       (hold_queue),
       .o_pay_refresh      (pay_refresh),
+      .o_window_late      (window_late),
       .i_refresh_ready    (refresh_ready),
       .o_wake             (wake),
       .o_req              (req),
@@ -154,6 +156,7 @@ module tb_init;
   int                            train_fail_channel;
   logic       [NUM_CHANNELS-1:0] phy_init_stuck;
   int                            drain_write_max;
+  bit                            audio_block;
 
   // Progress and results
   longint                        cycle = 0;
@@ -190,6 +193,18 @@ module tb_init;
   int                            floor_drains         [NUM_CHANNELS];
   int                            data_drains          [NUM_CHANNELS];
 
+  // Late windows: the first cycle of each PHY request, whether it is
+  // ignored after an overrun, and what the payment in progress is for
+  longint                        phyupd_since         [NUM_CHANNELS];
+  longint                        master_since         [NUM_CHANNELS];
+  bit                            phyupd_ignored       [NUM_CHANNELS];
+  bit                            master_ignored       [NUM_CHANNELS];
+  int                            pay_kind             [NUM_CHANNELS];
+  bit                            pay_granted          [NUM_CHANNELS];
+  int                            late_cycles          [NUM_CHANNELS];
+  int                            late_windows         [NUM_CHANNELS];
+  longint                        late_rise            [NUM_CHANNELS];
+
   // Controller update interval, in reference ticks from the last request
   longint                        update_mark          [NUM_CHANNELS];
   longint                        update_due           [NUM_CHANNELS];
@@ -208,6 +223,7 @@ module tb_init;
   int                            grant_count          [NUM_CHANNELS];
   int                            window_length        [NUM_CHANNELS];
   longint                        request_cycle        [NUM_CHANNELS];
+  longint                        grant_at             [NUM_CHANNELS];
 
   // Error events
   int                            timeout_events;
@@ -223,6 +239,7 @@ module tb_init;
   logic                          ready_d = 1'b0;
   logic                          maint_on_d = 1'b0;
   logic       [NUM_CHANNELS-1:0] pay_d = '0;
+  logic       [NUM_CHANNELS-1:0] late_d = '0;
   logic       [NUM_CHANNELS-1:0] refresh_ready_d = '0;
   logic       [NUM_CHANNELS-1:0] hold_d = '0;
   logic       [NUM_CHANNELS-1:0] start_d = '0;
@@ -273,6 +290,15 @@ module tb_init;
       drain_done[c] = -1;
       floor_drains[c] = 0;
       data_drains[c] = 0;
+      phyupd_since[c] = -1;
+      master_since[c] = -1;
+      phyupd_ignored[c] = 1'b0;
+      master_ignored[c] = 1'b0;
+      pay_kind[c] = -1;
+      pay_granted[c] = 1'b0;
+      late_cycles[c] = 0;
+      late_windows[c] = 0;
+      late_rise[c] = -1;
       update_mark[c] = -1;
       update_due[c] = -1;
       update_clean[c] = 1'b0;
@@ -479,7 +505,8 @@ module tb_init;
         if (cycle % DEBT_GROWTH == 0) debt[c]++;
         maint_on = ready_d && !switch_busy;
         if (maint_on && (debt[c] > 0) && (cycle - last_refresh[c] >= REFRESH_SPACING)
-            && (pay_d[c] || debt[c] > 2 * WINDOW_THRESHOLD)) begin
+            && (pay_d[c] || debt[c] > 2 * WINDOW_THRESHOLD)
+            && (!audio_block || (pay_d[c] && late_d[c]))) begin
           debt[c]--;
           last_refresh[c] = cycle;
           dfi_due[c].push_back(cycle + DECISION_TO_DFI);
@@ -531,8 +558,90 @@ module tb_init;
         chan_status[c].banks_closed <= ~open_ranks[c];
       end
       pay_d[c] <= pay_refresh[c];
+      late_d[c] <= window_late[c];
       refresh_ready_d[c] <= refresh_ready[c];
       hold_d[c] <= hold_queue[c];
+    end
+  end
+
+  // Late windows: a PHY update or PHY master whose request has waited the
+  // response time is flagged late until its grant, and nothing else is
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_late
+    bit     phyupd_valid_d;
+    bit     master_valid_d;
+    longint phyupd_since_d;
+    longint master_since_d;
+    bit     pay_prev;
+    always @(posedge clk) begin
+      bit serving;
+      bit expected;
+      bit granted_now;
+      if (!rst_n) begin
+        phyupd_valid_d = 1'b0;
+        master_valid_d = 1'b0;
+        phyupd_since_d = -1;
+        master_since_d = -1;
+        pay_prev = 1'b0;
+      end else begin
+        // Track requests ignored after an overrun until the PHY drops them
+        if (err_window.valid && err_window.port == PORT_W'(c)) begin
+          if (err_window.info == 8'(WINDOW_PHYUPD)) phyupd_ignored[c] = 1'b1;
+          if (err_window.info == 8'(WINDOW_MASTER)) master_ignored[c] = 1'b1;
+        end
+        if (!phyupd_req[c]) phyupd_ignored[c] = 1'b0;
+        if (!phymstr_req[c]) master_ignored[c] = 1'b0;
+
+        // Name what a new payment is for, from the requests of the cycle before
+        granted_now = phyupd_ack[c] || phymstr_ack[c] || ctrlupd_req[c];
+        if (pay_refresh[c] && !pay_prev) begin
+          pay_granted[c] = 1'b0;
+          if (phyupd_valid_d) pay_kind[c] = int'(WINDOW_PHYUPD);
+          else if (master_valid_d && !cfg.ctrlupd_enable) pay_kind[c] = int'(WINDOW_MASTER);
+          else pay_kind[c] = -1;
+        end
+        if (granted_now) pay_granted[c] = 1'b1;
+        serving = pay_refresh[c] || (hold_queue[c] && !granted_now && !pay_granted[c]);
+
+        // Compare the flag with the wait of the request served
+        expected = 1'b0;
+        if (serving && pay_kind[c] == int'(WINDOW_PHYUPD)) begin
+          expected = phyupd_valid_d && (cycle - phyupd_since_d >= longint'(cfg.response));
+        end else if (serving && pay_kind[c] == int'(WINDOW_MASTER)) begin
+          expected = master_valid_d && (cycle - master_since_d >= longint'(cfg.response));
+        end
+        if (serving && pay_kind[c] >= 0) begin
+          check(window_late[c] == expected, $sformatf(
+                "channel %0d: late flag %b, expected %b", c, window_late[c], expected));
+        end
+        if (window_late[c]) begin
+          check(serving, $sformatf("channel %0d: late flag outside a wait for a grant", c));
+          check((phyupd_valid_d && cycle - phyupd_since_d >= longint'(cfg.response))
+                || (master_valid_d && cycle - master_since_d >= longint'(cfg.response)),
+                $sformatf("channel %0d: late flag before any request waited its response time", c));
+          late_cycles[c]++;
+          if (!late_d[c]) begin
+            late_windows[c]++;
+            late_rise[c] = cycle;
+          end
+        end
+
+        // Note the first cycle of each request that the unit sees
+        if (phyupd_req[c] && !phyupd_ignored[c]) begin
+          if (phyupd_since[c] < 0) phyupd_since[c] = cycle;
+        end else begin
+          phyupd_since[c] = -1;
+        end
+        if (phymstr_req[c] && !master_ignored[c]) begin
+          if (master_since[c] < 0) master_since[c] = cycle;
+        end else begin
+          master_since[c] = -1;
+        end
+        phyupd_valid_d = (phyupd_since[c] >= 0);
+        master_valid_d = (master_since[c] >= 0);
+        phyupd_since_d = phyupd_since[c];
+        master_since_d = master_since[c];
+        pay_prev = pay_refresh[c];
+      end
     end
   end
 
@@ -704,6 +813,7 @@ module tb_init;
     window_length[c] = 0;
     @(posedge clk);
     while (!phyupd_ack[c]) @(posedge clk);
+    grant_at[c] = cycle;
     $display("tb_init: cycle %0d: channel %0d PHY update granted after %0d cycles", cycle, c,
              cycle - request_cycle[c]);
     repeat (length) @(posedge clk);
@@ -718,6 +828,7 @@ module tb_init;
     window_length[c] = 0;
     @(posedge clk);
     while (!phymstr_ack[c]) @(posedge clk);
+    grant_at[c] = cycle;
     $display("tb_init: cycle %0d: channel %0d PHY master granted after %0d cycles", cycle, c,
              cycle - request_cycle[c]);
     repeat (length) @(posedge clk);
@@ -1089,6 +1200,64 @@ module tb_init;
              ticks_total - defer_start, prea_count[0]);
   endtask
 
+  // Payments held off by audio until the window is late
+  task automatic test_window_late();
+    int debt_start;
+    longint bound;
+    short_settings();
+    cfg.response = 16'd60;
+    power_up();
+    traffic_on = 1'b1;
+    audio_block = 1'b1;
+
+    // A PHY update pays only once late, and is granted within the bound
+    for (int round = 0; round < 3; round++) begin
+      debt_start = 3 * WINDOW_THRESHOLD;
+      for (int c = 0; c < NUM_CHANNELS; c++) debt[c] = debt_start;
+      wait_cycles(30);
+      phyupd_window(0, 8);
+      bound = longint'(cfg.response) + longint'(debt_start - WINDOW_THRESHOLD + 1) * REFRESH_SPACING
+          + LONGEST_DRAIN_CYCLES + 5;
+      check(late_windows[0] == round + 1, $sformatf(
+            "%0d late windows after %0d PHY updates", late_windows[0], round + 1));
+      $display("tb_init: cycle %0d: late flag %0d cycles after the request, grant after %0d",
+               cycle, late_rise[0] - request_cycle[0], grant_at[0] - request_cycle[0]);
+      check(late_rise[0] - request_cycle[0] == longint'(cfg.response) + 1, $sformatf(
+            "late flag rose %0d cycles after the request", late_rise[0] - request_cycle[0]));
+      check(grant_at[0] - request_cycle[0] <= bound, $sformatf(
+            "late PHY update granted %0d cycles after its request, bound %0d",
+            grant_at[0] - request_cycle[0], bound));
+      wait_cycles(20);
+    end
+
+    // A response time of 0 makes the payment late from its first cycle
+    cfg.response = 16'd0;
+    debt[0] = 3 * WINDOW_THRESHOLD;
+    wait_cycles(20);
+    phyupd_window(0, 8);
+    check(late_windows[0] == 4, "a payment with a response time of 0 was not late");
+    cfg.response = 16'd60;
+
+    // A PHY master alone has waited out its deferral, so it is late at once
+    debt[0] = 3 * WINDOW_THRESHOLD;
+    phymstr_window(0, 10);
+    check(late_windows[0] == 5, "PHY master alone after its deferral not late");
+
+    // A controller update is never late, and waits while its payment is held off
+    debt[0] = 3 * WINDOW_THRESHOLD;
+    cfg.ctrlupd_enable = 1'b1;
+    wait_cycles(600);
+    check(late_windows[0] == 5 && ctrlupd_count[0] == 0,
+          "controller update flagged late or run with its payment held off");
+    audio_block = 1'b0;
+    while (ctrlupd_count[0] == 0 && cycle < max_cycles) @(posedge clk);
+    check(ctrlupd_count[0] > 0, "controller update not run once its payment was free");
+    check(window_events == 0 && !fail, "errors in late windows");
+    $display("tb_init: cycle %0d: %0d late windows, %0d late cycles on channel 0", cycle,
+             late_windows[0], late_cycles[0]);
+    audio_block = 1'b0;
+  endtask
+
   task automatic test_overrun();
     short_settings();
     cfg.update_max = 8'd12;
@@ -1244,6 +1413,7 @@ module tb_init;
     cfg.ctrlupd_enable = 1'b1;
     cfg.ctrlupd_interval = 24'd200;
     cfg.master_defer = 16'd100;
+    cfg.response = 16'd24;
     power_up();
     traffic_on = 1'b1;
     switches   = 0;
@@ -1271,8 +1441,10 @@ module tb_init;
                grant_count[c], ctrlupd_count[c], prea_count[c]);
       $display("tb_init: channel %0d: %0d drains at 12 cycles, %0d ended by data, %0d update spacings timed",
                c, floor_drains[c], data_drains[c], update_spacings[c]);
+      $display("tb_init: channel %0d: %0d late windows", c, late_windows[c]);
       check(grant_count[c] > 40, "too few windows granted");
       check(floor_drains[c] > 0 && data_drains[c] > 0, "drains of one length only");
+      check(late_windows[c] > 0, "no window was late");
     end
   endtask
 
@@ -1290,6 +1462,7 @@ module tb_init;
     train_fail_channel = 0;
     phy_init_stuck = '0;
     drain_write_max = -1;
+    audio_block = 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       debt[c] = 0;
       ctrlupd_delay[c] = 2;
@@ -1311,6 +1484,7 @@ module tb_init;
     else if (has_prefix(test_name, "init_stuck")) test_stuck();
     else if (has_prefix(test_name, "init_drain")) test_drain();
     else if (has_prefix(test_name, "init_windows_random")) test_windows_random();
+    else if (has_prefix(test_name, "init_window_late")) test_window_late();
     else check(0, $sformatf("unknown test %s", test_name));
 
     wait_cycles(20);
