@@ -674,6 +674,9 @@ module bsl_freq
   logic                    window_busy_d;
   logic                    sr_enter_d;
   logic [NUM_CHANNELS-1:0] req_held_d;
+  logic [             15:0] accept_held;
+  logic [             15:0] accept_limit;
+  logic [             15:0] close_tck;
 
   assign any_req = (req_r != '0);
 
@@ -682,7 +685,9 @@ module bsl_freq
       window_busy_d <= 1'b0;
       sr_enter_d <= 1'b0;
       req_held_d <= '0;
+      accept_held <= '0;
     end else begin
+      accept_held <= o_hold_accept ? accept_held + 1'b1 : '0;
       window_busy_d <= i_window_busy;
       sr_enter_d <= o_sr_enter;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -825,6 +830,29 @@ module bsl_freq
   a_sr_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_sr_enter && o_sr_exit))
   else $error("self-refresh entry and exit requested together");
+
+  // Bound each hold of the real-time port by the audio latency, the close of
+  // the refresh's bank in the timing set in force, the refresh decision and
+  // the report and hold registers
+  always_comb begin
+    close_tck = 16'(timing_next_r.ras);
+    if (16'(timing_next_r.wr) + 16'd8 > close_tck) begin
+      close_tck = 16'(timing_next_r.wr) + 16'd8;
+    end
+    if (16'(timing_next_r.rtp) + 16'd8 > close_tck) begin
+      close_tck = 16'(timing_next_r.rtp) + 16'd8;
+    end
+    close_tck = close_tck + ((timing_next_r.rpab > timing_next_r.rppb) ? 16'(timing_next_r.rpab)
+                                                                       : 16'(timing_next_r.rppb));
+    accept_limit = 16'(AUDIO_LATENCY_CYCLES) + (close_tck + 16'(NUM_PHASES - 1)) / 16'(NUM_PHASES)
+        + 16'd1 + 16'(ACCEPT_HOLD_REGS);
+  end
+
+  a_accept_hold_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hold_accept |-> accept_held < accept_limit)
+  else $error("real-time port held %0d cycles for a switch payment, over %0d", accept_held + 1,
+              accept_limit);
 `endif
 
 endmodule
