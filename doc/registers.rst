@@ -1189,7 +1189,21 @@ wait for.
      - 30:24
      - RW
      - 0x10
-     - Debt to reach before a PHY window is granted
+     - Debt to reach before a PHY window is granted. It must leave every
+       rank its limit lead after the longest window (see below)
+
+WINDOW_THRESHOLD must meet this rule at the slowest operating point and the
+highest temperature multiplier in use, or refresh can pass its
+postponement limit while a PHY window holds the channel::
+
+   WINDOW_THRESHOLD <= POSTPONE_LIMIT - 1 - ceil((lead16 + hold16) * 2 ** s / REFI_UNIT)
+
+``lead16`` is the refresh unit's limit lead in sixteenths of a reference
+tick, ``hold16`` the longest hold of a PHY window in the same unit and
+``s`` the multiplier shift. The specification gives both terms, under PHY
+windows, with the largest threshold for the reset settings. The reset value
+meets the rule at 320 MHz at every multiplier, but not at 40 MHz and 4x,
+where 13 is the largest value for the large build.
 
 Temperature interval (REF_TEMP_INTERVAL)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1775,6 +1789,30 @@ otherwise runs alone. A window longer than MAX raises the WINDOW error.
      - RW
      - 0x99a
      - Reference ticks a PHY master request waits for a switch
+
+Window response time (WINDOW_RESPONSE)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A PHY update or PHY master request that has waited CYCLES without its grant
+is late, and the refresh that its window still has to pay is then placed
+ahead of audio. Program the PHY's own response time less the late part of
+the grant bound in the specification. With 0 every payment is late.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x42C
+     - CYCLES
+     - 15:0
+     - RW
+     - 0x1000
+     - Controller cycles from a PHY request to its late point
 
 Error capture
 -------------

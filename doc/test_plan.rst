@@ -1032,6 +1032,54 @@ check:
   cycle of 15 ticks at 4x while disabled, whose units come out one per
   cycle, and no round owed and no refresh after an SRX with refresh off.
 
+A unit testbench drives ``bsl_init`` with stand-ins for the switch unit, the
+power units, the scheduler with queue traffic and refresh, and the PHY
+(``dv/unit/init``, ``dv/lists/unit_init.list``). The expected order, waits
+and limits come from the settings and tables. In every test it checks that
+no command reaches the DFI during DRAM reset, PHY start, training or a
+granted window, that a grant outside a switch finds no data in flight and
+follows the first cycle, from the twelfth of the drain on, in which the
+status shows none, that the queue is held only after the refresh has been
+paid, that a PHY master alone finds every bank closed, that a window at its
+limit drops its acknowledge in the next cycle with one error event, and that
+``o_window_late`` is set exactly while a PHY update or PHY master window
+waits for its grant with its request high for ``response`` cycles or more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it adds
+   * - ``init_full_large``, ``init_full_small``, ``init_spec``,
+       ``init_full_random_state``
+     - the whole sequence with short waits and a random table, with the
+       waits in ticks, resets during boot and in mid-sequence, the reset
+       values at the real tick rate, and a start from random register
+       contents
+   * - ``init_train_fail_*``, ``init_timeout``, ``init_phy_error``
+     - a failed training step, handshakes that never complete, PHY errors
+       during and after power-up
+   * - ``init_phyupd_*``, ``init_ctrlupd``, ``init_master_switch``,
+       ``init_master_alone``, ``init_drain``
+     - each window kind under traffic with refresh to pay, controller
+       updates held off by queued audio and spaced by their interval, PHY
+       master requests inside and outside a switch, drains with write data
+       in flight for up to 30 cycles after the hold
+   * - ``init_overrun``, ``init_stuck``, ``init_stuck_small``
+     - windows that reach their limit, and requests held high that are
+       ignored until the PHY drops them
+   * - ``init_windows_random_*``
+     - random windows of every kind, switches and queued audio on every
+       channel, with a response time of 24 cycles so that some windows are
+       late
+   * - ``init_window_late_large``, ``init_window_late_small``
+     - a payment that audio holds off until the window is late, with the
+       late flag rising exactly ``response`` cycles after the request and
+       the grant within the response time, the payment and the drain, a
+       response time of 0, a PHY master alone that is late once its
+       deferral ends, and a controller update whose payment is held off,
+       which is never late
+
 Edge tests
 ----------
 

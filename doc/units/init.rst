@@ -80,6 +80,10 @@ Ports
    * - ``o_pay_refresh``, ``i_refresh_ready``
      - both
      - pay the refresh debt down to the window threshold before a window
+   * - ``o_window_late``
+     - out
+     - per channel, the PHY request that the window serves has waited
+       ``response`` cycles without its grant
    * - ``o_req``, ``i_ack``, ``o_wake``
      - both
      - maintenance requests of the channel and the ranks they need awake
@@ -254,7 +258,8 @@ due. A window outside a switch goes through these phases.
      - outputs
      - ends when
    * - pay
-     - ``o_pay_refresh``. Queue traffic, audio included, keeps issuing
+     - ``o_pay_refresh``. Queue traffic, audio included, keeps issuing, and
+       ``o_window_late`` once the request has waited ``response`` cycles
      - ``i_refresh_ready``, the debt is at or below the window threshold
    * - drain
      - ``o_hold_queue``, ``o_pause``
@@ -278,7 +283,10 @@ due. A window outside a switch goes through these phases.
      - for a controller update, ``i_ctrlupd_ack`` is low
 
 Until the grant, only queue traffic is held, so the refresh that the pay phase
-waits for always runs. Refresh that has been paid is then paused with the
+waits for always runs. That refresh yields to audio until the window is late,
+and then takes the limit class in the refresh unit, so audio on every bank of
+a rank cannot hold a PHY window off for longer than the grant bound of the
+specification. Refresh that has been paid is then paused with the
 queue. The top uses ``o_pause`` of a channel both to hold its admission and to
 pause its refresh and power requests, from the drain to the end of the
 window. Admission resumes in the cycle after the window ends. The other
@@ -312,6 +320,17 @@ low, so a request held high forever costs one window and one error. A request
 that rises again after it has fallen starts a new window. A PHY master window
 inside a switch that is taken back drops ``o_window_busy``, and the switch
 goes on. The PHY must leave the DRAM bus when the acknowledge falls.
+
+**Late windows.** Each channel counts, per kind, the cycles that a PHY update
+and a PHY master request have been high and not ignored, saturating at the
+counter's width, and clears the count when the request falls. The count runs
+through a switch, the PHY master's deferral and a window given up, because
+the PHY waits through all of them. ``o_window_late`` is registered and is
+set in the cycles in which the window is in its pay, drain, close or quiet
+phase for that kind and the count has reached ``response``. It is never set
+for a controller update, which the controller starts itself and can give up,
+nor for a PHY master inside a switch, whose switch pays the refresh. A
+``response`` above the time that a payment takes leaves the flag low.
 
 **Controller updates.** With ``ctrlupd_enable`` set, an update falls due
 ``ctrlupd_interval`` reference ticks after initialization completes, and again
@@ -350,71 +369,3 @@ drops every request and acknowledge, and puts the DRAM into reset at once.
 The sequence starts again with the boot step, so a reset during a switch or
 while another point is in force is taken back to point 0 before any DRAM
 command.
-
-Verification
-------------
-
-The testbench in ``dv/unit/init`` drives the unit with stand-ins for the switch
-unit, the power units, the scheduler with queue traffic and refresh, and the
-PHY. The expected command order, waits and limits come from the settings and
-tables. The stand-ins check that no command reaches the DFI bus during DRAM
-reset, PHY start, training or a granted window, that no read or write data is
-in flight at a grant outside a switch, that the queue is held only after the
-refresh has been paid, and that a PHY master alone finds every bank closed.
-They also check that every drain outside a switch ends exactly in the first
-cycle, from its twelfth on, in which the status shows no read and no write
-data in flight, that a controller update is requested no earlier than its
-interval and no later than the bound above, and that the power stand-in's
-exit, decided up to eight cycles into the pause, never reaches a granted
-window. The write data stand-in keeps ``wdata_empty`` low while a write is in
-flight, for up to 30 cycles after the hold, and ``wdb_empty`` low at random
-while writes are queued, which must not lengthen the drain. Each window that
-reaches its limit must drop its acknowledge in the next cycle with one error
-event, and no window of that kind may start while the request stays high.
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - what it covers
-   * - ``init_full_large``, ``init_full_small``
-     - the whole sequence with short waits and a random six-entry table,
-       waits checked in ticks, then a reset during boot with the start already
-       written, a reset in mid-sequence and a second full power-up
-   * - ``init_spec``
-     - the reset values of the waits at the real tick rate
-   * - ``init_train_fail_large``, ``init_train_fail_small``
-     - step 5 fails on one channel, no later step is requested
-   * - ``init_timeout``
-     - a PHY start and a boot handshake that never complete
-   * - ``init_phy_error``
-     - PHY errors after power-up and during it
-   * - ``init_phyupd_large``, ``init_phyupd_small``
-     - PHY updates under traffic with refresh debt to pay, on one and on two
-       channels at once
-   * - ``init_ctrlupd``
-     - controller updates held off while audio is queued, then at their
-       interval with the spacing timed, and one the PHY never acknowledges
-   * - ``init_master_switch``
-     - PHY master requests before and during a switch
-   * - ``init_master_alone``
-     - a PHY master run alone after its deferral, with banks open
-   * - ``init_overrun``
-     - a PHY update and a PHY master that overrun, and one that does not
-   * - ``init_stuck``
-     - a PHY update, a PHY master alone and a PHY master inside a switch
-       whose requests stay high, each taken back at its limit and ignored
-       until the PHY drops it, then a new window of each kind
-   * - ``init_drain``
-     - PHY updates with write data in flight for 0 to 30 cycles after the
-       hold and writes queued behind it, the grant timed against the
-       status
-   * - ``init_windows_random_large``, ``init_windows_random_small``,
-       ``init_windows_random_2``
-     - random PHY update and PHY master requests on every channel, controller
-       updates every 200 ticks, twelve switches and audio queued at random,
-       all under traffic with refresh debt to pay. Every other PHY update
-       follows a pause in its channel's traffic, so that drains end both at
-       12 cycles and on the data status
-   * - ``init_full_random_state``
-     - the whole sequence from random register contents
