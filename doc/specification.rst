@@ -443,13 +443,6 @@ takes a bank that is closed, or whose PRE is legal, before one that would
 still have to wait for ``ras``, ``wr`` or ``rtp``. The scheduler reports
 these banks in ``o_bank_ready``.
 
-A readout of MR4 that changes a rank's multiplier corrects the debt for
-the time since the MRR, in which the device already counted at the new
-rate. A rise adds that time again at the difference of the two rates, and
-a fall takes it back. The Readout window section of the refresh unit gives
-the ticks that each correction counts, which leave the unit ahead of the
-device rather than behind.
-
 ``i_hold_queue`` stops every queue command and leaves maintenance requests
 running. The arbiter stops admission while the switch holds it and until
 initialization completes, and the ports keep accepting requests into their
@@ -463,6 +456,59 @@ ticks that ``bsl_reftime`` reports for each controller cycle, except the
 power-down idle timer, the switch's MRW waits and the PHY window lengths,
 which count controller cycles. Reference ticks keep coming from the fallback
 count while the reference domain is in reset, so no interval stops.
+
+Temperature multiplier
+~~~~~~~~~~~~~~~~~~~~~~
+
+The refresh unit polls MR4 of each rank with an MRR and looks the readout
+up in the temperature table. A matching entry gives the rank a new
+multiplier, and that multiplier is in force from the readout. The unit
+applies it to the reference ticks that it counts from the cycle after it
+loads the value. Nothing is made up or taken back for the time between the
+MRR and the readout, because the multiplier is the table's answer to a
+readout and does not exist before it. A readout with no match, or one
+outside a poll, leaves the multiplier as it is.
+
+Cycle numbers below count controller cycles, and cycle ``n`` runs from one
+rising edge of the controller clock to the next. Two depths fix when the new
+multiplier starts in real time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - from
+     - to
+     - depth
+   * - readout
+     - cycle ``d``, in which ``dfi_rddata_valid`` is set on the fourth
+       valid phase of the MRR's read data at the PHY interface
+     - cycle ``L``, in which the refresh unit loads the multiplier
+     - ``L = d + 2``
+   * - reference crossing
+     - a rising edge of the reference clock in cycle ``n``, that is at or
+       after the controller edge that starts cycle ``n`` and before the one
+       that ends it
+     - the cycle in which the refresh unit counts that tick
+     - ``n + 4``
+
+The fourth valid phase is the end of the first 128-bit beat of the burst.
+When the MRR's data starts at phase 0, ``d`` is the first cycle of its data,
+and otherwise the second. The readout depth is the same at every operating
+point. The crossing depth is the two synchronizer stages, the Gray-to-binary
+register and the tick register, and it holds in every cycle, a stretched one
+included, while the reference is valid. A reference edge at the same instant
+as a controller edge is taken by the next controller edge.
+
+The first tick at the new multiplier is therefore the tick of the first
+reference edge at or after the controller edge that starts cycle
+``L - 3 = d - 1``. Every later tick of the rank is counted at the new
+multiplier, and every earlier one at the old multiplier. A tick stands for
+the reference period that ends at its edge. A device model that sees the
+DFI and the reference clock finds that edge from ``d`` alone, and switches
+its accounting there. Its limit check then needs only the grace that the
+crossing already needs, one tick and four cycles. While the reference is
+invalid the unit counts fallback ticks, and this rule does not place them.
 
 Refresh and power
 ~~~~~~~~~~~~~~~~~
@@ -526,6 +572,25 @@ the last MRW is decided (or after its wait), so a queued command can issue
 exactly tMRD after it. A PHY master window that arrives during a switch is
 granted between the drain and the clock request (``o_quiet``,
 ``i_window_busy``), so it counts in the blackout.
+
+No MR4 poll is issued from a switch request to the release. The refresh
+unit requests no MRR of MR4 while ``i_pay_switch`` is set or while it is
+paused, and a poll that it holds when ``i_pay_switch`` rises is withdrawn
+before the scheduler can decide it. ``i_pay_switch`` rises in the cycle
+after ``i_start``, so the last poll before a switch is decided no later than
+the cycle of the request. A poll that falls due meanwhile goes out after the
+release. The readout of a poll decided before the request lands during the
+payment or the drain, because the drain waits for every read in flight, MRR
+included. Its multiplier is in force from the readout as usual, so a rise
+can leave the debt above the switch threshold, or short of the blackout,
+after the payment has ended. ``o_switch_ready`` is therefore low while any
+rank's poll waits for its readout, and the switch unit checks
+``i_refresh_ready`` again at the end of the precharge, before the
+self-refresh entry and the pause. Until every channel reports ready it
+stays in the precharge step with ``o_pay_refresh`` set, and the refresh
+unit pays at class ``MPRI_DRAIN`` while the queues are held. The clock
+handshake therefore never starts with a debt that the threshold check has
+not seen.
 
 The two ranks of a channel take turns in the payment. After a refresh at
 ``MPRI_DRAIN`` or ``MPRI_LIMIT`` the refresh unit offers the other rank's
