@@ -87,6 +87,8 @@
 #define BSL_IRQ_STATUS_TEMP_MISS_MASK       0x00000100u
 #define BSL_IRQ_STATUS_WINDOW_SHIFT         9
 #define BSL_IRQ_STATUS_WINDOW_MASK          0x00000200u
+#define BSL_IRQ_STATUS_REF_MISS_SHIFT       10
+#define BSL_IRQ_STATUS_REF_MISS_MASK        0x00000400u
 #define BSL_IRQ_STATUS_SWITCH_DONE_SHIFT    16
 #define BSL_IRQ_STATUS_SWITCH_DONE_MASK     0x00010000u
 #define BSL_IRQ_STATUS_INIT_DONE_SHIFT      17
@@ -115,6 +117,8 @@
 #define BSL_IRQ_ENABLE_TEMP_MISS_MASK       0x00000100u
 #define BSL_IRQ_ENABLE_WINDOW_SHIFT         9
 #define BSL_IRQ_ENABLE_WINDOW_MASK          0x00000200u
+#define BSL_IRQ_ENABLE_REF_MISS_SHIFT       10
+#define BSL_IRQ_ENABLE_REF_MISS_MASK        0x00000400u
 #define BSL_IRQ_ENABLE_SWITCH_DONE_SHIFT    16
 #define BSL_IRQ_ENABLE_SWITCH_DONE_MASK     0x00010000u
 #define BSL_IRQ_ENABLE_INIT_DONE_SHIFT      17
@@ -526,7 +530,8 @@
 #define BSL_ERR_TEMP_MISS                   7
 #define BSL_ERR_WINDOW                      8
 #define BSL_ERR_REF_FAULT                   9
-#define BSL_ERR_COUNT                       10
+#define BSL_ERR_REF_MISS                    10
+#define BSL_ERR_COUNT                       11
 
 /* First error of each source, read-only, held until its interrupt status bit is cleared */
 #define BSL_ERR_BASE                        0x500u

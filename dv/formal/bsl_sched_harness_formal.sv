@@ -151,6 +151,7 @@ module bsl_sched_harness_formal
     .o_dp_cmd       (dp_cmd),
     .i_hold_queue   (i_hold_queue),
     .i_audio_banks  ('0),
+    .i_limit_banks  ('0),
     .i_rank_awake   (i_rank_awake),
     .i_maint_req    (i_maint_req),
     .o_maint_ack    (o_maint_ack),

@@ -36,6 +36,7 @@ module bsl_sched
   // Maintenance
   input  logic                                         i_hold_queue,
   input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]   i_audio_banks,
+  input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]   i_limit_banks,
   input  logic        [MAX_RANKS-1:0]                  i_rank_awake,
   input  maint_req_t  [NUM_MAINT-1:0]                  i_maint_req,
   output logic        [NUM_MAINT-1:0]                  o_maint_ack,
@@ -146,6 +147,7 @@ module bsl_sched
     .i_fwd_block           (fwd_block_r),
     .i_hold_queue          (i_hold_queue),
     .i_audio_banks         (i_audio_banks),
+    .i_limit_banks         (i_limit_banks),
     .i_maint_req           (i_maint_req),
     .o_cand                (cand),
     .o_bank_busy           (bank_busy),

@@ -40,6 +40,7 @@ module bsl_sched_cand
   input  logic                                           i_fwd_block,
   input  logic                                           i_hold_queue,
   input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     i_audio_banks,
+  input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     i_limit_banks,
   input  maint_req_t  [NUM_MAINT-1:0]                    i_maint_req,
 
   output cand_t       [NUM_CAND-1:0]                     o_cand,
@@ -286,7 +287,7 @@ module bsl_sched_cand
       older_hit = |(pending_hit & same_bank[e] & i_q_older[e]);
       in_group = ((entry.write == i_write_group) && !i_group_yield) || i_aged[e];
       base_ok = i_q_valid[e] && !i_hold_queue && i_awake[rank]
-          && !(|(i_bank_code[e] & (audio_class ? block_high : block_low)))
+          && !(|(i_bank_code[e] & (audio_class ? block_high : (block_low | i_limit_banks))))
           && !foreign_bank;
       if (i_q_valid[e] && entry.write && deps_clear) begin
         o_write_count = o_write_count + 1'b1;

@@ -354,7 +354,17 @@ module bsl_freq
             req_nxt[c] = prea_request(lowest_rank(needed[c]));
           end
         end
-        if (dwelt(dwell_r, SETTLE_CYCLES) && closed && req_r == '0) begin
+        // Check the debt again before the clock handshake. A readout or the
+        // drain itself can leave it above the threshold, and audio held at
+        // its port would keep the payment off its rank, so go back to the
+        // payment with traffic running instead of waiting here.
+        if (dwelt(dwell_r, SETTLE_CYCLES) && closed && req_r == '0 && !refresh_ready) begin
+          step_nxt = STEP_PAY;
+          dwell_nxt = '0;
+          hold_admit_nxt = 1'b0;
+          hold_best_effort_nxt = 1'b0;
+          hold_queue_nxt = 1'b0;
+        end else if (dwelt(dwell_r, SETTLE_CYCLES) && closed && req_r == '0) begin
           if (!sr_used_r) begin
             step_nxt = STEP_QUIET;
             dwell_nxt = '0;
@@ -806,6 +816,11 @@ module bsl_freq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold_admit |-> o_hold_best_effort)
   else $error("every port held but the best-effort ports released");
 
+  a_clock_after_recheck :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (step_r == STEP_PRECHARGE) && (step_nxt inside {STEP_QUIET, STEP_SELF_REFRESH}) |-> refresh_ready)
+  else $error("switch left the precharge with refresh not ready");
+
   a_accept_in_payment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_hold_accept |-> step_r == STEP_PAY && $past(i_pay_blocked != '0))
@@ -813,7 +828,7 @@ module bsl_freq
 
   a_admit_lead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $fell(o_hold_admit) |-> (step_r == STEP_IDLE) || ((step_r == STEP_MRW)
+    $fell(o_hold_admit) |-> (step_r == STEP_IDLE) || (step_r == STEP_PAY) || ((step_r == STEP_MRW)
       && ((MRW_IDX_W + 1)'(mrw_count_r) <= mrw_index_r + (MRW_IDX_W + 1)'(2))))
   else $error("admission opened outside the release or the last MRW's lead");
 

@@ -22,6 +22,7 @@ module bsl_refresh
   // Debt payment before a switch or a PHY window
   input  logic                                   i_pay_switch,
   input  logic                                   i_pay_window,
+  input  logic                                   i_window_late,
   output logic                                   o_switch_ready,
   output logic                                   o_window_ready,
 
@@ -40,12 +41,14 @@ module bsl_refresh
   // Scheduler
   output maint_req_t                             o_req,
   input  logic                                   i_ack,
+  output logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] o_limit_banks,
   input  mrr_data_t                              i_mrr,
 
   // Status and errors
   output refresh_status_t                        o_status,
   output err_event_t                             o_err_range,
-  output err_event_t                             o_err_miss
+  output err_event_t                             o_err_miss,
+  output err_event_t                             o_err_refresh_miss
 );
 
   localparam logic [MAX_RANKS-1:0] RANK_MASK = MAX_RANKS'((1 << NUM_RANKS) - 1);
@@ -109,8 +112,25 @@ module bsl_refresh
   logic        [LEAD_W-1:0]            lead_nxt;
   logic        [LEAD_W-1:0]            lead_exit_r;
   logic        [LEAD_W-1:0]            lead_exit_nxt;
-  logic        [LEAD_W-1:0]            lead_poll_r;
-  logic        [LEAD_W-1:0]            lead_poll_nxt;
+  logic        [SPAN_W-1:0]            span_all_r;
+  logic        [SPAN_W-1:0]            span_all_nxt;
+  logic        [LEAD_W-1:0]            lead_all_r;
+  logic        [LEAD_W-1:0]            lead_all_nxt;
+  logic        [LEAD_W-1:0]            lead_exit_all_r;
+  logic        [LEAD_W-1:0]            lead_exit_all_nxt;
+  logic        [LEAD_W-1:0]            pbr2pbr_r;
+  logic        [LEAD_W-1:0]            pbr2pbr_nxt;
+  logic        [LEAD_W-1:0]            rfcpb_r;
+  logic        [LEAD_W-1:0]            rfcpb_nxt;
+  logic        [LEAD_W-1:0]            rfcab_r;
+  logic        [LEAD_W-1:0]            rfcab_nxt;
+  logic                                req_yield_r;
+  logic                                req_yield_nxt;
+  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] limit_banks_r;
+  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] limit_banks_nxt;
+  logic        [MAX_RANKS-1:0]         no_pace_r;
+  err_event_t                          err_refresh_miss_r;
+  err_event_t                          err_refresh_miss_nxt;
   logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] multiple_r;
   logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] multiple_nxt;
   logic        [BLACKOUT_W-1:0]        blackout_r;
@@ -125,7 +145,9 @@ module bsl_refresh
   logic        [MAX_RANKS-1:0]         rank_wake;
   logic        [MAX_RANKS-1:0]         rank_switch_ok;
   logic        [MAX_RANKS-1:0]         rank_window_ok;
-  logic        [MAX_RANKS-1:0]         rank_poll_ok;
+  logic        [MAX_RANKS-1:0]         rank_yield;
+  logic        [MAX_RANKS-1:0]         rank_yield_paid;
+  logic        [MAX_RANKS-1:0]         rank_no_pace;
   logic        [MAX_RANKS-1:0]         temp_due;
   logic        [MAX_RANKS-1:0]         temp_taken;
   logic        [MAX_RANKS-1:0]         paid;
@@ -135,8 +157,12 @@ module bsl_refresh
   // Decisions of this cycle
   maint_req_t  [NUM_SOURCES-1:0]       source;
   maint_req_t  [NUM_SOURCES-1:0]       source_next;
+  logic        [NUM_SOURCES-1:0]       source_yield;
+  logic        [NUM_SOURCES-1:0]       source_next_yield;
   maint_req_t                          best;
   maint_req_t                          best_other;
+  logic                                best_yield;
+  logic                                best_other_yield;
   logic                                held;
   logic                                drop;
   logic                                repick;
@@ -175,54 +201,56 @@ module bsl_refresh
   assign started_nxt = started_r || i_enable;
 
   // Derive the limit lead in sixteenths of a tick from the timing set in
-  // force, over two cycles. The set and the point only change in a switch,
-  // while refresh is paused. A tCK at point p is 0.3072 * 2 ** p sixteenths,
-  // taken up to 5/16 * 2 ** p so that the scaling is two shifts and an add.
+  // force, over two cycles, for per-bank and for all-bank refresh. The set
+  // and the point only change in a switch, while refresh is paused. A tCK at
+  // point p is 0.3072 * 2 ** p sixteenths, taken up to 5/16 * 2 ** p so that
+  // the scaling is two shifts and an add.
   always_comb begin
     logic [SPAN_W-1:0] close;
-    logic [SPAN_W-1:0] spacing;
+    logic [SPAN_W-1:0] other;
     close = larger(SPAN_W'(i_timing.ras), larger(SPAN_W'(i_timing.wr) + SPAN_W'(8),
         SPAN_W'(i_timing.rtp) + SPAN_W'(8)));
-    if (i_cfg.per_bank) begin
-      close = close + SPAN_W'(i_timing.rppb);
-      spacing = larger(SPAN_W'(i_timing.rfcpb), SPAN_W'(i_timing.pbr2pbr));
-    end else begin
-      close = close + larger(SPAN_W'(i_timing.rppb), SPAN_W'(i_timing.rpab));
-      spacing = SPAN_W'(i_timing.rfcab);
-    end
-    span_nxt = larger(larger(close, spacing), larger(SPAN_W'(i_timing.cke) + SPAN_W'(i_timing.xp),
-        larger(SPAN_W'(i_timing.zqlat), larger(SPAN_W'(i_timing.mrd), SPAN_W'(i_timing.mrr)))));
-    if (i_cfg.per_bank) begin
-      span_nxt = span_nxt + SPAN_W'(i_timing.faw);
-    end
+    other = larger(SPAN_W'(i_timing.cke) + SPAN_W'(i_timing.xp),
+        larger(SPAN_W'(i_timing.zqlat), larger(SPAN_W'(i_timing.mrd), SPAN_W'(i_timing.mrr))));
+    span_nxt = larger(larger(close + SPAN_W'(i_timing.rppb), larger(SPAN_W'(i_timing.rfcpb),
+        SPAN_W'(i_timing.pbr2pbr))), other) + SPAN_W'(i_timing.faw);
+    span_all_nxt = larger(larger(close + larger(SPAN_W'(i_timing.rppb), SPAN_W'(i_timing.rpab)),
+        SPAN_W'(i_timing.rfcab)), other);
   end
+
+  // Take tCK of the point in force to sixteenths of a tick, rounded up
+  function automatic logic [SCALED_W-1:0] sixteenths(logic [PATH_W-1:0] tck,
+                                                     logic [POINT_W-1:0] point);
+    logic [SCALED_W-1:0] scaled;
+    scaled = (SCALED_W'({tck, 2'b00}) + SCALED_W'(tck)) << point;
+    return (scaled + SCALED_W'(15)) >> 4;
+  endfunction
 
   // Add the cycles and scale to the point in force
   always_comb begin
-    logic [PATH_W-1:0]   path;
-    logic [SCALED_W-1:0] scaled;
+    logic [PATH_W-1:0] path;
+    logic [PATH_W-1:0] path_all;
     path = PATH_W'(NUM_RANKS) * (PATH_W'(span_r) + PATH_W'(RANK_CYCLES_TCK))
         + PATH_W'(CHANNEL_CYCLES_TCK);
-    scaled = (SCALED_W'({path, 2'b00}) + SCALED_W'(path)) << i_point;
-    lead_nxt = LEAD_W'((scaled + SCALED_W'(15)) >> 4) + LEAD_W'(TICK_SIXTEENTHS);
+    path_all = PATH_W'(NUM_RANKS) * (PATH_W'(span_all_r) + PATH_W'(RANK_CYCLES_TCK))
+        + PATH_W'(CHANNEL_CYCLES_TCK);
+    lead_nxt = LEAD_W'(sixteenths(path, i_point)) + LEAD_W'(TICK_SIXTEENTHS);
+    lead_all_nxt = LEAD_W'(sixteenths(path_all, i_point)) + LEAD_W'(TICK_SIXTEENTHS);
+    pbr2pbr_nxt = LEAD_W'(sixteenths(PATH_W'(i_timing.pbr2pbr), i_point));
+    rfcpb_nxt = LEAD_W'(sixteenths(PATH_W'(i_timing.rfcpb), i_point));
+    rfcab_nxt = LEAD_W'(sixteenths(PATH_W'(i_timing.rfcab), i_point));
   end
 
   // Add tXSR for a rank that enters self-refresh, saturating
   always_comb begin
-    logic [SCALED_W-1:0] scaled;
-    logic [LEAD_W:0]     sum;
-    scaled = (SCALED_W'({i_timing.xsr, 2'b00}) + SCALED_W'(i_timing.xsr)) << i_point;
-    sum = (LEAD_W + 1)'(lead_r) + (LEAD_W + 1)'((scaled + SCALED_W'(15)) >> 4);
-    lead_exit_nxt = sum[LEAD_W] ? '1 : sum[LEAD_W-1:0];
-  end
-
-  // Add the longest readout window for the poll hold, saturating. The window
-  // is 14 cycles to the readout and one after it, taken as 64 tCK, plus two
-  // ticks for the tick count lag on both ends.
-  always_comb begin
+    logic [LEAD_W:0] xsr;
     logic [LEAD_W:0] sum;
-    sum = (LEAD_W + 1)'(lead_r) + (LEAD_W + 1)'(20 << i_point) + (LEAD_W + 1)'(2 * TICK_SIXTEENTHS);
-    lead_poll_nxt = sum[LEAD_W] ? '1 : sum[LEAD_W-1:0];
+    logic [LEAD_W:0] sum_all;
+    xsr = (LEAD_W + 1)'(sixteenths(PATH_W'(i_timing.xsr), i_point));
+    sum = (LEAD_W + 1)'(lead_r) + xsr;
+    sum_all = (LEAD_W + 1)'(lead_all_r) + xsr;
+    lead_exit_nxt = sum[LEAD_W] ? '1 : sum[LEAD_W-1:0];
+    lead_exit_all_nxt = sum_all[LEAD_W] ? '1 : sum_all[LEAD_W-1:0];
   end
 
   // List the first multiples of refi_unit for the limit compare
@@ -270,14 +298,18 @@ module bsl_refresh
         .i_sr_want    (i_sr_want[r]),
         .i_pay_switch (i_pay_switch),
         .i_pay_window (i_pay_window),
-        .i_readout    (readout && (i_mrr.rank == RANK_W'(r))),
         .i_shift_load (shift_load[r]),
         .i_shift      (table_shift),
         .i_lead       (lead_r),
         .i_lead_exit  (lead_exit_r),
-        .i_lead_poll  (lead_poll_r),
+        .i_lead_all   (lead_all_r),
+        .i_lead_exit_all(lead_exit_all_r),
         .i_unit_multiple(multiple_r),
+        .i_pbr2pbr    (pbr2pbr_r),
+        .i_rfcpb      (rfcpb_r),
+        .i_rfcab      (rfcab_r),
         .i_blackout   (blackout_r),
+        .i_window_late(i_window_late),
         .i_paid       (paid[r]),
         .i_paid_all   (req_r.cmd == CMD_REFAB),
         .i_paid_bank  (req_r.bank),
@@ -285,25 +317,29 @@ module bsl_refresh
         .o_temp_due   (temp_due[r]),
         .o_cand       (rank_cand[r]),
         .o_cand_paid  (rank_cand_paid[r]),
+        .o_cand_yield (rank_yield[r]),
+        .o_cand_paid_yield(rank_yield_paid[r]),
         .o_debt       (rank_debt[r]),
         .o_shift      (rank_shift[r]),
         .o_round_done (rank_round_done[r]),
         .o_wake       (rank_wake[r]),
         .o_switch_ok  (rank_switch_ok[r]),
         .o_window_ok  (rank_window_ok[r]),
-        .o_poll_ok    (rank_poll_ok[r])
+        .o_no_pace    (rank_no_pace[r])
       );
     end else begin : g_unused
       assign temp_due[r] = 1'b0;
       assign rank_cand[r] = '0;
       assign rank_cand_paid[r] = '0;
+      assign rank_yield[r] = 1'b0;
+      assign rank_yield_paid[r] = 1'b0;
+      assign rank_no_pace[r] = 1'b0;
       assign rank_debt[r] = '0;
       assign rank_shift[r] = '0;
       assign rank_round_done[r] = 1'b1;
       assign rank_wake[r] = 1'b0;
       assign rank_switch_ok[r] = 1'b1;
       assign rank_window_ok[r] = 1'b1;
-      assign rank_poll_ok[r] = 1'b1;
     end
   end
 
@@ -350,18 +386,26 @@ module bsl_refresh
       rank = RANK_W'(first_rank + RANK_W'(r));
       rank_next = RANK_W'(next_first_rank + RANK_W'(r));
       source[r] = rank_cand[rank];
-      source_next[r] = (is_refresh(req_r.cmd) && req_r.cs[rank_next]) ? rank_cand_paid[rank_next]
-                                                                       : rank_cand[rank_next];
-      if (audio_hold && (source[r].prio < MPRI_DRAIN)) begin
+      source_yield[r] = rank_yield[rank];
+      if (is_refresh(req_r.cmd) && req_r.cs[rank_next]) begin
+        source_next[r] = rank_cand_paid[rank_next];
+        source_next_yield[r] = rank_yield_paid[rank_next];
+      end else begin
+        source_next[r] = rank_cand[rank_next];
+        source_next_yield[r] = rank_yield[rank_next];
+      end
+      if (audio_hold && ((source[r].prio < MPRI_DRAIN) || source_yield[r])) begin
         source[r].valid = 1'b0;
       end
-      if (audio_hold && (source_next[r].prio < MPRI_DRAIN)) begin
+      if (audio_hold && ((source_next[r].prio < MPRI_DRAIN) || source_next_yield[r])) begin
         source_next[r].valid = 1'b0;
       end
+
+      // Poll no rank from a switch request to the release
       source[MAX_RANKS+r] = '0;
+      source_yield[MAX_RANKS+r] = 1'b0;
       source[MAX_RANKS+r].valid = i_enable && i_cfg.temp_enable && temp_due[r]
-          && !mrr_wait_r[r] && !i_rank_sr[r] && RANK_MASK[r] && !audio_hold
-          && (rank_poll_ok[r] || (mrr_age_r[r] >= i_cfg.escalate_wait));
+          && !mrr_wait_r[r] && !i_rank_sr[r] && RANK_MASK[r] && !audio_hold && !i_pay_switch;
       source[MAX_RANKS+r].cmd = CMD_MRR;
       source[MAX_RANKS+r].cs = MAX_RANKS'(1) << r;
       source[MAX_RANKS+r].mr_addr = MR_TEMPERATURE;
@@ -369,6 +413,7 @@ module bsl_refresh
                                                                         : MPRI_BACKGROUND;
     end
     source[ZQ_SOURCE] = '0;
+    source_yield[ZQ_SOURCE] = 1'b0;
     source[ZQ_SOURCE].valid = i_enable && i_cfg.zq_enable && zq_busy_r && !i_rank_sr[zq_rank_r]
         && !audio_hold;
     source[ZQ_SOURCE].cmd = zq_latch_r ? CMD_ZQLATCH : CMD_ZQSTART;
@@ -381,6 +426,7 @@ module bsl_refresh
     end
     for (int s = MAX_RANKS; s < NUM_SOURCES; s++) begin
       source_next[s] = source[s];
+      source_next_yield[s] = 1'b0;
     end
   end
 
@@ -391,6 +437,8 @@ module bsl_refresh
   always_comb begin
     best = '0;
     best_other = '0;
+    best_yield = 1'b0;
+    best_other_yield = 1'b0;
     for (int s = NUM_SOURCES - 1; s >= 0; s--) begin
       logic same;
       same = req_r.valid && (source_next[s].cs == req_r.cs)
@@ -398,10 +446,12 @@ module bsl_refresh
           || (is_zq(source_next[s].cmd) && is_zq(req_r.cmd)));
       if (source[s].valid && (!best.valid || (source[s].prio >= best.prio))) begin
         best = source[s];
+        best_yield = source_yield[s];
       end
       if (source_next[s].valid && !same
           && (!best_other.valid || (source_next[s].prio >= best_other.prio))) begin
         best_other = source_next[s];
+        best_other_yield = source_next_yield[s];
       end
     end
   end
@@ -443,21 +493,26 @@ module bsl_refresh
         || (is_refresh(req_r.cmd) && !i_cfg.enable)
         || ((req_r.cmd == CMD_MRR) && !i_cfg.temp_enable)
         || (is_zq(req_r.cmd) && !i_cfg.zq_enable)
-        || (audio_hold && (is_refresh(req_r.cmd) ? (req_r.prio < MPRI_DRAIN)
+        || (audio_hold && (is_refresh(req_r.cmd) ? ((req_r.prio < MPRI_DRAIN) || req_yield_r)
                                                  : (req_r.prio < MPRI_LIMIT)))
+        || ((req_r.cmd == CMD_MRR) && i_pay_switch)
         || repick);
     escalate = held && is_refresh(req_r.cmd) && (wait_r >= i_cfg.escalate_wait)
         && (req_r.prio == MPRI_BACKGROUND);
     req_nxt = req_r;
+    req_yield_nxt = req_yield_r;
     wait_nxt = wait_r;
     if (!i_enable) begin
       req_nxt = '0;
+      req_yield_nxt = 1'b0;
       wait_nxt = '0;
     end else if (i_ack) begin
       req_nxt = best_other;
+      req_yield_nxt = best_other_yield;
       wait_nxt = '0;
     end else if (!req_r.valid || drop || (best.valid && (best.prio > req_r.prio))) begin
       req_nxt = best;
+      req_yield_nxt = best_yield;
       wait_nxt = '0;
     end else begin
       if (escalate) begin
@@ -581,7 +636,16 @@ module bsl_refresh
       span_r <= '0;
       lead_r <= '0;
       lead_exit_r <= '0;
-      lead_poll_r <= '0;
+      span_all_r <= '0;
+      lead_all_r <= '0;
+      lead_exit_all_r <= '0;
+      pbr2pbr_r <= '0;
+      rfcpb_r <= '0;
+      rfcab_r <= '0;
+      req_yield_r <= 1'b0;
+      limit_banks_r <= '0;
+      no_pace_r <= '0;
+      err_refresh_miss_r <= '0;
       multiple_r <= '0;
       blackout_r <= '0;
     end else begin
@@ -600,16 +664,53 @@ module bsl_refresh
       temperature_r <= temperature_nxt;
       err_range_r <= err_range_nxt;
       err_miss_r <= err_miss_nxt;
-      switch_ready_r <= &rank_switch_ok;
+      switch_ready_r <= (&rank_switch_ok) && (mrr_wait_nxt == '0) && (mrr_wait_r == '0);
       window_ready_r <= &rank_window_ok;
       audio_seen_r <= {audio_seen_r[0], i_audio_pending || i_audio_wake};
       span_r <= span_nxt;
       lead_r <= lead_nxt;
       lead_exit_r <= lead_exit_nxt;
-      lead_poll_r <= lead_poll_nxt;
+      span_all_r <= span_all_nxt;
+      lead_all_r <= lead_all_nxt;
+      lead_exit_all_r <= lead_exit_all_nxt;
+      pbr2pbr_r <= pbr2pbr_nxt;
+      rfcpb_r <= rfcpb_nxt;
+      rfcab_r <= rfcab_nxt;
+      req_yield_r <= req_yield_nxt;
+      limit_banks_r <= limit_banks_nxt;
+      no_pace_r <= rank_no_pace;
+      err_refresh_miss_r <= err_refresh_miss_nxt;
       multiple_r <= multiple_nxt;
       blackout_r <= blackout_nxt;
     end
+  end
+
+  // Keep best-effort work off the target of every rank at the limit class
+  // that waits behind the held request. Its request is presented only after
+  // the held one is decided, and a write to its target meanwhile would add
+  // a close to the wait, so that the closes of two ranks ran one after the
+  // other instead of side by side.
+  always_comb begin
+    limit_banks_nxt = '0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (rank_cand[r].valid && (rank_cand[r].prio == MPRI_LIMIT) && !req_nxt.cs[r]) begin
+        if (rank_cand[r].cmd == CMD_REFPB) begin
+          limit_banks_nxt[r] = NUM_BANKS'(1) << rank_cand[r].bank;
+        end else begin
+          limit_banks_nxt[r] = '1;
+        end
+      end
+    end
+  end
+
+  // Report a rank that no refresh mode keeps pace with, once as it starts
+  always_comb begin
+    logic [MAX_RANKS-1:0] rise;
+    rise = rank_no_pace & ~no_pace_r;
+    err_refresh_miss_nxt = '0;
+    err_refresh_miss_nxt.valid = (rise != '0);
+    err_refresh_miss_nxt.port = PORT_W'(rise[MAX_RANKS-1] && !rise[0]);
+    err_refresh_miss_nxt.info = 8'(rank_shift[rise[MAX_RANKS-1] && !rise[0]]);
   end
 
   // Wake a rank for a request that must not wait for its idle timer. A
@@ -623,7 +724,16 @@ module bsl_refresh
   end
 
   // Outputs
-  assign o_req = req_r;
+  // A poll held when a switch starts is withdrawn before it can be decided
+  always_comb begin
+    o_req = req_r;
+    if ((req_r.cmd == CMD_MRR) && i_pay_switch) begin
+      o_req.valid = 1'b0;
+    end
+  end
+
+  assign o_limit_banks = limit_banks_r;
+  assign o_err_refresh_miss = err_refresh_miss_r;
   assign o_switch_ready = switch_ready_r;
   assign o_window_ready = window_ready_r;
   assign o_round_done = rank_round_done;
@@ -642,7 +752,9 @@ module bsl_refresh
 `ifndef SYNTHESIS
   // Assertions
   a_ack_needs_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ack |-> req_r.valid);
+      i_ack |-> o_req.valid);
+  a_no_poll_in_switch: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_pay_switch || !i_enable) |-> !(o_req.valid && (o_req.cmd == CMD_MRR)));
   a_request_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (req_r.valid && !i_ack && !drop && $stable(i_cfg))
       |=> (req_r.valid && (req_r.prio >= $past(req_r.prio))));

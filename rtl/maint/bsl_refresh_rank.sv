@@ -25,18 +25,26 @@ module bsl_refresh_rank
   input  logic                        i_pay_window,
 
   // Multiplier from the temperature table
-  input  logic                        i_readout,
   input  logic                        i_shift_load,
   input  refresh_shift_t              i_shift,
 
-  // Limit lead and the first multiples of refi_unit
+  // Limit lead of each mode and the first multiples of refi_unit
   input  logic        [LEAD_W-1:0]    i_lead,
   input  logic        [LEAD_W-1:0]    i_lead_exit,
-  input  logic        [LEAD_W-1:0]    i_lead_poll,
+  input  logic        [LEAD_W-1:0]    i_lead_all,
+  input  logic        [LEAD_W-1:0]    i_lead_exit_all,
   input  logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] i_unit_multiple,
+
+  // Refresh spacings in sixteenths of a tick
+  input  logic        [LEAD_W-1:0]    i_pbr2pbr,
+  input  logic        [LEAD_W-1:0]    i_rfcpb,
+  input  logic        [LEAD_W-1:0]    i_rfcab,
 
   // Units that accrue over the longest switch blackout at 1x
   input  logic        [BLACKOUT_W-1:0] i_blackout,
+
+  // PHY window past its response time
+  input  logic                        i_window_late,
 
   // Refresh acknowledged on this rank
   input  logic                        i_paid,
@@ -49,13 +57,15 @@ module bsl_refresh_rank
 
   output maint_req_t                  o_cand,
   output maint_req_t                  o_cand_paid,
+  output logic                        o_cand_yield,
+  output logic                        o_cand_paid_yield,
   output logic signed [DEBT_W-1:0]    o_debt,
   output refresh_shift_t              o_shift,
   output logic                        o_round_done,
   output logic                        o_wake,
   output logic                        o_switch_ok,
   output logic                        o_window_ok,
-  output logic                        o_poll_ok
+  output logic                        o_no_pace
 );
 
   // A tick adds 16 sixteenths scaled by the multiplier, which is a whole
@@ -67,16 +77,10 @@ module bsl_refresh_rank
   localparam int PULLIN_LEAD = 1;
   localparam int ROUND_RESERVE = NUM_BANKS - PULLIN_LEAD;
   localparam int IDLE_W = 4;
-  localparam int WINDOW_W = 7;
-  localparam int BOOST_W = WINDOW_W + 6;
-  localparam int AGE_W = 4;
-  localparam logic [AGE_W-1:0] RISE_START = AGE_W'(5);
-  localparam logic [AGE_W-1:0] FALL_START = AGE_W'(8);
   localparam logic [IDLE_W-1:0] PULLIN_IDLE_TICKS = IDLE_W'(8);
   localparam logic [IDLE_W-1:0] WARM_TICKS = IDLE_W'(8);
   localparam logic [ACC_W-1:0] ACC_MAX = '1;
   localparam logic signed [DEBT_W-1:0] DEBT_MAX = {1'b0, {(DEBT_W - 1) {1'b1}}};
-  localparam logic signed [DEBT_W-1:0] DEBT_MIN = {1'b1, {(DEBT_W - 1) {1'b0}}};
 
   logic        [ACC_W-1:0]     acc_r;
   logic        [ACC_W-1:0]     acc_nxt;
@@ -106,37 +110,17 @@ module bsl_refresh_rank
   logic        [LEAD_STEPS-1:0] near_nxt;
   logic        [LEAD_STEPS-1:0] near_exit_r;
   logic        [LEAD_STEPS-1:0] near_exit_nxt;
-  logic        [LEAD_STEPS-1:0] near_poll_r;
-  logic        [LEAD_STEPS-1:0] near_poll_nxt;
   logic signed [WIDE_W-1:0]    limit_r;
   logic signed [WIDE_W-1:0]    limit_nxt;
-  logic                        window_open_r;
-  logic                        window_open_nxt;
-  logic        [WINDOW_W-1:0]  window_r;
-  logic        [WINDOW_W-1:0]  window_nxt;
-  logic        [BOOST_W-1:0]   boost_r;
-  logic        [BOOST_W-1:0]   boost_nxt;
-  logic        [AGE_W-1:0]     age_r;
-  logic        [AGE_W-1:0]     age_nxt;
-  logic        [WINDOW_W-1:0]  rise_window_r;
-  logic        [WINDOW_W-1:0]  rise_window_nxt;
-  logic        [WINDOW_W-1:0]  fall_window_r;
-  logic        [WINDOW_W-1:0]  fall_window_nxt;
-  logic        [BOOST_W-1:0]   drop_r;
-  logic        [BOOST_W-1:0]   drop_nxt;
-  logic                        readout_r;
+  logic                        pace_r;
+  logic                        pace_nxt;
+  logic                        no_pace_r;
+  logic                        no_pace_nxt;
 
   logic                        counting;
   logic        [INC_W-1:0]     increment;
-  logic        [WINDOW_W-1:0]  window_ticks;
-  logic        [WINDOW_W-1:0]  rise_ticks;
-  logic        [WINDOW_W-1:0]  fall_ticks;
-  logic                        window_live;
-  logic        [BOOST_W-1:0]   boost_fastest;
   logic        [ACC_W:0]       acc_sum;
   logic                        unit_due;
-  logic                        take_back;
-  logic                        unit_back;
   logic signed [WIDE_W-1:0]    debt_wide;
   logic signed [WIDE_W-1:0]    pay;
   logic signed [WIDE_W-1:0]    pullin;
@@ -160,18 +144,13 @@ module bsl_refresh_rank
   logic        [1:0]                view_round_done;
   logic        [1:0]                view_at_limit;
   logic        [1:0]                view_switch_short;
+  logic        [1:0]                view_switch_pay;
+  logic        [1:0]                view_window_pay;
   logic        [1:0]                view_drain;
   logic        [1:0]                view_round_want;
   logic        [1:0]                view_round_due;
+  logic        [1:0]                view_yield;
   maint_req_t  [1:0]                view_cand;
-
-  // Add a cycle's ticks to a window count, saturating
-  function automatic logic [WINDOW_W-1:0] add_ticks(logic [WINDOW_W-1:0] count,
-                                                    logic [3:0]          ticks);
-    logic [WINDOW_W:0] sum;
-    sum = (WINDOW_W + 1)'(count) + (WINDOW_W + 1)'(ticks);
-    return sum[WINDOW_W] ? '1 : sum[WINDOW_W-1:0];
-  endfunction
 
   // Tell whether the time left before a debt passes the limit is below the
   // lead. Past the last step the compare of the last step stands in, so a
@@ -198,6 +177,19 @@ module bsl_refresh_rank
     return (debt >= WIDE_W'(1)) && short_of_lead(debt, limit, near);
   endfunction
 
+  // Scale a time by four times the multiplier, so that 0.25x stays whole.
+  // Shifts outside the table's range take the nearest end.
+  function automatic logic [NEAR_W-1:0] scale4(logic [NEAR_W-1:0] value, refresh_shift_t shift);
+    case (shift)
+      -3'sd2:  return value;
+      -3'sd1:  return value << 1;
+      3'sd0:   return value << 2;
+      3'sd1:   return value << 3;
+      3'sd2:   return value << 4;
+      default: return (shift < 0) ? value : value << 4;
+    endcase
+  endfunction
+
   // Scale the elapsed ticks by the multiplier in force
   always_comb begin
     case (shift_r)
@@ -216,88 +208,11 @@ module bsl_refresh_rank
   // after a long stretched cycle comes out in the cycles that follow.
   assign counting = i_started && i_cfg.enable && !i_in_sr;
 
-  // Count the ticks from the acknowledge of an MR4 poll to its readout. The
-  // window stays open for the cycle after the readout, in which the
-  // registered make-up below is added.
   always_comb begin
-    window_ticks = add_ticks(window_r, counting ? i_ref_ticks : 4'd0);
-    window_live = window_open_r && !readout_r;
-    window_open_nxt = (i_temp_taken || window_live) && i_cfg.temp_enable;
-    window_nxt = (window_open_nxt && !i_readout) ? window_ticks : '0;
-  end
-
-  // Count the ticks of the window again for the make-up at the readout, from
-  // the cycle after the acknowledge given by RISE_START for a rise and by
-  // FALL_START for a fall. The MRR reaches the device two or three cycles
-  // after the acknowledge, and a tick reaches the unit more than three and at
-  // most five cycles after its reference edge. A rise therefore counts every
-  // tick whose edge can follow the MRR, and a fall only ticks whose edges do.
-  always_comb begin
-    logic rise_late;
-    logic fall_late;
-    rise_late = window_live && counting && (age_r >= RISE_START);
-    fall_late = window_live && counting && (age_r >= FALL_START);
-    rise_ticks = add_ticks(rise_window_r, rise_late ? i_ref_ticks : 4'd0);
-    fall_ticks = add_ticks(fall_window_r, fall_late ? i_ref_ticks : 4'd0);
-    rise_window_nxt = (window_open_nxt && !i_readout && !i_temp_taken) ? rise_ticks : '0;
-    fall_window_nxt = (window_open_nxt && !i_readout && !i_temp_taken) ? fall_ticks : '0;
-    if (i_temp_taken) begin
-      age_nxt = AGE_W'(1);
-    end else if (window_live && (age_r != '1)) begin
-      age_nxt = age_r + 1'b1;
-    end else begin
-      age_nxt = age_r;
-    end
-  end
-
-  // Make up for a rise of the multiplier in the cycle after the readout. The
-  // device counts at the new rate from the MRR on, so the ticks since then
-  // are counted again at the difference between the two rates.
-  always_comb begin
-    logic [2:0]          new_step;
-    logic [2:0]          old_step;
-    logic [WINDOW_W-1:0] fall_whole;
-    new_step = 3'(i_shift + 3'sd2);
-    old_step = 3'(shift_r + 3'sd2);
-    boost_nxt = '0;
-    if (i_shift_load && window_live && (i_shift > shift_r)) begin
-      boost_nxt = (BOOST_W'({rise_ticks, 2'b00}) << new_step)
-          - (BOOST_W'({rise_ticks, 2'b00}) << old_step);
-    end
-
-    // Take a fall back, less one tick, because the first tick counted can
-    // still cover time before the MRR. What is left errs toward more refresh.
-    fall_whole = (fall_ticks != '0) ? fall_ticks - 1'b1 : '0;
-    drop_nxt = drop_r;
-    if (!i_cfg.enable) begin
-      drop_nxt = '0;
-    end else if (i_shift_load && window_live && (i_shift < shift_r)) begin
-      drop_nxt = (BOOST_W'({fall_whole, 2'b00}) << old_step)
-          - (BOOST_W'({fall_whole, 2'b00}) << new_step);
-    end else if (take_back) begin
-      if (!unit_back || ((ACC_W + 1)'(drop_r) <= (ACC_W + 1)'(i_cfg.refi_unit))) begin
-        drop_nxt = '0;
-      end else begin
-        drop_nxt = drop_r - BOOST_W'(i_cfg.refi_unit);
-      end
-    end
-    boost_fastest = (BOOST_W'({window_ticks, 2'b00}) << 4)
-        - (BOOST_W'({window_ticks, 2'b00}) << old_step);
-  end
-
-  // A take-back comes out of the accumulator when it holds enough, and
-  // otherwise out of the debt, one unit a cycle. No unit falls due meanwhile.
-  always_comb begin
-    acc_sum = {1'b0, acc_r} + (ACC_W + 1)'(increment) + (ACC_W + 1)'(boost_r);
-    take_back = counting && (drop_r != '0);
-    unit_back = take_back && (acc_sum < (ACC_W + 1)'(drop_r));
-    unit_due = counting && !take_back && (acc_sum >= (ACC_W + 1)'(i_cfg.refi_unit));
+    acc_sum = {1'b0, acc_r} + (ACC_W + 1)'(increment);
+    unit_due = counting && (acc_sum >= (ACC_W + 1)'(i_cfg.refi_unit));
     if (!counting) begin
       acc_nxt = acc_r;
-    end else if (take_back && !unit_back) begin
-      acc_nxt = ACC_W'(acc_sum - (ACC_W + 1)'(drop_r));
-    end else if (unit_back && ((ACC_W + 1)'(drop_r) <= (ACC_W + 1)'(i_cfg.refi_unit))) begin
-      acc_nxt = ACC_W'(acc_sum + (ACC_W + 1)'(i_cfg.refi_unit) - (ACC_W + 1)'(drop_r));
     end else if (unit_due) begin
       acc_nxt = ACC_W'(acc_sum - (ACC_W + 1)'(i_cfg.refi_unit));
     end else if (acc_sum > (ACC_W + 1)'(ACC_MAX)) begin
@@ -317,9 +232,6 @@ module bsl_refresh_rank
     if (unit_due && (debt_r != DEBT_MAX)) begin
       sum = sum + WIDE_W'(1);
     end
-    if (unit_back && (debt_r != DEBT_MIN)) begin
-      sum = sum - WIDE_W'(1);
-    end
     if (i_paid) begin
       sum = sum - (i_paid_all ? WIDE_W'(NUM_BANKS) : WIDE_W'(1));
     end
@@ -329,77 +241,59 @@ module bsl_refresh_rank
     end
   end
 
-  // Take a new multiplier from the table
+  // Take a new multiplier from the table. It counts from the next cycle's
+  // ticks on, and nothing is made up for the time since the MRR.
   assign shift_nxt = i_shift_load ? i_shift : shift_r;
 
-  // Compare the time left k units before the limit with the lead, and with
-  // the lead plus tXSR for self-refresh entry, for the next cycle. Bit k-1 is set when k * refi_unit - acc is below the lead
-  // at the multiplier then in force. Both sides are taken four times over,
-  // so that the lead scales by whole shifts at 0.25x and 0.5x too. The sum
-  // is compared before the unit is taken out of it, against one more
-  // multiple, so that the unit compare runs alongside. While an MR4 poll
-  // waits for its readout, the device may already count at 4x, so the limit
-  // compare takes the window at 4x.
+  // Tell whether per-bank refresh keeps pace at the next multiplier. REFPBs
+  // of one rank come no closer than pbr2pbr, and a round of eight needs
+  // rfcpb on each bank, so the spacing must stay below a unit and rfcpb
+  // below eight. An all-bank refresh pays eight units per rfcab.
   always_comb begin
+    logic [NEAR_W-1:0] unit;
+    logic [NEAR_W-1:0] round;
+    logic [NEAR_W-1:0] pbr2pbr;
+    logic [NEAR_W-1:0] rfcpb;
+    logic [NEAR_W-1:0] rfcab;
+    unit = NEAR_W'({i_cfg.refi_unit, 2'b00});
+    round = NEAR_W'({i_cfg.refi_unit, 5'b00000});
+    pbr2pbr = scale4(NEAR_W'(i_pbr2pbr), shift_nxt);
+    rfcpb = scale4(NEAR_W'(i_rfcpb), shift_nxt);
+    rfcab = scale4(NEAR_W'(i_rfcab), shift_nxt);
+    pace_nxt = (pbr2pbr < unit) && (rfcpb < round);
+    no_pace_nxt = i_cfg.enable && (rfcab >= round);
+  end
+
+  // Compare the time left k units before the limit with the lead, and with
+  // the lead plus tXSR for self-refresh entry, for the next cycle. Bit k-1
+  // is set when k * refi_unit - acc is below the lead at the multiplier then
+  // in force. Both sides are taken four times over, so that the lead scales
+  // by whole shifts at 0.25x and 0.5x too. The sum is compared before the
+  // unit is taken out of it, against one more multiple, so that the unit
+  // compare runs alongside. A rank that refreshes all banks at the limit
+  // class takes the all-bank lead.
+  always_comb begin
+    logic [LEAD_W-1:0]     lead;
+    logic [LEAD_W-1:0]     lead_exit;
     logic [NEAR_W-1:0]     lead_scaled;
     logic [NEAR_W-1:0]     exit_scaled;
     logic [NEAR_W-1:0]     acc_now;
     logic [LEAD_STEPS+1:0] below;
     logic [LEAD_STEPS+1:0] below_exit;
-    logic [LEAD_STEPS+1:0] below_poll;
-    case (shift_nxt)
-      -3'sd2:  begin
-        lead_scaled = NEAR_W'(i_lead);
-        exit_scaled = NEAR_W'(i_lead_exit);
-      end
-      -3'sd1:  begin
-        lead_scaled = NEAR_W'({i_lead, 1'b0});
-        exit_scaled = NEAR_W'({i_lead_exit, 1'b0});
-      end
-      3'sd0:   begin
-        lead_scaled = NEAR_W'({i_lead, 2'b00});
-        exit_scaled = NEAR_W'({i_lead_exit, 2'b00});
-      end
-      3'sd1:   begin
-        lead_scaled = NEAR_W'({i_lead, 3'b000});
-        exit_scaled = NEAR_W'({i_lead_exit, 3'b000});
-      end
-      default: begin
-        lead_scaled = NEAR_W'({i_lead, 4'b0000});
-        exit_scaled = NEAR_W'({i_lead_exit, 4'b0000});
-      end
-    endcase
-
-    // Add the window at 4x to the lead side, alongside the accumulator sum
-    if (window_live) begin
-      lead_scaled = NEAR_W'({i_lead, 4'b0000}) + NEAR_W'({boost_fastest, 2'b00});
-    end
+    lead = (i_cfg.per_bank && pace_nxt) ? i_lead : i_lead_all;
+    lead_exit = (i_cfg.per_bank && pace_nxt) ? i_lead_exit : i_lead_exit_all;
+    lead_scaled = scale4(NEAR_W'(lead), shift_nxt);
+    exit_scaled = scale4(NEAR_W'(lead_exit), shift_nxt);
     acc_now = NEAR_W'({(counting ? acc_sum : {1'b0, acc_r}), 2'b00});
     below[0] = 1'b1;
     below_exit[0] = 1'b1;
-    below_poll[0] = 1'b1;
     for (int k = 1; k <= LEAD_STEPS + 1; k++) begin
       below[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_now + lead_scaled;
       below_exit[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_now + exit_scaled;
-      below_poll[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_now + NEAR_W'({i_lead_poll, 4'b0000});
     end
-
-    // Compare against one multiple less in a cycle that takes a unit back,
-    // which leaves out the take-back and so errs toward an earlier class
     for (int k = 0; k < LEAD_STEPS; k++) begin
-      if (unit_due) begin
-        near_nxt[k] = below[k+2];
-        near_exit_nxt[k] = below_exit[k+2];
-        near_poll_nxt[k] = below_poll[k+2];
-      end else if (unit_back) begin
-        near_nxt[k] = below[k];
-        near_exit_nxt[k] = below_exit[k];
-        near_poll_nxt[k] = below_poll[k];
-      end else begin
-        near_nxt[k] = below[k+1];
-        near_exit_nxt[k] = below_exit[k+1];
-        near_poll_nxt[k] = below_poll[k+1];
-      end
+      near_nxt[k] = unit_due ? below[k+2] : below[k+1];
+      near_exit_nxt[k] = unit_due ? below_exit[k+2] : below_exit[k+1];
     end
   end
 
@@ -485,9 +379,9 @@ module bsl_refresh_rank
   end
 
   // Hold self-refresh entry while the rank would leave it inside its lead
-  assign exit_short = !i_in_sr && can_pay && short_of_lead(view_debt[0], limit_r, near_exit_r);
+  assign exit_short = !i_in_sr && !no_pace_r && can_pay && short_of_lead(view_debt[0], limit_r, near_exit_r);
   assign exit_short_paid = !i_in_sr && ((view_debt[1] + pullin) >= pay)
-      && short_of_lead(view_debt[1], limit_r, near_exit_r);
+      && !no_pace_r && short_of_lead(view_debt[1], limit_r, near_exit_r);
 
   // Build the refresh request of each view. The next bank of the round is a
   // bank with no recent work, then one with no queued work that needs no
@@ -496,6 +390,8 @@ module bsl_refresh_rank
   always_comb begin
     for (int v = 0; v < 2; v++) begin
       logic                 allowed;
+      logic                 all_bank;
+      logic signed [WIDE_W-1:0] units;
       logic                 owed;
       logic                 warm_ok;
       logic                 cold_target;
@@ -513,15 +409,26 @@ module bsl_refresh_rank
       view_round_due[v] = i_pay_switch && !view_round_done[v];
       view_at_limit[v] = at_limit(view_debt[v], limit_r, near_r);
       view_switch_short[v] = short_of_lead(view_debt[v] + blackout_units, limit_r, near_r);
-      view_drain[v] = (i_pay_switch && ((view_debt[v] > switch_level) || view_round_due[v]
-          || view_switch_short[v]))
-          || (i_pay_window && (view_debt[v] > window_level));
+      view_switch_pay[v] = i_pay_switch && ((view_debt[v] > switch_level) || view_round_due[v]
+          || view_switch_short[v]);
+      view_window_pay[v] = i_pay_window && (view_debt[v] > window_level);
+      view_drain[v] = view_switch_pay[v] || view_window_pay[v];
+
+      // Pay a switch with all-bank refresh, and the limit class and every
+      // payment of a rank whose per-bank refresh cannot keep pace, where the
+      // pull-in limit leaves room for eight units. A switch payment at the
+      // limit class stays per-bank, because it passes waiting audio.
+      all_bank = !i_cfg.per_bank
+          || (((view_switch_pay[v] && !view_at_limit[v])
+          || (!pace_r && (view_at_limit[v] || view_drain[v])))
+          && ((view_debt[v] + pullin) >= WIDE_W'(NUM_BANKS)));
+      units = all_bank ? WIDE_W'(NUM_BANKS) : WIDE_W'(1);
 
       // Stop plain pull-in a round of units, the spare one included, inside the limit
       if (owed || view_round_want[v] || view_drain[v]) begin
-        allowed = (view_debt[v] + pullin) >= pay;
+        allowed = (view_debt[v] + pullin) >= units;
       end else begin
-        allowed = (view_debt[v] + pullin) >= (pay + WIDE_W'(ROUND_RESERVE));
+        allowed = (view_debt[v] + pullin) >= (units + WIDE_W'(ROUND_RESERVE));
       end
 
       avail = ~view_round[v];
@@ -550,10 +457,10 @@ module bsl_refresh_rank
       view_cand[v].valid = i_enable && i_cfg.enable && !i_in_sr && allowed
           && (view_at_limit[v] || view_drain[v] || (owed && (cold_target || warm_ok)) || pull_in
           || view_round_want[v]);
-      view_cand[v].cmd = i_cfg.per_bank ? CMD_REFPB : CMD_REFAB;
+      view_cand[v].cmd = all_bank ? CMD_REFAB : CMD_REFPB;
       view_cand[v].cs = MAX_RANKS'(1) << RANK;
-      view_cand[v].bank = i_cfg.per_bank ? pick : '0;
-      if (view_at_limit[v]) begin
+      view_cand[v].bank = all_bank ? '0 : pick;
+      if (view_at_limit[v] || (view_window_pay[v] && i_window_late)) begin
         view_cand[v].prio = MPRI_LIMIT;
       end else if (view_drain[v]) begin
         view_cand[v].prio = MPRI_DRAIN;
@@ -565,8 +472,18 @@ module bsl_refresh_rank
     end
   end
 
+  // Let a PHY window's payment yield to audio like a postponable refresh
+  // until the window has waited its response time
+  always_comb begin
+    for (int v = 0; v < 2; v++) begin
+      view_yield[v] = (view_cand[v].prio == MPRI_DRAIN) && view_window_pay[v] && !view_switch_pay[v];
+    end
+  end
+
   assign o_cand = view_cand[0];
   assign o_cand_paid = view_cand[1];
+  assign o_cand_yield = view_yield[0];
+  assign o_cand_paid_yield = view_yield[1];
 
   // Track the round and the round owed after a self-refresh exit
   always_comb begin
@@ -635,16 +552,9 @@ module bsl_refresh_rank
       warm_old_r <= '0;
       near_r <= '0;
       near_exit_r <= '0;
-      near_poll_r <= '0;
       limit_r <= '0;
-      window_open_r <= 1'b0;
-      window_r <= '0;
-      boost_r <= '0;
-      age_r <= '0;
-      rise_window_r <= '0;
-      fall_window_r <= '0;
-      drop_r <= '0;
-      readout_r <= 1'b0;
+      pace_r <= 1'b1;
+      no_pace_r <= 1'b0;
     end else begin
       acc_r <= acc_nxt;
       debt_r <= debt_nxt;
@@ -660,16 +570,9 @@ module bsl_refresh_rank
       warm_old_r <= warm_old_nxt;
       near_r <= near_nxt;
       near_exit_r <= near_exit_nxt;
-      near_poll_r <= near_poll_nxt;
       limit_r <= limit_nxt;
-      window_open_r <= window_open_nxt;
-      window_r <= window_nxt;
-      boost_r <= boost_nxt;
-      age_r <= age_nxt;
-      rise_window_r <= rise_window_nxt;
-      fall_window_r <= fall_window_nxt;
-      drop_r <= drop_nxt;
-      readout_r <= i_readout;
+      pace_r <= pace_nxt;
+      no_pace_r <= no_pace_nxt;
     end
   end
 
@@ -679,16 +582,13 @@ module bsl_refresh_rank
   assign o_round_done = (round_done_r && !exit_short) || !i_cfg.enable;
   assign o_temp_due = temp_due_r;
   assign o_wake = i_cfg.enable && !i_in_sr && (wake_r || view_drain[0] || view_round_want[0]);
-  assign o_switch_ok = !i_cfg.enable || i_in_sr
-      || ((debt_wide <= switch_level) && round_done_r && (!view_switch_short[0] || !can_pay));
-  assign o_window_ok = !i_cfg.enable || i_in_sr || (debt_wide <= window_level);
+  assign o_no_pace = no_pace_r && i_started && !i_in_sr;
 
-  // Hold an MR4 poll while the rank is short of the poll lead at 4x. The
-  // limit compare takes an open window at 4x, so a poll there would raise a
-  // refresh to the limit class with up to four leads left and let it past
-  // waiting audio. At 4x the window changes nothing.
-  assign o_poll_ok = !i_cfg.enable || (shift_r == 3'sd2)
-      || !short_of_lead(debt_wide, limit_r, near_poll_r);
+  // Count a rank that no mode keeps pace with as ready, so that a switch or
+  // a window never waits for a payment that cannot end
+  assign o_switch_ok = !i_cfg.enable || i_in_sr || no_pace_r
+      || ((debt_wide <= switch_level) && round_done_r && (!view_switch_short[0] || !can_pay));
+  assign o_window_ok = !i_cfg.enable || i_in_sr || no_pace_r || (debt_wide <= window_level);
 
 `ifndef SYNTHESIS
   // Assertions
@@ -698,6 +598,9 @@ module bsl_refresh_rank
       i_cfg.enable |-> (debt_wide >= pullin_floor));
   a_no_round_off: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_cfg.enable |=> round_done_r);
+  a_switch_pays_all: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_cand.valid && (o_cand.cmd == CMD_REFPB) && view_switch_pay[0] && !view_at_limit[0])
+      |-> ((debt_wide + pullin) < WIDE_W'(NUM_BANKS)));
   a_shift_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_shift_load |-> ((i_shift >= -3'sd2) && (i_shift <= 3'sd2)));
 `endif

@@ -179,9 +179,10 @@ package bsl_cfg_pkg;
     ERR_TEMP_RANGE   = 6,
     ERR_TEMP_MISS    = 7,
     ERR_WINDOW       = 8,
-    ERR_REF_FAULT    = 9
+    ERR_REF_FAULT    = 9,
+    ERR_REF_MISS     = 10
   } err_source_e;
-  localparam int NUM_ERR = 10;
+  localparam int NUM_ERR = 11;
 
   // The meaning of port, addr and info depends on the source
   typedef struct packed {

@@ -31,9 +31,13 @@ module bsl_regs_errors
   localparam logic [IRQ_W-1:0] IRQ_FIELDS = (IRQ_W'(1) << IRQ_SWITCH_DONE) |
       (IRQ_W'(1) << IRQ_INIT_DONE) | ((IRQ_W'(1) << NUM_ERR) - 1'b1);
 
-  // Source e has interrupt bit e + 1, and the reference fault has bit 0
+  // Sources below the reference fault have interrupt bit e + 1, the
+  // reference fault has bit 0 and later sources keep their own number
   function automatic int irq_bit(int source);
-    return (source == ERR_REF_FAULT) ? 0 : source + 1;
+    if (source == ERR_REF_FAULT) begin
+      return 0;
+    end
+    return (source < ERR_REF_FAULT) ? source + 1 : source;
   endfunction
 
   // Captures sit at 0x500 + 8 * source, address word first

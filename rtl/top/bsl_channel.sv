@@ -66,6 +66,7 @@ module bsl_channel
   output power_status_t                         o_power_status,
   output err_event_t                            o_err_temp_range,
   output err_event_t                            o_err_temp_miss,
+  output err_event_t                            o_err_refresh_miss,
 
   // DFI
   output dfi_cmd_t [NUM_PHASES-1:0]             o_dfi_cmd,
@@ -113,6 +114,7 @@ module bsl_channel
   chan_status_t                      sched_status;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] bank_queued;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] bank_ready;
+  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] limit_banks;
   mrr_data_t                         mrr;
 
   // Maintenance units
@@ -197,6 +199,7 @@ module bsl_channel
     .o_dp_cmd       (dp_cmd),
     .i_hold_queue   (i_hold_queue),
     .i_audio_banks  (i_audio_banks),
+    .i_limit_banks  (limit_banks),
     .i_rank_awake   (rank_awake),
     .i_maint_req    (maint_req),
     .o_maint_ack    (maint_ack),
@@ -264,6 +267,7 @@ module bsl_channel
     .i_point       (i_point),
     .i_pay_switch  (i_pay_switch),
     .i_pay_window  (i_pay_window),
+    .i_window_late (1'b0),
     .o_switch_ready(o_switch_ready),
     .o_window_ready(o_window_ready),
     .i_bank_queued (bank_queued),
@@ -278,10 +282,12 @@ module bsl_channel
     .o_wake        (refresh_wake),
     .o_req         (maint_req[MAINT_REFRESH]),
     .i_ack         (maint_ack[MAINT_REFRESH]),
+    .o_limit_banks (limit_banks),
     .i_mrr         (mrr),
     .o_status      (o_refresh_status),
     .o_err_range   (o_err_temp_range),
-    .o_err_miss    (o_err_temp_miss)
+    .o_err_miss    (o_err_temp_miss),
+    .o_err_refresh_miss(o_err_refresh_miss)
   );
 
   // Wake a rank for every request that names it

@@ -125,6 +125,7 @@ module bsl_top
   power_status_t   [NUM_CHANNELS-1:0]            power_status;
   err_event_t      [NUM_CHANNELS-1:0]            chan_err_temp_range;
   err_event_t      [NUM_CHANNELS-1:0]            chan_err_temp_miss;
+  err_event_t      [NUM_CHANNELS-1:0]            chan_err_refresh_miss;
 
   // Switch unit
   logic                                          timing_load;
@@ -449,6 +450,7 @@ module bsl_top
       .o_power_status    (power_status[c]),
       .o_err_temp_range  (chan_err_temp_range[c]),
       .o_err_temp_miss   (chan_err_temp_miss[c]),
+      .o_err_refresh_miss(chan_err_refresh_miss[c]),
       .o_dfi_cmd         (o_dfi_cmd[c]),
       .o_dfi_wrdata_en   (o_dfi_wrdata_en[c]),
       .o_dfi_wrdata      (o_dfi_wrdata[c]),
@@ -475,10 +477,12 @@ module bsl_top
     err_event_t [MAX_PORTS-1:0] slverr;
     err_event_t [MAX_PORTS-1:0] temp_range;
     err_event_t [MAX_PORTS-1:0] temp_miss;
+    err_event_t [MAX_PORTS-1:0] refresh_miss;
     decerr = '0;
     slverr = '0;
     temp_range = '0;
     temp_miss = '0;
+    refresh_miss = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       decerr[p] = port_err_decerr[p];
       slverr[p] = port_err_slverr[p];
@@ -486,6 +490,7 @@ module bsl_top
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       temp_range[c] = chan_err_temp_range[c];
       temp_miss[c] = chan_err_temp_miss[c];
+      refresh_miss[c] = chan_err_refresh_miss[c];
     end
     err = '0;
     err[ERR_DECERR] = first_event(decerr, NUM_PORTS);
@@ -497,6 +502,7 @@ module bsl_top
     err[ERR_TEMP_RANGE] = first_event(temp_range, NUM_CHANNELS);
     err[ERR_TEMP_MISS] = first_event(temp_miss, NUM_CHANNELS);
     err[ERR_WINDOW] = init_err_window;
+    err[ERR_REF_MISS] = first_event(refresh_miss, NUM_CHANNELS);
   end
 
 `ifndef SYNTHESIS

@@ -28,6 +28,7 @@ module tb_refresh
   logic        [POINT_W-1:0]             point;
   logic                                  pay_switch;
   logic                                  pay_window;
+  logic                                  window_late;
   logic                                  switch_ready;
   logic                                  window_ready;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] bank_queued;
@@ -57,6 +58,7 @@ module tb_refresh
     .i_point         (point),
     .i_pay_switch    (pay_switch),
     .i_pay_window    (pay_window),
+    .i_window_late   (window_late),
     .o_switch_ready  (switch_ready),
     .o_window_ready  (window_ready),
     .i_bank_queued   (bank_queued),
@@ -71,10 +73,12 @@ module tb_refresh
     .o_wake          (wake),
     .o_req           (req),
     .i_ack           (ack),
+    .o_limit_banks   (),
     .i_mrr           (mrr),
     .o_status        (status),
     .o_err_range     (err_range),
-    .o_err_miss      (err_miss)
+    .o_err_miss      (err_miss),
+    .o_err_refresh_miss()
   );
 
   initial begin
@@ -122,19 +126,9 @@ module tb_refresh
   int          mrr_count [MAX_RANKS];
   int          zq_count [MAX_RANKS];
   longint      last_mrr [MAX_RANKS];
-  bit          window_open [MAX_RANKS];
-  bit          window_read [MAX_RANKS];
-  bit          window_live [MAX_RANKS];
-  int          window_ticks [MAX_RANKS];
-  int          window_step [MAX_RANKS];
-  int          boost [MAX_RANKS];
-  int          boost_count;
-  int          window_age [MAX_RANKS];
-  int          rise_ticks [MAX_RANKS];
-  int          fall_ticks [MAX_RANKS];
-  int          take_back [MAX_RANKS];
-  int          take_back_recent [MAX_RANKS];
-  int          take_back_count;
+  bit          poll_wait [MAX_RANKS];
+  bit          prior_poll;
+  int          refab_switch_count;
   longint      longest_mrr_gap [MAX_RANKS];
   longint      ticks_total;
   int          zq_open;
@@ -270,17 +264,6 @@ module tb_refresh
     return short_of_lead(debt_value + blackout_units(rate_shift), acc_value, shift_value);
   endfunction
 
-  // While an MR4 poll waits for its readout the limit compare takes the
-  // ticks since the MRR at 4x
-  function automatic int limit_acc(int rank);
-    if (!window_live[rank]) return accumulator[rank];
-    return accumulator[rank] + window_ticks[rank] * (64 - window_step[rank]);
-  endfunction
-
-  function automatic int limit_shift(int rank);
-    return window_live[rank] ? 2 : shift[rank];
-  endfunction
-
   // Lowest debt that one more refresh can reach
   function automatic bit can_pay(int debt_value);
     int pullin;
@@ -319,6 +302,11 @@ module tb_refresh
 
   function automatic int refresh_pay();
     return cfg.per_bank ? 1 : NUM_BANKS;
+  endfunction
+
+  // Units that one refresh command pays
+  function automatic int command_pay(maint_req_t r);
+    return (r.cmd == CMD_REFAB) ? NUM_BANKS : 1;
   endfunction
 
   function automatic bit is_refresh(maint_req_t r);
@@ -368,8 +356,17 @@ module tb_refresh
     end
     case (cmd.cmd)
       CMD_REFAB, CMD_REFPB: begin
-        if (cfg.per_bank != (cmd.cmd == CMD_REFPB)) begin
-          fail($sformatf("%s in %s mode", cmd.cmd.name(), cfg.per_bank ? "per-bank" : "all-bank"));
+        // Per-bank mode pays a switch with REFAB below the limit class, as
+        // every nominal set keeps per-bank pace
+        if (!cfg.per_bank && cmd.cmd == CMD_REFPB) begin
+          fail($sformatf("REFPB rank %0d in all-bank mode", rank));
+        end
+        if (cfg.per_bank && cmd.cmd == CMD_REFAB) begin
+          if (!built_pay_switch || cmd.prio != MPRI_DRAIN) begin
+            fail($sformatf("REFAB rank %0d at class %s in per-bank mode outside a switch payment",
+                           rank, cmd.prio.name()));
+          end
+          refab_switch_count++;
         end
 
         // Pull-in only on a rank that has been idle
@@ -412,18 +409,14 @@ module tb_refresh
           round_owed[rank] = 1'b0;
           refab_count[rank]++;
         end
-        debt[rank] -= refresh_pay();
+        debt[rank] -= command_pay(cmd);
       end
       CMD_MRR: begin
         if (cmd.mr_addr != 6'd4) fail($sformatf("MRR of MR%0d", cmd.mr_addr));
         mrr_rank.push_back(rank);
         mrr_due.push_back(cycle + MRR_DELAY);
-        window_open[rank] = 1'b1;
-        window_read[rank] = 1'b0;
-        window_ticks[rank] = rank_sr[rank] ? 0 : int'(ref_ticks);
-        window_age[rank] = 0;
-        rise_ticks[rank] = 0;
-        fall_ticks[rank] = 0;
+        if (built_pay_switch) fail($sformatf("MR4 poll of rank %0d during a switch payment", rank));
+        poll_wait[rank] = 1'b1;
         if (last_mrr[rank] >= 0 && cycle - last_mrr[rank] > longest_mrr_gap[rank]) begin
           longest_mrr_gap[rank] = cycle - last_mrr[rank];
         end
@@ -524,22 +517,20 @@ module tb_refresh
     end
 
     // A held request keeps the class and the reason it was built with, such
-    // as a switch payment that has just ended, an MR4 window that has closed
-    // or a debt that a fall of the multiplier has taken back
+    // as a switch payment that has just ended
     held = req.valid && req == checked_req && !checked_ack;
     checked_req = req;
     checked_ack = ack;
 
     // Class of a refresh, from the debt less any payment just decided
     if (is_refresh(req) && rank >= 0 && rank < NUM_RANKS) begin
-      if (built_debt[rank] - refresh_pay() < 1 - int'(cfg.pullin_limit)) begin
+      if (built_debt[rank] - command_pay(req) < 1 - int'(cfg.pullin_limit)) begin
         fail($sformatf("%s rank %0d requested at debt %0d, pull-in limit %0d", req.cmd.name(),
                        rank, built_debt[rank], cfg.pullin_limit));
       end
       if ((req.prio == MPRI_LIMIT)
           != past_lead(built_debt[rank], built_acc[rank], built_shift[rank])
-          && !(held && req.prio == MPRI_LIMIT)
-          && !(take_back_recent[rank] > 0 && req.prio == MPRI_LIMIT)) begin
+          && !(held && req.prio == MPRI_LIMIT)) begin
         fail($sformatf("%s rank %0d at class %s with debt %0d, accumulator %0d, shift %0d, lead %0d",
                        req.cmd.name(), rank, req.prio.name(), built_debt[rank], built_acc[rank],
                        built_shift[rank], lead_sixteenths()));
@@ -548,7 +539,7 @@ module tb_refresh
           && !(built_pay_switch
                && switch_short(built_debt[rank], built_acc[rank], built_shift[rank],
                             built_rate[rank]))
-          && built_debt[rank] - refresh_pay() < 8 - int'(cfg.pullin_limit)) begin
+          && built_debt[rank] - command_pay(req) < 8 - int'(cfg.pullin_limit)) begin
         fail($sformatf("%s rank %0d at class %s pulled in at debt %0d, pull-in limit %0d",
                        req.cmd.name(), rank, req.prio.name(), built_debt[rank],
                        cfg.pullin_limit));
@@ -604,14 +595,16 @@ module tb_refresh
       built_pay_switch = pay_switch;
       for (int r = 0; r < NUM_RANKS; r++) begin
         built_debt[r] = debt[r];
-        built_acc[r] = limit_acc(r);
-        built_shift[r] = limit_shift(r);
+        built_acc[r] = accumulator[r];
+        built_shift[r] = shift[r];
         built_rate[r] = shift[r];
         prior_debt[r] = debt[r];
         built_sr[r] = rank_sr[r];
         prior_round_owed[r] = round_owed[r];
       end
-      if (ack && is_refresh(req)) built_debt[lowest_rank(req.cs)] -= refresh_pay();
+      if (ack && is_refresh(req)) built_debt[lowest_rank(req.cs)] -= command_pay(req);
+      prior_poll = ack && req.valid && req.cmd == CMD_MRR;
+      for (int r = 0; r < NUM_RANKS; r++) prior_poll |= poll_wait[r];
 
       // Start on the first enable, whose cycle carries no ticks
       if (enable && !enable_seen) begin
@@ -622,76 +615,18 @@ module tb_refresh
         end
       end
 
-      // Grow at the rate in force, at most one unit per cycle. A readout that
-      // raises the multiplier adds the ticks from the fifth cycle after the
-      // MRR's acknowledge again at the difference between the two rates, in
-      // the next cycle. A readout that lowers it takes back the ticks from the
-      // eighth cycle, less one, from the next cycle on. The window is live for
-      // the limit compare from the cycle after the MRR to the readout.
+      // Grow at the rate in force, at most one unit per cycle. A readout's
+      // multiplier counts from the next cycle's ticks, with nothing made up.
       if (enable_seen) begin
         ticks_total += longint'(ref_ticks);
         for (int r = 0; r < NUM_RANKS; r++) begin
-          window_live[r] = window_open[r] && !window_read[r];
-          window_step[r] = tick_step(r);
-          if (window_live[r] && window_age[r] < 15) window_age[r]++;
-          if (window_read[r]) begin
-            window_open[r] = 1'b0;
-            window_read[r] = 1'b0;
-          end
-          if (!cfg.enable) take_back[r] = 0;
-          if (rank_sr[r]) begin
-            boost[r] = 0;
-            continue;
-          end
-          accumulator[r] += int'(ref_ticks) * tick_step(r) + boost[r];
-          boost[r] = 0;
-          if (window_live[r]) begin
-            window_ticks[r] += int'(ref_ticks);
-            if (window_ticks[r] > 127) window_ticks[r] = 127;
-            if (window_age[r] >= 5) rise_ticks[r] += int'(ref_ticks);
-            if (window_age[r] >= 8) fall_ticks[r] += int'(ref_ticks);
-            if (rise_ticks[r] > 127) rise_ticks[r] = 127;
-            if (fall_ticks[r] > 127) fall_ticks[r] = 127;
-          end
-
-          // Take a fall back out of the accumulator, or one unit of debt.
-          // The unit's lead compares leave it out for a cycle or two, which
-          // only makes them earlier, so the checks of those cycles allow it.
-          if (take_back_recent[r] > 0) take_back_recent[r]--;
-          if (take_back[r] > 0) begin
-            take_back_recent[r] = 3;
-            if (accumulator[r] >= take_back[r]) begin
-              accumulator[r] -= take_back[r];
-              take_back[r] = 0;
-            end else begin
-              if (debt[r] > -128) debt[r]--;
-              if (take_back[r] <= int'(cfg.refi_unit)) begin
-                accumulator[r] += int'(cfg.refi_unit) - take_back[r];
-                take_back[r] = 0;
-              end else begin
-                take_back[r] -= int'(cfg.refi_unit);
-              end
-            end
-          end else if (accumulator[r] >= int'(cfg.refi_unit)) begin
+          if (rank_sr[r]) continue;
+          accumulator[r] += int'(ref_ticks) * tick_step(r);
+          if (accumulator[r] >= int'(cfg.refi_unit)) begin
             accumulator[r] -= int'(cfg.refi_unit);
             if (debt[r] < 127) debt[r]++;
           end
           if (accumulator[r] > 2 ** 18 - 1) accumulator[r] = 2 ** 18 - 1;
-
-          if (window_live[r] && mrr.valid && int'(mrr.rank) == r) begin
-            bit out_of_range;
-            int new_shift;
-            int fall;
-            new_shift = table_shift(mrr.data, out_of_range);
-            if (new_shift != -99 && new_shift > shift[r]) begin
-              boost[r] = rise_ticks[r] * (64 >> (2 - new_shift)) - rise_ticks[r] * tick_step(r);
-              boost_count++;
-            end else if (new_shift != -99 && new_shift < shift[r]) begin
-              fall = (fall_ticks[r] > 0) ? fall_ticks[r] - 1 : 0;
-              take_back[r] = fall * tick_step(r) - fall * (64 >> (2 - new_shift));
-              if (take_back[r] > 0) take_back_count++;
-            end
-          end
         end
       end
 
@@ -727,7 +662,7 @@ module tb_refresh
         int rank;
         bit out_of_range;
         rank = int'(mrr.rank);
-        if (window_open[rank]) window_read[rank] = 1'b1;
+        poll_wait[rank] = 1'b0;
         new_shift = table_shift(mrr.data, out_of_range);
         $display("cycle %0d: MR4 readout 0x%02h on rank %0d, table shift %0d, debt %0d", cycle,
                  mrr.data, rank, new_shift, debt[rank]);
@@ -787,10 +722,9 @@ module tb_refresh
         if (!built_sr[r] && prior_debt[r] > int'(cfg.window_threshold)) window_expected = 1'b0;
       end
 
-      // Readiness is registered from the debt of the cycle before
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        if (take_back_recent[r] > 0 && !switch_ready) switch_expected = 1'b0;
-      end
+      // Readiness is registered from the debt of the cycle before, and is
+      // low while an MR4 poll waits for its readout
+      if (prior_poll) switch_expected = 1'b0;
       if (switch_ready != switch_expected) begin
         fail($sformatf("switch ready %0b, model %0b", switch_ready, switch_expected));
       end
@@ -878,16 +812,7 @@ module tb_refresh
       shift[r] = 0;
       round_banks[r] = '0;
       round_owed[r] = 1'b0;
-      window_open[r] = 1'b0;
-      window_read[r] = 1'b0;
-      window_live[r] = 1'b0;
-      window_ticks[r] = 0;
-      boost[r] = 0;
-      window_age[r] = 0;
-      rise_ticks[r] = 0;
-      fall_ticks[r] = 0;
-      take_back[r] = 0;
-      take_back_recent[r] = 0;
+      poll_wait[r] = 1'b0;
     end
     zq_open = -1;
     mrr_rank.delete();
@@ -1174,7 +1099,7 @@ module tb_refresh
     @(negedge clk);
     for (int r = 0; r < NUM_RANKS; r++) begin
       // A unit can come out between the readiness and the pause
-      short_at_pause[r] = switch_short(debt[r], limit_acc(r), limit_shift(r), shift[r]) && !can_pay(debt[r] - 1);
+      short_at_pause[r] = switch_short(debt[r], accumulator[r], shift[r], shift[r]) && !can_pay(debt[r] - 1);
       $display("rank %0d paused at debt %0d for %0d blackout units%s", r, debt[r],
                blackout_units(shift[r]), short_at_pause[r] ? ", limits too tight to cover it" : "");
     end
@@ -1253,6 +1178,8 @@ module tb_refresh
     enable = 1'b0;
     pay_switch = 1'b0;
     pay_window = 1'b0;
+    window_late = 1'b0;
+    refab_switch_count = 0;
     bank_queued = '0;
     rank_sr = '0;
     srx = '0;
@@ -1323,10 +1250,9 @@ module tb_refresh
       model_on = 1'b0;
     end
 
-    $display("%0d reference ticks in all, %0d range and %0d miss events, %0d rises made up and %0d falls taken back at readout",
-             ticks_total, range_seen, miss_seen, boost_count, take_back_count);
-    if (boost_count == 0) fail("no rise of the multiplier made up at its readout");
-    if (take_back_count == 0) fail("no fall of the multiplier taken back at its readout");
+    $display("%0d reference ticks in all, %0d range and %0d miss events, %0d switch payments by REFAB in per-bank mode",
+             ticks_total, range_seen, miss_seen, refab_switch_count);
+    if (refab_switch_count == 0) fail("no switch payment by REFAB in per-bank mode");
     if (range_seen != range_expected || miss_seen != miss_expected) begin
       fail($sformatf("%0d range and %0d miss events, table gives %0d and %0d", range_seen, miss_seen,
                      range_expected, miss_expected));

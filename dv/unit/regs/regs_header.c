@@ -84,6 +84,7 @@ static const struct field fields[] = {
     IRQ_FIELDS(TEMP_RANGE),
     IRQ_FIELDS(TEMP_MISS),
     IRQ_FIELDS(WINDOW),
+    IRQ_FIELDS(REF_MISS),
     IRQ_FIELDS(SWITCH_DONE),
     IRQ_FIELDS(INIT_DONE),
     FIELD(AMAP0, DENSITY, ACCESS_RW, BSL_AMAP0_RESET_SMALL, BSL_AMAP0_RESET_LARGE),
@@ -268,6 +269,7 @@ unsigned regs_constant(const char *name) {
     unsigned value;
   } constants[] = {
       {"ERR_REF_FAULT", BSL_ERR_REF_FAULT},
+      {"ERR_REF_MISS", BSL_ERR_REF_MISS},
       {"ERR_COUNT", BSL_ERR_COUNT},
   };
   for (unsigned i = 0; i < sizeof(constants) / sizeof(constants[0]); i++) {

@@ -11,7 +11,8 @@
     "TEMP_RANGE",
     "TEMP_MISS",
     "WINDOW",
-    "REF_FAULT"
+    "REF_FAULT",
+    "REF_MISS"
   };
 
   function automatic err_event_t random_event();
@@ -138,16 +139,16 @@
       @(posedge clk);
       #0.5;
       err[0] = first;
-      err[NUM_ERR-2] = second;
+      err[ERR_WINDOW] = second;
       @(posedge clk);
       #0.5;
       err = '0;
       read_irq_status(word);
-      if (word !== (irq_mask(ERR_NAMES[0]) | irq_mask(ERR_NAMES[NUM_ERR-2]))) begin
+      if (word !== (irq_mask(ERR_NAMES[0]) | irq_mask(ERR_NAMES[ERR_WINDOW]))) begin
         fail($sformatf("two sources in one cycle give status 0x%08x", word));
       end
       check_capture(0, first, "two sources");
-      check_capture(NUM_ERR - 2, second, "two sources");
+      check_capture(ERR_WINDOW, second, "two sources");
       write_reg(12'(status_address), 32'hFFFF_FFFF);
     end
 

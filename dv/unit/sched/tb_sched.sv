@@ -113,6 +113,7 @@ module tb_sched
     .o_dp_cmd       (dp_cmd),
     .i_hold_queue   (hold_queue),
     .i_audio_banks  ('0),
+    .i_limit_banks  ('0),
     .i_rank_awake   (rank_awake),
     .i_maint_req    (maint_req),
     .o_maint_ack    (maint_ack),
