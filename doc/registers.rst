@@ -384,6 +384,12 @@ completes or fails.
      - 0x0
      - Set when a PHY update or master window overran its maximum
    * -
+     - REF_MISS
+     - 10
+     - W1C
+     - 0x0
+     - Set when no refresh mode keeps pace with a rank at its multiplier
+   * -
      - SWITCH_DONE
      - 16
      - W1C
@@ -473,6 +479,12 @@ the access phase of the write that clears a bit or changes an enable.
      - RW
      - 0x0
      - Enables the interrupt when a PHY update or master window overran its maximum
+   * -
+     - REF_MISS
+     - 10
+     - RW
+     - 0x0
+     - Enables the interrupt when no refresh mode keeps pace with a rank
    * -
      - SWITCH_DONE
      - 16
@@ -1183,7 +1195,9 @@ wait for.
      - 22:16
      - RW
      - 0x8
-     - Debt to reach on every rank before a switch drains
+     - Debt to reach on every rank before a switch drains. Keep it at
+       or above POSTPONE_LIMIT - 24, so that the switch bound of the
+       specification holds
    * -
      - WINDOW_THRESHOLD
      - 30:24
@@ -1835,6 +1849,10 @@ here, and a field that a source does not use reads 0.
      - REF_FAULT
      - 0
      - none, the capture stays 0
+   * - 10
+     - REF_MISS
+     - 10
+     - rank in PORT, multiplier shift in INFO (two's complement)
 
 Captured address (ERR_ADDR)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

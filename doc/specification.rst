@@ -419,7 +419,8 @@ candidates. From the lowest:
      - above best-effort work, below audio
    * - ``MPRI_LIMIT``
      - refresh whose time left before its postponement limit is below the
-       lead of the refresh unit's page
+       lead of the refresh unit's page, and a PHY window's payment past its
+       response time
      - above audio
    * - ``MPRI_WINDOW``, ``MPRI_HOLD``
      - initialization, switch and PHY window commands
@@ -510,6 +511,40 @@ its accounting there. Its limit check then needs only the grace that the
 crossing already needs, one tick and four cycles. While the reference is
 invalid the unit counts fallback ticks, and this rule does not place them.
 
+Refresh mode and pace
+~~~~~~~~~~~~~~~~~~~~~
+
+Every payment ends for every setting within the field ranges. A unit of
+debt falls due every ``refi_unit / 2 ** shift`` sixteenths of a reference
+tick. Per-bank refreshes of one rank come at most one per ``pbr2pbr``, and
+each bank takes one per round of eight, so per-bank refresh keeps pace while
+both of these hold at the multiplier in force:
+
+* ``pbr2pbr`` is below one unit,
+* ``rfcpb`` is below eight units.
+
+The refresh unit takes each spacing in tCK of the operating point in force
+to sixteenths of a tick, rounded up as ``ceil(5 * tck * 2 ** p / 16)`` at
+point ``p``, and compares it with the unit at the rank's multiplier. A rank
+in per-bank mode whose per-bank refresh cannot keep pace is paid with REFAB
+for the limit class and for every payment (switch and PHY window), and its
+limit lead is then the all-bank lead. Its other refreshes stay per-bank. A
+REFAB is used only where the pull-in limit leaves room for eight units, and
+otherwise the rank stays per-bank.
+
+Where no mode keeps pace, that is ``rfcab`` at or above eight units at the
+multiplier in force, the refresh-miss error is raised once for the rank
+(error source ``REF_MISS``, its rank in ``port`` and its multiplier shift in
+``info``). The rank then counts as ready for a switch, for a PHY window and
+for self-refresh entry, so that nothing waits for a payment that cannot end,
+and its limit-class REFABs go on back to back.
+
+With the nominal 8 Gb set at 4x a unit is 122 ns, ``pbr2pbr`` 90 ns and
+``rfcpb`` 140 ns, so every rank stays per-bank at every point. The worst
+case that still keeps pace per-bank is ``pbr2pbr`` just below one unit,
+where a rank gains almost nothing per refresh, and its payments then rely
+on REFAB, which pays eight units per ``rfcab``.
+
 Refresh and power
 ~~~~~~~~~~~~~~~~~
 
@@ -584,24 +619,74 @@ payment or the drain, because the drain waits for every read in flight, MRR
 included. Its multiplier is in force from the readout as usual, so a rise
 can leave the debt above the switch threshold, or short of the blackout,
 after the payment has ended. ``o_switch_ready`` is therefore low while any
-rank's poll waits for its readout, and the switch unit checks
-``i_refresh_ready`` again at the end of the precharge, before the
-self-refresh entry and the pause. Until every channel reports ready it
-stays in the precharge step with ``o_pay_refresh`` set, and the refresh
-unit pays at class ``MPRI_DRAIN`` while the queues are held. The clock
-handshake therefore never starts with a debt that the threshold check has
-not seen.
+rank's poll waits for its readout, so the payment step does not end before
+the readout, and the switch unit checks ``i_refresh_ready`` again at the end
+of the precharge, before the self-refresh entry and the pause. If a channel
+is not ready then, because of a readout or of debt that grew during the
+drain, the switch goes back to the payment step, drops the admission and
+queue holds so that traffic runs again, and then drains and precharges
+again. It does not wait in the precharge step, because audio held at its
+port would keep the payment off its rank there. The clock handshake
+therefore never starts with a debt that the threshold check has not seen.
 
-The two ranks of a channel take turns in the payment. After a refresh at
-``MPRI_DRAIN`` or ``MPRI_LIMIT`` the refresh unit offers the other rank's
-refresh first, and the same rank goes again only when the other rank has no
-refresh of that class. A rank takes at most one REFPB per ``pbr2pbr`` (one
-REFAB per ``rfcab``), so the payment gains on the debt only by the
-difference between that spacing and a unit at the multiplier in force. You
-must therefore keep ``pbr2pbr`` shorter than a unit at the highest
-multiplier in use, or the payment of a switch in per-bank mode never ends.
-At 40 MHz and 4x with the nominal set, ``pbr2pbr`` is 15 tCK against a unit
-of 19.4 tCK, so the payment nets at best one unit per 0.41 us on each rank.
+A switch is paid with REFAB, also in per-bank mode, because one REFAB pays
+eight units in one ``rfcab``. A refresh of the payment that has reached the
+limit class stays per-bank, because it passes waiting audio. The two ranks
+of a channel take turns, so their REFABs overlap and the payment of a
+channel lasts as long as that of its busier rank.
+
+The time from the switch request to the first audio data after the release
+is bounded by the sum of four terms:
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - bound
+   * - payment
+     - ``ceil(U / n)`` steps of ``s = rfcab + 60 ns + 4`` cycles, where ``U``
+       is the debt at the request less the payment target and ``n = 8 - s /
+       unit`` the units that a step gains
+   * - drain
+     - 0.5 us (eight queue entries, the reads in flight and the write data
+       at 40 MHz)
+   * - blackout
+     - 4 us, the limit of the requirements
+   * - one audio read
+     - 150 cycles of the target point
+
+The 60 ns are the close of a rank that took an ACT just before its REFAB
+(``ras`` and ``rp``). The payment target is the lower of the switch
+threshold and the debt that still leaves the limit lead after the blackout
+(see the refresh unit's page). With the nominal set a step is 0.35 us at
+320 MHz and 0.44 us at 40 MHz. You must keep ``switch_threshold`` at or
+above ``postpone_limit - 24``, which the reset values (32 and 8) meet, so
+that ``U`` is at most 24 wherever the threshold sets the target. The worst
+case is a switch from 80 MHz to 40 MHz, where the steps are long and the
+audio read after the release is slow:
+
+.. list-table::
+   :header-rows: 1
+
+   * - multiplier
+     - ``U``
+     - steps
+     - payment
+     - total
+   * - 0.25x to 2x
+     - 24
+     - 4
+     - 1.56 us
+     - 9.8 us
+   * - 4x
+     - 45
+     - 10
+     - 3.90 us
+     - 12.2 us
+
+At 4x without self-refresh the units that cover the blackout (37, plus the
+lead) set the target below the threshold, and the bound exceeds the audio
+FIFO. A switch at 4x stays below 10 us only between 320 MHz and 160 MHz.
 
 ``bsl_init`` runs after every controller reset. It asks ``bsl_freq`` to take
 the clock generator and the PHY to the boot point (``o_boot_req``), waits
@@ -611,7 +696,12 @@ of a channel, which ``bsl_power`` issues at its request. Refresh and power
 start when initialization completes. For a PHY update window it first asks
 refresh to pay the debt above the window threshold (``i_pay_window``, class
 ``MPRI_DRAIN``), so audio entries keep issuing, and holds the queue only
-after that. It grants the window once at least 12 cycles have passed and the
+after that. Until the window has waited its programmed response time
+(``i_window_late`` low), the window's payment yields to audio like a
+postponable refresh: it is withdrawn while audio is on its way to the queue
+and never decided on the bank or rank of waiting audio. Once
+``i_window_late`` is high, the payment takes class ``MPRI_LIMIT``, because
+the PHY handshake cannot wait longer. It grants the window once at least 12 cycles have passed and the
 channel status shows no read and no write data in flight
 (``inflight_empty``, ``wdata_empty``).
 

@@ -1000,7 +1000,8 @@ refresh unit's specification (``dv/unit/refresh``,
 ``dv/lists/unit_refresh.list``). The model keeps the accumulator exactly as
 specified (``16 * 2 ** shift`` per tick against ``refi_unit``, at most one
 unit per cycle, the remainder kept across a rate change) and applies a
-readout's shift from the cycle after the readout. Reference ticks are 0
+readout's shift from the cycle after the readout, with nothing made up or
+taken back for the time since the MRR. Reference ticks are 0
 around the first enable, so its start is exact. A scheduler model
 acknowledges after a random wait, at once at the limit, never for a rank in
 self-refresh, and holds postponable and background requests on a target
@@ -1023,7 +1024,10 @@ check:
   no refresh below drain class and no MRR or ZQ step below limit class
   while audio is pending and two cycles after, and no request after a
   cycle with ``i_enable`` low or for a rank in self-refresh,
-* the switch and window readiness, one cycle after the debt,
+* the switch and window readiness, one cycle after the debt, with the
+  switch readiness low while an MR4 poll waits for its readout,
+* the payment of a switch in per-bank mode with REFAB below the limit
+  class, and no MR4 poll decided while ``i_pay_switch`` is set,
 * rounds that cover every bank before a repeat and prefer idle banks, polls
   within their interval and escalation wait, the shift that each MR4
   readout selects and the count of range and miss events, ZQ start and

@@ -45,8 +45,11 @@ the step code.
      - ``o_hold_queue`` as well, and a PREA at class ``MPRI_HOLD`` for each
        rank that has an open bank, lowest rank first, requested only while
        ``i_window_busy`` is low
-     - every rank of every channel has its banks closed and no PREA is
-       pending, and for a switch with self-refresh ``i_window_busy`` is low
+     - every rank of every channel has its banks closed, no PREA is
+       pending and every channel reports ``i_refresh_ready``, and for a
+       switch with self-refresh ``i_window_busy`` is low. A channel that is
+       not ready sends the switch back to ``PAY`` with the admission and
+       queue holds dropped.
    * - 4
      - ``SELF_REFRESH`` (only when the target's ``self_refresh`` is set)
      - ``o_sr_enter`` as well
@@ -98,10 +101,15 @@ drain and the precharge, so debt that grows meanwhile is paid too.
 
 The refresh unit pays far enough that the longest blackout (4 us) without
 self-refresh, at the multiplier in force, leaves every rank its limit lead
-(Refresh unit, Switch and PHY windows). The two ranks of a channel take
-turns, but at 40 MHz and 4x a unit is barely longer than ``pbr2pbr``, so
-each refresh gains little and the step can last tens of microseconds under
-traffic. A payment refresh below the limit
+(Refresh unit, Switch and PHY windows). It pays a switch with REFAB, eight
+units per ``rfcab``, and the specification bounds the payment, the drain
+and the blackout together. No MR4 poll is decided from the request to the
+release, and the refresh unit keeps ``i_refresh_ready`` low while a poll
+decided before the request waits for its readout, so ``PAY`` ends only
+after that readout. The check of ``i_refresh_ready`` at the end of
+``PRECHARGE`` catches debt that grew during the drain. The switch then
+goes back to ``PAY`` rather than waiting, because audio held at its port
+keeps a payment refresh off its rank while admission is held. A payment refresh below the limit
 class is kept off the bank or rank of every audio request from its address
 handshake on. At 40 MHz the audio stream can keep one bank busy for good, so
 the payment could wait for ever behind new audio.

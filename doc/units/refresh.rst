@@ -48,6 +48,10 @@ Ports
      - in
      - pay the debt down before a switch or a PHY window, and for a switch
        also the round owed since the last self-refresh exit
+   * - ``i_window_late``
+     - in
+     - the PHY window has waited its programmed response time, so its
+       payment takes the limit class
    * - ``o_switch_ready``, ``o_window_ready``
      - out
      - every rank is ready for the switch or the window (registered, below)
@@ -83,7 +87,12 @@ Ports
      - the rank must leave power-down for a command that is due
    * - ``o_req``, ``i_ack``
      - out, in
-     - the request (registered) and its acknowledge in the decision cycle
+     - the request (registered, with an MRR masked while ``i_pay_switch`` is
+       set) and its acknowledge in the decision cycle
+   * - ``o_limit_banks[r][b]``
+     - out
+     - targets of ranks at the limit class that wait behind the held
+       request, kept free of best-effort work by the scheduler (registered)
    * - ``i_mrr``
      - in
      - MRR readout from the datapath
@@ -93,6 +102,10 @@ Ports
    * - ``o_err_range``, ``o_err_miss``
      - out
      - one-cycle error events of the temperature table
+   * - ``o_err_refresh_miss``
+     - out
+     - one-cycle event when a rank starts to have no refresh mode that
+       keeps pace
 
 Debt
 ----
@@ -167,9 +180,8 @@ Requests and priorities
 
 The refresh request of a rank is made when paying it keeps the debt one unit
 inside the pull-in limit (``debt - pay >= 1 - pullin_limit``, with ``pay`` 1
-or 8) and the rank is not in self-refresh. The spare unit covers the cycles
-between an MRR and its readout, in which the device may already count at a
-lower multiplier than the unit (see Readout window).
+or 8) and the rank is not in self-refresh. The spare unit covers the
+tick that the reference crossing can still hold when the device is paid.
 
 A plain pull-in, made while the debt is 0 or below and not for the round
 owed since the last self-refresh exit (below), stops eight units inside the
@@ -189,7 +201,9 @@ The class of the request follows the first condition that holds:
 
    * - condition
      - class
-   * - debt of 1 or more and time left below the lead (below)
+   * - debt of 1 or more and time left below the lead (below), or
+       ``i_pay_window``, ``i_window_late`` and debt above
+       ``window_threshold``
      - ``MPRI_LIMIT``, above audio
    * - ``i_pay_switch`` and debt above ``switch_threshold``,
        ``i_pay_switch`` and the round after the last exit not done, or
@@ -235,8 +249,10 @@ escalated or not, is kept off that bank or rank in these ways:
   pending only in the cycle after the handshake, and a request held at the
   handshake would otherwise be decided in that cycle.
 
-Drain refresh, which pays for a switch or a PHY window or is a pull-in
-escalated past its wait, is not withdrawn while audio is on its way. It is
+A PHY window's payment at ``MPRI_DRAIN`` (``i_window_late`` low) yields to
+audio like a postponable refresh: it is withdrawn while audio is on its way,
+as the rows above say. Other drain refresh, which pays for a switch or is a
+pull-in escalated past its wait, is not withdrawn while audio is on its way. It is
 kept off the banks of that audio only. The audio port stays busy for long
 stretches at 40 MHz, and a payment held back on every bank kept the debt
 above ``switch_threshold`` for good, so the switch never started. A held
@@ -298,7 +314,7 @@ A refresh, MRR or ZQ step that reaches the DFI on the bank or rank of an
 audio entry in the queue while the time left exceeds ``lead_ns`` is
 therefore an error, unless the lead is longer than 16 units. The same holds
 for an audio request that the port has accepted and the queue has not yet
-taken. The unit counts ticks up to one tick and five cycles
+taken. The unit counts ticks up to one tick and four cycles
 after their reference edges, so the time left in real time is never longer
 than the unit's. This does not hold while the reference domain is in reset,
 nor after it for as long as the fallback count has run ahead of real time.
@@ -357,24 +373,19 @@ the limit class are spaced by ``pbr2pbr`` (or ``rfcab``), plus the close of
 the next target when it took a command just before it was chosen.
 
 With the nominal timing set at 40 MHz and 4x, a unit is 19.4 tCK, and
-``pbr2pbr`` of 15 tCK spaces a rank's refreshes by four cycles (16 tCK),
-which leaves 3.4 tCK per unit. A target that took a WR needs ``max(ras, wr +
-8, rtp + 8) + rppb`` = 18 tCK to close. The rank waiting behind the other
-rank's refresh has its request presented only after that refresh is
-decided, and its target may take a WR until then, so if every target of
-both ranks had just taken one, the closes would run one after the other,
-``2 * (18 + 16)`` = 68 tCK for a pair against 38.8 tCK for the two units.
-The bank choice avoids this where it can. It takes a cold bank, then a bank
-with no queued work that is ready (closed, or with its PRE legal), and only
-then a bank that still has to close. A bank that has just taken a write is
-not ready for ``wr + 8`` tCK, so it is passed over while another bank of the
-round is idle and ready. A target needs a close only when every bank left
-in the round has queued work or is still closing, which is most likely at
-the end of a round.
-
-Under saturating traffic, ``top_maint_limit_ranks_pb_large`` holds both
-ranks inside the lead with a highest device debt of 28 against a limit of
-32 (``make test``).
+``pbr2pbr`` of 15 tCK spaces a rank's refreshes by four cycles (16 tCK).
+A target that took a WR needs ``max(ras, wr + 8, rtp + 8) + rppb`` = 18 tCK
+to close. If the target of the rank that waits behind the other rank's
+refresh could take a WR until its own request is presented, the closes of
+the two ranks would run one after the other, 68 tCK for a pair against
+38.8 tCK for two units. The unit therefore names, on ``o_limit_banks``, the
+target of every rank at the limit class other than the one whose request
+it presents, and the scheduler issues no best-effort command to those
+banks (REFPB) or ranks (REFAB). Audio is not held back by it. The closes
+then run side by side, and a pair takes at most ``18 + 2 * 16`` = 50 tCK.
+The bank choice also avoids closes where it can: it takes a cold bank,
+then a bank with no queued work that is ready (closed, or with its PRE
+legal), and only then a bank that still has to close.
 
 The lead does not cover time in which the unit may not refresh at all. A
 switch pays for its blackout (see Switch and PHY windows). A PHY window is
@@ -390,6 +401,21 @@ a REFAB pays eight, so a REFAB is only requested while the debt is at least
 ``9 - pullin_limit``. You must program ``postpone_limit + pullin_limit`` of
 at least 8 plus the lead in units, rounded up, in all-bank mode, or a REFAB
 at the limit class would break the pull-in limit and is not requested.
+
+Refresh mode
+------------
+
+``per_bank`` selects per-bank refresh. Each rank checks at every change of
+its multiplier, and of the timing set, whether per-bank refresh keeps pace
+(Maintenance, Refresh mode and pace, in the specification). The spacings
+``pbr2pbr``, ``rfcpb`` and ``rfcab`` are taken to sixteenths of a tick like
+the lead, registered, and compared four times over with the unit at the
+rank's next multiplier. A rank that cannot keep pace per-bank requests
+REFAB at the limit class and for every payment, and takes the all-bank
+lead, while its postponed and pull-in refreshes stay per-bank. A rank for
+which ``rfcab`` reaches eight units raises ``o_err_refresh_miss`` once, with
+its rank in ``port`` and its shift in ``info``, and counts as ready for a
+switch, a PHY window and self-refresh entry from then on.
 
 Per-bank rounds
 ---------------
@@ -501,10 +527,18 @@ an MRR of MR4. The timer restarts when the poll falls due, so a late poll
 does not move the next one. The request is ``MPRI_BACKGROUND``, with chip
 select of the rank and ``mr_addr`` 4.
 
+No poll is requested while ``i_pay_switch`` is set, and a poll held when
+it rises is masked on ``o_req`` and withdrawn, so no MR4 poll is decided from
+a switch request to the release. A poll that falls due meanwhile goes out
+after the release.
+
 The first readout for that rank on ``i_mrr`` after the acknowledge is looked
 up in the table in the cycle it arrives. The first valid entry for which
 ``(data & mask) == (match & mask)`` gives the new shift, which applies to
-the debt from the next cycle on. An entry marked ``out_of_range`` still
+the ticks counted from the next cycle on. Nothing is made up or taken back
+for the time between the MRR and the readout, and the accumulator keeps its
+remainder. The specification (Maintenance, Temperature multiplier) gives
+the depths that place the first tick at the new multiplier in real time. An entry marked ``out_of_range`` still
 gives its shift and also raises ``o_err_range``. No matching entry raises
 ``o_err_miss`` and keeps the shift. Both events carry the readout in
 ``info``, the rank in ``port`` and 0 in ``addr``. The last readout of each
@@ -513,80 +547,6 @@ not interpret the value in any other way.
 
 A rank in self-refresh is not polled until it leaves. With the reset table,
 which has no valid entry, every readout raises ``o_err_miss``.
-
-Readout window
-~~~~~~~~~~~~~~
-
-The device counts at a new multiplier from the MRR on, while the unit only
-learns it at the readout. The unit therefore counts the reference ticks of
-each rank from the acknowledge of its MR4 poll to the readout (the window,
-saturating at 127 ticks). The channel returns the readout 14 cycles after
-the acknowledge at every point, so the window is about 1 tick at 320 MHz and
-9 ticks at 40 MHz. The unit treats the window as follows:
-
-* From the cycle after the acknowledge to the readout, the limit compare
-  (see Limit lead) takes the time left as if the window had run at 4x. It
-  adds ``window * (64 - 16 * 2 ** shift)`` to the accumulator side and
-  scales the lead as at 4x. The self-refresh entry compare and the
-  accumulator itself are not changed. The MRR reaches the device two
-  cycles after the acknowledge, so the compare is never later than the
-  device.
-* A readout that raises the multiplier adds ``rise * 16 * (2 ** new - 2 **
-  old)`` to the accumulator in the cycle after the readout, in which the
-  new multiplier is in force, so the debt catches up with the device.
-  ``rise`` counts the ticks that reach the unit from the fifth cycle after
-  the acknowledge to the readout cycle. The added units come out one per
-  cycle, as after a stretched cycle.
-* A readout that lowers the multiplier takes ``(fall - 1) * 16 * (2 ** old
-  - 2 ** new)`` back, where ``fall`` counts the ticks from the eighth cycle
-  after the acknowledge to the readout cycle. From the cycle after the
-  readout, the take-back comes out of the accumulator if it holds enough,
-  and otherwise out of the debt, one unit per cycle. No unit falls due
-  while a take-back is pending, and the limit compare leaves the take-back
-  out, so it errs toward an earlier limit class.
-
-The MRR reaches the device two or three cycles after the acknowledge (by
-its phase), and a tick reaches the unit more than three and at most five
-cycles after its reference edge. Every tick that can cover time after the
-MRR is therefore in ``rise``, and every tick in ``fall`` but the first
-covers only time after it. Both corrections err toward more refresh, and
-each readout leaves the unit ahead of the device by less than three cycles
-and one tick at the difference of the two rates. For a change between 4x
-and 0.25x at ``refi_unit`` 191, that is 0.9 units at 40 MHz and 0.4 units
-at 320 MHz. The error is not corrected later, so it adds up over readouts
-(see Limitations).
-
-Until the readout, the unit counts a fall's window at the old rate. The
-spare unit of pull-in covers that only while the window at the difference
-of the rates is under one unit. At 40 MHz that does not hold for a fall
-from 4x, whose window reaches 1.1 units (to 2x) to 2.0 units (to 0.25x).
-Stopping every pull-in below a debt of 0 while the window is open does not
-work. At 40 MHz and 4x a rank pays only a little faster than its debt
-grows (16 tCK per refresh against 19.4 tCK per unit), and with that hold
-no switch from 40 MHz at 4x in ``top_maint_temp_drift_large`` finished its
-payment within 60 us.
-
-Because the limit compare takes an open window at 4x, a poll issued while
-the rank is close to its limit can raise a refresh to ``MPRI_LIMIT`` with up
-to four leads left at 1x, and that refresh passes waiting audio. The unit
-therefore holds the MR4 poll of a rank while the time left at 4x is below
-the poll lead, unless the rank is at 4x, where the window changes nothing.
-The poll lead is the lead plus the longest window, taken as 64 tCK of the
-point in force and two ticks::
-
-   poll16 = lead16 + 20 * 2 ** p + 32
-
-The compare is the limit compare with ``poll16`` scaled as at 4x, with the
-same 16-unit cap. The hold ends once the poll has waited ``escalate_wait``
-ticks, so that a rank whose refresh cannot be paid is still polled. A poll
-that goes out after that wait can still raise a refresh early as above.
-When ``poll16`` is longer than 16 units at 4x, every poll of a rank below
-4x waits ``escalate_wait``.
-
-A refresh raised to ``MPRI_LIMIT`` while the window is open keeps that class
-until it is acknowledged, also when the readout shows no rise. A refresh
-held at ``MPRI_POSTPONED`` keeps that class when a take-back brings its debt
-to 0.
 
 ZQ calibration
 --------------
@@ -629,8 +589,12 @@ since its last self-refresh exit, and its debt is at or below
 ``o_window_ready`` is set when the debt of every rank is at or below
 ``window_threshold``. A rank in self-refresh counts as ready for both,
 because its debt does not grow there. Both are registered, one cycle after
-the debt. While ``i_pay_switch`` or ``i_pay_window`` is set, a rank that is
-not ready requests at ``MPRI_DRAIN``.
+the debt, and ``o_switch_ready`` is also low while any rank's MR4 poll waits
+for its readout, so that a switch payment does not end before a readout
+that can raise the multiplier. While ``i_pay_switch`` or ``i_pay_window`` is
+set, a rank that is not ready requests at ``MPRI_DRAIN``. A switch is paid
+with REFAB also in per-bank mode, where the pull-in limit leaves room for
+eight units, except a refresh that has reached the limit class.
 
 A switch without self-refresh pauses refresh for up to 4 us, the blackout
 limit of the specification, while the debt keeps growing at the multiplier
@@ -674,15 +638,8 @@ compare uses the lead of the point in force, and a switch into a slower
 point has a longer lead after it.
 
 While both ranks of a channel pay, they take turns (see Choice among
-requests), so each refresh gains on its rank's debt by the units it pays
-less those that fall due in ``pbr2pbr`` (or ``rfcab``). At 40 MHz and
-4x the 4x target lies further down than at 320 MHz, because the lead is
-longer. In ``top_sw_blackout_4x_large`` (``make test``) the switch from
-40 MHz to 320 MHz, requested with a debt of 23 on channel 0 rank 0 under
-traffic from three ports, released traffic 26.0 us after its request, of
-which 4.1 us were the blackout. When one rank was served back to back
-instead, the two ranks gained nothing and the switch had not started after
-60 us.
+requests), so their REFABs overlap. The specification (Maintenance, Switch
+and initialization) bounds the payment, the drain and the blackout.
 
 Settings
 --------
@@ -714,8 +671,11 @@ Settings
    * - ``escalate_wait``
      - ticks before a background request escalates
      -
-   * - ``switch_threshold``, ``window_threshold``
-     - debt to reach before a switch or a PHY window
+   * - ``switch_threshold``
+     - debt to reach before a switch
+     - ``postpone_limit - 24`` or more
+   * - ``window_threshold``
+     - debt to reach before a PHY window
      -
 
 Assertions
@@ -731,7 +691,11 @@ Every assertion is disabled during reset.
      - checks
    * - ``bsl_refresh``
      - ``a_ack_needs_request``
-     - an acknowledge comes only for a valid request
+     - an acknowledge comes only for a valid request on ``o_req``
+   * - ``bsl_refresh``
+     - ``a_no_poll_in_switch``
+     - no MRR on ``o_req`` while ``i_pay_switch`` is set or the unit is
+       paused
    * - ``bsl_refresh``
      - ``a_request_held``
      - a request that is not acknowledged or withdrawn stays valid and its
@@ -755,155 +719,16 @@ Every assertion is disabled during reset.
      - ``a_no_round_off``
      - no round is owed in the cycle after refresh is off
    * - ``bsl_refresh_rank``
+     - ``a_switch_pays_all``
+     - a switch payment below the limit class is a REFPB only where the
+       pull-in limit leaves no room for a REFAB
+   * - ``bsl_refresh_rank``
      - ``a_shift_range``
      - a shift from the table is within -2 to +2
-
-Verification
-------------
-
-A verifier's model of the unit needs these rules, each given once above: the
-accumulator (``16 * 2 ** shift`` per tick against ``refi_unit``, one unit
-per cycle at most), the limit class by time left and lead, the readout
-window, the spare
-unit of pull-in and the floor of plain pull-in, the class
-table with its warm banks and idle time, the hold-back while audio is on its
-way, the round and bank choice, the round paid for ``i_sr_want`` and
-``i_pay_switch``, the tie order among sources, the next request after an
-acknowledge, the escalation to ``MPRI_DRAIN`` and the round with refresh
-off. Reference time is the ``i_ref_ticks`` sum. The device
-model's refresh accounting checks the same limits in real time and lets a
-readout's new multiplier start at the MRR command, where the unit starts it
-a read latency and one cycle later and makes up a rise at the readout.
-
-Every top-level test runs with refresh on, as ``REFRESH_CFG_DEFAULT``
-enables it at reset, in per-bank mode. The top-level maintenance tests of
-refresh (temperature steps in both modes, the smallest and largest limits,
-power states, a reset of the reference domain, the audio bank, the
-self-refresh entry and polling under saturation) run with the device model's
-refresh accounting on. Since the limit lead replaced the fixed margin, these
-tests, the audio latency, PHY window and smoke tests, the scheduler unit
-tests and the switch tests with debt and audio, stretched clocks and
-underrun have been run and pass with no device-model violation. The rest of
-the top-level tests were not run again. The unit testbench
-(``dv/unit/refresh``) checks the unit against an independent model of these
-rules, in the simulator and in the coverage simulator. It runs with limits
-of 8, 32 and 127 and also checks every cycle that ``o_round_done`` is low
-while an awake rank is short of ``lead_exit``. Its blackout phase pays for a
-switch at 4x, pauses the unit for 99 ticks (4 us) and checks that every rank
-still has its lead and is within ``postpone_limit``, unless the limits are
-too tight to pay for the blackout. Its self-refresh lead phase asks for
-entry at 4x with the debt near the limit and checks that the entry waits
-until the rank is paid down. The ``refresh_long_lead`` run sets the
-longest ``ras``, ``wr``, ``rppb`` and ``faw``, so that the lead at 40 MHz
-passes 16 units at 2x and 4x, and checks the early limit class. It leaves
-out the blackout and self-refresh lead phases, because with every debt at
-the limit class the stand-in scheduler has no room for their payment. The
-model judges a held request by the state in the cycle that raised it,
-because a drain refresh raised for a rank short of the blackout stays held
-after ``i_pay_switch`` falls. With these phases and that rule,
-``refresh_two_ranks``, ``refresh_fast_ticks``, ``refresh_long_lead`` and
-``refresh_two_ranks_320`` pass in the coverage simulator, and every test of
-``unit_refresh.list`` passes in the simulator. ``top_sw_blackout_4x_*`` runs six switches without
-self-refresh at 4x with the reset settings, each requested with a debt of
-about 12 and stretched toward 4 us by MRW waits, under traffic and with
-the device model's refresh accounting on. It polls MR4 every 100 ticks and
-waits until every rank has read the 4x code, because both the unit and the
-device model take a new rate only from an MRR, and at the reset interval
-of 4 ms the switches would all run at 1x. With the blackout payment taken
-out of a copy of the unit, the small build then fails with ranks owing 33
-per-bank refreshes. The timing unit's
-``timing_refpb`` test checks the per-bank refresh spacings that the unit
-relies on.
-
-``top_maint_temp_drift_*`` reads eight rises of the multiplier at 40 MHz
-and eight falls at 320 MHz under saturating traffic, with the device
-model's refresh accounting on and no grace. On the design that took a rise
-only from its readout, the small build passed the postponement limit in
-the third pair. The unit testbench's model makes up every rise at its
-readout and fails a run in which no rise was made up. After the turn to the
-other rank and the readout window were added, the unit tests,
-``top_maint_refresh_*``, ``top_maint_limit_*``, ``top_maint_min_spacing_*``,
-``top_maint_temp_drift_*``, ``top_maint_audio_mrr_*`` and
-``top_sw_blackout_4x_*`` were run in the simulator and pass, except
-``top_maint_min_spacing_low_large``. It fails on the audio guard because a
-pull-in escalated to ``MPRI_DRAIN`` starts on the bank of an audio read
-that the port has just accepted (see Limitations). The coverage simulator
-ran the five refresh unit tests, and all of them pass there, including
-``refresh_two_ranks_320``. It was not run on the top-level tests.
-
-Once the ranks also took turns at the drain class, the refresh and switch
-unit tests, ``top_sw_blackout_*``, ``top_sw_debt_*``,
-``top_maint_refresh_*``, ``top_maint_limit_*``, ``top_maint_min_spacing_*``
-and ``top_maint_temp_drift_*`` were run in the simulator on both builds,
-and all of them pass, ``top_sw_blackout_4x_large`` and
-``top_maint_min_spacing_low_large`` included. Every other ``top_sw_*``
-test of the large build, ``top_maint_audio_pay_window_large`` and
-``top_maint_window_drain_large`` pass as well, and
-``top_maint_audio_pay_switch_large`` still fails for its known reason.
-``top_sw_blackout_4x_large`` also passes in the coverage simulator. The
-rest of the top-level tests were not run again.
-
-After the take-back of falls and the ready bank choice were added, every
-test of ``unit_refresh.list`` and ``unit_sched.list``, and
-``top_maint_refresh_*``, ``top_maint_limit_*``, ``top_maint_temp_drift_*``
-and ``top_sw_debt_*`` in both builds, were run in the simulator and pass.
-The rest of the top-level tests were not run again. In the coverage
-simulator the five refresh unit tests pass, ``refresh_two_ranks_320`` and
-``refresh_fast_ticks`` with the testbench's allowance after a take-back,
-which ``refresh_two_ranks_320`` needed there. The proofs of ``make formal``
-pass with the scheduler's new output.
-
-``top_maint_temp_drift_falls_*`` reads eight rises from 0.25x to 4x at
-320 MHz and eight falls back at 40 MHz, and leaves the ranks idle after
-every fall, so that they pull in to the plain pull-in floor. On the design
-that counted a fall at the old rate through its window, both builds took
-the device 33 units ahead, past the pull-in limit of 32, in the fourth or
-fifth pair. With the take-back, the lowest device debt is -29 in the small
-build and -30 in the large one. The unit testbench's model takes back
-every fall at its readout and fails a run in which none was taken back.
-For three cycles after a take-back it allows the unit an earlier limit
-class and a later ``o_switch_ready``, because the lead compares leave the
-take-back out.
-
-``top_maint_limit_aimed_*`` restarts both ranks at 40 MHz and 4x, as
-``top_maint_limit_ranks_pb_large`` does, and from the fifth bank of each
-round on aims writes to other rows at every bank left in the round. It
-counts the REFPBs that follow a write to their bank within 12 cycles.
-It passes with a highest device debt of 29 (large) and 31 (small) against
-32, the same figures as on the design without the ready bank choice, so it
-does not show that the choice is needed.
-
-A probe of the rank state in the coverage simulator's run of
-``top_maint_min_spacing_high_large`` (seed 116), on the design without the
-poll hold, found 282 cycles in which a refresh was in the limit class with
-more than the lead left. In one of them a rank at 1x had a debt of 24
-against a ``postpone_limit`` of 32 and 4.26 us left, against a lead of 440
-sixteenths (1.12 us). Every one of them fell in an open readout window or
-in the cycle in which it closed. That run passed, because no audio waited
-on those banks at the time. With the poll hold, ``unit_refresh.list``,
-``top_maint_refresh_*_large``, ``top_maint_limit_*``,
-``top_maint_temp_drift_*`` and ``top_maint_min_spacing_high_large`` were
-run in the simulator and pass, and ``top_maint_min_spacing_high_large``
-passes in the coverage simulator. That build did not yet let polls pass
-while refresh is off, and its run was not probed, so it does not show on
-its own that the hold removed those cycles.
 
 Limitations
 -----------
 
-* The limit class holds the postponement limit under sustained load only
-  while every rank is refreshed once per unit (see Limit lead). At 40 MHz
-  and 4x with the nominal set, when no idle and ready bank is left in a
-  round, the waiting rank's target can take a WR until its request is
-  presented, and the closes of the two ranks add up to 68 tCK for a pair
-  against 38.8 tCK for two units. No lead covers a long run of such pairs.
-  No test produces it.
-* Closing the target of every rank at the limit class to best-effort
-  commands, so that both closes run side by side, was tried. With it,
-  ``top_sw_debt_audio_large`` saw two REFABs decided on the rank of a
-  waiting audio write 28 and 42 ns before the audio guard's lead, so the
-  block was taken out. Why the limit class came that early has not been
-  examined.
 * A refresh paid for a PHY window waits while audio holds its bank (REFPB)
   or rank (REFAB). Under unbroken audio traffic to every bank of a rank, the
   payment, and with it the window, waits until the traffic breaks or the
@@ -922,21 +747,12 @@ Limitations
   queued after the request was made. It then waits for the bank to drain or
   for the refresh to reach the limit class, and holds back the other refresh,
   MRR and ZQ requests of the channel at its class or below meanwhile.
-* Each readout that changes the multiplier leaves the unit ahead of the
-  device by up to 0.9 units at 40 MHz (see Readout window), and nothing
-  takes that back later. After enough changes, a rank that pulls in to the
-  plain pull-in floor takes the device past ``pullin_limit``. The floor
-  leaves seven units for this, and ``top_maint_temp_drift_falls_*`` moves
-  the lowest device debt from -25 to -29 (small) and -30 (large) over eight
-  pairs of changes between 4x and 0.25x.
-* Until a fall is read, the unit counts its window at the old rate. At
-  40 MHz a fall from 4x exceeds the spare unit of pull-in (see Readout
-  window), so a refresh decided in that window at the floor of a round or
-  a switch payment can take the device past ``pullin_limit``. No test
-  produces it.
-* An MR4 poll that has waited ``escalate_wait`` goes out even when its rank
-  is short of the poll lead, and its window can then raise a refresh to the
-  limit class with up to four leads left at 1x, ahead of waiting audio.
 * The first readout of a rank after its MRR is acknowledged is taken as the
   temperature. An MRR of the same rank issued just before it by another
   unit would be taken in its place.
+* A switch at 4x without self-refresh pays for the whole blackout, and from
+  or to 80 MHz or 40 MHz the payment, drain, blackout and audio read exceed
+  the audio FIFO's 10 us (see the specification's bound).
+* The unit does not know whether a switch will use self-refresh, so it pays
+  for the blackout also when the ranks will hold their debt in
+  self-refresh.
