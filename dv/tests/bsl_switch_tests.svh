@@ -664,7 +664,7 @@ class bsl_switch_tests extends bsl_maint_tests;
     else if (reg_name == "POINT_CFG")
       for (int p = 0; p < NUM_POINTS; p++) bases.push_back('h390 + 4 * p);
     else if (reg_name == "ERR_ADDR" || reg_name == "ERR_INFO")
-      for (int e = 0; e < 10; e++) bases.push_back('h500 + 8 * e);
+      for (int e = 0; e < bsl_cfg_pkg::NUM_ERR; e++) bases.push_back('h500 + 8 * e);
     else if (reg_name == "MRW_ENTRY")
       for (int p = 0; p < NUM_POINTS; p++) for (int n = 0; n < 8; n++) bases.push_back('h600 + 32 * p + 4 * n);
     else if (reg_name == "INIT_MRW_ENTRY")
