@@ -808,7 +808,8 @@ Fatal errors
 The errors below are fatal. Each sets its bit in IRQ_STATUS as usual, and
 each puts every port of the controller into a failed state that lasts until
 the next controller reset. Other errors (a PHY window that overruns, a
-temperature readout outside the table, a reference fault) are not fatal.
+temperature readout outside the table, a reference fault, a refresh miss)
+are not fatal.
 
 .. list-table::
    :header-rows: 1

@@ -533,9 +533,10 @@ REFAB is used only where the pull-in limit leaves room for eight units, and
 otherwise the rank stays per-bank.
 
 Where no mode keeps pace, that is ``rfcab`` at or above eight units at the
-multiplier in force, the refresh-miss error is raised once for the rank
-(error source ``REF_MISS``, its rank in ``port`` and its multiplier shift in
-``info``). The rank then counts as ready for a switch, for a PHY window and
+multiplier in force, the refresh-miss error is raised in the cycle after
+the rank starts to lack a mode (error source ``REF_MISS``, its rank in
+``port`` and its multiplier shift in ``info``, rank 0 when both ranks start
+in the same cycle). The rank then counts as ready for a switch, for a PHY window and
 for self-refresh entry, so that nothing waits for a payment that cannot end,
 and its limit-class REFABs go on back to back.
 
