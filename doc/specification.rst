@@ -444,13 +444,6 @@ takes a bank that is closed, or whose PRE is legal, before one that would
 still have to wait for ``ras``, ``wr`` or ``rtp``. The scheduler reports
 these banks in ``o_bank_ready``.
 
-A readout of MR4 that changes a rank's multiplier corrects the debt for
-the time since the MRR, in which the device already counted at the new
-rate. A rise adds that time again at the difference of the two rates, and
-a fall takes it back. The Readout window section of the refresh unit gives
-the ticks that each correction counts, which leave the unit ahead of the
-device rather than behind.
-
 ``i_hold_queue`` stops every queue command and leaves maintenance requests
 running. The arbiter stops admission while the switch holds it and until
 initialization completes, and the ports keep accepting requests into their
@@ -464,6 +457,94 @@ ticks that ``bsl_reftime`` reports for each controller cycle, except the
 power-down idle timer, the switch's MRW waits and the PHY window lengths,
 which count controller cycles. Reference ticks keep coming from the fallback
 count while the reference domain is in reset, so no interval stops.
+
+Temperature multiplier
+~~~~~~~~~~~~~~~~~~~~~~
+
+The refresh unit polls MR4 of each rank with an MRR and looks the readout
+up in the temperature table. A matching entry gives the rank a new
+multiplier, and that multiplier is in force from the readout. The unit
+applies it to the reference ticks that it counts from the cycle after it
+loads the value. Nothing is made up or taken back for the time between the
+MRR and the readout, because the multiplier is the table's answer to a
+readout and does not exist before it. A readout with no match, or one
+outside a poll, leaves the multiplier as it is.
+
+Cycle numbers below count controller cycles, and cycle ``n`` runs from one
+rising edge of the controller clock to the next. Two depths fix when the new
+multiplier starts in real time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - from
+     - to
+     - depth
+   * - readout
+     - cycle ``d``, in which ``dfi_rddata_valid`` is set on the fourth
+       valid phase of the MRR's read data at the PHY interface
+     - cycle ``L``, in which the refresh unit loads the multiplier
+     - ``L = d + 2``
+   * - reference crossing
+     - a rising edge of the reference clock in cycle ``n``, that is at or
+       after the controller edge that starts cycle ``n`` and before the one
+       that ends it
+     - the cycle in which the refresh unit counts that tick
+     - ``n + 4``
+
+The fourth valid phase is the end of the first 128-bit beat of the burst.
+When the MRR's data starts at phase 0, ``d`` is the first cycle of its data,
+and otherwise the second. The readout depth is the same at every operating
+point. The crossing depth is the two synchronizer stages, the Gray-to-binary
+register and the tick register, and it holds in every cycle, a stretched one
+included, while the reference is valid. A reference edge at the same instant
+as a controller edge is taken by the next controller edge.
+
+The first tick at the new multiplier is therefore the tick of the first
+reference edge at or after the controller edge that starts cycle
+``L - 3 = d - 1``. Every later tick of the rank is counted at the new
+multiplier, and every earlier one at the old multiplier. A tick stands for
+the reference period that ends at its edge. A device model that sees the
+DFI and the reference clock finds that edge from ``d`` alone, and switches
+its accounting there. Its limit check then needs only the grace that the
+crossing already needs, one tick and four cycles. While the reference is
+invalid the unit counts fallback ticks, and this rule does not place them.
+
+Refresh mode and pace
+~~~~~~~~~~~~~~~~~~~~~
+
+Every payment ends for every setting within the field ranges. A unit of
+debt falls due every ``refi_unit / 2 ** shift`` sixteenths of a reference
+tick. Per-bank refreshes of one rank come at most one per ``pbr2pbr``, and
+each bank takes one per round of eight, so per-bank refresh keeps pace while
+both of these hold at the multiplier in force:
+
+* ``pbr2pbr`` is below one unit,
+* ``rfcpb`` is below eight units.
+
+The refresh unit takes each spacing in tCK of the operating point in force
+to sixteenths of a tick, rounded up as ``ceil(5 * tck * 2 ** p / 16)`` at
+point ``p``, and compares it with the unit at the rank's multiplier. A rank
+in per-bank mode whose per-bank refresh cannot keep pace is paid with REFAB
+for the limit class and for every payment (switch and PHY window), and its
+limit lead is then the all-bank lead. Its other refreshes stay per-bank. A
+REFAB is used only where the pull-in limit leaves room for eight units, and
+otherwise the rank stays per-bank.
+
+Where no mode keeps pace, that is ``rfcab`` at or above eight units at the
+multiplier in force, the refresh-miss error is raised in the cycle after
+the rank starts to lack a mode (error source ``REF_MISS``, its rank in
+``port`` and its multiplier shift in ``info``, rank 0 when both ranks start
+in the same cycle). The rank then counts as ready for a switch, for a PHY window and
+for self-refresh entry, so that nothing waits for a payment that cannot end,
+and its limit-class REFABs go on back to back.
+
+With the nominal 8 Gb set at 4x a unit is 122 ns, ``pbr2pbr`` 90 ns and
+``rfcpb`` 140 ns, so every rank stays per-bank at every point. The worst
+case that still keeps pace per-bank is ``pbr2pbr`` just below one unit,
+where a rank gains almost nothing per refresh, and its payments then rely
+on REFAB, which pays eight units per ``rfcab``.
 
 Refresh and power
 ~~~~~~~~~~~~~~~~~
@@ -528,28 +609,103 @@ exactly tMRD after it. A PHY master window that arrives during a switch is
 granted between the drain and the clock request (``o_quiet``,
 ``i_window_busy``), so it counts in the blackout.
 
-The two ranks of a channel take turns in the payment. After a refresh at
-``MPRI_DRAIN`` or ``MPRI_LIMIT`` the refresh unit offers the other rank's
-refresh first, and the same rank goes again only when the other rank has no
-refresh of that class. A rank takes at most one REFPB per ``pbr2pbr`` (one
-REFAB per ``rfcab``), so the payment gains on the debt only by the
-difference between that spacing and a unit at the multiplier in force. You
-must therefore keep ``pbr2pbr`` shorter than a unit at the highest
-multiplier in use, or the payment of a switch in per-bank mode never ends.
-At 40 MHz and 4x with the nominal set, ``pbr2pbr`` is 15 tCK against a unit
-of 19.4 tCK, so the payment nets at best one unit per 0.41 us on each rank.
+No MR4 poll is issued from a switch request to the release. The refresh
+unit requests no MRR of MR4 while ``i_pay_switch`` is set or while it is
+paused, and a poll that it holds when ``i_pay_switch`` rises is withdrawn
+before the scheduler can decide it. ``i_pay_switch`` rises in the cycle
+after ``i_start``, so the last poll before a switch is decided no later than
+the cycle of the request. A poll that falls due meanwhile goes out after the
+release. The readout of a poll decided before the request lands during the
+payment or the drain, because the drain waits for every read in flight, MRR
+included. Its multiplier is in force from the readout as usual, so a rise
+can leave the debt above the switch threshold, or short of the blackout,
+after the payment has ended. ``o_switch_ready`` is therefore low while any
+rank's poll waits for its readout, so the payment step does not end before
+the readout, and the switch unit checks ``i_refresh_ready`` again at the end
+of the precharge, before the self-refresh entry and the pause. If a channel
+is not ready then, because of a readout or of debt that grew during the
+drain, the switch goes back to the payment step, drops the admission and
+queue holds so that traffic runs again, and then drains and precharges
+again. It does not wait in the precharge step, because audio held at its
+port would keep the payment off its rank there. The clock handshake
+therefore never starts with a debt that the threshold check has not seen.
+
+A switch is paid with REFAB, also in per-bank mode, because one REFAB pays
+eight units in one ``rfcab``. A refresh of the payment that has reached the
+limit class stays per-bank, because it passes waiting audio. The two ranks
+of a channel take turns, so their REFABs overlap and the payment of a
+channel lasts as long as that of its busier rank.
+
+The time from the switch request to the first audio data after the release
+is bounded by the sum of four terms:
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - bound
+   * - payment
+     - ``ceil(U / n)`` steps of ``s = rfcab + 60 ns + 4`` cycles, where ``U``
+       is the debt at the request less the payment target and ``n = 8 - s /
+       unit`` the units that a step gains
+   * - drain
+     - 0.5 us (eight queue entries, the reads in flight and the write data
+       at 40 MHz)
+   * - blackout
+     - 4 us, the limit of the requirements
+   * - one audio read
+     - 150 cycles of the target point
+
+The 60 ns are the close of a rank that took an ACT just before its REFAB
+(``ras`` and ``rp``). The payment target is the lower of the switch
+threshold and the debt that still leaves the limit lead after the blackout
+(see the refresh unit's page). With the nominal set a step is 0.35 us at
+320 MHz and 0.44 us at 40 MHz. You must keep ``switch_threshold`` at or
+above ``postpone_limit - 24``, which the reset values (32 and 8) meet, so
+that ``U`` is at most 24 wherever the threshold sets the target. The worst
+case is a switch from 80 MHz to 40 MHz, where the steps are long and the
+audio read after the release is slow:
+
+.. list-table::
+   :header-rows: 1
+
+   * - multiplier
+     - ``U``
+     - steps
+     - payment
+     - total
+   * - 0.25x to 2x
+     - 24
+     - 4
+     - 1.56 us
+     - 9.8 us
+   * - 4x
+     - 45
+     - 10
+     - 3.90 us
+     - 12.2 us
+
+At 4x without self-refresh the units that cover the blackout (37, plus the
+lead) set the target below the threshold, and the bound exceeds the audio
+FIFO. A switch at 4x stays below 10 us only between 320 MHz and 160 MHz.
 
 ``bsl_init`` runs after every controller reset. It asks ``bsl_freq`` to take
 the clock generator and the PHY to the boot point (``o_boot_req``), waits
 for firmware's start, and then runs the power-up sequence, the MRW table,
 ZQ calibration and the training steps. CKE rises with one PDX to every rank
 of a channel, which ``bsl_power`` issues at its request. Refresh and power
-start when initialization completes. For a PHY window it first asks
-refresh to pay the debt above the window threshold (``i_pay_window``), and
-holds the queue only after that. It grants the window once at least 12
+start when initialization completes. For a PHY update window it first asks
+refresh to pay the debt above the window threshold (``i_pay_window``, class
+``MPRI_DRAIN``), so audio entries keep issuing, and holds the queue only
+after that. Until the window has waited its programmed response time
+(``i_window_late`` low), the window's payment yields to audio like a
+postponable refresh: it is withdrawn while audio is on its way to the queue
+and never decided on the bank or rank of waiting audio. Once
+``i_window_late`` is high, the payment takes class ``MPRI_LIMIT``, because
+the PHY handshake cannot wait longer. It grants the window once at least 12
 cycles have passed and the channel status shows no read and no write data in
 flight (``inflight_empty``, ``wdata_empty``). The PHY windows section below
-gives the payment, its class and the bounds.
+gives the bounds.
 
 The rules that these units keep are:
 
