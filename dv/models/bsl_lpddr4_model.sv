@@ -5,7 +5,9 @@ module bsl_lpddr4_model
 #(
   parameter int NUM_RANKS = 1,
   parameter int CHANNEL = 0,
-  parameter bit START_INITIALIZED = 1'b1
+  parameter bit START_INITIALIZED = 1'b1,
+  parameter real REF_PERIOD_NS = 40.69,
+  parameter real REF_FIRST_EDGE_NS = 20.345
 ) ();
 
   timeunit 1ns;
@@ -109,6 +111,11 @@ module bsl_lpddr4_model
   localparam real TIME_EPS = 0.002;
   localparam real REFRESH_LEFT_NONE = 8.64e13;
 
+  // Controller cycles from the MRR readout to the multiplier load, and from a
+  // reference edge to the cycle that counts its tick
+  localparam int READOUT_DEPTH = 2;
+  localparam int CROSSING_DEPTH = 4;
+
   // Knobs
   timing_t     timing = TIMING_DEFAULT;
   int          expected_violations = -1;
@@ -125,6 +132,8 @@ module bsl_lpddr4_model
   int          refresh_pullin = 8;
   real         refresh_grace_ns = 0.0;
   bit          round_check = 1'b1;
+  real         ref_period_ns = REF_PERIOD_NS;
+  real         ref_first_edge_ns = REF_FIRST_EDGE_NS;
 
   // Power-up knobs, the waits as the controller was programmed
   real         init_reset_ns = 0.0;
@@ -187,6 +196,8 @@ module bsl_lpddr4_model
   bit          owed_paused [MAX_RANKS];
   longint      refresh_paid [MAX_RANKS];
   bit          refresh_over [MAX_RANKS];
+  int          readout_shift [MAX_RANKS];
+  int          rate_epoch [MAX_RANKS];
 
   // Banks refreshed since the last SRX, which the next SRE needs in full
   bit          round_owed [MAX_RANKS];
@@ -565,7 +576,7 @@ module bsl_lpddr4_model
     verbose = enable;
   endtask
 
-  // The new rate takes effect on each rank at its first MRR of MR4
+  // The new rate takes effect on each rank with its next MR4 readout
   task automatic set_temperature(logic [7:0] code, int shift);
     mr4_code = code;
     pending_rate_shift = shift;
@@ -592,6 +603,12 @@ module bsl_lpddr4_model
     init_mrw_count = mrw_count;
   endtask
 
+  // Period of the reference clock and the time of its first rising edge
+  task automatic set_reference(real period_ns, real first_edge_ns);
+    ref_period_ns = period_ns;
+    ref_first_edge_ns = first_edge_ns;
+  endtask
+
   // With refresh off in the controller no round is owed after an SRX
   task automatic set_round_check(bit enable);
     round_check = enable;
@@ -601,6 +618,8 @@ module bsl_lpddr4_model
     for (int rank = 0; rank < MAX_RANKS; rank++) begin
       rebase_refresh(rank, $realtime);
       rate_shift[rank] = shift;
+      readout_shift[rank] = shift;
+      rate_epoch[rank]++;
     end
     pending_rate_shift = shift;
   endtask
@@ -818,6 +837,42 @@ module bsl_lpddr4_model
   function automatic real get_refresh_unit_ns(int rank);
     return 1.0 / refresh_rate(rank);
   endfunction
+
+  // First rising edge of the reference clock at or after a time
+  function automatic real reference_edge_from(real at_ns);
+    real count;
+    if (at_ns <= ref_first_edge_ns) return ref_first_edge_ns;
+    count = $ceil((at_ns - ref_first_edge_ns - TIME_EPS / 4.0) / ref_period_ns);
+    return ref_first_edge_ns + count * ref_period_ns;
+  endfunction
+
+  // Reference edge from which the controller counts at the multiplier of an
+  // MR4 readout. The fourth data phase of the MRR at the DFI falls in cycle d,
+  // the controller loads the multiplier in cycle d + READOUT_DEPTH and counts
+  // the ticks from the next cycle on at the new rate. A tick is counted
+  // CROSSING_DEPTH cycles after the cycle holding its edge, so the first one
+  // belongs to the first edge from the start of cycle d - 1.
+  function automatic real readout_edge(longint tck, real at_ns, real tck_ns);
+    longint mrr_cycle;
+    longint data_cycle;
+    real from_ns;
+    mrr_cycle = tck / 4;
+    data_cycle = (tck + longint'(timing.rddata) + 3) / 4;
+    from_ns = at_ns - real'(tck % 4) * tck_ns
+              + real'(data_cycle + READOUT_DEPTH + 1 - CROSSING_DEPTH - mrr_cycle) * 4.0 * tck_ns;
+    return reference_edge_from(from_ns);
+  endfunction
+
+  // Take the new rate at the reference edge, or at once when it has passed.
+  // A rate set directly in the meantime cancels the change.
+  task automatic change_rate(int rank, int shift, real edge_ns);
+    int started;
+    started = rate_epoch[rank];
+    if (edge_ns > $realtime) #(edge_ns - $realtime);
+    if (started != rate_epoch[rank]) return;
+    rebase_refresh(rank, edge_ns);
+    rate_shift[rank] = shift;
+  endtask
 
   task automatic rebase_refresh(int rank, real at_ns);
     owed_base[rank] = owed_at(rank, at_ns);
@@ -1100,9 +1155,14 @@ module bsl_lpddr4_model
         rdata = '0;
         if (int'(rec.mr_addr) == MR4) begin
           rdata[7:0] = mr4_code;
-          if (rate_shift[rank] != pending_rate_shift) begin
-            rebase_refresh(rank, at_ns);
-            rate_shift[rank] = pending_rate_shift;
+          if (readout_shift[rank] != pending_rate_shift) begin
+            readout_shift[rank] = pending_rate_shift;
+            fork
+              automatic int shift_read = pending_rate_shift;
+              automatic int rank_read = rank;
+              automatic real edge_ns = readout_edge(rec.tck, at_ns, current_tck_ns);
+              change_rate(rank_read, shift_read, edge_ns);
+            join_none
           end
         end else begin
           rdata[7:0] = mode_reg[rank][rec.mr_addr];

@@ -839,11 +839,12 @@ module bsl_models_checker_tb
     if (u_dev.get_rule_violations("refresh") != 1) fail("pull-in beyond the limit missed");
     $display("case refresh_pullin caught");
 
-    // Twice the rate after the MR4 read, none in self-refresh
+    // Twice the rate from the readout's reference edge, at most 96 tCK after
+    // the MRR, and none in self-refresh
     refresh_start(8, 8);
     u_dev.set_temperature(8'h04, 1);
     send(4, CMD_MRR, 0, 0, 0, 0, 1'b0, 4);
-    send(4 * UNIT + 10, CMD_SRE, 0);
+    send(4 * UNIT + 100, CMD_SRE, 0);
     send(20 * UNIT, CMD_SRX, 0);
     count = int'(u_dev.refresh_debt(0, real'(base + 20 * UNIT + 10) * TCK_NS));
     if (count != 8) fail($sformatf("debt %0d after 4 units at twice the rate", count));
