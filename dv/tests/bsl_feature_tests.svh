@@ -1,6 +1,6 @@
 // Address map and scheduler feature tests
 
-class bsl_feature_tests extends bsl_corner_tests;
+class bsl_feature_tests extends bsl_refresh_rule_tests;
 
   localparam logic [APB_ADDR_W-1:0] REG_AMAP0 = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_AMAP1 = 12'h024;

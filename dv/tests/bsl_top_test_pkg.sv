@@ -17,6 +17,7 @@ package bsl_top_test_pkg;
   `include "bsl_hazard_tests.svh"
   `include "bsl_edge_tests.svh"
   `include "bsl_corner_tests.svh"
+  `include "bsl_refresh_rule_tests.svh"
   `include "bsl_feature_tests.svh"
 
 endpackage
