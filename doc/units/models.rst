@@ -154,23 +154,57 @@ at most the postponement limit and at least minus the pull-in limit. The
 model checks the debt at every refresh command and polls it every tREFI/64,
 so a rank that stops refreshing is reported within that time of crossing
 its limit. A crossing is reported once, and again only after the debt has
-come back within the limit. Time spent in self-refresh owes nothing.
-
-A new rate given by ``set_temperature`` takes effect on each rank at its
-first MRR of MR4, because the controller changes its multiplier only when it
-reads the code. Give the shift that the firmware's temperature table maps
-the code to (0 for the nominal rate, 1 for twice the refreshes).
-
-The controller counts reference time through a synchronizer, so its count
-trails real time by up to one tick. The grace of ``set_refresh`` covers
-this. A postponement crossing is reported only after it has lasted the
-grace, and a pull-in is judged against the debt the grace later. The
-top-level testbench uses two reference ticks (81.4 ns).
+come back within the limit.
 
 A rank in self-refresh owes nothing, because the device refreshes itself.
 An SRX, though, may cut a refresh in progress, so a rank that leaves
 self-refresh must receive one REFAB, or eight REFPB that cover every bank,
 before its next SRE. An SRE before that is a ``refresh`` violation.
+
+Rate changes
+~~~~~~~~~~~~
+
+The controller takes a new multiplier from the readout of an MR4 poll and
+counts at it from a given reference tick on. The model mirrors that
+pipeline, so that it changes the rate at the same point in real time. For an
+MRR of MR4 at tCK index ``n``, with ``rddata`` of the timing set in force:
+
+#. Cycle ``d`` is the controller cycle that holds tCK ``n + rddata + 3``,
+   the fourth phase of the MRR's read data on the DFI.
+#. The controller loads the multiplier in cycle ``d + 2`` and counts at it
+   from cycle ``d + 3`` on.
+#. A tick is counted four cycles after the cycle that holds its reference
+   edge. The first tick at the new rate is therefore the tick of the first
+   rising edge of the reference clock at or after the start of cycle
+   ``d - 1``.
+
+The model switches the rank's rate at that edge. The time from the MRR to
+the edge counts at the old rate, as in the controller. The MRR returns the
+code of the last ``set_temperature`` at once, and a rank takes a new rate
+only when that code's shift differs from the shift of its last readout.
+Give the shift that the firmware's temperature table maps the code to (0
+for the nominal rate, 1 for twice the refreshes). ``set_refresh_rate``
+changes every rank at once and drops the changes still waiting for their
+edge.
+
+The model finds the cycle starts from the MRR's own tCK period, because no
+switch can fall between an MR4 poll and its readout. It takes the reference
+edges from ``REF_PERIOD_NS`` and ``REF_FIRST_EDGE_NS`` (40.69 ns and
+20.345 ns, as the top-level harness drives the clock) or from
+``set_reference``.
+
+The grace of ``set_refresh`` covers what the crossing leaves between the
+two counts. The controller counts each tick four cycles after its edge, and
+it counts a whole tick at the rate of its edge, while the model changes the
+rate at the edge. You should therefore set the grace to one reference tick
+and four cycles of the slowest point in use (53.2 ns at 320 MHz and
+140.7 ns at 40 MHz). A postponement crossing is reported only after it has
+lasted the grace, and a pull-in is judged against the debt the grace later.
+The top-level testbench uses two reference ticks (81.4 ns) unless a test
+sets its own.
+
+The model does not follow the controller while the reference is invalid,
+because the controller then counts ticks from its own clock.
 
 Power-up
 ~~~~~~~~
@@ -217,7 +251,9 @@ Knobs
        debt. Limits are in per-bank units. A crossing of the postponement
        limit is reported only after it has lasted ``grace_ns``
    * - ``set_temperature(logic [7:0] code, int shift)``
-     - the MR4 code and the rate shift that the next MR4 read brings in
+     - the MR4 code and the rate shift that the next MR4 readout brings in
+   * - ``REF_PERIOD_NS``, ``REF_FIRST_EDGE_NS``, ``set_reference(real period_ns, real first_edge_ns)``
+     - the reference clock that places a rate change
    * - ``set_power_up(real reset_ns, real cke_ns, real first_ns, int mrw_count)``
      - tINIT1, tINIT3 and tINIT5 of the power-up sequence, and the MRW
        commands each rank needs before its first access

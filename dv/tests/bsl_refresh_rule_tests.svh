@@ -16,6 +16,8 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
   // Writes aimed at the refresh targets
   bit              aiming;
   int              aimed_writes;
+  int              aim_bank[MAX_RANKS];
+  longint unsigned aim_cycle[MAX_RANKS];
 
   function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
     super.new(tb, apb_vif, axi_vifs);
@@ -63,10 +65,12 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
       end
       "maint_pb_nominal_4x_40", "maint_pb_nominal_4x_320": begin
         refresh_cfg.temp_interval = 24'd50;
+        refresh_cfg.escalate_wait = 16'd8;
         refresh_grace_ns = crossing_grace(ends_with(base, "_40") ? 3 : 0);
       end
       "maint_aimed_pair_least", "maint_aimed_pair_most": begin
         refresh_cfg.temp_interval = 24'd50;
+        refresh_cfg.escalate_wait = 16'd8;
         refresh_grace_ns = crossing_grace(3);
       end
       default: ;
@@ -145,6 +149,18 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
     join_none
   endtask
 
+  // Wait until the controller shows a debt of at least a level on channel 0 rank 0
+  task wait_debt_at(int level, real limit_ns);
+    int debt;
+    real stop_at;
+    stop_at = tb.now_ns + limit_ns;
+    do begin
+      wait_ns(200.0);
+      read_debt(0, 0, debt);
+    end while (debt < level && tb.now_ns < stop_at);
+    note($sformatf("debt of channel 0 rank 0 is %0d, waited for %0d", debt, level));
+  endtask
+
   function void report_debt(string what);
     note($sformatf("%s: device debt from %0d to %0d against the limits -%0d and +%0d, %0d refresh violations",
                    what, debt_low, debt_high, refresh_cfg.pullin_limit, refresh_cfg.postpone_limit,
@@ -175,11 +191,13 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
                    pairs, point, loaded ? "under saturating traffic" : "with idle ranks in power-down",
                    refresh_cfg.temp_interval, refresh_grace_ns));
     if (loaded) traffic_begin(6);
+    // Under traffic stay at 0.25x until the debt has climbed back to the
+    // limit, so that a fall counted late would show there
     for (int i = 0; i < pairs; i++) begin
       take_temperature(8'h05, 2);
       wait_ns(3000.0);
       take_temperature(8'h01, -2);
-      wait_ns(loaded ? 3000.0 : 8000.0);
+      wait_ns(loaded ? 16000.0 : 8000.0);
       report_debt($sformatf("pair %0d", i + 1));
     end
     if (loaded) traffic_end();
@@ -210,7 +228,7 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
     watch_stretch_debt();
     note($sformatf("%0d switches requested while an MR4 poll that reads 4x is in flight, threshold %0d, limit %0d",
                    rounds, refresh_cfg.switch_threshold, refresh_cfg.postpone_limit));
-    traffic_begin(4);
+    traffic_begin(6);
     late_polls = 0;
     raised = 0;
     for (int i = 0; i < rounds; i++) begin
@@ -221,7 +239,7 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
       target = targets[i % 4];
       if (target == point_now) target = (point_now == 0) ? 2 : 0;
       take_temperature(8'h03, 0);
-      wait_ns(1000.0);
+      wait_debt_at(int'(refresh_cfg.switch_threshold), 40000.0);
       device_temperature(8'h05);
 
       // Request the switch as soon as the next poll of rank 0 is on the DFI
@@ -318,6 +336,7 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
     run_switch(3, 0, 60000.0);
     note($sformatf("rfcab %0d tCK at 40 MHz and 4x, eight units are %0.1f ns", units_tck,
                    programmed_trefi_ns() / 4.0));
+    clear_irq('1);
     traffic_begin(4);
     wait_irq_bit(IRQ_REFRESH_MISS, 40000.0, seen_bit, status);
     note($sformatf("IRQ_STATUS 0x%08h, interrupt output %0b", status, tb.irq));
@@ -366,6 +385,8 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
       if ((tb.now_ns - started) / 1000.0 > longest_us) longest_us = (tb.now_ns - started) / 1000.0;
       note($sformatf("switch %0d from debt %0d took %0.3f us, %0d playback underruns so far", i + 1, debt,
                      (tb.now_ns - started) / 1000.0, audio.underruns));
+      check(tb.now_ns - started <= 10000.0, $sformatf("switch %0d took %0.3f us from the request to the release",
+                                                    i + 1, (tb.now_ns - started) / 1000.0));
     end
     traffic_end();
     audio_off();
@@ -411,24 +432,28 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
                    live_set[3].pbr2pbr, tb.dev_refresh_unit_ns[0][0]));
     for (int p = 1; p < num_ports; p++) masters[p].max_writes = 8;
     aimed_writes = 0;
+    for (int r = 0; r < MAX_RANKS; r++) aim_bank[r] = -1;
     aiming = 1;
     fork
       while (aiming) begin
         @(posedge tb.clk);
         for (int r = 0; r < num_ranks; r++) begin
-          for (int b = 0; b < NUM_BANKS; b++) begin
-            int port;
-            bit target;
-            target = !tb.refresh_round[r][b] ||
-                     (tb.refresh_cand[r].valid && int'(tb.refresh_cand[r].bank) == b);
-            if (!target) continue;
-            port = 1 + ((r * NUM_BANKS + b) % (num_ports - 1));
-            if (masters[port].aw_q.size() < 12) begin
-              void'(write_block(port, dram_addr(0, r, b, 600 + $urandom_range(63, 0), 64 * $urandom_range(31, 0)),
-                                64, 4));
-              aimed_writes++;
-            end
-          end
+          int bank;
+          int port;
+
+          // Aim at the refresh candidate, or else the next bank owed in the round
+          bank = -1;
+          if (tb.refresh_cand[r].valid && tb.refresh_cand[r].cmd == CMD_REFPB) bank = int'(tb.refresh_cand[r].bank);
+          for (int b = 0; b < NUM_BANKS && bank < 0; b++) if (!tb.refresh_round[r][b]) bank = b;
+          if (bank < 0) continue;
+          if (bank == aim_bank[r] && tb.cycle < aim_cycle[r] + 8) continue;
+          port = 1 + ((aimed_writes + r) % (num_ports - 1));
+          if (masters[port].aw_q.size() >= 4) continue;
+          void'(write_block(port, dram_addr(0, r, bank, 600 + $urandom_range(63, 0), 64 * $urandom_range(31, 0)),
+                            64, 4));
+          aim_bank[r] = bank;
+          aim_cycle[r] = tb.cycle;
+          aimed_writes++;
         end
       end
     join_none
