@@ -1227,6 +1227,74 @@ A copy of the address map test that kept the AMAP0 BANK_HASH bit clear
 failed on the first WR, which shows that the test checks the placement, not
 only the data.
 
+Refresh rule tests
+------------------
+
+These tests check the temperature multiplier, the refresh modes and the
+switch payment against the device model's refresh accounting. They are the
+lines of ``dv/lists/top_refresh_rules.list`` and run on both builds, except
+``aimed_pair_*``, which needs two ranks and runs on the large build only.
+Each runs the power-up sequence, and the device model's grace is one
+reference tick and four cycles of the slowest point the test uses (53.2 ns
+at 320 MHz, 140.7 ns at 40 MHz). MR4 codes 0x05, 0x03 and 0x01 read as 4x,
+1x and 0.25x, and a test waits until REF_STATUS shows the shift on every
+rank before it goes on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked
+   * - ``temp_drift_load_40``, ``temp_drift_load_320``
+     - per-bank refresh at 40 or 320 MHz, polls every 50 ticks, escalation
+       after 8 ticks, saturating traffic. Twelve pairs of a code for 4x and
+       3 us, then a code for 0.25x and 16 us
+     - no device violation, the highest and lowest device debt printed
+       against both limits
+   * - ``temp_drift_pd_40``, ``temp_drift_pd_320``
+     - the same with no traffic and power-down after 16 idle cycles, and
+       8 us at 0.25x, so that every rank pulls in to the floor before the
+       next rise is read
+     - the same
+   * - ``switch_poll_rise``
+     - per-bank refresh, default limits and threshold, polls every 50 ticks,
+       saturating traffic. Eight times: a code for 1x, a wait until the
+       debt of channel 0 rank 0 reaches the switch threshold, a code for 4x,
+       and a switch requested as soon as the next poll of that rank is on
+       the DFI (3 cycles later), to 40, 80 or 320 MHz
+     - no MR4 poll on the DFI from the request to the last MRW of the
+       switch, the device debt at the clock hold at most the threshold plus
+       one, rank 0 at shift +2 after the switch, no device violation
+   * - ``pbr_largest_4x``
+     - pbr2pbr 127 and tRFCpb 255 tCK at 40 MHz and 4x, nominal values at
+       the other points, traffic. Six rounds of 8 us, a PHY update of
+       100 ns, a switch to 320 MHz and back
+     - every switch and window completes, at least one REFAB outside the
+       switches, no device violation
+   * - ``rfcab_miss``
+     - tRFCab of eight units at 40 MHz and 4x (156 tCK), traffic for at
+       least 20 us, device accounting off
+     - IRQ_STATUS bit 10 (refresh miss) set within 40 us, every request
+       completes
+   * - ``switch_debt_40``
+     - per-bank refresh, postponement limit 64, switch threshold 0, audio
+       DMA and saturating traffic. Four times: at 40 MHz until the debt of
+       channel 0 rank 0 reaches 62, then a switch to 320 MHz
+     - each switch at most 10 us from the request to the release, no
+       playback underrun, no device violation
+   * - ``pb_nominal_4x_40``, ``pb_nominal_4x_320``
+     - nominal values at 40 or 320 MHz and 4x, traffic for 40 us
+     - REFPB and no REFAB on the DFI outside switches, no device violation
+   * - ``aimed_pair_least``, ``aimed_pair_most``
+     - pbr2pbr 4 or 127 tCK at 40 MHz and 4x. A write of 64 bytes to a
+       row of rows 600 to 663 of the refresh candidate of each rank of
+       channel 0, read through a probe, or of the next bank owed in its
+       round, whenever the target changes or 8 cycles after the last, for
+       60 us
+     - the highest device debt at or below the postponement limit, no
+       device violation
+
 Measurements
 ------------
 

@@ -458,8 +458,9 @@ class bsl_hazard_tests extends bsl_switch_tests;
   endtask
 
   // Multiplier rises read at 40 MHz and falls read at 320 MHz under
-  // saturating traffic. The device counts at a new rate from the MRR on, so
-  // a unit that only took the rise at its readout would fall behind the
+  // saturating traffic. The device model takes each new rate at the
+  // reference edge from which the unit counts at it, so a unit that also
+  // corrected the debt for the time since the MRR would drift from the
   // device by the longer 40 MHz window at every pair.
   task test_temp_drift();
     int pairs;
@@ -538,8 +539,8 @@ class bsl_hazard_tests extends bsl_switch_tests;
   // Multiplier rises from 0.25x to 4x read at 320 MHz, and falls back read at
   // 40 MHz, where the readout window is longest, each followed by an idle
   // stretch in which the ranks pull in to the plain pull-in floor. A unit
-  // that kept counting a fall's window at the old rate would end up ahead of
-  // the device by the window at the difference of the rates, at every fall.
+  // that counted any part of the readout window at a rate other than the
+  // device model's would drift from it at every pair.
   task test_temp_drift_falls();
     int pairs;
     real unit_ns;
