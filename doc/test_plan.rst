@@ -1275,10 +1275,11 @@ rank before it goes on.
    * - ``rfcab_miss``
      - tRFCab of eight units at 40 MHz and 4x (156 tCK), traffic for at
        least 20 us, device accounting off
-     - IRQ_STATUS bit 10 (refresh miss) set within 40 us, every request
-       completes
+     - IRQ_STATUS.REF_MISS set within 40 us, the error's INFO at shift +2,
+       every request completes
    * - ``switch_debt_40``
-     - per-bank refresh, postponement limit 64, switch threshold 0, audio
+     - per-bank refresh, postponement limit 64, switch threshold 40 (the
+       smallest legal value), audio
        DMA and saturating traffic. Four times: at 40 MHz until the debt of
        channel 0 rank 0 reaches 62, then a switch to 320 MHz
      - each switch at most 10 us from the request to the release, no

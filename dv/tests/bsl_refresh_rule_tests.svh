@@ -60,7 +60,7 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
       end
       "maint_switch_debt_40": begin
         refresh_cfg.postpone_limit = 7'd64;
-        refresh_cfg.switch_threshold = 7'd0;
+        refresh_cfg.switch_threshold = 7'd40;
         refresh_grace_ns = crossing_grace(3);
       end
       "maint_pb_nominal_4x_40", "maint_pb_nominal_4x_320": begin
@@ -342,6 +342,13 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
     note($sformatf("IRQ_STATUS 0x%08h, interrupt output %0b", status, tb.irq));
     check(seen_bit, "no refresh-miss interrupt within 40 us");
     check(!seen_bit || tb.irq === 1'b1, "interrupt output low with the refresh-miss status set and enabled");
+    if (seen_bit) begin
+      logic [7:0] info;
+      logic [1:0] port;
+      read_error_info(IRQ_REFRESH_MISS, info, port);
+      note($sformatf("refresh-miss error of rank %0d at shift %0d", port, int'($signed(info))));
+      check(int'($signed(info)) == 2, $sformatf("refresh-miss error gives shift %0d, expected 2", int'($signed(info))));
+    end
     wait_ns(20000.0);
     traffic_end();
     drain(40000);
