@@ -259,7 +259,11 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
         for (int r = 0; r < num_ranks; r++)
           for (int k = 0; k < seen_mrr[c][r].size(); k++)
             if (seen_mrr[c][r][k] > requested_cycle && mrw_cycle[0].size() > 0 &&
-                seen_mrr[c][r][k] <= mrw_cycle[0][mrw_cycle[0].size() - 1]) polls++;
+                seen_mrr[c][r][k] <= mrw_cycle[0][mrw_cycle[0].size() - 1]) begin
+              polls++;
+              note($sformatf("MR4 poll of channel %0d rank %0d on the DFI %0d cycles after the request", c, r,
+                             seen_mrr[c][r][k] - requested_cycle));
+            end
       late_polls += polls;
       check(polls == 0, $sformatf("%0d MR4 polls went out during switch %0d", polls, i + 1));
       check(stretch_debt_most <= int'(refresh_cfg.switch_threshold) + 1,
@@ -332,11 +336,13 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
     t = refresh_set(3, 0, 0, units_tck);
     commit_set(3, t);
     reg_write(REG_IRQ_ENABLE, irq_enable | (32'h1 << IRQ_REFRESH_MISS));
+
+    // Clear the status before the set takes effect, because the error is raised once
+    clear_irq('1);
     run_switch(0, 0, 60000.0);
     run_switch(3, 0, 60000.0);
     note($sformatf("rfcab %0d tCK at 40 MHz and 4x, eight units are %0.1f ns", units_tck,
                    programmed_trefi_ns() / 4.0));
-    clear_irq('1);
     traffic_begin(4);
     wait_irq_bit(IRQ_REFRESH_MISS, 40000.0, seen_bit, status);
     note($sformatf("IRQ_STATUS 0x%08h, interrupt output %0b", status, tb.irq));
