@@ -253,12 +253,14 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
       note($sformatf("switch %0d requested %0d cycles after the poll, device debt at the clock hold %0d, threshold %0d",
                      i + 1, requested_cycle - mrr_cycle, stretch_debt_most, refresh_cfg.switch_threshold));
 
-      // No poll from the request to the last MRW of the switch
+      // No poll from the request to the last MRW of the switch. A poll decided
+      // in the request cycle, which can follow the write's access phase by
+      // one cycle, reaches the DFI up to DECISION_TO_DFI cycles later.
       polls = 0;
       for (int c = 0; c < num_channels; c++)
         for (int r = 0; r < num_ranks; r++)
           for (int k = 0; k < seen_mrr[c][r].size(); k++)
-            if (seen_mrr[c][r][k] > requested_cycle && mrw_cycle[0].size() > 0 &&
+            if (seen_mrr[c][r][k] > requested_cycle + 1 + DECISION_TO_DFI && mrw_cycle[0].size() > 0 &&
                 seen_mrr[c][r][k] <= mrw_cycle[0][mrw_cycle[0].size() - 1]) begin
               polls++;
               note($sformatf("MR4 poll of channel %0d rank %0d on the DFI %0d cycles after the request", c, r,
