@@ -59,6 +59,9 @@ module bsl_dp_wdb
   logic [  WSLOT_W-1:0]                     free_slot_r;
   logic [  WSLOT_W-1:0]                     free_slot_nxt;
 
+  logic                                     piece_valid_r;
+  logic [  WSLOT_W-1:0]                     piece_slot_r;
+  logic [BEATS_PER_SLOT-1:0]                piece_beats_r;
   logic                                     ref_valid_r;
   logic [  WSLOT_W-1:0]                     ref_slot_r;
   logic [WDB_SLOTS-1:0]                     take;
@@ -87,9 +90,9 @@ module bsl_dp_wdb
         written_nxt[s] = '0;
         done_nxt[s] = 1'b0;
       end else begin
-        if (i_piece_valid && (i_piece_slot == WSLOT_W'(s))) begin
+        if (piece_valid_r && (piece_slot_r == WSLOT_W'(s))) begin
           known_nxt[s] = 1'b1;
-          need_nxt[s]  = i_piece_beats;
+          need_nxt[s]  = piece_beats_r;
         end
         if (i_write.valid && (i_write.wslot == WSLOT_W'(s))) begin
           written_nxt[s][i_write.beat] = 1'b1;
@@ -121,14 +124,21 @@ module bsl_dp_wdb
     end
   end
 
-  // Count a forward one cycle after its admission. The admission comes late
-  // in the cycle, behind the scheduler's decision and the queue's forward
-  // check, and the slot is kept until the count has caught up.
+  // Take admissions one cycle late. They come late in the cycle, behind the
+  // scheduler's decision and the queue's forward check. A forward keeps its
+  // slot until the count has caught up. A write's last beat lands no earlier
+  // than the cycle after its admission, so the late need costs no cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      piece_valid_r <= 1'b0;
+      piece_slot_r <= '0;
+      piece_beats_r <= '0;
       ref_valid_r <= 1'b0;
       ref_slot_r <= '0;
     end else begin
+      piece_valid_r <= i_piece_valid;
+      piece_slot_r <= i_piece_slot;
+      piece_beats_r <= i_piece_beats;
       ref_valid_r <= i_ref_valid;
       ref_slot_r <= i_ref_slot;
     end
@@ -195,8 +205,13 @@ module bsl_dp_wdb
 
   a_piece_allocated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_piece_valid |-> alloc_r[i_piece_slot] && !known_r[i_piece_slot])
-  else $error("write entry admitted on slot %0d out of turn", i_piece_slot);
+    piece_valid_r |-> alloc_r[piece_slot_r] && !known_r[piece_slot_r])
+  else $error("write entry admitted on slot %0d out of turn", piece_slot_r);
+
+  a_piece_before_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    piece_valid_r |-> (piece_beats_r & ~written_r[piece_slot_r]) != '0)
+  else $error("write entry on slot %0d counted after all its data", piece_slot_r);
 
   a_read_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_en |-> ready_r[read_slot])
