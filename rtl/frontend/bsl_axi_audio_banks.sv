@@ -61,6 +61,12 @@ module bsl_axi_audio_banks
   bank_set_t            wsplit_set_r;
   bank_set_t            take_d1_r;
   bank_set_t            take_d2_r;
+  bank_set_t            ar_set_r;
+  bank_set_t            aw_set_r;
+  bank_set_t            piece_set_r;
+  bank_set_t            write_set_r;
+  logic                 ar_take_r;
+  logic                 aw_take_r;
   bank_set_t            take_set;
   bank_set_t            ar_set;
   bank_set_t            aw_set;
@@ -205,17 +211,21 @@ module bsl_axi_audio_banks
   end
 
   // Count bursts before their split and pieces until the arbiter takes them.
-  // A read and a write piece can form on one bank in the same cycle.
+  // A read and a write piece can form on one bank in the same cycle. Every
+  // change is counted one cycle late, from registers, so that neither the
+  // span decode nor the arbiter's take lies before the adder. The changes
+  // of the last cycle are shown beside the count, and a count that is late
+  // to fall only keeps a bank marked one cycle longer.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int r = 0; r < MAX_RANKS; r++) begin
         for (int b = 0; b < NUM_BANKS; b++) begin
           logic [COUNT_W-1:0] add;
           logic [COUNT_W-1:0] sub;
-          add = COUNT_W'(ar_set[c][r][b]) + COUNT_W'(aw_set[c][r][b])
-              + COUNT_W'(piece_set[c][r][b]) + COUNT_W'(write_set[c][r][b]);
-          sub = COUNT_W'(i_ar_take && ar_burst_set[c][r][b])
-              + COUNT_W'(i_aw_take && aw_burst_set[c][r][b]) + COUNT_W'(take_set[c][r][b]);
+          add = COUNT_W'(ar_set_r[c][r][b]) + COUNT_W'(aw_set_r[c][r][b])
+              + COUNT_W'(piece_set_r[c][r][b]) + COUNT_W'(write_set_r[c][r][b]);
+          sub = COUNT_W'(ar_take_r && rsplit_set_r[c][r][b])
+              + COUNT_W'(aw_take_r && wsplit_set_r[c][r][b]) + COUNT_W'(take_d1_r[c][r][b]);
           count_nxt[c][r][b] = count_r[c][r][b] + add - sub;
         end
       end
@@ -229,6 +239,12 @@ module bsl_axi_audio_banks
       wsplit_set_r <= '0;
       take_d1_r <= '0;
       take_d2_r <= '0;
+      ar_set_r <= '0;
+      aw_set_r <= '0;
+      piece_set_r <= '0;
+      write_set_r <= '0;
+      ar_take_r <= 1'b0;
+      aw_take_r <= 1'b0;
     end else begin
       count_r <= count_nxt;
       if (i_ar_take) begin
@@ -239,12 +255,18 @@ module bsl_axi_audio_banks
       end
       take_d1_r <= take_set;
       take_d2_r <= take_d1_r;
+      ar_set_r <= ar_set;
+      aw_set_r <= aw_set;
+      piece_set_r <= piece_set;
+      write_set_r <= write_set;
+      ar_take_r <= i_ar_take;
+      aw_take_r <= i_aw_take;
     end
   end
 
   // Keep a taken piece for two cycles more, until its entry is in the queue
   always_comb begin
-    o_banks = take_d1_r | take_d2_r;
+    o_banks = take_d1_r | take_d2_r | ar_set_r | aw_set_r | piece_set_r | write_set_r;
     if (i_rsplit_busy) begin
       o_banks = o_banks | rsplit_set_r;
     end
