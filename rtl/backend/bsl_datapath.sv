@@ -88,8 +88,9 @@ module bsl_datapath
 
   // Data in flight per rank
   logic  [     MAX_RANKS-1:0] read_busy;
-  logic  [    TAIL_SUM_W-1:0] tail_sum;
-  logic  [        TAIL_W-1:0] tail_load;
+  logic  [               1:0][NUM_PHASES-1:0][TAIL_W-1:0] tail_for;
+  logic  [     MAX_RANKS-1:0][1:0][NUM_PHASES-1:0] tail_raise;
+  logic  [     MAX_RANKS-1:0][TAIL_W-1:0] write_tail_down;
   logic  [     MAX_RANKS-1:0][TAIL_W-1:0] write_tail_r;
   logic  [     MAX_RANKS-1:0][TAIL_W-1:0] write_tail_nxt;
 
@@ -250,15 +251,35 @@ module bsl_datapath
   //
   // Writes leave in decision order at one latency, so a later write never
   // ends before an earlier one and one counter per rank is enough. The
-  // counter is zero from the cycle that carries the last phase.
+  // counter is zero from the cycle that carries the last phase. The load and
+  // its compare are made for every phase and burst length ahead of the
+  // decision, which then only selects.
   always_comb begin
-    tail_sum = TAIL_SUM_W'(i_dp_cmd.phase) + TAIL_SUM_W'(i_timing.wrdata)
-        + (i_dp_cmd.bl32 ? TAIL_SUM_W'(15) : TAIL_SUM_W'(7));
-    tail_load = TAIL_W'(DECISION_TO_DFI - 1) + TAIL_W'(tail_sum >> PHASE_W);
+    for (int b = 0; b < 2; b++) begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        logic [TAIL_SUM_W-1:0] tail_sum;
+        tail_sum = TAIL_SUM_W'(p) + TAIL_SUM_W'(i_timing.wrdata)
+            + ((b != 0) ? TAIL_SUM_W'(15) : TAIL_SUM_W'(7));
+        tail_for[b][p] = TAIL_W'(DECISION_TO_DFI - 1) + TAIL_W'(tail_sum >> PHASE_W);
+      end
+    end
     for (int r = 0; r < MAX_RANKS; r++) begin
-      write_tail_nxt[r] = (write_tail_r[r] != '0) ? write_tail_r[r] - 1'b1 : '0;
-      if (wr_push && (i_dp_cmd.rank == RANK_W'(r)) && (tail_load > write_tail_nxt[r])) begin
-        write_tail_nxt[r] = tail_load;
+      write_tail_down[r] = (write_tail_r[r] != '0) ? write_tail_r[r] - 1'b1 : '0;
+      for (int b = 0; b < 2; b++) begin
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          tail_raise[r][b][p] = (tail_for[b][p] > write_tail_down[r]);
+        end
+      end
+    end
+  end
+
+  // Select by the decision
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      write_tail_nxt[r] = write_tail_down[r];
+      if (wr_push && (i_dp_cmd.rank == RANK_W'(r))
+          && tail_raise[r][i_dp_cmd.bl32][i_dp_cmd.phase]) begin
+        write_tail_nxt[r] = tail_for[i_dp_cmd.bl32][i_dp_cmd.phase];
       end
     end
   end

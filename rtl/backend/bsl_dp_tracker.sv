@@ -43,6 +43,8 @@ module bsl_dp_tracker
   logic [       COUNT_W-1:0]              count_r;
   logic [       COUNT_W-1:0]              count_nxt;
   logic                                   full_r;
+  logic                                   full_after_pop;
+  logic                                   full_after_push;
   logic                                   empty_r;
   logic [     MAX_RANKS-1:0][COUNT_W-1:0] rank_count_r;
   logic [     MAX_RANKS-1:0][COUNT_W-1:0] rank_count_nxt;
@@ -60,8 +62,11 @@ module bsl_dp_tracker
     end
   end
 
-  // Count the decision of this cycle in the full flag
+  // Count the decision of this cycle in the full flag. The flag is found
+  // for both outcomes ahead of the decision, which only selects.
   assign count_nxt = count_r + COUNT_W'(i_push) - COUNT_W'(i_pop);
+  assign full_after_pop = (count_r - COUNT_W'(i_pop) == COUNT_W'(INFLIGHT_SLOTS));
+  assign full_after_push = (count_r - COUNT_W'(i_pop) == COUNT_W'(INFLIGHT_SLOTS - 1));
 
   // Report full while in reset, so that no read is decided before the
   // tracker runs
@@ -80,7 +85,7 @@ module bsl_dp_tracker
         rptr_r <= rptr_r + 1'b1;
       end
       count_r <= count_nxt;
-      full_r  <= (count_nxt == COUNT_W'(INFLIGHT_SLOTS));
+      full_r  <= i_push ? full_after_push : full_after_pop;
       empty_r <= (count_nxt == '0);
     end
   end

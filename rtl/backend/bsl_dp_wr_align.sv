@@ -76,9 +76,9 @@ module bsl_dp_wr_align
   logic [ AXI_DATA_W-1:0]              held_data_r;
   logic [ AXI_STRB_W-1:0]              held_strb_r;
 
-  logic [      PHASE_W:0]              phase_sum;
-  logic [     LEAD_W-1:0]              lead;
-  logic [    STAMP_W-1:0]              push_start;
+  logic [NUM_PHASES-1:0][PHASE_W:0]   phase_sum;
+  logic [NUM_PHASES-1:0][LEAD_W-1:0]  lead;
+  logic [NUM_PHASES-1:0][STAMP_W-1:0] push_start;
   logic                                start_now;
   logic                                read_last;
   logic [    PHASE_W-1:0]              read_shift;
@@ -87,11 +87,13 @@ module bsl_dp_wr_align
   logic [ DFI_DATA_W-1:0]              wrdata_nxt;
   logic [ DFI_MASK_W-1:0]              wrdata_mask_nxt;
 
-  // Place the burst in time
+  // Place the burst in time for every phase, ahead of the decision
   always_comb begin
-    phase_sum = {1'b0, i_phase} + {1'b0, i_wrdata[PHASE_W-1:0]};
-    lead = LEAD_W'(i_wrdata[T_WRDATA_W-1:PHASE_W]) + LEAD_W'(phase_sum[PHASE_W]);
-    push_start = now_r + STAMP_W'(lead);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      phase_sum[p] = (PHASE_W + 1)'(p) + {1'b0, i_wrdata[PHASE_W-1:0]};
+      lead[p] = LEAD_W'(i_wrdata[T_WRDATA_W-1:PHASE_W]) + LEAD_W'(phase_sum[p][PHASE_W]);
+      push_start[p] = now_r + STAMP_W'(lead[p]);
+    end
   end
 
   // Start the head when its cycle comes
@@ -111,7 +113,7 @@ module bsl_dp_wr_align
       q_due_nxt[i] = q_valid_nxt[i] && (q_start_r[i] == now_r + 1'b1);
     end
     if (i_push) begin
-      q_due_nxt[wptr_r] = (lead == LEAD_W'(1));
+      q_due_nxt[wptr_r] = (lead[i_phase] == LEAD_W'(1));
     end
   end
 
@@ -137,11 +139,11 @@ module bsl_dp_wr_align
 
   always_ff @(posedge i_clk) begin
     if (i_push) begin
-      q_start_r[wptr_r]  <= push_start;
+      q_start_r[wptr_r]  <= push_start[i_phase];
       q_slot_r[wptr_r]   <= i_wslot;
       q_beat_r[wptr_r]   <= i_bl32 ? '0 : {i_half, 1'b0};
       q_bl32_r[wptr_r]   <= i_bl32;
-      q_shift_r[wptr_r]  <= phase_sum[PHASE_W-1:0];
+      q_shift_r[wptr_r]  <= phase_sum[i_phase][PHASE_W-1:0];
       q_masked_r[wptr_r] <= i_masked;
       q_last_r[wptr_r]   <= i_last;
     end
