@@ -67,6 +67,10 @@ module bsl_axi_audio_banks
   bank_set_t            write_set_r;
   logic                 ar_take_r;
   logic                 aw_take_r;
+  logic                 ar_take_d2_r;
+  logic                 aw_take_d2_r;
+  burst_t               ar_taken_r;
+  burst_t               aw_taken_r;
   bank_set_t            take_set;
   bank_set_t            ar_set;
   bank_set_t            aw_set;
@@ -193,8 +197,8 @@ module bsl_axi_audio_banks
   always_comb begin
     ar_set = i_ar_accept ? burst_banks(i_ar.addr, i_ar.len, i_ar.size, i_ar.burst) : '0;
     aw_set = i_aw_accept ? burst_banks(i_aw.addr, i_aw.len, i_aw.size, i_aw.burst) : '0;
-    ar_burst_set = burst_banks(i_ar_burst.addr, i_ar_burst.len, i_ar_burst.size, i_ar_burst.burst);
-    aw_burst_set = burst_banks(i_aw_burst.addr, i_aw_burst.len, i_aw_burst.size, i_aw_burst.burst);
+    ar_burst_set = burst_banks(ar_taken_r.addr, ar_taken_r.len, ar_taken_r.size, ar_taken_r.burst);
+    aw_burst_set = burst_banks(aw_taken_r.addr, aw_taken_r.len, aw_taken_r.size, aw_taken_r.burst);
     piece_set = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (i_rpiece_push[c]) begin
@@ -215,7 +219,9 @@ module bsl_axi_audio_banks
   // change is counted one cycle late, from registers, so that neither the
   // span decode nor the arbiter's take lies before the adder. The changes
   // of the last cycle are shown beside the count, and a count that is late
-  // to fall only keeps a bank marked one cycle longer.
+  // to fall only keeps a bank marked longer. A burst that a splitter takes
+  // leaves the count two cycles later, once its span has been decoded from
+  // a copy of the burst into the splitter's set.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int r = 0; r < MAX_RANKS; r++) begin
@@ -224,8 +230,8 @@ module bsl_axi_audio_banks
           logic [COUNT_W-1:0] sub;
           add = COUNT_W'(ar_set_r[c][r][b]) + COUNT_W'(aw_set_r[c][r][b])
               + COUNT_W'(piece_set_r[c][r][b]) + COUNT_W'(write_set_r[c][r][b]);
-          sub = COUNT_W'(ar_take_r && rsplit_set_r[c][r][b])
-              + COUNT_W'(aw_take_r && wsplit_set_r[c][r][b]) + COUNT_W'(take_d1_r[c][r][b]);
+          sub = COUNT_W'(ar_take_d2_r && rsplit_set_r[c][r][b])
+              + COUNT_W'(aw_take_d2_r && wsplit_set_r[c][r][b]) + COUNT_W'(take_d1_r[c][r][b]);
           count_nxt[c][r][b] = count_r[c][r][b] + add - sub;
         end
       end
@@ -245,14 +251,26 @@ module bsl_axi_audio_banks
       write_set_r <= '0;
       ar_take_r <= 1'b0;
       aw_take_r <= 1'b0;
+      ar_take_d2_r <= 1'b0;
+      aw_take_d2_r <= 1'b0;
+      ar_taken_r <= '0;
+      aw_taken_r <= '0;
     end else begin
       count_r <= count_nxt;
       if (i_ar_take) begin
-        rsplit_set_r <= ar_burst_set;
+        ar_taken_r <= i_ar_burst;
       end
       if (i_aw_take) begin
+        aw_taken_r <= i_aw_burst;
+      end
+      if (ar_take_r) begin
+        rsplit_set_r <= ar_burst_set;
+      end
+      if (aw_take_r) begin
         wsplit_set_r <= aw_burst_set;
       end
+      ar_take_d2_r <= ar_take_r;
+      aw_take_d2_r <= aw_take_r;
       take_d1_r <= take_set;
       take_d2_r <= take_d1_r;
       ar_set_r <= ar_set;
@@ -267,10 +285,10 @@ module bsl_axi_audio_banks
   // Keep a taken piece for two cycles more, until its entry is in the queue
   always_comb begin
     o_banks = take_d1_r | take_d2_r | ar_set_r | aw_set_r | piece_set_r | write_set_r;
-    if (i_rsplit_busy) begin
+    if (i_rsplit_busy && !ar_take_r) begin
       o_banks = o_banks | rsplit_set_r;
     end
-    if (i_wsplit_busy) begin
+    if (i_wsplit_busy && !aw_take_r) begin
       o_banks = o_banks | wsplit_set_r;
     end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
