@@ -436,7 +436,9 @@ refresh for a switch or a PHY window and escalated pull-in, MRR and ZQ
 included. The refresh unit also withdraws requests below ``MPRI_DRAIN``
 while an audio piece is on its way to the queue, and counts the banks in
 ``o_audio_banks`` as busy, so a drain REFPB moves to another bank of its
-round.
+round. The port counts its banks from registers, so a bank can stay marked
+for up to two cycles after the last of its audio has reached the queue, but
+a mark never clears early.
 
 Among the banks of a round that have no queued work, the refresh unit
 takes a bank that is closed, or whose PRE is legal, before one that would
@@ -468,9 +470,11 @@ Refresh and power
 ~~~~~~~~~~~~~~~~~
 
 ``bsl_refresh`` keeps the debt of every rank and places refresh, MR4 polling
-and ZQ calibration by the classes above. ``bsl_power`` owns the power state
-of every rank and is the only source of PDE, PDX, SRE and SRX. The two
-exchange:
+and ZQ calibration by the classes above. It takes the timing set in force
+from a register of the channel, one cycle after the timing unit. The set
+changes only while refresh is paused for a switch, so the later view costs
+nothing. ``bsl_power`` owns the power state of every rank and is the only
+source of PDE, PDX, SRE and SRX. The two exchange:
 
 * ``o_rank_sr``, the ranks in self-refresh, whose debt holds,
 * ``o_srx``, a pulse for each rank whose SRX was decided, after which the

@@ -251,6 +251,19 @@ module bsl_channel
     .o_mrr             (mrr)
   );
 
+  // Give the refresh unit its own copy of the timing set in force. Its spans
+  // and leads are long sums of these values, and the set changes only at a
+  // switch, while refresh is paused, so the copy may follow a cycle later.
+  timing_t refresh_timing_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refresh_timing_r <= TIMING_DEFAULT;
+    end else begin
+      refresh_timing_r <= timing;
+    end
+  end
+
   bsl_refresh #(
     .NUM_RANKS(NUM_RANKS)
   ) u_refresh (
@@ -260,7 +273,7 @@ module bsl_channel
     .i_temp_table  (i_temp_table),
     .i_ref_ticks   (i_ref_ticks),
     .i_enable      (i_maint_enable),
-    .i_timing      (timing),
+    .i_timing      (refresh_timing_r),
     .i_point       (i_point),
     .i_pay_switch  (i_pay_switch),
     .i_pay_window  (i_pay_window),
