@@ -44,6 +44,12 @@ module bsl_axi_audio_banks
 
   typedef logic [NUM_CHANNELS-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0] bank_set_t;
 
+  // First and last piece address that a burst can reach
+  typedef struct packed {
+    logic [PIECE_ADDR_W-1:0] lo;
+    logic [PIECE_ADDR_W-1:0] hi;
+  } span_t;
+
   bank_select_t         bank_select_nxt;
   bank_select_t         bank_select_r;
   piece_select_t        chan_select_nxt;
@@ -69,8 +75,8 @@ module bsl_axi_audio_banks
   logic                 aw_take_r;
   logic                 ar_take_d2_r;
   logic                 aw_take_d2_r;
-  burst_t               ar_taken_r;
-  burst_t               aw_taken_r;
+  span_t                ar_taken_r;
+  span_t                aw_taken_r;
   bank_set_t            take_set;
   bank_set_t            ar_set;
   bank_set_t            aw_set;
@@ -161,12 +167,12 @@ module bsl_axi_audio_banks
     return set;
   endfunction
 
-  // Mark the banks from the first to the last byte of a burst. A wrap burst takes
+  // Find the first and last piece that a burst reaches. A wrap burst takes
   // its whole container and a burst that leaves its page stops at the end
   // of it. The split burst carries an aligned wrap address, which gives the
   // same span as the address of the handshake.
-  function automatic bank_set_t burst_banks(logic [AXI_ADDR_W-1:0] addr, logic [AXI_LEN_W-1:0] len,
-                                            logic [2:0] size, axi_burst_e burst);
+  function automatic span_t burst_span(logic [AXI_ADDR_W-1:0] addr, logic [AXI_LEN_W-1:0] len,
+                                       logic [2:0] size, axi_burst_e burst);
     logic [AXI_ADDR_W-1:0] aligned;
     logic [SPAN_W-1:0]     bytes;
     logic [SPAN_W-1:0]     top;
@@ -190,15 +196,23 @@ module bsl_axi_audio_banks
     end
     lo = {aligned[AXI_ADDR_W-1:PAGE_W], base_offset};
     hi = {aligned[AXI_ADDR_W-1:PAGE_W], top_offset};
-    return span_banks(lo[AXI_ADDR_W-1:PIECE_OFFSET_BITS], hi[AXI_ADDR_W-1:PIECE_OFFSET_BITS]);
+    return '{lo: lo[AXI_ADDR_W-1:PIECE_OFFSET_BITS], hi: hi[AXI_ADDR_W-1:PIECE_OFFSET_BITS]};
+  endfunction
+
+  // Mark the banks from the first to the last byte of a burst
+  function automatic bank_set_t burst_banks(logic [AXI_ADDR_W-1:0] addr, logic [AXI_LEN_W-1:0] len,
+                                            logic [2:0] size, axi_burst_e burst);
+    span_t span;
+    span = burst_span(addr, len, size, burst);
+    return span_banks(span.lo, span.hi);
   endfunction
 
   // Decode what moves in this cycle
   always_comb begin
     ar_set = i_ar_accept ? burst_banks(i_ar.addr, i_ar.len, i_ar.size, i_ar.burst) : '0;
     aw_set = i_aw_accept ? burst_banks(i_aw.addr, i_aw.len, i_aw.size, i_aw.burst) : '0;
-    ar_burst_set = burst_banks(ar_taken_r.addr, ar_taken_r.len, ar_taken_r.size, ar_taken_r.burst);
-    aw_burst_set = burst_banks(aw_taken_r.addr, aw_taken_r.len, aw_taken_r.size, aw_taken_r.burst);
+    ar_burst_set = span_banks(ar_taken_r.lo, ar_taken_r.hi);
+    aw_burst_set = span_banks(aw_taken_r.lo, aw_taken_r.hi);
     piece_set = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (i_rpiece_push[c]) begin
@@ -220,8 +234,8 @@ module bsl_axi_audio_banks
   // span decode nor the arbiter's take lies before the adder. The changes
   // of the last cycle are shown beside the count, and a count that is late
   // to fall only keeps a bank marked longer. A burst that a splitter takes
-  // leaves the count two cycles later, once its span has been decoded from
-  // a copy of the burst into the splitter's set.
+  // leaves the count two cycles later, once its span has been registered
+  // and then decoded into the splitter's set.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int r = 0; r < MAX_RANKS; r++) begin
@@ -258,10 +272,12 @@ module bsl_axi_audio_banks
     end else begin
       count_r <= count_nxt;
       if (i_ar_take) begin
-        ar_taken_r <= i_ar_burst;
+        ar_taken_r <= burst_span(i_ar_burst.addr, i_ar_burst.len, i_ar_burst.size,
+                                 i_ar_burst.burst);
       end
       if (i_aw_take) begin
-        aw_taken_r <= i_aw_burst;
+        aw_taken_r <= burst_span(i_aw_burst.addr, i_aw_burst.len, i_aw_burst.size,
+                                 i_aw_burst.burst);
       end
       if (ar_take_r) begin
         rsplit_set_r <= ar_burst_set;
