@@ -135,9 +135,11 @@ piece sit in one BL32 burst.
 The address map is a setting that changes only while the queue is empty.
 The queue therefore decodes through registered forms of it (one bit select
 per field bit), which follow the map register one cycle later and cost no
-behaviour. A piece admitted in the first cycle after a change of the map
-would be decoded with the old map, so the map must not change in the cycle
-before an admission.
+behaviour. The channel decodes rank, bank and row of each piece a second
+time in the cycle in which the arbiter takes it, and the scheduler takes
+these registered copies in the admission cycle, so that no decode lies
+before the pick. The map must therefore not change in the two cycles before
+an admission, or the piece would be decoded with the old map.
 
 Command issue
 -------------

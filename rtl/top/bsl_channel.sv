@@ -172,6 +172,60 @@ module bsl_channel
     .i_retire_idx  (retire_idx)
   );
 
+  // Decode the taken piece a cycle ahead of its admission
+  //
+  // The scheduler marks the banks of an entry in its admission cycle, ahead
+  // of its pick. It takes rank, bank and row from this copy of the decode,
+  // registered at the take, so that the decode is not in the pick's path.
+  // It matches the queue's decode while the map holds still.
+  logic [PIECE_ADDR_W-1:0] take_addr;
+  logic [RANK_W-1:0]       take_rank;
+  logic [BANK_W-1:0]       take_bank;
+  logic [ROW_W-1:0]        take_row;
+  logic [COL_W-1:0]        take_col;
+  logic [RANK_W-1:0]       take_rank_r;
+  logic [BANK_W-1:0]       take_bank_r;
+  logic [ROW_W-1:0]        take_row_r;
+  q_entry_t                sched_new_entry;
+  logic                    unused_take_col;
+
+  always_comb begin
+    take_addr = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (o_piece_take[p]) begin
+        take_addr = take_addr | i_piece[p].addr;
+      end
+    end
+  end
+
+  bsl_queue_decode #(
+    .NUM_RANKS(NUM_RANKS)
+  ) u_take_decode (
+    .i_clk (i_clk),
+    .i_amap(i_amap),
+    .i_addr(take_addr),
+    .o_rank(take_rank),
+    .o_bank(take_bank),
+    .o_row (take_row),
+    .o_col (take_col)
+  );
+
+  assign unused_take_col = ^take_col;
+
+  // Entry payload, qualified by the admission
+  always_ff @(posedge i_clk) begin
+    take_rank_r <= take_rank;
+    take_bank_r <= take_bank;
+    take_row_r <= take_row;
+  end
+
+  always_comb begin
+    sched_new_entry = new_entry;
+    sched_new_entry.rank = take_rank_r;
+    sched_new_entry.bank = take_bank_r;
+    sched_new_entry.row = take_row_r;
+  end
+
   bsl_sched #(
     .NUM_RANKS(NUM_RANKS)
   ) u_sched (
@@ -185,7 +239,7 @@ module bsl_channel
     .i_q_older      (q_older),
     .i_new_valid    (new_valid),
     .i_new_idx      (new_idx),
-    .i_new_entry    (new_entry),
+    .i_new_entry    (sched_new_entry),
     .o_retire_valid (retire_valid),
     .o_retire_idx   (retire_idx),
     .i_legal        (legal),
@@ -406,6 +460,12 @@ module bsl_channel
   end
 
 `ifndef SYNTHESIS
+  a_take_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      new_valid |-> (take_rank_r == new_entry.rank) && (take_bank_r == new_entry.bank)
+      && (take_row_r == new_entry.row))
+  else $error("early decode of an admitted piece differs from the queue's");
+
   a_pay_blocked_in_payment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pay_blocked |-> i_pay_switch || $fell(
       i_pay_switch
