@@ -44,6 +44,12 @@ module bsl_axi_audio_banks
 
   typedef logic [NUM_CHANNELS-1:0][MAX_RANKS-1:0][NUM_BANKS-1:0] bank_set_t;
 
+  // First and last piece address that a burst can reach
+  typedef struct packed {
+    logic [PIECE_ADDR_W-1:0] lo;
+    logic [PIECE_ADDR_W-1:0] hi;
+  } span_t;
+
   bank_select_t         bank_select_nxt;
   bank_select_t         bank_select_r;
   piece_select_t        chan_select_nxt;
@@ -61,6 +67,16 @@ module bsl_axi_audio_banks
   bank_set_t            wsplit_set_r;
   bank_set_t            take_d1_r;
   bank_set_t            take_d2_r;
+  bank_set_t            ar_set_r;
+  bank_set_t            aw_set_r;
+  bank_set_t            piece_set_r;
+  bank_set_t            write_set_r;
+  logic                 ar_take_r;
+  logic                 aw_take_r;
+  logic                 ar_take_d2_r;
+  logic                 aw_take_d2_r;
+  span_t                ar_taken_r;
+  span_t                aw_taken_r;
   bank_set_t            take_set;
   bank_set_t            ar_set;
   bank_set_t            aw_set;
@@ -151,12 +167,12 @@ module bsl_axi_audio_banks
     return set;
   endfunction
 
-  // Mark the banks from the first to the last byte of a burst. A wrap burst takes
+  // Find the first and last piece that a burst reaches. A wrap burst takes
   // its whole container and a burst that leaves its page stops at the end
   // of it. The split burst carries an aligned wrap address, which gives the
   // same span as the address of the handshake.
-  function automatic bank_set_t burst_banks(logic [AXI_ADDR_W-1:0] addr, logic [AXI_LEN_W-1:0] len,
-                                            logic [2:0] size, axi_burst_e burst);
+  function automatic span_t burst_span(logic [AXI_ADDR_W-1:0] addr, logic [AXI_LEN_W-1:0] len,
+                                       logic [2:0] size, axi_burst_e burst);
     logic [AXI_ADDR_W-1:0] aligned;
     logic [SPAN_W-1:0]     bytes;
     logic [SPAN_W-1:0]     top;
@@ -180,15 +196,23 @@ module bsl_axi_audio_banks
     end
     lo = {aligned[AXI_ADDR_W-1:PAGE_W], base_offset};
     hi = {aligned[AXI_ADDR_W-1:PAGE_W], top_offset};
-    return span_banks(lo[AXI_ADDR_W-1:PIECE_OFFSET_BITS], hi[AXI_ADDR_W-1:PIECE_OFFSET_BITS]);
+    return '{lo: lo[AXI_ADDR_W-1:PIECE_OFFSET_BITS], hi: hi[AXI_ADDR_W-1:PIECE_OFFSET_BITS]};
+  endfunction
+
+  // Mark the banks from the first to the last byte of a burst
+  function automatic bank_set_t burst_banks(logic [AXI_ADDR_W-1:0] addr, logic [AXI_LEN_W-1:0] len,
+                                            logic [2:0] size, axi_burst_e burst);
+    span_t span;
+    span = burst_span(addr, len, size, burst);
+    return span_banks(span.lo, span.hi);
   endfunction
 
   // Decode what moves in this cycle
   always_comb begin
     ar_set = i_ar_accept ? burst_banks(i_ar.addr, i_ar.len, i_ar.size, i_ar.burst) : '0;
     aw_set = i_aw_accept ? burst_banks(i_aw.addr, i_aw.len, i_aw.size, i_aw.burst) : '0;
-    ar_burst_set = burst_banks(i_ar_burst.addr, i_ar_burst.len, i_ar_burst.size, i_ar_burst.burst);
-    aw_burst_set = burst_banks(i_aw_burst.addr, i_aw_burst.len, i_aw_burst.size, i_aw_burst.burst);
+    ar_burst_set = span_banks(ar_taken_r.lo, ar_taken_r.hi);
+    aw_burst_set = span_banks(aw_taken_r.lo, aw_taken_r.hi);
     piece_set = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (i_rpiece_push[c]) begin
@@ -205,17 +229,23 @@ module bsl_axi_audio_banks
   end
 
   // Count bursts before their split and pieces until the arbiter takes them.
-  // A read and a write piece can form on one bank in the same cycle.
+  // A read and a write piece can form on one bank in the same cycle. Every
+  // change is counted one cycle late, from registers, so that neither the
+  // span decode nor the arbiter's take lies before the adder. The changes
+  // of the last cycle are shown beside the count, and a count that is late
+  // to fall only keeps a bank marked longer. A burst that a splitter takes
+  // leaves the count two cycles later, once its span has been registered
+  // and then decoded into the splitter's set.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int r = 0; r < MAX_RANKS; r++) begin
         for (int b = 0; b < NUM_BANKS; b++) begin
           logic [COUNT_W-1:0] add;
           logic [COUNT_W-1:0] sub;
-          add = COUNT_W'(ar_set[c][r][b]) + COUNT_W'(aw_set[c][r][b])
-              + COUNT_W'(piece_set[c][r][b]) + COUNT_W'(write_set[c][r][b]);
-          sub = COUNT_W'(i_ar_take && ar_burst_set[c][r][b])
-              + COUNT_W'(i_aw_take && aw_burst_set[c][r][b]) + COUNT_W'(take_set[c][r][b]);
+          add = COUNT_W'(ar_set_r[c][r][b]) + COUNT_W'(aw_set_r[c][r][b])
+              + COUNT_W'(piece_set_r[c][r][b]) + COUNT_W'(write_set_r[c][r][b]);
+          sub = COUNT_W'(ar_take_d2_r && rsplit_set_r[c][r][b])
+              + COUNT_W'(aw_take_d2_r && wsplit_set_r[c][r][b]) + COUNT_W'(take_d1_r[c][r][b]);
           count_nxt[c][r][b] = count_r[c][r][b] + add - sub;
         end
       end
@@ -229,26 +259,52 @@ module bsl_axi_audio_banks
       wsplit_set_r <= '0;
       take_d1_r <= '0;
       take_d2_r <= '0;
+      ar_set_r <= '0;
+      aw_set_r <= '0;
+      piece_set_r <= '0;
+      write_set_r <= '0;
+      ar_take_r <= 1'b0;
+      aw_take_r <= 1'b0;
+      ar_take_d2_r <= 1'b0;
+      aw_take_d2_r <= 1'b0;
+      ar_taken_r <= '0;
+      aw_taken_r <= '0;
     end else begin
       count_r <= count_nxt;
       if (i_ar_take) begin
-        rsplit_set_r <= ar_burst_set;
+        ar_taken_r <= burst_span(i_ar_burst.addr, i_ar_burst.len, i_ar_burst.size,
+                                 i_ar_burst.burst);
       end
       if (i_aw_take) begin
+        aw_taken_r <= burst_span(i_aw_burst.addr, i_aw_burst.len, i_aw_burst.size,
+                                 i_aw_burst.burst);
+      end
+      if (ar_take_r) begin
+        rsplit_set_r <= ar_burst_set;
+      end
+      if (aw_take_r) begin
         wsplit_set_r <= aw_burst_set;
       end
+      ar_take_d2_r <= ar_take_r;
+      aw_take_d2_r <= aw_take_r;
       take_d1_r <= take_set;
       take_d2_r <= take_d1_r;
+      ar_set_r <= ar_set;
+      aw_set_r <= aw_set;
+      piece_set_r <= piece_set;
+      write_set_r <= write_set;
+      ar_take_r <= i_ar_take;
+      aw_take_r <= i_aw_take;
     end
   end
 
   // Keep a taken piece for two cycles more, until its entry is in the queue
   always_comb begin
-    o_banks = take_d1_r | take_d2_r;
-    if (i_rsplit_busy) begin
+    o_banks = take_d1_r | take_d2_r | ar_set_r | aw_set_r | piece_set_r | write_set_r;
+    if (i_rsplit_busy && !ar_take_r) begin
       o_banks = o_banks | rsplit_set_r;
     end
-    if (i_wsplit_busy) begin
+    if (i_wsplit_busy && !aw_take_r) begin
       o_banks = o_banks | wsplit_set_r;
     end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
