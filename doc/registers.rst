@@ -1202,7 +1202,7 @@ wait for.
      - WINDOW_THRESHOLD
      - 30:24
      - RW
-     - 0x10
+     - 0xc
      - Debt to reach before a PHY window is granted. It must leave every
        rank its limit lead after the longest window (see below)
 
@@ -1216,8 +1216,9 @@ postponement limit while a PHY window holds the channel::
 tick, ``hold16`` the longest hold of a PHY window in the same unit and
 ``s`` the multiplier shift. The specification gives both terms, under PHY
 windows, with the largest threshold for the reset settings. The reset value
-meets the rule at 320 MHz at every multiplier, but not at 40 MHz and 4x,
-where 13 is the largest value for the large build.
+meets the rule in both builds at every operating point and multiplier, in
+either refresh mode, with the timing sets that the specification names
+there.
 
 Temperature interval (REF_TEMP_INTERVAL)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -789,26 +789,29 @@ in force.
 .. list-table:: Largest window threshold with the reset settings (``update_max`` 20, ``H`` 49 cycles, ``postpone_limit`` 32, ``refi_unit`` 191)
    :header-rows: 1
 
-   * - point and multiplier
+   * - point, multiplier and refresh mode
      - ``lead16``, large build
      - threshold, large build
      - threshold, small build
-   * - 320 MHz, 1x
+   * - 320 MHz, 1x, per-bank
      - 181
      - 29
      - 30
-   * - 320 MHz, 4x
+   * - 320 MHz, 4x, per-bank
      - 181
      - 25
      - 27
-   * - 40 MHz, 4x, lead of the refresh unit's example set
+   * - 40 MHz, 4x, per-bank, the refresh unit's example set
      - 346
      - 13
-     -
+     - 16
+   * - 40 MHz, 4x, all-bank, the refresh unit's example set
+     - 401
+     - 12
+     - 15
 
-The reset value of ``window_threshold`` (16) therefore meets the rule at
-320 MHz at every multiplier, and you must lower it before you use 40 MHz at
-4x.
+The reset value of ``window_threshold`` (12) meets the rule in both builds
+at every point and multiplier in these conditions, in either refresh mode.
 
 **Payment and its class.** The window's payment is a refresh at
 ``MPRI_DRAIN``. Below its response time it yields to audio exactly like a

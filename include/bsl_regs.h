@@ -346,7 +346,7 @@
 
 /* Refresh debt limits and thresholds */
 #define BSL_REF_LIMITS_OFFSET               0x204u
-#define BSL_REF_LIMITS_RESET                0x10082020u
+#define BSL_REF_LIMITS_RESET                0x0C082020u
 #define BSL_REF_LIMITS_POSTPONE_LIMIT_SHIFT 0
 #define BSL_REF_LIMITS_POSTPONE_LIMIT_MASK  0x0000007Fu
 #define BSL_REF_LIMITS_PULLIN_LIMIT_SHIFT   8

@@ -60,7 +60,7 @@ package bsl_cfg_pkg;
     zq_interval:      28'd2457600,
     escalate_wait:    16'd2048,
     switch_threshold: 7'd8,
-    window_threshold: 7'd16
+    window_threshold: 7'd12
   };
 
   // One mask-and-compare entry of the temperature table
