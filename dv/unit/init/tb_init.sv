@@ -32,8 +32,9 @@ module tb_init;
   localparam int EXIT_CYCLES = 8;
 
   // Cycles from the interval to the request of a controller update, besides
-  // the refresh payment, on top of one reference tick
+  // the refresh payment, and to the start of that payment
   localparam int CTRLUPD_LATE_CYCLES = LONGEST_DRAIN_CYCLES + 2;
+  localparam int CTRLUPD_PAY_CYCLES = 2;
 
   typedef struct {
     cmd_e                 cmd;
@@ -210,7 +211,11 @@ module tb_init;
   longint                        update_due           [NUM_CHANNELS];
   bit                            update_clean         [NUM_CHANNELS];
   int                            update_pay           [NUM_CHANNELS];
+  bit                            update_started       [NUM_CHANNELS];
+  bit                            update_busy          [NUM_CHANNELS];
+  bit                            update_busy_d        [NUM_CHANNELS];
   int                            update_spacings      [NUM_CHANNELS];
+  int                            update_starts        [NUM_CHANNELS];
 
   // PHY stand-ins
   longint                        phy_ready_at         [NUM_CHANNELS];
@@ -303,6 +308,8 @@ module tb_init;
       update_due[c] = -1;
       update_clean[c] = 1'b0;
       update_pay[c] = 0;
+      update_started[c] = 1'b0;
+      update_starts[c] = 0;
       update_spacings[c] = 0;
       phy_ready_at[c] = -1;
       train_state[c] = 0;
@@ -774,33 +781,51 @@ module tb_init;
                 "channel %0d: controller update after %0d ticks, below the interval", c, spacing));
           if (update_due[c] >= 0 && update_clean[c]) begin
             late = cycle - update_due[c] - update_pay[c];
-            check(late <= longint'(tick_cycles() + CTRLUPD_LATE_CYCLES), $sformatf(
+            check(late <= longint'(CTRLUPD_LATE_CYCLES), $sformatf(
                   "channel %0d: controller update %0d cycles after its interval", c, late));
             update_spacings[c]++;
           end
-          update_mark[c] = ticks_before;
+
+          // Restart the interval after the request's own ticks, which the
+          // unit counts no more
+          update_mark[c] = ticks_total;
           update_due[c]  = -1;
         end else if (update_mark[c] >= 0 && update_due[c] < 0
             && ticks_before - update_mark[c] >= longint'(cfg.ctrlupd_interval)) begin
           update_due[c]   = cycle;
           update_clean[c] = 1'b1;
           update_pay[c]   = 0;
+          update_started[c] = 1'b0;
         end
 
-        // Time the lateness only on a channel that nothing else holds
+        // Time the lateness only on a channel that nothing else holds, now
+        // or in the cycle before, which the unit may still be leaving
+        update_busy[c] = audio_queued || switch_busy || phyupd_req[c] || phymstr_req[c]
+            || ctrlupd_ack[c];
         if (update_due[c] >= 0) begin
-          if (audio_queued || switch_busy || phyupd_req[c] || phymstr_req[c] || ctrlupd_ack[c]) begin
+          if (update_busy[c] || update_busy_d[c] || chan_status[c].audio_queued) begin
             update_clean[c] = 1'b0;
           end
           if (pay_refresh[c]) update_pay[c]++;
+
+          // Time the start of the payment exactly, since the drain after it
+          // varies by more than a reference tick
+          if (update_clean[c] && !update_started[c] && pay_refresh[c] && !pay_d[c]) begin
+            update_started[c] = 1'b1;
+            update_starts[c]++;
+            check(cycle - update_due[c] <= longint'(CTRLUPD_PAY_CYCLES), $sformatf(
+                  "channel %0d: controller update paid from %0d cycles after its interval", c,
+                  cycle - update_due[c]));
+          end
           late = cycle - update_due[c] - update_pay[c];
-          if (update_clean[c] && late > longint'(tick_cycles() + CTRLUPD_LATE_CYCLES)) begin
+          if (update_clean[c] && late > longint'(CTRLUPD_LATE_CYCLES)) begin
             check(0, $sformatf(
                   "channel %0d: no controller update %0d cycles after its interval", c, late));
             update_clean[c] = 1'b0;
           end
         end
         update_timer_d[c] <= timer_on;
+        update_busy_d[c] <= update_busy[c];
       end
       ctrlupd_d[c] <= ctrlupd_req[c];
     end
@@ -1441,10 +1466,12 @@ module tb_init;
                grant_count[c], ctrlupd_count[c], prea_count[c]);
       $display("tb_init: channel %0d: %0d drains at 12 cycles, %0d ended by data, %0d update spacings timed",
                c, floor_drains[c], data_drains[c], update_spacings[c]);
+      $display("tb_init: channel %0d: %0d controller update payments timed", c, update_starts[c]);
       $display("tb_init: channel %0d: %0d late windows", c, late_windows[c]);
       check(grant_count[c] > 40, "too few windows granted");
       check(floor_drains[c] > 0 && data_drains[c] > 0, "drains of one length only");
       check(late_windows[c] > 0, "no window was late");
+      check(update_starts[c] > 0, "no controller update payment timed");
     end
   endtask
 
