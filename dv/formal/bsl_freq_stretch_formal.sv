@@ -24,6 +24,7 @@ module bsl_freq_stretch_formal
   // Channel replies
   input chan_status_t                              chan_status,
   input logic                                      refresh_ready,
+  input logic                                      refresh_sr,
   input logic                                      all_sr,
   input logic                                      ack,
 
@@ -142,6 +143,8 @@ module bsl_freq_stretch_formal
     .i_chan_status      (chan_status),
     .o_pay_refresh      (pay_refresh),
     .i_refresh_ready    (refresh_ready),
+    .i_refresh_sr       (refresh_sr),
+    .o_pay_self_refresh (),
     .i_pay_blocked      ('0),
     .o_sr_enter         (sr_enter),
     .o_sr_exit          (sr_exit),

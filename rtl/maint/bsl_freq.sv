@@ -50,6 +50,8 @@ module bsl_freq
     input  chan_status_t [NUM_CHANNELS-1:0] i_chan_status,
     output logic                            o_pay_refresh,
     input  logic         [NUM_CHANNELS-1:0] i_refresh_ready,
+    input  logic         [NUM_CHANNELS-1:0] i_refresh_sr,
+    output logic                            o_pay_self_refresh,
     input  logic         [            15:0] i_pay_wait,
     input  logic         [NUM_CHANNELS-1:0] i_pay_blocked,
     output logic                            o_sr_enter,
@@ -365,15 +367,17 @@ module bsl_freq
           hold_best_effort_nxt = 1'b0;
           hold_queue_nxt = 1'b0;
         end else if (dwelt(dwell_r, SETTLE_CYCLES) && closed && req_r == '0) begin
-          if (!sr_used_r) begin
+          if (!sr_used_r && (i_refresh_sr == '0)) begin
             step_nxt = STEP_QUIET;
             dwell_nxt = '0;
             pay_refresh_nxt = 1'b0;
             pause_nxt = 1'b1;
           end else if (!i_window_busy) begin
+            // Enter self-refresh also where a rank is at 4x
             step_nxt = STEP_SELF_REFRESH;
             dwell_nxt = '0;
             sr_enter_nxt = 1'b1;
+            sr_used_nxt = 1'b1;
           end
         end
       end
@@ -674,6 +678,7 @@ module bsl_freq
   assign o_hold_queue = hold_queue_r;
   assign o_pause = pause_r;
   assign o_pay_refresh = pay_refresh_r;
+  assign o_pay_self_refresh = sr_used_r;
   assign o_sr_enter = sr_enter_r;
   assign o_sr_exit = sr_exit_r;
   assign o_req = req_r;

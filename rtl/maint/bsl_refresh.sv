@@ -21,9 +21,11 @@ module bsl_refresh
 
   // Debt payment before a switch or a PHY window
   input  logic                                   i_pay_switch,
+  input  logic                                   i_pay_self_refresh,
   input  logic                                   i_pay_window,
   input  logic                                   i_window_late,
   output logic                                   o_switch_ready,
+  output logic                                   o_switch_sr,
   output logic                                   o_window_ready,
 
   // Channel and power state
@@ -104,6 +106,9 @@ module bsl_refresh
   err_event_t                          err_miss_r;
   err_event_t                          err_miss_nxt;
   logic                                switch_ready_r;
+  logic                                switch_sr_r;
+  logic                                rank_4x;
+  logic                                switch_sr;
   logic                                window_ready_r;
   logic        [1:0]                   audio_seen_r;
   logic        [SPAN_W-1:0]            span_r;
@@ -124,6 +129,8 @@ module bsl_refresh
   logic        [LEAD_W-1:0]            rfcpb_nxt;
   logic        [LEAD_W-1:0]            rfcab_r;
   logic        [LEAD_W-1:0]            rfcab_nxt;
+  logic        [LEAD_W-1:0]            turn_r;
+  logic        [LEAD_W-1:0]            turn_nxt;
   logic                                req_yield_r;
   logic                                req_yield_nxt;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] limit_banks_r;
@@ -241,6 +248,17 @@ module bsl_refresh
     rfcab_nxt = LEAD_W'(sixteenths(PATH_W'(i_timing.rfcab), i_point));
   end
 
+  // Take a turn of late per-bank payment refreshes, one per rank, each its
+  // wait plus the request path rounded up to whole cycles, saturating
+  always_comb begin
+    logic [PATH_W-1:0]   step;
+    logic [SCALED_W-1:0] turn;
+    step = (PATH_W'(span_r) + PATH_W'(RANK_CYCLES_TCK) + PATH_W'(NUM_PHASES - 1))
+        & ~PATH_W'(NUM_PHASES - 1);
+    turn = sixteenths(PATH_W'(NUM_RANKS) * step, i_point);
+    turn_nxt = (turn > SCALED_W'({LEAD_W{1'b1}})) ? '1 : LEAD_W'(turn);
+  end
+
   // Add tXSR for a rank that enters self-refresh, saturating
   always_comb begin
     logic [LEAD_W:0] xsr;
@@ -275,6 +293,19 @@ module bsl_refresh
     end
   end
 
+  // Send a switch through self-refresh while a rank is at 4x. Without it
+  // the blackout alone costs 37 units, and the payment for it would take
+  // the switch past the audio FIFO from or to the slow points.
+  always_comb begin
+    rank_4x = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (rank_shift[r] == 3'sd2) begin
+        rank_4x = 1'b1;
+      end
+    end
+    switch_sr = i_pay_self_refresh || rank_4x;
+  end
+
   // Count the banks of audio still in the port as busy, so that a refresh
   // picks another bank and a held one on such a bank is built again
   assign bank_busy = i_bank_queued | i_audio_banks;
@@ -297,6 +328,7 @@ module bsl_refresh
         .i_srx        (i_srx[r]),
         .i_sr_want    (i_sr_want[r]),
         .i_pay_switch (i_pay_switch),
+        .i_switch_sr  (switch_sr),
         .i_pay_window (i_pay_window),
         .i_shift_load (shift_load[r]),
         .i_shift      (table_shift),
@@ -308,6 +340,7 @@ module bsl_refresh
         .i_pbr2pbr    (pbr2pbr_r),
         .i_rfcpb      (rfcpb_r),
         .i_rfcab      (rfcab_r),
+        .i_turn       (turn_r),
         .i_blackout   (blackout_r),
         .i_window_late(i_window_late),
         .i_paid       (paid[r]),
@@ -631,6 +664,7 @@ module bsl_refresh
       err_range_r <= '0;
       err_miss_r <= '0;
       switch_ready_r <= 1'b0;
+      switch_sr_r <= 1'b0;
       window_ready_r <= 1'b0;
       audio_seen_r <= '0;
       span_r <= '0;
@@ -642,6 +676,7 @@ module bsl_refresh
       pbr2pbr_r <= '0;
       rfcpb_r <= '0;
       rfcab_r <= '0;
+      turn_r <= '0;
       req_yield_r <= 1'b0;
       limit_banks_r <= '0;
       no_pace_r <= '0;
@@ -665,6 +700,7 @@ module bsl_refresh
       err_range_r <= err_range_nxt;
       err_miss_r <= err_miss_nxt;
       switch_ready_r <= (&rank_switch_ok) && (mrr_wait_nxt == '0) && (mrr_wait_r == '0);
+      switch_sr_r <= rank_4x;
       window_ready_r <= &rank_window_ok;
       audio_seen_r <= {audio_seen_r[0], i_audio_pending || i_audio_wake};
       span_r <= span_nxt;
@@ -676,6 +712,7 @@ module bsl_refresh
       pbr2pbr_r <= pbr2pbr_nxt;
       rfcpb_r <= rfcpb_nxt;
       rfcab_r <= rfcab_nxt;
+      turn_r <= turn_nxt;
       req_yield_r <= req_yield_nxt;
       limit_banks_r <= limit_banks_nxt;
       no_pace_r <= rank_no_pace;
@@ -735,6 +772,7 @@ module bsl_refresh
   assign o_limit_banks = limit_banks_r;
   assign o_err_refresh_miss = err_refresh_miss_r;
   assign o_switch_ready = switch_ready_r;
+  assign o_switch_sr = switch_sr_r;
   assign o_window_ready = window_ready_r;
   assign o_round_done = rank_round_done;
   assign o_err_range = err_range_r;

@@ -22,6 +22,7 @@ module bsl_refresh_rank
   input  logic                        i_srx,
   input  logic                        i_sr_want,
   input  logic                        i_pay_switch,
+  input  logic                        i_switch_sr,
   input  logic                        i_pay_window,
 
   // Multiplier from the temperature table
@@ -39,6 +40,7 @@ module bsl_refresh_rank
   input  logic        [LEAD_W-1:0]    i_pbr2pbr,
   input  logic        [LEAD_W-1:0]    i_rfcpb,
   input  logic        [LEAD_W-1:0]    i_rfcab,
+  input  logic        [LEAD_W-1:0]    i_turn,
 
   // Units that accrue over the longest switch blackout at 1x
   input  logic        [BLACKOUT_W-1:0] i_blackout,
@@ -75,6 +77,7 @@ module bsl_refresh_rank
   localparam int WIDE_W = DEBT_W + 2;
   localparam int NEAR_W = MULTIPLE_W + 3;
   localparam int PULLIN_LEAD = 1;
+  localparam int SWITCH_SPAN_4X = 19;
   localparam int ROUND_RESERVE = NUM_BANKS - PULLIN_LEAD;
   localparam int IDLE_W = 4;
   localparam logic [IDLE_W-1:0] PULLIN_IDLE_TICKS = IDLE_W'(8);
@@ -116,6 +119,8 @@ module bsl_refresh_rank
   logic                        pace_nxt;
   logic                        no_pace_r;
   logic                        no_pace_nxt;
+  logic                        late_pace_r;
+  logic                        late_pace_nxt;
 
   logic                        counting;
   logic        [INC_W-1:0]     increment;
@@ -126,6 +131,7 @@ module bsl_refresh_rank
   logic signed [WIDE_W-1:0]    pullin;
   logic signed [WIDE_W-1:0]    pullin_floor;
   logic signed [WIDE_W-1:0]    switch_level;
+  logic signed [WIDE_W-1:0]    switch_floor;
   logic signed [WIDE_W-1:0]    blackout_units;
   logic                        can_pay;
   logic                        exit_short;
@@ -262,6 +268,7 @@ module bsl_refresh_rank
     rfcab = scale4(NEAR_W'(i_rfcab), shift_nxt);
     pace_nxt = (pbr2pbr < unit) && (rfcpb < round);
     no_pace_nxt = i_cfg.enable && (rfcab >= round);
+    late_pace_nxt = pace_nxt && (scale4(NEAR_W'(i_turn), shift_nxt) < unit);
   end
 
   // Compare the time left k units before the limit with the lead, and with
@@ -309,6 +316,13 @@ module bsl_refresh_rank
       pullin = '0;
     end
     switch_level = WIDE_W'({1'b0, i_cfg.switch_threshold});
+
+    // Stop a switch payment at 4x within 19 units of the limit. More would
+    // take the payment past the audio FIFO into 40 MHz.
+    switch_floor = WIDE_W'({1'b0, i_cfg.postpone_limit}) - WIDE_W'(SWITCH_SPAN_4X);
+    if ((shift_r == 3'sd2) && (switch_level < switch_floor)) begin
+      switch_level = switch_floor;
+    end
     can_pay = (debt_wide + pullin) >= pay;
     window_level = WIDE_W'({1'b0, i_cfg.window_threshold});
     limit_nxt = WIDE_W'({1'b0, i_cfg.postpone_limit}) + WIDE_W'(1);
@@ -408,7 +422,8 @@ module bsl_refresh_rank
           || (i_sr_want && ((v == 0) ? exit_short : exit_short_paid));
       view_round_due[v] = i_pay_switch && !view_round_done[v];
       view_at_limit[v] = at_limit(view_debt[v], limit_r, near_r);
-      view_switch_short[v] = short_of_lead(view_debt[v] + blackout_units, limit_r, near_r);
+      view_switch_short[v] = !i_switch_sr
+          && short_of_lead(view_debt[v] + blackout_units, limit_r, near_r);
       view_switch_pay[v] = i_pay_switch && ((view_debt[v] > switch_level) || view_round_due[v]
           || view_switch_short[v]);
       view_window_pay[v] = i_pay_window && (view_debt[v] > window_level);
@@ -417,10 +432,13 @@ module bsl_refresh_rank
       // Pay a switch with all-bank refresh, and the limit class and every
       // payment of a rank whose per-bank refresh cannot keep pace, where the
       // pull-in limit leaves room for eight units. A switch payment at the
-      // limit class stays per-bank, because it passes waiting audio.
+      // limit class stays per-bank, because it passes waiting audio. A late
+      // window's payment goes all-bank where the ranks taking turns per-bank
+      // would not gain a unit per turn.
       all_bank = !i_cfg.per_bank
           || (((view_switch_pay[v] && !view_at_limit[v])
-          || (!pace_r && (view_at_limit[v] || view_drain[v])))
+          || (!pace_r && (view_at_limit[v] || view_drain[v]))
+          || (!late_pace_r && view_window_pay[v] && i_window_late))
           && ((view_debt[v] + pullin) >= WIDE_W'(NUM_BANKS)));
       units = all_bank ? WIDE_W'(NUM_BANKS) : WIDE_W'(1);
 
@@ -555,6 +573,7 @@ module bsl_refresh_rank
       limit_r <= '0;
       pace_r <= 1'b1;
       no_pace_r <= 1'b0;
+      late_pace_r <= 1'b1;
     end else begin
       acc_r <= acc_nxt;
       debt_r <= debt_nxt;
@@ -573,6 +592,7 @@ module bsl_refresh_rank
       limit_r <= limit_nxt;
       pace_r <= pace_nxt;
       no_pace_r <= no_pace_nxt;
+      late_pace_r <= late_pace_nxt;
     end
   end
 

@@ -139,6 +139,7 @@ module bsl_top
   logic                                          freq_hold_queue;
   logic                                          freq_pause;
   logic                                          freq_pay_refresh;
+  logic                                          freq_pay_self_refresh;
   logic                                          freq_sr_enter;
   logic                                          freq_sr_exit;
   logic                                          freq_quiet;
@@ -173,6 +174,7 @@ module bsl_top
 
   // Refresh and power handshakes per channel
   logic            [NUM_CHANNELS-1:0]            switch_ready;
+  logic            [NUM_CHANNELS-1:0]            switch_sr;
   logic            [NUM_CHANNELS-1:0]            window_ready;
   logic            [NUM_CHANNELS-1:0]            all_sr;
   logic            [NUM_CHANNELS-1:0]            maint_enable;
@@ -270,6 +272,8 @@ module bsl_top
     .i_chan_status      (chan_status),
     .o_pay_refresh      (freq_pay_refresh),
     .i_refresh_ready    (switch_ready),
+    .i_refresh_sr       (switch_sr),
+    .o_pay_self_refresh (freq_pay_self_refresh),
     .i_pay_wait         (refresh_cfg.escalate_wait),
     .i_pay_blocked      (pay_blocked),
     .o_sr_enter         (freq_sr_enter),
@@ -433,9 +437,11 @@ module bsl_top
       .i_audio_wake      (audio_wake[c]),
       .i_audio_banks     (audio_banks[c]),
       .i_pay_switch      (freq_pay_refresh),
+      .i_pay_self_refresh(freq_pay_self_refresh),
       .i_pay_window      (init_pay_refresh[c]),
       .i_window_late     (window_late[c]),
       .o_switch_ready    (switch_ready[c]),
+      .o_switch_sr       (switch_sr[c]),
       .o_window_ready    (window_ready[c]),
       .o_pay_blocked     (pay_blocked[c]),
       .i_cke_req         (cke_req),

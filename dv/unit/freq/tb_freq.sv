@@ -78,6 +78,8 @@ module tb_freq
   chan_status_t [NUM_CHANNELS-1:0]                  chan_status;
   logic                                             pay_refresh;
   logic         [NUM_CHANNELS-1:0]                  refresh_ready;
+  logic         [NUM_CHANNELS-1:0]                  refresh_sr = '0;
+  logic                                             pay_self_refresh;
   logic         [NUM_CHANNELS-1:0]                  pay_blocked;
   logic         [NUM_CHANNELS-1:0]                  chan_pay_blocked;
   logic                                             sr_enter;
@@ -126,6 +128,8 @@ module tb_freq
       .i_chan_status      (chan_status),
       .o_pay_refresh      (pay_refresh),
       .i_refresh_ready    (refresh_ready),
+      .i_refresh_sr       (refresh_sr),
+      .o_pay_self_refresh (pay_self_refresh),
       .i_pay_wait         (16'(pay_wait)),
       .i_pay_blocked      (pay_blocked),
       .o_sr_enter         (sr_enter),
@@ -293,6 +297,8 @@ module tb_freq
   err_event_t                    last_err;
   int                            sw_target;
   bit                            sw_sr;
+  bit                            rank_4x;
+  int                            switches_4x = 0;
   int                            sw_count;
   bit                            sw_clock;
   bit                            sw_swap;
@@ -751,6 +757,15 @@ module tb_freq
     same = (new_point == expected_point);
     sw_target = new_point;
     sw_sr = cfg.point[new_point].self_refresh;
+
+    // Report a rank at 4x on some channels, which sends the switch through
+    // self-refresh whatever its table entry says
+    refresh_sr = '0;
+    if (rank_4x && !same && $urandom_range(2) == 0) begin
+      refresh_sr = NUM_CHANNELS'($urandom_range((1 << NUM_CHANNELS) - 1, 1));
+      sw_sr = 1'b1;
+      switches_4x++;
+    end
     sw_count = (cfg.point[new_point].mrw_count > MRW_ENTRIES) ? MRW_ENTRIES :
         int'(cfg.point[new_point].mrw_count);
     sw_clock = 1'b0;
@@ -790,6 +805,7 @@ module tb_freq
     if (!sw_swap) fail("switch ended without a swap");
     switches_done++;
     if (sw_sr) switches_sr++;
+    refresh_sr = '0;
     $display("%0t: switch %0d to point %0d done, self-refresh %0d, %0d MRW", $realtime,
              switches_done, new_point, sw_sr, sw_count);
   endtask
@@ -808,6 +824,7 @@ module tb_freq
     if (!$value$plusargs("switches=%d", count)) count = 20;
     if (!$value$plusargs("start_point=%d", start_point)) start_point = 0;
     trace = $test$plusargs("trace");
+    rank_4x = $test$plusargs("rank_4x");
     $display("%s: %0d channels, %0d ranks", test_name, NUM_CHANNELS, NUM_RANKS);
 
     cfg = FREQ_CFG_DEFAULT;
@@ -1092,6 +1109,10 @@ module tb_freq
     $display("%s: shifts -3 to 3 seen %0d %0d %0d %0d %0d %0d %0d, %0d errors", test_name,
              shifts_seen[0], shifts_seen[1], shifts_seen[2], shifts_seen[3], shifts_seen[4],
              shifts_seen[5], shifts_seen[6], errors);
+    if (rank_4x) begin
+      $display("%s: %0d switches sent through self-refresh by a rank at 4x", test_name, switches_4x);
+      if (switches_4x == 0) fail("no switch with a rank at 4x");
+    end
     if (errors != 0) $fatal(1, "%s: %0d errors", test_name, errors);
     $display("PASS %s", run_name);
     $finish;

@@ -40,6 +40,8 @@ module tb_refresh
   logic        [MAX_RANKS-1:0]           wake;
   maint_req_t                            req;
   logic                                  ack;
+  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] limit_banks;
+  logic                                  switch_sr;
   mrr_data_t                             mrr;
   refresh_status_t                       status;
   err_event_t                            err_range;
@@ -57,9 +59,11 @@ module tb_refresh
     .i_timing        (timing),
     .i_point         (point),
     .i_pay_switch    (pay_switch),
+    .i_pay_self_refresh(1'b0),
     .i_pay_window    (pay_window),
     .i_window_late   (window_late),
     .o_switch_ready  (switch_ready),
+    .o_switch_sr     (switch_sr),
     .o_window_ready  (window_ready),
     .i_bank_queued   (bank_queued),
     .i_bank_ready    ('1),
@@ -73,7 +77,7 @@ module tb_refresh
     .o_wake          (wake),
     .o_req           (req),
     .i_ack           (ack),
-    .o_limit_banks   (),
+    .o_limit_banks   (limit_banks),
     .i_mrr           (mrr),
     .o_status        (status),
     .o_err_range     (err_range),
@@ -137,6 +141,7 @@ module tb_refresh
   int          range_seen;
   int          miss_seen;
   int          limit_count;
+  int          limit_waits;
   int          audio_cycles;
   int          failures;
   int          failures_shown;
@@ -258,10 +263,23 @@ module tb_refresh
 
   // A switch must not start while the blackout would take the rank past its
   // lead. The blackout scales by the multiplier in force, the compare by the
-  // one the limit compare takes.
+  // one the limit compare takes. A rank at 4x sends the switch through
+  // self-refresh, where the debt holds, so no rank pays for the blackout then.
   function automatic bit switch_short(int debt_value, int acc_value, int shift_value,
                                       int rate_shift);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (built_shift[r] == 2) return 1'b0;
+    end
     return short_of_lead(debt_value + blackout_units(rate_shift), acc_value, shift_value);
+  endfunction
+
+  // Debt that a switch pays down to, no lower than 19 units inside the
+  // limit at 4x
+  function automatic int switch_level(int shift_value);
+    if (shift_value == 2 && int'(cfg.switch_threshold) < int'(cfg.postpone_limit) - 19) begin
+      return int'(cfg.postpone_limit) - 19;
+    end
+    return int'(cfg.switch_threshold);
   endfunction
 
   // Lowest debt that one more refresh can reach
@@ -558,6 +576,24 @@ module tb_refresh
                      req.prio.name()));
     end
 
+    // Keep best-effort work off the target of a rank at the limit class
+    // that waits behind the request, the whole rank for REFAB
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (limit_banks[r] != '0 && req.valid && req.cs[r]) begin
+        fail($sformatf("rank %0d targets %b kept free while its own request is presented", r,
+                       limit_banks[r]));
+      end
+      if (cfg.enable && !built_sr[r] && !req.cs[r]
+          && past_lead(prior_debt[r], built_acc[r], built_shift[r])
+          && prior_debt[r] - refresh_pay() >= 1 - int'(cfg.pullin_limit)) begin
+        limit_waits++;
+        if (cfg.per_bank ? !$onehot(limit_banks[r]) : (limit_banks[r] != '1)) begin
+          fail($sformatf("rank %0d at the limit class behind the request, targets kept free %b",
+                         r, limit_banks[r]));
+        end
+      end
+    end
+
     // A rank past its lead must be asking at limit class
     for (int r = 0; r < NUM_RANKS; r++) begin
       if (cfg.enable && !built_sr[r] && past_lead(built_debt[r], built_acc[r], built_shift[r])
@@ -689,6 +725,7 @@ module tb_refresh
     if (rst_n && model_on) begin
       bit switch_expected;
       bit window_expected;
+      bit sr_expected;
       switch_expected = 1'b1;
       window_expected = 1'b1;
       for (int r = 0; r < NUM_RANKS; r++) begin
@@ -714,7 +751,7 @@ module tb_refresh
           fail($sformatf("rank %0d reports its round done after SRX, banks %b", r, round_banks[r]));
         end
         if (!built_sr[r]
-            && (prior_debt[r] > int'(cfg.switch_threshold) || prior_round_owed[r]
+            && (prior_debt[r] > switch_level(built_shift[r]) || prior_round_owed[r]
                 || (switch_short(prior_debt[r], built_acc[r], built_shift[r], built_rate[r])
                     && can_pay(prior_debt[r])))) begin
           switch_expected = 1'b0;
@@ -730,6 +767,13 @@ module tb_refresh
       end
       if (window_ready != window_expected) begin
         fail($sformatf("window ready %0b, model %0b", window_ready, window_expected));
+      end
+
+      // A rank at 4x asks for a switch through self-refresh
+      sr_expected = 1'b0;
+      for (int r = 0; r < NUM_RANKS; r++) sr_expected |= (built_shift[r] == 2);
+      if (switch_sr != sr_expected) begin
+        fail($sformatf("switch through self-refresh %0b, model %0b", switch_sr, sr_expected));
       end
     end
   end
@@ -1070,7 +1114,7 @@ module tb_refresh
     report("stretch");
   endtask
 
-  // A switch without self-refresh at 4x: the payment leaves room for a 4 us
+  // A switch without self-refresh at 2x: the payment leaves room for a 4 us
   // blackout and the lead after it
   task automatic phase_blackout();
     int  tick_saved;
@@ -1078,13 +1122,13 @@ module tb_refresh
     bit  short_at_pause [MAX_RANKS];
     logic [MAX_RANKS-1:0][NUM_BANKS-1:0] all;
     all = '1;
-    $display("phase blackout: switch payment at 4x, then 99 ticks with refresh paused");
-    for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h05;
+    $display("phase blackout: switch payment at 2x, then 99 ticks with refresh paused");
+    for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h04;
     set_queued(all);
     run_cycles(6000);
     set_queued('0);
     for (int r = 0; r < NUM_RANKS; r++) begin
-      if (shift[r] != 2) fail($sformatf("rank %0d shift %0d before the blackout", r, shift[r]));
+      if (shift[r] != 1) fail($sformatf("rank %0d shift %0d before the blackout", r, shift[r]));
     end
 
     // Pay down for the switch
@@ -1253,6 +1297,8 @@ module tb_refresh
     $display("%0d reference ticks in all, %0d range and %0d miss events, %0d switch payments by REFAB in per-bank mode",
              ticks_total, range_seen, miss_seen, refab_switch_count);
     if (refab_switch_count == 0) fail("no switch payment by REFAB in per-bank mode");
+    $display("%0d cycles of a rank at the limit class behind the other rank's request", limit_waits);
+    if (NUM_RANKS > 1 && limit_waits == 0) fail("no rank at the limit class behind the other rank");
     if (range_seen != range_expected || miss_seen != miss_expected) begin
       fail($sformatf("%0d range and %0d miss events, table gives %0d and %0d", range_seen, miss_seen,
                      range_expected, miss_expected));
