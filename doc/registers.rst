@@ -1197,7 +1197,8 @@ wait for.
      - 0x8
      - Debt to reach on every rank before a switch drains. Keep it at
        or above POSTPONE_LIMIT - 24, so that the switch bound of the
-       specification holds
+       specification holds. At 4x the switch pays down to no lower than
+       POSTPONE_LIMIT - 19
    * -
      - WINDOW_THRESHOLD
      - 30:24
@@ -1592,7 +1593,10 @@ How a switch into point ``p`` runs, at ``0x390 + 0x4 * p``.
      - 0
      - RW
      - 0x0
-     - Ranks wait in self-refresh during a switch into this point
+     - Ranks wait in self-refresh during a switch into this point. A
+       switch also uses self-refresh when its bit is clear if any rank is at
+       4x at the end of the precharge, so that the switch stays within the
+       audio FIFO
    * -
      - MRW_COUNT
      - 11:8

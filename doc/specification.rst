@@ -540,6 +540,10 @@ in the same cycle). The rank then counts as ready for a switch, for a PHY window
 for self-refresh entry, so that nothing waits for a payment that cannot end,
 and its limit-class REFABs go on back to back.
 
+The late payment of a PHY window is paid with REFAB also where per-bank
+refresh keeps pace for one rank, if the ranks of the channel taking turns
+would not gain a unit per turn (see PHY windows).
+
 With the nominal 8 Gb set at 4x a unit is 122 ns, ``pbr2pbr`` 90 ns and
 ``rfcpb`` 140 ns, so every rank stays per-bank at every point. The worst
 case that still keeps pace per-bank is ``pbr2pbr`` just below one unit,
@@ -636,6 +640,16 @@ limit class stays per-bank, because it passes waiting audio. The two ranks
 of a channel take turns, so their REFABs overlap and the payment of a
 channel lasts as long as that of its busier rank.
 
+A switch goes through self-refresh when the target point's table entry says
+so, and also when any rank of any channel is at 4x at the end of the
+precharge (``o_switch_sr`` of the refresh units). Without self-refresh at 4x
+the debt would grow by 37 units over the blackout, and a payment that covers
+them takes the switch past the audio FIFO from or to 80 MHz and 40 MHz. The
+refresh unit pays for the blackout only where the switch will not use
+self-refresh (``i_pay_self_refresh`` low and no rank of the channel at 4x),
+because the debt holds in self-refresh. At 4x the payment also stops 19
+units inside the postponement limit, where ``switch_threshold`` is lower.
+
 The time from the switch request to the first audio data after the release
 is bounded by the sum of four terms:
 
@@ -657,37 +671,42 @@ is bounded by the sum of four terms:
      - 150 cycles of the target point
 
 The 60 ns are the close of a rank that took an ACT just before its REFAB
-(``ras`` and ``rp``). The payment target is the lower of the switch
-threshold and the debt that still leaves the limit lead after the blackout
-(see the refresh unit's page). With the nominal set a step is 0.35 us at
-320 MHz and 0.44 us at 40 MHz. You must keep ``switch_threshold`` at or
-above ``postpone_limit - 24``, which the reset values (32 and 8) meet, so
-that ``U`` is at most 24 wherever the threshold sets the target. The worst
-case is a switch from 80 MHz to 40 MHz, where the steps are long and the
-audio read after the release is slow:
+(``ras`` and ``rp``). The payment target is the switch threshold, lowered
+to the debt that still leaves the limit lead after the blackout for a
+switch without self-refresh, and raised to ``postpone_limit - 19`` at 4x.
+You must keep ``switch_threshold`` at or above ``postpone_limit - 24``,
+which the reset values (32 and 8) meet, so that ``U`` is at most 24 below 4x
+and at most 19 at 4x. With the nominal set a step is 0.35 us at 320 MHz,
+0.39 us at 80 MHz and 0.44 us at 40 MHz. The worst case is a switch from
+80 MHz to 40 MHz, where the steps are long and the audio read after the
+release is slow:
 
 .. list-table::
    :header-rows: 1
 
    * - multiplier
+     - self-refresh
      - ``U``
      - steps
      - payment
      - total
    * - 0.25x to 2x
+     - as the table says
      - 24
      - 4
      - 1.56 us
-     - 9.8 us
+     - 9.81 us
    * - 4x
-     - 45
-     - 10
-     - 3.90 us
-     - 12.2 us
+     - always
+     - 19
+     - 4
+     - 1.56 us
+     - 9.81 us
 
-At 4x without self-refresh the units that cover the blackout (37, plus the
-lead) set the target below the threshold, and the bound exceeds the audio
-FIFO. A switch at 4x stays below 10 us only between 320 MHz and 160 MHz.
+A switch from 40 MHz pays in steps of 0.44 us but has 3.6 us left for its
+payment, because the audio read after it runs at a faster point, and it
+stays below 9 us. The bound holds for every legal switch threshold at
+every multiplier.
 
 ``bsl_init`` runs after every controller reset. It asks ``bsl_freq`` to take
 the clock generator and the PHY to the boot point (``o_boot_req``), waits
@@ -839,36 +858,46 @@ channel's refresh unit takes it on ``i_window_late``:
 Set ``response`` to the PHY's response time less the late part of the bound
 below. A ``response`` of 0 makes every window payment late.
 
-**Bound from request to grant.** A PHY update request raised while the
-channel runs no other window and no switch is granted within::
+**Bound from request to grant.** A late payment pays per-bank while the
+ranks of the channel, taking turns, gain on the debt, that is while ``R *
+c`` is below ``u`` (below). Otherwise a rank pays its late refreshes with
+REFAB, eight units each, where the pull-in limit leaves room for them. A PHY
+update request raised while the channel runs no other window and no switch
+is granted within::
 
-   t_grant = response + t_pay + D + 5   controller cycles
-   t_pay   = N * c
+   t_grant = response + N * c + D + 5   controller cycles
+   N       = ceil(R * E * u8 / (u8 - R * c))
    c       = ceil((wait + 16) / 4)
-   N       = ceil(R * E * u / (u - R * c))
 
-under any traffic. ``wait`` is the wait term of the limit lead in tCK (the
-per-bank or all-bank column, as the mode in force), ``E`` the refreshes of
-one rank that the debt allows above the threshold (``postpone_limit + 1 -
-window_threshold`` in per-bank mode, the same divided by 8 and rounded up in
-all-bank mode), and ``u`` a unit in controller cycles at the multiplier in
-force, ``0.8138 * refi_unit / 2 ** (p + s)``. Every late payment refresh is
-decided within ``c`` cycles of the one before, with the ranks taking turns,
-and ``N`` counts the refreshes that fall due meanwhile. The bound holds only
-while ``R * c`` is below ``u``. Otherwise a late payment may not gain on the
-debt, and the window can wait without bound. A request that arrives during
-another window of the channel or during a switch counts the bound from the
-end of that window or switch, and a PHY master alone counts it from the end
-of its deferral and adds ``R * (ceil(close / 4) + 3) + 5`` cycles for its
-close and quiet phases.
+under any traffic. ``u`` is a unit in controller cycles at the multiplier
+in force, ``0.8138 * refi_unit / 2 ** (p + s)``. In per-bank payment
+``wait`` is the per-bank wait term of the limit lead in tCK, ``u8`` is
+``u`` and ``E`` is ``postpone_limit + 1 - window_threshold``, the
+refreshes of one rank that the debt allows above the threshold. In all-bank
+payment ``wait`` is the all-bank wait term, ``u8`` is ``8 * u`` and ``E``
+is the same count divided by 8 and rounded up. Every late payment refresh
+is decided within ``c`` cycles of the one before, with the ranks taking
+turns, and ``N`` counts the refreshes that fall due meanwhile. The refresh
+unit compares ``R * 4 * c`` tCK with a unit, both taken to sixteenths of a
+tick, in the same way as the pace of per-bank refresh. All-bank payment
+gains while ``R * c`` is below ``8 * u``, and you must keep it there at the
+slowest point and highest multiplier in use, as the nominal sets do (32
+against 38.9 cycles at 40 MHz and 4x in the large build). A request that
+arrives during another window of the channel or during a switch counts the
+bound from the end of that window or switch, and a PHY master alone counts
+it from the end of its deferral and adds ``R * (ceil(close / 4) + 3) + 5``
+cycles for its close and quiet phases.
 
-With the reset-default timing set at 320 MHz and 1x, and ``window_threshold``
-at the largest value of the table above, ``c`` is 62 cycles and ``u`` 155.4
-cycles. The large build has ``E`` of 4 and ``N`` of 40, and grants within
-``response + 2,512`` cycles. The small build has ``E`` of 3, ``N`` of 5,
-and grants within ``response + 342`` cycles. Both are worst cases in which
-every refresh target must first be closed and waits for the four-activate
-window.
+With the reset-default timing set at 320 MHz, ``c`` is 62 cycles per-bank
+and 94 all-bank, and ``u`` is 155.4, 77.7 and 38.9 cycles at 1x, 2x and
+4x. The large build pays per-bank at 1x and below, and with
+``window_threshold`` at 29 (``E`` of 4, ``N`` of 40) grants within
+``response + 2,512`` cycles. At 2x and 4x it pays all-bank, and with the
+reset ``window_threshold`` of 12 (``E`` of 3) grants within ``response +
+878`` and ``response + 1,536`` cycles (``N`` of 9 and 16). The small build
+pays per-bank up to 2x and all-bank at 4x, and at 1x with ``E`` of 3
+grants within ``response + 342`` cycles. All are worst cases in which every
+refresh target must first be closed and waits for the four-activate window.
 
 **Audio budget.** The audio latency bound (150 cycles at 320 MHz) counts one
 window of the channel together with its payment. With per-bank refresh at
@@ -897,8 +926,8 @@ the reset-default timing set the terms are:
    * - total
      - 147
 
-The payment adds no term of its own. Below the response time it is kept off
-the audio bank. After it, its refreshes at ``MPRI_LIMIT`` visit each bank of
+The payment adds no term of its own while it is per-bank. Below the
+response time it is kept off the audio bank. After it, its refreshes at ``MPRI_LIMIT`` visit each bank of
 a round once and are spaced by at least ``pbr2pbr``, so while eight
 ``pbr2pbr`` last longer than 150 cycles (232 cycles at the reset values),
 the audio bank takes at most one refresh in the wait of one audio request,
@@ -907,4 +936,5 @@ the hold lasts up to ``D`` (27 cycles at the reset values) and adds up to
 ``D - 12`` cycles, which the 150 cycles cover only while ``D + L`` is at
 most 35. The budget holds for one window per audio request, so the PHY must
 space its windows by more than the bound. All-bank refresh (``rfcab``),
-self-refresh exit and PHY master windows are outside it.
+a late window payment by REFAB, self-refresh exit and PHY master windows
+are outside it.

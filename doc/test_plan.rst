@@ -1025,7 +1025,13 @@ check:
   while audio is pending and two cycles after, and no request after a
   cycle with ``i_enable`` low or for a rank in self-refresh,
 * the switch and window readiness, one cycle after the debt, with the
-  switch readiness low while an MR4 poll waits for its readout,
+  switch readiness low while an MR4 poll waits for its readout, a switch
+  payment at 4x that stops at ``postpone_limit - 19`` and covers no
+  blackout, and the report of a rank at 4x for a switch through
+  self-refresh,
+* the targets kept free of best-effort work for a rank at the limit class
+  behind the other rank's request, one bank in per-bank mode and the whole
+  rank in all-bank mode, and none for the rank whose request is presented,
 * the payment of a switch in per-bank mode with REFAB below the limit
   class, and no MR4 poll decided while ``i_pay_switch`` is set,
 * rounds that cover every bank before a repeat and prefer idle banks, polls
@@ -1047,7 +1053,10 @@ status shows none, that the queue is held only after the refresh has been
 paid, that a PHY master alone finds every bank closed, that a window at its
 limit drops its acknowledge in the next cycle with one error event, and that
 ``o_window_late`` is set exactly while a PHY update or PHY master window
-waits for its grant with its request high for ``response`` cycles or more.
+waits for its grant with its request high for ``response`` cycles or more. A
+controller update that nothing else holds starts its payment within two
+cycles of the reference tick that completes its interval, counted from the
+cycle after its request.
 
 .. list-table::
    :header-rows: 1

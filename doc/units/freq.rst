@@ -51,7 +51,8 @@ the step code.
        not ready sends the switch back to ``PAY`` with the admission and
        queue holds dropped.
    * - 4
-     - ``SELF_REFRESH`` (only when the target's ``self_refresh`` is set)
+     - ``SELF_REFRESH`` (only when the target's ``self_refresh`` is set or
+       a channel reports ``i_refresh_sr``)
      - ``o_sr_enter`` as well
      - every channel reports ``i_all_sr``
    * - 5
@@ -101,7 +102,13 @@ drain and the precharge, so debt that grows meanwhile is paid too.
 
 The refresh unit pays far enough that the longest blackout (4 us) without
 self-refresh, at the multiplier in force, leaves every rank its limit lead
-(Refresh unit, Switch and PHY windows). It pays a switch with REFAB, eight
+(Refresh unit, Switch and PHY windows). ``o_pay_self_refresh`` tells it
+that the target's entry asks for self-refresh, so that it does not pay for
+the blackout. A channel with a rank at 4x reports ``i_refresh_sr``, and the
+switch then enters self-refresh at the end of ``PRECHARGE`` whatever the
+entry says, and runs the exit step after the relock as for any switch
+through self-refresh. The multiplier cannot change after the drain, so the
+choice is made once. It pays a switch with REFAB, eight
 units per ``rfcab``, and the specification bounds the payment, the drain
 and the blackout together. No MR4 poll is decided from the request to the
 release, and the refresh unit keeps ``i_refresh_ready`` low while a poll
@@ -566,6 +573,10 @@ a power-down entry after the first paused cycle.
    * - ``freq_random``, ``freq_random_small``
      - 100 and 60 random requests, some for the point in force, with random
        tables, waits, thresholds and acknowledge delays
+   * - ``freq_random_4x``, ``freq_random_4x_small``
+     - 60 and 40 random requests in which a third of the switches see a
+       channel report a rank at 4x, and enter self-refresh whatever the
+       table entry says
    * - ``freq_same_point``
      - requests for the point in force between switches
    * - ``freq_boot``

@@ -55,6 +55,12 @@ Ports
    * - ``o_switch_ready``, ``o_window_ready``
      - out
      - every rank is ready for the switch or the window (registered, below)
+   * - ``i_pay_self_refresh``
+     - in
+     - the switch's table entry asks for self-refresh
+   * - ``o_switch_sr``
+     - out
+     - a rank is at 4x, so the switch must use self-refresh (registered)
    * - ``i_bank_queued[r][b]``
      - in
      - the queue holds work for the bank
@@ -412,7 +418,11 @@ its multiplier, and of the timing set, whether per-bank refresh keeps pace
 the lead, registered, and compared four times over with the unit at the
 rank's next multiplier. A rank that cannot keep pace per-bank requests
 REFAB at the limit class and for every payment, and takes the all-bank
-lead, while its postponed and pull-in refreshes stay per-bank. A rank for
+lead, while its postponed and pull-in refreshes stay per-bank. The unit
+also takes ``NUM_RANKS`` times the per-bank wait plus 16 tCK, rounded up to
+whole cycles, to sixteenths (the turn), and a rank for which the turn is
+not below a unit pays a late PHY window with REFAB, where the pull-in limit
+leaves room for eight units. A rank for
 which ``rfcab`` reaches eight units raises ``o_err_refresh_miss`` once, with
 its rank in ``port`` and its shift in ``info``, and counts as ready for a
 switch, a PHY window and self-refresh entry from then on.
@@ -596,6 +606,14 @@ set, a rank that is not ready requests at ``MPRI_DRAIN``. A switch is paid
 with REFAB also in per-bank mode, where the pull-in limit leaves room for
 eight units, except a refresh that has reached the limit class.
 
+A switch through self-refresh needs no payment for its blackout, because
+the debt holds there. The unit counts a switch as one through self-refresh
+while ``i_pay_self_refresh`` is set (the target point's table entry) or
+while any rank of the channel is at 4x, and shows the second on
+``o_switch_sr``, registered with ``o_switch_ready``, so that the switch unit
+enters self-refresh for it. At 4x the payment target is raised to
+``postpone_limit - 19`` where ``switch_threshold`` is lower.
+
 A switch without self-refresh pauses refresh for up to 4 us, the blackout
 limit of the specification, while the debt keeps growing at the multiplier
 in force. The unit counts the units of 4 us (1573 sixteenths of a tick) at
@@ -625,8 +643,8 @@ reset-default timing set and 320 MHz it is:
      - 4, 6, 10, 19
      - 8 (``switch_threshold``)
    * - +2
-     - 37
-     - -6 to -9, by build and accumulator
+     - 37, not paid
+     - 13 (``postpone_limit - 19``), through self-refresh
 
 A rank whose next refresh would pass the pull-in limit counts as ready,
 so that the switch never waits for a payment that cannot be made. To keep
@@ -750,9 +768,7 @@ Limitations
 * The first readout of a rank after its MRR is acknowledged is taken as the
   temperature. An MRR of the same rank issued just before it by another
   unit would be taken in its place.
-* A switch at 4x without self-refresh pays for the whole blackout, and from
-  or to 80 MHz or 40 MHz the payment, drain, blackout and audio read exceed
-  the audio FIFO's 10 us (see the specification's bound).
-* The unit does not know whether a switch will use self-refresh, so it pays
-  for the blackout also when the ranks will hold their debt in
-  self-refresh.
+* A channel whose ranks are below 4x pays for the blackout even when a
+  rank of another channel sends the switch through self-refresh.
+* A late PHY window payment by REFAB holds audio on its rank for ``rfcab``,
+  which the audio latency bound does not cover.
