@@ -1197,12 +1197,13 @@ wait for.
      - 0x8
      - Debt to reach on every rank before a switch drains. Keep it at
        or above POSTPONE_LIMIT - 24, so that the switch bound of the
-       specification holds
+       specification holds. At 4x the switch pays down to no lower than
+       POSTPONE_LIMIT - 19
    * -
      - WINDOW_THRESHOLD
      - 30:24
      - RW
-     - 0x10
+     - 0xc
      - Debt to reach before a PHY window is granted. It must leave every
        rank its limit lead after the longest window (see below)
 
@@ -1216,8 +1217,9 @@ postponement limit while a PHY window holds the channel::
 tick, ``hold16`` the longest hold of a PHY window in the same unit and
 ``s`` the multiplier shift. The specification gives both terms, under PHY
 windows, with the largest threshold for the reset settings. The reset value
-meets the rule at 320 MHz at every multiplier, but not at 40 MHz and 4x,
-where 13 is the largest value for the large build.
+meets the rule in both builds at every operating point and multiplier, in
+either refresh mode, with the timing sets that the specification names
+there.
 
 Temperature interval (REF_TEMP_INTERVAL)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1591,7 +1593,10 @@ How a switch into point ``p`` runs, at ``0x390 + 0x4 * p``.
      - 0
      - RW
      - 0x0
-     - Ranks wait in self-refresh during a switch into this point
+     - Ranks wait in self-refresh during a switch into this point. A
+       switch also uses self-refresh when its bit is clear if any rank is at
+       4x at the end of the precharge, so that the switch stays within the
+       audio FIFO
    * -
      - MRW_COUNT
      - 11:8
