@@ -724,10 +724,12 @@ module bsl_refresh
   end
 
   // Outputs
-  // A poll held when a switch starts is withdrawn before it can be decided
+  // Withdraw a held request in the first cycle of a pause, and a held poll
+  // when a switch starts, before the scheduler can decide either. A poll held
+  // as a PHY window pauses the unit would otherwise still be decided.
   always_comb begin
     o_req = req_r;
-    if ((req_r.cmd == CMD_MRR) && i_pay_switch) begin
+    if (!i_enable || ((req_r.cmd == CMD_MRR) && i_pay_switch)) begin
       o_req.valid = 1'b0;
     end
   end
