@@ -538,7 +538,11 @@ the rank starts to lack a mode (error source ``REF_MISS``, its rank in
 ``port`` and its multiplier shift in ``info``, rank 0 when both ranks start
 in the same cycle). The rank then counts as ready for a switch, for a PHY window and
 for self-refresh entry, so that nothing waits for a payment that cannot end,
-and its limit-class REFABs go on back to back.
+and its limit-class REFABs go on back to back. Its MR4 poll is escalated to
+``MPRI_DRAIN`` as soon as it falls due, without waiting for
+``escalate_wait``, because only a readout that lowers the multiplier ends
+the miss. It then goes ahead of postponed refresh and pull-in of either
+rank, and like every MRR it stays below audio and limit-class refresh.
 
 With the nominal 8 Gb set at 4x a unit is 122 ns, ``pbr2pbr`` 90 ns and
 ``rfcpb`` 140 ns, so every rank stays per-bank at every point. The worst

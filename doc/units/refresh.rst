@@ -514,7 +514,11 @@ ticks since its poll fell due, and a ZQ start the ticks since the sequence
 fell due, so that the second rank keeps its interval too. A ZQ latch counts
 from the acknowledge of its start instead, because an escalated latch closes
 the rank to best-effort work while it waits for ``zqcal``. An escalated MRR
-or ZQ step replaces any held request of a lower class. A held
+or ZQ step replaces any held request of a lower class. The MR4 poll of a
+rank that no refresh mode keeps pace with (``o_err_refresh_miss`` above) is
+escalated as soon as it falls due, because only a readout that lowers the
+multiplier ends the miss. With two ranks at 4x, postponed refresh and
+pull-in otherwise kept such a poll off the DFI for over 40 us. A held
 ``MPRI_BACKGROUND`` refresh (pull-in or the self-refresh round) counts the
 ticks it has been held and is raised in place. A postponed refresh does not
 escalate by time, because time takes it to the limit class. The default

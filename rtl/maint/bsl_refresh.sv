@@ -409,8 +409,12 @@ module bsl_refresh
       source[MAX_RANKS+r].cmd = CMD_MRR;
       source[MAX_RANKS+r].cs = MAX_RANKS'(1) << r;
       source[MAX_RANKS+r].mr_addr = MR_TEMPERATURE;
-      source[MAX_RANKS+r].prio = (mrr_age_r[r] >= i_cfg.escalate_wait) ? MPRI_DRAIN
-                                                                        : MPRI_BACKGROUND;
+      // Escalate the poll of a rank that no mode keeps pace with at once.
+      // Only a readout that lowers its multiplier ends the miss, and postponed
+      // refresh of the other rank would otherwise keep it waiting for tens of
+      // microseconds at 4x.
+      source[MAX_RANKS+r].prio = ((mrr_age_r[r] >= i_cfg.escalate_wait) || rank_no_pace[r])
+          ? MPRI_DRAIN : MPRI_BACKGROUND;
     end
     source[ZQ_SOURCE] = '0;
     source_yield[ZQ_SOURCE] = 1'b0;
