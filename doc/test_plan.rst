@@ -1328,7 +1328,8 @@ rank before it goes on.
      - tRFCab of eight units at 40 MHz and 4x (156 tCK), traffic for at
        least 20 us, device accounting off
      - IRQ_STATUS.REF_MISS set within 40 us, the error's INFO at shift +2,
-       every request completes
+       every request completes, and a fall to a 1x code read by every rank
+       within 40 us while the set is still in force
    * - ``switch_debt_40``
      - per-bank refresh, postponement limit 64, switch threshold 40 (the
        smallest legal value), audio

@@ -361,11 +361,10 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
     traffic_end();
     drain(40000);
     measure("refresh-miss interrupt seen", real'(seen_bit), "", ">=", 1.0);
-    // Leave the set before the fall is read, because back-to-back REFABs keep
-    // the polls of a two-rank channel off the DFI
+    // Read the fall while the set still misses, so that the poll of every rank
+    // must reach the DFI between its refreshes
     clear_irq(32'h1 << IRQ_REFRESH_MISS);
     commit_set(3, timing_at_point(TIMING_DEFAULT, 3));
-    run_switch(0, 0, 60000.0);
     take_temperature(8'h03, 0);
   endtask
 
