@@ -763,3 +763,8 @@ Limitations
 * The unit does not know whether a switch will use self-refresh, so it pays
   for the blackout also when the ranks will hold their debt in
   self-refresh.
+* An MR4 poll, escalated or not, never goes ahead of a limit-class refresh.
+  Where neither per-bank nor all-bank refresh keeps pace on both ranks of a
+  channel, their limit-class REFABs can follow one another without a gap in
+  the request register, and the poll then waits until the debt falls below
+  the lead, which at the multiplier in force it does not.
