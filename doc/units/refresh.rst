@@ -87,9 +87,8 @@ Ports
      - the rank must leave power-down for a command that is due
    * - ``o_req``, ``i_ack``
      - out, in
-     - the request (registered, masked while ``i_enable`` is low and, for an
-       MRR, while ``i_pay_switch`` is set) and its acknowledge in the decision
-       cycle
+     - the request (registered, with an MRR masked while ``i_pay_switch`` is
+       set or ``i_enable`` is low) and its acknowledge in the decision cycle
    * - ``o_limit_banks[r][b]``
      - out
      - targets of ranks at the limit class that wait behind the held
@@ -499,9 +498,9 @@ when its enable bit in the settings is cleared, when it is a refresh below
 ``MPRI_DRAIN`` or an MRR or ZQ step below ``MPRI_LIMIT`` and an audio
 request is on its way to the queue, or when it is a drain REFPB whose bank
 has taken queued work or waiting audio (then with the rank's new
-candidate). A request held when ``i_enable`` falls is also masked on
-``o_req`` in that cycle, so that nothing is decided in the first cycle of a
-switch pause or a PHY window's hold.
+candidate). A poll held when ``i_enable`` falls is also masked on ``o_req``
+in that cycle, so that no MRR is decided in the first cycle of a PHY
+window's hold. A refresh held then can still be decided in that cycle.
 
 Escalation
 ----------

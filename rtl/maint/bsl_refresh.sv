@@ -728,12 +728,12 @@ module bsl_refresh
   end
 
   // Outputs
-  // Withdraw a held request in the first cycle of a pause, and a held poll
-  // when a switch starts, before the scheduler can decide either. A poll held
-  // as a PHY window pauses the unit would otherwise still be decided.
+  // Withdraw a held poll when a switch starts or the unit pauses, before the
+  // scheduler can decide it. A poll held as a PHY window pauses the unit
+  // would otherwise still be decided in the first cycle of the hold.
   always_comb begin
     o_req = req_r;
-    if (!i_enable || ((req_r.cmd == CMD_MRR) && i_pay_switch)) begin
+    if ((req_r.cmd == CMD_MRR) && (i_pay_switch || !i_enable)) begin
       o_req.valid = 1'b0;
     end
   end
