@@ -94,7 +94,7 @@ Ports
    * - ``o_req``, ``i_ack``
      - out, in
      - the request (registered, with an MRR masked while ``i_pay_switch`` is
-       set) and its acknowledge in the decision cycle
+       set or ``i_enable`` is low) and its acknowledge in the decision cycle
    * - ``o_limit_banks[r][b]``
      - out
      - targets of ranks at the limit class that wait behind the held
@@ -508,7 +508,9 @@ when its enable bit in the settings is cleared, when it is a refresh below
 ``MPRI_DRAIN`` or an MRR or ZQ step below ``MPRI_LIMIT`` and an audio
 request is on its way to the queue, or when it is a drain REFPB whose bank
 has taken queued work or waiting audio (then with the rank's new
-candidate).
+candidate). A poll held when ``i_enable`` falls is also masked on ``o_req``
+in that cycle, so that no MRR is decided in the first cycle of a PHY
+window's hold. A refresh held then can still be decided in that cycle.
 
 Escalation
 ----------
@@ -521,7 +523,11 @@ ticks since its poll fell due, and a ZQ start the ticks since the sequence
 fell due, so that the second rank keeps its interval too. A ZQ latch counts
 from the acknowledge of its start instead, because an escalated latch closes
 the rank to best-effort work while it waits for ``zqcal``. An escalated MRR
-or ZQ step replaces any held request of a lower class. A held
+or ZQ step replaces any held request of a lower class. The MR4 poll of a
+rank that no refresh mode keeps pace with (``o_err_refresh_miss`` above) is
+escalated as soon as it falls due, because only a readout that lowers the
+multiplier ends the miss. With two ranks at 4x, postponed refresh and
+pull-in otherwise kept such a poll off the DFI for over 40 us. A held
 ``MPRI_BACKGROUND`` refresh (pull-in or the self-refresh round) counts the
 ticks it has been held and is raised in place. A postponed refresh does not
 escalate by time, because time takes it to the limit class. The default
@@ -772,3 +778,8 @@ Limitations
   rank of another channel sends the switch through self-refresh.
 * A late PHY window payment by REFAB holds audio on its rank for ``rfcab``,
   which the audio latency bound does not cover.
+* An MR4 poll, escalated or not, never goes ahead of a limit-class refresh.
+  Where neither per-bank nor all-bank refresh keeps pace on both ranks of a
+  channel, their limit-class REFABs can follow one another without a gap in
+  the request register, and the poll then waits until the debt falls below
+  the lead, which at the multiplier in force it does not.

@@ -442,8 +442,12 @@ module bsl_refresh
       source[MAX_RANKS+r].cmd = CMD_MRR;
       source[MAX_RANKS+r].cs = MAX_RANKS'(1) << r;
       source[MAX_RANKS+r].mr_addr = MR_TEMPERATURE;
-      source[MAX_RANKS+r].prio = (mrr_age_r[r] >= i_cfg.escalate_wait) ? MPRI_DRAIN
-                                                                        : MPRI_BACKGROUND;
+      // Escalate the poll of a rank that no mode keeps pace with at once.
+      // Only a readout that lowers its multiplier ends the miss, and postponed
+      // refresh of the other rank would otherwise keep it waiting for tens of
+      // microseconds at 4x.
+      source[MAX_RANKS+r].prio = ((mrr_age_r[r] >= i_cfg.escalate_wait) || rank_no_pace[r])
+          ? MPRI_DRAIN : MPRI_BACKGROUND;
     end
     source[ZQ_SOURCE] = '0;
     source_yield[ZQ_SOURCE] = 1'b0;
@@ -761,10 +765,12 @@ module bsl_refresh
   end
 
   // Outputs
-  // A poll held when a switch starts is withdrawn before it can be decided
+  // Withdraw a held poll when a switch starts or the unit pauses, before the
+  // scheduler can decide it. A poll held as a PHY window pauses the unit
+  // would otherwise still be decided in the first cycle of the hold.
   always_comb begin
     o_req = req_r;
-    if ((req_r.cmd == CMD_MRR) && i_pay_switch) begin
+    if ((req_r.cmd == CMD_MRR) && (i_pay_switch || !i_enable)) begin
       o_req.valid = 1'b0;
     end
   end
