@@ -51,6 +51,11 @@ class bsl_hazard_tests extends bsl_switch_tests;
   int              drift_debt_most;
   bit              drift_watching;
 
+  // Aimed-write switch of test_limit_aimed, a member because its forks read
+  // it. The coverage simulator hands a forked process its own copy of a task
+  // variable that the process only reads, so a local flag never stops it.
+  bit              limit_aiming;
+
   function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
     super.new(tb, apb_vif, axi_vifs);
   endfunction
@@ -352,7 +357,6 @@ class bsl_hazard_tests extends bsl_switch_tests;
     int aimed;
     int close_calls;
     int gap_least;
-    bit aiming;
     longint unsigned last_write [MAX_RANKS][NUM_BANKS];
     switch_setup(0, 0, 0);
     run_switch(3);
@@ -376,9 +380,9 @@ class bsl_hazard_tests extends bsl_switch_tests;
     aimed = 0;
     close_calls = 0;
     gap_least = 1000000;
-    aiming = 1;
+    limit_aiming = 1;
     fork
-      while (aiming) begin
+      while (limit_aiming) begin
         @(posedge tb.clk);
         for (int phase = 0; phase < NUM_PHASES; phase++) begin
           dfi_cmd_t cmd;
@@ -395,7 +399,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
           end
         end
       end
-      while (aiming) begin
+      while (limit_aiming) begin
         @(posedge tb.clk);
         for (int r = 0; r < num_ranks; r++) begin
           for (int b = 0; b < NUM_BANKS; b++) begin
@@ -423,7 +427,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
                        close_calls));
       end
     end
-    aiming = 0;
+    limit_aiming = 0;
     drain(40000);
     require_clean("with writes aimed at the refresh targets");
     note($sformatf("highest device debt %0d against the limit %0d, closest REFPB %0d cycles after a write to its bank",
