@@ -95,6 +95,7 @@ module bsl_axi_rdata
   logic  [AXI_LEN_W-1:0]                head_beats_m1;
   logic                                 issue;
   logic                                 load;
+  logic  [NUM_CHANNELS-1:0][SLOT_W+1:0] raddr_r;
 
   // Output pipeline
   logic                                 mem_valid_r;
@@ -244,6 +245,19 @@ module bsl_axi_rdata
       end
     end
 
+    // Keep the buffer's read address in a register of its own, which follows
+    // the walk only for jobs of this channel. The macro address pins are then
+    // driven by a flop that the walk logic does not load.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        raddr_r[c] <= '0;
+      end else if (load && !order_head.error && head_chan == CHAN_W'(c)) begin
+        raddr_r[c] <= {head_slot, head_job.start[5:4]};
+      end else if (issue && !job_r.fixed && !job_error_r && job_chan_r == CHAN_W'(c)) begin
+        raddr_r[c] <= {job_slot_r, cur_nxt[5:4]};
+      end
+    end
+
     bsl_ram_1r1w #(
       .DEPTH(ROWS),
       .WIDTH(AXI_DATA_W)
@@ -253,7 +267,7 @@ module bsl_axi_rdata
       .i_waddr({i_rret[c].rslot[SLOT_W-1:0], i_rret[c].beat}),
       .i_wdata(i_rret[c].data),
       .i_re   (issue && !job_error_r && job_chan_r == CHAN_W'(c)),
-      .i_raddr({job_slot_r, cur[5:4]}),
+      .i_raddr(raddr_r[c]),
       .o_rdata(ram_rdata[c])
     );
   end
@@ -460,6 +474,12 @@ module bsl_axi_rdata
                      i_alloc_valid && !i_alloc.error && CHAN_W'(i_alloc.chan) == CHAN_W'(c)
                      |-> used_r[c] < (SLOT_W + 1)'(SLOTS))
     else $error("read slot allocated while the buffer is full");
+
+    a_read_address :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     issue && !job_error_r && job_chan_r == CHAN_W'(c)
+                     |-> raddr_r[c] == {job_slot_r, cur[5:4]})
+    else $error("buffer read address differs from the walk");
 
     a_return_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
