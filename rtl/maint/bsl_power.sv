@@ -56,6 +56,8 @@ module bsl_power
   logic        [MAX_RANKS-1:0][SR_IDLE_W-1:0]  sr_count_nxt;
   maint_req_t                                  req_r;
   maint_req_t                                  req_nxt;
+  logic                                        req_sr_r;
+  logic                                        req_exit_r;
   logic                                        switch_hold_r;
   logic                                        switch_hold_nxt;
   logic                                        cke_done_r;
@@ -274,6 +276,8 @@ module bsl_power
       pd_count_r <= '0;
       sr_count_r <= '0;
       req_r <= '0;
+      req_sr_r <= 1'b0;
+      req_exit_r <= 1'b0;
       switch_hold_r <= 1'b0;
       cke_done_r <= 1'b0;
     end else begin
@@ -281,6 +285,8 @@ module bsl_power
       pd_count_r <= pd_count_nxt;
       sr_count_r <= sr_count_nxt;
       req_r <= req_nxt;
+      req_sr_r <= req_nxt.cmd inside {CMD_SRE, CMD_SRX};
+      req_exit_r <= req_nxt.cmd inside {CMD_SRX, CMD_PDX};
       switch_hold_r <= switch_hold_nxt;
       cke_done_r <= cke_done_nxt;
     end
@@ -298,7 +304,22 @@ module bsl_power
   end
 
   assign o_cke_done = cke_done_r;
-  assign o_req = req_r;
+
+  // Rebuild the command from two flags
+  //
+  // The scheduler decodes the command of every request into its candidate
+  // and bank blocks ahead of the pick. Driving it from two flags, which can
+  // only name the four power commands, keeps the decodes of the other
+  // commands off that path. The command means nothing while no request is up.
+  always_comb begin
+    o_req = req_r;
+    case ({req_sr_r, req_exit_r})
+      2'b00: o_req.cmd = CMD_PDE;
+      2'b01: o_req.cmd = CMD_PDX;
+      2'b10: o_req.cmd = CMD_SRE;
+      default: o_req.cmd = CMD_SRX;
+    endcase
+  end
 
 `ifndef SYNTHESIS
   // Assertions
@@ -314,6 +335,8 @@ module bsl_power
     return ok;
   endfunction
 
+  a_request_flags: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_r.valid |-> (o_req.cmd == req_r.cmd));
   a_ack_has_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ack |-> o_req.valid);
   a_exit_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
