@@ -483,10 +483,8 @@ commands in every top-level test.
        the plain pull-in floor took the device 33 units ahead, past a
        pull-in limit of 32, in the fourth or fifth fall.
      - high
-     - A fall is taken back at the readout, counted from the eighth cycle
-       after the poll's acknowledge less one tick, and a rise is made up
-       from the fifth cycle, so both leave the unit slightly ahead of the
-       device. The small error that each readout leaves still adds up.
+     - Replaced by row A1. A multiplier now counts from its readout, and
+       nothing is made up or taken back, so no error adds up.
      - ``top_maint_temp_drift_falls_*``, ``top_maint_temp_drift_*``, the
        refresh unit tests
    * - M18
@@ -498,10 +496,10 @@ commands in every top-level test.
        which a bank that has just taken a write is.
      - high
      - The refresh unit takes a target that is closed or can be closed at
-       once before one that cannot. The case remains when no such bank is
-       left in the round. A block on every rank's limit-class target was
-       tried and taken out.
-     - ``top_maint_limit_aimed_*`` (passes without the fix as well),
+       once before one that cannot, and the scheduler keeps best-effort
+       work off a limit-class target that waits behind the other rank's
+       refresh (row A4).
+     - ``top_maint_aimed_pair_most_large``, ``top_maint_limit_aimed_*``,
        ``top_maint_limit_ranks_pb_large``
    * - M19
      - In the coverage simulator the audio guard flagged a REFPB on the bank
@@ -547,9 +545,8 @@ commands in every top-level test.
        window at 1x, which the limit compare takes at 4x, so it raised the
        class with up to four leads left.
      - medium
-     - The unit holds the MR4 poll of a rank that is short of the lead plus
-       the longest window at 4x, until the poll has waited
-       ``escalate_wait``.
+     - Replaced by row A1. The readout window and the poll hold are gone,
+       and the limit compare takes the multiplier in force.
      - ``unit_refresh.list``, ``top_maint_min_spacing_high_large`` (both
        simulators), ``top_maint_refresh_*_large``, ``top_maint_limit_*``,
        ``top_maint_temp_drift_*``
