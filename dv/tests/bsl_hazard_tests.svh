@@ -586,6 +586,8 @@ class bsl_hazard_tests extends bsl_switch_tests;
     int aimed;
     int last_cycle;
     int on_time;
+    int handshake;
+    int shift;
     longint span;
     longint gap;
     cmd_e what;
@@ -599,6 +601,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
     attempts = 0;
     hits = 0;
     misses = 0;
+    handshake = -1;
     watch_maintenance();
     watch_probes();
     if (kind == "pay_switch") switch_setup(0, 0, 0);
@@ -626,6 +629,8 @@ class bsl_hazard_tests extends bsl_switch_tests;
       end
       wait_done(sweep_read, 20000);
       attempts++;
+      if (sweep_read.accepted && (handshake < 0 || int'(sweep_read.accept_cycle - launch_cycle) < handshake))
+        handshake = int'(sweep_read.accept_cycle - launch_cycle);
       hit = probe_hit(what, MPRI_DRAIN, rank, (what == CMD_REFPB) ? launch_bank : -1, sweep_read.accept_cycle);
       if (hit) hits++;
       decided = first_seen(what, rank, sweep_launch, bank);
@@ -640,9 +645,19 @@ class bsl_hazard_tests extends bsl_switch_tests;
     // rank's closing PREA, or the request where no PREA comes. The next one
     // launches its read that much after the same point, less the cycles of
     // the DFI pipeline and the handshake.
+    //
+    // Take the handshake from the reads above, because the cycle in which a
+    // queued read reaches the port depends on the order in which the
+    // simulator wakes the test and the master at a clock edge. Until one read
+    // lands, move the aim a cycle earlier after each late read and a cycle
+    // later after each early one, so that an offset of a cycle between
+    // simulators does not hold every read off the edge.
+    if (handshake < 0) handshake = 2;
+    note($sformatf("audio reads take %0d cycles from their launch to their address handshake", handshake));
     aimed = 0;
     last_cycle = 0;
     on_time = 0;
+    shift = 0;
     span = -1;
     gap = -1;
     for (int attempt = 0; attempt < 16 && (hits >= SWEEP_HITS || kind == "pay_switch"); attempt++) begin
@@ -651,16 +666,19 @@ class bsl_hazard_tests extends bsl_switch_tests;
       bit control;
       bit acked;
       bit from_prea;
+      bit landed;
+      int delay;
+      landed = 0;
       from_prea = gap >= 5 && kind != "pay_switch";
       control = (span < 2 && !from_prea) || attempt % 2 == 0;
 
       // Launch from the PREA when the control saw one, otherwise from the
-      // request. A read launched after the PREA is seen on the DFI takes
-      // two cycles to its handshake. A switch payment is timed from its
-      // request alone.
+      // request. A switch payment is timed from its request alone.
+      delay = from_prea ? int'(gap) - 3 - handshake + shift : int'(span) - handshake + shift;
+      if (delay < 0) delay = 0;
       if (control) sweep_attempt(kind, what, rank, attempt, -1);
-      else if (from_prea) sweep_attempt(kind, what, rank, attempt, 0, int'(gap) - 5);
-      else sweep_attempt(kind, what, rank, attempt, int'(span) - 2);
+      else if (from_prea) sweep_attempt(kind, what, rank, attempt, 0, delay);
+      else sweep_attempt(kind, what, rank, attempt, delay);
       if (sweep_launch == 0) continue;
       if (control) begin
         repeat (400) @(posedge tb.clk);
@@ -694,12 +712,21 @@ class bsl_hazard_tests extends bsl_switch_tests;
           int prea_bank;
           expected = longint'(first_seen(CMD_PREA, rank, sweep_launch + 1, prea_bank)) - DECISION_TO_DFI + gap;
         end
-        if (!up_next || acked_next || longint'(sweep_read.accept_cycle) + 1 >= expected) on_time++;
+        if (!up_next || acked_next || longint'(sweep_read.accept_cycle) + 1 >= expected) begin
+          on_time++;
+          landed = 1;
+        end else if (on_time == 0 && shift < 4) begin
+          shift++;
+        end
       end
       decided = probe_decided(what, MPRI_DRAIN, rank, sweep_launch);
-      note($sformatf("aimed %0d: request up at cycle %0d, audio read accepted at %0d, request %s",
-                     attempt, sweep_launch, sweep_read.accept_cycle,
-                     (decided != 0) ? $sformatf("decided at %0d", decided) : "withdrawn"));
+
+      // Aim earlier after a read that came at or after the decision
+      if (!landed && on_time == 0 && decided != 0 && sweep_read.accept_cycle >= decided && shift > -4) shift--;
+      note($sformatf("aimed %0d: request up at cycle %0d, audio read launched at %0d and accepted at %0d, request %s, %s",
+                     attempt, sweep_launch, launch_cycle, sweep_read.accept_cycle,
+                     (decided != 0) ? $sformatf("decided at %0d", decided) : "withdrawn",
+                     landed ? "landed" : $sformatf("aim moved by %0d", shift)));
       repeat (400) @(posedge tb.clk);
     end
     traffic_end();

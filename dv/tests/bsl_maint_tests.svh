@@ -67,6 +67,7 @@ class bsl_maint_tests extends bsl_spacing_tests;
   probe_t          probe_log[PROBE_DEPTH];
   bit              probe_watching;
   int              launch_bank;
+  longint unsigned launch_cycle;
 
   function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
     super.new(tb, apb_vif, axi_vifs);
@@ -778,6 +779,7 @@ class bsl_maint_tests extends bsl_spacing_tests;
         if (!seen_prea) return;
         repeat (prea_delay) @(posedge tb.clk);
       end
+      launch_cycle = tb.cycle;
       read = read_block(0, dram_addr(0, rank, audio_bank, 90 + tag % 8, 64 * (tag % 32)), 64, 1);
       return;
     end
