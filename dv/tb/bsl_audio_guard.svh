@@ -18,8 +18,12 @@ endclass
 // completes without a column command (forwarded from a queued write) and a
 // write answered with an error stop waiting at their response. A burst that
 // the port refuses (its expected response is an error) takes no column
-// command and never waits.
+// command and never waits. A refresh decided while a PHY update or PHY
+// master request of its channel has waited its response time without a
+// grant is the window's late payment, which may pass audio.
 class bsl_audio_guard;
+  localparam int     WINDOW_RESPONSE_RESET = 4096;
+
   virtual bsl_tb_if  tb;
   virtual bsl_axi_if audio;
   int                num_channels;
@@ -37,6 +41,14 @@ class bsl_audio_guard;
   bit                per_bank;
   real               lead;
   real               exit_margin;
+
+  // First cycle of each channel's PHY window request and its last grant
+  int                window_response;
+  longint unsigned   window_asked[MAX_CHANNELS];
+  longint unsigned   window_granted[MAX_CHANNELS];
+  bit                window_request_seen[MAX_CHANNELS];
+  bit                window_ack_seen[MAX_CHANNELS];
+  int                late_passed;
 
   int                flagged;
   int                judged;
@@ -82,6 +94,7 @@ class bsl_audio_guard;
     timing = TIMING_DEFAULT;
     point = 0;
     per_bank = 1;
+    window_response = WINDOW_RESPONSE_RESET;
     update_lead();
     clear();
   endfunction
@@ -126,6 +139,12 @@ class bsl_audio_guard;
     writes_open.delete();
     w_done.delete();
     w_current = new();
+    for (int c = 0; c < MAX_CHANNELS; c++) begin
+      window_asked[c] = 0;
+      window_granted[c] = 0;
+      window_request_seen[c] = 0;
+      window_ack_seen[c] = 0;
+    end
   endfunction
 
   task run();
@@ -266,6 +285,29 @@ class bsl_audio_guard;
     for (int i = waiting.size() - 1; i >= 0; i--) if (waiting[i].burst == burst) waiting.delete(i);
   endfunction
 
+  // Follow the PHY update and PHY master handshakes of every channel. A
+  // request counts from its rise, so one that the controller ignores after
+  // taking its window back never becomes late again.
+  function void sample_windows();
+    for (int c = 0; c < num_channels; c++) begin
+      bit request;
+      bit ack;
+      request = tb.phyupd_req[c] || tb.phymstr_req[c];
+      ack = tb.phyupd_ack[c] || tb.phymstr_ack[c];
+      if (request && !window_request_seen[c]) window_asked[c] = tb.cycle;
+      if (ack && !window_ack_seen[c]) window_granted[c] = tb.cycle;
+      window_request_seen[c] = request;
+      window_ack_seen[c] = ack;
+    end
+  endfunction
+
+  // A refresh decided while a window of the channel is late and not yet granted
+  function bit window_late(int channel, cmd_e cmd, longint unsigned decided);
+    if (!(cmd inside {CMD_REFPB, CMD_REFAB}) || window_asked[channel] == 0) return 0;
+    if (decided < window_asked[channel] + longint'(window_response)) return 0;
+    return window_granted[channel] < window_asked[channel] || window_granted[channel] > decided;
+  endfunction
+
   function void sample_port();
     longint unsigned now;
     now = tb.cycle;
@@ -326,6 +368,12 @@ class bsl_audio_guard;
       if (!counted) judged++;
       counted = 1;
       if (left_ns[slot][channel][p.rank] > lead_ns(slot, channel, p.rank)) begin
+        if (window_late(channel, cmd.cmd, decided)) begin
+          late_passed++;
+          if (verbose) $display("guard: cycle %0d: %s decided in cycle %0d passes audio as a late window payment",
+                                tb.cycle, cmd.cmd.name(), decided);
+          return;
+        end
         flagged++;
         if (flagged <= shown_max) begin
           $error("cycle %0d: %s to channel %0d rank %0d bank %0d decided in cycle %0d (%s), while the audio %s accepted in cycle %0d waits on bank %0d, %0.1f ns before the limit, lead time %0.1f ns",
@@ -357,6 +405,7 @@ class bsl_audio_guard;
       refresh_taken_req[slot][c] = tb.refresh_req[c];
     end
     sample_port();
+    sample_windows();
     if (tb.cycle < DECISION_TO_DFI) return;
     decided = tb.cycle - DECISION_TO_DFI;
     for (int c = 0; c < num_channels; c++) begin
@@ -370,7 +419,7 @@ class bsl_audio_guard;
   endfunction
 
   function void report(string test_name);
-    $display("[%0d] %s: audio guard judged %0d maintenance commands beside waiting audio, %0d flagged",
-             tb.cycle, test_name, judged, flagged);
+    $display("[%0d] %s: audio guard judged %0d maintenance commands beside waiting audio, %0d flagged, %0d late window payments",
+             tb.cycle, test_name, judged, flagged, late_passed);
   endfunction
 endclass
