@@ -31,6 +31,9 @@ class bsl_audio_dma;
   bsl_axi_txn      play_reads[$];
   bsl_axi_txn      capture_writes[$];
 
+  // Lowest playback level once playing, in bytes
+  real             lowest_level = -1.0;
+
   int              underruns;
   int              overflows;
   int              play_bursts;
@@ -113,6 +116,7 @@ class bsl_audio_dma;
         end else begin
           play_empty = 0;
         end
+        if (lowest_level < 0.0 || play_level < lowest_level) lowest_level = play_level;
       end
       if (play_level + play_requested + burst_bytes <= play_capacity) begin
         t = axi.read(play_base + play_offset, burst_len(), size_log2(), BURST_INCR, play_id);
@@ -146,6 +150,11 @@ class bsl_audio_dma;
         capture_bursts++;
       end
     end
+  endfunction
+
+  // Playback time left in the FIFO at its lowest
+  function real lowest_level_us();
+    return (play_rate > 0.0 && lowest_level >= 0.0) ? lowest_level / play_rate : 0.0;
   endfunction
 
   function void report();

@@ -1,6 +1,6 @@
 // Edge-case tests at the ports
 
-class bsl_edge_tests extends bsl_hazard_tests;
+class bsl_edge_tests extends bsl_audio_rule_tests;
 
   localparam int REF_ENABLE = 0;
   localparam int REF_TEMP_ENABLE = 2;

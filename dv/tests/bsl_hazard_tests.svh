@@ -646,7 +646,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
     // launches its read that much after the same point, less the cycles of
     // the DFI pipeline and the handshake.
     //
-    // Take the handshake from the reads above, because the cycle in which a
+    // Take the handshake from the last read, because the cycle in which a
     // queued read reaches the port depends on the order in which the
     // simulator wakes the test and the master at a clock edge. Until one read
     // lands, move the aim a cycle earlier after each late read and a cycle
@@ -697,6 +697,9 @@ class bsl_hazard_tests extends bsl_switch_tests;
       end
       wait_done(sweep_read, 20000);
       aimed++;
+
+      // The handshake after a PREA can differ from the one after a request
+      handshake = int'(sweep_read.accept_cycle - launch_cycle);
       if (probe_up(what, MPRI_DRAIN, rank, -1, sweep_read.accept_cycle, acked) && !acked) begin
         bit up_next;
         bit acked_next;

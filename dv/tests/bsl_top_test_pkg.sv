@@ -15,6 +15,7 @@ package bsl_top_test_pkg;
   `include "bsl_maint_tests.svh"
   `include "bsl_switch_tests.svh"
   `include "bsl_hazard_tests.svh"
+  `include "bsl_audio_rule_tests.svh"
   `include "bsl_edge_tests.svh"
   `include "bsl_corner_tests.svh"
   `include "bsl_feature_tests.svh"
