@@ -51,6 +51,11 @@ class bsl_hazard_tests extends bsl_switch_tests;
   int              drift_debt_most;
   bit              drift_watching;
 
+  // Bursts of traffic on rank 1 that leave it idle in between, for the
+  // pull-in sweep with power-down off
+  bit              rank1_cycling;
+  bit              rank1_cycler_running;
+
   function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
     super.new(tb, apb_vif, axi_vifs);
   endfunction
@@ -93,6 +98,10 @@ class bsl_hazard_tests extends bsl_switch_tests;
         power_cfg.pd_enable = 1'b1;
         power_cfg.pd_idle = 12'd16;
       end
+      // Escalate after one tick, shorter than pbr2pbr, so that each pull-in
+      // of an awake idle rank that follows the last one by less than pbr2pbr
+      // escalates while it waits for the spacing
+      "maint_audio_pullin_awake": refresh_cfg.escalate_wait = 16'd1;
       "maint_refresh_off_power", "maint_refresh_off_switch": begin
         refresh_cfg.enable = 1'b0;
         power_cfg.pd_enable = 1'b1;
@@ -126,6 +135,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
       "maint_audio_mrr":            audio_sweep("mrr");
       "maint_audio_zq":             audio_sweep("zq");
       "maint_audio_pullin":         audio_sweep("pullin");
+      "maint_audio_pullin_awake":   audio_sweep("pullin_awake");
       "maint_refresh_off_power":    test_refresh_off_power();
       "maint_refresh_off_switch":   test_refresh_off_switch();
       "maint_fatal_init_timeout":   test_fatal("init_timeout");
@@ -592,8 +602,8 @@ class bsl_hazard_tests extends bsl_switch_tests;
     longint gap;
     cmd_e what;
     int rank;
-    what = (kind == "mrr") ? CMD_MRR : (kind == "zq") ? CMD_ZQSTART : (kind == "pullin") ? CMD_REFPB : CMD_REFAB;
-    rank = (kind == "pullin") ? 1 : 0;
+    what = (kind == "mrr") ? CMD_MRR : (kind == "zq") ? CMD_ZQSTART : starts_with(kind, "pullin") ? CMD_REFPB : CMD_REFAB;
+    rank = starts_with(kind, "pullin") ? 1 : 0;
     if (rank >= num_ranks) begin
       check(0, "the pull-in case needs a second rank");
       return;
@@ -612,7 +622,11 @@ class bsl_hazard_tests extends bsl_switch_tests;
     // needs its own rank idle instead. Channel 0 then stays idle with
     // power-down on, and since a pull-in wakes no rank, each one waits in
     // power-down until it escalates and its wake takes the rank out.
-    if (kind != "pullin") channel_traffic(-1, 0);
+    if (!starts_with(kind, "pullin")) channel_traffic(-1, 0);
+
+    // With power-down off, rank 1 takes traffic for a while and then idles,
+    // and pulls in one bank after another once its queue is empty
+    if (kind == "pullin_awake") rank1_cycle();
 
     // Launch each read in the cycle the request appears
     for (int attempt = 0; attempt < 64 && hits < SWEEP_HITS; attempt++) begin
@@ -732,6 +746,8 @@ class bsl_hazard_tests extends bsl_switch_tests;
                      landed ? "landed" : $sformatf("aim moved by %0d", shift)));
       repeat (400) @(posedge tb.clk);
     end
+    rank1_cycling = 0;
+    while (rank1_cycler_running) @(posedge tb.clk);
     traffic_end();
     drain(40000);
     note($sformatf("%0d reads launched as the request appeared, %0d accepted while an escalated %s request waited on their %s, %0d attempts found no request",
@@ -747,6 +763,31 @@ class bsl_hazard_tests extends bsl_switch_tests;
                       what.name()), real'(on_time), "reads", ">=", 1.0);
     check(on_time > 0, $sformatf("none of %0d reads aimed at the cycle before an escalated %s decision was accepted while the request waited",
                                  aimed, what.name()));
+
+    // Rank 1 stays awake in the pull-in sweep with power-down off
+    if (kind == "pullin_awake") begin
+      int downs;
+      downs = 0;
+      foreach (maint_log[i]) if (maint_log[i].cmd == CMD_PDE) downs++;
+      check(downs == 0, $sformatf("%0d PDE with power-down off", downs));
+    end
+  endtask
+
+  // Saturating traffic on rank 1 of channel 0 for 3000 cycles, then 3000 idle ones, until stopped
+  task rank1_cycle();
+    rank1_cycling = 1;
+    rank1_cycler_running = 1;
+    fork
+      begin
+        while (rank1_cycling) begin
+          channel_traffic(1, 0);
+          repeat (3000) @(posedge tb.clk);
+          traffic_end();
+          repeat (3000) if (rank1_cycling) @(posedge tb.clk);
+        end
+        rank1_cycler_running = 0;
+      end
+    join_none
   endtask
 
   // One sweep attempt: trigger a payment, or wait for the next escalation,
