@@ -28,6 +28,11 @@ class bsl_audio_rule_tests extends bsl_hazard_tests;
   longint unsigned last_hold_end;
   int              run_stall_now;
   int              run_stall_longest;
+  real             run_stall_ns;
+  real             run_stall_longest_ns;
+  real             hold_longest_ns;
+  real             hold_start_ns;
+  real             last_sample_ns;
   int              stall_now;
   int              stall_longest;
 
@@ -319,26 +324,34 @@ class bsl_audio_rule_tests extends bsl_hazard_tests;
         // Start a hold, and a run unless the last hold ended just before
         if (held && hold_cycles_now == 0) begin
           hold_count++;
+          hold_start_ns = last_sample_ns;
           if (run_holds_now == 0 || tb.cycle > last_hold_end + 9) begin
             run_holds_now = 0;
             run_stall_now = 0;
+            run_stall_ns = 0.0;
             run_start = tb.cycle;
           end
           run_holds_now++;
           if (run_holds_now > run_holds_most) run_holds_most = run_holds_now;
         end
         if (run_holds_now > 0 && tb.cycle <= last_hold_end + 9 || held) begin
-          if (waiting) run_stall_now++;
+          if (waiting) begin
+            run_stall_now++;
+            run_stall_ns += tb.now_ns - last_sample_ns;
+          end
           if (run_stall_now > run_stall_longest) run_stall_longest = run_stall_now;
+          if (run_stall_ns > run_stall_longest_ns) run_stall_longest_ns = run_stall_ns;
         end
         if (held) begin
           hold_cycles_now++;
           if (hold_cycles_now > hold_longest) hold_longest = hold_cycles_now;
+          if (tb.now_ns - hold_start_ns > hold_longest_ns) hold_longest_ns = tb.now_ns - hold_start_ns;
         end else if (hold_cycles_now > 0) begin
           hold_cycles_now = 0;
           last_hold_end = tb.cycle;
           if (last_hold_end - run_start > run_longest) run_longest = last_hold_end - run_start;
         end
+        last_sample_ns = tb.now_ns;
       end
     join_none
   endtask
@@ -376,8 +389,11 @@ class bsl_audio_rule_tests extends bsl_hazard_tests;
                    audio.play_bursts, audio.worst_latency, audio.lowest_level_us()));
     measure("real-time port holds in switch payments", real'(hold_count), "holds", ">=", 1.0);
     measure("longest real-time port hold in a switch payment", real'(hold_longest), "cycles", "<=", real'(hold_bound));
-    note($sformatf("longest run of holds %0d cycles, up to %0d holds in a run, audio addresses waiting in %0d cycles of a run, longest wait of one address %0d cycles",
-                   run_longest, run_holds_most, run_stall_longest, stall_longest));
+    note($sformatf("longest hold %0d cycles (%0.1f ns at its longest), longest run of holds %0d cycles, up to %0d holds in a run, audio addresses waiting in %0d cycles (%0.1f ns at the most) of a run, longest wait of one address %0d cycles",
+                   hold_longest, hold_longest_ns, run_longest, run_holds_most, run_stall_longest, run_stall_longest_ns,
+                   stall_longest));
+    measure("audio DMA stall over a run of real-time port holds", run_stall_longest_ns / 1000.0, "us", "<=",
+            audio.fifo_us);
     measure("audio DMA playback time left at its lowest", audio.lowest_level_us(), "us", ">=", 0.0);
     check(hold_count > 0, "no switch payment held the real-time port");
     check(run_holds_most >= 2, $sformatf("no run of holds, at most %0d hold in a run", run_holds_most));
@@ -432,6 +448,7 @@ class bsl_audio_rule_tests extends bsl_hazard_tests;
     int held;
     int attempts;
     longint control_gap;
+    string places;
     switch_setup(0, 0, 0);
     watch_maintenance();
     note("switches from 320 MHz with a payment owed on an idle rank 0, audio reads to rank 0 accepted from the request cycle on");
@@ -488,8 +505,9 @@ class bsl_audio_rule_tests extends bsl_hazard_tests;
       repeat (200) @(posedge tb.clk);
     end
     drain(40000);
-    note($sformatf("%0d switches, the payment REFAB %0d cycles after a request with no read, reads landed at %p cycles after the request, %0d of them pushing the REFAB later",
-                   attempts, control_gap, landed, held));
+    foreach (landed[k]) places = {places, $sformatf(" %0d", landed[k])};
+    note($sformatf("%0d switches, the payment REFAB %0d cycles after a request with no read, reads landed at%s cycles after the request, %0d of them pushing the REFAB later",
+                   attempts, control_gap, places, held));
     measure("audio reads accepted from the cycle of a switch request to the last cycle before its REFAB's decision",
             real'(landed.size()), "reads", ">=", 5.0);
     check(landed.size() >= 1 && landed[0] == 0, "no audio read was accepted in the cycle of a switch request that paid refresh on its rank");
