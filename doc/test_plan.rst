@@ -114,6 +114,14 @@ expects the port to refuse (an SLVERR or DECERR burst, such as an INCR
 burst that crosses a 4 KB boundary) makes no DRAM access, so it never
 waits.
 
+A PHY update or PHY master window that waits past its response time pays
+its refresh ahead of audio, so the guard passes a REFPB or REFAB that is
+decided while a PHY update or PHY master request of its channel has been
+high for at least WINDOW_RESPONSE.CYCLES without a grant. The request counts
+from its rise, and the guard takes the response time that the test
+programs (4,096 cycles, the reset value, otherwise). It counts these
+refreshes in its report as late window payments.
+
 Each report names the class of the refresh unit's request when the
 refresh unit acknowledged the command in its decision cycle, so that a
 refresh in the limit class, which the scheduler lets past waiting audio, can
@@ -883,10 +891,15 @@ of them.
        sends no read and measures how long after the rank's closing PREA
        (or after the request, with no PREA) the request is decided, and
        the next attempt launches its read so that it is accepted one cycle
-       before that. At least one of these reads must be accepted while the
-       request still waits, either in the last cycle before the request is
-       decided or withdrawn, or no earlier than one cycle before the
-       decision that the control measured. Both counts are printed. In
+       before that. The launch allows for the cycles from a read's launch
+       to its address handshake, measured on the sweep's last read, because
+       they depend on the order in which the simulator wakes the test and
+       the master. Until one read lands, each late read moves the aim a
+       cycle earlier and each early one a cycle later. At least one of
+       these reads must be accepted while the request still waits, either
+       in the last cycle before the request is decided or withdrawn, or no
+       earlier than one cycle before the decision that the control
+       measured. Both counts are printed. In
        ``audio_pay_switch`` the second phase runs even without the hits,
        and its reads are timed from the payment request alone
    * - ``audio_mrr``, ``audio_zq``
@@ -904,6 +917,15 @@ of them.
        which that request appears, and the aimed reads of the second phase
        follow as above
      - as above, with the hits on the bank of the pull-in
+   * - ``audio_pullin_awake`` (large build)
+     - as ``audio_pullin`` with power-down off and escalation after 1 tick
+       (13 to 26 cycles at 320 MHz), which is shorter than ``pbr2pbr`` (29
+       cycles). Rank 1 of channel 0 takes saturating traffic for 3,000
+       cycles and then idles for 3,000, over and over, and once idle it
+       pulls in one bank after another, each pull-in waiting for the
+       spacing after the one before, so that it escalates while the rank
+       is awake
+     - as above
    * - ``refresh_off_power``
      - refresh turned off, power-down after 16 cycles and self-refresh after
        24 ticks, six rounds of traffic each followed by idle time
@@ -1031,6 +1053,80 @@ check:
   the round owed after SRX, the payment before a switch, a stretched
   cycle of 15 ticks at 4x while disabled, whose units come out one per
   cycle, and no round owed and no refresh after an SRX with refresh off.
+
+Audio rule tests
+----------------
+
+These tests are the lines of ``dv/lists/top_audio_rules.list``. Each runs
+on both builds, with the power-up sequence and the device models' refresh
+accounting, and the audio guard judges every one of them. The audio stream
+below is a process that keeps a given number of 64-byte audio reads
+outstanding on port 0, one block after another over the eight banks of
+rank 0 of channel 0, on one row per bank, so that every bank of the rank
+always has audio waiting.
+
+The window tests take their bound from the PHY windows section of the
+specification. The window threshold is the reset value (16) where the
+threshold rule allows it and the largest value that the rule allows
+otherwise. The grant bound is ``response + N * c + D + 5``, with ``c``,
+``N`` and ``D`` computed from the timing set at the test's point, the
+refresh mode, the number of ranks and ``refi_unit``. At 40 MHz and 4x the
+reset ``refi_unit`` makes ``R * c`` longer than a unit, where the
+specification gives no bound, so the test lengthens ``refi_unit`` in steps
+of 64 until ``R * c`` is at most four fifths of a unit. The audio latency
+bound is checked at both points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked
+   * - ``audio_window_320``
+     - per-bank refresh at 320 MHz and 1x, window threshold 16, response
+       400 cycles, PHY windows of 40 ns. Best-effort traffic on every port
+       and an audio stream of 12 reads. Four PHY update requests on channel
+       0, 2,000 cycles apart, each once the device debt of rank 0 is above
+       the threshold plus 1. A request still waiting at four times the
+       bound has the audio stream stopped, so that the test ends
+     - every grant, from the rise of the request to the rise of the
+       acknowledge, within the bound, every audio read within 150 cycles,
+       no device violation, the guard
+   * - ``audio_window_40_4x``
+     - as ``audio_window_320`` at 40 MHz after an MR4 readout of 4x, with a
+       response of 60 cycles, temperature polls every 100 ticks and
+       ``refi_unit`` lengthened as above
+     - as ``audio_window_320``
+   * - ``sw_hold_run``
+     - all-bank refresh, switch threshold 0, the audio DMA at 150 MB/s each
+       way, an audio stream of 4 reads and best-effort traffic. Four
+       switches, alternately to 40 MHz and back to 320 MHz, each once the
+       device debt of rank 0 is above 16 or after 40,000 cycles, so that
+       every REFAB of the payment waits on audio and holds the real-time
+       port
+     - at least one run of two holds or more, every hold within 150 cycles
+       plus the close term of the refresh unit's lead in cycles (rounded
+       up) plus 4, no playback underrun and no capture overflow. A hold is
+       a run of cycles in which the payment runs and both AR and AW ready
+       of port 0 are low. A run is a chain of holds with at most eight
+       accepting cycles between them. The test prints the longest hold,
+       the longest run, the time of a run in which an audio address waited
+       at the port (the audio DMA's stall over the run, measured against
+       the 10 us FIFO), the longest wait of one address during a payment
+       and the lowest playback level of the audio DMA
+   * - ``sw_accept_cycle``
+     - all-bank refresh, switch threshold 0, no pull-in and no traffic, so
+       that idle rank 0 owes up to eight units. Switches from 320 MHz to
+       160 MHz and back, each once the device debt is above 3. A control
+       switch with no read times the payment's REFAB on the DFI from the
+       request cycle, in which the APB write to SWITCH_CTRL completes. The
+       other switches aim one audio read to rank 0 at an address handshake
+       in the request cycle, and then 3, 4, 5 and 6 cycles before the
+       REFAB's decision that the control measured, moving the launch after
+       each attempt until the handshake lands
+     - all five handshakes landed with a payment REFAB of rank 0 in the
+       switch, at least one REFAB pushed later than in the control, the
+       guard
 
 Edge tests
 ----------
