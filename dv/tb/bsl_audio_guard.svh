@@ -301,9 +301,11 @@ class bsl_audio_guard;
     end
   endfunction
 
-  // A refresh decided while a window of the channel is late and not yet granted
+  // A refresh decided while a window of the channel is late and not yet
+  // granted. A switch takes the channel from a waiting window, so its
+  // payment is judged as usual.
   function bit window_late(int channel, cmd_e cmd, longint unsigned decided);
-    if (!(cmd inside {CMD_REFPB, CMD_REFAB}) || window_asked[channel] == 0) return 0;
+    if (!(cmd inside {CMD_REFPB, CMD_REFAB}) || window_asked[channel] == 0 || in_switch) return 0;
     if (decided < window_asked[channel] + longint'(window_response)) return 0;
     return window_granted[channel] < window_asked[channel] || window_granted[channel] > decided;
   endfunction
