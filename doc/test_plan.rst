@@ -119,8 +119,10 @@ its refresh ahead of audio, so the guard passes a REFPB or REFAB that is
 decided while a PHY update or PHY master request of its channel has been
 high for at least WINDOW_RESPONSE.CYCLES without a grant. The request counts
 from its rise, and the guard takes the response time that the test
-programs (4,096 cycles, the reset value, otherwise). It counts these
-refreshes in its report as late window payments.
+programs (4,096 cycles, the reset value, otherwise). A switch takes the
+channel from a waiting window, so refreshes decided during a switch are
+judged as usual. The guard counts the refreshes that it passes in its
+report as late window payments.
 
 Each report names the class of the refresh unit's request when the
 refresh unit acknowledged the command in its decision cycle, so that a
