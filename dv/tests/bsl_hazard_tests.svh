@@ -660,12 +660,14 @@ class bsl_hazard_tests extends bsl_switch_tests;
     // launches its read that much after the same point, less the cycles of
     // the DFI pipeline and the handshake.
     //
-    // Take the handshake from the last read, because the cycle in which a
-    // queued read reaches the port depends on the order in which the
-    // simulator wakes the test and the master at a clock edge. Until one read
-    // lands, move the aim a cycle earlier after each late read and a cycle
-    // later after each early one, so that an offset of a cycle between
-    // simulators does not hold every read off the edge.
+    // Aim from the PREA with the handshake of the last read, because the
+    // cycle in which a queued read reaches the port depends on the order in
+    // which the simulator wakes the test and the master at a clock edge.
+    // Until one read lands, move that aim a cycle earlier after each late
+    // read and a cycle later after each early one, so that an offset of a
+    // cycle between simulators does not hold every read off the edge. A
+    // decision timed from the request moves by up to ten cycles from one
+    // request to the next, so that aim stays fixed.
     if (handshake < 0) handshake = 2;
     note($sformatf("audio reads take %0d cycles from their launch to their address handshake", handshake));
     aimed = 0;
@@ -688,7 +690,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
 
       // Launch from the PREA when the control saw one, otherwise from the
       // request. A switch payment is timed from its request alone.
-      delay = from_prea ? int'(gap) - 3 - handshake + shift : int'(span) - handshake + shift;
+      delay = from_prea ? int'(gap) - 3 - handshake + shift : int'(span) - 2;
       if (delay < 0) delay = 0;
       if (control) sweep_attempt(kind, what, rank, attempt, -1);
       else if (from_prea) sweep_attempt(kind, what, rank, attempt, 0, delay);
@@ -732,14 +734,15 @@ class bsl_hazard_tests extends bsl_switch_tests;
         if (!up_next || acked_next || longint'(sweep_read.accept_cycle) + 1 >= expected) begin
           on_time++;
           landed = 1;
-        end else if (on_time == 0 && shift < 4) begin
+        end else if (from_prea && on_time == 0 && shift < 4) begin
           shift++;
         end
       end
       decided = probe_decided(what, MPRI_DRAIN, rank, sweep_launch);
 
       // Aim earlier after a read that came at or after the decision
-      if (!landed && on_time == 0 && decided != 0 && sweep_read.accept_cycle >= decided && shift > -4) shift--;
+      if (from_prea && !landed && on_time == 0 && decided != 0 && sweep_read.accept_cycle >= decided && shift > -4)
+        shift--;
       note($sformatf("aimed %0d: request up at cycle %0d, audio read launched at %0d and accepted at %0d, request %s, %s",
                      attempt, sweep_launch, launch_cycle, sweep_read.accept_cycle,
                      (decided != 0) ? $sformatf("decided at %0d", decided) : "withdrawn",
