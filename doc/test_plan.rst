@@ -893,11 +893,13 @@ of them.
        sends no read and measures how long after the rank's closing PREA
        (or after the request, with no PREA) the request is decided, and
        the next attempt launches its read so that it is accepted one cycle
-       before that. The launch allows for the cycles from a read's launch
-       to its address handshake, measured on the sweep's last read, because
-       they depend on the order in which the simulator wakes the test and
-       the master. Until one read lands, each late read moves the aim a
-       cycle earlier and each early one a cycle later. At least one of
+       before that. A read timed from the PREA allows for the cycles from
+       its launch to its address handshake, measured on the sweep's last
+       read, because they depend on the order in which the simulator wakes
+       the test and the master, and until one such read lands, each late
+       read moves the aim a cycle earlier and each early one a cycle later.
+       A read timed from the request is launched two cycles before the
+       measured decision. At least one of
        these reads must be accepted while the request still waits, either
        in the last cycle before the request is decided or withdrawn, or no
        earlier than one cycle before the decision that the control
