@@ -56,6 +56,11 @@ class bsl_hazard_tests extends bsl_switch_tests;
   // variable that the process only reads, so a local flag never stops it.
   bit              limit_aiming;
 
+  // Bursts of traffic on rank 1 that leave it idle in between, for the
+  // pull-in sweep with power-down off
+  bit              rank1_cycling;
+  bit              rank1_cycler_running;
+
   function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
     super.new(tb, apb_vif, axi_vifs);
   endfunction
@@ -98,6 +103,10 @@ class bsl_hazard_tests extends bsl_switch_tests;
         power_cfg.pd_enable = 1'b1;
         power_cfg.pd_idle = 12'd16;
       end
+      // Escalate after one tick, shorter than pbr2pbr, so that each pull-in
+      // of an awake idle rank that follows the last one by less than pbr2pbr
+      // escalates while it waits for the spacing
+      "maint_audio_pullin_awake": refresh_cfg.escalate_wait = 16'd1;
       "maint_refresh_off_power", "maint_refresh_off_switch": begin
         refresh_cfg.enable = 1'b0;
         power_cfg.pd_enable = 1'b1;
@@ -131,6 +140,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
       "maint_audio_mrr":            audio_sweep("mrr");
       "maint_audio_zq":             audio_sweep("zq");
       "maint_audio_pullin":         audio_sweep("pullin");
+      "maint_audio_pullin_awake":   audio_sweep("pullin_awake");
       "maint_refresh_off_power":    test_refresh_off_power();
       "maint_refresh_off_switch":   test_refresh_off_switch();
       "maint_fatal_init_timeout":   test_fatal("init_timeout");
@@ -591,12 +601,14 @@ class bsl_hazard_tests extends bsl_switch_tests;
     int aimed;
     int last_cycle;
     int on_time;
+    int handshake;
+    int shift;
     longint span;
     longint gap;
     cmd_e what;
     int rank;
-    what = (kind == "mrr") ? CMD_MRR : (kind == "zq") ? CMD_ZQSTART : (kind == "pullin") ? CMD_REFPB : CMD_REFAB;
-    rank = (kind == "pullin") ? 1 : 0;
+    what = (kind == "mrr") ? CMD_MRR : (kind == "zq") ? CMD_ZQSTART : starts_with(kind, "pullin") ? CMD_REFPB : CMD_REFAB;
+    rank = starts_with(kind, "pullin") ? 1 : 0;
     if (rank >= num_ranks) begin
       check(0, "the pull-in case needs a second rank");
       return;
@@ -604,6 +616,7 @@ class bsl_hazard_tests extends bsl_switch_tests;
     attempts = 0;
     hits = 0;
     misses = 0;
+    handshake = -1;
     watch_maintenance();
     watch_probes();
     if (kind == "pay_switch") switch_setup(0, 0, 0);
@@ -614,7 +627,11 @@ class bsl_hazard_tests extends bsl_switch_tests;
     // needs its own rank idle instead. Channel 0 then stays idle with
     // power-down on, and since a pull-in wakes no rank, each one waits in
     // power-down until it escalates and its wake takes the rank out.
-    if (kind != "pullin") channel_traffic(-1, 0);
+    if (!starts_with(kind, "pullin")) channel_traffic(-1, 0);
+
+    // With power-down off, rank 1 takes traffic for a while and then idles,
+    // and pulls in one bank after another once its queue is empty
+    if (kind == "pullin_awake") rank1_cycle();
 
     // Launch each read in the cycle the request appears
     for (int attempt = 0; attempt < 64 && hits < SWEEP_HITS; attempt++) begin
@@ -631,6 +648,8 @@ class bsl_hazard_tests extends bsl_switch_tests;
       end
       wait_done(sweep_read, 20000);
       attempts++;
+      if (sweep_read.accepted && (handshake < 0 || int'(sweep_read.accept_cycle - launch_cycle) < handshake))
+        handshake = int'(sweep_read.accept_cycle - launch_cycle);
       hit = probe_hit(what, MPRI_DRAIN, rank, (what == CMD_REFPB) ? launch_bank : -1, sweep_read.accept_cycle);
       if (hit) hits++;
       decided = first_seen(what, rank, sweep_launch, bank);
@@ -645,9 +664,21 @@ class bsl_hazard_tests extends bsl_switch_tests;
     // rank's closing PREA, or the request where no PREA comes. The next one
     // launches its read that much after the same point, less the cycles of
     // the DFI pipeline and the handshake.
+    //
+    // Aim from the PREA with the handshake of the last read, because the
+    // cycle in which a queued read reaches the port depends on the order in
+    // which the simulator wakes the test and the master at a clock edge.
+    // Until one read lands, move that aim a cycle earlier after each late
+    // read and a cycle later after each early one, so that an offset of a
+    // cycle between simulators does not hold every read off the edge. A
+    // decision timed from the request moves by up to ten cycles from one
+    // request to the next, so that aim stays fixed.
+    if (handshake < 0) handshake = 2;
+    note($sformatf("audio reads take %0d cycles from their launch to their address handshake", handshake));
     aimed = 0;
     last_cycle = 0;
     on_time = 0;
+    shift = 0;
     span = -1;
     gap = -1;
     for (int attempt = 0; attempt < 16 && (hits >= SWEEP_HITS || kind == "pay_switch"); attempt++) begin
@@ -656,16 +687,19 @@ class bsl_hazard_tests extends bsl_switch_tests;
       bit control;
       bit acked;
       bit from_prea;
+      bit landed;
+      int delay;
+      landed = 0;
       from_prea = gap >= 5 && kind != "pay_switch";
       control = (span < 2 && !from_prea) || attempt % 2 == 0;
 
       // Launch from the PREA when the control saw one, otherwise from the
-      // request. A read launched after the PREA is seen on the DFI takes
-      // two cycles to its handshake. A switch payment is timed from its
-      // request alone.
+      // request. A switch payment is timed from its request alone.
+      delay = from_prea ? int'(gap) - 3 - handshake + shift : int'(span) - 2;
+      if (delay < 0) delay = 0;
       if (control) sweep_attempt(kind, what, rank, attempt, -1);
-      else if (from_prea) sweep_attempt(kind, what, rank, attempt, 0, int'(gap) - 5);
-      else sweep_attempt(kind, what, rank, attempt, int'(span) - 2);
+      else if (from_prea) sweep_attempt(kind, what, rank, attempt, 0, delay);
+      else sweep_attempt(kind, what, rank, attempt, delay);
       if (sweep_launch == 0) continue;
       if (control) begin
         repeat (400) @(posedge tb.clk);
@@ -684,6 +718,9 @@ class bsl_hazard_tests extends bsl_switch_tests;
       end
       wait_done(sweep_read, 20000);
       aimed++;
+
+      // The handshake after a PREA can differ from the one after a request
+      handshake = int'(sweep_read.accept_cycle - launch_cycle);
       if (probe_up(what, MPRI_DRAIN, rank, -1, sweep_read.accept_cycle, acked) && !acked) begin
         bit up_next;
         bit acked_next;
@@ -699,14 +736,26 @@ class bsl_hazard_tests extends bsl_switch_tests;
           int prea_bank;
           expected = longint'(first_seen(CMD_PREA, rank, sweep_launch + 1, prea_bank)) - DECISION_TO_DFI + gap;
         end
-        if (!up_next || acked_next || longint'(sweep_read.accept_cycle) + 1 >= expected) on_time++;
+        if (!up_next || acked_next || longint'(sweep_read.accept_cycle) + 1 >= expected) begin
+          on_time++;
+          landed = 1;
+        end else if (from_prea && on_time == 0 && shift < 4) begin
+          shift++;
+        end
       end
       decided = probe_decided(what, MPRI_DRAIN, rank, sweep_launch);
-      note($sformatf("aimed %0d: request up at cycle %0d, audio read accepted at %0d, request %s",
-                     attempt, sweep_launch, sweep_read.accept_cycle,
-                     (decided != 0) ? $sformatf("decided at %0d", decided) : "withdrawn"));
+
+      // Aim earlier after a read that came at or after the decision
+      if (from_prea && !landed && on_time == 0 && decided != 0 && sweep_read.accept_cycle >= decided && shift > -4)
+        shift--;
+      note($sformatf("aimed %0d: request up at cycle %0d, audio read launched at %0d and accepted at %0d, request %s, %s",
+                     attempt, sweep_launch, launch_cycle, sweep_read.accept_cycle,
+                     (decided != 0) ? $sformatf("decided at %0d", decided) : "withdrawn",
+                     landed ? "landed" : $sformatf("aim moved by %0d", shift)));
       repeat (400) @(posedge tb.clk);
     end
+    rank1_cycling = 0;
+    while (rank1_cycler_running) @(posedge tb.clk);
     traffic_end();
     drain(40000);
     note($sformatf("%0d reads launched as the request appeared, %0d accepted while an escalated %s request waited on their %s, %0d attempts found no request",
@@ -722,6 +771,31 @@ class bsl_hazard_tests extends bsl_switch_tests;
                       what.name()), real'(on_time), "reads", ">=", 1.0);
     check(on_time > 0, $sformatf("none of %0d reads aimed at the cycle before an escalated %s decision was accepted while the request waited",
                                  aimed, what.name()));
+
+    // Rank 1 stays awake in the pull-in sweep with power-down off
+    if (kind == "pullin_awake") begin
+      int downs;
+      downs = 0;
+      foreach (maint_log[i]) if (maint_log[i].cmd == CMD_PDE) downs++;
+      check(downs == 0, $sformatf("%0d PDE with power-down off", downs));
+    end
+  endtask
+
+  // Saturating traffic on rank 1 of channel 0 for 3000 cycles, then 3000 idle ones, until stopped
+  task rank1_cycle();
+    rank1_cycling = 1;
+    rank1_cycler_running = 1;
+    fork
+      begin
+        while (rank1_cycling) begin
+          channel_traffic(1, 0);
+          repeat (3000) @(posedge tb.clk);
+          traffic_end();
+          repeat (3000) if (rank1_cycling) @(posedge tb.clk);
+        end
+        rank1_cycler_running = 0;
+      end
+    join_none
   endtask
 
   // One sweep attempt: trigger a payment, or wait for the next escalation,
