@@ -592,7 +592,8 @@ traffic still runs. The payment waits for audio, and at 40 MHz the audio
 stream can keep one bank busy for good. A channel therefore reports when its
 payment refresh has waited two cycles on a bank (or, for a REFAB, a rank)
 that the real-time port marks in ``o_audio_banks``, and keeps the report
-until that refresh is decided. While any channel reports, the real-time
+until a payment refresh at ``MPRI_DRAIN`` is decided. A limit-class refresh
+that overtakes it does not end the report. While any channel reports, the real-time
 port stops accepting addresses (``o_hold_accept``). The audio that the port
 already holds reaches the queue and issues, the refresh is decided on the
 freed bank, and the port accepts again two cycles later. Each such pulse

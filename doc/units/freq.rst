@@ -125,11 +125,16 @@ Each channel therefore reports ``i_pay_blocked`` while its payment refresh
 waits on audio. The report is set once the refresh request (class
 ``MPRI_DRAIN``, while ``i_pay_switch`` is set) has named a bank, or for a
 REFAB a rank, that the real-time port marks in ``o_audio_banks`` for two
-cycles in a row. It stays set until that refresh is decided, the request is
-withdrawn or the payment ends. A match of one cycle is ignored, because the
-refresh unit moves a drain REFPB to a free bank of its round in the next
-cycle. ``o_hold_accept`` is set in the cycle after any channel reports, and
-the top level stops the real-time port accepting addresses while it is set.
+cycles in a row. It stays set until a refresh at ``MPRI_DRAIN`` is decided,
+the request is withdrawn or falls below ``MPRI_DRAIN``, or the payment ends.
+A limit-class REFPB that overtakes the blocked refresh does not end the
+report, because the blocked refresh is built again right after it. Near the
+limit at 40 MHz a unit falls due faster than the held audio drains, so a
+report that ended on each such REFPB would leave the payment without
+progress. A match of one cycle is ignored, because the refresh unit moves a
+drain REFPB to a free bank of its round in the next cycle.
+``o_hold_accept`` is set in the cycle after any channel reports, and the top
+level stops the real-time port accepting addresses while it is set.
 The audio that the port already holds reaches the queue and issues, the
 refresh is decided on the freed bank, and the port accepts again two cycles
 later. Holding the port until the decision, not only until the bank is

@@ -439,11 +439,17 @@ module bsl_channel
         && !pay_ack;
   end
 
-  // Set the report on a two-cycle match and clear it on the decision
+  // Set the report on a two-cycle match and clear it on the decision.
+  //
+  // A limit-class REFPB that overtakes the blocked refresh keeps the report,
+  // because the blocked refresh is built again after it. Near the limit at
+  // 40 MHz the next unit falls due before the held audio has drained, so a
+  // report that ended there would never let the payment through.
   always_comb begin
     pay_audio_nxt = pay_audio;
     pay_blocked_nxt = pay_blocked_r;
-    if (!i_pay_switch || !pay_req.valid || pay_ack) begin
+    if (!i_pay_switch || !pay_req.valid || (pay_req.prio < MPRI_DRAIN)
+        || (pay_ack && (pay_req.prio == MPRI_DRAIN))) begin
       pay_blocked_nxt = 1'b0;
     end else if (pay_audio && pay_audio_r) begin
       pay_blocked_nxt = 1'b1;
@@ -484,7 +490,8 @@ module bsl_channel
   else $error("payment reported blocked outside a switch payment");
 
   a_pay_blocked_cleared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pay_ack |=> !o_pay_blocked)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pay_ack && (pay_req.prio == MPRI_DRAIN) |=> !o_pay_blocked)
   else $error("payment still reported blocked after its refresh was decided");
 `endif
 
