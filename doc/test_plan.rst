@@ -1325,8 +1325,10 @@ rank before it goes on.
        and a switch requested as soon as the next poll of that rank is on
        the DFI (3 cycles later), to 40, 80 or 320 MHz
      - no MR4 poll on the DFI from the fourth cycle after the request's
-       write to the last MRW of the switch, the device debt at the clock hold at most the threshold plus
-       one, rank 0 at shift +2 after the switch, no device violation
+       write to the last MRW of the switch, the device debt of every rank at
+       the clock hold at most one above its payment target (the threshold,
+       or ``postpone_limit - 19`` for a rank at 4x where that is higher),
+       rank 0 at shift +2 after the switch, no device violation
    * - ``pbr_largest_4x``
      - pbr2pbr 127 and tRFCpb 255 tCK at 40 MHz and 4x, nominal values at
        the other points, traffic. Six rounds of 8 us, a PHY update of

@@ -4,8 +4,12 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
 
   localparam int IRQ_REFRESH_MISS = 10;
 
-  // Highest device debt of any rank when the clock is first held for a switch
+  // Highest device debt of any rank when the clock is first held for a switch,
+  // and the most that any rank stood above its own payment target then
   int              stretch_debt_most;
+  int              stretch_over_most;
+  int              stretch_over_debt;
+  int              stretch_over_target;
   bit              stretch_watching;
 
   // Refresh commands on the DFI outside switch windows
@@ -114,17 +118,47 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
     if (point != 0) run_switch(point, 0, 60000.0);
   endtask
 
+  // Payment target of a switch for a rank whose refresh unit is the given
+  // length. At 4x the target is raised to 19 units inside the postponement
+  // limit where the switch threshold is lower. A unit is tREFI / 32 at 4x
+  // and tREFI / 16 at 2x, so tREFI / 24 tells the two apart.
+  function int switch_target(real unit_ns);
+    int target;
+    target = int'(refresh_cfg.switch_threshold);
+    if (unit_ns < programmed_trefi_ns() / 24.0 && int'(refresh_cfg.postpone_limit) - 19 > target)
+      target = int'(refresh_cfg.postpone_limit) - 19;
+    return target;
+  endfunction
+
+  // Clear the samples of the clock hold before a switch
+  function void clear_stretch_debt();
+    stretch_debt_most = -128;
+    stretch_over_most = -128;
+    stretch_over_debt = 0;
+    stretch_over_target = 0;
+  endfunction
+
   // Sample the device debt of every rank when the clock is first held high
   task watch_stretch_debt();
     if (stretch_watching) return;
     stretch_watching = 1;
-    stretch_debt_most = -128;
+    clear_stretch_debt();
     fork
       forever begin
         @(posedge tb.clkgen_stretching);
         for (int c = 0; c < num_channels; c++)
-          for (int r = 0; r < num_ranks; r++)
-            if (tb.dev_refresh_debt[c][r] > stretch_debt_most) stretch_debt_most = tb.dev_refresh_debt[c][r];
+          for (int r = 0; r < num_ranks; r++) begin
+            int debt;
+            int target;
+            debt = tb.dev_refresh_debt[c][r];
+            target = switch_target(tb.dev_refresh_unit_ns[c][r]);
+            if (debt > stretch_debt_most) stretch_debt_most = debt;
+            if (debt - target > stretch_over_most) begin
+              stretch_over_most = debt - target;
+              stretch_over_debt = debt;
+              stretch_over_target = target;
+            end
+          end
       end
     join_none
   endtask
@@ -248,10 +282,11 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
       while (seen_mrr[0][0].size() == mrr_before && tb.cycle < stop_cycle) @(posedge tb.clk);
       check(seen_mrr[0][0].size() > mrr_before, "no MR4 poll of channel 0 rank 0 went out");
       mrr_cycle = tb.cycle;
-      stretch_debt_most = -128;
+      clear_stretch_debt();
       run_switch(target, 1, 60000.0);
-      note($sformatf("switch %0d requested %0d cycles after the poll, device debt at the clock hold %0d, threshold %0d",
-                     i + 1, requested_cycle - mrr_cycle, stretch_debt_most, refresh_cfg.switch_threshold));
+      note($sformatf({"switch %0d requested %0d cycles after the poll, device debt at the clock hold %0d, ",
+                      "%0d against a payment target of %0d"}, i + 1, requested_cycle - mrr_cycle, stretch_debt_most,
+                     stretch_over_debt, stretch_over_target));
 
       // No poll from the request to the last MRW of the switch. A poll decided
       // in the request cycle, which can follow the write's access phase by
@@ -268,9 +303,12 @@ class bsl_refresh_rule_tests extends bsl_corner_tests;
             end
       late_polls += polls;
       check(polls == 0, $sformatf("%0d MR4 polls went out during switch %0d", polls, i + 1));
-      check(stretch_debt_most <= int'(refresh_cfg.switch_threshold) + 1,
-            $sformatf("device debt %0d at the clock hold of switch %0d, threshold %0d", stretch_debt_most, i + 1,
-                      refresh_cfg.switch_threshold));
+      // The readout raises rank 0 to 4x, where the payment stops at the
+      // higher 4x target. One unit more covers the growth up to the
+      // self-refresh entry and the crossing's grace.
+      check(stretch_over_most <= 1,
+            $sformatf("device debt %0d at the clock hold of switch %0d, payment target %0d, threshold %0d",
+                      stretch_over_debt, i + 1, stretch_over_target, refresh_cfg.switch_threshold));
       reg_read(REG_REF_STATUS, value);
       if (int'($signed(value[10:8])) == 2) raised++;
       check(int'($signed(value[10:8])) == 2, $sformatf("rank 0 shows shift %0d after the readout in switch %0d",
