@@ -1196,8 +1196,9 @@ wait for.
      - RW
      - 0x8
      - Debt to reach on every rank before a switch drains. Keep it at
-       or above POSTPONE_LIMIT - 24, so that the switch bound of the
-       specification holds. At 4x the switch pays down to no lower than
+       or above POSTPONE_LIMIT - 24, so that a switch pays at most 24
+       units (see the specification's switch bound). At 4x the switch pays
+       down to no lower than
        POSTPONE_LIMIT - 19
    * -
      - WINDOW_THRESHOLD

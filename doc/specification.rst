@@ -662,7 +662,7 @@ because the debt holds in self-refresh. At 4x the payment also stops 19
 units inside the postponement limit, where ``switch_threshold`` is lower.
 
 The time from the switch request to the first audio data after the release
-is bounded by the sum of four terms:
+is the sum of five terms:
 
 .. list-table::
    :header-rows: 1
@@ -673,9 +673,15 @@ is bounded by the sum of four terms:
      - ``ceil(U / n)`` steps of ``s = rfcab + 60 ns + 4`` cycles, where ``U``
        is the debt at the request less the payment target and ``n = 8 - s /
        unit`` the units that a step gains
+   * - acceptance pulses
+     - one pulse for each payment REFAB that audio blocks, at most one per
+       step of a rank that carries audio, each as long as the audio that the
+       real-time port holds takes to issue (see above)
    * - drain
-     - 0.5 us (eight queue entries, the reads in flight and the write data
-       at 40 MHz)
+     - 16 tCK of data for each of the eight queue entries, the return of
+       the last read, and one payment REFAB with its close for the debt that
+       grows during the drain: 0.5 us at 320 MHz, 0.85 us at 80 MHz and
+       1.3 us at 40 MHz
    * - blackout
      - 4 us, the limit of the requirements
    * - one audio read
@@ -688,36 +694,24 @@ switch without self-refresh, and raised to ``postpone_limit - 19`` at 4x.
 You must keep ``switch_threshold`` at or above ``postpone_limit - 24``,
 which the reset values (32 and 8) meet, so that ``U`` is at most 24 below 4x
 and at most 19 at 4x. With the nominal set a step is 0.35 us at 320 MHz,
-0.39 us at 80 MHz and 0.44 us at 40 MHz. The worst case is a switch from
-80 MHz to 40 MHz, where the steps are long and the audio read after the
-release is slow:
+0.39 us at 80 MHz and 0.44 us at 40 MHz.
 
-.. list-table::
-   :header-rows: 1
+A rank whose debt is already inside its limit lead at the request pays
+REFPB at ``MPRI_LIMIT`` first, one unit each, and its REFAB waits for a
+pulse. Near the limit the rank gains little until that pulse ends, and this
+wait is part of the pulse term. With two ranks at 40 MHz and the nominal
+set the lead is 1.7 units at 1x, so a debt of ``postpone_limit - 2``
+reaches it within a unit of the request.
 
-   * - multiplier
-     - self-refresh
-     - ``U``
-     - steps
-     - payment
-     - total
-   * - 0.25x to 2x
-     - as the table says
-     - 24
-     - 4
-     - 1.56 us
-     - 9.81 us
-   * - 4x
-     - always
-     - 19
-     - 4
-     - 1.56 us
-     - 9.81 us
-
-A switch from 40 MHz pays in steps of 0.44 us but has 3.6 us left for its
-payment, because the audio read after it runs at a faster point, and it
-stays below 9 us. The bound holds for every legal switch threshold at
-every multiplier.
+Without pulses the sum is 10.2 us for a switch from 80 MHz to 40 MHz with
+``U`` of 24 (1.56 us of payment, 0.85 us of drain and 3.75 us for the
+audio read at 40 MHz), and 7.5 us for a switch from 40 MHz to 320 MHz. With
+the blackout budget of the switch unit instead of the 4 us limit (3.45 us
+into 40 MHz, 3.65 us out of it) the sums are 9.6 us and 7.2 us. A switch
+from 40 MHz then stays below the audio FIFO's 10 us while its pulses add at
+most 2.8 us. A pulse at 40 MHz is bounded only by the audio latency bound
+of 150 cycles (3.75 us), so the sum does not show the 10 us for every legal
+switch threshold, and the switch tests check the FIFO directly.
 
 ``bsl_init`` runs after every controller reset. It asks ``bsl_freq`` to take
 the clock generator and the PHY to the boot point (``o_boot_req``), waits
