@@ -588,3 +588,171 @@ The top-level edge tests found the following faults after the reviews.
        level that is high in the first cycle after the reset as a rise.
      - ``top_edge_phy_error_reset_small``, ``top_edge_phy_error_reset_large``,
        ``init_phy_error``
+
+Review of the refresh, switch and window amendments
+---------------------------------------------------
+
+A later amendment made a multiplier count from its readout, bounded every
+payment and gave the PHY windows a late payment. It was read against the
+requirements in the same way, and the following faults were fixed before
+the RTL changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - D1
+     - A fallback to all-bank refresh keyed on ``tRFCpb`` alone would force
+       all-bank refresh at 4x with nominal 8 Gb values (a unit is 122 ns,
+       ``tRFCpb`` 140 ns), and an all-bank refresh at the limit in front
+       of audio costs 160 to 178 cycles.
+     - high
+     - Per-bank refresh keeps pace while the per-bank spacing is below a
+       unit and ``tRFCpb`` below a round of eight units at the multiplier
+       in force. Otherwise the rank is paid with REFAB, and where
+       ``tRFCab`` reaches eight units the refresh-miss error is raised.
+     - ``top_maint_pb_nominal_4x_40_*``, ``top_maint_pb_nominal_4x_320_*``,
+       ``top_maint_pbr_largest_4x_*``, ``top_maint_rfcab_miss_*``,
+       ``top_maint_aimed_pair_most_large``, ``unit_refresh.list``
+   * - D2
+     - A per-bank switch payment from a debt of 64 at 40 MHz took about
+       7.4 us with the real-time port held, and with drain and blackout
+       the audio FIFO's 10 us was passed.
+     - high
+     - Switch payments use REFAB, which pays eight units per ``tRFCab``.
+       The specification sums payment, port holds, drain, blackout and one
+       audio read and gives the switch threshold's range in the register
+       reference. The sum does not stay below 10 us for every legal
+       threshold (see the README's known issues).
+     - ``top_maint_switch_debt_40_*``, ``top_sw_hold_run_*``,
+       ``top_sw_underrun_*``
+   * - D3
+     - An MR4 readout of 2x that lands after the payment lets the drain
+       and blackout add about 15 units, to about 70 against a limit of 64.
+     - high
+     - No MR4 poll is issued from the switch request to the release, and
+       switch readiness is checked again at the end of the precharge, so a
+       late readout sends the switch back to its payment.
+     - ``top_maint_switch_poll_rise_*``, ``freq_random``
+   * - D4
+     - A PHY window's payment of 16 per-bank units at 320 MHz takes about
+       570 cycles while audio is held, and under audio on every bank of a
+       rank the window waited without bound.
+     - high
+     - The window threshold is bounded by the window's length and the
+       lead (register reference), the payment yields to audio until the
+       window has waited ``WINDOW_RESPONSE``, and then takes the limit
+       class, by REFAB where per-bank refresh cannot gain for the ranks
+       paid. The specification gives the grant bound.
+     - ``top_audio_window_320_*``, ``top_audio_window_40_4x_*``,
+       ``init_window_late_*``, ``top_maint_update_windows_*``
+   * - D5
+     - An audio read accepted in the cycle of a switch request reaches the
+       queue four cycles later, and a payment refresh could start on its
+       rank first.
+     - medium
+     - No change. The real-time port reports the banks of audio that it
+       has accepted and not yet queued, and maintenance below the limit
+       class keeps off them.
+     - ``top_sw_accept_cycle_*``
+   * - D6
+     - Laying out only the large build's channel would leave the ports,
+       registers, switch and initialization units unplaced.
+     - low
+     - The large build is laid out whole where the flow fits the machine,
+       and otherwise as its channel beside the small build laid out whole.
+     - ``make pnr``
+
+Faults found in the amended units
+---------------------------------
+
+The tests of the amendment and a reading of its RTL found the following
+faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - A1
+     - The refresh unit made up or took back the time between an MR4 poll
+       and its readout. Each readout left it up to 0.9 units ahead of the
+       device at 40 MHz, a fall was counted at the old rate until the
+       readout, and the 4x window of the limit compare raised the limit
+       class early enough to pass waiting audio.
+     - high
+     - A multiplier counts from the cycle after its readout is loaded, and
+       the readout window, its counts, the make-up, the take-back and the
+       poll hold are gone. The device model switches its rate at the
+       mirrored reference edge of the first tick at the new multiplier.
+     - ``top_maint_temp_drift_load_40_*``, ``top_maint_temp_drift_pd_40_*``,
+       ``top_maint_temp_drift_load_320_*``,
+       ``top_maint_temp_drift_pd_320_*``, ``top_maint_temp_drift_*``,
+       ``unit_refresh.list``
+   * - A2
+     - A held MR4 poll at the drain class stayed on the refresh request
+       for one cycle after a PHY window paused the unit, and the scheduler
+       could decide it inside the window's hold.
+     - medium
+     - A held poll is masked while the unit is paused.
+     - ``top_maint_pbr_largest_4x_*``
+   * - A3
+     - Under the refresh-miss error a rank's MR4 poll waited behind
+       postponed and pull-in REFPBs for up to ``escalate_wait`` (83 us), so
+       a fall of the temperature was not read and the rank stayed at 4x.
+     - medium
+     - The poll of a rank that no refresh mode keeps pace with escalates
+       to the drain class as soon as it falls due.
+     - ``top_maint_rfcab_miss_*``
+   * - A4
+     - At 40 MHz and 4x under sustained load, the target of a rank whose
+       limit-class refresh waited behind the other rank's could take a
+       write, so a pair of refreshes took 68 tCK against 38.8 tCK for two
+       units.
+     - high
+     - The refresh unit reports the targets of limit-class refreshes that
+       wait, and the scheduler keeps best-effort work off them.
+     - ``top_maint_aimed_pair_most_large``, ``refresh_two_ranks``
+   * - A5
+     - A switch at 4x without self-refresh from or to 80 or 40 MHz took up
+       to 12.2 us with its payment, and the unit paid for the blackout
+       even when the ranks would hold their debt in self-refresh.
+     - high
+     - The switch goes through self-refresh when any rank is at 4x at the
+       end of the precharge, the unit pays for the blackout only without
+       self-refresh, and a 4x payment stops at ``postpone_limit - 19``.
+     - ``freq_random_4x``, ``freq_random_4x_small``,
+       ``top_sw_blackout_4x_*``, ``top_maint_switch_poll_rise_*``
+   * - A6
+     - Any refresh acknowledge ended a channel's report of a payment
+       refresh blocked by audio, so each limit-class REFPB released the
+       real-time port's hold before the blocked REFAB was decided. A
+       switch from 40 MHz with the debt at its limit took 10.8 to 12.8 us.
+     - high
+     - The report ends when a drain-class refresh is decided, when the
+       request falls below that class or when the payment ends.
+     - ``top_maint_switch_debt_40_large``
+   * - A7
+     - The reset window threshold of 16 broke the window threshold rule at
+       40 MHz and 4x in the large build, where 13 is the largest allowed.
+     - medium
+     - The reset value is 12, which keeps the rule at every point and
+       multiplier of both builds.
+     - ``regs_large``, ``top_regs_doc_*``, ``top_maint_update_windows_*``
+   * - A8
+     - ``top_maint_limit_aimed_*`` did not drain in the coverage simulator.
+       Its aiming loops read a flag local to the task that forked them,
+       and the coverage simulator gives such a process its own copy, so
+       they never stopped.
+     - low
+     - The flag is a member of the test class. No RTL change.
+     - ``top_maint_limit_aimed_*`` in both simulators
