@@ -24,18 +24,24 @@ if {[llength $ref_ports] > 0} {
   set_false_path -hold -from [get_clocks ref_clk] -to [get_clocks clk]
   set_false_path -from [get_clocks clk] -to [get_clocks ref_clk]
 }
-set_clock_uncertainty 100 [all_clocks]
 
-# Tighter hold at the register-file write pins
+# Uncertainty
+# Hold is checked between edges of one clock after the clock tree is built,
+# with its skew propagated, so jitter does not apply and the hold figure
+# covers only the remaining skew and variation. Setup keeps the jitter.
+set_clock_uncertainty -setup 100 [all_clocks]
+set_clock_uncertainty -hold 25 [all_clocks]
+
+# Hold margin at the register-file write pins
 # The read-return wires into these pins time up to 48 ps faster once
-# extracted than on their global routes. The extra 50 ps has the repairs
-# before routing pad these ends, which leaves the repair on the extracted
-# wires little to add beside the macros. Setup keeps the clock's own figure,
-# which a pin setting would otherwise replace.
+# extracted than on their global routes. Add 50 ps to the hold figure there,
+# so that the repairs before routing pad these ends and the repair on the
+# extracted wires has little left to add beside the macros. Setup keeps the
+# clock's own figure, which a pin setting would otherwise replace.
 set macro_write_clocks [get_pins -quiet -hierarchical */wclk]
 if {[llength $macro_write_clocks] > 0} {
   set_clock_uncertainty -setup 100 $macro_write_clocks
-  set_clock_uncertainty -hold 150 $macro_write_clocks
+  set_clock_uncertainty -hold 75 $macro_write_clocks
 }
 
 # Ports: a fifth of the period outside the block, at least 20 ps held
