@@ -33,15 +33,16 @@ set_clock_uncertainty -setup 100 [all_clocks]
 set_clock_uncertainty -hold 25 [all_clocks]
 
 # Hold margin at the register-file write pins
-# The read-return wires into these pins time up to 48 ps faster once
-# extracted than on their global routes. Add 50 ps to the hold figure there,
-# so that the repairs before routing pad these ends and the repair on the
-# extracted wires has little left to add beside the macros. Setup keeps the
-# clock's own figure, which a pin setting would otherwise replace.
+# The read-return wires into the ports' read-data macros time up to 96 ps
+# faster once extracted than on their global routes, while their paths keep
+# the same cells. Add 100 ps to the hold figure at every write pin, so that
+# the repairs before routing pad these ends and the repair on the extracted
+# wires has little left to add beside the macros. Setup keeps the clock's
+# own figure, which a pin setting would otherwise replace.
 set macro_write_clocks [get_pins -quiet -hierarchical */wclk]
 if {[llength $macro_write_clocks] > 0} {
   set_clock_uncertainty -setup 100 $macro_write_clocks
-  set_clock_uncertainty -hold 75 $macro_write_clocks
+  set_clock_uncertainty -hold 125 $macro_write_clocks
 }
 
 # Ports: a fifth of the period outside the block, at least 20 ps held
