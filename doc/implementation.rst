@@ -46,6 +46,9 @@ and an undecided proof each fail the block.
        block
    * - ``syn/check_pnr.py``
      - report check
+   * - ``tools/align_clocks.tcl``, ``tools/route_hold.tcl``
+     - the two hooks that use the router's own commands, for the latency of
+       the virtual clock and the hold repair on the extracted wires
 
 Constraints
 -----------
