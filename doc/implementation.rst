@@ -218,13 +218,14 @@ the report check, and leaves out the equivalence check.
      - 2.4 ps
      - 0 of 424,198
      - 0
-     - LARGEEQ
+     - proved in 1,470 s
      - not run, small build only
      - 1,465 s
 
 Synthesis in ``make pnr`` gave 140,357 cells for the small build and
 345,895 for the large one, with 24,876 and 53,197 registers. The flow took
-at most 2.9 GB of memory for the small build and 6.9 GB for the large one.
+at most 2.9 GB of memory for the small build and 6.9 GB for the large one,
+and the equivalence check 5.2 GB and 10.3 GB.
 
 The hold repairs of these ``make pnr`` runs added the following. Total
 negative slack is zero at both corners in both builds.
