@@ -114,57 +114,33 @@ The layout flow, its constraints and its results are described in `doc/implement
 
 ## Release
 
-Release 1.0 is not named yet, because the known issues below still include
-broken refresh and audio invariants, waits with no bound, a possible hang in
-the coverage simulator and no layout of the large build. A release needs
-every feature built and tested at the top level, every target met or listed
-as a miss, and no known data corruption or hang.
+Release 1.0 is not named yet. Every feature of the requirements is built
+and tested at the top level and every target is met in the tests, but the
+known issues below still include a switch bound that the specification
+cannot show below the audio FIFO's 10 us for every legal switch threshold,
+a late PHY window payment that the audio latency bound does not cover, and
+an MR4 poll that can wait without bound where no refresh mode keeps pace.
+A release needs none of these.
 
 ## Known issues
 
-Each line is a known failure, a missed check or a feature not yet built, with its reason.
+Each line is a known failure, a missed check or a weakness, with its reason.
+No test is marked as a known failure.
 
-Failing tests:
+Refresh, switch and PHY windows:
 
-- `top_sw_debt_audio_large` (xfail-simulator): a limit-class REFAB is decided on the rank of a waiting audio write 9.5 ns before the guard's lead after a switch through self-refresh, and the cause is not known.
-- `top_maint_limit_aimed_small` and `_large` (xfail-coverage): in the coverage simulator the traffic does not drain within 1 ms after the aimed writes, which may be a hang and has not been examined.
-- `top_maint_audio_pay_window_small` and `_large` (xfail-coverage): in the coverage simulator no aimed read was accepted while the escalated request waited, so the sweep did not reach its case.
-
-Coverage, proofs and test bugs:
-
-- Since the scheduler stopped younger hits behind an aged entry, only `top_feat_urgency_large`, `sched_random`, `sched_random_audio` and `sched_timing_random` have been run in the coverage simulator.
-- The audio sweeps and the fatal-error tests have not been run in the coverage simulator since their last changes, because two builds of `tb_large` ran out of memory.
-- `make ci` took 2,651 s against its half-hour aim, because of the coverage simulator's build of `tb_large` and its longest tests.
-- The stretch proof assumes that a PREA carried into a switch is decided within eight paused cycles, because its channel model has no timing, and its cover run no longer reaches a stretch after a late power exit.
-- No proof covers how the audio-bank input keeps maintenance off waiting audio, because the formal harnesses hold that input at zero.
-- Test bugs M58 to M61 are left out of the results table, because they were drawn after the last `make mutants` run (each was caught alone).
-- The bank-state proof covers one rank, two banks and two rows, and holds only while the pick tasks that give its assumptions pass.
-- The scheduler testbench's first-legal check leaves out page-close PREs, maintenance precharges and entries within two cycles of `age_limit`, because it does not model them exactly.
-- The audio sweeps land only some of their aimed reads on the cycle before the decision, because traffic moves it, and they read white-box probes that are zero on the netlist.
-- The pull-in sweep reaches its escalations only in power-down, because a pull-in on a bank with queued work is withdrawn when it escalates.
-- Only `top_feat_addr_map_*` programs the address map and only `top_feat_page_policy_*`, `top_feat_urgency_large` and `top_feat_rpab_exact_*` change SCHED, so other tests use the defaults.
-- `top_feat_urgency_large` does not check the arbiter's bound of `starve_limit + 4 * B + 1` open cycles, because the ports do not show the queue's free count.
-- The ordering model's four-entry pipeline run is bounded at 9 cycles and leaves out one request kind, because the full run takes over five minutes.
-
-Layout and timing:
-
-- `make pnr` has not been run whole with the hold repair on extracted wires, and the whole run without it missed hold at BC by 47.7 ps on 387 ends.
-- The equivalence check of the whole run's routed small build timed out after 3,600 s on a shared machine, and only the second attempt's netlist was proved.
-- The large build has no layout on this revision, because the machine ran out of memory in the clock tree stage, and on earlier RTL it missed setup and hold.
-- `make synth` misses 320 MHz before repair by 299 ps (small) and 596 ps (large), on paths of about 50 gates from the arbiter's admission register.
-- The layout and synthesis figures predate the refresh turn order, readout take-back, payment acceptance hold, shared address decode and the scheduler's aged-miss block.
-- Paths through ports read worse than they are, because all port delays count from one virtual clock whose latency spans both corners.
-
-Design:
-
-- Each multiplier change leaves the refresh unit up to 0.9 units ahead of the device, so repeated changes take an idle rank past the pull-in limit (`top_maint_temp_drift_falls_large` ends at -30 against -32).
-- A refresh decided in the readout window after a fall from 4x can pass the pull-in limit at 40 MHz, because the unit counts at the old rate until the readout (no test produces it).
-- Under sustained load at 40 MHz and 4x, a pair of limit-class refreshes can take 68 tCK against 38.8 tCK for two units, so the refresh limit can be passed.
-- The limit class can come early (up to three leads at 1x), because the limit compare takes the readout window at 4x, and a block that would let both ranks' closes overlap is left out because it made `top_sw_debt_audio_large` fail earlier.
-- An MR4 poll that has waited `escalate_wait` goes out near the limit and can raise a refresh to the limit class with up to four leads left, so it passes waiting audio (no test produces it).
-- A PHY window waits with no bound under unbroken audio to every bank of a rank, because its payment yields to audio, and `window_threshold` must stay within the postponement limit.
-- A per-bank switch payment never ends when `pbr2pbr` is at or above a unit at the multiplier in force, and the switch waits with no error.
-- After a switch into a slower point, or with `refi_unit` below 93, the debt can pass the postponement limit in the blackout, because the payment uses the lead of the point in force.
+- The specification's switch bound (payment, port holds, drain, blackout and one audio read) reaches 10.2 us for 80 to 40 MHz with 24 units to pay, so it does not show the audio FIFO's 10 us for every legal `SWITCH_THRESHOLD`; a 40 MHz switch stays below 10 us only while its port holds add at most 2.8 us (worst seen 8.4 us, `top_maint_switch_debt_40_large`, no underrun in any test).
+- Each REFAB of a switch payment that audio blocks holds the real-time port once (about 0.7 us at 40 MHz), because the other rank's drain-class REFAB ends the channel's blocked report.
+- A late PHY window payment by REFAB (large build at 2x and above, small build at 4x, with the reset timing set) holds audio on its rank for tRFCab, which the 150-cycle audio budget does not cover, and no top-level test runs it.
+- The grant bound of a late PHY window paid by REFAB needs the ranks' REFAB spacing below eight units, a programming rule that the hardware does not check.
+- The audio budget with one update window stays within 150 cycles only while the drain and `UPDATE_MAX` add up to at most 35 cycles, and the reset values allow 27 and 20 (`top_audio_window_320_small` measured 144 cycles in the coverage simulator with 12 audio reads outstanding).
+- An MR4 poll never goes ahead of a limit-class refresh, so where neither per-bank nor all-bank refresh keeps pace on both ranks of a channel, back-to-back limit REFABs can keep the poll off the DFI and the rank at 4x after the temperature falls (found by reading, no test).
+- A channel whose ranks are below 4x pays for the blackout even when a rank of another channel sends the switch through self-refresh, which costs time but breaks no limit.
+- A switch payment's first REFAB on an idle, precharged rank reaches the DFI about 252 cycles after the request at 320 MHz, which has not been examined.
+- The sustained-load case at 40 MHz and 4x (a waiting limit-class target taking writes) is not reproduced at the smallest `pbr2pbr` by `top_maint_aimed_pair_least_large`, which also passes without the fix, so only the refresh unit test checks the block on waiting targets.
+- `top_maint_switch_poll_rise_small` cannot catch an MR4 poll during the switch payment, because its one poll timer restarts just before each request, so only `_large` checks that rule.
+- The device models start their refresh accounting after the INIT_STATUS poll, a few cycles after the refresh unit starts its debt, which makes the audio guard slightly stricter and the limit check slightly looser than exact.
+- The temperature error capture holds the rank but not the channel, because the top passes only the lowest channel's event.
 - Younger best-effort hits can wait for a group turn behind an urgent entry that needs a PRE, because an older hit of the other group keeps the PRE back (found by reading, not tested).
 - Firmware cannot send its own MRW or MRR, because mode registers are written only from the initialization and per-point tables.
 - An update window requested during a switch waits until the switch ends.
@@ -173,4 +149,21 @@ Design:
 - MRR reads are not part of the turn-taking between forwarded and DRAM reads.
 - Audio priority passes along a dependency chain one link per cycle.
 - The reference crossing rejects a step above 15 ticks (0.61 us), and its fallback count runs up to 63% fast at 40 MHz.
-- No assertion bounds how long the real-time port is held for a switch payment (52 cycles at most in `make test`), and no test measures the DMA stall over a run of such holds.
+
+Proofs, coverage and test bugs:
+
+- The stretch proof assumes that a PREA carried into a switch is decided within eight paused cycles, because its channel model has no timing, and its cover run no longer reaches a stretch after a late power exit.
+- No proof covers how the audio-bank input keeps maintenance off waiting audio, because the formal harnesses hold that input at zero.
+- The bank-state proof covers one rank, two banks and two rows, and holds only while the pick tasks that give its assumptions pass.
+- The scheduler testbench's first-legal check leaves out page-close PREs, maintenance precharges and entries within two cycles of `age_limit`, because it does not model them exactly.
+- The audio sweeps land only some of their aimed reads on the cycle before the decision, because traffic moves it, and they read white-box probes that are zero on the netlist.
+- Only `top_feat_addr_map_*` programs the address map and only `top_feat_page_policy_*`, `top_feat_urgency_large` and `top_feat_rpab_exact_*` change SCHED, so other tests use the defaults.
+- `top_feat_urgency_large` does not check the arbiter's bound of `starve_limit + 4 * B + 1` open cycles, because the ports do not show the queue's free count.
+- The ordering model's four-entry pipeline run is bounded at 9 cycles and leaves out one request kind, because the full run takes over five minutes.
+- CI_TIME_LINE
+
+Layout and timing:
+
+- SYNTH_LINE
+- LAYOUT_REV_LINE
+- Paths through ports read worse than they are, because all port delays count from one virtual clock whose latency spans both corners.
