@@ -1607,8 +1607,8 @@ The hardest units also have a testbench of their own under ``dv/unit``. Each
 predicts the unit's outputs from the unit's rules in its own model, written
 from the specification and not from the RTL, and checks them in every cycle.
 The tests are the lines of ``dv/lists/unit_*.list``, and every one of them
-also runs in the coverage simulator. The refresh, switch and initialization
-units and the device models are described in their own pages.
+also runs in the coverage simulator. The device models' self-tests are
+described in their own page.
 
 AXI port
 ~~~~~~~~
@@ -2115,6 +2115,111 @@ test. Each test checks, in this order:
      - the sequence on the large build, on two seeds
    * - ``regs_random_state``
      - the sequence on the small build from random register contents
+
+Operating-point switch
+~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench (``dv/unit/freq``) runs the switch unit with the
+clock-generator model, which stretches the real clock, a simple PHY per
+channel and a stand-in per channel for the queue, the scheduler, refresh and
+power. The stand-in admits and issues random traffic with the channel's
+status delay, acknowledges requests after a random wait, pays refresh while
+asked, stops refresh one cycle after ``o_pause``, and enters and leaves
+self-refresh. Where a test asks for it, it also puts idle ranks into
+power-down, holds each wake until an exit that a random tCKE of up to eight
+cycles allows, and wakes a paused rank only for a switch request that names
+it. A PHY master stand-in grants windows while ``o_quiet`` is set, some in
+its last cycle, and a PHY update stand-in keeps ``i_window_busy`` set from
+the start of a switch for a random time. Timing sets are committed at random
+times throughout.
+
+The checks are written from the switch unit's sequence. A test fails on:
+
+* a command decided while frozen or quiet, on the DFI in a cycle whose
+  length differs from the one before, or on the DFI inside a PHY master
+  window, and a PREA or SRE inside a PHY update window,
+* admission held before refresh is paid, the queue held before the drain
+  has ended, or ``o_hold_admit`` without ``o_hold_best_effort``,
+* the best-effort ports held in ``PAY`` before ``i_pay_wait`` ticks, or
+  ``o_hold_accept`` outside ``PAY`` or without a channel's report in the
+  cycle before,
+* self-refresh with a bank open, and a clock request with traffic running,
+  a bank open, the wrong self-refresh state or a PHY master window open,
+* a loaded set other than the target's live set, a load or swap outside a
+  switch, a wrong shift, a swap before the clock has changed, and a PHY
+  started before the swap or at the wrong frequency,
+* an SRX or MRW out of turn, an MRW with the wrong entry or chip selects or
+  before its wait, and a release before every entry has been sent,
+* admission opened in another cycle than the first of the second-to-last
+  entry's request (or the cycle before a one-entry table's request), and the
+  queue released in any cycle but the one after the last entry's
+  acknowledge and wait,
+* ``o_quiet`` outside the quiet step of a switch or after fewer than three
+  paused cycles, a PHY master grant outside the quiet step, and a switch
+  request or self-refresh entry started while a window was busy,
+* a power-down entry after the first paused cycle, and any unexpected
+  error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it runs
+   * - ``freq_sequence``, ``freq_sequence_small``
+     - every ordered pair of points, self-refresh on every third switch and
+       table lengths from 0 to 9
+   * - ``freq_random``, ``freq_random_small``
+     - 100 and 60 random requests, some for the point in force, with random
+       tables, waits, thresholds and acknowledge delays
+   * - ``freq_random_4x``, ``freq_random_4x_small``
+     - 60 and 40 random requests, in a third of which a channel reports a
+       rank at 4x, so the switch enters self-refresh whatever the table says
+   * - ``freq_same_point``
+     - requests for the point in force between switches
+   * - ``freq_boot``
+     - boot from point 2, and a reset while point 3 runs the clock
+   * - ``freq_window``
+     - a PHY master window of 1 to 60 cycles in every switch
+   * - ``freq_clkgen_timeout``
+     - a clock generator whose acknowledge never arrives, the failed state,
+       then a reset, boot and switch
+   * - ``freq_phy_timeout``
+     - the last channel's PHY never relocks and the error names it, then a
+       reset, boot and switch
+   * - ``freq_reset``
+     - controller resets at random points of 24 switches, each followed by
+       boot and a switch
+   * - ``freq_blackout``
+     - switches between 320 and 40 MHz with self-refresh and eight entries,
+       with the blackout checked against 4 us
+   * - ``freq_random_state``
+     - ten random requests from random register contents
+   * - ``freq_window_late``
+     - a PHY master request 0 to 12 cycles after each freeze starts, which
+       must wait for the next switch
+   * - ``freq_update_window``
+     - a PHY update window of 1 to 80 cycles from the start of each of 24
+       switches, with and without self-refresh
+   * - ``freq_power_down``, ``freq_power_down_small``
+     - 40 and 30 switches with ranks entering and leaving power-down up to
+       the pause, some tables empty, and at least one exit decided in a pause
+   * - ``freq_release``, ``freq_release_small``
+     - 40 and 30 switches with tables of 1 to 8 entries, every other one with
+       waits of up to 3 cycles, each release timed against the last MRW
+       acknowledge
+   * - ``freq_pay_wait``
+     - eight switches with ``i_pay_wait`` of 200 ticks, in which the stand-in
+       keeps its queue full of audio and pays only once the real-time port is
+       held and the queue is empty. Every other switch hides the report until
+       the best-effort ports are held. The test fails without at least one
+       real-time port hold and one escalation, and a 40 us watchdog fails a
+       switch that never completes.
+
+The stand-ins have no ``xsr`` or ``mrw``, so the blackouts of these tests
+stay below the switch unit's budget. The blackout of the whole controller
+is measured at the top level, where the testbench also prints the number
+of real-time port holds in switch payments and the longest of them at the
+end of each test.
 
 Formal proofs
 -------------

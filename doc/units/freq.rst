@@ -1,25 +1,24 @@
 Operating-point switch
 ======================
 
-``bsl_freq`` moves the controller from one operating point to another. One
-instance serves every channel. It pays refresh down, drains and precharges
-the channels, optionally puts every rank into self-refresh, has the clock
-generator change the controller clock and the PHY relock, swaps the timing
-bank, plays the target point's MRW table and releases traffic. After every
-controller reset it also takes the clock generator and the PHY to point 0
-before any DRAM command is sent.
+``bsl_freq`` moves the controller from one operating point to another, and
+one instance serves every channel. It pays refresh down, drains and
+precharges the channels, optionally puts every rank into self-refresh, has
+the clock generator change the controller clock and the PHY relock, swaps
+the timing bank, plays the target point's MRW table and releases traffic.
+After every controller reset it also takes the clock generator and the PHY
+to point 0 before any DRAM command is sent.
 
-Operating point ``p`` runs the controller clock at ``320 / 2 ** p`` MHz, so
-point 0 is 320 MHz and point 3 is 40 MHz. After reset the point in force is
-0.
+Point ``p`` runs the controller clock at ``320 / 2 ** p`` MHz, so point 0 is
+320 MHz and point 3 is 40 MHz. After reset the point in force is 0.
 
 Switch sequence
 ---------------
 
 Firmware writes the target point and starts the switch, which reaches the
 unit as a one-cycle ``i_start`` with ``i_target``. The unit then runs the
-steps below, one after another. Each step is a single-cycle transition from
-registered inputs, and every output is registered. ``o_status.step`` shows
+steps below in order. Each step is a single-cycle transition from
+registered inputs, every output is registered, and ``o_status.step`` shows
 the step code.
 
 .. list-table::
@@ -96,140 +95,109 @@ the step code.
        if the table is empty
      -
 
-Steps 1 to 3 run while traffic still runs or drains, so refresh is paid at
-class ``MPRI_DRAIN`` before any hold. ``o_pay_refresh`` stays set through the
-drain and the precharge, so debt that grows meanwhile is paid too.
+Refresh payment
+---------------
 
-The refresh unit pays far enough that the longest blackout (4 us) without
-self-refresh, at the multiplier in force, leaves every rank its limit lead
-(Refresh unit, Switch and PHY windows). ``o_pay_self_refresh`` tells it
-that the target's entry asks for self-refresh, so that it does not pay for
-the blackout. A channel with a rank at 4x reports ``i_refresh_sr``, and the
-switch then enters self-refresh at the end of ``PRECHARGE`` whatever the
-entry says, and runs the exit step after the relock as for any switch
-through self-refresh. The multiplier cannot change after the drain, so the
-choice is made once. It pays a switch with REFAB, eight
-units per ``rfcab``, and the specification bounds the payment, the drain
-and the blackout together. No MR4 poll is decided from the request to the
-release, and the refresh unit keeps ``i_refresh_ready`` low while a poll
-decided before the request waits for its readout, so ``PAY`` ends only
-after that readout. The check of ``i_refresh_ready`` at the end of
-``PRECHARGE`` catches debt that grew during the drain. The switch then
-goes back to ``PAY`` rather than waiting, because audio held at its port
-keeps a payment refresh off its rank while admission is held. A payment refresh below the limit
-class is kept off the bank or rank of every audio request from its address
-handshake on. At 40 MHz the audio stream can keep one bank busy for good, so
-the payment could wait for ever behind new audio.
+The first three steps run while traffic still runs or drains, so refresh is
+paid at ``MPRI_DRAIN`` before any hold. ``o_pay_refresh`` stays set through
+the drain and the precharge, so debt that grows meanwhile is paid too. The
+specification (Maintenance, Switch and initialization) gives the payment's
+rules and bound, and the refresh unit's page (Switch and PHY windows) its
+target. ``o_pay_self_refresh`` tells the refresh units that the target's
+entry asks for self-refresh, so that they do not pay for the blackout. A
+channel with a rank at 4x reports ``i_refresh_sr``, and the switch then
+enters self-refresh at the end of ``PRECHARGE`` whatever the entry says. The
+multiplier cannot change after the drain, so the choice is made once.
 
-Each channel therefore reports ``i_pay_blocked`` while its payment refresh
-waits on audio. The report is set once the refresh request (class
-``MPRI_DRAIN``, while ``i_pay_switch`` is set) has named a bank, or for a
-REFAB a rank, that the real-time port marks in ``o_audio_banks`` for two
-cycles in a row. It stays set until that refresh is decided, the request is
-withdrawn or the payment ends. A match of one cycle is ignored, because the
-refresh unit moves a drain REFPB to a free bank of its round in the next
-cycle. ``o_hold_accept`` is set in the cycle after any channel reports, and
-the top level stops the real-time port accepting addresses while it is set.
-The audio that the port already holds reaches the queue and issues, the
-refresh is decided on the freed bank, and the port accepts again two cycles
-later. Holding the port until the decision, not only until the bank is
-free, is needed because a new audio address on that bank would otherwise
-block the refresh again before its precharge and tRP have passed.
+``i_refresh_ready`` is checked again at the end of ``PRECHARGE``. A channel
+that is not ready then, because debt grew in the drain or a poll's readout
+raised the multiplier, sends the switch back to ``PAY`` rather than making
+it wait, because audio held at its port would keep a payment refresh off its
+rank while admission is held.
 
-The real-time port is therefore held only in pulses, one for each payment
-refresh that audio actually blocks. A pulse lasts no longer than the audio
-accepted before it takes to reach its column commands, which the audio
-latency bound (150 cycles) covers, plus the precharge of the bank and the
-refresh decision, and three cycles of report and hold registers. Pulses
-can follow one another, at most one for each refresh of the payment, with
-at least two accepting cycles between them, because a new report needs a
-two-cycle match and the report and hold registers. In all-bank mode under
-unbroken audio at 40 MHz every payment REFAB can take a pulse. Every pulse ends with a
-refresh decided, so the payment finishes under unbroken
-audio. The top-level testbench prints the number of pulses and the longest
-one at the end of each test.
+A channel reports ``i_pay_blocked`` once its payment refresh request has
+named, for two cycles in a row, a bank (or for a REFAB a rank) that the
+real-time port marks in ``o_audio_banks``. A match of one cycle is ignored,
+because the refresh unit moves a drain REFPB to a free bank of its round in
+the next cycle. The report stays set until that refresh is decided, the
+request is withdrawn or the payment ends. ``o_hold_accept`` is set in the
+cycle after any channel reports, and the real-time port accepts no address
+while it is set. The port is held until the decision and not only until the
+bank is free, because a new audio address on that bank would otherwise block
+the refresh again before its precharge and ``rppb`` have passed. The
+specification bounds each pulse.
 
 Once ``PAY`` has lasted ``i_pay_wait`` reference ticks (the refresh setting
-``escalate_wait``, 83 us by default), the unit sets ``o_hold_best_effort``,
-which stops admission from the best-effort ports only. Saturating
-best-effort work then can no longer keep the payment off its banks, while
-the real-time port keeps to the rule above. From ``DRAIN`` on,
-``o_hold_admit`` stops admission from every port, and ``o_hold_best_effort``
-stays set with it. The audio latency bound does not hold across a switch,
-and these holds lengthen only the time before the blackout.
+``escalate_wait``, 83 us by default), ``o_hold_best_effort`` stops admission
+from the best-effort ports, so saturating best-effort work can no longer
+keep the payment off its banks. From ``DRAIN`` on, ``o_hold_admit`` stops
+every port and ``o_hold_best_effort`` stays set with it. The audio latency
+bound does not hold across a switch.
 
-The states that the drain and the precharge test come from registers, so each of
-these steps lasts at least three cycles (``SETTLE_CYCLES``) before it reads
-them.
+Drain, precharge and pause
+--------------------------
 
-A PHY update or controller update window that initialization granted just
-before the switch started can still be open in the first steps. The drain
-simply waits for it, because initialization holds the queue. The unit
-requests no PREA and asks for no self-refresh entry while ``i_window_busy``
-is set, so none of its commands can reach the DRAM inside that window.
+The drain and the precharge test states that come from registers, so each
+lasts at least three cycles (``SETTLE_CYCLES``) before it reads them.
 
-``o_quiet`` tells initialization that the channel may be handed to a PHY
-master. It rises only once refresh and power have been paused long enough
-for their last command to have left the DFI registers. A request that was
-pending when ``o_pause`` rose can still be decided in that cycle, and its
-command reaches the DFI two cycles later, so the lead is three cycles
+A PHY update or controller update window granted just before the switch
+started can still be open in the first steps. The drain waits for it,
+because initialization holds the queue, and the unit requests no PREA and
+no self-refresh entry while ``i_window_busy`` is set.
+
+``o_quiet`` tells initialization that a PHY master may take the channel. It
+rises only once the last command of refresh and power can have left the DFI
+registers. A request pending when ``o_pause`` rose can still be decided in
+that cycle and reaches the DFI two cycles later, so the lead is three cycles
 (``PAUSE_CYCLES``). A switch without self-refresh waits eight cycles more
 (``EXIT_PAUSE_CYCLES`` is 11), because power holds a power-down or
-self-refresh exit that it asked for before the pause until the scheduler
-decides it, and tCKE or tSR at their largest encoding (31 tCK) can delay
-that by eight cycles. In a switch with self-refresh every rank is already in
-self-refresh with no exit pending when the pause starts.
+self-refresh exit that it asked for before the pause until it is decided,
+and ``cke`` or ``sr`` at their largest encoding (31 tCK) can delay that by
+eight cycles.
 
-The switch reads the target's ``self_refresh`` and ``mrw_count`` when it
-starts, and each MRW table entry when it sends it. A ``mrw_count`` above 8
-plays all eight entries. Entry ``k + 1`` is requested no earlier than
-``wait_cycles + 1`` cycles after the cycle in which entry ``k`` was
-acknowledged on the last channel. The wait after the last entry delays the
-release in the same way.
-
-The release drops ``o_hold_queue`` in the cycle after the last entry is
-acknowledged on the last channel, or ``wait_cycles`` cycles later when that
-entry has a wait. A queued command can then be decided in the first cycle
-after the last MRW, which is its first legal cycle when tMRD is 4 tCK. With
-an empty table the release follows the end of ``RELOCK`` or ``EXIT`` by one
-cycle.
-
-Admission opens earlier than the release, while the queues stay held,
-because a piece taken in cycle ``t`` is a queue entry only from cycle
-``t + 2`` and an MRW can be decided in the first cycle of its request.
-``o_hold_admit`` and ``o_hold_best_effort`` fall in the first cycle of the
-request of the second-to-last entry, so the last entry is decided at least one cycle after
-admission opens. With a table of one entry, ``o_hold_admit`` falls in the
-cycle in which the request would have been raised, and the request follows
-one cycle later. Only a one-entry table lengthens the switch, by that cycle.
-Admission does not open as early as the swap, because queues filled during
-the PHY relock hold up the audio requests that arrive at the release. Run
-that way, ``top_sw_stretch_small`` saw audio reads of 178 cycles after a
-switch, over the 150-cycle bound.
+Clock, relock and MRW table
+---------------------------
 
 The clock generator handshake has four phases: the request rises with the
 point, the acknowledge rises, the request falls and the acknowledge falls.
 The unit swaps the timing bank in the cycle after it sees the acknowledge,
-because the clock already runs at the new rate then, so the counters count
-real time correctly during the PHY relock. The PHY handshake starts in the
-same cycle. ``o_phy_freq`` changes together with the rise of
-``o_phy_init_start``, never alone. The unit holds ``o_phy_init_start`` of a
-channel until it has seen that channel's ``i_phy_init_complete`` fall and
-rise again, and then drops it.
+because the clock already runs at the new rate then and the counters must
+count real time during the relock. The PHY handshake starts in the same
+cycle, and ``o_phy_freq`` changes only together with the rise of
+``o_phy_init_start``. The unit holds ``o_phy_init_start`` of a channel until
+it has seen that channel's ``i_phy_init_complete`` fall and rise again.
+``o_timing_shift`` is the old point minus the new point.
 
-``o_timing_shift`` is the old point minus the new point, which is the
-base-2 logarithm of the old tCK over the new tCK.
+The switch reads the target's ``self_refresh`` and ``mrw_count`` when it
+starts, and each MRW entry when it sends it. A ``mrw_count`` above 8 plays
+all eight entries. Entry ``k + 1`` is requested no earlier than
+``wait_cycles + 1`` cycles after the cycle in which entry ``k`` was
+acknowledged on the last channel.
+
+Admission opens while the queues stay held, because a piece taken in cycle
+``t`` is a queue entry only from cycle ``t + 2`` and an MRW can be decided in
+the first cycle of its request. ``o_hold_admit`` and ``o_hold_best_effort``
+fall in the first cycle of the request of the second-to-last entry. With a
+table of one entry, they fall in the cycle in which the request would have
+been raised, and the request follows one cycle later, which is the only
+case in which the table lengthens the switch. Admission does not open as
+early as the swap, because queues filled during the relock would hold up the
+audio requests that arrive at the release.
+
+The release drops ``o_hold_queue`` in the cycle after the last entry is
+acknowledged on the last channel, or ``wait_cycles`` cycles later when that
+entry has a wait. A queued command can then be decided in the first cycle
+after the last MRW, which is its first legal cycle when ``mrd`` is 4 tCK.
+With an empty table the release follows the end of ``RELOCK`` or ``EXIT`` by
+one cycle.
 
 Requests that do not start a switch
 -----------------------------------
 
-* A request for the point in force only updates ``o_status.target``. Nothing
-  is held and no command is sent.
-* A request that arrives while the unit is busy (a switch, the boot
-  sequence or the failed state) is ignored. Poll ``o_status.busy`` before you
-  start another switch.
-* A request that arrives in the cycle in which the boot sequence starts is
-  ignored.
+* A request for the point in force only updates ``o_status.target``.
+* A request that arrives while the unit is busy (a switch, the boot sequence
+  or the failed state), or in the cycle in which the boot sequence starts,
+  is ignored. Poll ``o_status.busy`` before you start another switch.
 
 Ports
 -----
@@ -242,49 +210,39 @@ Ports
      - meaning
    * - ``i_cfg``, ``i_mrw_table``, ``i_timing_set``
      - in
-     - the switch settings of each point, the MRW tables and the live timing
-       sets, from the register file
-   * - ``i_ref_ticks``
+     - switch settings and MRW table of each point, and the live timing sets
+   * - ``i_ref_ticks``, ``i_pay_wait``
      - in
-     - reference ticks of this cycle, for the handshake timeout
+     - reference ticks of this cycle, and the ticks of payment before the
+       best-effort ports are held
    * - ``i_start``, ``i_target``
      - in
      - one-cycle switch request and its point
    * - ``i_boot_req``, ``o_boot_done``
-     - both
+     - in, out
      - boot sequence after a controller reset
    * - ``o_point``, ``o_status``, ``o_err``
      - out
-     - the point in force, the status for the register file and the
-       handshake error event
+     - point in force, status and the handshake error event
    * - ``o_clkgen_req``, ``o_clkgen_point``, ``i_clkgen_ack``
-     - both
+     - out, in
      - clock-generator handshake
    * - ``o_phy_init_start``, ``o_phy_freq``, ``i_phy_init_complete``
-     - both
+     - out, in
      - PHY relock handshake, per channel
    * - ``o_timing_load``, ``o_timing_next``, ``o_timing_freeze``,
        ``o_timing_swap``, ``o_timing_shift``
      - out
      - timing banks of every channel
-   * - ``o_pay_refresh``, ``i_refresh_ready``
-     - both
-     - refresh paid down for the switch, per channel
-   * - ``i_pay_wait``
-     - in
-     - reference ticks of payment before the best-effort ports are held
-   * - ``i_pay_blocked``
-     - in
-     - per channel, a payment refresh waits on audio in the real-time port
-   * - ``o_hold_admit``
+   * - ``o_pay_refresh``, ``o_pay_self_refresh``, ``i_refresh_ready``,
+       ``i_refresh_sr``, ``i_pay_blocked``
+     - out, in
+     - per channel, refresh payment for the switch, its readiness, a rank at
+       4x and a payment refresh waiting on audio
+   * - ``o_hold_admit``, ``o_hold_best_effort``, ``o_hold_accept``
      - out
-     - admission held for every port
-   * - ``o_hold_best_effort``
-     - out
-     - admission held for the best-effort ports
-   * - ``o_hold_accept``
-     - out
-     - the real-time port stops accepting addresses
+     - admission held for every port or for the best-effort ports, and the
+       real-time port's address acceptance held
    * - ``o_hold_queue``, ``o_pause``
      - out
      - queue commands held, refresh and power paused
@@ -292,38 +250,31 @@ Ports
      - in
      - queue, in-flight reads, write data and open banks, per channel
    * - ``o_sr_enter``, ``o_sr_exit``, ``i_all_sr``
-     - both
+     - out, in
      - self-refresh of every rank through the power units
    * - ``o_req``, ``i_ack``
-     - both
+     - out, in
      - PREA and MRW requests to each channel's scheduler
    * - ``o_quiet``, ``i_window_busy``
-     - both
-     - PHY master window inside a switch
+     - out, in
+     - PHY master window inside a switch, and a window open
 
 Commands across the switch
 --------------------------
 
-No command is issued while the clock generator may stretch the clock. The
-timing unit refuses every decision while ``o_timing_freeze`` is set. The
+The timing unit refuses every decision while ``o_timing_freeze`` is set. The
 freeze starts three cycles before the clock request, which covers the two
 registers between a decision and the DFI, and lasts until the swap cycle, so
 the stretched cycle and the first cycle at the new rate carry no command.
-After that the PHY is relocking, and the scheduler has nothing to issue
-until the self-refresh exit or the first MRW.
+The counters of a command issued just before the freeze stop from the
+freeze to the swap and are rescaled in the swap cycle, so its constraints
+hold in real time after the switch.
 
-The timing set in force changes only at a switch. ``o_timing_load`` sends
-the live copy of the target's set (``i_timing_set[target]``) as it stood in
-the cycle before the ``FREEZE`` step, and the swap puts it into force. A
-commit of the set in force while no switch runs therefore changes nothing
-until the next switch into that point. To run a newly committed set for the
-point in force, switch to another point and back. A commit that lands after
-the ``FREEZE`` step waits for the next switch.
-
-The counters of a command issued just before the freeze stop counting from
-the freeze to the swap and are rescaled in the swap cycle, so that command's
-constraints hold in real time after the switch. Freezing before the clock
-request only makes them end later, never earlier.
+``o_timing_load`` sends the live copy of the target's set
+(``i_timing_set[target]``) as it stood in the cycle before ``FREEZE``, and
+the swap puts it into force. A commit of the set in force therefore changes
+nothing until the next switch into that point. To run a newly committed set
+for the point in force, switch to another point and back.
 
 Neighbours
 ----------
@@ -334,40 +285,33 @@ The sequence relies on the other units as follows.
   ``o_pause`` rises, except the self-refresh exit that ``o_sr_exit`` asks
   for and the exit of a rank that a switch request names. Power keeps an
   exit that it requested before the pause until it is decided, which the
-  pause lead covers. The timing unit refuses every decision while
-  ``o_timing_freeze`` is set, and its ``a_freeze_idle`` assertion checks it.
+  pause lead covers.
 * While paused, power takes a rank out of power-down only for a request that
-  names it. A rank that is in power-down when a switch without self-refresh
-  starts stays there, with CKE low, through the clock change, and the first
-  MRW of the table, which names every rank, wakes it with a PDX after the
-  swap. With an empty table the rank wakes on its next work after the
-  release. The PREA step skips such a rank, because power enters power-down
-  only with every bank closed.
+  names it. A rank in power-down when a switch without self-refresh starts
+  stays there through the clock change, and the first MRW, which names every
+  rank, wakes it with a PDX. With an empty table it wakes on its next work
+  after the release. The PREA step skips such a rank, because power enters
+  power-down only with every bank closed.
 * Power keeps every rank in self-refresh while ``o_sr_enter`` is set, even if
-  an audio request arrives. It sends one SRX to every rank at once while
-  ``o_sr_exit`` is set, and drops ``o_all_sr`` in the cycle after it.
+  audio arrives. It sends one SRX to every rank at once while ``o_sr_exit``
+  is set, and drops ``o_all_sr`` in the cycle after it.
 * Initialization grants a pending PHY master window only while ``o_quiet``
-  is set, and raises ``i_window_busy`` at most one cycle after the grant.
-  The unit drops ``o_quiet`` and then waits three more cycles, so a grant that
-  raced the fall of ``o_quiet`` is still seen before the clock request. A
-  PHY master request that arrives after ``o_quiet`` has fallen waits for the
-  next switch or runs alone after this one.
-* Initialization starts no PHY update or controller update window while
-  the switch is busy, and ``i_window_busy`` stays set while a window
-  granted before the switch is open.
+  is set, and raises ``i_window_busy`` at most one cycle after the grant. The
+  unit waits three cycles after ``o_quiet`` falls, so a grant that raced its
+  fall is still seen before the clock request.
+* Initialization starts no PHY update or controller update window while the
+  switch is busy, and keeps ``i_window_busy`` set while a window granted
+  before the switch is open.
 * The scheduler reports ``banks_closed`` and ``queue_empty`` from registers
   that follow the decision by at most one cycle.
 
 Boot
 ----
 
-``i_boot_req`` from initialization after a controller reset starts the boot
-sequence: the ``FREEZE`` step with a load of point 0's set, the ``CLOCK`` step
-with point 0 and the ``RELOCK`` step with ``o_phy_freq`` 0. It holds no
-traffic and sends no DRAM command. ``o_boot_done`` then rises and stays set
-until the next controller reset. The clock generator and the PHY may run at
-any point when the boot sequence starts, and they run at point 0 when it
-ends.
+``i_boot_req`` from initialization starts the boot sequence: ``FREEZE`` with
+a load of point 0's set, ``CLOCK`` with point 0 and ``RELOCK`` with
+``o_phy_freq`` 0. It holds no traffic and sends no DRAM command.
+``o_boot_done`` then rises and stays set until the next controller reset.
 
 Errors
 ------
@@ -395,25 +339,21 @@ cycle and goes to its failed state. A timeout of 0 turns the check off.
 
 In the failed state (step code 15) every output keeps the value that it had
 when the timeout fired, and the unit stays there until a controller reset.
-After a switch timeout, admission and the queue stay held, refresh and power
-stay paused, and every rank stays precharged or in self-refresh, so the DRAM
-sees no further command. After a boot timeout ``o_boot_done`` stays low, so
-initialization sends no command. A timeout in the ``CLOCK`` step keeps the
-timing counters frozen and the clock request raised. A timeout in the
-``RELOCK`` step happens after the swap, so ``o_point`` already names the
-target. You recover with a controller reset, which runs the boot sequence
-and the whole initialization again.
+After a switch timeout the DRAM sees no further command, and after a boot
+timeout ``o_boot_done`` stays low. A timeout in ``CLOCK`` keeps the timing
+counters frozen and the clock request raised. A timeout in ``RELOCK`` comes
+after the swap, so ``o_point`` already names the target. You recover with a
+controller reset, which runs the boot sequence and the whole initialization
+again.
 
 Blackout budget
 ---------------
 
-The blackout is measured from the last traffic command before the switch to
-the first traffic command after it, in reference time. The figures below
-are for a switch with self-refresh and an eight-entry table with waits of 0,
-two ranks, a clock stretch of 0.25 us, a PHY relock of 2 us and nominal 8 Gb
-timing (tRPab 21 ns, tXSR 287.5 ns, tMRW 10 tCK). Each step of the unit is a
-single-cycle transition, and refresh is paid before the drain, so the only
-waits are the device's constraints, the clock generator and the PHY.
+The blackout runs from the last traffic command before the switch to the
+first after it. The figures below are for a switch with self-refresh, an
+eight-entry table with waits of 0, two ranks, a clock stretch of 0.25 us, a
+relock of 2 us and nominal 8 Gb timing (tRPab 21 ns, tXSR 287.5 ns, tMRW
+10 tCK).
 
 .. list-table::
    :header-rows: 1
@@ -521,107 +461,3 @@ Every assertion is disabled during reset.
 
 Together with the timing unit's ``a_freeze_idle``, the first three mean that
 no command is issued while the clock is stretched.
-
-Verification
-------------
-
-The unit testbench (``dv/unit/freq``) runs the unit with the clock-generator
-model from ``dv/models``, which stretches the real clock, a simple PHY per
-channel and a stand-in per channel for the queue, the scheduler, refresh and
-power. The stand-in admits and issues random traffic with the same status
-delay as the channel, acknowledges requests after a random wait, pays
-refresh while asked, stops refresh one cycle after ``o_pause`` and enters and
-leaves self-refresh. Where a test asks for it, the stand-in also puts idle
-ranks into power-down and holds each wake until an exit that a random tCKE
-of up to eight cycles allows, as power does, and wakes a rank while paused
-only for a switch request that names it. A PHY master stand-in grants
-windows while ``o_quiet`` is set, some of them in its last cycle, and a PHY
-update stand-in keeps ``i_window_busy`` set from the start of a switch for
-a random time. Timing sets are committed at random times throughout.
-
-The checks are written from the sequence above. The testbench fails on any
-command decided while frozen, any command on the DFI in a cycle whose length
-differs from the cycle before it, admission held before refresh is paid, the
-queue held before the drain has ended, self-refresh with a bank open, a clock
-request with traffic running, a bank open, the wrong self-refresh state or a
-PHY master window open, a loaded set other than the live set of the target,
-a load or swap outside a switch, a wrong shift, a swap before the clock has
-changed, a PHY started before the swap or at the wrong frequency, an SRX or
-MRW out of turn, an MRW with the wrong entry, the wrong chip selects or
-before its wait, a release before every entry has been sent, and any
-unexpected error. It fails when ``o_hold_admit`` is set without
-``o_hold_best_effort``, when the best-effort ports are held in ``PAY``
-before it has lasted ``i_pay_wait`` ticks, and when ``o_hold_accept`` is set
-outside ``PAY`` or without a report from a channel in the cycle before. It also fails when admission opens in another cycle than
-the first of the second-to-last entry's request (or the cycle before a
-one-entry table's request), and when the queue is released in any cycle but
-the one after the last entry's acknowledge and wait. It also fails on ``o_quiet`` outside
-the quiet step of a switch or after fewer than three paused cycles, a PHY master grant outside
-the quiet step, any command decided while quiet or on the DFI inside a PHY
-master window, a PREA or SRE on the DFI inside a PHY update window, a
-switch request or self-refresh entry started while a window was busy, and
-a power-down entry after the first paused cycle.
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - what it runs
-   * - ``freq_sequence``, ``freq_sequence_small``
-     - every ordered pair of points, self-refresh on every third switch and
-       table lengths from 0 to 9
-   * - ``freq_random``, ``freq_random_small``
-     - 100 and 60 random requests, some for the point in force, with random
-       tables, waits, thresholds and acknowledge delays
-   * - ``freq_random_4x``, ``freq_random_4x_small``
-     - 60 and 40 random requests in which a third of the switches see a
-       channel report a rank at 4x, and enter self-refresh whatever the
-       table entry says
-   * - ``freq_same_point``
-     - requests for the point in force between switches
-   * - ``freq_boot``
-     - boot from point 2, and a reset while point 3 runs the clock
-   * - ``freq_window``
-     - a PHY master window of 1 to 60 cycles in every switch
-   * - ``freq_clkgen_timeout``
-     - a clock generator whose acknowledge never arrives, the failed state,
-       then a reset, boot and switch
-   * - ``freq_phy_timeout``
-     - the last channel's PHY never relocks, the error names it, then a
-       reset, boot and switch
-   * - ``freq_reset``
-     - controller resets at random points of 24 switches, each followed
-       by boot and a switch
-   * - ``freq_blackout``
-     - switches between 320 and 40 MHz with self-refresh and eight entries,
-       blackout checked against 4 us
-   * - ``freq_random_state``
-     - ten random requests from random register contents
-   * - ``freq_window_late``
-     - a PHY master request 0 to 12 cycles after each freeze starts, which
-       must wait for the next switch
-   * - ``freq_update_window``
-     - a PHY update window of 1 to 80 cycles from the start of each of 24
-       switches, with and without self-refresh
-   * - ``freq_power_down``, ``freq_power_down_small``
-     - 40 and 30 switches with ranks entering and leaving power-down up to
-       the pause, some tables empty, and at least one exit decided in a
-       pause
-   * - ``freq_release``, ``freq_release_small``
-     - 40 and 30 switches with tables of 1 to 8 entries, every other one
-       with waits of up to 3 cycles, each release timed against the last
-       MRW acknowledge
-   * - ``freq_pay_wait``
-     - eight switches with ``i_pay_wait`` of 200 ticks, where the stand-in
-       keeps its queue full of audio and pays refresh only once the
-       real-time port is held and the queue is empty, as under audio
-       traffic to every bank. Every other switch hides the stand-in's
-       report until the best-effort ports are held. The test fails
-       without at least one real-time port hold and one escalation, and
-       the switch watchdog (40 us) fails a switch that never completes.
-
-Every test passes in the simulator. The coverage simulator was not run
-again after ``freq_pay_wait`` was added. Coverage has not been measured yet. The
-stand-ins have no tXSR or tMRW, so the blackouts measured here (2.5 to 3.0
-us in ``freq_blackout``) are below the budget above. The blackout of the
-whole controller is measured at the top level.
