@@ -1607,8 +1607,7 @@ The hardest units also have a testbench of their own under ``dv/unit``. Each
 predicts the unit's outputs from the unit's rules in its own model, written
 from the specification and not from the RTL, and checks them in every cycle.
 The tests are the lines of ``dv/lists/unit_*.list``, and every one of them
-also runs in the coverage simulator. The device models' self-tests are
-described in their own page.
+also runs in the coverage simulator.
 
 AXI port
 ~~~~~~~~
@@ -2220,6 +2219,46 @@ stay below the switch unit's budget. The blackout of the whole controller
 is measured at the top level, where the testbench also prints the number
 of real-time port holds in switch payments and the longest of them at the
 end of each test.
+
+Device models
+~~~~~~~~~~~~~
+
+The models have their own tests in ``dv/models/selftest``, listed in
+``dv/lists/models.list``, which also run in the coverage simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - ``models_checker``
+     - a two-rank device driven directly by a command script. For each of
+       70 spacing cases (every rule of the table, each destination and
+       scope, BL16 and BL32 first commands, MRR as a read, multi-rank
+       MRW and SRX, the CA bus and one case across a clock change) the
+       script places the critical command one tCK early and checks exactly
+       one violation of that rule, then at exactly the minimum and checks
+       none and a minimum hit. With a timing set in which every case breaks
+       one rule only, and again with ``TIMING_DEFAULT``. Then 15 state
+       cases that break each bank, power, chip-select and burst rule, a
+       masked write merged into a BL32 read, MRW and MRR, and refresh
+       accounting at and beyond both limits, with a rate change and
+       self-refresh, the full round owed after an SRX (seven banks caught,
+       eight and an all-bank refresh passed), and the power-up sequence
+       passed once and broken seven ways (short reset, a command in reset,
+       early CKE, CKE on one rank, an early first command, an access before
+       ZQ)
+   * - ``models_phy``
+     - a one-rank PHY on the clock generator. Write, masked write and BL32
+       read with the data checked at exactly ``rddata`` tCK, MRW and MRR,
+       training with a failing step, the three update windows, a switch to
+       80 MHz with the stretched cycle and the new period measured, a read
+       12 tCK after its activate across the switch that passes on real
+       time, the relock time, the faults of a command in the update
+       window, in a stretched cycle and in DRAM reset and of stray write
+       data, a power-up sequence after the DRAM reset, a training step
+       that hangs and an update window cut by the controller, and a write
+       dropped by ``flush`` and a bank closed by ``force_idle``
 
 Formal proofs
 -------------

@@ -27,36 +27,25 @@ The models are testbench code in ``dv/models``. Their file list,
 LPDDR4 device model
 -------------------
 
-The device model has no ports. The PHY model calls its tasks, and a test
-reads its counters and sets its knobs through the hierarchy
-(``u_phy.u_dev``). It holds the open row of every bank, the power state of
-every rank (active, power-down, self-refresh), 64 mode registers per rank
-and a sparse data store.
-
-The PHY model calls ``command(cmd, tck, at_ns, tck_ns, rdata)`` for every
-command, with its tCK index, start time and tCK period, and takes a RD or MRR
-burst from ``rdata``. It calls ``write_data(data, mask)`` when the last data
-phase of the oldest WR or MWR has arrived. A testbench can drive the device
-model through these two tasks alone, as the checker self-test does.
+The device model has no ports. It holds the open row of every bank, the
+power state of every rank, 64 mode registers per rank and a sparse data
+store, and a test reaches it through the hierarchy (``u_phy.u_dev``). The
+PHY model calls ``command(cmd, tck, at_ns, tck_ns, rdata)`` for every
+command, with its tCK index, start time and tCK period, and takes a RD or
+MRR burst from ``rdata``. It calls ``write_data(data, mask)`` when the last
+data phase of the oldest WR or MWR has arrived. You can drive the device
+model through these two tasks alone.
 
 Timing
 ~~~~~~
 
-Every command is checked against every rule that applies to it, at the
-exact tCK distance of the specification's constraint table. A constraint
-from command A to command B is met when B starts at least the table value
-after A, plus 8 tCK for a (+BL) rule when A is a BL32 RD or WR. The value is
-the one in force when A was issued, so a new timing set given by
-``set_timing`` applies to commands issued after it. The model also counts
-every command that lands exactly on its minimum spacing, per rule, so a
-directed test can show that it reached each minimum.
-
-Within one clock period the check is in tCK. When the tCK period changes
-(an operating-point switch), a constraint that spans the change is checked
-in real time instead: B must start no earlier than A's start plus the
-constraint times A's tCK. Counters frozen across a stretched cycle and
-rescaled with rounding up, as the design specification describes, always
-pass this check.
+Every command is checked against every rule of the specification's
+constraint table at its exact tCK distance, with the value in force when the
+first command was issued (``set_timing`` applies to later commands). The
+model also counts, per rule, every command that lands exactly on its
+minimum spacing. A constraint that spans a change of the tCK period is
+checked in real time instead, so the second command must start no earlier
+than the first one's start plus the constraint times the first one's tCK.
 
 .. list-table::
    :header-rows: 1
@@ -105,15 +94,9 @@ The rules are numbered in this order, which ``rule_violations[i]`` and
 ``phy``.
 
 A command with several chip selects is checked and applied on each selected
-rank. Power-down with banks open is legal and keeps the banks open.
-
-The ``rfcpb`` rule links a REFPB to an ACT or a REFPB of the same bank. A
-REFPB to another bank of the rank is held by ``pbr2pbr`` alone, as in the
-LPDDR4 standard.
-
-Each violation is reported in one line with the simulation time, the tCK
-index, the rule, the offending command and the command that it follows,
-for example::
+rank. Power-down with banks open is legal and keeps the banks open. Each
+violation is reported in one line with the simulation time, the tCK index,
+the rule, the offending command and the command that it follows::
 
   7819.531 ns: bsl_models_checker_tb.u_dev ch0: violation at tCK 10009: rcd:
   RD rank 0 bank 1 row 0x5 col 0x0 BL16 at tCK 10009 is 9 tCK after ACT rank
@@ -129,8 +112,7 @@ Data and mode registers
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The data store holds 32-byte blocks keyed by rank, bank, row and
-``col[9:4]``, so it knows nothing of AXI addresses. A BL32 access covers two
-neighbouring blocks. Byte ``i`` of a burst is byte ``i`` of its 32- or
+``col[9:4]``, and a BL32 access covers two neighbouring blocks. Byte ``i`` of a burst is byte ``i`` of its 32- or
 64-byte block, the order of the DFI data phases. A write takes the bank's
 open row when its WR or MWR is issued and is applied when the PHY has
 delivered its last data phase. A byte whose mask bit is set keeps its old
@@ -156,29 +138,20 @@ so a rank that stops refreshing is reported within that time of crossing
 its limit. A crossing is reported once, and again only after the debt has
 come back within the limit.
 
-A rank in self-refresh owes nothing, because the device refreshes itself.
-An SRX, though, may cut a refresh in progress, so a rank that leaves
-self-refresh must receive one REFAB, or eight REFPB that cover every bank,
-before its next SRE. An SRE before that is a ``refresh`` violation.
+A rank in self-refresh owes nothing. Because an SRX may cut a refresh in
+progress, a rank that leaves self-refresh must receive one REFAB, or eight
+REFPB that cover every bank, before its next SRE, or the SRE is a
+``refresh`` violation.
 
 Rate changes
 ~~~~~~~~~~~~
 
-The controller takes a new multiplier from the readout of an MR4 poll and
-counts at it from a given reference tick on. The model mirrors that
-pipeline, so that it changes the rate at the same point in real time. For an
-MRR of MR4 at tCK index ``n``, with ``rddata`` of the timing set in force:
-
-#. Cycle ``d`` is the controller cycle that holds tCK ``n + rddata + 3``,
-   the fourth phase of the MRR's read data on the DFI.
-#. The controller loads the multiplier in cycle ``d + 2`` and counts at it
-   from cycle ``d + 3`` on.
-#. A tick is counted four cycles after the cycle that holds its reference
-   edge. The first tick at the new rate is therefore the tick of the first
-   rising edge of the reference clock at or after the start of cycle
-   ``d - 1``.
-
-The model switches the rank's rate at that edge. The time from the MRR to
+The model changes a rank's rate at the reference edge at which the
+controller starts to count at the new multiplier (see the specification,
+Maintenance, Temperature multiplier). For an MRR of MR4 at tCK index ``n``,
+cycle ``d`` is the controller cycle that holds tCK ``n + rddata + 3``, and
+the edge is the first rising edge of the reference clock at or after the
+start of cycle ``d - 1``. The time from the MRR to
 the edge counts at the old rate, as in the controller. The MRR returns the
 code of the last ``set_temperature`` at once, and a rank takes a new rate
 only when that code's shift differs from the shift of its last readout.
@@ -188,17 +161,14 @@ changes every rank at once and drops the changes still waiting for their
 edge.
 
 The model finds the cycle starts from the MRR's own tCK period, because no
-switch can fall between an MR4 poll and its readout. It takes the reference
+switch falls between an MR4 poll and its readout. It takes the reference
 edges from ``REF_PERIOD_NS`` and ``REF_FIRST_EDGE_NS`` (40.69 ns and
 20.345 ns, as the top-level harness drives the clock) or from
 ``set_reference``.
 
-The grace of ``set_refresh`` covers what the crossing leaves between the
-two counts. The controller counts each tick four cycles after its edge, and
-it counts a whole tick at the rate of its edge, while the model changes the
-rate at the edge. You should therefore set the grace to one reference tick
-and four cycles of the slowest point in use (53.2 ns at 320 MHz and
-140.7 ns at 40 MHz). A postponement crossing is reported only after it has
+The grace of ``set_refresh`` covers what the reference crossing leaves
+between the two counts. Set it to one reference tick and four cycles of the
+slowest point in use (53.2 ns at 320 MHz and 140.7 ns at 40 MHz). A postponement crossing is reported only after it has
 lasted the grace, and a pull-in is judged against the debt the grace later.
 The top-level testbench uses two reference ticks (81.4 ns) unless a test
 sets its own.
@@ -210,9 +180,8 @@ Power-up
 ~~~~~~~~
 
 With ``START_INITIALIZED`` at 0, or after ``power_off``, the device has
-never seen its reset and takes no command. It then follows the LPDDR4
-power-up sequence with the waits that the controller was given
-(``set_power_up``), in real time:
+never seen its reset. It then checks the power-up sequence in real time,
+with the waits given by ``set_power_up``:
 
 #. The DRAM reset must stay low for at least tINIT1.
 #. After its release every rank has CKE low and sits in power-down. The
@@ -313,9 +282,8 @@ Counters
    * - ``report()``
      - prints the command counts, the busy tCK and the violations per rule
 
-Data bus utilization over a window is the change of ``get_busy_tck``
-divided by the change of ``get_last_tck``, or of the PHY's ``get_cycle``
-times 4.
+Data bus utilization over a window is the change of ``get_busy_tck`` over
+the change of ``get_last_tck``, or of four times the PHY's ``get_cycle``.
 
 PHY model
 ---------
@@ -452,43 +420,3 @@ request until the acknowledge falls, and ``o_stretching`` while the clock is
 held high. The harness checks that no command is on the DFI in a cycle in
 which ``o_stretching`` is set. The 24.576 MHz reference clock is
 left to the harness.
-
-Self-test
----------
-
-The models have their own tests in ``dv/models/selftest``, listed in
-``dv/lists/models.list``. Both run in the simulator and in the coverage simulator.
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - what it covers
-   * - ``models_checker``
-     - a two-rank device driven directly by a command script. For each of
-       70 spacing cases (every rule of the table, each destination and
-       scope, BL16 and BL32 first commands, MRR as a read, multi-rank
-       MRW and SRX, the CA bus and one case across a clock change) the
-       script places the critical command one tCK early and checks exactly
-       one violation of that rule, then at exactly the minimum and checks
-       none and a minimum hit. With a timing set in which every case breaks
-       one rule only, and again with ``TIMING_DEFAULT``. Then 15 state
-       cases that break each bank, power, chip-select and burst rule, a
-       masked write merged into a BL32 read, MRW and MRR, and refresh
-       accounting at and beyond both limits, with a rate change and
-       self-refresh, the full round owed after an SRX (seven banks caught,
-       eight and an all-bank refresh passed), and the power-up sequence
-       passed once and broken seven ways (short reset, a command in reset,
-       early CKE, CKE on one rank, an early first command, an access before
-       ZQ)
-   * - ``models_phy``
-     - a one-rank PHY on the clock generator. Write, masked write and BL32
-       read with the data checked at exactly ``rddata`` tCK, MRW and MRR,
-       training with a failing step, the three update windows, a switch to
-       80 MHz with the stretched cycle and the new period measured, a read
-       12 tCK after its activate across the switch that passes on real
-       time, the relock time, the faults of a command in the update
-       window, in a stretched cycle and in DRAM reset and of stray write
-       data, a power-up sequence after the DRAM reset, a training step
-       that hangs and an update window cut by the controller, and a write
-       dropped by ``flush`` and a bank closed by ``force_idle``
