@@ -622,7 +622,7 @@ Limitations
 * A late PHY window payment by REFAB holds audio on its rank for ``rfcab``,
   which the audio latency bound does not cover.
 * An MR4 poll, escalated or not, never goes ahead of a limit-class refresh.
-  Where no refresh mode keeps pace on either rank of a channel, their
+  Where no refresh mode keeps pace on both ranks of a channel, their
   limit-class REFABs can follow one another with no gap in the request
   register, and the poll then waits until the debt falls below the lead,
   which at the multiplier in force it does not.
