@@ -734,8 +734,9 @@ gives the bounds.
 The rules that these units keep are:
 
 * Refreshes paid for a switch or a PHY window rank above every best-effort
-  entry and below audio, and they may close a bank that has queued hits, so
-  a stream of row hits cannot hold a switch off.
+  entry and below audio, except a late PHY window's payment, which takes the
+  limit class (see PHY windows). They may close a bank that has queued hits,
+  so a stream of row hits cannot hold a switch off.
 * A PHY master window is granted for at most a programmed length. Inside a
   switch it is placed after the drain and counted in the blackout. Outside a
   switch it is deferred for up to a programmed time, waiting for a switch,
