@@ -1007,7 +1007,7 @@ taken back for the time since the MRR. Reference ticks are 0
 around the first enable, so its start is exact. The model counts from the
 ticks of the fifth cycle after the first enable, and holds a rank's debt for
 the ticks from the fifth cycle after its self-refresh state rises to the
-fifth cycle after it falls, so a counting gate off by a cycle shows as a
+fifth cycle after it falls, so a self-refresh hold off by a cycle shows as a
 debt mismatch in the self-refresh phases. A scheduler model
 acknowledges after a random wait, at once at the limit, never for a rank in
 self-refresh, and holds postponable and background requests on a target
