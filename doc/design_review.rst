@@ -721,7 +721,8 @@ faults.
      - high
      - The refresh unit reports the targets of limit-class refreshes that
        wait, and the scheduler keeps best-effort work off them.
-     - ``top_maint_aimed_pair_most_large``, ``refresh_two_ranks``
+     - ``refresh_two_ranks`` (test bug M111), ``top_maint_aimed_pair_*``,
+       which do not reproduce the case on the RTL before the fix
    * - A5
      - A switch at 4x without self-refresh from or to 80 or 40 MHz took up
        to 12.2 us with its payment, and the unit paid for the blackout
@@ -756,3 +757,19 @@ faults.
      - low
      - The flag is a member of the test class. No RTL change.
      - ``top_maint_limit_aimed_*`` in both simulators
+   * - A9
+     - After switches from 320 MHz to 40 and 80 MHz through self-refresh,
+       a limit-class REFAB was decided on the rank of a waiting audio write
+       9.5 ns before the audio guard's lead. The refresh unit applied its
+       start and the rank's self-refresh state to ticks as they arrived,
+       four cycles after their reference edges, while the device counts
+       from the commands on the DFI, so each self-refresh left the unit
+       ahead, by up to 122 ns after five switches.
+     - high
+     - The unit delays the start by four cycles and the self-refresh state
+       by five before its counting gate, so it counts the ticks whose edges
+       fall while the device accrues. The split tick at each end is not
+       carried, and the specification states the difference that it
+       leaves (see the README's known issues).
+     - ``top_sw_debt_audio_large``, ``top_sw_debt_audio_small``,
+       ``top_sw_blackout_sr_*``, ``unit_refresh.list``

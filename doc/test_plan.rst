@@ -1040,9 +1040,10 @@ self-refresh, and holds postponable and background requests on a target
 with queued work. Audio pieces on their way to the queue
 (``i_audio_pending``) come in random bursts. The timing set is the reset
 set taken to the point's longer tCK, never below 4. The tests run with one
-and two ranks at 40 MHz, with two ranks at 320 MHz
-(``refresh_two_ranks_320``) and with up to two ticks a cycle at 40 MHz
-(``refresh_fast_ticks``), each with both limits at 8 and at 127, and
+rank (``refresh_one_rank``) and two ranks (``refresh_two_ranks``) at
+40 MHz, with two ranks at 320 MHz (``refresh_two_ranks_320``), with up to
+two ticks a cycle at 40 MHz (``refresh_fast_ticks``) and with the longest
+lead (``refresh_long_lead``), each with both limits at 8 and at 127, and
 check:
 
 * the debt shown equals the model's in every cycle,
