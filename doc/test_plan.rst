@@ -1042,8 +1042,10 @@ with queued work. Audio pieces on their way to the queue
 set taken to the point's longer tCK, never below 4. The tests run with one
 rank (``refresh_one_rank``) and two ranks (``refresh_two_ranks``) at
 40 MHz, with two ranks at 320 MHz (``refresh_two_ranks_320``), with up to
-two ticks a cycle at 40 MHz (``refresh_fast_ticks``) and with the longest
-lead (``refresh_long_lead``), each with both limits at 8 and at 127, and
+two ticks a cycle at 40 MHz (``refresh_fast_ticks``) and with a lead of
+more than 16 units at 2x and 4x, from the largest ``ras``, ``wr``, ``rppb``
+and ``faw`` (``refresh_long_lead``, which leaves out the blackout and
+self-refresh lead phases), each with both limits at 8 and at 127, and
 check:
 
 * the debt shown equals the model's in every cycle,
