@@ -64,8 +64,9 @@ the CI shares, coverage rules and proofs are described in
 
 The figures are measured at 320 MHz with the reset-default timing set and
 per-bank refresh on, with the device models checking every constraint and
-refresh in real time. Layout and synthesis figures are on revision 7cb8e51,
-before the later refresh, switch-hold, port and scheduler changes.
+refresh in real time. The layout figures are on revision 4f43648, which
+has the first timing changes but not the later refresh, switch and window
+changes. The synthesis figures are on the RTL as it stands here.
 
 | figure | target | small build | large build | make target |
 |---|---|---|---|---|
@@ -80,19 +81,18 @@ before the later refresh, switch-hold, port and scheduler changes.
 | test bugs caught | every one, at most two waived | 66 of 72 caught, 4 proved equivalent, 2 waived | | `make mutants` |
 | ordering models | every shipped configuration passes, every rejected rule fails | 3 pass, 7 fail as expected | | `make model` |
 | line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.4% of lines, 98.4% of branches (97.5% of expressions, reported only), every cover point hit, in a run that failed on five tests since marked | | `make coverage` |
-| full-size synthesis, slow corner | no negative slack | 13 ps (299 ps short before repair) | 8 ps (596 ps short before repair) | `make synth` |
-| setup slack after layout, WC | no negative slack | 68.8 ps | -272.3 ps, earlier RTL | `make pnr` |
-| hold slack after layout, BC | no negative slack | 2.2 ps | -206.2 ps, earlier RTL | `make pnr` |
-| unrouted nets and router DRC violations | none | none | none, earlier RTL | `make pnr` |
-| cells after layout, with clock tree and hold buffers | | 278,328, 15 macros, 33,196 um2 | 508,035, 38 macros, 67,221 um2, earlier RTL | `make pnr` |
-| routed netlist equal to the RTL | proved | proved | not run | `make pnr` |
-| synthesized netlist runs `top_smoke_small`, control outputs known after reset | both pass | both pass | not run | `make netlist-sim` |
+| full-size synthesis, slow corner | no negative slack | 13 ps on the layout estimate, 475 ps short before repair | 7 ps on the layout estimate, 467 ps short before repair | `make synth` |
+| setup slack after layout, WC | no negative slack | 267.6 ps | 199.2 ps | `make pnr` |
+| hold slack after layout, BC | no negative slack | 5.6 ps | 2.4 ps | `make pnr` |
+| unrouted nets and router DRC violations | none | none | none | `make pnr` |
+| cells after layout, with clock tree and hold buffers | | 172,313, 15 macros, 25,312 um2 | 418,659, 38 macros, 61,080 um2 | `make pnr` |
+| routed netlist equal to the RTL | proved | proved | proved | `make pnr` |
+| synthesized netlist runs `top_smoke_small`, control outputs known after reset | both pass | both pass | not required | `make pnr`, `make netlist-sim` |
 
 The latency and blackout figures are the worst of the named tests. The
 blackout row leaves out `top_sw_blackout_4x_*`, which stretches the MRW waits
-toward 4 us to test refresh accounting (4.13 us at most). The small build's
-layout is a second attempt that took the first run's global routes through
-routing again with the hold repair on extracted wires.
+toward 4 us to test refresh accounting. Each build was laid out whole in
+one `make pnr` run.
 
 ## Layout
 
@@ -167,6 +167,6 @@ Proofs, coverage and test bugs:
 
 Layout and timing:
 
-- SYNTH_LINE
-- LAYOUT_REV_LINE
+- Before repair, `make synth` misses 320 MHz by 475 ps (small) and 467 ps (large), against an aim of about 300 ps, on paths inside the refresh unit (the multiplier and blackout count into the register of waiting limit-class targets); both builds meet the clock on the estimate after repair, and two rounds of pipelining have not closed the gap.
+- The layout figures are on revision 4f43648, and the later refresh, switch, window and timing changes have not been laid out.
 - Paths through ports read worse than they are, because all port delays count from one virtual clock whose latency spans both corners.
