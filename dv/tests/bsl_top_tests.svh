@@ -364,7 +364,7 @@ class bsl_top_tests extends bsl_top_env;
     reg_read(REG_TIMING_SET, data);
     check(data == 32'h361b_1717, $sformatf("TIMING0 of point 0 reads 0x%08h", data));
     reg_write(REG_ID, 32'h0, 1);
-    reg_read(12'h550, data, 1);
+    reg_read(12'h558, data, 1);
     reg_read(12'ha00, data, 1);
     check(data == 0, "a refused read returns data");
     note("register traffic beside AXI traffic");
