@@ -67,6 +67,7 @@ module bsl_refresh
   localparam int CHANNEL_CYCLES_TCK = 32;
   localparam int TICK_SIXTEENTHS = 16;
   localparam int BLACKOUT_SIXTEENTHS = 1573;
+  localparam int BLACKOUT_REFI_MIN = (BLACKOUT_SIXTEENTHS + LEAD_STEPS) / (LEAD_STEPS + 1);
   localparam logic [BLACKOUT_W-1:0] BLACKOUT_UNKNOWN = '1;
 
   // Start and request state
@@ -288,7 +289,7 @@ module bsl_refresh
         blackout_nxt = blackout_nxt + BLACKOUT_W'(1);
       end
     end
-    if (multiple_r[LEAD_STEPS] < MULTIPLE_W'(BLACKOUT_SIXTEENTHS)) begin
+    if (multiple_r[0] < MULTIPLE_W'(BLACKOUT_REFI_MIN)) begin
       blackout_nxt = BLACKOUT_UNKNOWN;
     end
   end
