@@ -71,14 +71,16 @@ changes. The synthesis figures are on the RTL as it stands here.
 | figure | target | small build | large build | make target |
 |---|---|---|---|---|
 | data-bus utilization, 64-byte sequential reads, one port | at least 85% | 98.0% | 99.9% | `make test` (`top_util_seq_*`, `top_maint_util_seq_*`) |
-| data-bus utilization, random 2:1 read/write mix, three ports | at least 55% | not applicable | 65.6% to 65.9% | `make test` (`top_util_mix_large`, `top_maint_util_mix_large`) |
-| worst audio read latency, other ports saturating | at most 150 cycles | 69 cycles | 70 cycles | `make test` (`top_r6_audio_latency_*`, `top_maint_audio_latency_*`) |
-| worst audio read latency with PHY update windows | at most 150 cycles | 72 cycles | 78 cycles | `make test` (`top_maint_update_windows_*`) |
-| switch blackout, worst pair of points | at most 4 us | 3.48 us | 3.57 us | `make test` (`top_sw_blackout_idle_*`, `top_sw_blackout_sr_*`, `top_sw_underrun_*`) |
+| data-bus utilization, random 2:1 read/write mix, three ports | at least 55% | not applicable | 62.6% to 65.6% | `make test` (`top_util_mix_large`, `top_maint_util_mix_large`) |
+| worst audio read latency, other ports saturating | at most 150 cycles | 73 cycles | 73 cycles | `make test` (`top_r6_audio_latency_*`, `top_maint_audio_latency_*`) |
+| worst audio read latency with PHY update windows | at most 150 cycles | 66 cycles | 83 cycles | `make test` (`top_maint_update_windows_*`) |
+| worst audio read latency with PHY update windows under audio on every bank of a rank | at most 150 cycles | 141 cycles | 119 cycles | `make test` (`top_audio_window_*`) |
+| switch request to release, 40 MHz, debt at its limit, audio DMA running | at most 10 us (audio FIFO) | 6.6 us | 8.4 us | `make test` (`top_maint_switch_debt_40_*`) |
+| switch blackout, worst pair of points | at most 4 us | 3.6 us | 3.5 us | `make test` (`top_sw_blackout_idle_*`, `top_sw_blackout_sr_*`, `top_sw_underrun_*`) |
 | audio FIFO underruns over 100 random switches | none | none | none | `make test` (`top_sw_underrun_*`) |
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
 | constraints met at exactly their minimum in a directed test | every one | every one | every one | `make test` (`top_min_spacing_4tck_*`, `top_max_spacing_*`, `top_maint_min_spacing_low_*`, `top_maint_min_spacing_high_*`, `top_feat_rpab_exact_*`) |
-| test bugs caught | every one, at most two waived | 66 of 72 caught, 4 proved equivalent, 2 waived | | `make mutants` |
+| test bugs caught | every one, at most two waived | 73 of 79 caught, 4 proved equivalent, 2 waived | | `make mutants` |
 | ordering models | every shipped configuration passes, every rejected rule fails | 3 pass, 7 fail as expected | | `make model` |
 | line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.4% of lines, 98.4% of branches (97.5% of expressions, reported only), every cover point hit, in a run that failed on five tests since marked | | `make coverage` |
 | full-size synthesis, slow corner | no negative slack | 13 ps on the layout estimate, 475 ps short before repair | 7 ps on the layout estimate, 467 ps short before repair | `make synth` |
