@@ -161,8 +161,9 @@ is left undecided. Every proof is unbounded except the cover run of the
 stretch proof, which is bounded at 55 cycles. The scope, assumptions and
 properties of each proof are given in the test plan.
 
-The times are those of the last ``make formal`` run with ``FORMAL_JOBS=2``
-on the shared 8-core machine, whose load average stayed above 20. The
+The times are those of the last ``make formal`` run, inside a clean-clone
+``make ci`` with ``FORMAL_JOBS=2`` on a shared 8-core machine whose load
+average stayed above 40. The
 process time is what a task needs on one core.
 
 .. list-table::
@@ -177,47 +178,47 @@ process time is what a task needs on one core.
      - a timing counter's legality against the load formula
      - prove
      - unbounded
-     - 7 s (2 s), 5 s (2 s)
+     - 4 s (2 s), 4 s (2 s)
    * - ``bsl_sched_bank``
      - bank-state consistency of the scheduler with the queue, for any
        decisions that keep to the pick facts
      - prove
      - unbounded
-     - 642 s (369 s)
+     - 496 s (310 s)
    * - ``bsl_cmd_queue_order``
      - the queue's age order is a strict total order, and every dependency
        points at an older entry
      - prove
      - unbounded
-     - 65 s (32 s)
+     - 46 s (27 s)
    * - ``bsl_sched_pick:pick_one_rank``, ``:pick_two_ranks``
      - a legal candidate of the highest class present is decided in its
        cycle and first free phase, and the pick facts hold
      - prove
      - unbounded
-     - 177 s (43 s), 256 s (59 s)
+     - 66 s (42 s), 89 s (55 s)
    * - ``bsl_sched_pick:candidates``
      - the candidate facts that the pick proof assumes
      - prove
      - unbounded
-     - 177 s (69 s)
+     - 96 s (61 s)
    * - ``bsl_freq_stretch:prove``
      - no command while the clock is stretched, with the switch and
        initialization units
      - prove
      - unbounded
-     - 127 s (63 s)
+     - 108 s (65 s)
    * - ``bsl_freq_stretch:reach``
      - the stretch proof's cover points (the boot stretch, a PREA carried
        into a switch)
      - cover
      - 55 cycles
-     - 219 s (138 s)
+     - 263 s (142 s)
    * - ``bsl_formal_tb``
      - the same properties as concurrent assertions in the simulator
      - simulation
      - 20,000 cycles
-     - 7 s
+     - 4 s
 
 The bind file ``dv/formal/bsl_sched_bind.sv`` places the first-legal rule as
 concurrent assertions in every scheduler. Both top-level file lists include
