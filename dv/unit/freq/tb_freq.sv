@@ -339,6 +339,7 @@ module tb_freq
   int                            accept_longest = 0;
   int                            escalations = 0;
   logic                          hold_queue_d = 1'b0;
+  logic       [NUM_CHANNELS-1:0] refresh_ready_d = '0;
   logic                          clkgen_req_d = 1'b0;
   logic                          sr_enter_d = 1'b0;
   logic                          quiet_d = 1'b0;
@@ -597,6 +598,10 @@ module tb_freq
             admit_lead_cycle = cycle;
           end
           admit_leads++;
+        end else if (hold_queue_d && !sw_swap && pay_refresh && (refresh_ready_d != '1)) begin
+          // A channel not ready at the end of the precharge sends the switch
+          // back to its payment with both holds dropped
+          $display("tb_freq: cycle %0d: switch back to its payment", cycle);
         end else if (sw_count != 0) begin
           fail("admission held until the queue was released");
         end
@@ -657,6 +662,7 @@ module tb_freq
     hold_accept_d <= hold_accept;
     pay_blocked_d <= pay_blocked;
     hold_queue_d <= hold_queue;
+    refresh_ready_d <= refresh_ready;
     clkgen_req_d <= clkgen_req;
     sr_enter_d <= sr_enter;
     quiet_d <= quiet;

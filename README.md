@@ -127,7 +127,7 @@ A release needs none of these.
 ## Known issues
 
 Each line is a known failure, a missed check or a weakness, with its reason.
-No test is marked as a known failure.
+One test is marked as a known failure in the coverage simulator.
 
 Refresh, switch and PHY windows:
 
@@ -157,6 +157,7 @@ Refresh, switch and PHY windows:
 
 Proofs, coverage and test bugs:
 
+- `init_windows_random_large` is marked `xfail-coverage`: its check that at least one controller update payment was timed (one that nothing else held) fails in the coverage simulator, whose random stream held all six of channel 0's updates, while the simulator times five; the check was added with this revision's tighter interval timing.
 - The stretch proof assumes that a PREA carried into a switch is decided within eight paused cycles, because its channel model has no timing, and its cover run no longer reaches a stretch after a late power exit.
 - No proof covers how the audio-bank input keeps maintenance off waiting audio, because the formal harnesses hold that input at zero.
 - The bank-state proof covers one rank, two banks and two rows, and holds only while the pick tasks that give its assumptions pass.
