@@ -46,29 +46,31 @@ cores first.
 Outside CI each target takes every core unless you set its variable, and a
 proof task has 1,800 s.
 
-The last clean-clone run on the shared 8-core machine took 2,651 s in all,
-against the half-hour aim. Every target passed except ``make coverage``,
-which failed only on the five tests that have since been marked as known
-failures. The longest path is the coverage simulator's build of the large
-top-level testbench followed by its longest tests.
+The last clean-clone run took over an hour, against the half-hour aim, on
+an 8-core machine that also ran layout and proof jobs (load average above
+40). Its test, test-bug and coverage targets failed on tests and test bugs
+that were corrected afterwards, and its coverage target had not finished
+when the figures below were taken. The longest path is the coverage
+simulator's builds of the top-level testbenches followed by their longest
+tests.
 
 .. list-table::
    :header-rows: 1
 
    * - step
      - time in that run
+   * - ``make lint``
+     - 85 s
    * - ``make formal``
-     - 409 s
+     - 635 s
    * - ``make mutants``
-     - 415 s
+     - 667 s
    * - ``make test``
-     - 1,215 s
-   * - ``make coverage``
-     - 2,651 s
+     - 1,961 s
+   * - build of ``tb_small`` in the coverage simulator
+     - 2,323 s
    * - build of ``tb_large`` in the coverage simulator
-     - 1,919 s
-   * - ``top_maint_power_up_full_large`` in the coverage simulator
-     - 703 s
+     - 2,975 s
 
 Test lists
 ----------
