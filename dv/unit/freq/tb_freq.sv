@@ -340,6 +340,7 @@ module tb_freq
   int                            escalations = 0;
   logic                          hold_queue_d = 1'b0;
   logic       [NUM_CHANNELS-1:0] refresh_ready_d = '0;
+  logic                          back_to_pay;
   logic                          clkgen_req_d = 1'b0;
   logic                          sr_enter_d = 1'b0;
   logic                          quiet_d = 1'b0;
@@ -350,6 +351,10 @@ module tb_freq
   int                            window_prea_waits = 0;
   logic       [NUM_CHANNELS-1:0] phy_start_d = '0;
   timing_t    [  NUM_POINTS-1:0] set_d;
+
+  // Switch sent back to its payment by a channel not ready after the precharge
+  assign back_to_pay = hold_queue_d && !hold_queue && !sw_swap && pay_refresh
+      && (refresh_ready_d != '1);
 
   task automatic fail(string message);
     errors++;
@@ -598,7 +603,7 @@ module tb_freq
             admit_lead_cycle = cycle;
           end
           admit_leads++;
-        end else if (hold_queue_d && !sw_swap && pay_refresh && (refresh_ready_d != '1)) begin
+        end else if (back_to_pay) begin
           // A channel not ready at the end of the precharge sends the switch
           // back to its payment with both holds dropped
           $display("tb_freq: cycle %0d: switch back to its payment", cycle);
@@ -614,7 +619,7 @@ module tb_freq
           sw_mrw_ack_cycle[c] = cycle;
         end
       end
-      if (!hold_queue && hold_queue_d && in_switch && sw_count > 0) begin
+      if (!hold_queue && hold_queue_d && in_switch && sw_count > 0 && !back_to_pay) begin
         longint last_ack;
         longint due;
         bit all_acked;
@@ -635,7 +640,7 @@ module tb_freq
       end
 
       // Resume
-      if (!hold_queue && hold_queue_d && in_switch) begin
+      if (!hold_queue && hold_queue_d && in_switch && !back_to_pay) begin
         if (!sw_swap) fail("traffic resumed without a swap");
         if (sw_sr && chan_any_sr != '0) fail("traffic resumed in self-refresh");
         for (int c = 0; c < NUM_CHANNELS; c++) begin
