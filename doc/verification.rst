@@ -49,8 +49,9 @@ proof task has 1,800 s.
 The last clean-clone run took over an hour, against the half-hour aim, on
 an 8-core machine that also ran layout and proof jobs (load average above
 40). Its test, test-bug and coverage targets failed on tests and test bugs
-that were corrected afterwards, and its coverage target had not finished
-when the figures below were taken. The longest path is the coverage
+that were corrected afterwards, and its coverage target also missed one
+cover point (SRX in phase 2), which ``top_maint_min_spacing_high_large``
+reaches in the simulator on the current RTL. The longest path is the coverage
 simulator's builds of the top-level testbenches followed by their longest
 tests.
 
@@ -71,6 +72,8 @@ tests.
      - 2,323 s
    * - build of ``tb_large`` in the coverage simulator
      - 2,975 s
+   * - ``make coverage``
+     - 4,014 s
 
 Test lists
 ----------

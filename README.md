@@ -82,7 +82,7 @@ changes. The synthesis figures are on the RTL as it stands here.
 | constraints met at exactly their minimum in a directed test | every one | every one | every one | `make test` (`top_min_spacing_4tck_*`, `top_max_spacing_*`, `top_maint_min_spacing_low_*`, `top_maint_min_spacing_high_*`, `top_feat_rpab_exact_*`) |
 | test bugs caught | every one, at most two waived | 73 of 79 caught, 4 proved equivalent, 2 waived | | `make mutants` |
 | ordering models | every shipped configuration passes, every rejected rule fails | 3 pass, 7 fail as expected | | `make model` |
-| line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.4% of lines, 98.4% of branches (97.5% of expressions, reported only), every cover point hit, on the RTL before the refresh, window and timing changes listed in the design review's rows D1 to A9; not yet measured on this RTL | | `make coverage` |
+| line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.1% of lines, 98.2% of branches (97.6% of expressions, reported only) over both builds; one cover point (SRX in phase 2) missed, in a run on this RTL with the counting gate that was taken out again, whose four failing tests were corrected afterwards | | `make coverage` |
 | full-size synthesis, slow corner | no negative slack | 13 ps on the layout estimate, 475 ps short before repair | 7 ps on the layout estimate, 467 ps short before repair | `make synth` |
 | setup slack after layout, WC | no negative slack | 267.6 ps | 199.2 ps | `make pnr` |
 | hold slack after layout, BC | no negative slack | 5.6 ps | 2.4 ps | `make pnr` |
@@ -158,6 +158,7 @@ Refresh, switch and PHY windows:
 Proofs, coverage and test bugs:
 
 - `init_windows_random_large` is marked `xfail-coverage`: its check that at least one controller update payment was timed (one that nothing else held) fails in the coverage simulator, whose random stream held all six of channel 0's updates, while the simulator times five; the check was added with this revision's tighter interval timing.
+- The cover point of SRX in phase 2 was missed in the last coverage run, on the RTL with the counting gate that was taken out again; `top_maint_min_spacing_high_large` reaches it in the simulator on this RTL, and the coverage run has not been repeated.
 - The stretch proof assumes that a PREA carried into a switch is decided within eight paused cycles, because its channel model has no timing, and its cover run no longer reaches a stretch after a late power exit.
 - No proof covers how the audio-bank input keeps maintenance off waiting audio, because the formal harnesses hold that input at zero.
 - The bank-state proof covers one rank, two banks and two rows, and holds only while the pick tasks that give its assumptions pass.
@@ -166,7 +167,7 @@ Proofs, coverage and test bugs:
 - Only `top_feat_addr_map_*` programs the address map and only `top_feat_page_policy_*`, `top_feat_urgency_large` and `top_feat_rpab_exact_*` change SCHED, so other tests use the defaults.
 - `top_feat_urgency_large` does not check the arbiter's bound of `starve_limit + 4 * B + 1` open cycles, because the ports do not show the queue's free count.
 - The ordering model's four-entry pipeline run is bounded at 9 cycles and leaves out one request kind, because the full run takes over five minutes.
-- `make ci` took over an hour in its last clean-clone run against its half-hour aim, on a machine shared with layout and proof runs, because the coverage simulator's builds of `tb_small` and `tb_large` took 2,323 s and 2,975 s; that run's coverage target had not finished when these figures were taken.
+- `make ci` took over an hour in its last clean-clone run against its half-hour aim, on a machine shared with layout and proof runs, because the coverage simulator's builds of `tb_small` and `tb_large` took 2,323 s and 2,975 s; that run's coverage target took 4,014 s.
 
 Layout and timing:
 
