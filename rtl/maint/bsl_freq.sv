@@ -360,14 +360,14 @@ module bsl_freq
         // drain itself can leave it above the threshold, and audio held at
         // its port would keep the payment off its rank, so go back to the
         // payment with traffic running instead of waiting here.
-        if (dwelt(dwell_r, SETTLE_CYCLES) && closed && req_r == '0 && !refresh_ready) begin
-          step_nxt = STEP_PAY;
-          dwell_nxt = '0;
-          hold_admit_nxt = 1'b0;
-          hold_best_effort_nxt = 1'b0;
-          hold_queue_nxt = 1'b0;
-        end else if (dwelt(dwell_r, SETTLE_CYCLES) && closed && req_r == '0) begin
-          if (!sr_used_r && (i_refresh_sr == '0)) begin
+        if (dwelt(dwell_r, SETTLE_CYCLES) && closed && req_r == '0) begin
+          if (!refresh_ready) begin
+            step_nxt = STEP_PAY;
+            dwell_nxt = '0;
+            hold_admit_nxt = 1'b0;
+            hold_best_effort_nxt = 1'b0;
+            hold_queue_nxt = 1'b0;
+          end else if (!sr_used_r && (i_refresh_sr == '0)) begin
             step_nxt = STEP_QUIET;
             dwell_nxt = '0;
             pay_refresh_nxt = 1'b0;
