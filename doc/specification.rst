@@ -515,6 +515,31 @@ its accounting there. Its limit check then needs only the grace that the
 crossing already needs, one tick and four cycles. While the reference is
 invalid the unit counts fallback ticks, and this rule does not place them.
 
+The refresh unit counts a tick of a rank only when its reference edge falls
+in a cycle in which the device accrues refresh for that rank. It counts from
+the edges of the cycle after the first rise of ``i_enable``. An SRE or SRX
+decided in cycle ``D`` reaches the DFI in cycle ``D + 2``, and the unit stops
+or resumes counting with the edges of that cycle. It therefore delays the
+start by the crossing depth (4 cycles), and the rank's self-refresh state,
+which changes in cycle ``D + 1``, by the crossing depth plus the two cycles
+from decision to DFI, less the one cycle it already lags (5 cycles). Both
+delays are registers.
+
+A tick stands for a whole reference period, while the device starts, pauses
+and resumes its accounting at an instant. The period that contains each of
+these instants is split, and the unit does not carry the split part:
+
+* At the start it counts the first period whole, up to one tick more than
+  the device.
+* At an SRE it stops up to one tick and one cycle, of the point in force,
+  before the device.
+* At an SRX it resumes up to one tick and one cycle, of the point in force,
+  before the device.
+
+A self-refresh therefore moves the unit's count against the device's by
+less than one tick and one cycle, in either direction. These differences
+are not taken back, so they add up over the self-refreshes since the start.
+
 Refresh mode and pace
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -94,9 +94,11 @@ model's time left before the postponement limit is longer than the refresh
 unit's lead. The lead comes from the refresh unit's specification, computed
 from the timing set and operating point in force, the number of ranks and
 the refresh mode, and is capped at 16 units of the rank's rate. Two cycles
-of the point in force are added to it, because the unit resumes counting at
-the SRX decision and the device at the SRX. The SRE of a switch is left out,
-because a switch drains audio first.
+of the point in force are added to it. Note that this is tighter than the
+refresh unit's specification, which also allows one tick and one cycle for
+each SRX and one tick for the start, because the unit does not carry the
+split reference period at either. The SRE of a switch is left out, because
+a switch drains audio first.
 
 An audio request waits on each 64-byte block that it addresses, from the
 cycle of its address handshake until a RD (for a read) or a WR or MWR (for
@@ -1028,7 +1030,11 @@ specified (``16 * 2 ** shift`` per tick against ``refi_unit``, at most one
 unit per cycle, the remainder kept across a rate change) and applies a
 readout's shift from the cycle after the readout, with nothing made up or
 taken back for the time since the MRR. Reference ticks are 0
-around the first enable, so its start is exact. A scheduler model
+around the first enable, so its start is exact. The model counts from the
+ticks of the fifth cycle after the first enable, and holds a rank's debt for
+the ticks from the fifth cycle after its self-refresh state rises to the
+fifth cycle after it falls, so a self-refresh hold off by a cycle shows as a
+debt mismatch in the self-refresh phases. A scheduler model
 acknowledges after a random wait, at once at the limit, never for a rank in
 self-refresh, and holds postponable and background requests on a target
 with queued work. Audio pieces on their way to the queue

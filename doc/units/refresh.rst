@@ -237,12 +237,18 @@ exactly ``refi_unit / 2`` reference ticks (3.886 us for 191), the tREFI
 that the unit counts. With a longer tREFI in the model, its debt falls
 behind the unit's over a long run.
 
-The debt holds from the decision of an SRE to the decision of the SRX,
-while the device holds it from the SRE to the SRX at the device, two cycles
-later each. A self-refresh that ends at a slower point than it began
-therefore leaves the unit's time left shorter than the device's, by up to
-two cycles of the point in force (6.25 ns at 320 MHz, 50 ns at 40 MHz). A
-check against the device model must allow the lead plus these two cycles.
+The debt holds for the ticks whose edges fall from the cycle of the SRE on
+the DFI up to the cycle of the SRX on the DFI, as the device's accounting
+does (Maintenance, Reference time, in the specification). The unit delays
+``i_rank_sr`` by five cycles and its start by four to place them. The
+reference period that contains each SRE and each SRX is still split
+between the two counts. An SRX can leave the unit's time left shorter than
+the device's by up to one tick and one cycle of the point in force (44 ns at
+320 MHz, 66 ns at 40 MHz), and an SRE can leave it longer by as much. The
+start can leave it shorter by up to one tick. These differences add up over
+successive self-refreshes, so a check against the device model must allow
+the lead plus one tick and one cycle for each SRX since the start, and one
+tick for the start.
 
 The terms cover the worst case, which is a large-build channel in which both
 ranks reach the lead in the same cycle:

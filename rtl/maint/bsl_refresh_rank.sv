@@ -80,6 +80,10 @@ module bsl_refresh_rank
   localparam int SWITCH_SPAN_4X = 19;
   localparam int ROUND_RESERVE = NUM_BANKS - PULLIN_LEAD;
   localparam int IDLE_W = 4;
+  localparam int CROSSING_DEPTH = 4;
+  localparam int DFI_DEPTH = 2;
+  localparam int SR_DELAY = CROSSING_DEPTH + DFI_DEPTH - 1;
+  localparam int START_DELAY = CROSSING_DEPTH;
   localparam logic [IDLE_W-1:0] PULLIN_IDLE_TICKS = IDLE_W'(8);
   localparam logic [IDLE_W-1:0] WARM_TICKS = IDLE_W'(8);
   localparam logic [ACC_W-1:0] ACC_MAX = '1;
@@ -121,6 +125,10 @@ module bsl_refresh_rank
   logic                        no_pace_nxt;
   logic                        late_pace_r;
   logic                        late_pace_nxt;
+  logic        [SR_DELAY-1:0]  sr_delay_r;
+  logic        [SR_DELAY-1:0]  sr_delay_nxt;
+  logic        [START_DELAY-1:0] start_delay_r;
+  logic        [START_DELAY-1:0] start_delay_nxt;
 
   logic                        counting;
   logic        [INC_W-1:0]     increment;
@@ -209,10 +217,17 @@ module bsl_refresh_rank
     endcase
   end
 
+  // Delay the self-refresh state and the start to the ticks they cover.
+  // A tick is counted four cycles after its edge, and the device pauses at
+  // the SRE and resumes at the SRX on the DFI, two cycles after the decision
+  // and one after the rank state changes.
+  assign sr_delay_nxt = {sr_delay_r[SR_DELAY-2:0], i_in_sr};
+  assign start_delay_nxt = {start_delay_r[START_DELAY-2:0], i_started};
+
   // Add reference time and take out at most one unit per cycle. The remainder
   // stays in the accumulator, so no time is lost, and a unit that is owed
   // after a long stretched cycle comes out in the cycles that follow.
-  assign counting = i_started && i_cfg.enable && !i_in_sr;
+  assign counting = start_delay_r[START_DELAY-1] && i_cfg.enable && !sr_delay_r[SR_DELAY-1];
 
   always_comb begin
     acc_sum = {1'b0, acc_r} + (ACC_W + 1)'(increment);
@@ -574,6 +589,8 @@ module bsl_refresh_rank
       pace_r <= 1'b1;
       no_pace_r <= 1'b0;
       late_pace_r <= 1'b1;
+      sr_delay_r <= '0;
+      start_delay_r <= '0;
     end else begin
       acc_r <= acc_nxt;
       debt_r <= debt_nxt;
@@ -593,6 +610,8 @@ module bsl_refresh_rank
       pace_r <= pace_nxt;
       no_pace_r <= no_pace_nxt;
       late_pace_r <= late_pace_nxt;
+      sr_delay_r <= sr_delay_nxt;
+      start_delay_r <= start_delay_nxt;
     end
   end
 

@@ -117,6 +117,8 @@ module tb_refresh
   bit          built_audio;
   int          audio_after;
   bit          enable_seen;
+  int          enable_age;
+  logic [4:0]  sr_history [MAX_RANKS];
   int          quiet_ticks;
   int          stretch_ticks;
   logic [NUM_BANKS-1:0] round_banks [MAX_RANKS];
@@ -611,6 +613,8 @@ module tb_refresh
     cycle++;
     if (!rst_n) begin
       enable_seen = 1'b0;
+      enable_age = 0;
+      for (int r = 0; r < MAX_RANKS; r++) sr_history[r] = '0;
       built_enable = 1'b0;
       built_audio = 1'b0;
       audio_cycles = 0;
@@ -653,10 +657,13 @@ module tb_refresh
 
       // Grow at the rate in force, at most one unit per cycle. A readout's
       // multiplier counts from the next cycle's ticks, with nothing made up.
+      // Counting starts with the ticks of the fifth cycle after the first
+      // enable, and a self-refresh holds the ticks of the fifth cycle after
+      // the rank state rises up to those of the fifth cycle after it falls.
       if (enable_seen) begin
         ticks_total += longint'(ref_ticks);
         for (int r = 0; r < NUM_RANKS; r++) begin
-          if (rank_sr[r]) continue;
+          if (enable_age < 5 || sr_history[r][4]) continue;
           accumulator[r] += int'(ref_ticks) * tick_step(r);
           if (accumulator[r] >= int'(cfg.refi_unit)) begin
             accumulator[r] -= int'(cfg.refi_unit);
@@ -665,6 +672,10 @@ module tb_refresh
           if (accumulator[r] > 2 ** 18 - 1) accumulator[r] = 2 ** 18 - 1;
         end
       end
+
+      // Age the start and the self-refresh state
+      if (enable_seen && enable_age < 5) enable_age++;
+      for (int r = 0; r < MAX_RANKS; r++) sr_history[r] = {sr_history[r][3:0], rank_sr[r]};
 
       // Pay what the scheduler decides, and owe a round from each SRX
       if (ack) take_command(req);
