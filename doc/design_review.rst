@@ -760,16 +760,20 @@ faults.
    * - A9
      - After switches from 320 MHz to 40 and 80 MHz through self-refresh,
        a limit-class REFAB was decided on the rank of a waiting audio write
-       9.5 ns before the audio guard's lead. The refresh unit applies its
-       start and the rank's self-refresh state to ticks as they arrive,
+       9.5 ns before the audio guard's lead. The refresh unit applied its
+       start and the rank's self-refresh state to ticks as they arrived,
        four cycles after their reference edges, while the device counts
-       from the commands on the DFI, so each self-refresh can leave the
-       unit ahead, by up to 122 ns after five switches.
+       from the commands on the DFI, so each self-refresh left the unit
+       ahead, by up to 122 ns after five switches. Without the alignment
+       the ticks lost at each entry and found at each exit do not cancel,
+       and after repeated switches through self-refresh the device owed 33
+       per-bank refreshes against its limit of 32.
      - high
-     - Not fixed. A counting gate that delays the start by four cycles and
-       the self-refresh state by five kept the count at the device's edges,
-       but it moved self-refresh entry so that
-       ``top_maint_min_spacing_low_large`` no longer met tSR at its
-       minimum, so it is not in the design. The test passes on the
-       current RTL, and the case is listed in the README's known issues.
-     - ``top_sw_debt_audio_large``
+     - The unit delays the start by four cycles and the self-refresh state
+       by five before its counting gate, so it counts the ticks whose edges
+       fall while the device accrues. The split tick at each end is not
+       carried, and the specification states the difference that it
+       leaves (see the README's known issues).
+     - ``top_sw_debt_audio_large``, ``top_sw_debt_audio_small``,
+       ``top_maint_temp_drift_small``, ``top_maint_temp_drift_large``,
+       ``top_sw_blackout_sr_*``, ``unit_refresh.list``

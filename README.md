@@ -137,7 +137,7 @@ Refresh, switch and PHY windows:
 - The grant bound of a late PHY window paid by REFAB needs the ranks' REFAB spacing below eight units, a programming rule that the hardware does not check.
 - The audio budget with one update window stays within 150 cycles only while the drain and `UPDATE_MAX` add up to at most 35 cycles, and the reset values allow 27 and 20 (`top_audio_window_320_small` measured 144 cycles in the coverage simulator with 12 audio reads outstanding).
 - An MR4 poll never goes ahead of a limit-class refresh, so where neither per-bank nor all-bank refresh keeps pace on both ranks of a channel, back-to-back limit REFABs can keep the poll off the DFI and the rank at 4x after the temperature falls (found by reading, no test).
-- The refresh unit applies its start and each rank's self-refresh state to reference ticks as they arrive, four cycles after their edges, while the device counts from the commands on the DFI, so each self-refresh can leave the unit ahead of the device (122 ns after five switches in one run of `top_sw_debt_audio_large`, which passes on this revision), and an aligned counting gate moved self-refresh entry so that `top_maint_min_spacing_low_large` missed tSR at its minimum.
+- The refresh unit does not carry the reference period split at its start or at each SRE and SRX, so each SRX can leave its time left up to one tick plus one cycle shorter than the device's, and the differences add up over self-refreshes, while the audio guard allows two cycles (a long run with many self-refreshes could be flagged).
 - A controller update gives up whenever audio is queued, so under unbroken audio traffic it can be put off indefinitely.
 - The refresh settings table asks for `postpone_limit + pullin_limit` of at least 11 in all-bank mode, while the limit lead needs 8 plus the lead in units, rounded up (16 at 40 MHz and 4x), so the table's figure holds only for a short lead.
 - A channel whose ranks are below 4x pays for the blackout even when a rank of another channel sends the switch through self-refresh, which costs time but breaks no limit.
