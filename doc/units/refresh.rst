@@ -554,7 +554,8 @@ Settings
      - 64 or more (93 or more for a switch without self-refresh)
    * - ``postpone_limit``, ``pullin_limit``
      - debt limits in units
-     - sum at least 11 in all-bank mode
+     - sum at least 8 plus the lead in units, rounded up, in all-bank mode
+       (16 at 40 MHz and 4x with the refresh unit's example set)
    * - ``temp_enable``, ``temp_interval``
      - MR4 polling and its interval in ticks
      -

@@ -139,7 +139,6 @@ Refresh, switch and PHY windows:
 - An MR4 poll never goes ahead of a limit-class refresh, so where neither per-bank nor all-bank refresh keeps pace on both ranks of a channel, back-to-back limit REFABs can keep the poll off the DFI and the rank at 4x after the temperature falls (found by reading, no test).
 - The refresh unit does not carry the reference period split at its start or at each SRE and SRX, so each SRX can leave its time left up to one tick plus one cycle shorter than the device's, and the differences add up over self-refreshes, while the audio guard allows two cycles (a long run with many self-refreshes could be flagged).
 - A controller update gives up whenever audio is queued, so under unbroken audio traffic it can be put off indefinitely.
-- The refresh settings table asks for `postpone_limit + pullin_limit` of at least 11 in all-bank mode, while the limit lead needs 8 plus the lead in units, rounded up (16 at 40 MHz and 4x), so the table's figure holds only for a short lead.
 - A channel whose ranks are below 4x pays for the blackout even when a rank of another channel sends the switch through self-refresh, which costs time but breaks no limit.
 - A switch payment's first REFAB on an idle, precharged rank reaches the DFI about 252 cycles after the request at 320 MHz, which has not been examined.
 - The sustained-load case at 40 MHz and 4x (a waiting limit-class target taking writes) is not reproduced at the smallest `pbr2pbr` by `top_maint_aimed_pair_least_large`, which also passes without the fix, so only the refresh unit test checks the block on waiting targets.
