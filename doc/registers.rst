@@ -1951,11 +1951,11 @@ here, and a field that a source does not use reads 0.
    * - 6
      - TEMP_RANGE
      - 7
-     - rank in PORT and readout in INFO. The channel is not captured.
+     - channel in ADDR, rank in PORT and readout in INFO
    * - 7
      - TEMP_MISS
      - 8
-     - rank in PORT and readout in INFO. The channel is not captured.
+     - channel in ADDR, rank in PORT and readout in INFO
    * - 8
      - WINDOW
      - 9
@@ -1968,7 +1968,8 @@ here, and a field that a source does not use reads 0.
    * - 10
      - REF_MISS
      - 10
-     - rank in PORT, multiplier shift in INFO (two's complement)
+     - channel in ADDR, rank in PORT, multiplier shift in INFO (two's
+       complement)
 
 For HANDSHAKE, INFO bits 3:0 hold the switch step that timed out (7 for the
 clock-generator handshake, 8 for the PHY relock, as in SWITCH_STATUS.STEP),
@@ -1992,7 +1993,7 @@ Captured address (ERR_ADDR)
      - 31:0
      - RO
      - 0x0
-     - Bits 31:0 of the captured address
+     - Bits 31:0 of the captured address, or the channel
 
 Captured details (ERR_INFO)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -496,10 +496,15 @@ module bsl_top
       decerr[p] = port_err_decerr[p];
       slverr[p] = port_err_slverr[p];
     end
+
+    // Tag channel events with their channel in the unused address field
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       temp_range[c] = chan_err_temp_range[c];
+      temp_range[c].addr = AXI_ADDR_W'(c);
       temp_miss[c] = chan_err_temp_miss[c];
+      temp_miss[c].addr = AXI_ADDR_W'(c);
       refresh_miss[c] = chan_err_refresh_miss[c];
+      refresh_miss[c].addr = AXI_ADDR_W'(c);
     end
     err = '0;
     err[ERR_DECERR] = first_event(decerr, NUM_PORTS);
