@@ -703,7 +703,8 @@ The temperature table that the environment loads maps the LPDDR4 MR4
 refresh-rate codes 1 to 6 to the shifts -2, -1, 0, 1, 2 and 2, and marks
 code 7 out of range. A test changes the MR4 code with
 ``device_temperature``, which also gives the device models the shift that
-the table selects.
+the table selects. A code that matches no entry keeps each model's shift.
+An optional channel mask loads the code into some channels' models only.
 
 The environment offers these tasks to every test class: ``power_up``,
 ``wait_init``, ``program_maintenance`` (and its parts), ``device_power_off``,
@@ -1287,13 +1288,14 @@ Feature tests
 -------------
 
 These tests exercise the address map, the page policy, dual issue, the
-starvation timers and tRPab through the registers and the AXI ports. Each is
-a line of ``dv/lists/top_feature.list`` for both builds, except
-``top_feat_urgency``, which needs two best-effort ports besides the victim
-and runs on the large build only. Each runs the power-up sequence and
-refresh accounting of the maintenance tests. The tests read the commands of
-every channel from the DFI outputs, and an open row is taken from the last
-ACT to its bank.
+starvation timers, tRPab and the channel of the error capture through the
+registers and the AXI ports. Each is a line of ``dv/lists/top_feature.list``
+for both builds, except two that run on the large build only:
+``top_feat_urgency``, which needs two best-effort ports besides the victim,
+and ``top_feat_err_channel``, which needs two channels. Each runs the
+power-up sequence and refresh accounting of the maintenance tests. The tests
+read the commands of every channel from the DFI outputs, and an open row is
+taken from the last ACT to its bank.
 
 .. list-table::
    :header-rows: 1
@@ -1345,6 +1347,16 @@ ACT to its bank.
      - at least one PREA is sent and at least one command comes at exactly
        tRPab after it, by the device model's exact-minimum count. The
        device model checks every other spacing as a minimum
+   * - ``top_feat_err_channel``
+     - MR4 polled every 100 reference ticks. The device model of channel 1
+       alone is given the code 0x00, which matches no temperature table
+       entry. Once the capture has been read, channel 1 is given 0x03 again,
+       TEMP_MISS is cleared, and the same is done on channel 0
+     - IRQ_STATUS.TEMP_MISS rises within four poll intervals plus 20 us. The
+       TEMP_MISS capture holds the channel in ADDR, ADDR_HIGH clear, in PORT
+       the rank of the first MR4 readout of 0x00 by the device model, and
+       0x00 in INFO. After the restore and the clear, TEMP_MISS stays clear
+       for two poll intervals
 
 ``top_feat_urgency`` does not measure the arbiter's bound of
 ``starve_limit + 4 * B + 1`` open cycles, because an open cycle depends on

@@ -279,6 +279,9 @@ Counters
      - time of one per-bank unit at the rank's rate
    * - ``banks_closed(int rank)``, ``all_banks_closed()``, ``get_mode_reg(rank, mr)``
      - bank and mode register state
+   * - ``mr4_first_rank``
+     - rank of the first MR4 readout since the last ``set_temperature``, or
+       -1 before it
    * - ``report()``
      - prints the command counts, the busy tCK and the violations per rule
 

@@ -125,6 +125,9 @@ module bsl_lpddr4_model
   logic [7:0]  mr4_code = 8'h03;
   int          pending_rate_shift = 0;
 
+  // Rank of the first MR4 readout since the code was last set
+  int          mr4_first_rank = -1;
+
   // Refresh accounting knobs
   bit          refresh_check = 1'b0;
   real         refresh_trefi_ns = 3904.0;
@@ -580,6 +583,7 @@ module bsl_lpddr4_model
   task automatic set_temperature(logic [7:0] code, int shift);
     mr4_code = code;
     pending_rate_shift = shift;
+    mr4_first_rank = -1;
   endtask
 
   // Start refresh accounting with zero debt on every rank
@@ -1155,6 +1159,7 @@ module bsl_lpddr4_model
         rdata = '0;
         if (int'(rec.mr_addr) == MR4) begin
           rdata[7:0] = mr4_code;
+          if (mr4_first_rank < 0) mr4_first_rank = rank;
           if (readout_shift[rank] != pending_rate_shift) begin
             readout_shift[rank] = pending_rate_shift;
             fork

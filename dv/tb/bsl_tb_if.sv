@@ -54,10 +54,12 @@ interface bsl_tb_if #(
   real                                               dev_refresh_grace_ns;
   bit                                                dev_round_check;
 
-  // MR4 code and the rate shift it brings in at the next MR4 read
+  // MR4 code and the rate shift it brings in at the next MR4 read, loaded on a
+  // rising dev_temp_load for the channels in dev_temp_channels
   logic                                              dev_temp_load;
+  logic            [MAX_CHANNELS-1:0]                dev_temp_channels;
   logic            [7:0]                             dev_temp_code;
-  int                                                dev_temp_shift;
+  int                                                dev_temp_shift [MAX_CHANNELS];
 
   // Power-up: uninitialized models and the waits the controller was given
   logic                                              dev_power_off;
@@ -72,6 +74,7 @@ interface bsl_tb_if #(
   real                                               dev_refresh_left_ns [MAX_CHANNELS][MAX_RANKS];
   real                                               dev_refresh_unit_ns [MAX_CHANNELS][MAX_RANKS];
   int                                                dev_power_up_count [MAX_CHANNELS];
+  int                                                dev_mr4_first_rank [MAX_CHANNELS];
   int                                                dev_refresh_violations [MAX_CHANNELS];
   int                                                dev_reset_violations [MAX_CHANNELS];
   int                                                dev_power_violations [MAX_CHANNELS];

@@ -78,7 +78,7 @@ class bsl_top_env;
   bsl_cfg_pkg::init_cfg_t          init_cfg;
   bsl_cfg_pkg::mrw_entry_t         init_mrw[$];
   temp_table_t                     temp_table;
-  logic [7:0]                      temp_code;
+  logic [7:0]                      temp_code[MAX_CHANNELS];
   real                             refresh_grace_ns;
   longint unsigned                 init_done_cycle;
   real                             init_done_ns;
@@ -122,7 +122,7 @@ class bsl_top_env;
     power_cfg = bsl_cfg_pkg::POWER_CFG_DEFAULT;
     init_cfg = short_init_cfg();
     temp_table = default_temp_table();
-    temp_code = 8'h03;
+    temp_code = '{default: 8'h03};
     refresh_grace_ns = 2.0 * REF_TICK_NS;
   endfunction
 
@@ -340,17 +340,23 @@ class bsl_top_env;
     return 1'b0;
   endfunction
 
-  // New MR4 code, whose rate the models take at their next MR4 read
-  task device_temperature(logic [7:0] code);
-    int shift;
-    if (!temp_shift(code, shift)) temp_shift(temp_code, shift);
-    temp_code = code;
+  // New MR4 code for the models of the channels in the mask, whose rate they
+  // take at their next MR4 read. A code that matches no entry keeps the rate.
+  task device_temperature(logic [7:0] code, logic [MAX_CHANNELS-1:0] channels = '1);
+    int shift[MAX_CHANNELS];
+    for (int c = 0; c < MAX_CHANNELS; c++) begin
+      shift[c] = 0;
+      if (!temp_shift(code, shift[c])) void'(temp_shift(temp_code[c], shift[c]));
+      if (channels[c]) temp_code[c] = code;
+    end
     tb.dev_temp_code <= code;
     tb.dev_temp_shift <= shift;
+    tb.dev_temp_channels <= channels;
     tb.dev_temp_load <= 1'b1;
     @(posedge tb.clk);
     tb.dev_temp_load <= 1'b0;
-    note($sformatf("MR4 code 0x%02h, rate shift %0d", code, shift));
+    if (channels == '1) note($sformatf("MR4 code 0x%02h, rate shift %0d", code, shift[0]));
+    else note($sformatf("MR4 code 0x%02h on channel mask %0b", code, channels));
   endtask
 
   // PHY knobs on the channels in the mask

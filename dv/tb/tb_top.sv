@@ -331,7 +331,9 @@ module tb_top
     end
 
     always @(posedge tb_if.dev_temp_load) begin
-      u_phy.u_dev.set_temperature(tb_if.dev_temp_code, tb_if.dev_temp_shift);
+      if (tb_if.dev_temp_channels[c]) begin
+        u_phy.u_dev.set_temperature(tb_if.dev_temp_code, tb_if.dev_temp_shift[c]);
+      end
     end
 
     always @(posedge tb_if.dev_power_off) begin
@@ -387,6 +389,7 @@ module tb_top
         tb_if.dev_refresh_unit_ns[c][r] <= u_phy.u_dev.get_refresh_unit_ns(r);
       end
       tb_if.dev_power_up_count[c] <= u_phy.u_dev.power_up_count;
+      tb_if.dev_mr4_first_rank[c] <= u_phy.u_dev.mr4_first_rank;
       if (u_phy.u_dev.violation_count != sampled_violations) begin
         sampled_violations = u_phy.u_dev.violation_count;
         tb_if.dev_refresh_violations[c] <= u_phy.u_dev.get_rule_violations("refresh");
@@ -483,6 +486,7 @@ module tb_top
     tb_if.dev_timing_load = 1'b0;
     tb_if.dev_refresh_load = 1'b0;
     tb_if.dev_temp_load = 1'b0;
+    tb_if.dev_temp_channels = '1;
     tb_if.dev_power_off = 1'b0;
     tb_if.dev_power_up_load = 1'b0;
     tb_if.phy_load = 1'b0;

@@ -5,6 +5,7 @@ class bsl_feature_tests extends bsl_refresh_rule_tests;
   localparam logic [APB_ADDR_W-1:0] REG_AMAP0 = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_AMAP1 = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_SCHED = 12'h034;
+  localparam int ERR_SOURCE_TEMP_MISS = 7;
 
   typedef struct {
     longint unsigned cycle;
@@ -36,6 +37,7 @@ class bsl_feature_tests extends bsl_refresh_rule_tests;
         refresh_cfg.zq_enable = 1'b0;
       end
       "feat_rpab_exact": refresh_cfg.per_bank = 1'b0;
+      "feat_err_channel": refresh_cfg.temp_interval = 24'd100;
       default: ;
     endcase
   endfunction
@@ -48,6 +50,7 @@ class bsl_feature_tests extends bsl_refresh_rule_tests;
       "feat_dual_issue":  test_feat_dual_issue(cycles > 0 ? cycles : 4000);
       "feat_urgency":     test_feat_urgency();
       "feat_rpab_exact":  test_feat_rpab_exact(cycles > 0 ? cycles : 40000);
+      "feat_err_channel": test_feat_err_channel();
       default: super.run_more(base, cycles, found);
     endcase
   endtask
@@ -560,6 +563,66 @@ class bsl_feature_tests extends bsl_refresh_rule_tests;
                    preas, spacing.refab_count, hits, timing.rpab, spacing.seen("rpab")));
     check(preas > 0, "no PREA was sent");
     check(hits > 0, "no command came at exactly tRPab after a PREA");
+  endtask
+
+  // Channel of the temperature error capture
+
+  task test_feat_err_channel();
+    check(num_channels == 2, "the test needs both channels");
+    err_channel_case(1);
+    err_channel_case(0);
+  endtask
+
+  // A readout that misses the table on one channel only, then the capture
+  task err_channel_case(int channel);
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] addr_word;
+    logic [APB_DATA_W-1:0] info_word;
+    logic [APB_ADDR_W-1:0] block;
+    real limit_ns;
+    real stop_ns;
+    bit seen;
+    int rank;
+    block = REG_ERR_BASE + APB_ADDR_W'(8 * ERR_SOURCE_TEMP_MISS);
+    limit_ns = 4.0 * REF_TICK_NS * real'(refresh_cfg.temp_interval) + 20000.0;
+
+    // Start from a clear source
+    read_irq_status(status);
+    check(!status[IRQ_TEMP_MISS], $sformatf("TEMP_MISS already set before channel %0d misses", channel));
+
+    // Miss the table on this channel
+    device_temperature(8'h00, MAX_CHANNELS'(1) << channel);
+    wait_irq_bit(IRQ_TEMP_MISS, limit_ns, seen, status);
+    check(seen, $sformatf("no TEMP_MISS within %0.0f ns of the miss on channel %0d", limit_ns, channel));
+    rank = tb.dev_mr4_first_rank[channel];
+    note($sformatf("TEMP_MISS raised, first MR4 readout of the missing code on channel %0d rank %0d",
+                   channel, rank));
+
+    // Read the capture block
+    reg_read(block, addr_word);
+    reg_read(block + APB_ADDR_W'(4), info_word);
+    note($sformatf("capture ADDR 0x%08h INFO word 0x%08h", addr_word, info_word));
+    check(addr_word == APB_DATA_W'(channel), $sformatf("ADDR reads %0d, expected channel %0d",
+                                                        addr_word, channel));
+    check(info_word[0] == 1'b0, "ADDR_HIGH set for a temperature capture");
+    check(rank >= 0 && int'(info_word[9:8]) == rank, $sformatf("PORT reads %0d, expected rank %0d",
+                                                              info_word[9:8], rank));
+    check(info_word[23:16] == 8'h00, $sformatf("INFO reads 0x%02h, expected the readout 0x00",
+                                               info_word[23:16]));
+
+    // Restore the code and let the missing readouts still in flight land first
+    device_temperature(8'h03, MAX_CHANNELS'(1) << channel);
+    stop_ns = tb.now_ns + limit_ns;
+    while (tb.dev_mr4_first_rank[channel] < 0 && tb.now_ns < stop_ns) @(posedge tb.clk);
+    check(tb.dev_mr4_first_rank[channel] >= 0, $sformatf("no MR4 readout on channel %0d after the restore",
+                                                         channel));
+    wait_ns(2000.0);
+
+    // Clear the source and see that it stays clear over two polls
+    clear_irq(APB_DATA_W'(1) << IRQ_TEMP_MISS);
+    wait_ns(2.0 * REF_TICK_NS * real'(refresh_cfg.temp_interval));
+    read_irq_status(status);
+    check(!status[IRQ_TEMP_MISS], $sformatf("TEMP_MISS raised again after channel %0d was restored", channel));
   endtask
 
 endclass
