@@ -144,7 +144,6 @@ Refresh, switch and PHY windows:
 - The sustained-load case at 40 MHz and 4x (a waiting limit-class target taking writes) is not reproduced at the smallest `pbr2pbr` by `top_maint_aimed_pair_least_large`, which also passes without the fix, so only the refresh unit test checks the block on waiting targets.
 - `top_maint_switch_poll_rise_small` cannot catch an MR4 poll during the switch payment, because its one poll timer restarts just before each request, so only `_large` checks that rule.
 - The device models start their refresh accounting after the INIT_STATUS poll, a few cycles after the refresh unit starts its debt, which makes the audio guard slightly stricter and the limit check slightly looser than exact.
-- The temperature error capture holds the rank but not the channel, because the top passes only the lowest channel's event.
 - Younger best-effort hits can wait for a group turn behind an urgent entry that needs a PRE, because an older hit of the other group keeps the PRE back (found by reading, not tested).
 - Firmware cannot send its own MRW or MRR, because mode registers are written only from the initialization and per-point tables.
 - An update window requested during a switch waits until the switch ends.
