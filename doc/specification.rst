@@ -421,8 +421,8 @@ candidates. From the lowest:
      - above best-effort work, below audio
    * - ``MPRI_LIMIT``
      - refresh whose time left before its postponement limit is below the
-       lead of the refresh unit's page, and the payment of a PHY window that
-       is late (see PHY windows)
+       lead of the refresh unit's page, the payment of a PHY window that is
+       late (see PHY windows), and the MR4 poll of a rank in refresh miss
      - above audio
    * - ``MPRI_WINDOW``, ``MPRI_HOLD``
      - initialization, switch and PHY window commands
@@ -565,13 +565,12 @@ Where no mode keeps pace, that is ``rfcab`` at or above eight units at the
 multiplier in force, the refresh-miss error is raised in the cycle after
 the rank starts to lack a mode (error source ``REF_MISS``, its rank in
 ``port`` and its multiplier shift in ``info``, rank 0 when both ranks start
-in the same cycle). The rank then counts as ready for a switch, for a PHY window and
+in the same cycle). The rank is then in refresh miss until a readout gives
+it a mode again, and it counts as ready for a switch, for a PHY window and
 for self-refresh entry, so that nothing waits for a payment that cannot end,
-and its limit-class REFABs go on back to back. Its MR4 poll is escalated to
-``MPRI_DRAIN`` as soon as it falls due, without waiting for
-``escalate_wait``, because only a readout that lowers the multiplier ends
-the miss. It then goes ahead of postponed refresh and pull-in of either
-rank, and like every MRR it stays below audio and limit-class refresh.
+and its limit-class REFABs go on back to back. Only a readout that lowers
+the multiplier ends the miss, so the rank's MR4 poll goes ahead of those
+REFABs (see Poll in refresh miss).
 
 The late payment of a PHY window is paid with REFAB also where per-bank
 refresh keeps pace for one rank, if the ranks of the channel taking turns
@@ -582,6 +581,66 @@ With the nominal 8 Gb set at 4x a unit is 122 ns, ``pbr2pbr`` 90 ns and
 case that still keeps pace per-bank is ``pbr2pbr`` just below one unit,
 where a rank gains almost nothing per refresh, and its payments then rely
 on REFAB, which pays eight units per ``rfcab``.
+
+Poll in refresh miss
+~~~~~~~~~~~~~~~~~~~~
+
+A rank in refresh miss requests its MR4 poll at ``MPRI_LIMIT`` as soon as
+the poll falls due, without waiting for ``escalate_wait``. In the refresh
+unit the poll takes the place of the rank's own refresh and wins every tie
+with it. The ranks of the channel take turns at the limit class as usual,
+and the turn passes to the other rank once the poll is decided. A held
+request is replaced only by one of a higher class, so the poll first waits
+for the request held when it falls due. The poll is neither held back nor
+withdrawn for audio on its way to the queue, and the scheduler closes the
+rank for it and places it above audio, like a limit-class REFAB.
+
+Let ``t0`` be the first cycle in which the poll of a rank in refresh miss is
+due while ``i_enable`` is set, ``i_pay_switch`` is low, the rank is out of
+self-refresh and no earlier readout of the rank is awaited. Its MRR is on
+the DFI command outputs no later than cycle::
+
+   t0 + (R + 1) * (c + F) + DECISION_TO_DFI
+   c = ceil((w + 16) / 4)
+   F = 17 + ceil(rddata / 4)
+
+under any traffic. ``R`` is the number of ranks of the channel and ``w``
+the larger of the per-bank and all-bank wait terms of the limit lead in tCK
+of the timing set in force (refresh unit page, Limit lead). A request at
+the limit class is decided within ``c`` cycles of its presentation. An MRR
+also needs a free in-flight slot, and ``F``, the read term of the drain
+``D`` (PHY windows), is the longest wait for one. The ``R + 1`` requests are
+the one held at ``t0``, one of each other rank in its turn, and the poll.
+With the reset ``refi_unit`` and ``rfcab`` at its largest value (511 tCK)
+at 40 MHz, a rank is in refresh miss at 2x and 4x. With ``w`` of 511 tCK
+and ``rddata`` of 5 tCK, ``c`` is 132 and ``F`` is 19, so the bound is 455
+cycles (11.4 us) in the large build and 304 cycles in the small build.
+
+The bound holds while a forwarded read leaves the read return path free at
+least once in every ``F`` cycles. A FWD holds every RD and MRR decision
+(Scheduler to datapath), so an unbroken chain of FWD decisions keeps the
+poll back as long as it keeps every read back.
+
+Four other conditions keep the poll back, and the bound counts again from
+the cycle in which the last of them ends:
+
+* A switch, from the request to the release (Switch and initialization).
+  It ends within the switch's own bounds, and a rank in refresh miss counts
+  as ready for its payment, so the miss does not lengthen it.
+* A PHY window's hold or initialization, while ``i_enable`` is low. A hold
+  ends within the window's maximum length (PHY windows), so the PHY must
+  space its windows by more than the bound.
+* Self-refresh of the rank. The device refreshes itself and the debt holds
+  there, so the miss costs nothing until the exit.
+* A readout of the rank still awaited. It arrives at the fixed read latency
+  of its MRR (Temperature multiplier).
+
+A poll in refresh miss takes the turn of its rank, so a limit-class refresh
+of the other rank waits behind it instead of behind a refresh of the rank
+in miss. The limit lead does not count ``F``, so once per poll such a
+refresh can reach the DRAM up to ``F`` cycles later than the lead allows.
+The audio latency bound does not cover a channel with a rank in refresh
+miss.
 
 Refresh and power
 ~~~~~~~~~~~~~~~~~
