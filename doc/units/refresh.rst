@@ -389,13 +389,17 @@ highest class, the first in this order on a tie: the refresh of each rank,
 starting with the rank after the one refreshed last, then the MRR of rank 0,
 the MRR of rank 1 and the ZQ sequence.
 
+The MR4 poll of a rank in refresh miss (see Escalation) takes the place of
+that rank's refresh in this order, so it wins the tie with its own rank's
+refresh and the ranks still take turns.
+
 A request is held until it is acknowledged. In the acknowledge cycle the
 next request is chosen from the sources as they will be after the
 acknowledge, and it is presented in the next cycle, so back-to-back
 refreshes of one rank can meet ``pbr2pbr`` or ``rfcab`` at their smallest
-value. After a refresh at the drain or limit class, the order starts with
-the rank after the acknowledged one, so two ranks at the same class take
-turns. After any other acknowledge one rank can pay several refreshes back
+value. After a refresh at the drain or limit class, or a poll at the limit
+class, the order starts with the rank after the acknowledged one, so two
+ranks at the same class take turns. After any other acknowledge one rank can pay several refreshes back
 to back.
 
 A held request is replaced when a candidate of a higher class appears. It is
@@ -426,9 +430,14 @@ pull-in or self-refresh round refresh counts the ticks it has been held and
 is raised in place. A postponed refresh does not escalate by time, because
 time takes it to the limit class.
 
-The MR4 poll of a rank that no refresh mode keeps pace with is escalated as
-soon as it falls due, because only a readout that lowers the multiplier ends
-the miss.
+The MR4 poll of a rank that no refresh mode keeps pace with (refresh miss)
+is requested at ``MPRI_LIMIT`` as soon as it falls due, because only a
+readout that lowers the multiplier ends the miss and the rank's limit-class
+REFABs follow one another. Audio on its way does not hold it back. It waits
+for the request held when it falls due and for one request of each other
+rank, and ``a_poll_in_turn`` checks that no more are acknowledged ahead of
+it. The specification (Maintenance, Poll in refresh miss) gives the bound
+to the DFI and the conditions that keep the poll back.
 
 Temperature polling
 -------------------
@@ -574,7 +583,7 @@ Settings
 Assertions
 ----------
 
-Every assertion is disabled during reset. The first six are in
+Every assertion is disabled during reset. The first seven are in
 ``bsl_refresh`` and the rest in ``bsl_refresh_rank``.
 
 .. list-table::
@@ -596,6 +605,9 @@ Every assertion is disabled during reset. The first six are in
      - no request in the cycle after ``i_enable`` is low
    * - ``a_refi_unit_range``
      - ``refi_unit`` is at least 64 while refresh is on
+   * - ``a_poll_in_turn``
+     - no more than ``NUM_RANKS`` requests are acknowledged while the poll
+       of a rank in refresh miss waits
    * - ``a_pullin_limit``
      - the debt stays at or above ``-pullin_limit``
    * - ``a_round_never_full``
@@ -627,8 +639,8 @@ Limitations
   of another channel sends the switch through self-refresh.
 * A late PHY window payment by REFAB holds audio on its rank for ``rfcab``,
   which the audio latency bound does not cover.
-* An MR4 poll, escalated or not, never goes ahead of a limit-class refresh.
-  Where no refresh mode keeps pace on both ranks of a channel, their
-  limit-class REFABs can follow one another with no gap in the request
-  register, and the poll then waits until the debt falls below the lead,
-  which at the multiplier in force it does not.
+* A poll in refresh miss takes its rank's turn at the limit class, so a
+  limit-class refresh of the other rank can wait behind an MRR, which may
+  wait for an in-flight slot that the limit lead does not count.
+* An MR4 poll below the limit class is withdrawn while audio is on its way,
+  so an audio stream with no gap of three cycles keeps it back.

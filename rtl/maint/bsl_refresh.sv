@@ -157,6 +157,8 @@ module bsl_refresh
   logic        [MAX_RANKS-1:0]         rank_yield_paid;
   logic        [MAX_RANKS-1:0]         rank_no_pace;
   logic        [MAX_RANKS-1:0]         temp_due;
+  maint_req_t  [MAX_RANKS-1:0]         poll;
+  logic        [MAX_RANKS-1:0]         poll_first;
   logic        [MAX_RANKS-1:0]         temp_taken;
   logic        [MAX_RANKS-1:0]         paid;
   logic        [MAX_RANKS-1:0]         shift_load;
@@ -398,6 +400,31 @@ module bsl_refresh
   // payment before a switch for good.
   assign audio_hold = i_audio_pending || i_audio_wake || (audio_seen_r != '0);
 
+  // Build the MR4 poll of each rank. A rank that no mode keeps pace with
+  // polls at the limit class as soon as the poll falls due, and audio does
+  // not hold it back. Only a readout that lowers its multiplier ends the
+  // miss, and its limit REFABs would otherwise keep the poll out for good.
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      poll[r] = '0;
+
+      // Poll no rank from a switch request to the release
+      poll[r].valid = i_enable && i_cfg.temp_enable && temp_due[r] && !mrr_wait_r[r]
+          && !i_rank_sr[r] && RANK_MASK[r] && !i_pay_switch && (!audio_hold || rank_no_pace[r]);
+      poll[r].cmd = CMD_MRR;
+      poll[r].cs = MAX_RANKS'(1) << r;
+      poll[r].mr_addr = MR_TEMPERATURE;
+      if (rank_no_pace[r]) begin
+        poll[r].prio = MPRI_LIMIT;
+      end else if (mrr_age_r[r] >= i_cfg.escalate_wait) begin
+        poll[r].prio = MPRI_DRAIN;
+      end else begin
+        poll[r].prio = MPRI_BACKGROUND;
+      end
+      poll_first[r] = poll[r].valid && rank_no_pace[r];
+    end
+  end
+
   // List the requests of every source. The refresh of the rank served
   // last comes second, so that two ranks at their limit take turns. The
   // second list is what the sources will ask for once the held request is
@@ -407,11 +434,14 @@ module bsl_refresh
   // barely longer than pbr2pbr, so a payment that served one rank at a time
   // lost ground on the other. Below the drain class the paid rank may go
   // again, so that back-to-back refreshes of one rank can meet their
-  // smallest spacing.
+  // smallest spacing. A limit-class poll stands in the place of its rank's
+  // refresh, so that it goes ahead of that refresh and the ranks still take
+  // turns.
   always_comb begin
     first_rank = (NUM_RANKS > 1) ? last_rank_r + 1'b1 : '0;
     next_first_rank = first_rank;
-    if ((NUM_RANKS > 1) && ack_refresh && (req_r.prio >= MPRI_DRAIN)) begin
+    if ((NUM_RANKS > 1) && ((ack_refresh && (req_r.prio >= MPRI_DRAIN))
+        || (ack_mrr && (req_r.prio == MPRI_LIMIT)))) begin
       next_first_rank = last_rank_nxt + 1'b1;
     end
     for (int r = 0; r < MAX_RANKS; r++) begin
@@ -419,9 +449,12 @@ module bsl_refresh
       logic [RANK_W-1:0] rank_next;
       rank = RANK_W'(first_rank + RANK_W'(r));
       rank_next = RANK_W'(next_first_rank + RANK_W'(r));
-      source[r] = rank_cand[rank];
-      source_yield[r] = rank_yield[rank];
-      if (is_refresh(req_r.cmd) && req_r.cs[rank_next]) begin
+      source[r] = poll_first[rank] ? poll[rank] : rank_cand[rank];
+      source_yield[r] = !poll_first[rank] && rank_yield[rank];
+      if (poll_first[rank_next] && !temp_taken[rank_next]) begin
+        source_next[r] = poll[rank_next];
+        source_next_yield[r] = 1'b0;
+      end else if (is_refresh(req_r.cmd) && req_r.cs[rank_next]) begin
         source_next[r] = rank_cand_paid[rank_next];
         source_next_yield[r] = rank_yield_paid[rank_next];
       end else begin
@@ -434,21 +467,8 @@ module bsl_refresh
       if (audio_hold && ((source_next[r].prio < MPRI_DRAIN) || source_next_yield[r])) begin
         source_next[r].valid = 1'b0;
       end
-
-      // Poll no rank from a switch request to the release
-      source[MAX_RANKS+r] = '0;
+      source[MAX_RANKS+r] = poll_first[r] ? '0 : poll[r];
       source_yield[MAX_RANKS+r] = 1'b0;
-      source[MAX_RANKS+r].valid = i_enable && i_cfg.temp_enable && temp_due[r]
-          && !mrr_wait_r[r] && !i_rank_sr[r] && RANK_MASK[r] && !audio_hold && !i_pay_switch;
-      source[MAX_RANKS+r].cmd = CMD_MRR;
-      source[MAX_RANKS+r].cs = MAX_RANKS'(1) << r;
-      source[MAX_RANKS+r].mr_addr = MR_TEMPERATURE;
-      // Escalate the poll of a rank that no mode keeps pace with at once.
-      // Only a readout that lowers its multiplier ends the miss, and postponed
-      // refresh of the other rank would otherwise keep it waiting for tens of
-      // microseconds at 4x.
-      source[MAX_RANKS+r].prio = ((mrr_age_r[r] >= i_cfg.escalate_wait) || rank_no_pace[r])
-          ? MPRI_DRAIN : MPRI_BACKGROUND;
     end
     source[ZQ_SOURCE] = '0;
     source_yield[ZQ_SOURCE] = 1'b0;
@@ -506,11 +526,11 @@ module bsl_refresh
     zq_step_age_nxt = (zq_busy_r && !ack_zq) ? age_add(zq_step_age_r, i_ref_ticks) : '0;
   end
 
-  // Note the rank of each refresh
+  // Note the rank of each refresh and limit-class poll
   always_comb begin
     last_rank_nxt = last_rank_r;
     for (int r = MAX_RANKS - 1; r >= 0; r--) begin
-      if (paid[r]) begin
+      if (paid[r] || (temp_taken[r] && (req_r.prio == MPRI_LIMIT))) begin
         last_rank_nxt = RANK_W'(r);
       end
     end
@@ -795,6 +815,18 @@ module bsl_refresh
   end
 
 `ifndef SYNTHESIS
+  // Count the requests decided ahead of a waiting limit-class poll
+  logic [MAX_RANKS-1:0][1:0] poll_passed_r;
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      if (!i_rst_n || !poll_first[r] || temp_taken[r]) begin
+        poll_passed_r[r] <= '0;
+      end else if (i_ack && (poll_passed_r[r] != '1)) begin
+        poll_passed_r[r] <= poll_passed_r[r] + 1'b1;
+      end
+    end
+  end
+
   // Assertions
   a_ack_needs_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ack |-> o_req.valid);
@@ -809,6 +841,10 @@ module bsl_refresh
       !i_enable |=> !req_r.valid);
   a_refi_unit_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cfg.enable |-> (i_cfg.refi_unit >= 16'(REFI_UNIT_MIN)));
+  for (genvar r = 0; r < MAX_RANKS; r++) begin : g_poll_turn
+    a_poll_in_turn: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        poll_passed_r[r] <= 2'(NUM_RANKS));
+  end
 `endif
 
 endmodule
