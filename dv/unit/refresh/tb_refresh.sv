@@ -97,6 +97,8 @@ module tb_refresh
   // Audio bursts start in this many of every thousand cycles
   int          audio_per_mille;
   bit          model_on;
+  // Hold every command to a rank for tRFCab after its REFAB
+  bit          hold_rfcab;
   logic [7:0]  code [MAX_RANKS];
 
   // Independent model
@@ -152,8 +154,19 @@ module tb_refresh
   longint      srx_cycle;
   longint      enabled_cycle;
 
+  // Poll timer of each rank and the waits of the polls of ranks in refresh miss
+  bit          poll_started;
+  longint      poll_clock;
+  int          poll_count [MAX_RANKS];
+  bit          poll_due [MAX_RANKS];
+  longint      poll_due_cycle [MAX_RANKS];
+  int          miss_polls [MAX_RANKS];
+  longint      longest_miss_wait [MAX_RANKS];
+
   // Scheduler model
   maint_req_t  prev_req;
+  int          rfcab_left [MAX_RANKS];
+  logic [MAX_RANKS-1:0] rank_refreshing;
   logic [MAX_RANKS-1:0][NUM_BANKS-1:0] seen_queued;
   longint      req_since;
   int          mrr_rank [$];
@@ -318,6 +331,14 @@ module tb_refresh
     value.mrr = 4'(slower(int'(value.mrr), p));
     value.xsr = 9'(slower(int'(value.xsr), p));
     return value;
+  endfunction
+
+  // A rank is in refresh miss when tRFCab, taken to sixteenths of a tick,
+  // is at least eight units at its multiplier
+  function automatic bit in_miss(int rank);
+    longint rfcab16;
+    rfcab16 = (5 * longint'(timing.rfcab) * (1 << point) + 15) / 16;
+    return cfg.enable && ((rfcab16 << (shift[rank] + 2)) >= 32 * longint'(cfg.refi_unit));
   endfunction
 
   function automatic int refresh_pay();
@@ -489,7 +510,22 @@ module tb_refresh
   int   ack_wait;
 
   assign ack = req.valid && !target_asleep(req) && (ack_ready || req.prio >= MPRI_LIMIT)
-               && (!target_busy(req) || ack_lucky);
+               && (!target_busy(req) || ack_lucky)
+               && !(hold_rfcab && ((req.cs & rank_refreshing) != '0));
+
+  // Count tRFCab down after each REFAB of a rank
+  always @(posedge clk) begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      if (!rst_n) begin
+        rfcab_left[r] = 0;
+      end else if (ack && req.cmd == CMD_REFAB && req.cs[r]) begin
+        rfcab_left[r] = (int'(timing.rfcab) + 3) / 4;
+      end else if (rfcab_left[r] > 0) begin
+        rfcab_left[r]--;
+      end
+      rank_refreshing[r] <= rfcab_left[r] > 0;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -501,6 +537,49 @@ module tb_refresh
       else if (ack_wait > 0) ack_wait--;
       ack_ready <= ack_wait == 0 && !ack;
       ack_lucky <= $urandom_range(399, 0) == 0;
+    end
+  end
+
+  // Poll timer: every temp_interval ticks from the first enable a poll
+  // falls due, and the timer restarts as it does
+  always @(posedge clk) begin
+    if (!rst_n || !cfg.temp_enable) begin
+      poll_started = 1'b0;
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        poll_count[r] = 0;
+        poll_due[r] = 1'b0;
+      end
+    end else begin
+      poll_clock++;
+      if (poll_started) begin
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          int  next;
+          bit  was_due;
+          next = poll_count[r] + int'(ref_ticks);
+          was_due = poll_due[r];
+          if (ack && req.cmd == CMD_MRR && req.cs[r]) begin
+            poll_due[r] = 1'b0;
+            if (was_due && in_miss(r)) begin
+              miss_polls[r]++;
+              if (req.prio != MPRI_LIMIT) begin
+                fail($sformatf("poll of rank %0d in refresh miss at class %s", r,
+                               req.prio.name()));
+              end
+              if (poll_clock - poll_due_cycle[r] > longest_miss_wait[r]) begin
+                longest_miss_wait[r] = poll_clock - poll_due_cycle[r];
+              end
+            end
+          end
+          if (!was_due && next >= int'(cfg.temp_interval)) begin
+            poll_count[r] = 0;
+            poll_due[r] = 1'b1;
+            poll_due_cycle[r] = poll_clock + 1;
+          end else begin
+            poll_count[r] = next;
+          end
+        end
+      end
+      if (enable) poll_started = 1'b1;
     end
   end
 
@@ -531,8 +610,10 @@ module tb_refresh
       fail($sformatf("%s requested for rank %0d in self-refresh", req.cmd.name(), rank));
     end
 
-    // Polls and calibration escalate no higher than drain class
-    if (req.valid && !is_refresh(req) && req.prio > MPRI_DRAIN) begin
+    // Polls and calibration escalate no higher than drain class, except the
+    // poll of a rank in refresh miss
+    if (req.valid && !is_refresh(req) && req.prio > MPRI_DRAIN
+        && !(req.cmd == CMD_MRR && req.prio == MPRI_LIMIT && in_miss(rank))) begin
       fail($sformatf("%s rank %0d at class %s", req.cmd.name(), rank, req.prio.name()));
     end
 
@@ -600,7 +681,7 @@ module tb_refresh
     for (int r = 0; r < NUM_RANKS; r++) begin
       if (cfg.enable && !built_sr[r] && past_lead(built_debt[r], built_acc[r], built_shift[r])
           && built_debt[r] - refresh_pay() >= 1 - int'(cfg.pullin_limit)
-          && !(is_refresh(req) && req.prio == MPRI_LIMIT)) begin
+          && !((is_refresh(req) || req.cmd == CMD_MRR) && req.prio == MPRI_LIMIT)) begin
         fail($sformatf("rank %0d at debt %0d, accumulator %0d, past its lead, but the request is %s %s",
                        r, built_debt[r], built_acc[r], req.valid ? req.cmd.name() : "none",
                        req.valid ? req.prio.name() : ""));
@@ -819,6 +900,8 @@ module tb_refresh
       zq_count[r] = 0;
       longest_mrr_gap[r] = 0;
       last_mrr[r] = -1;
+      miss_polls[r] = 0;
+      longest_miss_wait[r] = 0;
     end
   endtask
 
@@ -1180,6 +1263,66 @@ module tb_refresh
     report("blackout");
   endtask
 
+  // Ranks in refresh miss at 4x whose limit REFABs follow one another: once
+  // the temperature falls, the next poll of each rank must go out within the
+  // wait for the held request, one request of every other rank and its own
+  // rank's tRFCab, and bring the rank back to 1x. The second round runs the
+  // same with audio on its way in almost every cycle.
+  task automatic phase_poll_no_pace(bit with_audio);
+    int bound;
+    int waited;
+    bit back;
+    bound = (NUM_RANKS + 1) * ((int'(timing.rfcab) + 3) / 4 + 2) + 4;
+    $display("phase poll in refresh miss%s: tRFCab %0d tCK, poll bound %0d cycles",
+             with_audio ? " under audio" : "", timing.rfcab, bound);
+    for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h05;
+    set_queued('0);
+    audio_per_mille = 0;
+    waited = 0;
+    while (waited < 20000) begin
+      bit all_miss;
+      run_cycles(100);
+      waited += 100;
+      all_miss = 1'b1;
+      for (int r = 0; r < NUM_RANKS; r++) all_miss &= in_miss(r) && debt[r] > int'(cfg.postpone_limit);
+      if (all_miss) break;
+    end
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      $display("rank %0d at shift %0d, debt %0d, %sin refresh miss", r, shift[r], debt[r],
+               in_miss(r) ? "" : "not ");
+      if (!in_miss(r)) fail($sformatf("rank %0d did not reach refresh miss", r));
+    end
+
+    // Let the temperature fall and wait for the next poll of every rank
+    if (with_audio) audio_per_mille = 1000;
+    clear_stats();
+    for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h03;
+    waited = 0;
+    back = 1'b0;
+    while (!back && waited < 3 * int'(cfg.temp_interval) * 2) begin
+      run_cycles(100);
+      waited += 100;
+      back = 1'b1;
+      for (int r = 0; r < NUM_RANKS; r++) back &= (shift[r] == 0);
+    end
+    audio_per_mille = 0;
+    report(with_audio ? "poll in refresh miss under audio" : "poll in refresh miss");
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      $display("rank %0d: %0d polls in refresh miss, longest wait from due to decision %0d cycles",
+               r, miss_polls[r], longest_miss_wait[r]);
+      if (shift[r] != 0) begin
+        fail($sformatf("rank %0d still at shift %0d %0d cycles after the temperature fell", r,
+                       shift[r], waited));
+      end
+      if (miss_polls[r] == 0) fail($sformatf("rank %0d not polled in refresh miss", r));
+      if (longest_miss_wait[r] > bound) begin
+        fail($sformatf("poll of rank %0d in refresh miss waited %0d cycles, bound %0d", r,
+                       longest_miss_wait[r], bound));
+      end
+    end
+    run_cycles(4000);
+  endtask
+
   // Refresh off: a self-refresh exit owes no round, and nothing is requested
   task automatic phase_refresh_off();
     refresh_cfg_t saved;
@@ -1216,7 +1359,7 @@ module tb_refresh
     refresh_cfg_t value;
     string name;
     int point_value;
-    int limits[3];
+    int limits[];
     limits = '{8, 32, 127};
     cycle = 0;
     failures = 0;
@@ -1225,6 +1368,8 @@ module tb_refresh
     srx_cycle = 0;
     enabled_cycle = 0;
     model_on = 1'b0;
+    hold_rfcab = 1'b0;
+    poll_clock = 0;
     tick_max = 1;
     audio_per_mille = 20;
     void'($value$plusargs("audio_per_mille=%d", audio_per_mille));
@@ -1261,6 +1406,26 @@ module tb_refresh
       timing.wr = '1;
       timing.rppb = '1;
       timing.faw = '1;
+    end
+
+    // Refresh miss at 4x in all-bank mode, with tRFCab held by the scheduler
+    if ($test$plusargs("poll_no_pace")) begin
+      limits.delete();
+      value = REFRESH_CFG_DEFAULT;
+      value.per_bank = 1'b0;
+      value.postpone_limit = LIMIT_W'(32);
+      value.pullin_limit = LIMIT_W'(32);
+      value.refi_unit = 16'd192;
+      value.temp_interval = 24'd2000;
+      value.zq_interval = 28'd6000;
+      value.escalate_wait = 16'd400;
+      timing.rfcab = 9'd300;
+      hold_rfcab = 1'b1;
+      $display("refresh unit test: %0d ranks in refresh miss at 4x, tREFI/8 of %0d sixteenths",
+               NUM_RANKS, value.refi_unit);
+      reset_dut(value);
+      phase_poll_no_pace(1'b0);
+      phase_poll_no_pace(1'b1);
     end
 
     foreach (limits[i]) begin
@@ -1307,9 +1472,12 @@ module tb_refresh
 
     $display("%0d reference ticks in all, %0d range and %0d miss events, %0d switch payments by REFAB in per-bank mode",
              ticks_total, range_seen, miss_seen, refab_switch_count);
-    if (refab_switch_count == 0) fail("no switch payment by REFAB in per-bank mode");
-    $display("%0d cycles of a rank at the limit class behind the other rank's request", limit_waits);
-    if (NUM_RANKS > 1 && limit_waits == 0) fail("no rank at the limit class behind the other rank");
+    if (limits.size() != 0) begin
+      if (refab_switch_count == 0) fail("no switch payment by REFAB in per-bank mode");
+      $display("%0d cycles of a rank at the limit class behind the other rank's request",
+               limit_waits);
+      if (NUM_RANKS > 1 && limit_waits == 0) fail("no rank at the limit class behind the other rank");
+    end
     if (range_seen != range_expected || miss_seen != miss_expected) begin
       fail($sformatf("%0d range and %0d miss events, table gives %0d and %0d", range_seen, miss_seen,
                      range_expected, miss_expected));
