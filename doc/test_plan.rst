@@ -1077,18 +1077,18 @@ check:
   cycle of 15 ticks at 4x while disabled, whose units come out one per
   cycle, and no round owed and no refresh after an SRX with refresh off.
 
-``refresh_poll_no_pace`` runs two ranks in all-bank mode at 40 MHz with
-``rfcab`` of 300 tCK, which no mode keeps pace with at 4x, and a scheduler
-model that also holds every command to a rank for ``rfcab`` after its
-REFAB. Both ranks go to 4x and past their postponement limit, where their
-limit-class REFABs follow one another. The temperature then falls, once
-without audio and once with audio pending in almost every cycle. The test
-times each poll of a rank in refresh miss from the cycle in which its
-interval, counted from the settings, makes it due, and checks that it is at
-``MPRI_LIMIT``, that it is decided within ``(R + 1) * (ceil(rfcab / 4) + 2)
-+ 4`` cycles, and that every rank is back at 1x within three poll
-intervals. It leaves out the debt, class and readiness checks of the other
-tests, because a rank in refresh miss passes its limit.
+``refresh_poll_no_pace`` (two ranks) and ``refresh_poll_no_pace_one_rank``
+run in all-bank mode at 40 MHz with ``rfcab`` of 300 tCK, which no mode
+keeps pace with at 4x, and a scheduler model that also holds every command
+to a rank for ``rfcab`` after its REFAB. Every rank goes to 4x and past its
+postponement limit, where the limit-class REFABs follow one another. The
+temperature then falls, once without audio and once with audio pending in
+almost every cycle. The tests time each poll of a rank in refresh miss from
+the cycle in which its interval, counted from the settings, makes it due,
+and check that it is at ``MPRI_LIMIT``, that it is decided within ``(R + 1)
+* (ceil(rfcab / 4) + 2) + 4`` cycles, and that every rank is back at 1x
+within three poll intervals. They leave out the debt, class and readiness
+checks of the other tests, because a rank in refresh miss passes its limit.
 
 A unit testbench drives ``bsl_init`` with stand-ins for the switch unit, the
 power units, the scheduler with queue traffic and refresh, and the PHY
