@@ -136,7 +136,9 @@ Refresh, switch and PHY windows:
 - A late PHY window payment by REFAB (large build at 2x and above, small build at 4x, with the reset timing set) holds audio on its rank for tRFCab, which the 150-cycle audio budget does not cover, and no top-level test runs it.
 - The grant bound of a late PHY window paid by REFAB needs the ranks' REFAB spacing below eight units, a programming rule that the hardware does not check.
 - The audio budget with one update window stays within 150 cycles only while the drain and `UPDATE_MAX` add up to at most 35 cycles, and the reset values allow 27 and 20 (`top_audio_window_320_small` measured 144 cycles in the coverage simulator with 12 audio reads outstanding).
-- An MR4 poll never goes ahead of a limit-class refresh, so where neither per-bank nor all-bank refresh keeps pace on both ranks of a channel, back-to-back limit REFABs can keep the poll off the DFI and the rank at 4x after the temperature falls (found by reading, no test).
+- While a rank is in refresh miss, its limit-class MR4 poll can delay the other rank's limit-class refresh by its wait for an in-flight read slot (up to `17 + ceil(rddata / 4)` cycles), which the limit lead does not count; the specification states it.
+- An MR4 poll below the limit class is withdrawn while audio is on its way to the queue and for two cycles after, so an audio stream with no three-cycle gap keeps a rank that still keeps pace from being polled, and a temperature rise goes unseen (found by reading, no test).
+- A chain of forwarded reads renews the read hold of the scheduler, and an MRR candidate is invalid while it lasts, so the poll bound of a rank in refresh miss holds only while the read return path comes free at least once in `17 + ceil(rddata / 4)` cycles (found by reading, no test).
 - The refresh unit does not carry the reference period split at its start or at each SRE and SRX, so each SRX can leave its time left up to one tick plus one cycle shorter than the device's, and the differences add up over self-refreshes, while the audio guard allows two cycles (a long run with many self-refreshes could be flagged).
 - A controller update gives up whenever audio is queued, so under unbroken audio traffic it can be put off indefinitely.
 - A channel whose ranks are below 4x pays for the blackout even when a rank of another channel sends the switch through self-refresh, which costs time but breaks no limit.
