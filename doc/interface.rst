@@ -541,8 +541,12 @@ When several windows are wanted on one channel, a PHY update goes first,
 then a PHY master request whose deferral (PHY_MASTER.DEFER) has run out, then
 a controller update. A controller update is not started while the channel's
 queue holds an audio entry, and one whose refresh payment ends while the
-queue holds an audio entry gives up and is tried again later. No window is granted before initialization has
-completed, so a request raised earlier waits. A window and a switch meet as
+queue holds an audio entry gives up and is tried again later. An update that
+is still put off one further CTRLUPD_INTERVAL after it fell due is forced.
+It then starts whatever audio is queued and is raised within the bound that
+the design specification gives (Maintenance, PHY windows). No window is
+granted before initialization has completed, so a request raised earlier
+waits. A window and a switch meet as
 follows:
 
 * A PHY master request that is raised while a switch runs is granted inside

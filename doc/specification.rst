@@ -870,13 +870,16 @@ of a waiting audio request, and audio entries keep issuing around it. Audio
 that keeps every bank of a rank busy can therefore hold the payment off. A
 PHY update or PHY master window becomes late once its request has been high
 for ``response`` controller cycles (WINDOW_RESPONSE.CYCLES) without its
-grant. ``bsl_init`` shows this per channel on ``o_window_late``, and the
-channel's refresh unit takes it on ``i_window_late``:
+grant, and a controller update once its forced request (see Controller
+update deferral below) has waited as long. ``bsl_init`` shows this per
+channel on ``o_window_late``, and the channel's refresh unit takes it on
+``i_window_late``:
 
 * ``o_window_late`` is set in cycle ``t0 + response`` and later, where
-  ``t0`` is the first cycle of the request, while the window is in its pay,
-  drain, close or quiet phase. It is low from the grant on, and whenever the
-  window is idle, given up or a controller update.
+  ``t0`` is the first cycle of the request, or of the forced request of a
+  controller update, while the window is in its pay, drain, close or quiet
+  phase. It is low from the grant on, and whenever the window is idle,
+  given up, or a controller update that has not been forced.
 * While ``i_pay_window`` and ``i_window_late`` are both set, every refresh
   that the window's payment asks for is at ``MPRI_LIMIT``, so it is placed
   ahead of audio, and a request already held at ``MPRI_DRAIN`` is replaced
@@ -930,6 +933,35 @@ pays per-bank up to 2x and all-bank at 4x, and at 1x with ``E`` of 3
 grants within ``response + 342`` cycles. All are worst cases in which every
 refresh target must first be closed and waits for the four-activate window.
 
+**Controller update deferral.** A controller update falls due once
+CTRLUPD_INTERVAL.TICKS reference ticks have been counted since
+initialization completed, or since the first cycle of its last request
+(``o_ctrlupd_req``). While an audio entry is queued on the channel it is not
+started, and one whose payment ends while an audio entry is queued gives up
+before the drain and is tried again. An update that is still put off, for
+any reason, once TICKS further ticks have been counted since it fell due is
+forced. Its forced request is the cycle after the one that counts the last
+of those ticks. From that cycle the update starts whatever audio is queued,
+no longer gives up for audio, and is treated like a PHY update request
+raised in that cycle. It goes late ``response`` cycles later, its payment
+then takes ``MPRI_LIMIT``, and it is granted within ``t_grant`` above,
+counted from the forced request. The worst time from an update falling due
+to its grant is therefore::
+
+   t_update = TICKS reference ticks + t_grant
+
+Measured from the first cycle of the last request, or from the completion
+of initialization, the next request comes within ``2 * TICKS + 2``
+reference ticks and ``t_grant``, because the tick of the cycle in which each
+count ends is not carried over. A forced request still waits for a PHY
+update or a PHY master window that goes before it, and for a switch, and
+then counts ``t_grant`` from the end of that window or switch, as a PHY
+update request does. An update that finds a gap in the audio before it is
+forced runs as before and is never late. With the reset values (TICKS of
+245,760, which is 10 ms, and ``response`` of 4,096) at 320 MHz and 1x in the
+large build with ``window_threshold`` at 29, ``t_update`` is 10 ms and 6,608
+cycles (20.7 us). A TICKS of 0 forces every update as soon as it falls due.
+
 **Audio budget.** The audio latency bound (150 cycles at 320 MHz) counts one
 window of the channel together with its payment. With per-bank refresh at
 the reset-default timing set the terms are:
@@ -969,3 +1001,14 @@ most 35. The budget holds for one window per audio request, so the PHY must
 space its windows by more than the bound. All-bank refresh (``rfcab``),
 a late window payment by REFAB, self-refresh exit and PHY master windows
 are outside it.
+
+A controller update that is not forced holds an audio request only when the
+audio arrives after the update's payment has ended, and it is then the
+budget's one window. A forced update has the same hold and a payment that
+goes late in the same way as a PHY update, so alone it is also the budget's
+one window. Because it no longer waits for a gap in the audio, it can start
+right after a PHY window of the channel, and an audio request that waits
+through both windows is outside the bound. This is accepted because a
+forced update comes at most once per CTRLUPD_INTERVAL, and only after audio
+or other windows have kept it off for a whole interval. Waiting longer for a
+gap would leave the update without a bound under unbroken audio.
