@@ -80,6 +80,8 @@ module bsl_init_window
   logic          [RESPONSE_W-1:0] phyupd_wait_nxt;
   logic          [RESPONSE_W-1:0] master_wait_r;
   logic          [RESPONSE_W-1:0] master_wait_nxt;
+  logic          [RESPONSE_W-1:0] ctrlupd_wait_r;
+  logic          [RESPONSE_W-1:0] ctrlupd_wait_nxt;
   logic                           late_r;
   logic                           late_nxt;
 
@@ -89,6 +91,7 @@ module bsl_init_window
   logic                           phy_holds;
   logic                           phyupd_req;
   logic                           master_req;
+  logic                           ctrlupd_forced;
   logic                           withdrawn;
   logic                           back_off;
   logic          [ MAX_RANKS-1:0] open_ranks;
@@ -156,29 +159,38 @@ module bsl_init_window
     end
   end
 
-  // Count the cycles that each PHY request has waited, saturating
+  // A controller update still due a whole interval after it fell due is
+  // forced. The interval count holds at its end meanwhile and marks it.
+  assign ctrlupd_forced = ctrlupd_due_r && (interval_r >= INTERVAL_W'(i_cfg.ctrlupd_interval));
+
+  // Count the cycles that each request has waited, saturating
   always_comb begin
     phyupd_wait_nxt = '0;
     master_wait_nxt = '0;
+    ctrlupd_wait_nxt = '0;
     if (phyupd_req) begin
       phyupd_wait_nxt = (phyupd_wait_r == '1) ? phyupd_wait_r : phyupd_wait_r + 1'b1;
     end
     if (master_req) begin
       master_wait_nxt = (master_wait_r == '1) ? master_wait_r : master_wait_r + 1'b1;
     end
+    if (ctrlupd_forced) begin
+      ctrlupd_wait_nxt = (ctrlupd_wait_r == '1) ? ctrlupd_wait_r : ctrlupd_wait_r + 1'b1;
+    end
   end
 
-  // Flag a PHY request that has waited its response time before its grant
-  assign serving = (state_nxt inside {WSTATE_PAY, WSTATE_DRAIN, WSTATE_CLOSE, WSTATE_QUIET})
-      && (kind_nxt != WINDOW_CTRLUPD);
+  // Flag a request that has waited its response time before its grant
+  assign serving = (state_nxt inside {WSTATE_PAY, WSTATE_DRAIN, WSTATE_CLOSE, WSTATE_QUIET});
 
   always_comb begin
     late_nxt = 1'b0;
     if (serving) begin
       if (kind_nxt == WINDOW_PHYUPD) begin
         late_nxt = phyupd_req && (phyupd_wait_nxt >= i_cfg.response);
-      end else begin
+      end else if (kind_nxt == WINDOW_MASTER) begin
         late_nxt = master_req && (master_wait_nxt >= i_cfg.response);
+      end else begin
+        late_nxt = ctrlupd_forced && (ctrlupd_wait_nxt >= i_cfg.response);
       end
     end
   end
@@ -190,7 +202,7 @@ module bsl_init_window
     if (!i_enable || !i_cfg.ctrlupd_enable) begin
       interval_nxt = '0;
       ctrlupd_due_nxt = 1'b0;
-    end else if (!ctrlupd_due_r) begin
+    end else if (!ctrlupd_forced) begin
       if (interval_r >= INTERVAL_W'(i_cfg.ctrlupd_interval)) begin
         interval_nxt = '0;
         ctrlupd_due_nxt = 1'b1;
@@ -198,7 +210,10 @@ module bsl_init_window
         interval_nxt = interval_r + INTERVAL_W'(i_ref_ticks);
       end
     end
-    if ((state_r == WSTATE_GRANT) && (kind_r == WINDOW_CTRLUPD)) begin
+
+    // Restart the count at the first cycle of the request
+    if (ctrlupd_due_r && (state_r == WSTATE_GRANT) && (kind_r == WINDOW_CTRLUPD)) begin
+      interval_nxt = '0;
       ctrlupd_due_nxt = 1'b0;
     end
   end
@@ -236,7 +251,7 @@ module bsl_init_window
           end else if (master_req && defer_done) begin
             kind_nxt  = WINDOW_MASTER;
             state_nxt = WSTATE_PAY;
-          end else if (ctrlupd_due_r && !i_chan_status.audio_queued) begin
+          end else if (ctrlupd_due_r && (ctrlupd_forced || !i_chan_status.audio_queued)) begin
             kind_nxt  = WINDOW_CTRLUPD;
             state_nxt = WSTATE_PAY;
           end
@@ -248,7 +263,7 @@ module bsl_init_window
         if (back_off) begin
           state_nxt = WSTATE_IDLE;
         end else if (i_refresh_ready) begin
-          if ((kind_r == WINDOW_CTRLUPD) && i_chan_status.audio_queued) begin
+          if ((kind_r == WINDOW_CTRLUPD) && !ctrlupd_forced && i_chan_status.audio_queued) begin
             state_nxt = WSTATE_IDLE;
           end else begin
             settle_nxt = DRAIN_W'(EXIT_TAIL_CYCLES - 1);
@@ -357,6 +372,7 @@ module bsl_init_window
       overrun_r <= 1'b0;
       phyupd_wait_r <= '0;
       master_wait_r <= '0;
+      ctrlupd_wait_r <= '0;
       late_r <= 1'b0;
       end_ticks_r <= '0;
       defer_r <= '0;
@@ -374,6 +390,7 @@ module bsl_init_window
       overrun_r <= overrun_nxt;
       phyupd_wait_r <= phyupd_wait_nxt;
       master_wait_r <= master_wait_nxt;
+      ctrlupd_wait_r <= ctrlupd_wait_nxt;
       late_r <= late_nxt;
       end_ticks_r <= end_ticks_nxt;
       defer_r <= defer_nxt;
@@ -466,7 +483,7 @@ module bsl_init_window
   // A late window is one that still waits for its grant
   a_late_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_window_late |-> !grant_any && (kind_r != WINDOW_CTRLUPD)
+    o_window_late |-> !grant_any && ((kind_r != WINDOW_CTRLUPD) || (ctrlupd_wait_r != '0))
       && (state_r inside {WSTATE_PAY, WSTATE_DRAIN, WSTATE_CLOSE, WSTATE_QUIET}))
   else $error("window flagged late outside its wait for the grant");
 
@@ -476,6 +493,28 @@ module bsl_init_window
     (state_r == WSTATE_PAY) && (kind_r == WINDOW_PHYUPD) && phyupd_req
       && (phyupd_wait_r >= i_cfg.response) && $stable(i_cfg.response) |-> o_window_late)
   else $error("PHY update past its response time not flagged late");
+
+  // A forced controller update starts once no other window or switch goes first
+  a_forced_starts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ctrlupd_forced && (state_r == WSTATE_IDLE) && i_enable && !i_switch_busy && !phyupd_req
+      && !(master_req && defer_done)
+    |=> (state_r == WSTATE_PAY) && (kind_r == WINDOW_CTRLUPD))
+  else $error("forced controller update not started");
+
+  // A forced controller update never gives up for audio
+  a_forced_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == WSTATE_PAY) && (kind_r == WINDOW_CTRLUPD) && ctrlupd_forced && !back_off
+    |=> (state_r != WSTATE_IDLE))
+  else $error("forced controller update gave up");
+
+  // A forced controller update that has waited its response time while paying is late
+  a_forced_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == WSTATE_PAY) && (kind_r == WINDOW_CTRLUPD) && (ctrlupd_wait_r != '0)
+      && (ctrlupd_wait_r >= i_cfg.response) && $stable(i_cfg.response) |-> o_window_late)
+  else $error("forced controller update past its response time not flagged late");
 
   // No window before initialization completes
   a_enabled :
