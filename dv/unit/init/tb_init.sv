@@ -217,6 +217,17 @@ module tb_init;
   int                            update_spacings      [NUM_CHANNELS];
   int                            update_starts        [NUM_CHANNELS];
 
+  // Forced controller updates: the tick count from the due point, the first
+  // cycle of the forced request and of the payment after it, and the debt then
+  longint                        forced_mark          [NUM_CHANNELS];
+  longint                        forced_at            [NUM_CHANNELS];
+  longint                        forced_at_q          [NUM_CHANNELS];
+  longint                        forced_pay_start     [NUM_CHANNELS];
+  int                            forced_debt          [NUM_CHANNELS];
+  int                            forced_held          [NUM_CHANNELS];
+  int                            forced_updates       [NUM_CHANNELS];
+  bit                            forced_check;
+
   // PHY stand-ins
   longint                        phy_ready_at         [NUM_CHANNELS];
   int                            train_state          [NUM_CHANNELS];
@@ -311,6 +322,13 @@ module tb_init;
       update_started[c] = 1'b0;
       update_starts[c] = 0;
       update_spacings[c] = 0;
+      forced_mark[c] = -1;
+      forced_at[c] = -1;
+      forced_at_q[c] = -1;
+      forced_pay_start[c] = -1;
+      forced_debt[c] = 0;
+      forced_held[c] = 0;
+      forced_updates[c] = 0;
       phy_ready_at[c] = -1;
       train_state[c] = 0;
       ctrlupd_count[c] = 0;
@@ -571,8 +589,9 @@ module tb_init;
     end
   end
 
-  // Late windows: a PHY update or PHY master whose request has waited the
-  // response time is flagged late until its grant, and nothing else is
+  // Late windows: a PHY update, PHY master or forced controller update whose
+  // request has waited the response time is flagged late until its grant,
+  // and nothing else is
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_late
     bit     phyupd_valid_d;
     bit     master_valid_d;
@@ -604,7 +623,8 @@ module tb_init;
           pay_granted[c] = 1'b0;
           if (phyupd_valid_d) pay_kind[c] = int'(WINDOW_PHYUPD);
           else if (master_valid_d && !cfg.ctrlupd_enable) pay_kind[c] = int'(WINDOW_MASTER);
-          else pay_kind[c] = -1;
+          else if (master_valid_d) pay_kind[c] = -1;
+          else pay_kind[c] = int'(WINDOW_CTRLUPD);
         end
         if (granted_now) pay_granted[c] = 1'b1;
         serving = pay_refresh[c] || (hold_queue[c] && !granted_now && !pay_granted[c]);
@@ -615,6 +635,8 @@ module tb_init;
           expected = phyupd_valid_d && (cycle - phyupd_since_d >= longint'(cfg.response));
         end else if (serving && pay_kind[c] == int'(WINDOW_MASTER)) begin
           expected = master_valid_d && (cycle - master_since_d >= longint'(cfg.response));
+        end else if (serving && pay_kind[c] == int'(WINDOW_CTRLUPD)) begin
+          expected = (forced_at_q[c] >= 0) && (cycle - forced_at_q[c] >= longint'(cfg.response));
         end
         if (serving && pay_kind[c] >= 0) begin
           check(window_late[c] == expected, $sformatf(
@@ -623,7 +645,8 @@ module tb_init;
         if (window_late[c]) begin
           check(serving, $sformatf("channel %0d: late flag outside a wait for a grant", c));
           check((phyupd_valid_d && cycle - phyupd_since_d >= longint'(cfg.response))
-                || (master_valid_d && cycle - master_since_d >= longint'(cfg.response)),
+                || (master_valid_d && cycle - master_since_d >= longint'(cfg.response))
+                || (forced_at_q[c] >= 0 && cycle - forced_at_q[c] >= longint'(cfg.response)),
                 $sformatf("channel %0d: late flag before any request waited its response time", c));
           late_cycles[c]++;
           if (!late_d[c]) begin
@@ -758,9 +781,11 @@ module tb_init;
       longint ticks_before;
       longint spacing;
       longint late;
+      longint bound;
       if (!rst_n) begin
         update_mark[c] = -1;
         update_due[c]  = -1;
+        forced_at[c]   = -1;
       end else begin
         timer_on = status.done && cfg.ctrlupd_enable;
         ticks_before = ticks_total - cycle_ticks;
@@ -769,10 +794,29 @@ module tb_init;
         if (!timer_on) begin
           update_mark[c] = -1;
           update_due[c]  = -1;
+          forced_at[c]   = -1;
         end else if (!update_timer_d[c]) begin
           update_mark[c] = ticks_before;
           update_due[c]  = -1;
+          forced_at[c]   = -1;
         end
+
+        // Force an update still due a whole interval after it fell due. The
+        // unit sees the due point a cycle after this model does.
+        if (update_due[c] >= 0 && forced_at[c] < 0 && cycle > update_due[c]
+            && ticks_before - forced_mark[c] >= longint'(cfg.ctrlupd_interval)) begin
+          forced_at[c] = cycle;
+          forced_debt[c] = debt[c];
+          forced_held[c] = 0;
+          forced_pay_start[c] = -1;
+        end
+
+        // The refresh stand-in pays nothing while a window holds another channel
+        if (forced_at[c] >= 0 && (pause & ~(NUM_CHANNELS'(1) << c)) != '0) forced_held[c]++;
+        if (forced_at[c] >= 0 && forced_pay_start[c] < 0 && pay_refresh[c] && !pay_d[c]) begin
+          forced_pay_start[c] = cycle;
+        end
+        forced_at_q[c] <= forced_at[c];
 
         // Check each request against the interval
         if (ctrlupd_req[c] && !ctrlupd_d[c]) begin
@@ -786,6 +830,32 @@ module tb_init;
             update_spacings[c]++;
           end
 
+          // Under unbroken audio an update starts only when forced, and is
+          // granted within the late bound from there
+          if (forced_at[c] >= 0) forced_updates[c]++;
+          if (forced_check) begin
+            check(forced_at[c] >= 0, $sformatf(
+                  "channel %0d: controller update with audio queued before it was forced", c));
+            if (forced_at[c] >= 0) begin
+              bound = longint'(cfg.response) + LONGEST_DRAIN_CYCLES + 6 + forced_held[c]
+                  + longint'(forced_debt[c] - WINDOW_THRESHOLD + 3
+                             + (cycle - forced_at[c]) / DEBT_GROWTH) * REFRESH_SPACING;
+              check(forced_pay_start[c] == forced_at[c] + 1, $sformatf(
+                    "channel %0d: forced controller update paid from %0d cycles after it was forced",
+                    c, forced_pay_start[c] - forced_at[c]));
+              check(cycle - forced_at[c] <= bound, $sformatf(
+                    "channel %0d: forced controller update granted %0d cycles after it was forced, bound %0d",
+                    c, cycle - forced_at[c], bound));
+              check(cycle - update_due[c]
+                      <= longint'(cfg.ctrlupd_interval + 1) * longint'(tick_cycles()) + bound,
+                    $sformatf("channel %0d: controller update granted %0d cycles after it fell due",
+                              c, cycle - update_due[c]));
+              $display("tb_init: cycle %0d: channel %0d forced controller update granted %0d cycles after it fell due, %0d after it was forced",
+                       cycle, c, cycle - update_due[c], cycle - forced_at[c]);
+            end
+          end
+          forced_at[c] = -1;
+
           // Restart the interval after the request's own ticks, which the
           // unit counts no more
           update_mark[c] = ticks_total;
@@ -793,6 +863,7 @@ module tb_init;
         end else if (update_mark[c] >= 0 && update_due[c] < 0
             && ticks_before - update_mark[c] >= longint'(cfg.ctrlupd_interval)) begin
           update_due[c]   = cycle;
+          forced_mark[c]  = ticks_total;
           update_clean[c] = 1'b1;
           update_pay[c]   = 0;
           update_started[c] = 1'b0;
@@ -1149,7 +1220,9 @@ module tb_init;
     audio_queued = 1'b1;
     power_up();
     traffic_on = 1'b1;
-    wait_cycles(2000);
+
+    // Hold the update off with audio until just before it would be forced
+    wait_cycles(2 * int'(cfg.ctrlupd_interval) * tick_cycles() - 40);
     check(ctrlupd_count[0] == 0 && grant_count[0] == 0,
           "controller update requested with audio queued");
     audio_queued = 1'b0;
@@ -1268,18 +1341,58 @@ module tb_init;
     phymstr_window(0, 10);
     check(late_windows[0] == 5, "PHY master alone after its deferral not late");
 
-    // A controller update is never late, and waits while its payment is held off
+    // A controller update whose payment is held off waits until it is
+    // forced, and then goes late like a PHY update
     debt[0] = 3 * WINDOW_THRESHOLD;
     cfg.ctrlupd_enable = 1'b1;
-    wait_cycles(600);
-    check(late_windows[0] == 5 && ctrlupd_count[0] == 0,
-          "controller update flagged late or run with its payment held off");
-    audio_block = 1'b0;
     while (ctrlupd_count[0] == 0 && cycle < max_cycles) @(posedge clk);
-    check(ctrlupd_count[0] > 0, "controller update not run once its payment was free");
+    check(late_windows[0] == 6 && forced_updates[0] == 1, $sformatf(
+          "controller update with its payment held off: %0d late windows, %0d forced",
+          late_windows[0], forced_updates[0]));
+    audio_block = 1'b0;
+    wait_cycles(2 * int'(cfg.ctrlupd_interval) * tick_cycles());
+    check(ctrlupd_count[0] > 1, "controller update not run once its payment was free");
+    check(late_windows[0] == 6, "controller update late with its payment free");
     check(window_events == 0 && !fail, "errors in late windows");
     $display("tb_init: cycle %0d: %0d late windows, %0d late cycles on channel 0", cycle,
              late_windows[0], late_cycles[0]);
+    audio_block = 1'b0;
+  endtask
+
+  // Unbroken audio: each controller update is forced a whole interval after
+  // it falls due and is granted within the late bound
+  task automatic test_ctrlupd_audio();
+    longint deadline;
+    short_settings();
+    cfg.ctrlupd_enable = 1'b1;
+    cfg.ctrlupd_interval = 24'd60;
+    cfg.response = 16'd40;
+    audio_queued = 1'b1;
+    power_up();
+    traffic_on = 1'b1;
+    audio_block = 1'b1;
+    forced_check = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) debt[c] = 3 * WINDOW_THRESHOLD;
+      deadline = cycle + 3 * longint'(cfg.ctrlupd_interval) * tick_cycles() + 1000;
+      while (ctrlupd_count[0] <= round && cycle < deadline) @(posedge clk);
+      if (ctrlupd_count[0] <= round) begin
+        check(0, $sformatf("no controller update %0d under unbroken audio by cycle %0d",
+                           round + 1, cycle));
+        break;
+      end
+
+      // The payment of a forced update is late from exactly its response time
+      check(late_rise[0] == forced_pay_start[0] - 1 + longint'(cfg.response), $sformatf(
+            "late flag %0d cycles after the update was forced", late_rise[0] - forced_pay_start[0] + 1));
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      check(forced_updates[c] >= 4, $sformatf(
+            "channel %0d: %0d forced controller updates under unbroken audio", c, forced_updates[c]));
+    end
+    check(late_windows[0] >= 4, $sformatf("%0d late windows on channel 0", late_windows[0]));
+    check(window_events == 0 && !fail, "errors in forced controller updates");
+    forced_check = 1'b0;
     audio_block = 1'b0;
   endtask
 
@@ -1467,7 +1580,8 @@ module tb_init;
       $display("tb_init: channel %0d: %0d drains at 12 cycles, %0d ended by data, %0d update spacings timed",
                c, floor_drains[c], data_drains[c], update_spacings[c]);
       $display("tb_init: channel %0d: %0d controller update payments timed", c, update_starts[c]);
-      $display("tb_init: channel %0d: %0d late windows", c, late_windows[c]);
+      $display("tb_init: channel %0d: %0d late windows, %0d forced controller updates", c,
+               late_windows[c], forced_updates[c]);
       check(grant_count[c] > 40, "too few windows granted");
       check(floor_drains[c] > 0 && data_drains[c] > 0, "drains of one length only");
       check(late_windows[c] > 0, "no window was late");
@@ -1490,6 +1604,7 @@ module tb_init;
     phy_init_stuck = '0;
     drain_write_max = -1;
     audio_block = 1'b0;
+    forced_check = 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       debt[c] = 0;
       ctrlupd_delay[c] = 2;
@@ -1504,6 +1619,7 @@ module tb_init;
     else if (has_prefix(test_name, "init_timeout")) test_timeout();
     else if (has_prefix(test_name, "init_phy_error")) test_phy_error();
     else if (has_prefix(test_name, "init_phyupd")) test_phyupd();
+    else if (has_prefix(test_name, "init_ctrlupd_audio")) test_ctrlupd_audio();
     else if (has_prefix(test_name, "init_ctrlupd")) test_ctrlupd();
     else if (has_prefix(test_name, "init_master_switch")) test_master_switch();
     else if (has_prefix(test_name, "init_master_alone")) test_master_alone();
