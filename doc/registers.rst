@@ -1833,7 +1833,13 @@ cycles raises the WINDOW error.
 Controller update interval (CTRLUPD_INTERVAL)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The reset value is 10 ms.
+A controller update falls due TICKS after initialization completes and
+again TICKS after each of its requests. It is put off while audio is queued
+on the channel, but only until TICKS more have passed. It is then forced,
+starts whatever audio is queued, and is granted like a late PHY update
+within the bound that the specification gives (Maintenance, PHY windows).
+With 0 every update is forced as soon as it falls due. The reset value is
+10 ms.
 
 .. list-table::
    :header-rows: 1
@@ -1883,8 +1889,9 @@ Window response time (WINDOW_RESPONSE)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A PHY update or PHY master request that has waited CYCLES without its grant
-is late, and the refresh that its window still has to pay is then placed
-ahead of audio. Program the PHY's own response time less the late part of
+is late, and so is a controller update that has waited CYCLES since it was
+forced (see CTRLUPD_INTERVAL). The refresh that a late window still has to
+pay is then placed ahead of audio. Program the PHY's own response time less the late part of
 the grant bound in the specification. With 0 every payment is late.
 
 .. list-table::

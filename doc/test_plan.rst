@@ -1088,10 +1088,11 @@ status shows none, that the queue is held only after the refresh has been
 paid, that a PHY master alone finds every bank closed, that a window at its
 limit drops its acknowledge in the next cycle with one error event, and that
 ``o_window_late`` is set exactly while a PHY update or PHY master window
-waits for its grant with its request high for ``response`` cycles or more. A
-controller update that nothing else holds starts its payment within two
-cycles of the reference tick that completes its interval, counted from the
-cycle after its request.
+waits for its grant with its request high for ``response`` cycles or more,
+or a controller update waits with ``response`` cycles or more passed since
+it was forced. A controller update that nothing else holds starts
+its payment within two cycles of the reference tick that completes its
+interval, counted from the cycle after its request.
 
 .. list-table::
    :header-rows: 1
@@ -1110,7 +1111,8 @@ cycle after its request.
    * - ``init_phyupd_*``, ``init_ctrlupd``, ``init_master_switch``,
        ``init_master_alone``, ``init_drain``
      - each window kind under traffic with refresh to pay, controller
-       updates held off by queued audio and spaced by their interval, PHY
+       updates held off by queued audio until just before they would be
+       forced and spaced by their interval, PHY
        master requests inside and outside a switch, drains with write data
        in flight for up to 30 cycles after the hold
    * - ``init_overrun``, ``init_stuck``, ``init_stuck_small``
@@ -1126,7 +1128,15 @@ cycle after its request.
        the grant within the response time, the payment and the drain, a
        response time of 0, a PHY master alone that is late once its
        deferral ends, and a controller update whose payment is held off,
-       which is never late
+       which is granted only after it is forced and late
+   * - ``init_ctrlupd_audio_large``, ``init_ctrlupd_audio_small``
+     - an audio entry queued without a break and refresh held off, with a
+       controller update interval of 60 ticks and a response time of 40
+       cycles. Four updates per channel must each start their payment in
+       the cycle after they are forced, go late exactly ``response`` cycles
+       after that, and be granted within the response time, the payment and
+       the drain from there, and so within the interval and that bound from
+       the cycle in which they fell due
 
 Audio rule tests
 ----------------

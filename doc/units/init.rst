@@ -273,13 +273,15 @@ window inside a switch that is taken back drops ``o_window_busy``, and the
 switch goes on. The PHY must leave the DRAM bus when the acknowledge falls.
 
 **Late windows.** Each channel counts, per kind, the cycles that a PHY update
-and a PHY master request have been high and not ignored, saturating, and
-clears the count when the request falls. The count runs through a switch,
-the PHY master's deferral and a window given up, because the PHY waits
-through all of them. ``o_window_late`` is registered and set while the
-window is in its pay, drain, close or quiet phase and the count has reached
-``response``. It is never set for a controller update, nor for a PHY master
-inside a switch, whose switch pays the refresh.
+and a PHY master request have been high and not ignored, and that a
+controller update has been forced, saturating. A count clears when its
+request falls, or for a controller update after the first cycle of its
+grant. The count runs through a switch, the PHY master's deferral and a
+window given up, because the PHY waits through all of them.
+``o_window_late`` is registered and set while the window is in its pay,
+drain, close or quiet phase and the count has reached ``response``. It is
+never set for a controller update that has not been forced, nor for a PHY
+master inside a switch, whose switch pays the refresh.
 
 **Controller updates.** With ``ctrlupd_enable`` set, an update falls due
 ``ctrlupd_interval`` reference ticks after initialization completes and
@@ -289,7 +291,21 @@ requests are at least ``ctrlupd_interval`` ticks apart. On a channel that
 nothing else holds, the request follows the due point within one reference
 tick, the pay phase, the drain and two cycles. An update starts only while
 the channel has no audio entry queued, and gives up before the drain if one
-arrives in the pay phase. ``o_ctrlupd_req`` stays high for exactly
+arrives in the pay phase.
+
+An update that is still due once the interval count has again reached
+``ctrlupd_interval`` is forced. The count holds at that value until the
+grant and marks the update as forced, so no flag of its own is kept. A
+forced update is started from idle whatever audio is queued, keeps its
+window when audio arrives in the pay phase, and goes late like a PHY update.
+It still ranks below a PHY update and a PHY master window whose deferral has
+ended. The specification (Maintenance, PHY windows) gives the worst time
+from the due point to the grant. Besides the interval count, a forced
+update keeps a 16-bit count of the cycles since it was forced, because
+``response`` is in controller cycles while the interval count is in
+reference ticks.
+
+``o_ctrlupd_req`` stays high for exactly
 ``update_max`` cycles whether or not the PHY acknowledges. If
 ``i_ctrlupd_ack`` is still high ``timeout`` ticks after the request falls,
 the unit reports an overrun and releases the channel.
