@@ -289,12 +289,12 @@ again that many ticks after each request (the first cycle of
 ``o_ctrlupd_req``). The count runs through windows and switches, so two
 requests are at least ``ctrlupd_interval`` ticks apart. On a channel that
 nothing else holds, the request follows the due point within one reference
-tick, the pay phase, the drain and two cycles. An update starts only while
-the channel has no audio entry queued, and gives up before the drain if one
-arrives in the pay phase.
+tick, the pay phase, the drain and two cycles. Until it is forced, an update
+starts only while the channel has no audio entry queued, and gives up before
+the drain if one arrives in the pay phase.
 
-An update that is still due once the interval count has again reached
-``ctrlupd_interval`` is forced. The count holds at that value until the
+The interval count restarts at the due point, and an update that is still
+due once it has again reached ``ctrlupd_interval`` is forced. The count holds at that value until the
 grant and marks the update as forced, so no flag of its own is kept. A
 forced update is started from idle whatever audio is queued, keeps its
 window when audio arrives in the pay phase, and goes late like a PHY update.
@@ -305,10 +305,10 @@ update keeps a 16-bit count of the cycles since it was forced, because
 ``response`` is in controller cycles while the interval count is in
 reference ticks.
 
-``o_ctrlupd_req`` stays high for exactly
-``update_max`` cycles whether or not the PHY acknowledges. If
-``i_ctrlupd_ack`` is still high ``timeout`` ticks after the request falls,
-the unit reports an overrun and releases the channel.
+``o_ctrlupd_req`` stays high for exactly ``update_max`` cycles whether or
+not the PHY acknowledges. If ``i_ctrlupd_ack`` is still high ``timeout``
+ticks after the request falls, the unit reports an overrun and releases the
+channel.
 
 **PHY master.** A PHY master request outside a switch waits up to
 ``master_defer`` reference ticks for one, and then runs alone through the
