@@ -288,6 +288,16 @@ module tb_init;
     return real_ticks ? (CLK_KHZ + REF_KHZ - 1) / REF_KHZ : tick_every;
   endfunction
 
+  // Controller updates of the channel that has had the fewest
+  function automatic int fewest_updates();
+    int fewest;
+    fewest = ctrlupd_count[0];
+    for (int c = 1; c < NUM_CHANNELS; c++) begin
+      if (ctrlupd_count[c] < fewest) fewest = ctrlupd_count[c];
+    end
+    return fewest;
+  endfunction
+
   // Clear every stand-in at a controller reset
   task automatic clear_state();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -1372,11 +1382,15 @@ module tb_init;
     traffic_on = 1'b1;
     audio_block = 1'b1;
     forced_check = 1'b1;
+
+    // Set the debt once, because a reset in mid-payment on the other channel
+    // would lengthen that payment. About three units accrue between one
+    // payment and the next forced update, so each payment waits to be late.
+    for (int c = 0; c < NUM_CHANNELS; c++) debt[c] = 3 * WINDOW_THRESHOLD;
     for (int round = 0; round < 4; round++) begin
-      for (int c = 0; c < NUM_CHANNELS; c++) debt[c] = 3 * WINDOW_THRESHOLD;
       deadline = cycle + 3 * longint'(cfg.ctrlupd_interval) * tick_cycles() + 1000;
-      while (ctrlupd_count[0] <= round && cycle < deadline) @(posedge clk);
-      if (ctrlupd_count[0] <= round) begin
+      while (fewest_updates() <= round && cycle < deadline) @(posedge clk);
+      if (fewest_updates() <= round) begin
         check(0, $sformatf("no controller update %0d under unbroken audio by cycle %0d",
                            round + 1, cycle));
         break;
