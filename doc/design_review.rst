@@ -777,3 +777,34 @@ faults.
      - ``top_sw_debt_audio_large``, ``top_sw_debt_audio_small``,
        ``top_maint_temp_drift_small``, ``top_maint_temp_drift_large``,
        ``top_sw_blackout_sr_*``, ``unit_refresh.list``
+   * - A10
+     - Where neither per-bank nor all-bank refresh keeps pace on both
+       ranks of a channel, back-to-back limit-class REFABs kept the MR4
+       poll off the DFI, so a rank stayed at 4x after the temperature fell
+       and its refresh miss never ended.
+     - high
+     - A rank in refresh miss polls at ``MPRI_LIMIT`` as soon as the poll
+       falls due, in the place of its own refresh, so the ranks keep taking
+       turns, and audio does not hold that poll back. The specification
+       gives the bound from the poll falling due to the MRR on the DFI.
+     - ``refresh_poll_no_pace``, ``refresh_poll_no_pace_one_rank``
+   * - A11
+     - A controller update was given up whenever an audio entry was
+       queued, so unbroken audio traffic put it off without bound. This
+       changes the rule of R9 that controller updates are not requested
+       while audio is queued.
+     - medium
+     - An update still put off one full ``CTRLUPD_INTERVAL`` after it fell
+       due is requested whatever audio is queued, goes late after
+       ``WINDOW_RESPONSE`` like a PHY update, and is granted within the PHY
+       update's grant bound from that request. A forced update right after
+       a PHY window stands outside the audio latency bound.
+     - ``init_ctrlupd_audio_small``, ``init_ctrlupd_audio_large``,
+       ``init_window_late``
+   * - A12
+     - The captures of TEMP_RANGE, TEMP_MISS and REF_MISS held the rank but
+       not the channel, so firmware of the large build could not tell
+       which device raised them.
+     - low
+     - The channel is captured in ADDR.
+     - ``top_feat_err_channel_large``

@@ -140,7 +140,7 @@ Refresh, switch and PHY windows:
 - An MR4 poll below the limit class is withdrawn while audio is on its way to the queue and for two cycles after, so an audio stream with no three-cycle gap keeps a rank that still keeps pace from being polled, and a temperature rise goes unseen (found by reading, no test).
 - A chain of forwarded reads renews the read hold of the scheduler, and an MRR candidate is invalid while it lasts, so the poll bound of a rank in refresh miss holds only while the read return path comes free at least once in `17 + ceil(rddata / 4)` cycles (found by reading, no test).
 - The refresh unit does not carry the reference period split at its start or at each SRE and SRX, so each SRX can leave its time left up to one tick plus one cycle shorter than the device's, and the differences add up over self-refreshes, while the audio guard allows two cycles (a long run with many self-refreshes could be flagged).
-- A controller update gives up whenever audio is queued, so under unbroken audio traffic it can be put off indefinitely.
+- A controller update forced after a whole interval under audio that starts right after a PHY window can put two windows into one audio read's wait, which the audio latency bound does not cover (specification, PHY windows).
 - A channel whose ranks are below 4x pays for the blackout even when a rank of another channel sends the switch through self-refresh, which costs time but breaks no limit.
 - A switch payment's first REFAB on an idle, precharged rank reaches the DFI about 252 cycles after the request at 320 MHz, which has not been examined.
 - The sustained-load case at 40 MHz and 4x (a waiting limit-class target taking writes) is not reproduced at the smallest `pbr2pbr` by `top_maint_aimed_pair_least_large`, which also passes without the fix, so only the refresh unit test checks the block on waiting targets.
