@@ -126,6 +126,14 @@ channel from a waiting window, so refreshes decided during a switch are
 judged as usual. The guard counts the refreshes that it passes in its
 report as late window payments.
 
+A controller update that audio keeps off for one interval after it fell due
+is forced and then goes late like a PHY update. Where a test enables
+controller updates and tells the guard their interval, the guard also
+passes a REFPB or REFAB decided at least two intervals less one reference
+tick, and then the response time, after the channel's last controller
+update request (or after power-up). That is the earliest that a forced
+update can be late, so the guard may pass a refresh up to one tick early.
+
 Each report names the class of the refresh unit's request when the
 refresh unit acknowledged the command in its decision cycle, so that a
 refresh in the limit class, which the scheduler lets past waiting audio, can
@@ -1468,6 +1476,66 @@ rank before it goes on.
        60 us
      - the highest device debt at or below the postponement limit, no
        device violation
+
+Late window, poll and controller update tests
+---------------------------------------------
+
+These tests are the lines of ``dv/lists/top_release.list`` and run on both
+builds with the power-up sequence. The audio stream is the one of the audio
+rule tests, and each bound below is computed from the timing set in force,
+the number of ranks and the refresh settings that the test programs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked
+   * - ``audio_window_late_refab``
+     - the reset timing set and refresh settings at 320 MHz (window
+       threshold 12, postponement limit 32, ``refi_unit`` 191), polls every
+       100 ticks, escalation after 8 ticks, response 400 cycles, PHY
+       windows of 40 ns. MR4 readouts of 2x for the first two windows and
+       4x for the last two in the large build, and of 4x for all four in
+       the small build, each read with the audio stream stopped, because a
+       poll never passes waiting audio. Best-effort traffic on every port
+       and an audio stream of 12 reads. Four PHY update requests on channel
+       0, 2,000 cycles apart, each once the device debt of rank 0 is above
+       the threshold plus 1
+     - the specification pays the late payment with REFAB at each window's
+       multiplier, every grant within ``response + N * c + D + 5`` with the
+       all-bank terms of the PHY windows section, at least one window late
+       with a REFAB on channel 0 after it went late, every audio read within
+       150 cycles, no device violation, the guard. The test prints each
+       window's grant time, its REFABs after it went late and its worst
+       audio read
+   * - ``maint_poll_no_pace``
+     - 40 MHz and an MR4 readout of 4x, then a set with ``rfcab`` of ten
+       units (195 tCK), ``pbr2pbr`` 127 and ``rfcpb`` 255 committed and put
+       in force by a switch to 320 MHz and back, so that neither refresh
+       mode keeps pace on any rank. Polls every 200 ticks, longer than the
+       poll bound. Best-effort traffic on every port and audio reads on
+       port 0 (one every 40 cycles, at most two outstanding). The device
+       accounting and the audio guard are off, because the DRAM cannot be
+       refreshed in time. After REF_MISS, 30 us at 4x, then a code for 1x
+     - IRQ_STATUS.REF_MISS within 40 us, at most one poll interval plus the
+       bound of the specification's Poll in refresh miss between two MR4
+       polls of a rank from one interval after the miss was seen, and from
+       the fall to the next poll of every rank, every rank at shift 0 in
+       REF_STATUS within 20 us, then every request completes and a switch
+       to 320 MHz ends, no device violation
+   * - ``maint_ctrlupd_audio``
+     - controller updates every 100 ticks with ``update_max`` 20, response
+       400 cycles, window threshold at the largest that the threshold rule
+       allows at 320 MHz and 1x. Two intervals on an idle channel, then the
+       audio stream of 12 reads and best-effort traffic on every port for
+       three times the gap bound
+     - at least one update on the idle channel and one under audio, every
+       time from one controller update request to the next, counted from
+       the last request before the audio and up to the end, within ``2 *
+       TICKS + 2`` ticks plus the PHY update grant bound (specification,
+       Controller update deferral), every audio read within 150 cycles, no
+       device violation, the guard
 
 Measurements
 ------------

@@ -20,7 +20,10 @@ endclass
 // the port refuses (its expected response is an error) takes no column
 // command and never waits. A refresh decided while a PHY update or PHY
 // master request of its channel has waited its response time without a
-// grant is the window's late payment, which may pass audio.
+// grant is the window's late payment, which may pass audio. So is a refresh
+// decided once a controller update can have been forced and has waited its
+// response time since, that is two intervals less a tick after the last
+// controller update request.
 class bsl_audio_guard;
   localparam int     WINDOW_RESPONSE_RESET = 4096;
 
@@ -49,6 +52,12 @@ class bsl_audio_guard;
   bit                window_request_seen[MAX_CHANNELS];
   bit                window_ack_seen[MAX_CHANNELS];
   int                late_passed;
+
+  // Controller update interval in ticks, 0 where updates are off, and the
+  // last request of each channel, or the start of judging
+  int                ctrlupd_ticks;
+  real               ctrlupd_last_ns[MAX_CHANNELS];
+  bit                ctrlupd_seen[MAX_CHANNELS];
 
   int                flagged;
   int                judged;
@@ -298,7 +307,18 @@ class bsl_audio_guard;
       if (ack && !window_ack_seen[c]) window_granted[c] = tb.cycle;
       window_request_seen[c] = request;
       window_ack_seen[c] = ack;
+      if (!enabled || (tb.ctrlupd_req[c] && !ctrlupd_seen[c])) ctrlupd_last_ns[c] = tb.now_ns;
+      ctrlupd_seen[c] = tb.ctrlupd_req[c];
     end
+  endfunction
+
+  // A refresh decided while a forced controller update of the channel is late
+  function bit ctrlupd_late(int channel, cmd_e cmd, real decided_ns);
+    real late_ns;
+    if (!(cmd inside {CMD_REFPB, CMD_REFAB}) || ctrlupd_ticks == 0 || in_switch) return 0;
+    late_ns = ctrlupd_last_ns[channel] + 40.69 * real'(2 * ctrlupd_ticks - 1) +
+              3.125 * real'(1 << point) * real'(window_response);
+    return decided_ns >= late_ns;
   endfunction
 
   // A refresh decided while a window of the channel is late and not yet
@@ -370,7 +390,8 @@ class bsl_audio_guard;
       if (!counted) judged++;
       counted = 1;
       if (left_ns[slot][channel][p.rank] > lead_ns(slot, channel, p.rank)) begin
-        if (window_late(channel, cmd.cmd, decided)) begin
+        if (window_late(channel, cmd.cmd, decided) ||
+            ctrlupd_late(channel, cmd.cmd, tb.now_ns - 3.125 * real'((1 << point) * DECISION_TO_DFI))) begin
           late_passed++;
           if (verbose) $display("guard: cycle %0d: %s decided in cycle %0d passes audio as a late window payment",
                                 tb.cycle, cmd.cmd.name(), decided);

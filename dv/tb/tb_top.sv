@@ -472,7 +472,7 @@ module tb_top
 
   // Select and run the test
   initial begin
-    bsl_feature_tests tests;
+    bsl_release_tests tests;
     string name;
     longint unsigned limit;
     tb_if.num_channels = NUM_CHANNELS;

@@ -151,7 +151,8 @@ class bsl_audio_rule_tests extends bsl_hazard_tests;
     return int'(refresh_cfg.postpone_limit) - 1 - int'($ceil(scaled));
   endfunction
 
-  // Bound from a PHY update request to its grant, or -1 where none is given
+  // Bound from a PHY update request to its grant, or -1 where none is given.
+  // An all-bank payment pays eight units a refresh.
   function longint grant_bound(timing_t t, bit per_bank, int point, int shift, int response);
     int c;
     int extra;
@@ -161,9 +162,16 @@ class bsl_audio_rule_tests extends bsl_hazard_tests;
     extra = int'(refresh_cfg.postpone_limit) + 1 - int'(refresh_cfg.window_threshold);
     if (!per_bank) extra = ceil_div(extra, 8);
     u = unit_cycles(int'(refresh_cfg.refi_unit), point, shift);
+    if (!per_bank) u = 8.0 * u;
     if (real'(num_ranks * c) >= u) return -1;
     refreshes = longint'($ceil(real'(num_ranks * extra) * u / (u - real'(num_ranks * c))));
     return longint'(response) + refreshes * c + window_drain(t) + 5;
+  endfunction
+
+  // Whether a late window payment stays per-bank, because the ranks taking
+  // turns still gain a unit per turn
+  function bit late_per_bank(timing_t t, int point, int shift);
+    return real'(num_ranks * refresh_wait_cycles(t, 1)) < unit_cycles(int'(refresh_cfg.refi_unit), point, shift);
   endfunction
 
   // Audio stream
