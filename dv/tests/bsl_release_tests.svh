@@ -293,6 +293,7 @@ class bsl_release_tests extends bsl_feature_tests;
     take_temperature(8'h05, 2);
     rfcab_tck = int'($ceil(10.0 * programmed_trefi_ns() / 32.0 / 6.25));
     device_refresh_start(0);
+    refresh_check_mode = 0;
     guard.enabled = 0;
     t = refresh_set(3, (1 << T_PBR2PBR_W) - 1, (1 << T_RFCPB_W) - 1, rfcab_tck);
     commit_set(3, t);
