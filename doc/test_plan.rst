@@ -1536,6 +1536,11 @@ the number of ranks and the refresh settings that the test programs.
        TICKS + 2`` ticks plus the PHY update grant bound (specification,
        Controller update deferral), every audio read within 150 cycles, no
        device violation, the guard
+   * - ``maint_ctrlupd_audio_late``
+     - as ``maint_ctrlupd_audio`` with the reset window threshold (12), so
+       that a forced update pays refresh of the audio rank and goes late
+     - as ``maint_ctrlupd_audio``, and at least one refresh that the guard
+       passes as a late payment
 
 Measurements
 ------------

@@ -35,15 +35,17 @@ class bsl_release_tests extends bsl_feature_tests;
         refresh_cfg.temp_interval = 24'd200;
         refresh_grace_ns = crossing_grace(3);
       end
-      "maint_ctrlupd_audio": begin
+      "maint_ctrlupd_audio", "maint_ctrlupd_audio_late": begin
         init_cfg.ctrlupd_enable = 1'b1;
         init_cfg.ctrlupd_interval = 24'd100;
         init_cfg.update_max = 8'd20;
         window_response = 400;
 
         // Take the largest threshold that the rule allows, so that the grant
-        // bound is short against the run
-        refresh_cfg.window_threshold = 7'(largest_threshold(timing_at_point(TIMING_DEFAULT, 0), 1, 0, 0));
+        // bound is short against the run. The late variant keeps the reset
+        // threshold, so that a forced update pays beside audio and goes late.
+        if (base == "maint_ctrlupd_audio")
+          refresh_cfg.window_threshold = 7'(largest_threshold(timing_at_point(TIMING_DEFAULT, 0), 1, 0, 0));
       end
       default: ;
     endcase
@@ -52,9 +54,10 @@ class bsl_release_tests extends bsl_feature_tests;
   virtual task run_more(string base, int cycles, output bit found);
     found = 1;
     case (base)
-      "audio_window_late_refab": test_window_late_refab();
-      "maint_poll_no_pace":      test_poll_no_pace();
-      "maint_ctrlupd_audio":     test_ctrlupd_audio();
+      "audio_window_late_refab":  test_window_late_refab();
+      "maint_poll_no_pace":       test_poll_no_pace();
+      "maint_ctrlupd_audio":     test_ctrlupd_audio(0);
+      "maint_ctrlupd_audio_late": test_ctrlupd_audio(1);
       default: super.run_more(base, cycles, found);
     endcase
   endtask
@@ -434,7 +437,7 @@ class bsl_release_tests extends bsl_feature_tests;
   // request and is forced one interval later, so under unbroken audio the
   // requests come at most two intervals, two ticks and a PHY update grant
   // bound apart
-  task test_ctrlupd_audio();
+  task test_ctrlupd_audio(bit expect_late);
     int requests;
     int idle_updates;
     longint bound;
@@ -467,8 +470,8 @@ class bsl_release_tests extends bsl_feature_tests;
     note("12 audio reads kept outstanding over every bank of channel 0 rank 0, best-effort traffic on every port");
     repeat (3 * gap_bound) @(posedge tb.clk);
     longest = longest_request_gap(started_ns, requests);
-    note($sformatf("%0d controller updates on channel 0 in %0.1f us of unbroken audio, longest time from one request to the next %0d cycles",
-                   requests, (tb.now_ns - started_ns) / 1000.0, longest));
+    note($sformatf("%0d controller updates on channel 0 in %0.1f us of unbroken audio, longest time from one request to the next %0d cycles, %0d refreshes passed audio as late payments",
+                   requests, (tb.now_ns - started_ns) / 1000.0, longest, guard.late_passed));
     stream_stop();
     traffic_end();
     drain(40000);
@@ -477,6 +480,7 @@ class bsl_release_tests extends bsl_feature_tests;
     measure("worst audio read latency with controller updates under unbroken audio", real'(model.audio_worst),
             "cycles", "<=", real'(AUDIO_LATENCY_BOUND));
     check(requests > 0, "no controller update under unbroken audio");
+    if (expect_late) check(guard.late_passed > 0, "no forced controller update paid refresh beside audio after it went late");
     check(longest <= gap_bound, $sformatf("%0d cycles from one controller update request to the next, bound %0d",
                                           longest, gap_bound));
     require_clean("after the controller updates");
