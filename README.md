@@ -133,7 +133,7 @@ Refresh, switch and PHY windows:
 
 - The specification's switch bound (payment, port holds, drain, blackout and one audio read) reaches 10.2 us for 80 to 40 MHz with 24 units to pay, so it does not show the audio FIFO's 10 us for every legal `SWITCH_THRESHOLD`; a 40 MHz switch stays below 10 us only while its port holds add at most 2.8 us (worst seen 8.4 us, `top_maint_switch_debt_40_large`, no underrun in any test).
 - Each REFAB of a switch payment that audio blocks holds the real-time port once (about 0.7 us at 40 MHz), because the other rank's drain-class REFAB ends the channel's blocked report.
-- A late PHY window payment by REFAB (large build at 2x and above, small build at 4x, with the reset timing set) holds audio on its rank for tRFCab, which the 150-cycle audio budget does not cover, and no top-level test runs it.
+- `top_audio_window_late_refab_small` and `_large` are known failures: a late PHY window payment by REFAB (large build at 2x and above, small build at 4x, reset timing set) issues the REFABs of the audio rank back to back, so audio reads wait up to about three tRFCab, 360 cycles (small) and 337 cycles (large) against 150; the grants stay within their bound (612 of 902 cycles, and 622 of 1,278 and 1,936), and the audio guard also flags a few limit-class REFPBs up to 9.4 ns before its lead, inside the start allowance.
 - The grant bound of a late PHY window paid by REFAB needs the ranks' REFAB spacing below eight units, a programming rule that the hardware does not check.
 - The audio budget with one update window stays within 150 cycles only while the drain and `UPDATE_MAX` add up to at most 35 cycles, and the reset values allow 27 and 20 (`top_audio_window_320_small` measured 144 cycles in the coverage simulator with 12 audio reads outstanding).
 - While a rank is in refresh miss, its limit-class MR4 poll can delay the other rank's limit-class refresh by its wait for an in-flight read slot (up to `17 + ceil(rddata / 4)` cycles), which the limit lead does not count; the specification states it.
