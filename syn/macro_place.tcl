@@ -21,6 +21,13 @@ foreach inst [$block getInsts] {
   }
 }
 set macros [lsort -index 0 $macros]
+
+# Place the tallest macros first, so that they fill the left columns. In
+# the right column at the small build's core edge the access to the pins of
+# a 128-bit macro left short circuits on M4 that the router did not clear.
+set macros [lsort -decreasing -real -index 2 [lmap entry $macros {
+  list {*}$entry [[[lindex $entry 1] getMaster] getHeight]
+}]]
 puts "macro_place: [llength $macros] macros"
 
 # Fill the left column, then the right, then the next pair inward
