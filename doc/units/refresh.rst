@@ -224,6 +224,13 @@ It compares for ``k`` up to 16. For a larger ``k`` it takes the compare of
 ``k`` = 16, so a lead longer than 16 units raises every refresh with a debt
 of 1 or more to the limit class, early rather than late.
 
+The compare for the next cycle is made at the multiplier of the next cycle,
+which a readout can change in the cycle in which it is looked up. To keep
+the table lookup off the adder, the unit forms ``acc`` plus the scaled lead
+at all five multipliers, and the new multiplier only selects one sum before
+the compare. The class therefore follows a new multiplier from the cycle
+after the load, as the count of time does.
+
 A refresh, MRR or ZQ step that reaches the DFI on the bank or rank of an
 audio entry in the queue while the time left exceeds ``lead_ns`` is
 therefore an error, unless the lead is longer than 16 units. The same holds
@@ -329,8 +336,13 @@ Refresh mode
 of the timing set, each rank checks whether per-bank refresh keeps pace
 (see the specification, Maintenance, Refresh mode and pace). The spacings
 ``pbr2pbr``, ``rfcpb`` and ``rfcab`` are taken to sixteenths of a tick like
-the lead, registered, and compared four times over with the unit at the
-rank's next multiplier. A rank that cannot keep pace per-bank requests REFAB
+the lead, registered, and compared four times over with the unit at each of
+the five multipliers. The results are registered, and the rank's next
+multiplier selects among them. A change of ``refi_unit`` or of the timing
+set therefore reaches the pace one cycle after it reaches the multiples of
+``refi_unit`` that the limit compare uses. Like the lead, the pace follows
+the timing set within a few cycles of the swap, while refresh is paused for
+the PHY relock. A rank that cannot keep pace per-bank requests REFAB
 at the limit class and for every payment, and takes the all-bank lead. Its
 postponed and pull-in refreshes stay per-bank.
 

@@ -88,6 +88,9 @@ module bsl_refresh_rank
   localparam logic [IDLE_W-1:0] WARM_TICKS = IDLE_W'(8);
   localparam logic [ACC_W-1:0] ACC_MAX = '1;
   localparam logic signed [DEBT_W-1:0] DEBT_MAX = {1'b0, {(DEBT_W - 1) {1'b1}}};
+  localparam int NUM_SHIFTS = 5;
+  localparam int SHIFT_LOW = -2;
+  localparam int PLACE_W = $clog2(NUM_SHIFTS);
 
   logic        [ACC_W-1:0]     acc_r;
   logic        [ACC_W-1:0]     acc_nxt;
@@ -125,11 +128,18 @@ module bsl_refresh_rank
   logic                        no_pace_nxt;
   logic                        late_pace_r;
   logic                        late_pace_nxt;
+  logic        [NUM_SHIFTS-1:0] pace_at_r;
+  logic        [NUM_SHIFTS-1:0] pace_at_nxt;
+  logic        [NUM_SHIFTS-1:0] no_pace_at_r;
+  logic        [NUM_SHIFTS-1:0] no_pace_at_nxt;
+  logic        [NUM_SHIFTS-1:0] late_pace_at_r;
+  logic        [NUM_SHIFTS-1:0] late_pace_at_nxt;
   logic        [SR_DELAY-1:0]  sr_delay_r;
   logic        [SR_DELAY-1:0]  sr_delay_nxt;
   logic        [START_DELAY-1:0] start_delay_r;
   logic        [START_DELAY-1:0] start_delay_nxt;
 
+  logic        [PLACE_W-1:0]   shift_place_nxt;
   logic                        counting;
   logic        [INC_W-1:0]     increment;
   logic        [ACC_W:0]       acc_sum;
@@ -204,6 +214,18 @@ module bsl_refresh_rank
     endcase
   endfunction
 
+  // Place a shift among the five multipliers, the nearest end outside them
+  function automatic logic [PLACE_W-1:0] shift_place(refresh_shift_t shift);
+    case (shift)
+      -3'sd2:  return PLACE_W'(0);
+      -3'sd1:  return PLACE_W'(1);
+      3'sd0:   return PLACE_W'(2);
+      3'sd1:   return PLACE_W'(3);
+      3'sd2:   return PLACE_W'(4);
+      default: return (shift < 0) ? PLACE_W'(0) : PLACE_W'(4);
+    endcase
+  endfunction
+
   // Scale the elapsed ticks by the multiplier in force
   always_comb begin
     case (shift_r)
@@ -265,26 +287,34 @@ module bsl_refresh_rank
   // Take a new multiplier from the table. It counts from the next cycle's
   // ticks on, and nothing is made up for the time since the MRR.
   assign shift_nxt = i_shift_load ? i_shift : shift_r;
+  assign shift_place_nxt = shift_place(shift_nxt);
 
-  // Tell whether per-bank refresh keeps pace at the next multiplier. REFPBs
-  // of one rank come no closer than pbr2pbr, and a round of eight needs
-  // rfcpb on each bank, so the spacing must stay below a unit and rfcpb
-  // below eight. An all-bank refresh pays eight units per rfcab.
+  // Tell whether per-bank refresh keeps pace at each multiplier. REFPBs of
+  // one rank come no closer than pbr2pbr, and a round of eight needs rfcpb
+  // on each bank, so the spacing must stay below a unit and rfcpb below
+  // eight. An all-bank refresh pays eight units per rfcab. Every multiplier
+  // is judged from the settings into a register, a cycle behind them like
+  // the multiples of refi_unit, so that the table lookup of a readout only
+  // selects among the results.
   always_comb begin
     logic [NEAR_W-1:0] unit;
     logic [NEAR_W-1:0] round;
-    logic [NEAR_W-1:0] pbr2pbr;
-    logic [NEAR_W-1:0] rfcpb;
-    logic [NEAR_W-1:0] rfcab;
     unit = NEAR_W'({i_cfg.refi_unit, 2'b00});
     round = NEAR_W'({i_cfg.refi_unit, 5'b00000});
-    pbr2pbr = scale4(NEAR_W'(i_pbr2pbr), shift_nxt);
-    rfcpb = scale4(NEAR_W'(i_rfcpb), shift_nxt);
-    rfcab = scale4(NEAR_W'(i_rfcab), shift_nxt);
-    pace_nxt = (pbr2pbr < unit) && (rfcpb < round);
-    no_pace_nxt = i_cfg.enable && (rfcab >= round);
-    late_pace_nxt = pace_nxt && (scale4(NEAR_W'(i_turn), shift_nxt) < unit);
+    for (int i = 0; i < NUM_SHIFTS; i++) begin
+      refresh_shift_t shift;
+      shift = refresh_shift_t'(i + SHIFT_LOW);
+      pace_at_nxt[i] = (scale4(NEAR_W'(i_pbr2pbr), shift) < unit)
+          && (scale4(NEAR_W'(i_rfcpb), shift) < round);
+      no_pace_at_nxt[i] = scale4(NEAR_W'(i_rfcab), shift) >= round;
+      late_pace_at_nxt[i] = pace_at_nxt[i] && (scale4(NEAR_W'(i_turn), shift) < unit);
+    end
   end
+
+  // Select the pace at the next multiplier
+  assign pace_nxt = pace_at_r[shift_place_nxt];
+  assign no_pace_nxt = i_cfg.enable && no_pace_at_r[shift_place_nxt];
+  assign late_pace_nxt = late_pace_at_r[shift_place_nxt];
 
   // Compare the time left k units before the limit with the lead, and with
   // the lead plus tXSR for self-refresh entry, for the next cycle. Bit k-1
@@ -293,25 +323,32 @@ module bsl_refresh_rank
   // by whole shifts at 0.25x and 0.5x too. The sum is compared before the
   // unit is taken out of it, against one more multiple, so that the unit
   // compare runs alongside. A rank that refreshes all banks at the limit
-  // class takes the all-bank lead.
+  // class takes the all-bank lead. The sum is formed at every multiplier
+  // and the next one selects it, to keep the adder off the lookup path.
   always_comb begin
-    logic [LEAD_W-1:0]     lead;
-    logic [LEAD_W-1:0]     lead_exit;
-    logic [NEAR_W-1:0]     lead_scaled;
-    logic [NEAR_W-1:0]     exit_scaled;
-    logic [NEAR_W-1:0]     acc_now;
-    logic [LEAD_STEPS+1:0] below;
-    logic [LEAD_STEPS+1:0] below_exit;
-    lead = (i_cfg.per_bank && pace_nxt) ? i_lead : i_lead_all;
-    lead_exit = (i_cfg.per_bank && pace_nxt) ? i_lead_exit : i_lead_exit_all;
-    lead_scaled = scale4(NEAR_W'(lead), shift_nxt);
-    exit_scaled = scale4(NEAR_W'(lead_exit), shift_nxt);
+    logic [NEAR_W-1:0]                 acc_now;
+    logic [NUM_SHIFTS-1:0][NEAR_W-1:0] lead_sum_at;
+    logic [NUM_SHIFTS-1:0][NEAR_W-1:0] exit_sum_at;
+    logic [NEAR_W-1:0]                 lead_sum;
+    logic [NEAR_W-1:0]                 exit_sum;
+    logic [LEAD_STEPS+1:0]             below;
+    logic [LEAD_STEPS+1:0]             below_exit;
     acc_now = NEAR_W'({(counting ? acc_sum : {1'b0, acc_r}), 2'b00});
+    for (int i = 0; i < NUM_SHIFTS; i++) begin
+      refresh_shift_t shift;
+      logic           per_bank;
+      shift = refresh_shift_t'(i + SHIFT_LOW);
+      per_bank = i_cfg.per_bank && pace_at_r[i];
+      lead_sum_at[i] = acc_now + scale4(NEAR_W'(per_bank ? i_lead : i_lead_all), shift);
+      exit_sum_at[i] = acc_now + scale4(NEAR_W'(per_bank ? i_lead_exit : i_lead_exit_all), shift);
+    end
+    lead_sum = lead_sum_at[shift_place_nxt];
+    exit_sum = exit_sum_at[shift_place_nxt];
     below[0] = 1'b1;
     below_exit[0] = 1'b1;
     for (int k = 1; k <= LEAD_STEPS + 1; k++) begin
-      below[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_now + lead_scaled;
-      below_exit[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < acc_now + exit_scaled;
+      below[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < lead_sum;
+      below_exit[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < exit_sum;
     end
     for (int k = 0; k < LEAD_STEPS; k++) begin
       near_nxt[k] = unit_due ? below[k+2] : below[k+1];
@@ -589,6 +626,9 @@ module bsl_refresh_rank
       pace_r <= 1'b1;
       no_pace_r <= 1'b0;
       late_pace_r <= 1'b1;
+      pace_at_r <= '1;
+      no_pace_at_r <= '0;
+      late_pace_at_r <= '1;
       sr_delay_r <= '0;
       start_delay_r <= '0;
     end else begin
@@ -610,6 +650,9 @@ module bsl_refresh_rank
       pace_r <= pace_nxt;
       no_pace_r <= no_pace_nxt;
       late_pace_r <= late_pace_nxt;
+      pace_at_r <= pace_at_nxt;
+      no_pace_at_r <= no_pace_at_nxt;
+      late_pace_at_r <= late_pace_at_nxt;
       sr_delay_r <= sr_delay_nxt;
       start_delay_r <= start_delay_nxt;
     end
