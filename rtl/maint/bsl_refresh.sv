@@ -212,18 +212,41 @@ module bsl_refresh
   // force, over two cycles, for per-bank and for all-bank refresh. The set
   // and the point only change in a switch, while refresh is paused. A tCK at
   // point p is 0.3072 * 2 ** p sixteenths, taken up to 5/16 * 2 ** p so that
-  // the scaling is two shifts and an add.
+  // the scaling is two shifts and an add. Every sum is formed before the
+  // largest is taken, so that the adds run side by side.
   always_comb begin
+    logic [SPAN_W-1:0] faw;
+    logic [SPAN_W-1:0] wr;
+    logic [SPAN_W-1:0] rtp;
+    logic [SPAN_W-1:0] ras;
+    logic [SPAN_W-1:0] rppb;
+    logic [SPAN_W-1:0] rpab;
+    logic [SPAN_W-1:0] power_exit;
     logic [SPAN_W-1:0] close;
     logic [SPAN_W-1:0] other;
-    close = larger(SPAN_W'(i_timing.ras), larger(SPAN_W'(i_timing.wr) + SPAN_W'(8),
-        SPAN_W'(i_timing.rtp) + SPAN_W'(8)));
-    other = larger(SPAN_W'(i_timing.cke) + SPAN_W'(i_timing.xp),
-        larger(SPAN_W'(i_timing.zqlat), larger(SPAN_W'(i_timing.mrd), SPAN_W'(i_timing.mrr))));
-    span_nxt = larger(larger(close + SPAN_W'(i_timing.rppb), larger(SPAN_W'(i_timing.rfcpb),
-        SPAN_W'(i_timing.pbr2pbr))), other) + SPAN_W'(i_timing.faw);
-    span_all_nxt = larger(larger(close + larger(SPAN_W'(i_timing.rppb), SPAN_W'(i_timing.rpab)),
-        SPAN_W'(i_timing.rfcab)), other);
+    logic [SPAN_W-1:0] close_all;
+    logic [SPAN_W-1:0] other_all;
+    faw = SPAN_W'(i_timing.faw);
+    wr = SPAN_W'(i_timing.wr) + SPAN_W'(8);
+    rtp = SPAN_W'(i_timing.rtp) + SPAN_W'(8);
+    ras = SPAN_W'(i_timing.ras);
+    rppb = SPAN_W'(i_timing.rppb);
+    rpab = SPAN_W'(i_timing.rpab);
+    power_exit = SPAN_W'(i_timing.cke) + SPAN_W'(i_timing.xp);
+
+    // Take the per-bank wait
+    close = larger(larger(ras + rppb + faw, wr + rppb + faw), rtp + rppb + faw);
+    other = larger(larger(power_exit + faw, SPAN_W'(i_timing.zqlat) + faw),
+        larger(SPAN_W'(i_timing.mrd) + faw, SPAN_W'(i_timing.mrr) + faw));
+    span_nxt = larger(larger(close, other), larger(SPAN_W'(i_timing.rfcpb) + faw,
+        SPAN_W'(i_timing.pbr2pbr) + faw));
+
+    // Take the all-bank wait
+    close_all = larger(larger(larger(ras + rppb, ras + rpab), larger(wr + rppb, wr + rpab)),
+        larger(rtp + rppb, rtp + rpab));
+    other_all = larger(larger(power_exit, SPAN_W'(i_timing.zqlat)),
+        larger(SPAN_W'(i_timing.mrd), SPAN_W'(i_timing.mrr)));
+    span_all_nxt = larger(larger(close_all, other_all), SPAN_W'(i_timing.rfcab));
   end
 
   // Take tCK of the point in force to sixteenths of a tick, rounded up
