@@ -226,10 +226,10 @@ of 1 or more to the limit class, early rather than late.
 
 The compare for the next cycle is made at the multiplier of the next cycle,
 which a readout can change in the cycle in which it is looked up. To keep
-the table lookup off the adder, the unit forms ``acc`` plus the scaled lead
-at all five multipliers, and the new multiplier only selects one sum before
-the compare. The class therefore follows a new multiplier from the cycle
-after the load, as the count of time does.
+the table lookup off the adders, the unit subtracts ``acc`` from every
+multiple first, and the new multiplier only selects the scaled lead that the
+differences are compared with. The class therefore follows a new multiplier
+from the cycle after the load, as the count of time does.
 
 A refresh, MRR or ZQ step that reaches the DFI on the bank or rank of an
 audio entry in the queue while the time left exceeds ``lead_ns`` is

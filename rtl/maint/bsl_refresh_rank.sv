@@ -320,35 +320,37 @@ module bsl_refresh_rank
   // the lead plus tXSR for self-refresh entry, for the next cycle. Bit k-1
   // is set when k * refi_unit - acc is below the lead at the multiplier then
   // in force. Both sides are taken four times over, so that the lead scales
-  // by whole shifts at 0.25x and 0.5x too. The sum is compared before the
-  // unit is taken out of it, against one more multiple, so that the unit
-  // compare runs alongside. A rank that refreshes all banks at the limit
-  // class takes the all-bank lead. The sum is formed at every multiplier
-  // and the next one selects it, to keep the adder off the lookup path.
+  // by whole shifts at 0.25x and 0.5x too. The time left is taken before
+  // the unit is taken out of the sum, against one more multiple, so that the
+  // unit compare runs alongside. A rank that refreshes all banks at the
+  // limit class takes the all-bank lead. The next multiplier only selects
+  // the lead, so that the table lookup of a readout meets no adder.
   always_comb begin
-    logic [NEAR_W-1:0]                 acc_now;
-    logic [NUM_SHIFTS-1:0][NEAR_W-1:0] lead_sum_at;
-    logic [NUM_SHIFTS-1:0][NEAR_W-1:0] exit_sum_at;
-    logic [NEAR_W-1:0]                 lead_sum;
-    logic [NEAR_W-1:0]                 exit_sum;
-    logic [LEAD_STEPS+1:0]             below;
-    logic [LEAD_STEPS+1:0]             below_exit;
+    logic        [NEAR_W-1:0]                 acc_now;
+    logic        [NUM_SHIFTS-1:0][NEAR_W-1:0] lead_at;
+    logic        [NUM_SHIFTS-1:0][NEAR_W-1:0] exit_at;
+    logic signed [NEAR_W:0]                   lead_scaled;
+    logic signed [NEAR_W:0]                   exit_scaled;
+    logic signed [NEAR_W:0]                   left;
+    logic        [LEAD_STEPS+1:0]             below;
+    logic        [LEAD_STEPS+1:0]             below_exit;
     acc_now = NEAR_W'({(counting ? acc_sum : {1'b0, acc_r}), 2'b00});
     for (int i = 0; i < NUM_SHIFTS; i++) begin
       refresh_shift_t shift;
       logic           per_bank;
       shift = refresh_shift_t'(i + SHIFT_LOW);
       per_bank = i_cfg.per_bank && pace_at_r[i];
-      lead_sum_at[i] = acc_now + scale4(NEAR_W'(per_bank ? i_lead : i_lead_all), shift);
-      exit_sum_at[i] = acc_now + scale4(NEAR_W'(per_bank ? i_lead_exit : i_lead_exit_all), shift);
+      lead_at[i] = scale4(NEAR_W'(per_bank ? i_lead : i_lead_all), shift);
+      exit_at[i] = scale4(NEAR_W'(per_bank ? i_lead_exit : i_lead_exit_all), shift);
     end
-    lead_sum = lead_sum_at[shift_place_nxt];
-    exit_sum = exit_sum_at[shift_place_nxt];
+    lead_scaled = $signed({1'b0, lead_at[shift_place_nxt]});
+    exit_scaled = $signed({1'b0, exit_at[shift_place_nxt]});
     below[0] = 1'b1;
     below_exit[0] = 1'b1;
     for (int k = 1; k <= LEAD_STEPS + 1; k++) begin
-      below[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < lead_sum;
-      below_exit[k] = NEAR_W'({i_unit_multiple[k-1], 2'b00}) < exit_sum;
+      left = $signed({1'b0, NEAR_W'({i_unit_multiple[k-1], 2'b00})}) - $signed({1'b0, acc_now});
+      below[k] = left < lead_scaled;
+      below_exit[k] = left < exit_scaled;
     end
     for (int k = 0; k < LEAD_STEPS; k++) begin
       near_nxt[k] = unit_due ? below[k+2] : below[k+1];
