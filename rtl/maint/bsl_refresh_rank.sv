@@ -122,6 +122,8 @@ module bsl_refresh_rank
   logic        [LEAD_STEPS-1:0] near_exit_nxt;
   logic signed [WIDE_W-1:0]    limit_r;
   logic signed [WIDE_W-1:0]    limit_nxt;
+  logic signed [WIDE_W-1:0]    switch_limit_r;
+  logic signed [WIDE_W-1:0]    switch_limit_nxt;
   logic                        pace_r;
   logic                        pace_nxt;
   logic                        no_pace_r;
@@ -419,10 +421,12 @@ module bsl_refresh_rank
     warm = warm_now_r | warm_old_r | i_bank_queued;
   end
 
-  // Scale the blackout units to the multiplier in force, rounding up. One
-  // unit more covers the cycles between the last payment and the pause.
+  // Scale the blackout units to the next multiplier, rounding up. One unit
+  // more covers the cycles between the last payment and the pause. The
+  // limit less these units is registered, so that the switch compare takes
+  // the debt alone.
   always_comb begin
-    case (shift_r)
+    case (shift_nxt)
       -3'sd2:  blackout_units = (WIDE_W'(i_blackout) + WIDE_W'(3)) >>> 2;
       -3'sd1:  blackout_units = (WIDE_W'(i_blackout) + WIDE_W'(1)) >>> 1;
       3'sd0:   blackout_units = WIDE_W'(i_blackout);
@@ -430,6 +434,7 @@ module bsl_refresh_rank
       default: blackout_units = WIDE_W'({i_blackout, 2'b00});
     endcase
     blackout_units = blackout_units + WIDE_W'(1);
+    switch_limit_nxt = limit_nxt - blackout_units;
   end
 
   // Set up the view after payment. The scheduler acknowledges the held
@@ -477,7 +482,7 @@ module bsl_refresh_rank
       view_round_due[v] = i_pay_switch && !view_round_done[v];
       view_at_limit[v] = at_limit(view_debt[v], limit_r, near_r);
       view_switch_short[v] = !i_switch_sr
-          && short_of_lead(view_debt[v] + blackout_units, limit_r, near_r);
+          && short_of_lead(view_debt[v], switch_limit_r, near_r);
       view_switch_pay[v] = i_pay_switch && ((view_debt[v] > switch_level) || view_round_due[v]
           || view_switch_short[v]);
       view_window_pay[v] = i_pay_window && (view_debt[v] > window_level);
@@ -625,6 +630,7 @@ module bsl_refresh_rank
       near_r <= '0;
       near_exit_r <= '0;
       limit_r <= '0;
+      switch_limit_r <= '0;
       pace_r <= 1'b1;
       no_pace_r <= 1'b0;
       late_pace_r <= 1'b1;
@@ -649,6 +655,7 @@ module bsl_refresh_rank
       near_r <= near_nxt;
       near_exit_r <= near_exit_nxt;
       limit_r <= limit_nxt;
+      switch_limit_r <= switch_limit_nxt;
       pace_r <= pace_nxt;
       no_pace_r <= no_pace_nxt;
       late_pace_r <= late_pace_nxt;
