@@ -758,7 +758,7 @@ module bsl_refresh
   always_comb begin
     limit_banks_nxt = '0;
     for (int r = 0; r < NUM_RANKS; r++) begin
-      if (rank_cand[r].valid && (rank_cand[r].prio == MPRI_LIMIT) && !req_nxt.cs[r]) begin
+      if (rank_cand[r].valid && (rank_cand[r].prio == MPRI_LIMIT)) begin
         if (rank_cand[r].cmd == CMD_REFPB) begin
           limit_banks_nxt[r] = NUM_BANKS'(1) << rank_cand[r].bank;
         end else begin
@@ -799,7 +799,15 @@ module bsl_refresh
     end
   end
 
-  assign o_limit_banks = limit_banks_r;
+  // Leave out the rank whose request is presented. It is taken from req_r
+  // after the register, so that the choice of that request stays off the
+  // path of the targets.
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      o_limit_banks[r] = req_r.cs[r] ? '0 : limit_banks_r[r];
+    end
+  end
+
   assign o_err_refresh_miss = err_refresh_miss_r;
   assign o_switch_ready = switch_ready_r;
   assign o_switch_sr = switch_sr_r;
