@@ -520,9 +520,13 @@ payment and the pause::
 
 A rank is short of the blackout when the limit compare, made for a debt of
 ``debt + blackout``, finds the time left below the lead or the debt past
-``postpone_limit``. While ``i_pay_switch`` is set, a short rank requests at
-``MPRI_DRAIN``, also at a debt of 0 or below, down to one unit inside the
-pull-in limit. With the reset settings, the reset-default timing set and
+``postpone_limit``. The unit registers ``postpone_limit + 1 - blackout`` at
+the multiplier of the next cycle and compares the debt alone with it, so
+that the compare needs no add. A change of ``postpone_limit`` reaches it
+after one cycle, as it reaches the limit compare, and a change of
+``refi_unit`` after three. While ``i_pay_switch`` is set, a
+short rank requests at ``MPRI_DRAIN``, also at a debt of 0 or below, down to
+one unit inside the pull-in limit. With the reset settings, the reset-default timing set and
 320 MHz the targets are:
 
 .. list-table::
