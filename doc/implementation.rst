@@ -250,3 +250,39 @@ negative slack is zero at both corners in both builds.
        resized cells
      - 40 ends short by up to 21.1 ps, mended with 273 buffers and 325
        resized cells
+
+Full-size synthesis
+-------------------
+
+``make synth`` synthesizes one whole build (``SYNTH_BUILD``, large by
+default) at the slow corner with the layout's constraints, and writes the
+twenty worst paths to ``build/synth/bsl_top-BUILD/timing.rpt``. The slack
+before repair is taken with ideal clocks and with wires estimated from
+fan-out alone. The estimate after repair adds wires, the clock tree and the
+port buffers. The synthesis trades spare time for area, so a change in one
+unit can move the paths that lead before repair into another.
+
+The figures below are from revision 4fdb94f on a shared 8-core machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - cells
+     - registers
+     - worst slack before repair
+     - estimate after repair
+     - worst paths before repair
+   * - small
+     - 133,001
+     - 25,175
+     - -325.8 ps
+     - met, 6 ps to spare
+     - APB address input to the per-port counters of the register file
+   * - large
+     - 332,462
+     - 53,647
+     - -330.0 ps
+     - met, 4 ps to spare
+     - returned read data of channel 1 to the row-valid flags of the
+       real-time port's read buffer
