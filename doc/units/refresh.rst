@@ -224,6 +224,13 @@ It compares for ``k`` up to 16. For a larger ``k`` it takes the compare of
 ``k`` = 16, so a lead longer than 16 units raises every refresh with a debt
 of 1 or more to the limit class, early rather than late.
 
+The compare for the next cycle is made at the multiplier of the next cycle,
+which a readout can change in the cycle in which it is looked up. To keep
+the table lookup off the adders, the unit subtracts ``acc`` from every
+multiple first, and the new multiplier only selects the scaled lead that the
+differences are compared with. The class therefore follows a new multiplier
+from the cycle after the load, as the count of time does.
+
 A refresh, MRR or ZQ step that reaches the DFI on the bank or rank of an
 audio entry in the queue while the time left exceeds ``lead_ns`` is
 therefore an error, unless the lead is longer than 16 units. The same holds
@@ -329,8 +336,13 @@ Refresh mode
 of the timing set, each rank checks whether per-bank refresh keeps pace
 (see the specification, Maintenance, Refresh mode and pace). The spacings
 ``pbr2pbr``, ``rfcpb`` and ``rfcab`` are taken to sixteenths of a tick like
-the lead, registered, and compared four times over with the unit at the
-rank's next multiplier. A rank that cannot keep pace per-bank requests REFAB
+the lead, registered, and compared four times over with the unit at each of
+the five multipliers. The results are registered, and the rank's next
+multiplier selects among them. A change of ``refi_unit`` or of the timing
+set therefore reaches the pace one cycle after it reaches the multiples of
+``refi_unit`` that the limit compare uses. Like the lead, the pace follows
+the timing set within a few cycles of the swap, while refresh is paused for
+the PHY relock. A rank that cannot keep pace per-bank requests REFAB
 at the limit class and for every payment, and takes the all-bank lead. Its
 postponed and pull-in refreshes stay per-bank.
 
@@ -517,9 +529,13 @@ payment and the pause::
 
 A rank is short of the blackout when the limit compare, made for a debt of
 ``debt + blackout``, finds the time left below the lead or the debt past
-``postpone_limit``. While ``i_pay_switch`` is set, a short rank requests at
-``MPRI_DRAIN``, also at a debt of 0 or below, down to one unit inside the
-pull-in limit. With the reset settings, the reset-default timing set and
+``postpone_limit``. The unit registers ``postpone_limit + 1 - blackout`` at
+the multiplier of the next cycle and compares the debt alone with it, so
+that the compare needs no add. A change of ``postpone_limit`` reaches it
+after one cycle, as it reaches the limit compare, and a change of
+``refi_unit`` after three. While ``i_pay_switch`` is set, a
+short rank requests at ``MPRI_DRAIN``, also at a debt of 0 or below, down to
+one unit inside the pull-in limit. With the reset settings, the reset-default timing set and
 320 MHz the targets are:
 
 .. list-table::

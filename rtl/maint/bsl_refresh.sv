@@ -214,18 +214,41 @@ module bsl_refresh
   // force, over two cycles, for per-bank and for all-bank refresh. The set
   // and the point only change in a switch, while refresh is paused. A tCK at
   // point p is 0.3072 * 2 ** p sixteenths, taken up to 5/16 * 2 ** p so that
-  // the scaling is two shifts and an add.
+  // the scaling is two shifts and an add. Every sum is formed before the
+  // largest is taken, so that the adds run side by side.
   always_comb begin
+    logic [SPAN_W-1:0] faw;
+    logic [SPAN_W-1:0] wr;
+    logic [SPAN_W-1:0] rtp;
+    logic [SPAN_W-1:0] ras;
+    logic [SPAN_W-1:0] rppb;
+    logic [SPAN_W-1:0] rpab;
+    logic [SPAN_W-1:0] power_exit;
     logic [SPAN_W-1:0] close;
     logic [SPAN_W-1:0] other;
-    close = larger(SPAN_W'(i_timing.ras), larger(SPAN_W'(i_timing.wr) + SPAN_W'(8),
-        SPAN_W'(i_timing.rtp) + SPAN_W'(8)));
-    other = larger(SPAN_W'(i_timing.cke) + SPAN_W'(i_timing.xp),
-        larger(SPAN_W'(i_timing.zqlat), larger(SPAN_W'(i_timing.mrd), SPAN_W'(i_timing.mrr))));
-    span_nxt = larger(larger(close + SPAN_W'(i_timing.rppb), larger(SPAN_W'(i_timing.rfcpb),
-        SPAN_W'(i_timing.pbr2pbr))), other) + SPAN_W'(i_timing.faw);
-    span_all_nxt = larger(larger(close + larger(SPAN_W'(i_timing.rppb), SPAN_W'(i_timing.rpab)),
-        SPAN_W'(i_timing.rfcab)), other);
+    logic [SPAN_W-1:0] close_all;
+    logic [SPAN_W-1:0] other_all;
+    faw = SPAN_W'(i_timing.faw);
+    wr = SPAN_W'(i_timing.wr) + SPAN_W'(8);
+    rtp = SPAN_W'(i_timing.rtp) + SPAN_W'(8);
+    ras = SPAN_W'(i_timing.ras);
+    rppb = SPAN_W'(i_timing.rppb);
+    rpab = SPAN_W'(i_timing.rpab);
+    power_exit = SPAN_W'(i_timing.cke) + SPAN_W'(i_timing.xp);
+
+    // Take the per-bank wait
+    close = larger(larger(ras + rppb + faw, wr + rppb + faw), rtp + rppb + faw);
+    other = larger(larger(power_exit + faw, SPAN_W'(i_timing.zqlat) + faw),
+        larger(SPAN_W'(i_timing.mrd) + faw, SPAN_W'(i_timing.mrr) + faw));
+    span_nxt = larger(larger(close, other), larger(SPAN_W'(i_timing.rfcpb) + faw,
+        SPAN_W'(i_timing.pbr2pbr) + faw));
+
+    // Take the all-bank wait
+    close_all = larger(larger(larger(ras + rppb, ras + rpab), larger(wr + rppb, wr + rpab)),
+        larger(rtp + rppb, rtp + rpab));
+    other_all = larger(larger(power_exit, SPAN_W'(i_timing.zqlat)),
+        larger(SPAN_W'(i_timing.mrd), SPAN_W'(i_timing.mrr)));
+    span_all_nxt = larger(larger(close_all, other_all), SPAN_W'(i_timing.rfcab));
   end
 
   // Take tCK of the point in force to sixteenths of a tick, rounded up
@@ -755,7 +778,7 @@ module bsl_refresh
   always_comb begin
     limit_banks_nxt = '0;
     for (int r = 0; r < NUM_RANKS; r++) begin
-      if (rank_cand[r].valid && (rank_cand[r].prio == MPRI_LIMIT) && !req_nxt.cs[r]) begin
+      if (rank_cand[r].valid && (rank_cand[r].prio == MPRI_LIMIT)) begin
         if (rank_cand[r].cmd == CMD_REFPB) begin
           limit_banks_nxt[r] = NUM_BANKS'(1) << rank_cand[r].bank;
         end else begin
@@ -796,7 +819,15 @@ module bsl_refresh
     end
   end
 
-  assign o_limit_banks = limit_banks_r;
+  // Leave out the rank whose request is presented. It is taken from req_r
+  // after the register, so that the choice of that request stays off the
+  // path of the targets.
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      o_limit_banks[r] = req_r.cs[r] ? '0 : limit_banks_r[r];
+    end
+  end
+
   assign o_err_refresh_miss = err_refresh_miss_r;
   assign o_switch_ready = switch_ready_r;
   assign o_switch_sr = switch_sr_r;
