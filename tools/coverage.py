@@ -80,11 +80,15 @@ def build(key, out, verilator, flags, build_jobs, fast_opt):
     # Compile the top-level testbench's many files in parallel, because its
     # build is the longest path of the run
     jobs = build_jobs if re.match(TOP_LEVEL, flist) else 1
+    # Keep every generated file in its own compiler process. Left to itself,
+    # Verilator joins the files of each class into one, and a single process
+    # then spends most of the build on the per-cycle half of the testbench.
+    groups = ["--output-groups", "0"] if re.match(TOP_LEVEL, flist) else []
     # Optimize only the top-level testbenches, whose tests run longest. At
     # -O1 the compiler spent over an hour on the queue testbench's per-cycle
     # file, whose tests take seconds.
     opt = fast_opt if re.match(TOP_LEVEL, flist) else "-O0"
-    command = [verilator] + flags + ["--build-jobs", str(jobs),
+    command = [verilator] + flags + groups + ["--build-jobs", str(jobs),
                                      "-MAKEFLAGS", f"OPT_FAST={opt} OPT_SLOW=-O0 OPT_GLOBAL=-O0",
                                      "-Mdir", folder, "--top-module", top, "-f", flist]
     start = time.time()
