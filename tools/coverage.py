@@ -80,10 +80,10 @@ def build(key, out, verilator, flags, build_jobs, fast_opt):
     # Compile the top-level testbench's many files in parallel, because its
     # build is the longest path of the run
     jobs = build_jobs if re.match(TOP_LEVEL, flist) else 1
-    # Keep every generated file in its own compiler process. Left to itself,
-    # Verilator joins the files of each class into one, and a single process
-    # then spends most of the build on the per-cycle half of the testbench.
-    groups = ["--output-groups", "0"] if re.match(TOP_LEVEL, flist) else []
+    # Join the generated files into one group per build job. The "-j 1" of
+    # the flags would otherwise leave one group per class, which one process
+    # compiles alone, and a file each costs three times the compiler time.
+    groups = ["--output-groups", str(jobs)]
     # Optimize only the top-level testbenches, whose tests run longest. At
     # -O1 the compiler spent over an hour on the queue testbench's per-cycle
     # file, whose tests take seconds.
