@@ -75,6 +75,37 @@ tests.
    * - ``make coverage``
      - 4,014 s
 
+In that run the coverage simulator's generated code of each top-level
+testbench was compiled as two files, and one compiler process spent most
+of the build on the per-cycle code. The coverage run now joins the
+generated files into as many groups as the build has jobs. The build of
+``tb_large`` with four build jobs was measured alone in both forms on the
+same 8-core machine, while other jobs kept it loaded. The load was
+not the same in the two builds, so the table gives its mean.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build of ``tb_large``, four build jobs
+     - mean load average
+     - time
+   * - two files, as in the run above
+     - 50
+     - 1,177 s
+   * - one group per build job
+     - 34
+     - 777 s
+
+Elaboration took 70 to 80 s of each build. Compiled again from the same
+generated code, the two forms took 1,012 s and 349 s at mean loads of 31
+and 21, and 934 s and 922 s of compiler CPU time, so the gain comes from
+the four processes and not from less work. With the two forms run side by
+side, ``top_maint_temp_drift_large`` and ``top_util_mix_large`` took the
+same time within 2%. The merged coverage data of ``unit_refresh.list``
+with those two tests was the same, point by point. ``make coverage``,
+``make ci`` and the build of ``tb_small`` have not been run in the new
+form.
+
 Test lists
 ----------
 
