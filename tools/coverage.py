@@ -80,11 +80,15 @@ def build(key, out, verilator, flags, build_jobs, fast_opt):
     # Compile the top-level testbench's many files in parallel, because its
     # build is the longest path of the run
     jobs = build_jobs if re.match(TOP_LEVEL, flist) else 1
+    # Join the generated files into one group per build job. The "-j 1" of
+    # the flags would otherwise leave one group per class, which one process
+    # compiles alone, and a file each costs three times the compiler time.
+    groups = ["--output-groups", str(jobs)]
     # Optimize only the top-level testbenches, whose tests run longest. At
     # -O1 the compiler spent over an hour on the queue testbench's per-cycle
     # file, whose tests take seconds.
     opt = fast_opt if re.match(TOP_LEVEL, flist) else "-O0"
-    command = [verilator] + flags + ["--build-jobs", str(jobs),
+    command = [verilator] + flags + groups + ["--build-jobs", str(jobs),
                                      "-MAKEFLAGS", f"OPT_FAST={opt} OPT_SLOW=-O0 OPT_GLOBAL=-O0",
                                      "-Mdir", folder, "--top-module", top, "-f", flist]
     start = time.time()
