@@ -423,6 +423,7 @@ candidates. From the lowest:
      - refresh whose time left before its postponement limit is below the
        lead of the refresh unit's page, the payment of a PHY window that is
        late (see PHY windows), and the MR4 poll of a rank in refresh miss
+       or one that is late (see Late poll)
      - above audio
    * - ``MPRI_WINDOW``, ``MPRI_HOLD``
      - initialization, switch and PHY window commands
@@ -641,6 +642,69 @@ in miss. The limit lead does not count ``F``, so once per poll such a
 refresh can reach the DRAM up to ``F`` cycles later than the lead allows.
 The audio latency bound does not cover a channel with a rank in refresh
 miss.
+
+Late poll
+~~~~~~~~~
+
+The MR4 poll of a rank that keeps pace starts at ``MPRI_BACKGROUND`` and is
+raised to ``MPRI_DRAIN`` once it has been due for ``escalate_wait`` ticks.
+Below ``MPRI_LIMIT`` it is withdrawn while audio is on its way to the queue,
+and audio with no gap of three cycles would keep it back for good, so a
+temperature rise would go unseen while the rank refreshes at the old
+multiplier. The poll is therefore late once the refresh unit has counted
+twice ``escalate_wait`` ticks since it fell due (65,535 ticks when twice the
+setting is larger). From the next cycle on it is requested at
+``MPRI_LIMIT``, is neither held back nor withdrawn for audio, and is decided
+exactly like the poll of a rank in refresh miss. It takes the place of its
+rank's refresh, the ranks take turns, and the scheduler closes the rank for
+it and places it above audio.
+
+Twice the setting gives the drain-class poll a whole ``escalate_wait`` of
+its own to find a gap in the audio before it may pass audio. A late poll
+therefore needs audio that runs without such a gap for that long, and it
+passes audio at most once per poll interval and rank. The wait follows the
+setting, so you tune one value, and it costs only a shift. With the reset
+``escalate_wait`` of 2,048 ticks a poll is late after 4,096 ticks (167 us),
+which is 4 % of the reset poll interval of 4 ms.
+
+Let ``t1`` be the first cycle in which the poll is late while ``i_enable``
+is set, ``i_pay_switch`` is low, the rank is out of self-refresh and no
+earlier readout of the rank is awaited. Its MRR is on the DFI command
+outputs no later than cycle::
+
+   t1 + (R + 1) * (c + F) + DECISION_TO_DFI
+
+under any traffic, with ``R``, ``c`` and ``F`` as in Poll in refresh miss,
+and the same conditions keep it back. The ticks keep counting while they do,
+so a poll that becomes late during a switch, a PHY window's hold or a
+self-refresh goes out within the bound after it ends. With the reset-default
+timing set at 320 MHz, ``c`` is 94 cycles and ``F`` 27, so the MRR is on the
+DFI within 365 cycles of ``t1`` in the large build and 244 cycles in the
+small build. From the cycle in which the poll falls due, the whole wait is
+therefore at most twice ``escalate_wait`` ticks, up to five cycles for the
+reference crossing and the age register, and this bound.
+
+A late poll has two costs that the rest of this specification does not
+cover:
+
+* The limit lead covers one refresh of each rank. A late poll is one more
+  request at ``MPRI_LIMIT``, and it stands in its rank's turn, so a
+  limit-class refresh that reaches the lead while the poll is held can reach
+  the DRAM up to ``c + F`` cycles later than the lead allows (121 cycles, or
+  0.38 us, with the reset-default set at 320 MHz). The debt can then pass
+  ``postpone_limit`` by the units that fall due in that time, once per late
+  poll (one at 1x and up to four at 4x with that set).
+* The audio latency bound does not cover an audio read that a late poll
+  passes. The MRR takes one slot of the command bus and then holds ACT for
+  ``mrr`` (2 cycles at the reset values), and its readout uses the read
+  return path like one BL16 read, ahead of the audio read's own data. Where
+  the rank close for the MRR is also the audio bank's worst conflict, this
+  adds 3 cycles and fits the 3 spare cycles of the budget (Audio budget,
+  under PHY windows). In general it does not fit. A close that reopens the
+  row of the chain or of the audio read adds the rest of ``ras``, ``rppb``
+  and ``rcd`` again (26 cycles), and an MRR that waits for an in-flight
+  slot adds up to ``F`` (27 cycles). One late poll can therefore take an
+  audio read up to 56 cycles past the 147 of the budget, to 203 cycles.
 
 Refresh and power
 ~~~~~~~~~~~~~~~~~
@@ -1026,5 +1090,5 @@ the hold lasts up to ``D`` (27 cycles at the reset values) and adds up to
 ``D - 12`` cycles, which the 150 cycles cover only while ``D + L`` is at
 most 35. The budget holds for one window per audio request, so the PHY must
 space its windows by more than the bound. All-bank refresh (``rfcab``),
-a late window payment by REFAB, self-refresh exit and PHY master windows
-are outside it.
+a late window payment by REFAB, self-refresh exit, PHY master windows and a
+late MR4 poll (Late poll) are outside it.
