@@ -159,6 +159,7 @@ module bsl_refresh
   logic        [MAX_RANKS-1:0]         temp_due;
   maint_req_t  [MAX_RANKS-1:0]         poll;
   logic        [MAX_RANKS-1:0]         poll_first;
+  logic        [MAX_RANKS-1:0]         poll_late;
   logic        [MAX_RANKS-1:0]         temp_taken;
   logic        [MAX_RANKS-1:0]         paid;
   logic        [MAX_RANKS-1:0]         shift_load;
@@ -404,24 +405,30 @@ module bsl_refresh
   // polls at the limit class as soon as the poll falls due, and audio does
   // not hold it back. Only a readout that lowers its multiplier ends the
   // miss, and its limit REFABs would otherwise keep the poll out for good.
+  // Any other poll goes the same way once it has waited twice escalate_wait,
+  // because audio with no three-cycle gap would keep it back for good.
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
       poll[r] = '0;
 
+      // Mark a poll late, a saturated wait included
+      poll_late[r] = ({1'b0, mrr_age_r[r]} >= {i_cfg.escalate_wait, 1'b0}) || (&mrr_age_r[r]);
+
       // Poll no rank from a switch request to the release
       poll[r].valid = i_enable && i_cfg.temp_enable && temp_due[r] && !mrr_wait_r[r]
-          && !i_rank_sr[r] && RANK_MASK[r] && !i_pay_switch && (!audio_hold || rank_no_pace[r]);
+          && !i_rank_sr[r] && RANK_MASK[r] && !i_pay_switch
+          && (!audio_hold || rank_no_pace[r] || poll_late[r]);
       poll[r].cmd = CMD_MRR;
       poll[r].cs = MAX_RANKS'(1) << r;
       poll[r].mr_addr = MR_TEMPERATURE;
-      if (rank_no_pace[r]) begin
+      if (rank_no_pace[r] || poll_late[r]) begin
         poll[r].prio = MPRI_LIMIT;
       end else if (mrr_age_r[r] >= i_cfg.escalate_wait) begin
         poll[r].prio = MPRI_DRAIN;
       end else begin
         poll[r].prio = MPRI_BACKGROUND;
       end
-      poll_first[r] = poll[r].valid && rank_no_pace[r];
+      poll_first[r] = poll[r].valid && (rank_no_pace[r] || poll_late[r]);
     end
   end
 
@@ -844,6 +851,9 @@ module bsl_refresh
   for (genvar r = 0; r < MAX_RANKS; r++) begin : g_poll_turn
     a_poll_in_turn: assert property (@(posedge i_clk) disable iff (!i_rst_n)
         poll_passed_r[r] <= 2'(NUM_RANKS));
+    a_poll_late_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (poll_late[r] && i_enable && i_cfg.temp_enable && temp_due[r] && !mrr_wait_r[r]
+        && !i_rank_sr[r] && RANK_MASK[r] && !i_pay_switch) |-> poll_first[r]);
   end
 `endif
 

@@ -163,6 +163,13 @@ module tb_refresh
   int          miss_polls [MAX_RANKS];
   longint      longest_miss_wait [MAX_RANKS];
 
+  // Ticks each poll has been due, and the waits of polls past twice the
+  // escalation wait
+  int          poll_due_ticks [MAX_RANKS];
+  longint      poll_late_cycle [MAX_RANKS];
+  int          late_polls [MAX_RANKS];
+  longint      longest_late_wait [MAX_RANKS];
+
   // Scheduler model
   maint_req_t  prev_req;
   int          rfcab_left [MAX_RANKS];
@@ -331,6 +338,11 @@ module tb_refresh
     value.mrr = 4'(slower(int'(value.mrr), p));
     value.xsr = 9'(slower(int'(value.xsr), p));
     return value;
+  endfunction
+
+  // A poll is late once it has been due for twice the escalation wait
+  function automatic bit late_enough(int ticks);
+    return ticks >= 2 * int'(cfg.escalate_wait);
   endfunction
 
   // A rank is in refresh miss when tRFCab, taken to sixteenths of a tick,
@@ -548,6 +560,8 @@ module tb_refresh
       for (int r = 0; r < MAX_RANKS; r++) begin
         poll_count[r] = 0;
         poll_due[r] = 1'b0;
+        poll_due_ticks[r] = 0;
+        poll_late_cycle[r] = -1;
       end
     end else begin
       poll_clock++;
@@ -559,6 +573,13 @@ module tb_refresh
           was_due = poll_due[r];
           if (ack && req.cmd == CMD_MRR && req.cs[r]) begin
             poll_due[r] = 1'b0;
+            if (was_due && poll_late_cycle[r] >= 0) begin
+              late_polls[r]++;
+              if (poll_clock - poll_late_cycle[r] > longest_late_wait[r]) begin
+                longest_late_wait[r] = poll_clock - poll_late_cycle[r];
+              end
+            end
+            poll_late_cycle[r] = -1;
             if (was_due && in_miss(r)) begin
               miss_polls[r]++;
               if (req.prio != MPRI_LIMIT) begin
@@ -570,10 +591,18 @@ module tb_refresh
               end
             end
           end
+          if (poll_due[r]) begin
+            poll_due_ticks[r] += int'(ref_ticks);
+            if (poll_late_cycle[r] < 0 && late_enough(poll_due_ticks[r])) begin
+              poll_late_cycle[r] = poll_clock;
+            end
+          end
           if (!was_due && next >= int'(cfg.temp_interval)) begin
             poll_count[r] = 0;
             poll_due[r] = 1'b1;
             poll_due_cycle[r] = poll_clock + 1;
+            poll_due_ticks[r] = 0;
+            poll_late_cycle[r] = -1;
           end else begin
             poll_count[r] = next;
           end
@@ -611,9 +640,12 @@ module tb_refresh
     end
 
     // Polls and calibration escalate no higher than drain class, except the
-    // poll of a rank in refresh miss
+    // poll of a rank in refresh miss and a poll due for twice the escalation
+    // wait, give or take the ticks of the cycles around it
     if (req.valid && !is_refresh(req) && req.prio > MPRI_DRAIN
-        && !(req.cmd == CMD_MRR && req.prio == MPRI_LIMIT && in_miss(rank))) begin
+        && !(req.cmd == CMD_MRR && req.prio == MPRI_LIMIT
+             && (in_miss(rank) || poll_due_ticks[rank] + 4 * tick_max
+                 >= 2 * int'(cfg.escalate_wait)))) begin
       fail($sformatf("%s rank %0d at class %s", req.cmd.name(), rank, req.prio.name()));
     end
 
@@ -902,6 +934,8 @@ module tb_refresh
       last_mrr[r] = -1;
       miss_polls[r] = 0;
       longest_miss_wait[r] = 0;
+      late_polls[r] = 0;
+      longest_late_wait[r] = 0;
     end
   endtask
 
@@ -1323,6 +1357,39 @@ module tb_refresh
     run_cycles(4000);
   endtask
 
+  // Audio on its way with no three-cycle gap while the polls of ranks that
+  // keep pace fall due. Each poll must pass the audio once it has been due
+  // for twice the escalation wait, and then wait only for the held request
+  // and one request of every other rank, each decided at once at the limit.
+  task automatic phase_poll_audio();
+    int bound;
+    bound = (NUM_RANKS + 1) * 2 + 4;
+    $display("phase poll under unbroken audio: escalation wait %0d ticks, bound %0d cycles after twice that",
+             cfg.escalate_wait, bound);
+    for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h03;
+    set_queued('0);
+    audio_per_mille = 1000;
+    run_cycles(200);
+    clear_stats();
+    run_cycles(5 * 2 * int'(cfg.temp_interval));
+    audio_per_mille = 0;
+    report("poll under unbroken audio");
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      $display("rank %0d: %0d late polls, longest wait from late to decision %0d cycles", r,
+               late_polls[r], longest_late_wait[r]);
+      if (in_miss(r)) fail($sformatf("rank %0d in refresh miss", r));
+      if (late_polls[r] < 3) begin
+        fail($sformatf("rank %0d polled %0d times late under unbroken audio, %0d MRR in all", r,
+                       late_polls[r], mrr_count[r]));
+      end
+      if (longest_late_wait[r] > bound) begin
+        fail($sformatf("late poll of rank %0d waited %0d cycles, bound %0d", r,
+                       longest_late_wait[r], bound));
+      end
+    end
+    run_cycles(4000);
+  endtask
+
   // Refresh off: a self-refresh exit owes no round, and nothing is requested
   task automatic phase_refresh_off();
     refresh_cfg_t saved;
@@ -1426,6 +1493,23 @@ module tb_refresh
       reset_dut(value);
       phase_poll_no_pace(1'b0);
       phase_poll_no_pace(1'b1);
+    end
+
+    // Polls of ranks that keep pace, per-bank at 1x, under unbroken audio
+    if ($test$plusargs("poll_audio")) begin
+      limits.delete();
+      value = REFRESH_CFG_DEFAULT;
+      value.postpone_limit = LIMIT_W'(32);
+      value.pullin_limit = LIMIT_W'(32);
+      value.refi_unit = 16'd192;
+      value.temp_interval = 24'd2000;
+      value.zq_interval = 28'd6000;
+      value.escalate_wait = 16'd400;
+      $display("refresh unit test: %0d ranks keeping pace under unbroken audio", NUM_RANKS);
+      reset_dut(value);
+      model_on = 1'b1;
+      phase_poll_audio();
+      model_on = 1'b0;
     end
 
     foreach (limits[i]) begin
