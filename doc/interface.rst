@@ -796,8 +796,8 @@ goes first. This includes a refresh paid before a switch or a PHY window and
 a pull-in, poll or ZQ step that has waited past REF_ESCALATE. A temperature
 poll that has waited twice REF_ESCALATE goes first as well, so that unbroken
 audio cannot keep it out, and the read latency bound below does not hold for
-an audio read that it passes. Commands of
-initialization, a switch or a PHY window go ahead of audio. Its read
+an audio read that it passes. Commands of initialization, a switch or a PHY
+window go ahead of audio. Its read
 latency, from the AR handshake to the last R beat, is at most 150 controller
 cycles at 320 MHz with the other ports saturating, outside operating-point
 switch windows, with per-bank refresh, and for bursts that fit its queue

@@ -389,9 +389,9 @@ highest class, the first in this order on a tie: the refresh of each rank,
 starting with the rank after the one refreshed last, then the MRR of rank 0,
 the MRR of rank 1 and the ZQ sequence.
 
-The MR4 poll of a rank in refresh miss (see Escalation) takes the place of
-that rank's refresh in this order, so it wins the tie with its own rank's
-refresh and the ranks still take turns.
+The MR4 poll of a rank in refresh miss or a late poll (see Escalation)
+takes the place of its rank's refresh in this order, so it wins the tie
+with that refresh and the ranks still take turns.
 
 A request is held until it is acknowledged. In the acknowledge cycle the
 next request is chosen from the sources as they will be after the
@@ -438,6 +438,15 @@ for the request held when it falls due and for one request of each other
 rank, and ``a_poll_in_turn`` checks that no more are acknowledged ahead of
 it. The specification (Maintenance, Poll in refresh miss) gives the bound
 to the DFI and the conditions that keep the poll back.
+
+Any other MR4 poll is late once its wait reaches twice ``escalate_wait``
+(65,535 ticks when that is larger, where the wait saturates). A late poll
+is requested at ``MPRI_LIMIT``, is not held back by audio and is decided
+like the poll of a rank in refresh miss, so that audio with no gap of three
+cycles cannot keep the temperature unread. ``a_poll_late_first`` checks
+that a late poll that may be requested takes its rank's place. The
+specification (Maintenance, Late poll) gives the bound and what a late poll
+costs the limit lead and the audio latency.
 
 Temperature polling
 -------------------
@@ -584,7 +593,7 @@ Settings
 Assertions
 ----------
 
-Every assertion is disabled during reset. The first seven are in
+Every assertion is disabled during reset. The first eight are in
 ``bsl_refresh`` and the rest in ``bsl_refresh_rank``.
 
 .. list-table::
@@ -608,7 +617,10 @@ Every assertion is disabled during reset. The first seven are in
      - ``refi_unit`` is at least 64 while refresh is on
    * - ``a_poll_in_turn``
      - no more than ``NUM_RANKS`` requests are acknowledged while the poll
-       of a rank in refresh miss waits
+       of a rank in refresh miss, or a late poll, waits
+   * - ``a_poll_late_first``
+     - a late poll that the switch, self-refresh and a pending readout do
+       not keep back takes its rank's place at the limit class
    * - ``a_pullin_limit``
      - the debt stays at or above ``-pullin_limit``
    * - ``a_round_never_full``
@@ -644,4 +656,9 @@ Limitations
   limit-class refresh of the other rank can wait behind an MRR, which may
   wait for an in-flight slot that the limit lead does not count.
 * An MR4 poll below the limit class is withdrawn while audio is on its way,
-  so an audio stream with no gap of three cycles keeps it back.
+  so an audio stream with no gap of three cycles keeps it back until it is
+  late. A late poll then passes audio, and neither the audio latency bound
+  nor the limit lead counts it.
+* A ZQ step is never raised above ``MPRI_DRAIN`` and is withdrawn while audio
+  is on its way, so an audio stream with no gap of three cycles keeps ZQ
+  calibration back for as long as it lasts.
