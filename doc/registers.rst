@@ -1268,7 +1268,10 @@ Escalation wait (REF_ESCALATE)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A temperature poll, ZQ calibration or pulled-in refresh that has waited this
-long is raised above best-effort work. It stays below audio.
+long is raised above best-effort work. It stays below audio, except a
+temperature poll that has waited twice this long, which goes ahead of audio
+so that unbroken audio cannot keep the temperature unread. With 0, every
+poll goes ahead of audio as soon as it falls due.
 
 .. list-table::
    :header-rows: 1

@@ -651,13 +651,14 @@ raised to ``MPRI_DRAIN`` once it has been due for ``escalate_wait`` ticks.
 Below ``MPRI_LIMIT`` it is withdrawn while audio is on its way to the queue,
 and audio with no gap of three cycles would keep it back for good, so a
 temperature rise would go unseen while the rank refreshes at the old
-multiplier. The poll is therefore late once the refresh unit has counted
-twice ``escalate_wait`` ticks since it fell due (65,535 ticks when twice the
-setting is larger). From the next cycle on it is requested at
-``MPRI_LIMIT``, is neither held back nor withdrawn for audio, and is decided
-exactly like the poll of a rank in refresh miss. It takes the place of its
-rank's refresh, the ranks take turns, and the scheduler closes the rank for
-it and places it above audio.
+multiplier. The poll is therefore late from the cycle after the one in
+which the refresh unit's count of ticks since it fell due reaches twice
+``escalate_wait`` (65,535 ticks when twice the setting is larger), and from
+the cycle in which it falls due with a setting of 0. A late poll is
+requested at ``MPRI_LIMIT``, is neither held back nor withdrawn for audio,
+and is decided exactly like the poll of a rank in refresh miss. It takes
+the place of its rank's refresh, the ranks take turns, and the scheduler
+closes the rank for it and places it above audio.
 
 Twice the setting gives the drain-class poll a whole ``escalate_wait`` of
 its own to find a gap in the audio before it may pass audio. A late poll
