@@ -422,7 +422,7 @@ Escalation
 
 ZQ, MRR and pull-in refresh are ``MPRI_BACKGROUND`` and can wait forever
 under unbroken traffic. After ``escalate_wait`` ticks (2,048 by default,
-83 us) each is raised to ``MPRI_DRAIN``, so it still never passes audio. An
+83 us) each is raised to ``MPRI_DRAIN``, which is still below audio. An
 MRR counts from the time its poll fell due, a ZQ start from the time its
 sequence fell due, and a ZQ latch from the acknowledge of its start. An
 escalated MRR or ZQ step replaces any held request of a lower class. A held
