@@ -59,6 +59,7 @@ module bsl_refresh
   localparam int WAIT_W = 16;
   localparam int ZQ_COUNT_W = 28;
   localparam int REFI_UNIT_MIN = 64;
+  localparam int POLL_LATE_TICKS = 2048;
   localparam logic [MR_ADDR_W-1:0] MR_TEMPERATURE = MR_ADDR_W'(4);
   localparam int SPAN_W = 10;
   localparam int PATH_W = 12;
@@ -99,6 +100,8 @@ module bsl_refresh
   logic        [MAX_RANKS-1:0]         mrr_wait_nxt;
   logic        [MAX_RANKS-1:0][WAIT_W-1:0] mrr_age_r;
   logic        [MAX_RANKS-1:0][WAIT_W-1:0] mrr_age_nxt;
+  logic        [MAX_RANKS-1:0][WAIT_W-1:0] late_age_r;
+  logic        [MAX_RANKS-1:0][WAIT_W-1:0] late_age_nxt;
   logic                                readout;
   logic        [MAX_RANKS-1:0][MR_DATA_W-1:0] temperature_r;
   logic        [MAX_RANKS-1:0][MR_DATA_W-1:0] temperature_nxt;
@@ -160,6 +163,7 @@ module bsl_refresh
   maint_req_t  [MAX_RANKS-1:0]         poll;
   logic        [MAX_RANKS-1:0]         poll_first;
   logic        [MAX_RANKS-1:0]         poll_late;
+  logic        [MAX_RANKS-1:0]         poll_open;
   logic        [MAX_RANKS-1:0]         temp_taken;
   logic        [MAX_RANKS-1:0]         paid;
   logic        [MAX_RANKS-1:0]         shift_load;
@@ -405,14 +409,27 @@ module bsl_refresh
   // polls at the limit class as soon as the poll falls due, and audio does
   // not hold it back. Only a readout that lowers its multiplier ends the
   // miss, and its limit REFABs would otherwise keep the poll out for good.
-  // Any other poll goes the same way once it has waited twice escalate_wait,
-  // because audio with no three-cycle gap would keep it back for good.
+  // Any other poll goes the same way once it could have been requested for
+  // escalate_wait and 2,048 more ticks, because audio with no three-cycle gap
+  // would keep it back for good. Ticks in self-refresh, a switch or a pause
+  // do not count, or every poll would pass audio at the wake that ends them.
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
       poll[r] = '0;
 
-      // Mark a poll late, a saturated wait included
-      poll_late[r] = ({1'b0, mrr_age_r[r]} >= {i_cfg.escalate_wait, 1'b0}) || (&mrr_age_r[r]);
+      // Count the ticks in which the poll could be requested
+      poll_open[r] = i_enable && i_cfg.temp_enable && temp_due[r] && !mrr_wait_r[r]
+          && !i_rank_sr[r] && RANK_MASK[r] && !i_pay_switch;
+      if (!temp_due[r] || temp_taken[r]) begin
+        late_age_nxt[r] = '0;
+      end else if (poll_open[r]) begin
+        late_age_nxt[r] = age_add(late_age_r[r], i_ref_ticks);
+      end else begin
+        late_age_nxt[r] = late_age_r[r];
+      end
+      poll_late[r] = ({1'b0, late_age_r[r]}
+          >= ((WAIT_W + 1)'(i_cfg.escalate_wait) + (WAIT_W + 1)'(POLL_LATE_TICKS)))
+          || (&late_age_r[r]);
 
       // Poll no rank from a switch request to the release
       poll[r].valid = i_enable && i_cfg.temp_enable && temp_due[r] && !mrr_wait_r[r]
@@ -687,6 +704,7 @@ module bsl_refresh
       zq_age_r <= '0;
       zq_step_age_r <= '0;
       mrr_age_r <= '0;
+      late_age_r <= '0;
       zq_count_r <= '0;
       zq_busy_r <= 1'b0;
       zq_rank_r <= '0;
@@ -723,6 +741,7 @@ module bsl_refresh
       zq_age_r <= zq_age_nxt;
       zq_step_age_r <= zq_step_age_nxt;
       mrr_age_r <= mrr_age_nxt;
+      late_age_r <= late_age_nxt;
       zq_count_r <= zq_count_nxt;
       zq_busy_r <= zq_busy_nxt;
       zq_rank_r <= zq_rank_nxt;
@@ -852,8 +871,7 @@ module bsl_refresh
     a_poll_in_turn: assert property (@(posedge i_clk) disable iff (!i_rst_n)
         poll_passed_r[r] <= 2'(NUM_RANKS));
     a_poll_late_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (poll_late[r] && i_enable && i_cfg.temp_enable && temp_due[r] && !mrr_wait_r[r]
-        && !i_rank_sr[r] && RANK_MASK[r] && !i_pay_switch) |-> poll_first[r]);
+        (poll_late[r] && poll_open[r]) |-> poll_first[r]);
   end
 `endif
 

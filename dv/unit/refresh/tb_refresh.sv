@@ -163,8 +163,7 @@ module tb_refresh
   int          miss_polls [MAX_RANKS];
   longint      longest_miss_wait [MAX_RANKS];
 
-  // Ticks each poll has been due, and the waits of polls past twice the
-  // escalation wait
+  // Ticks each poll has been due, and the waits of late polls
   int          poll_due_ticks [MAX_RANKS];
   longint      poll_late_cycle [MAX_RANKS];
   int          late_polls [MAX_RANKS];
@@ -340,9 +339,10 @@ module tb_refresh
     return value;
   endfunction
 
-  // A poll is late once it has been due for twice the escalation wait
+  // A poll is late once it has been due for the escalation wait and 2,048
+  // ticks more, where nothing but audio keeps it back
   function automatic bit late_enough(int ticks);
-    return ticks >= 2 * int'(cfg.escalate_wait);
+    return ticks >= int'(cfg.escalate_wait) + 2048;
   endfunction
 
   // A rank is in refresh miss when tRFCab, taken to sixteenths of a tick,
@@ -640,12 +640,11 @@ module tb_refresh
     end
 
     // Polls and calibration escalate no higher than drain class, except the
-    // poll of a rank in refresh miss and a poll due for twice the escalation
-    // wait, give or take the ticks of the cycles around it
+    // poll of a rank in refresh miss and a late poll, give or take the ticks
+    // of the cycles around it
     if (req.valid && !is_refresh(req) && req.prio > MPRI_DRAIN
         && !(req.cmd == CMD_MRR && req.prio == MPRI_LIMIT
-             && (in_miss(rank) || poll_due_ticks[rank] + 4 * tick_max
-                 >= 2 * int'(cfg.escalate_wait)))) begin
+             && (in_miss(rank) || late_enough(poll_due_ticks[rank] + 4 * tick_max)))) begin
       fail($sformatf("%s rank %0d at class %s", req.cmd.name(), rank, req.prio.name()));
     end
 
@@ -1358,14 +1357,14 @@ module tb_refresh
   endtask
 
   // Audio on its way with no three-cycle gap while the polls of ranks that
-  // keep pace fall due. Each poll must pass the audio once it has been due
-  // for twice the escalation wait, and then wait only for the held request
-  // and one request of every other rank, each decided at once at the limit.
+  // keep pace fall due. Each poll must pass the audio once it is late, and
+  // then wait only for the held request and one request of every other
+  // rank, each decided at once at the limit.
   task automatic phase_poll_audio();
     int bound;
     bound = (NUM_RANKS + 1) * 2 + 4;
-    $display("phase poll under unbroken audio: escalation wait %0d ticks, bound %0d cycles after twice that",
-             cfg.escalate_wait, bound);
+    $display("phase poll under unbroken audio: late after %0d ticks, then bound %0d cycles",
+             int'(cfg.escalate_wait) + 2048, bound);
     for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h03;
     set_queued('0);
     audio_per_mille = 1000;
@@ -1502,7 +1501,7 @@ module tb_refresh
       value.postpone_limit = LIMIT_W'(32);
       value.pullin_limit = LIMIT_W'(32);
       value.refi_unit = 16'd192;
-      value.temp_interval = 24'd2000;
+      value.temp_interval = 24'd4000;
       value.zq_interval = 28'd6000;
       value.escalate_wait = 16'd400;
       $display("refresh unit test: %0d ranks keeping pace under unbroken audio", NUM_RANKS);
