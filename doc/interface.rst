@@ -794,9 +794,9 @@ poll or ZQ command starts on its rank, unless that refresh has come closer
 to its postponement limit than the refresh unit's lead, in which case it
 goes first. This includes a refresh paid before a switch or a PHY window and
 a pull-in, poll or ZQ step that has waited past REF_ESCALATE. A temperature
-poll that has waited twice REF_ESCALATE goes first as well, so that unbroken
-audio cannot keep it out, and the read latency bound below does not hold for
-an audio read that it passes. Commands of initialization, a switch or a PHY
+poll that could have been sent for REF_ESCALATE and 2,048 ticks more goes
+first as well, so that unbroken audio cannot keep it out, and the read
+latency bound below does not hold for an audio read that it passes. Commands of initialization, a switch or a PHY
 window go ahead of audio. Its read
 latency, from the AR handshake to the last R beat, is at most 150 controller
 cycles at 320 MHz with the other ports saturating, outside operating-point

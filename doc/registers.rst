@@ -1269,9 +1269,9 @@ Escalation wait (REF_ESCALATE)
 
 A temperature poll, ZQ calibration or pulled-in refresh that has waited this
 long is raised above best-effort work. It stays below audio, except a
-temperature poll that has waited twice this long, which goes ahead of audio
-so that unbroken audio cannot keep the temperature unread. With 0, every
-poll goes ahead of audio as soon as it falls due.
+temperature poll that could have been sent for this long and 2,048 ticks
+more, which goes ahead of audio so that unbroken audio cannot keep the
+temperature unread.
 
 .. list-table::
    :header-rows: 1

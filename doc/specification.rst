@@ -651,39 +651,40 @@ raised to ``MPRI_DRAIN`` once it has been due for ``escalate_wait`` ticks.
 Below ``MPRI_LIMIT`` it is withdrawn while audio is on its way to the queue,
 and audio with no gap of three cycles would keep it back for good, so a
 temperature rise would go unseen while the rank refreshes at the old
-multiplier. The poll is therefore late from the cycle after the one in
-which the refresh unit's count of ticks since it fell due reaches twice
-``escalate_wait`` (65,535 ticks when twice the setting is larger), and from
-the cycle in which it falls due with a setting of 0. A late poll is
-requested at ``MPRI_LIMIT``, is neither held back nor withdrawn for audio,
-and is decided exactly like the poll of a rank in refresh miss. It takes
-the place of its rank's refresh, the ranks take turns, and the scheduler
-closes the rank for it and places it above audio.
+multiplier. The refresh unit therefore also counts the ticks in which the
+poll is open, that is due while ``i_enable`` is set, ``i_pay_switch`` is
+low, the rank is out of self-refresh and no earlier readout of the rank is
+awaited. The poll is late from the cycle after the one in which this count
+reaches ``escalate_wait + 2048`` (65,535 ticks when that is larger). A late
+poll is requested at ``MPRI_LIMIT``, is neither held back nor withdrawn for
+audio, and is decided exactly like the poll of a rank in refresh miss. It
+takes the place of its rank's refresh, the ranks take turns, and the
+scheduler closes the rank for it and places it above audio.
 
-Twice the setting gives the drain-class poll a whole ``escalate_wait`` of
-its own to find a gap in the audio before it may pass audio. A late poll
-therefore needs audio that runs without such a gap for that long, and it
-passes audio at most once per poll interval and rank. The wait follows the
-setting, so you tune one value, and it costs only a shift. With the reset
-``escalate_wait`` of 2,048 ticks a poll is late after 4,096 ticks (167 us),
-which is 4 % of the reset poll interval of 4 ms.
+The 2,048 ticks (83 us, the reset ``escalate_wait``) keep late polls rare
+where ``escalate_wait`` is set short for ZQ and pull-in. A poll then passes
+audio only when the audio has left no gap of three cycles for 83 us beyond
+the drain-class wait, and at most once per poll interval and rank. With
+the reset ``escalate_wait`` a poll is late after 4,096 open ticks (167 us),
+which is 4 % of the reset poll interval of 4 ms. Only open ticks count,
+because a self-refresh, a switch or a PHY window's hold usually ends with
+a wake for audio, and a count that ran on through them would send the next
+poll ahead of that audio.
 
-Let ``t1`` be the first cycle in which the poll is late while ``i_enable``
-is set, ``i_pay_switch`` is low, the rank is out of self-refresh and no
-earlier readout of the rank is awaited. Its MRR is on the DFI command
-outputs no later than cycle::
+Let ``t1`` be the first cycle in which the poll is late and open. Its MRR
+is on the DFI command outputs no later than cycle::
 
    t1 + (R + 1) * (c + F) + DECISION_TO_DFI
 
-under any traffic, with ``R``, ``c`` and ``F`` as in Poll in refresh miss,
-and the same conditions keep it back. The ticks keep counting while they do,
-so a poll that becomes late during a switch, a PHY window's hold or a
-self-refresh goes out within the bound after it ends. With the reset-default
-timing set at 320 MHz, ``c`` is 94 cycles and ``F`` 27, so the MRR is on the
-DFI within 365 cycles of ``t1`` in the large build and 244 cycles in the
-small build. From the cycle in which the poll falls due, the whole wait is
-therefore at most twice ``escalate_wait`` ticks, up to five cycles for the
-reference crossing and the age register, and this bound.
+under any traffic, with ``R``, ``c`` and ``F`` as in Poll in refresh miss.
+The conditions that close the poll keep it back as they do there, and the
+bound counts again from the cycle in which the last of them ends. With the
+reset-default timing set at 320 MHz, ``c`` is 94 cycles and ``F`` 27, so
+the MRR is on the DFI within 365 cycles of ``t1`` in the large build and
+244 cycles in the small build. From the cycle in which the poll falls due,
+the whole wait is therefore at most ``escalate_wait + 2048`` open ticks,
+up to five cycles for the reference crossing and the age register, the
+time in which the poll is closed, and this bound.
 
 A late poll has two costs that the rest of this specification does not
 cover:

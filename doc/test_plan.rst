@@ -1058,8 +1058,8 @@ check:
   plain pull-in that stops eight units inside the limit, a postponed
   refresh only with debt, an MRR or ZQ step no higher than drain class
   except the poll of a rank in refresh miss or one that has been due for
-  twice ``escalate_wait``, less four times the most ticks of a cycle, no
-  refresh below drain class and no MRR or ZQ step below limit class
+  ``escalate_wait + 2048`` ticks, less four times the most ticks of a cycle,
+  no refresh below drain class and no MRR or ZQ step below limit class
   while audio is pending and two cycles after, and no request after a
   cycle with ``i_enable`` low or for a rank in self-refresh,
 * the switch and window readiness, one cycle after the debt, with the
@@ -1095,15 +1095,15 @@ checks of the other tests, because a rank in refresh miss passes its limit.
 
 ``refresh_poll_audio`` (two ranks) and ``refresh_poll_audio_one_rank`` run
 per-bank at 40 MHz and 1x, where every rank keeps pace, with
-``escalate_wait`` of 400 ticks and a poll every 2,000 ticks. Audio is
+``escalate_wait`` of 400 ticks and a poll every 4,000 ticks. Audio is
 pending in every cycle except single cycles between bursts, so it never
 leaves a gap of three cycles. The tests count the ticks of each poll from
 the cycle in which its interval makes it due, and time it from the cycle in
-which that count reaches twice ``escalate_wait``. Over five poll intervals
-they check that each rank takes at least three such late polls, each decided
-within ``(R + 1) * 2 + 4`` cycles of that cycle, with every check of the
-other tests on. Both fail on an RTL in which audio holds back every poll
-below the limit class.
+which that count reaches ``escalate_wait + 2048``. Over five poll intervals
+they check that each rank takes at least three such late polls, each
+decided within ``(R + 1) * 2 + 4`` cycles of that cycle, with every check of
+the other tests on. Both fail on an RTL in which audio holds back every
+poll below the limit class.
 
 A unit testbench drives ``bsl_init`` with stand-ins for the switch unit, the
 power units, the scheduler with queue traffic and refresh, and the PHY

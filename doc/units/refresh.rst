@@ -439,14 +439,16 @@ rank, and ``a_poll_in_turn`` checks that no more are acknowledged ahead of
 it. The specification (Maintenance, Poll in refresh miss) gives the bound
 to the DFI and the conditions that keep the poll back.
 
-Any other MR4 poll is late once its wait reaches twice ``escalate_wait``
-(65,535 ticks when that is larger, where the wait saturates). A late poll
-is requested at ``MPRI_LIMIT``, is not held back by audio and is decided
-like the poll of a rank in refresh miss, so that audio with no gap of three
-cycles cannot keep the temperature unread. ``a_poll_late_first`` checks
-that a late poll that may be requested takes its rank's place. The
-specification (Maintenance, Late poll) gives the bound and what a late poll
-costs the limit lead and the audio latency.
+Any other MR4 poll is late once it has been open for ``escalate_wait +
+2048`` ticks (65,535 when that is larger, where the count saturates). A
+poll is open while it is due, the unit is enabled, no switch is paying, the
+rank is awake and no readout of the rank is awaited, so a long self-refresh
+does not make the next poll late at the wake. A late poll is requested at
+``MPRI_LIMIT``, is not held back by audio and is decided like the poll of a
+rank in refresh miss, so that audio with no gap of three cycles cannot keep
+the temperature unread. ``a_poll_late_first`` checks that a late open poll
+takes its rank's place. The specification (Maintenance, Late poll) gives
+the bound and what a late poll costs the limit lead and the audio latency.
 
 Temperature polling
 -------------------
@@ -619,8 +621,7 @@ Every assertion is disabled during reset. The first eight are in
      - no more than ``NUM_RANKS`` requests are acknowledged while the poll
        of a rank in refresh miss, or a late poll, waits
    * - ``a_poll_late_first``
-     - a late poll that the switch, self-refresh and a pending readout do
-       not keep back takes its rank's place at the limit class
+     - a late open poll takes its rank's place at the limit class
    * - ``a_pullin_limit``
      - the debt stays at or above ``-pullin_limit``
    * - ``a_round_never_full``
