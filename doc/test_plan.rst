@@ -126,6 +126,15 @@ channel from a waiting window, so refreshes decided during a switch are
 judged as usual. The guard counts the refreshes that it passes in its
 report as late window payments.
 
+A temperature poll that has been open for ``escalate_wait`` and 2,048
+reference ticks more is late and goes ahead of audio. The guard does not
+follow the poll timer, so it passes an MRR that reaches the DFI at least
+that long (at 40.69 ns a tick) after the rank's last MRR, or after the
+reset for the first. A late poll always meets this, because a poll falls
+due only after the previous one is decided. The guard takes the escalation
+wait that the test programs, and counts the MRRs that it passes in its
+report as late polls.
+
 Each report names the class of the refresh unit's request when the
 refresh unit acknowledged the command in its decision cycle, so that a
 refresh in the limit class, which the scheduler lets past waiting audio, can

@@ -20,9 +20,15 @@ endclass
 // the port refuses (its expected response is an error) takes no column
 // command and never waits. A refresh decided while a PHY update or PHY
 // master request of its channel has waited its response time without a
-// grant is the window's late payment, which may pass audio.
+// grant is the window's late payment, which may pass audio. An MRR that
+// follows the rank's last MRR, or the reset, by at least escalate_wait and
+// 2,048 reference ticks may be a late temperature poll, which may pass audio
+// too. That gap is necessary for a late poll, because a poll cannot fall due
+// before the previous one is decided.
 class bsl_audio_guard;
   localparam int     WINDOW_RESPONSE_RESET = 4096;
+  localparam real    REF_TICK_NS = 40.69;
+  localparam int     POLL_LATE_TICKS = 2048;
 
   virtual bsl_tb_if  tb;
   virtual bsl_axi_if audio;
@@ -49,6 +55,11 @@ class bsl_audio_guard;
   bit                window_request_seen[MAX_CHANNELS];
   bit                window_ack_seen[MAX_CHANNELS];
   int                late_passed;
+
+  // Escalation wait in force and the time of each rank's last MRR on the DFI
+  int                escalate_wait = 2048;
+  real               last_mrr_ns[MAX_CHANNELS][MAX_RANKS];
+  int                late_polls;
 
   int                flagged;
   int                judged;
@@ -144,6 +155,7 @@ class bsl_audio_guard;
       window_granted[c] = 0;
       window_request_seen[c] = 0;
       window_ack_seen[c] = 0;
+      for (int r = 0; r < MAX_RANKS; r++) last_mrr_ns[c][r] = $realtime / 1ns;
     end
   endfunction
 
@@ -376,6 +388,12 @@ class bsl_audio_guard;
                                 tb.cycle, cmd.cmd.name(), decided);
           return;
         end
+        if (poll_late(channel, cmd, p.rank)) begin
+          late_polls++;
+          if (verbose) $display("guard: cycle %0d: MRR decided in cycle %0d passes audio as a late poll",
+                                tb.cycle, decided);
+          return;
+        end
         flagged++;
         if (flagged <= shown_max) begin
           $error("cycle %0d: %s to channel %0d rank %0d bank %0d decided in cycle %0d (%s), while the audio %s accepted in cycle %0d waits on bank %0d, %0.1f ns before the limit, lead time %0.1f ns",
@@ -386,6 +404,14 @@ class bsl_audio_guard;
         return;
       end
     end
+  endfunction
+
+  // An MRR far enough from the rank's last one to be a late poll
+  function bit poll_late(int channel, dfi_cmd_t cmd, int rank);
+    real gap_ns;
+    if (cmd.cmd != CMD_MRR) return 0;
+    gap_ns = $realtime / 1ns - last_mrr_ns[channel][rank];
+    return gap_ns >= real'(escalate_wait + POLL_LATE_TICKS) * REF_TICK_NS;
   endfunction
 
   function void sample();
@@ -416,12 +442,15 @@ class bsl_audio_guard;
         cmd = tb.cmd[c][phase];
         if (cmd.cmd inside {CMD_RD, CMD_WR, CMD_MWR}) retire(c, cmd, decided);
         else if (enabled && judged_kind(cmd.cmd)) judge(c, cmd, decided, decided_slot);
+        if (cmd.cmd == CMD_MRR) begin
+          for (int r = 0; r < num_ranks; r++) if (cmd.cs[r]) last_mrr_ns[c][r] = $realtime / 1ns;
+        end
       end
     end
   endfunction
 
   function void report(string test_name);
-    $display("[%0d] %s: audio guard judged %0d maintenance commands beside waiting audio, %0d flagged, %0d late window payments",
-             tb.cycle, test_name, judged, flagged, late_passed);
+    $display("[%0d] %s: audio guard judged %0d maintenance commands beside waiting audio, %0d flagged, %0d late window payments, %0d late polls",
+             tb.cycle, test_name, judged, flagged, late_passed, late_polls);
   endfunction
 endclass

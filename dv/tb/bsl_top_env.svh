@@ -256,6 +256,7 @@ class bsl_top_env;
     reg_write(REG_REF_TEMP_INTERVAL, {8'h0, refresh_cfg.temp_interval});
     reg_write(REG_REF_ZQ_INTERVAL, {4'h0, refresh_cfg.zq_interval});
     reg_write(REG_REF_ESCALATE, {16'h0, refresh_cfg.escalate_wait});
+    guard.escalate_wait = int'(refresh_cfg.escalate_wait);
     guard.set_conditions(guard.timing, guard.point, refresh_cfg.per_bank);
   endtask
 
