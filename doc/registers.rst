@@ -1268,7 +1268,10 @@ Escalation wait (REF_ESCALATE)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A temperature poll, ZQ calibration or pulled-in refresh that has waited this
-long is raised above best-effort work. It stays below audio.
+long is raised above best-effort work. It stays below audio, except a
+temperature poll that could have been sent for this long and 2,048 ticks
+more, which goes ahead of audio so that unbroken audio cannot keep the
+temperature unread.
 
 .. list-table::
    :header-rows: 1

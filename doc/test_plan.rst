@@ -134,6 +134,15 @@ tick, and then the response time, after the channel's last controller
 update request (or after power-up). That is the earliest that a forced
 update can be late, so the guard may pass a refresh up to one tick early.
 
+A temperature poll that has been open for ``escalate_wait`` and 2,048
+reference ticks more is late and goes ahead of audio. The guard does not
+follow the poll timer, so it passes an MRR that reaches the DFI at least
+that long (at 40.69 ns a tick) after the rank's last MRR, or after the
+reset for the first. A late poll always meets this, because a poll falls
+due only after the previous one is decided. The guard takes the escalation
+wait that the test programs, and counts the MRRs that it passes in its
+report as late polls.
+
 Each report names the class of the refresh unit's request when the
 refresh unit acknowledged the command in its decision cycle, so that a
 refresh in the limit class, which the scheduler lets past waiting audio, can
@@ -1065,7 +1074,9 @@ check:
   rank is past its lead, no refresh past the spare unit of pull-in, a
   plain pull-in that stops eight units inside the limit, a postponed
   refresh only with debt, an MRR or ZQ step no higher than drain class
-  except the poll of a rank in refresh miss, no refresh below drain class and no MRR or ZQ step below limit class
+  except the poll of a rank in refresh miss or one that has been due for
+  ``escalate_wait + 2048`` ticks, less four times the most ticks of a cycle,
+  no refresh below drain class and no MRR or ZQ step below limit class
   while audio is pending and two cycles after, and no request after a
   cycle with ``i_enable`` low or for a rank in self-refresh,
 * the switch and window readiness, one cycle after the debt, with the
@@ -1098,6 +1109,18 @@ and check that it is at ``MPRI_LIMIT``, that it is decided within ``(R + 1)
 * (ceil(rfcab / 4) + 2) + 4`` cycles, and that every rank is back at 1x
 within three poll intervals. They leave out the debt, class and readiness
 checks of the other tests, because a rank in refresh miss passes its limit.
+
+``refresh_poll_audio`` (two ranks) and ``refresh_poll_audio_one_rank`` run
+per-bank at 40 MHz and 1x, where every rank keeps pace, with
+``escalate_wait`` of 400 ticks and a poll every 4,000 ticks. Audio is
+pending in every cycle except single cycles between bursts, so it never
+leaves a gap of three cycles. The tests count the ticks of each poll from
+the cycle in which its interval makes it due, and time it from the cycle in
+which that count reaches ``escalate_wait + 2048``. Over five poll intervals
+they check that each rank takes at least three such late polls, each
+decided within ``(R + 1) * 2 + 4`` cycles of that cycle, with every check of
+the other tests on. Both fail on an RTL in which audio holds back every
+poll below the limit class.
 
 A unit testbench drives ``bsl_init`` with stand-ins for the switch unit, the
 power units, the scheduler with queue traffic and refresh, and the PHY
