@@ -158,6 +158,7 @@ module tb_sched
   int     watchdog;
   int     urgent_bound;
   int     read_bound;
+  int     maint_bound;
   bit     fwd_throttle;
   int     urgent_pct;
   int     admit_pct;
@@ -277,6 +278,7 @@ module tb_sched
   longint    fwd_longest;
   longint    urgent_longest;
   longint    read_longest;
+  longint    maint_longest;
   bit        chosen_watch;
   bit        new_watch;
   bit        qm_watch[QUEUE_DEPTH];
@@ -1063,6 +1065,7 @@ module tb_sched
   task automatic step_maintenance();
     for (int m = 0; m < NUM_MAINT; m++) begin
       if (maint_ack[m]) begin
+        if (cycle - mm_since[m] > maint_longest) maint_longest = cycle - mm_since[m];
         case (mm_req[m].cmd)
           CMD_PDE, CMD_SRE: begin
             awake_model[rank_index(mm_req[m].cs)] = 1'b0;
@@ -1337,6 +1340,13 @@ module tb_sched
         fail($sformatf("entry %0d waited more than %0d cycles", e, watchdog));
         if ($test$plusargs("debug")) dump_state();
         qm_since[e] = cycle;
+      end
+    end
+    for (int m = 0; m < NUM_MAINT; m++) begin
+      if (mm_req[m].valid && maint_bound > 0 && cycle - mm_since[m] == maint_bound + 1) begin
+        fail($sformatf("%s of maintenance source %0d waited more than %0d cycles",
+                       mm_req[m].cmd.name(), m, maint_bound));
+        if ($test$plusargs("debug")) dump_state();
       end
     end
     for (int m = 0; m < NUM_MAINT; m++) begin
@@ -1846,6 +1856,36 @@ module tb_sched
           end
         end
       end
+      // A DRAM read, then a limit-class MRR, each among an unbroken stream of
+      // forwarded reads of rank 0. With no read to keep a read group, the
+      // writes issue, so every read of the MRR round follows a new write to
+      // one of four blocks. The MRR goes to each rank in turn.
+      "fwd_hold": begin
+        cfg.wr_high_wm = 4'd15;
+        cfg.page_idle = 8'd255;
+        set_block(0, 0, 0, 7, 0);
+        set_block(1, 0, 0, 7, 64);
+        set_block(2, 0, 0, 7, 128);
+        set_block(3, 0, 0, 7, 192);
+        for (int k = 0; k < 6; k++) begin
+          // Read of another row among forwards
+          set_block(4 + k, 0, 2, 5 + k, 0);
+          add(0, 1, 0, 4 + k, 0, 2'b00, 80);
+          script[script.size() - 1].watch = 1'b1;
+          add(1, 1, 0, 0, 0, 2'b11, 0);
+          add(1, 1, 0, 1, 0, 2'b11, 0);
+          for (int i = 0; i < 96; i++) begin
+            add(0, 0, 0, (i / 2) % 2, i % 2, 2'b00, 0);
+          end
+
+          // Temperature read at the limit class, raised once the forwards run
+          for (int i = 0; i < 64; i++) begin
+            if (i == 12) add_action(-1, 1'b1, MAINT_INIT, CMD_MRR, k % NUM_RANKS, 0, MPRI_LIMIT, 0);
+            add(1, 1, 0, i % 4, 0, 2'b11, (i == 0) ? 80 : 0);
+            add(0, 1, 0, i % 4, 0, 2'b00, 0);
+          end
+        end
+      end
       // A maintenance PRE and a queue PRE of another bank of one rank, both
       // legal in one cycle, in either priority order
       "ppd_pair": begin
@@ -1967,6 +2007,7 @@ module tb_sched
     if (!$value$plusargs("fwd_bound=%d", fwd_bound)) fwd_bound = 0;
     if (!$value$plusargs("urgent_bound=%d", urgent_bound)) urgent_bound = 0;
     if (!$value$plusargs("read_bound=%d", read_bound)) read_bound = 0;
+    if (!$value$plusargs("request_bound=%d", maint_bound)) maint_bound = 0;
     if (!$value$plusargs("urgent=%d", urgent_pct)) urgent_pct = 0;
     fwd_throttle = $test$plusargs("fwd_throttle");
     maint_on = $test$plusargs("maint");
@@ -2129,6 +2170,7 @@ module tb_sched
     urgent_done = 0;
     urgent_longest = 0;
     read_longest = 0;
+    maint_longest = 0;
     traffic_on = 1'b0;
     draining = 1'b0;
     drain_start = 0;
@@ -2252,6 +2294,7 @@ module tb_sched
     $display("%s: %0d urgent entries done, longest wait %0d cycles", test_name, urgent_done,
              urgent_longest);
     $display("%s: longest wait of a watched entry %0d cycles", test_name, read_longest);
+    $display("%s: longest wait of a maintenance request %0d cycles", test_name, maint_longest);
     if (fwd_bound > 0 && rm_beat_start.size() > 0) fail("forward beats left on the return path");
     $display("%s: %0d admitted, %0d retired, %0d commands, %0d errors", test_name, admitted, retired,
              issued, errors);
