@@ -348,6 +348,15 @@ buffer's read port is free, the last beat of a FWD leaves on ``o_rret``
 within ``16 + ceil(rddata / 4)`` cycles of its decision. FWD decisions keep
 their priority.
 
+The hold never exceeds 27 cycles, and a waiting RD or MRR keeps it from
+being renewed without bound. Once a RD is ready in every respect but the
+hold, at most one more best-effort FWD is decided before it, so the hold
+keeps it back for at most 28 cycles, unless audio FWDs are decided
+meanwhile. An MRR that is ready in every respect but the hold stops every
+FWD of a lower class at once (every FWD for a limit-class MRR, the
+best-effort ones for a drain-class MRR), so the hold keeps it back for at
+most 27 cycles. Both commands still take their place in the pick by class.
+
 Datapath
 ~~~~~~~~
 
@@ -616,10 +625,11 @@ at 40 MHz, a rank is in refresh miss at 2x and 4x. With ``w`` of 511 tCK
 and ``rddata`` of 5 tCK, ``c`` is 132 and ``F`` is 19, so the bound is 455
 cycles (11.4 us) in the large build and 304 cycles in the small build.
 
-The bound holds while a forwarded read leaves the read return path free at
-least once in every ``F`` cycles. A FWD holds every RD and MRR decision
-(Scheduler to datapath), so an unbroken chain of FWD decisions keeps the
-poll back as long as it keeps every read back.
+A FWD holds every RD and MRR decision (Scheduler to datapath), and the
+bound does not count that hold. Under a chain of forwarded reads the poll
+can therefore wait up to 27 cycles more, from the cycle in which it waits
+for nothing but the hold. From that cycle it stops every FWD, so the hold
+is not renewed.
 
 Four other conditions keep the poll back, and the bound counts again from
 the cycle in which the last of them ends:

@@ -316,7 +316,15 @@ read is ready in every respect but the hold sets ``fwd_block_r``, and from
 the next cycle no best-effort FWD is decided until a RD is decided or no
 such read remains. A waiting read therefore waits for the return cycles of
 FWDs already decided (at most ``fwd_hold_r`` cycles) and then gets its own.
-FWDs of the audio class are not blocked.
+FWDs of the audio class are not blocked. Because ``fwd_hold_r`` never
+exceeds 27, the hold keeps such a read back for at most 28 cycles, unless
+audio FWDs are decided meanwhile.
+
+An MRR that is ready in every respect but the hold stops every FWD of a lower
+class from the same cycle on. A limit-class MRR stops every FWD, and a
+drain-class MRR stops the best-effort ones. The hold is then no longer
+renewed, and it keeps the MRR back for at most the ``fwd_hold_r`` in force
+when the MRR became ready (27 cycles).
 
 Write data landing
 ------------------
@@ -506,6 +514,6 @@ Known limits
 * A maintenance request below the other class that needs a busy bank or rank
   waits until no queued entry uses it. Under unbroken traffic on one rank,
   power-down entry, ZQ and MRR at background priority wait for a gap.
-* A FWD holds every MRR for its return cycles, and the turn-taking covers
-  only queue reads, so a MRR can wait through a stream of FWDs until it
-  escalates.
+* An MRR below the hit class stops no FWD, so it can wait through a stream
+  of FWDs until it escalates. A drain-class MRR can still wait through a
+  stream of audio FWDs.

@@ -109,6 +109,8 @@ module bsl_sched_cand
   logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     audio_wait;
   logic     [NUM_MAINT-1:0]                    maint_audio_block;
   logic     [NUM_MAINT-1:0]                    maint_port_block;
+  logic     [NUM_MAINT-1:0]                    mrr_ready;
+  cls_e                                        mrr_wait_cls;
   cand_t    [QUEUE_DEPTH-1:0]                  entry_cand;
   cand_t    [NUM_MAINT-1:0]                    maint_cand;
   cand_t    [MAX_RANKS-1:0]                    page_cand;
@@ -160,6 +162,16 @@ module bsl_sched_cand
     for (int m = 0; m < NUM_MAINT; m++) begin
       maint_audio_block[m] = meets_audio(i_maint_req[m], audio_wait);
       maint_port_block[m] = meets_audio(i_maint_req[m], i_audio_banks);
+    end
+  end
+
+  // Find the highest class of an MRR that waits only for the forward hold
+  always_comb begin
+    mrr_wait_cls = CLS_ENTRY;
+    for (int m = 0; m < NUM_MAINT; m++) begin
+      if (mrr_ready[m] && (maint_class(i_maint_req[m].prio) > mrr_wait_cls)) begin
+        mrr_wait_cls = maint_class(i_maint_req[m].prio);
+      end
     end
   end
 
@@ -342,10 +354,12 @@ module bsl_sched_cand
 
       // Open, close or access the bank. A best-effort FWD waits while the
       // block is set, so that a read held for forward return cycles gets out.
+      // A FWD below the class of an MRR held for return cycles waits too,
+      // because a stream of FWDs would keep renewing the hold.
       if (entry.fwd) begin
-        cand.valid = base_ok && (entry.audio || !younger) && col_ready
-            && (audio_class || !i_fwd_block);
         cand.cls = audio_class ? CLS_AUDIO : (i_aged[e] ? CLS_AGED : CLS_HIT);
+        cand.valid = base_ok && (entry.audio || !younger) && col_ready
+            && (audio_class || !i_fwd_block) && (cand.cls >= mrr_wait_cls);
         can_issue[e] = 1'b0;
       end else if (!open) begin
         cand = '0;
@@ -448,6 +462,7 @@ module bsl_sched_cand
         end
       end
 
+      mrr_ready[m] = 1'b0;
       cand = '0;
       cand.cls = maint_class(req.prio);
       cand.last = 1'b1;
@@ -506,7 +521,8 @@ module bsl_sched_cand
           end else if (req.cmd == CMD_MRR) begin
             cand.kind = KIND_COL;
             cand.dp_op = DP_MRR;
-            cand.valid = cand.valid && !i_inflight_full && !i_read_hold;
+            mrr_ready[m] = cand.valid && !i_inflight_full;
+            cand.valid = mrr_ready[m] && !i_read_hold;
           end
         end
         CMD_SRX, CMD_PDX: begin
