@@ -1930,6 +1930,13 @@ at least once (``bl_pairs`` stands for the four burst-length pairs of
        row open, a full write to each of two blocks and 96 forwarded 32-byte
        reads of those blocks, one a cycle. With ``age_limit`` at 255 each
        DRAM read must retire within 40 cycles of its admission.
+   * - ``sched_fwd_hold``
+     - six rounds, each of a best-effort DRAM read among 96 forwarded 32-byte
+       reads as in ``sched_fwd_stream``, then a limit-class MRR raised among
+       64 pairs of a full write and a forwarded 64-byte read of it, one
+       piece a cycle. The MRR goes to each rank in turn, so on the second
+       rank no bank block stops the FWDs. Each DRAM read must retire and
+       each MRR must be acknowledged within 40 cycles.
 
 Timing unit
 ~~~~~~~~~~~
