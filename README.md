@@ -137,8 +137,11 @@ Refresh, switch and PHY windows:
 - The grant bound of a late PHY window paid by REFAB needs the ranks' REFAB spacing below eight units, a programming rule that the hardware does not check.
 - The audio budget with one update window stays within 150 cycles only while the drain and `UPDATE_MAX` add up to at most 35 cycles, and the reset values allow 27 and 20 (`top_audio_window_320_small` measured 144 cycles in the coverage simulator with 12 audio reads outstanding).
 - While a rank is in refresh miss, its limit-class MR4 poll can delay the other rank's limit-class refresh by its wait for an in-flight read slot (up to `17 + ceil(rddata / 4)` cycles), which the limit lead does not count; the specification states it.
-- An MR4 poll below the limit class is withdrawn while audio is on its way to the queue and for two cycles after, so an audio stream with no three-cycle gap keeps a rank that still keeps pace from being polled, and a temperature rise goes unseen (found by reading, no test).
-- A chain of forwarded reads renews the read hold of the scheduler, and an MRR candidate is invalid while it lasts, so the poll bound of a rank in refresh miss holds only while the read return path comes free at least once in `17 + ceil(rddata / 4)` cycles (found by reading, no test).
+- A late MR4 poll (one that audio has kept back for `escalate_wait` plus 2,048 open ticks) passes audio, and the 150-cycle audio bound does not cover a read that it passes (up to about 203 cycles with the reset-default set, by reasoning, no test).
+- The limit lead does not count a late MR4 poll, which takes its rank's turn ahead of a waiting limit-class refresh, so once per late poll that refresh can reach the DRAM up to `c + F` cycles late (121 cycles with the reset-default set at 320 MHz) and the debt can pass `postpone_limit` by one unit at 1x and up to four at 4x (found by reasoning, no test).
+- ZQ calibration is never raised above the drain class and is withdrawn while audio is on its way to the queue, so unbroken audio keeps it back for as long as it lasts (`refresh_poll_audio` saw no ZQ step in over 20,000 ticks).
+- A stream of audio-class forwarded reads holds back every DRAM read, and every MRR below the limit class, for as long as it lasts, and an MRR at background or postponed class stops no forwarded read, so it waits through a stream of them until the refresh unit escalates it (found by reading, no test).
+- The poll bounds of the specification do not count the forward hold, which can add up to 27 cycles.
 - The refresh unit does not carry the reference period split at its start or at each SRE and SRX, so each SRX can leave its time left up to one tick plus one cycle shorter than the device's, and the differences add up over self-refreshes, while the audio guard allows two cycles (a long run with many self-refreshes could be flagged).
 - A controller update forced after a whole interval under audio that starts right after a PHY window can put two windows into one audio read's wait, which the audio latency bound does not cover (specification, PHY windows).
 - A channel whose ranks are below 4x pays for the blackout even when a rank of another channel sends the switch through self-refresh, which costs time but breaks no limit.
@@ -151,7 +154,6 @@ Refresh, switch and PHY windows:
 - An update window requested during a switch waits until the switch ends.
 - A PHY window is granted no earlier than 12 cycles into its drain, because the power unit reports no status for an exit it requested before the pause.
 - A read of either half of a write sent as two BL16 commands waits a cycle or two for the second half's data too.
-- MRR reads are not part of the turn-taking between forwarded and DRAM reads.
 - Audio priority passes along a dependency chain one link per cycle.
 - The reference crossing rejects a step above 15 ticks (0.61 us), and its fallback count runs up to 63% fast at 40 MHz.
 
