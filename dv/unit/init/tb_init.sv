@@ -1460,6 +1460,31 @@ module tb_init;
         end
       end
     join
+
+    // Leave every channel alone until one more controller update payment is
+    // timed. Which updates the random phase holds depends on the random
+    // stream, and in some simulators it holds every one of a channel.
+    audio_queued = 1'b0;
+    begin
+      int starts_before[NUM_CHANNELS];
+      longint stop_at;
+      bit waiting;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        starts_before[c] = update_starts[c];
+        debt[c] = 3 * WINDOW_THRESHOLD;
+      end
+      $display("tb_init: cycle %0d: quiet until every channel times a controller update payment", cycle);
+      stop_at = cycle + 4 * longint'(cfg.ctrlupd_interval) * tick_cycles();
+      do begin
+        @(posedge clk);
+        waiting = 1'b0;
+        for (int c = 0; c < NUM_CHANNELS; c++) if (update_starts[c] == starts_before[c]) waiting = 1'b1;
+      end while (waiting && cycle < stop_at);
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        $display("tb_init: channel %0d: %0d controller update payments timed in the quiet stretch", c,
+                 update_starts[c] - starts_before[c]);
+      end
+    end
     check(window_events == 0 && !fail, "errors in windows within their maximum");
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       $display("tb_init: channel %0d: %0d grants, %0d controller updates, %0d PREA", c,
