@@ -783,12 +783,13 @@ Tests
        the cycle in which the entry was decided or in the two cycles after
        it, every read returns the data written, and each within 150 cycles
        plus tSR and tXSR
-   * - ``sr_phase``
+   * - ``sr_phase``, ``sr_phase_two``
      - ``sr_audio_entry`` after a switch to point 1, whose tSR is 21 tCK
-       (``+SR_TCK`` sets it). An exit requested in the entry cycle waits
-       exactly tSR, so an entry at phase 0 puts the SRX in phase 1
-     - as ``sr_audio_entry``, and at least one SRX of channel 0 in DFI
-       phase 1
+       for ``sr_phase`` and 22 tCK for ``sr_phase_two`` (``+SR_TCK`` sets
+       it). An exit requested in the entry cycle waits exactly tSR, so an
+       entry at phase 0 puts the SRX in phase 1 or 2
+     - as ``sr_audio_entry``, and at least one SRX of channel 0 in the DFI
+       phase of tSR modulo 4
    * - ``polling_saturated``
      - temperature polled every 200 ticks, ZQ every 1,000, escalation after
        50, 300 us of saturating traffic on every port

@@ -97,7 +97,7 @@ class bsl_maint_tests extends bsl_spacing_tests;
         refresh_cfg.postpone_limit = 7'd127;
         refresh_cfg.pullin_limit = 7'd127;
       end
-      "maint_refresh_power", "maint_sr_audio_entry", "maint_sr_phase": begin
+      "maint_refresh_power", "maint_sr_audio_entry", "maint_sr_phase", "maint_sr_phase_two": begin
         power_cfg.pd_enable = 1'b1;
         power_cfg.pd_idle = 12'd16;
         power_cfg.sr_enable = 1'b1;
@@ -146,7 +146,8 @@ class bsl_maint_tests extends bsl_spacing_tests;
       "maint_util_mix":            test_util_mix(cycles > 0 ? cycles : 8000);
       "maint_audio_refpb_bank":    test_audio_refpb_bank();
       "maint_sr_audio_entry":      test_sr_audio_entry();
-      "maint_sr_phase":            test_sr_phase();
+      "maint_sr_phase":            test_sr_phase(1);
+      "maint_sr_phase_two":        test_sr_phase(2);
       "maint_polling_saturated":   test_polling_saturated();
       "maint_power_up":            test_power_up(0);
       "maint_power_up_switch":     test_power_up(1);
@@ -795,14 +796,16 @@ class bsl_maint_tests extends bsl_spacing_tests;
     return req.cmd == CMD_REFPB && ((tb.round_banks[0] | (NUM_BANKS'(1) << req.bank)) == '1);
   endfunction
 
-  // Self-refresh exit in DFI phase 1. An exit requested in the entry cycle
-  // waits exactly tSR, so an entry at phase 0 and a tSR of 4k+1 tCK
-  // (SR_TCK, 21 by default) put the SRX in phase 1.
-  task test_sr_phase();
+  // Self-refresh exit in a chosen DFI phase. An exit requested in the entry
+  // cycle waits exactly tSR, so an entry at phase 0 and a tSR of 4k+p tCK
+  // (SR_TCK, 20+p by default) put the SRX in phase p.
+  task test_sr_phase(int phase_wanted);
     timing_t t;
     bsl_cfg_pkg::mrw_entry_t entries[$];
     int sr_tck;
-    if (!$value$plusargs("SR_TCK=%d", sr_tck)) sr_tck = 21;
+    int srx_wanted;
+    if (!$value$plusargs("SR_TCK=%d", sr_tck)) sr_tck = 20 + phase_wanted;
+    srx_wanted = sr_tck % NUM_PHASES;
     t = TIMING_DEFAULT;
     t.sr = T_SR_W'(sr_tck);
     commit_timing(1, t);
@@ -815,7 +818,7 @@ class bsl_maint_tests extends bsl_spacing_tests;
     for (int phase = 0; phase < NUM_PHASES; phase++) begin
       note($sformatf("SRX on channel 0 in phase %0d: %0d", phase, srx_phase[phase]));
     end
-    check(srx_phase[1] > 0, "no SRX in phase 1");
+    check(srx_phase[srx_wanted] > 0, $sformatf("no SRX in phase %0d", srx_wanted));
   endtask
 
   // Whether the probe log shows the round done first in a cycle, after a
