@@ -750,8 +750,10 @@ Tests
        all-bank and per-bank refresh in traffic, idle pull-in, and reads
        at varied times with short power-down and self-refresh timers,
        polls every 60 and calibrations every 300 ticks, escalation after 8
-       ticks. Then audio reads one cycle later on each attempt across a
-       self-refresh entry, and switches with traffic queued. In the run at
+       ticks. Then audio reads aimed at a self-refresh entry, launched at
+       the entry decision at the largest tSR and, at 4 tCK, from the
+       refresh that completes the round ahead of the entry, one cycle
+       later on each attempt. Then switches with traffic queued. In the run at
        4 tCK, if no exact tpbR2pbR was seen, the debt restarts at zero for
        an idle per-bank pull-in at point 0 with tRRD of 4 tCK as well. If no
        exact tZQLAT was seen, ZQ calibration runs every 40 ticks under

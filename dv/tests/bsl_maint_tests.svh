@@ -51,6 +51,11 @@ class bsl_maint_tests extends bsl_spacing_tests;
   // Audio reads that a sweep must land beside an undecided maintenance request
   localparam int SWEEP_HITS = 3;
 
+  // Launch offsets that the self-refresh entry sweep steps through, and the
+  // shortest tSR that a read launched at the entry decision still meets
+  localparam int SR_SWEEP_OFFSETS = 4;
+  localparam int SR_AIM_LATE_TCK = 16;
+
   // Maintenance requests of channel 0 over the last PROBE_DEPTH cycles
   localparam int PROBE_DEPTH = 8192;
 
@@ -615,52 +620,76 @@ class bsl_maint_tests extends bsl_spacing_tests;
     check(mrd_before > 0, $sformatf("mrd never hit at %0d tCK", t.mrd));
   endtask
 
-  // One audio read per attempt, one cycle later each time across the
-  // self-refresh entry of channel 0 rank 0, until the rule has a new exact hit
+  // One audio read per attempt at the self-refresh entry of channel 0 rank
+  // 0, until the rule has a new exact hit. The entry comes a varying time
+  // after the rank goes idle, depending on whether the refresh round ahead
+  // of it is done and on the constraints that hold it, so each read is
+  // launched from an event of that entry. A read launched at the entry
+  // decision wakes the rank within tSR only when tSR is SR_AIM_LATE_TCK or
+  // more. A shorter tSR needs a read in the decision cycle itself, so the
+  // read is launched from the refresh that completes the round, at an
+  // offset that steps by a cycle per aimed attempt.
   task sr_entry_sweep(int rule);
     int start_hits;
-    longint delay;
+    int aimed;
+    bit from_round;
     start_hits = hits(rule);
-    delay = -1;
-    for (int attempt = -1; attempt < 64 && hits(rule) == start_hits; attempt++) begin
+    aimed = 0;
+    from_round = int'(timing.sr) < SR_AIM_LATE_TCK;
+    note($sformatf("self-refresh entry sweep with tSR of %0d tCK, reads launched from the %s",
+                   timing.sr, from_round ? "refresh that completes the round" : "entry decision"));
+    for (int attempt = 0; attempt < 64 && hits(rule) == start_hits; attempt++) begin
       bsl_axi_txn w;
       bsl_axi_txn r;
       logic [AXI_ADDR_W-1:0] a;
       longint unsigned idle_from;
+      longint unsigned trigger;
+      longint unsigned stop_at;
+      int offset;
       int sre_count;
-      a = dram_addr(0, 0, (attempt + 8) % 8, 52, 64 * ((attempt + 32) % 32));
+      bit decided;
+      a = dram_addr(0, 0, attempt % 8, 52, 64 * (attempt % 32));
       w = write_block(0, a, 64, 2);
       wait_done(w, 20000);
       idle_from = tb.cycle;
       sre_count = seen_sre[0][0].size();
 
-      // Measure the entry delay with no read
-      if (attempt < 0) begin
-        while (seen_sre[0][0].size() == sre_count && tb.cycle < idle_from + 20000) begin
-          @(posedge tb.clk);
+      // Wait for the round to complete or the entry to be decided
+      trigger = 0;
+      decided = 0;
+      stop_at = tb.cycle + 20000;
+      while (trigger == 0 && tb.cycle < stop_at) begin
+        @(posedge tb.clk);
+        if (from_round && round_completes()) begin
+          trigger = tb.cycle;
+        end else if (tb.power_ack[0] && request_matches(tb.power_req[0], CMD_SRE, MPRI_ENTRY, 0, -1)) begin
+          trigger = tb.cycle;
+          decided = 1;
         end
-        check(seen_sre[0][0].size() > sre_count, "no self-refresh entry while idle");
-        if (seen_sre[0][0].size() == sre_count) return;
-        delay = longint'(seen_sre[0][0][sre_count] - idle_from) - DECISION_TO_DFI;
-        note($sformatf("self-refresh entry decided about %0d cycles after the write response",
-                       delay));
-        r = read_block(0, a, 64, 1);
-        wait_done(r, 20000);
-        continue;
       end
+      check(trigger != 0, $sformatf("attempt %0d: no refresh round and no self-refresh entry while idle", attempt));
+      if (trigger == 0) return;
 
-      // Arrive around the entry decision
-      while (tb.cycle < idle_from + longint'(delay) - 32 + attempt) @(posedge tb.clk);
+      // Launch the read offset cycles after the round completes
+      offset = 0;
+      if (!decided) begin
+        offset = aimed % SR_SWEEP_OFFSETS;
+        aimed++;
+        repeat (offset) @(posedge tb.clk);
+      end
       r = read_block(0, a, 64, 1);
       wait_done(r, 20000);
       compare(w, r);
-      if (seen_sre[0][0].size() > sre_count) begin
-        note($sformatf("attempt %0d: audio read accepted at cycle %0d, SRE on the DFI at %0d",
-                       attempt, r.accept_cycle, seen_sre[0][0][sre_count]));
-      end
+      note($sformatf("attempt %0d: %s %0d cycles after the write response, read launched %0d and accepted %0d cycles later, %s, %0d exact hits",
+                     attempt, decided ? "entry decided" : "round completed", trigger - idle_from,
+                     offset, r.accept_cycle - trigger,
+                     (seen_sre[0][0].size() > sre_count)
+                         ? $sformatf("SRE on the DFI %0d cycles after the read",
+                                     longint'(seen_sre[0][0][sre_count]) - longint'(r.accept_cycle))
+                         : "no entry",
+                     hits(rule) - start_hits));
     end
-    note($sformatf("%0d new exact hits from the self-refresh entry sweep",
-                   hits(rule) - start_hits));
+    note($sformatf("%0d new exact hits from the self-refresh entry sweep", hits(rule) - start_hits));
   endtask
 
   function int rule_value(string name, timing_t t);
