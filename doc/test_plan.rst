@@ -1122,7 +1122,9 @@ cycle after its request.
    * - ``init_windows_random_*``
      - random windows of every kind, switches and queued audio on every
        channel, with a response time of 24 cycles so that some windows are
-       late
+       late. Then every channel is left alone until it pays one controller
+       update that nothing else holds, whose payment must start within 2
+       cycles of the interval
    * - ``init_window_late_large``, ``init_window_late_small``
      - a payment that audio holds off until the window is late, with the
        late flag rising exactly ``response`` cycles after the request and
