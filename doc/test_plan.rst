@@ -753,7 +753,10 @@ Tests
        ticks. Then audio reads aimed at a self-refresh entry, launched at
        the entry decision at the largest tSR and, at 4 tCK, from the
        refresh that completes the round ahead of the entry, one cycle
-       later on each attempt. Then switches with traffic queued. In the run at
+       later on each attempt. Then pairs of audio reads with self-refresh
+       off, the second launched around the power-down entry that the first
+       leaves behind, one cycle later on each attempt, and switches with
+       traffic queued. In the run at
        4 tCK, if no exact tpbR2pbR was seen, the debt restarts at zero for
        an idle per-bank pull-in at point 0 with tRRD of 4 tCK as well. If no
        exact tZQLAT was seen, ZQ calibration runs every 40 ticks under
@@ -1002,11 +1005,13 @@ The reference model does not predict SLVERR after a failure, so the
 failure tests check those responses themselves and take back the model's
 errors for them.
 
-Three stimuli in ``min_spacing_low`` and ``min_spacing_high`` are chosen so
+Four stimuli in ``min_spacing_low`` and ``min_spacing_high`` are chosen so
 that the specification forces an exact hit:
 
 * An audio read that arrives in the cycle of a self-refresh entry makes the
   SRX follow at the first cycle that tSR allows.
+* An audio read that arrives in the cycle of a power-down entry makes the
+  PDX follow at the first cycle that tCKE allows.
 * An escalated ZQ latch closes a rank with queued work, so the next ACT
   waits for exactly tZQLAT.
 * In power-up, ZQ start follows the last MRW of a table with no waits as

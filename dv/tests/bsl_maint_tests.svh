@@ -26,6 +26,7 @@ class bsl_maint_tests extends bsl_spacing_tests;
   longint unsigned seen_mrr[MAX_CHANNELS][MAX_RANKS][$];
   longint unsigned seen_zq[MAX_CHANNELS][MAX_RANKS][$];
   longint unsigned seen_sre[MAX_CHANNELS][MAX_RANKS][$];
+  longint unsigned seen_pde[MAX_CHANNELS][MAX_RANKS][$];
   int              seen_refpb[MAX_CHANNELS][MAX_RANKS];
   int              seen_refab[MAX_CHANNELS][MAX_RANKS];
   int              seen_kind[cmd_e];
@@ -55,6 +56,10 @@ class bsl_maint_tests extends bsl_spacing_tests;
   // shortest tSR that a read launched at the entry decision still meets
   localparam int SR_SWEEP_OFFSETS = 4;
   localparam int SR_AIM_LATE_TCK = 16;
+
+  // Launch offsets that the power-down entry sweep steps through, and its passes
+  localparam int PD_SWEEP_OFFSETS = 4;
+  localparam int PD_SWEEP_PASSES = 6;
 
   // Maintenance requests of channel 0 over the last PROBE_DEPTH cycles
   localparam int PROBE_DEPTH = 8192;
@@ -189,6 +194,7 @@ class bsl_maint_tests extends bsl_spacing_tests;
                 CMD_MRR:     if (cmd.mr_addr == 4) seen_mrr[c][r].push_back(tb.cycle);
                 CMD_ZQSTART: seen_zq[c][r].push_back(tb.cycle);
                 CMD_SRE:     seen_sre[c][r].push_back(tb.cycle);
+                CMD_PDE:     seen_pde[c][r].push_back(tb.cycle);
                 CMD_REFAB:   seen_refab[c][r]++;
                 CMD_REFPB: begin
                   seen_refpb[c][r]++;
@@ -550,6 +556,14 @@ class bsl_maint_tests extends bsl_spacing_tests;
     // Audio reads around a self-refresh entry, so that SRX follows at tSR
     sr_entry_sweep(RULE_SR);
 
+    // Audio reads around a power-down entry, so that PDX follows at tCKE.
+    // Self-refresh is off meanwhile, so that every entry is a power-down.
+    power_cfg.sr_enable = 1'b0;
+    program_power();
+    pd_entry_sweep(RULE_CKE);
+    power_cfg.sr_enable = 1'b1;
+    program_power();
+
     // Switch away and back twice with traffic queued, for MRW and tMRD
     traffic_start(0);
     for (int k = 0; k < 2; k++) begin
@@ -690,6 +704,83 @@ class bsl_maint_tests extends bsl_spacing_tests;
                      hits(rule) - start_hits));
     end
     note($sformatf("%0d new exact hits from the self-refresh entry sweep", hits(rule) - start_hits));
+  endtask
+
+  // Wait for a command of one kind to channel 0 rank 0 on the DFI, and
+  // return its cycle, or 0 after limit_cycles
+  task wait_rank_command(cmd_e kind, longint unsigned limit_cycles, output longint unsigned at);
+    longint unsigned stop_at;
+    at = 0;
+    stop_at = tb.cycle + limit_cycles;
+    while (at == 0 && tb.cycle < stop_at) begin
+      @(posedge tb.clk);
+      for (int phase = 0; phase < NUM_PHASES; phase++) begin
+        if (tb.cmd[0][phase].cmd == kind && tb.cmd[0][phase].cs[0]) at = tb.cycle;
+      end
+    end
+  endtask
+
+  // Two audio reads per attempt to channel 0 rank 0, until the rule has a
+  // new exact hit. Power-down is offered a number of quiet cycles after the
+  // rank's last read, so the first attempt measures the distance from the
+  // RD of the first read to the PDE on the DFI, with no second read. Each
+  // later attempt launches its second read at that distance from its RD
+  // plus an offset that steps by a cycle per attempt. A refresh in the
+  // quiet time moves the entry, so an attempt whose entry came before its
+  // second read takes the distance it saw.
+  task pd_entry_sweep(int rule);
+    int start_hits;
+    longint distance;
+    start_hits = hits(rule);
+    watch_commands();
+    distance = -1;
+    for (int attempt = -1; attempt < PD_SWEEP_PASSES * PD_SWEEP_OFFSETS && hits(rule) == start_hits;
+         attempt++) begin
+      bsl_axi_txn first;
+      bsl_axi_txn second;
+      longint unsigned rd_at;
+      longint unsigned pde_at;
+      int pde_count;
+      int offset;
+
+      // Start from power-down
+      repeat (64) @(posedge tb.clk);
+      pde_count = seen_pde[0][0].size();
+      first = read_block(0, dram_addr(0, 0, 3, 54, 0), 64, 1);
+      wait_rank_command(CMD_RD, 2000, rd_at);
+      check(rd_at != 0, $sformatf("attempt %0d: no RD for the first read", attempt));
+      if (rd_at == 0) return;
+
+      // Measure the distance with no second read
+      if (attempt < 0) begin
+        wait_rank_command(CMD_PDE, 2000, pde_at);
+        wait_done(first, 20000);
+        check(pde_at != 0, "no power-down entry after the first read");
+        if (pde_at == 0) return;
+        distance = longint'(pde_at - rd_at);
+        note($sformatf("power-down entry on the DFI %0d cycles after the RD", distance));
+        continue;
+      end
+
+      // Launch the second read around the entry
+      offset = attempt % PD_SWEEP_OFFSETS - PD_SWEEP_OFFSETS;
+      repeat (distance + offset) @(posedge tb.clk);
+      second = read_block(0, dram_addr(0, 0, 3, 54, 64), 64, 1);
+      wait_done(first, 20000);
+      wait_done(second, 20000);
+      pde_at = 0;
+      for (int i = pde_count; i < seen_pde[0][0].size(); i++) begin
+        if (pde_at == 0 && seen_pde[0][0][i] > rd_at) pde_at = seen_pde[0][0][i];
+      end
+      note($sformatf("attempt %0d: second read launched %0d cycles after the RD, accepted at %0d, %s, %0d exact hits",
+                     attempt, distance + offset, longint'(second.accept_cycle - rd_at),
+                     (pde_at != 0) ? $sformatf("PDE on the DFI at %0d", longint'(pde_at - rd_at)) : "no entry",
+                     hits(rule) - start_hits));
+
+      // Follow an entry that came before the second read
+      if (pde_at != 0 && pde_at <= second.accept_cycle) distance = longint'(pde_at - rd_at);
+    end
+    note($sformatf("%0d new exact hits from the power-down entry sweep", hits(rule) - start_hits));
   endtask
 
   function int rule_value(string name, timing_t t);
