@@ -768,8 +768,13 @@ Tests
        all-bank and per-bank refresh in traffic, idle pull-in, and reads
        at varied times with short power-down and self-refresh timers,
        polls every 60 and calibrations every 300 ticks, escalation after 8
-       ticks. Then audio reads one cycle later on each attempt across a
-       self-refresh entry, and switches with traffic queued. In the run at
+       ticks. Then audio reads aimed at a self-refresh entry, launched at
+       the entry decision at the largest tSR and, at 4 tCK, from the
+       refresh that completes the round ahead of the entry, one cycle
+       later on each attempt. Then pairs of audio reads with self-refresh
+       off, the second launched around the power-down entry that the first
+       leaves behind, one cycle later on each attempt, and switches with
+       traffic queued. In the run at
        4 tCK, if no exact tpbR2pbR was seen, the debt restarts at zero for
        an idle per-bank pull-in at point 0 with tRRD of 4 tCK as well. If no
        exact tZQLAT was seen, ZQ calibration runs every 40 ticks under
@@ -801,12 +806,13 @@ Tests
        the cycle in which the entry was decided or in the two cycles after
        it, every read returns the data written, and each within 150 cycles
        plus tSR and tXSR
-   * - ``sr_phase``
+   * - ``sr_phase``, ``sr_phase_two``
      - ``sr_audio_entry`` after a switch to point 1, whose tSR is 21 tCK
-       (``+SR_TCK`` sets it). An exit requested in the entry cycle waits
-       exactly tSR, so an entry at phase 0 puts the SRX in phase 1
-     - as ``sr_audio_entry``, and at least one SRX of channel 0 in DFI
-       phase 1
+       for ``sr_phase`` and 22 tCK for ``sr_phase_two`` (``+SR_TCK`` sets
+       it). An exit requested in the entry cycle waits exactly tSR, so an
+       entry at phase 0 puts the SRX in phase 1 or 2
+     - as ``sr_audio_entry``, and at least one SRX of channel 0 in the DFI
+       phase of tSR modulo 4
    * - ``polling_saturated``
      - temperature polled every 200 ticks, ZQ every 1,000, escalation after
        50, 300 us of saturating traffic on every port
@@ -1017,11 +1023,13 @@ The reference model does not predict SLVERR after a failure, so the
 failure tests check those responses themselves and take back the model's
 errors for them.
 
-Three stimuli in ``min_spacing_low`` and ``min_spacing_high`` are chosen so
+Four stimuli in ``min_spacing_low`` and ``min_spacing_high`` are chosen so
 that the specification forces an exact hit:
 
 * An audio read that arrives in the cycle of a self-refresh entry makes the
   SRX follow at the first cycle that tSR allows.
+* An audio read that arrives in the cycle of a power-down entry makes the
+  PDX follow at the first cycle that tCKE allows.
 * An escalated ZQ latch closes a rank with queued work, so the next ACT
   waits for exactly tZQLAT.
 * In power-up, ZQ start follows the last MRW of a table with no waits as
@@ -1166,7 +1174,9 @@ interval, counted from the cycle after its request.
    * - ``init_windows_random_*``
      - random windows of every kind, switches and queued audio on every
        channel, with a response time of 24 cycles so that some windows are
-       late
+       late. Then every channel is left alone until it pays one controller
+       update that nothing else holds, whose payment must start within 2
+       cycles of the interval
    * - ``init_window_late_large``, ``init_window_late_small``
      - a payment that audio holds off until the window is late, with the
        late flag rising exactly ``response`` cycles after the request and

@@ -26,6 +26,7 @@ class bsl_maint_tests extends bsl_spacing_tests;
   longint unsigned seen_mrr[MAX_CHANNELS][MAX_RANKS][$];
   longint unsigned seen_zq[MAX_CHANNELS][MAX_RANKS][$];
   longint unsigned seen_sre[MAX_CHANNELS][MAX_RANKS][$];
+  longint unsigned seen_pde[MAX_CHANNELS][MAX_RANKS][$];
   int              seen_refpb[MAX_CHANNELS][MAX_RANKS];
   int              seen_refab[MAX_CHANNELS][MAX_RANKS];
   int              seen_kind[cmd_e];
@@ -50,6 +51,15 @@ class bsl_maint_tests extends bsl_spacing_tests;
 
   // Audio reads that a sweep must land beside an undecided maintenance request
   localparam int SWEEP_HITS = 3;
+
+  // Launch offsets that the self-refresh entry sweep steps through, and the
+  // shortest tSR that a read launched at the entry decision still meets
+  localparam int SR_SWEEP_OFFSETS = 4;
+  localparam int SR_AIM_LATE_TCK = 16;
+
+  // Launch offsets that the power-down entry sweep steps through, and its passes
+  localparam int PD_SWEEP_OFFSETS = 4;
+  localparam int PD_SWEEP_PASSES = 6;
 
   // Maintenance requests of channel 0 over the last PROBE_DEPTH cycles
   localparam int PROBE_DEPTH = 8192;
@@ -97,7 +107,7 @@ class bsl_maint_tests extends bsl_spacing_tests;
         refresh_cfg.postpone_limit = 7'd127;
         refresh_cfg.pullin_limit = 7'd127;
       end
-      "maint_refresh_power", "maint_sr_audio_entry", "maint_sr_phase": begin
+      "maint_refresh_power", "maint_sr_audio_entry", "maint_sr_phase", "maint_sr_phase_two": begin
         power_cfg.pd_enable = 1'b1;
         power_cfg.pd_idle = 12'd16;
         power_cfg.sr_enable = 1'b1;
@@ -146,7 +156,8 @@ class bsl_maint_tests extends bsl_spacing_tests;
       "maint_util_mix":            test_util_mix(cycles > 0 ? cycles : 8000);
       "maint_audio_refpb_bank":    test_audio_refpb_bank();
       "maint_sr_audio_entry":      test_sr_audio_entry();
-      "maint_sr_phase":            test_sr_phase();
+      "maint_sr_phase":            test_sr_phase(1);
+      "maint_sr_phase_two":        test_sr_phase(2);
       "maint_polling_saturated":   test_polling_saturated();
       "maint_power_up":            test_power_up(0);
       "maint_power_up_switch":     test_power_up(1);
@@ -183,6 +194,7 @@ class bsl_maint_tests extends bsl_spacing_tests;
                 CMD_MRR:     if (cmd.mr_addr == 4) seen_mrr[c][r].push_back(tb.cycle);
                 CMD_ZQSTART: seen_zq[c][r].push_back(tb.cycle);
                 CMD_SRE:     seen_sre[c][r].push_back(tb.cycle);
+                CMD_PDE:     seen_pde[c][r].push_back(tb.cycle);
                 CMD_REFAB:   seen_refab[c][r]++;
                 CMD_REFPB: begin
                   seen_refpb[c][r]++;
@@ -544,6 +556,14 @@ class bsl_maint_tests extends bsl_spacing_tests;
     // Audio reads around a self-refresh entry, so that SRX follows at tSR
     sr_entry_sweep(RULE_SR);
 
+    // Audio reads around a power-down entry, so that PDX follows at tCKE.
+    // Self-refresh is off meanwhile, so that every entry is a power-down.
+    power_cfg.sr_enable = 1'b0;
+    program_power();
+    pd_entry_sweep(RULE_CKE);
+    power_cfg.sr_enable = 1'b1;
+    program_power();
+
     // Switch away and back twice with traffic queued, for MRW and tMRD
     traffic_start(0);
     for (int k = 0; k < 2; k++) begin
@@ -614,52 +634,153 @@ class bsl_maint_tests extends bsl_spacing_tests;
     check(mrd_before > 0, $sformatf("mrd never hit at %0d tCK", t.mrd));
   endtask
 
-  // One audio read per attempt, one cycle later each time across the
-  // self-refresh entry of channel 0 rank 0, until the rule has a new exact hit
+  // One audio read per attempt at the self-refresh entry of channel 0 rank
+  // 0, until the rule has a new exact hit. The entry comes a varying time
+  // after the rank goes idle, depending on whether the refresh round ahead
+  // of it is done and on the constraints that hold it, so each read is
+  // launched from an event of that entry. A read launched at the entry
+  // decision wakes the rank within tSR only when tSR is SR_AIM_LATE_TCK or
+  // more. A shorter tSR needs a read in the decision cycle itself, so the
+  // read is launched from the refresh that completes the round, at an
+  // offset that steps by a cycle per aimed attempt.
   task sr_entry_sweep(int rule);
     int start_hits;
-    longint delay;
+    int aimed;
+    bit from_round;
     start_hits = hits(rule);
-    delay = -1;
-    for (int attempt = -1; attempt < 64 && hits(rule) == start_hits; attempt++) begin
+    aimed = 0;
+    from_round = int'(timing.sr) < SR_AIM_LATE_TCK;
+    note($sformatf("self-refresh entry sweep with tSR of %0d tCK, reads launched from the %s",
+                   timing.sr, from_round ? "refresh that completes the round" : "entry decision"));
+    for (int attempt = 0; attempt < 64 && hits(rule) == start_hits; attempt++) begin
       bsl_axi_txn w;
       bsl_axi_txn r;
       logic [AXI_ADDR_W-1:0] a;
       longint unsigned idle_from;
+      longint unsigned trigger;
+      longint unsigned stop_at;
+      int offset;
       int sre_count;
-      a = dram_addr(0, 0, (attempt + 8) % 8, 52, 64 * ((attempt + 32) % 32));
+      bit decided;
+      a = dram_addr(0, 0, attempt % 8, 52, 64 * (attempt % 32));
       w = write_block(0, a, 64, 2);
       wait_done(w, 20000);
       idle_from = tb.cycle;
       sre_count = seen_sre[0][0].size();
 
-      // Measure the entry delay with no read
-      if (attempt < 0) begin
-        while (seen_sre[0][0].size() == sre_count && tb.cycle < idle_from + 20000) begin
-          @(posedge tb.clk);
+      // Wait for the round to complete or the entry to be decided
+      trigger = 0;
+      decided = 0;
+      stop_at = tb.cycle + 20000;
+      while (trigger == 0 && tb.cycle < stop_at) begin
+        @(posedge tb.clk);
+        if (from_round && round_completes()) begin
+          trigger = tb.cycle;
+        end else if (tb.power_ack[0] && request_matches(tb.power_req[0], CMD_SRE, MPRI_ENTRY, 0, -1)) begin
+          trigger = tb.cycle;
+          decided = 1;
         end
-        check(seen_sre[0][0].size() > sre_count, "no self-refresh entry while idle");
-        if (seen_sre[0][0].size() == sre_count) return;
-        delay = longint'(seen_sre[0][0][sre_count] - idle_from) - DECISION_TO_DFI;
-        note($sformatf("self-refresh entry decided about %0d cycles after the write response",
-                       delay));
-        r = read_block(0, a, 64, 1);
-        wait_done(r, 20000);
-        continue;
       end
+      check(trigger != 0, $sformatf("attempt %0d: no refresh round and no self-refresh entry while idle", attempt));
+      if (trigger == 0) return;
 
-      // Arrive around the entry decision
-      while (tb.cycle < idle_from + longint'(delay) - 32 + attempt) @(posedge tb.clk);
+      // Launch the read offset cycles after the round completes
+      offset = 0;
+      if (!decided) begin
+        offset = aimed % SR_SWEEP_OFFSETS;
+        aimed++;
+        repeat (offset) @(posedge tb.clk);
+      end
       r = read_block(0, a, 64, 1);
       wait_done(r, 20000);
       compare(w, r);
-      if (seen_sre[0][0].size() > sre_count) begin
-        note($sformatf("attempt %0d: audio read accepted at cycle %0d, SRE on the DFI at %0d",
-                       attempt, r.accept_cycle, seen_sre[0][0][sre_count]));
+      note($sformatf("attempt %0d: %s %0d cycles after the write response, read launched %0d and accepted %0d cycles later, %s, %0d exact hits",
+                     attempt, decided ? "entry decided" : "round completed", trigger - idle_from,
+                     offset, r.accept_cycle - trigger,
+                     (seen_sre[0][0].size() > sre_count)
+                         ? $sformatf("SRE on the DFI %0d cycles after the read",
+                                     longint'(seen_sre[0][0][sre_count]) - longint'(r.accept_cycle))
+                         : "no entry",
+                     hits(rule) - start_hits));
+    end
+    note($sformatf("%0d new exact hits from the self-refresh entry sweep", hits(rule) - start_hits));
+  endtask
+
+  // Wait for a command of one kind to channel 0 rank 0 on the DFI, and
+  // return its cycle, or 0 after limit_cycles
+  task wait_rank_command(cmd_e kind, longint unsigned limit_cycles, output longint unsigned at);
+    longint unsigned stop_at;
+    at = 0;
+    stop_at = tb.cycle + limit_cycles;
+    while (at == 0 && tb.cycle < stop_at) begin
+      @(posedge tb.clk);
+      for (int phase = 0; phase < NUM_PHASES; phase++) begin
+        if (tb.cmd[0][phase].cmd == kind && tb.cmd[0][phase].cs[0]) at = tb.cycle;
       end
     end
-    note($sformatf("%0d new exact hits from the self-refresh entry sweep",
-                   hits(rule) - start_hits));
+  endtask
+
+  // Two audio reads per attempt to channel 0 rank 0, until the rule has a
+  // new exact hit. Power-down is offered a number of quiet cycles after the
+  // rank's last read, so the first attempt measures the distance from the
+  // RD of the first read to the PDE on the DFI, with no second read. Each
+  // later attempt launches its second read at that distance from its RD
+  // plus an offset that steps by a cycle per attempt. A refresh in the
+  // quiet time moves the entry, so an attempt whose entry came before its
+  // second read takes the distance it saw.
+  task pd_entry_sweep(int rule);
+    int start_hits;
+    longint distance;
+    start_hits = hits(rule);
+    watch_commands();
+    distance = -1;
+    for (int attempt = -1; attempt < PD_SWEEP_PASSES * PD_SWEEP_OFFSETS && hits(rule) == start_hits;
+         attempt++) begin
+      bsl_axi_txn first;
+      bsl_axi_txn second;
+      longint unsigned rd_at;
+      longint unsigned pde_at;
+      int pde_count;
+      int offset;
+
+      // Start from power-down
+      repeat (64) @(posedge tb.clk);
+      pde_count = seen_pde[0][0].size();
+      first = read_block(0, dram_addr(0, 0, 3, 54, 0), 64, 1);
+      wait_rank_command(CMD_RD, 2000, rd_at);
+      check(rd_at != 0, $sformatf("attempt %0d: no RD for the first read", attempt));
+      if (rd_at == 0) return;
+
+      // Measure the distance with no second read
+      if (attempt < 0) begin
+        wait_rank_command(CMD_PDE, 2000, pde_at);
+        wait_done(first, 20000);
+        check(pde_at != 0, "no power-down entry after the first read");
+        if (pde_at == 0) return;
+        distance = longint'(pde_at - rd_at);
+        note($sformatf("power-down entry on the DFI %0d cycles after the RD", distance));
+        continue;
+      end
+
+      // Launch the second read around the entry
+      offset = attempt % PD_SWEEP_OFFSETS - PD_SWEEP_OFFSETS;
+      repeat (distance + offset) @(posedge tb.clk);
+      second = read_block(0, dram_addr(0, 0, 3, 54, 64), 64, 1);
+      wait_done(first, 20000);
+      wait_done(second, 20000);
+      pde_at = 0;
+      for (int i = pde_count; i < seen_pde[0][0].size(); i++) begin
+        if (pde_at == 0 && seen_pde[0][0][i] > rd_at) pde_at = seen_pde[0][0][i];
+      end
+      note($sformatf("attempt %0d: second read launched %0d cycles after the RD, accepted at %0d, %s, %0d exact hits",
+                     attempt, distance + offset, longint'(second.accept_cycle - rd_at),
+                     (pde_at != 0) ? $sformatf("PDE on the DFI at %0d", longint'(pde_at - rd_at)) : "no entry",
+                     hits(rule) - start_hits));
+
+      // Follow an entry that came before the second read
+      if (pde_at != 0 && pde_at <= second.accept_cycle) distance = longint'(pde_at - rd_at);
+    end
+    note($sformatf("%0d new exact hits from the power-down entry sweep", hits(rule) - start_hits));
   endtask
 
   function int rule_value(string name, timing_t t);
@@ -795,14 +916,16 @@ class bsl_maint_tests extends bsl_spacing_tests;
     return req.cmd == CMD_REFPB && ((tb.round_banks[0] | (NUM_BANKS'(1) << req.bank)) == '1);
   endfunction
 
-  // Self-refresh exit in DFI phase 1. An exit requested in the entry cycle
-  // waits exactly tSR, so an entry at phase 0 and a tSR of 4k+1 tCK
-  // (SR_TCK, 21 by default) put the SRX in phase 1.
-  task test_sr_phase();
+  // Self-refresh exit in a chosen DFI phase. An exit requested in the entry
+  // cycle waits exactly tSR, so an entry at phase 0 and a tSR of 4k+p tCK
+  // (SR_TCK, 20+p by default) put the SRX in phase p.
+  task test_sr_phase(int phase_wanted);
     timing_t t;
     bsl_cfg_pkg::mrw_entry_t entries[$];
     int sr_tck;
-    if (!$value$plusargs("SR_TCK=%d", sr_tck)) sr_tck = 21;
+    int srx_wanted;
+    if (!$value$plusargs("SR_TCK=%d", sr_tck)) sr_tck = 20 + phase_wanted;
+    srx_wanted = sr_tck % NUM_PHASES;
     t = TIMING_DEFAULT;
     t.sr = T_SR_W'(sr_tck);
     commit_timing(1, t);
@@ -815,7 +938,7 @@ class bsl_maint_tests extends bsl_spacing_tests;
     for (int phase = 0; phase < NUM_PHASES; phase++) begin
       note($sformatf("SRX on channel 0 in phase %0d: %0d", phase, srx_phase[phase]));
     end
-    check(srx_phase[1] > 0, "no SRX in phase 1");
+    check(srx_phase[srx_wanted] > 0, $sformatf("no SRX in phase %0d", srx_wanted));
   endtask
 
   // Whether the probe log shows the round done first in a cycle, after a
