@@ -122,7 +122,10 @@ small build holds 15 of them and the large build 38.
 edges of the core, with their pins toward the core, a halo of 2 um and
 20 um between columns. The flow's own macro placer left pin edges facing
 other macros across gaps of 2 to 5 um, which the router could not clear of
-violations. The core is sized for 45% utilization.
+violations. The tallest macros are placed first, so the 128x64 macros fill
+the left columns: in the small build's right column the router could not
+clear the pin access of a 128x64 macro of short circuits on M4. The core is
+sized for 45% utilization.
 
 Hold repair
 -----------
