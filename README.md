@@ -75,6 +75,7 @@ changes. The synthesis figures are on the RTL as it stands here.
 | worst audio read latency, other ports saturating | at most 150 cycles | 73 cycles | 73 cycles | `make test` (`top_r6_audio_latency_*`, `top_maint_audio_latency_*`) |
 | worst audio read latency with PHY update windows | at most 150 cycles | 66 cycles | 83 cycles | `make test` (`top_maint_update_windows_*`) |
 | worst audio read latency with PHY update windows under audio on every bank of a rank | at most 150 cycles | 141 cycles | 119 cycles | `make test` (`top_audio_window_*`) |
+| worst audio read latency with a late PHY window paid by REFAB, audio on every bank of a rank | at most 150 cycles | 360 cycles (missed, 4x) | 337 cycles (missed, 2x and 4x) | `make test` (`top_audio_window_late_refab_*`, known failures) |
 | switch request to release, 40 MHz, debt at its limit, audio DMA running | at most 10 us (audio FIFO) | 6.6 us | 8.4 us | `make test` (`top_maint_switch_debt_40_*`) |
 | switch blackout, worst pair of points | at most 4 us | 3.6 us | 3.5 us | `make test` (`top_sw_blackout_idle_*`, `top_sw_blackout_sr_*`, `top_sw_underrun_*`) |
 | audio FIFO underruns over 100 random switches | none | none | none | `make test` (`top_sw_underrun_*`) |
@@ -117,17 +118,16 @@ The layout flow, its constraints and its results are described in `doc/implement
 ## Release
 
 Release 1.0 is not named yet. Every feature of the requirements is built
-and tested at the top level and every target is met in the tests, but the
-known issues below still include a switch bound that the specification
-cannot show below the audio FIFO's 10 us for every legal switch threshold,
-a late PHY window payment that the audio latency bound does not cover, and
-an MR4 poll that can wait without bound where no refresh mode keeps pace.
-A release needs none of these.
+and tested at the top level, but the known issues below still hold a refresh
+limit that a late MR4 poll can pass by a few units, ZQ calibration that
+unbroken audio keeps back without bound, and audio latency misses for a late
+PHY window payment by REFAB and for a late MR4 poll. A release needs none of
+the first two and a figure for each miss.
 
 ## Known issues
 
 Each line is a known failure, a missed check or a weakness, with its reason.
-One test is marked as a known failure in the coverage simulator.
+Two tests are marked as known failures in both simulators (`top_audio_window_late_refab_*`), and none in the coverage simulator alone.
 
 Refresh, switch and PHY windows:
 
@@ -159,8 +159,9 @@ Refresh, switch and PHY windows:
 
 Proofs, coverage and test bugs:
 
-- `init_windows_random_large` is marked `xfail-coverage`: its check that at least one controller update payment was timed (one that nothing else held) fails in the coverage simulator, whose random stream held all six of channel 0's updates, while the simulator times five; the check was added with this revision's tighter interval timing.
 - The cover point of SRX in phase 2 was missed in the last coverage run, on the RTL with the counting gate that was taken out again; `top_maint_min_spacing_high_large` reaches it in the simulator on this RTL, and the coverage run has not been repeated.
+- Test bug M210 (`bsl_sched_cand.sv`, the search for the highest class of an MRR that waits for the forward hold) is not caught: `>` and `>=` there give the same class, but neither prove command finished within 25 minutes, and the two waivers allowed are taken by M50 and M61.
+- The exact-minimum hits of `top_maint_min_spacing_*` that no sweep aims (tZQLAT among them) depend on the random stream, so a changed stream can miss one despite the fallback loop.
 - The stretch proof assumes that a PREA carried into a switch is decided within eight paused cycles, because its channel model has no timing, and its cover run no longer reaches a stretch after a late power exit.
 - No proof covers how the audio-bank input keeps maintenance off waiting audio, because the formal harnesses hold that input at zero.
 - The bank-state proof covers one rank, two banks and two rows, and holds only while the pick tasks that give its assumptions pass.
