@@ -125,6 +125,8 @@ def write_table(rows):
         handle.write("# the prove command showed the fault equivalent, and 'waived:' gives a reason.\n")
         handle.write("# With '--sequential' the proof covers the outputs in every cycle after a\n")
         handle.write("# reset, by PDR on a miter of the two designs, instead of equal registers.\n")
+        handle.write("# With '--cec' it compares the and-inverter graphs of the two designs,\n")
+        handle.write("# for a fault whose cone is too large for the partitioned proof.\n")
         handle.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
@@ -297,12 +299,29 @@ def prove_sequential(row, top, params, work, files):
     return result.returncode
 
 
+def prove_cec(row, top, params, work, files):
+    """Prove a combinational fault equivalent by comparing the and-inverter graphs of the two copies."""
+    options = " ".join(f"-G {param}" for param in params)
+    for side in ("gold", "gate"):
+        sources = " ".join(f"{side}/{name}" for name in files)
+        script = (f"read_slang -DSYNTHESIS --top {top} {options} {sources}; "
+                  f"prep -top {top}; memory_map; flatten; opt_clean; setundef -zero; "
+                  f"techmap; opt -fast; abc -g AND; aigmap; write_aiger -zinit {side}.aig")
+        subprocess.run(["yosys", "-q", "-p", script], cwd=work, check=True)
+    print(f"{row['id']} comparing the logic of {top} {' '.join(params)}", flush=True)
+    result = subprocess.run(["yosys-abc", "-c", "cec gold.aig gate.aig"], cwd=work,
+                            capture_output=True, text=True)
+    print(result.stdout, end="", flush=True)
+    return 0 if result.returncode == 0 and "Networks are equivalent" in result.stdout else 1
+
+
 def prove(args):
     """Prove a mutant equivalent to the product on one module, with eqy or across cycles."""
     row = next(row for row in read_table() if row["id"] == args.id)
     words = row["test"].split(":", 1)[1].split()
     sequential = args.sequential or "--sequential" in words
-    words = [word for word in words if word != "--sequential"]
+    logic_only = "--cec" in words
+    words = [word for word in words if word not in ("--sequential", "--cec")]
     top, params = words[0], words[1:]
     root = os.getcwd()
     work = os.path.join(root, "build", "mutants", row["id"] + "-eqy")
@@ -319,6 +338,10 @@ def prove(args):
         handle.writelines(lines)
     with open(os.path.join(root, "rtl", "bsl_common.f")) as handle:
         files = [line.strip()[len("rtl/"):] for line in handle if line.strip().startswith("rtl/")]
+    if logic_only:
+        code = prove_cec(row, top, params, work, files)
+        print(f"{row['id']} {'PROVED EQUIVALENT' if code == 0 else 'NOT PROVED'}")
+        return code
     if sequential:
         code = prove_sequential(row, top, params, work, files)
         print(f"{row['id']} {'PROVED EQUIVALENT' if code == 0 else 'NOT PROVED'}")
