@@ -160,7 +160,6 @@ Refresh, switch and PHY windows:
 Proofs, coverage and test bugs:
 
 - The cover point of SRX in phase 2 was missed in the last coverage run, on the RTL with the counting gate that was taken out again; `top_maint_min_spacing_high_large` reaches it in the simulator on this RTL, and the coverage run has not been repeated.
-- Test bug M210 (`bsl_sched_cand.sv`, the search for the highest class of an MRR that waits for the forward hold) is not caught: `>` and `>=` there give the same class, but neither prove command finished within 25 minutes, and the two waivers allowed are taken by M50 and M61.
 - The exact-minimum hits of `top_maint_min_spacing_*` that no sweep aims (tZQLAT among them) depend on the random stream, so a changed stream can miss one despite the fallback loop.
 - The stretch proof assumes that a PREA carried into a switch is decided within eight paused cycles, because its channel model has no timing, and its cover run no longer reaches a stretch after a late power exit.
 - No proof covers how the audio-bank input keeps maintenance off waiting audio, because the formal harnesses hold that input at zero.
