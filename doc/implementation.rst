@@ -182,8 +182,10 @@ small build.
 Results
 -------
 
-Every figure below comes from one whole run of ``make pnr`` per block on
-revision 4f43648, on a shared 8-core machine with four threads. Cells
+Every figure below comes from one whole run of ``make pnr`` per block, on a
+shared 8-core machine with three or four threads. The small build was laid
+out on revision 0dfe866, whose RTL, constraints and layout scripts are
+unchanged since, and the large build on the revision named in its row. Cells
 include the clock tree and the hold buffers and leave out fillers and taps.
 The area is that of the cells and macros. Flow time runs from synthesis to
 the report check, and leaves out the equivalence check.
@@ -203,16 +205,16 @@ the report check, and leaves out the equivalence check.
      - netlist simulation
      - flow time
    * - small build, whole (``make pnr``)
-     - 4f43648
-     - 172,313 (15 macros)
-     - 25,312 um2
-     - 267.6 ps
-     - 5.6 ps
-     - 0 of 174,683
+     - 0dfe866
+     - 175,057 (15 macros)
+     - 25,635 um2
+     - 194.8 ps
+     - 5.5 ps
+     - 0 of 177,703
      - 0
-     - proved in 1,045 s
+     - proved in 671 s
      - ``top_smoke_small`` and the reset check pass
-     - 789 s
+     - 556 s
    * - large build, whole (``make pnr``)
      - 4f43648
      - 418,659 (38 macros)
@@ -225,12 +227,13 @@ the report check, and leaves out the equivalence check.
      - not run, small build only
      - 1,465 s
 
-Synthesis in ``make pnr`` gave 140,357 cells for the small build and
-345,895 for the large one, with 24,876 and 53,197 registers. The flow took
-at most 2.9 GB of memory for the small build and 6.9 GB for the large one,
-and the equivalence check 5.2 GB and 10.3 GB.
+Synthesis in ``make pnr`` gave 141,665 cells with 25,206 registers for the
+small build (0dfe866) and 345,895 cells with 53,197 registers for the large
+one (4f43648). On 4f43648 the flow took at most 2.9 GB of memory for the
+small build and 6.9 GB for the large one, and the equivalence check 5.2 GB
+and 10.3 GB.
 
-The hold repairs of these ``make pnr`` runs added the following. Total
+The hold repairs of the ``make pnr`` runs on 4f43648 added the following. Total
 negative slack is zero at both corners in both builds.
 
 .. list-table::
