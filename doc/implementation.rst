@@ -268,7 +268,7 @@ fan-out alone. The estimate after repair adds wires, the clock tree and the
 port buffers. The synthesis trades spare time for area, so a change in one
 unit can move the paths that lead before repair into another.
 
-The figures below are from revision 4fdb94f on a shared 8-core machine.
+The figures below are from revision 0dfe866 on a shared 8-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -280,15 +280,15 @@ The figures below are from revision 4fdb94f on a shared 8-core machine.
      - estimate after repair
      - worst paths before repair
    * - small
-     - 133,001
-     - 25,175
-     - -325.8 ps
-     - met, 6 ps to spare
-     - APB address input to the per-port counters of the register file
+     - 132,817
+     - 25,206
+     - -225.3 ps
+     - met, 10 ps to spare
+     - per-port read counters into the counter registers of the register file
    * - large
-     - 332,462
-     - 53,647
-     - -330.0 ps
-     - met, 4 ps to spare
-     - returned read data of channel 1 to the row-valid flags of the
-       real-time port's read buffer
+     - 336,082
+     - 53,745
+     - -403.8 ps
+     - met, 7 ps to spare
+     - queue entry valid flags of channel 1 into the timing unit's legality
+       registers

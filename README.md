@@ -84,7 +84,7 @@ changes. The synthesis figures are on the RTL as it stands here.
 | test bugs caught | every one, at most two waived | 73 of 79 caught, 4 proved equivalent, 2 waived | | `make mutants` |
 | ordering models | every shipped configuration passes, every rejected rule fails | 3 pass, 7 fail as expected | | `make model` |
 | line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.1% of lines, 98.2% of branches (97.6% of expressions, reported only) over both builds; one cover point (SRX in phase 2) missed, in a run on this RTL with the counting gate that was taken out again, whose four failing tests were corrected afterwards | | `make coverage` |
-| full-size synthesis, slow corner | no negative slack | 13 ps on the layout estimate, 475 ps short before repair | 7 ps on the layout estimate, 467 ps short before repair | `make synth` |
+| full-size synthesis, slow corner | no negative slack | 10 ps on the layout estimate, 225 ps short before repair (132,817 cells) | 7 ps on the layout estimate, 404 ps short before repair (336,082 cells) | `make synth` |
 | setup slack after layout, WC | no negative slack | 267.6 ps | 199.2 ps | `make pnr` |
 | hold slack after layout, BC | no negative slack | 5.6 ps | 2.4 ps | `make pnr` |
 | unrouted nets and router DRC violations | none | none | none | `make pnr` |
@@ -173,6 +173,6 @@ Proofs, coverage and test bugs:
 
 Layout and timing:
 
-- Before repair, `make synth` misses 320 MHz by 475 ps (small) and 467 ps (large), against an aim of about 300 ps, on paths inside the refresh unit (the multiplier and blackout count into the register of waiting limit-class targets); both builds meet the clock on the estimate after repair, and two rounds of pipelining have not closed the gap.
+- Before repair, `make synth` misses 320 MHz by 225 ps in the small build, within the aim of about 300 ps, and by 404 ps in the large build (a queue entry's valid flag into the timing unit's legality registers of channel 1); no refresh path is among the worst since the refresh unit was pipelined, the leading paths move between units from one synthesis to the next (330 ps and 470 ps in runs on nearby revisions), and both builds meet the clock on the estimate after repair.
 - The layout figures are on revision 4f43648, and the later refresh, switch, window and timing changes have not been laid out.
 - Paths through ports read worse than they are, because all port delays count from one virtual clock whose latency spans both corners.
