@@ -127,7 +127,7 @@ the first two and a figure for each miss.
 ## Known issues
 
 Each line is a known failure, a missed check or a weakness, with its reason.
-Two tests are marked as known failures in both simulators (`top_audio_window_late_refab_*`), and none in the coverage simulator alone.
+Two tests are marked as known failures in both simulators (`top_audio_window_late_refab_*`), and one in the coverage simulator alone (`top_maint_ctrlupd_audio_late_small`).
 
 Refresh, switch and PHY windows:
 
@@ -135,7 +135,7 @@ Refresh, switch and PHY windows:
 - Each REFAB of a switch payment that audio blocks holds the real-time port once (about 0.7 us at 40 MHz), because the other rank's drain-class REFAB ends the channel's blocked report.
 - `top_audio_window_late_refab_small` and `_large` are known failures: a late PHY window payment by REFAB (large build at 2x and above, small build at 4x, reset timing set) issues the REFABs of the audio rank back to back, so audio reads wait up to about three tRFCab, 360 cycles (small) and 337 cycles (large) against 150; the grants stay within their bound (612 of 902 cycles, and 622 of 1,278 and 1,936), and the audio guard also flags a few limit-class REFPBs up to 9.4 ns before its lead, inside the start allowance.
 - The grant bound of a late PHY window paid by REFAB needs the ranks' REFAB spacing below eight units, a programming rule that the hardware does not check.
-- The audio budget with one update window stays within 150 cycles only while the drain and `UPDATE_MAX` add up to at most 35 cycles, and the reset values allow 27 and 20 (`top_audio_window_320_small` measured 144 cycles in the coverage simulator with 12 audio reads outstanding).
+- The audio budget with one update window stays within 150 cycles only while the drain and `UPDATE_MAX` add up to at most 35 cycles, and the reset values allow 27 and 20: `top_audio_window_320_small` measured 144 cycles in the coverage simulator with 12 audio reads outstanding, and `top_maint_ctrlupd_audio_late_small` measured 165 cycles there during the late payment of a forced controller update, so it is marked `xfail-coverage` (129 cycles in the simulator).
 - While a rank is in refresh miss, its limit-class MR4 poll can delay the other rank's limit-class refresh by its wait for an in-flight read slot (up to `17 + ceil(rddata / 4)` cycles), which the limit lead does not count; the specification states it.
 - A late MR4 poll (one that audio has kept back for `escalate_wait` plus 2,048 open ticks) passes audio, and the 150-cycle audio bound does not cover a read that it passes (up to about 203 cycles with the reset-default set, by reasoning, no test).
 - The limit lead does not count a late MR4 poll, which takes its rank's turn ahead of a waiting limit-class refresh, so once per late poll that refresh can reach the DRAM up to `c + F` cycles late (121 cycles with the reset-default set at 320 MHz) and the debt can pass `postpone_limit` by one unit at 1x and up to four at 4x (found by reasoning, no test).
