@@ -185,7 +185,7 @@ Results
 Every figure below comes from one whole run of ``make pnr`` per block, on a
 shared 8-core machine with three or four threads. The small build was laid
 out on revision 0dfe866, whose RTL, constraints and layout scripts are
-unchanged since, and the large build on the revision named in its row. Cells
+unchanged since, and so was the large build. Cells
 include the clock tree and the hold buffers and leave out fillers and taps.
 The area is that of the cells and macros. Flow time runs from synthesis to
 the report check, and leaves out the equivalence check.
@@ -216,22 +216,23 @@ the report check, and leaves out the equivalence check.
      - ``top_smoke_small`` and the reset check pass
      - 556 s
    * - large build, whole (``make pnr``)
-     - 4f43648
-     - 418,659 (38 macros)
-     - 61,080 um2
-     - 199.2 ps
-     - 2.4 ps
-     - 0 of 424,198
+     - 0dfe866
+     - 423,571 (38 macros)
+     - 61,722 um2
+     - 360.4 ps
+     - 5.6 ps
+     - 0 of 429,928
      - 0
-     - proved in 1,470 s
+     - proved in 1,600 s
      - not run, small build only
-     - 1,465 s
+     - 1,611 s
 
 Synthesis in ``make pnr`` gave 141,665 cells with 25,206 registers for the
-small build (0dfe866) and 345,895 cells with 53,197 registers for the large
-one (4f43648). On 4f43648 the flow took at most 2.9 GB of memory for the
+small build and 347,525 cells with 53,745 registers for the large one. On
+the earlier revision 4f43648 the flow took at most 2.9 GB of memory for the
 small build and 6.9 GB for the large one, and the equivalence check 5.2 GB
-and 10.3 GB.
+and 10.3 GB, and the two builds were laid out both times without running
+out of memory.
 
 The hold repairs of the ``make pnr`` runs on 4f43648 added the following. Total
 negative slack is zero at both corners in both builds.

@@ -46,14 +46,13 @@ cores first.
 Outside CI each target takes every core unless you set its variable, and a
 proof task has 1,800 s.
 
-The last clean-clone run took over an hour, against the half-hour aim, on
-an 8-core machine that also ran layout and proof jobs (load average above
-40). Its test, test-bug and coverage targets failed on tests and test bugs
-that were corrected afterwards, and its coverage target also missed one
-cover point (SRX in phase 2), which ``top_maint_min_spacing_high_large``
-reaches in the simulator on the current RTL. The longest path is the coverage
-simulator's builds of the top-level testbenches followed by their longest
-tests.
+The last clean-clone run took 70 minutes, against the half-hour aim, on an
+8-core machine that was also laying out both builds. Its test-bug target
+failed on two rows that were corrected afterwards (M62 now points at a test
+that catches it, and M210 is proved equivalent), and its coverage target on
+one test that is now marked as a known failure in the coverage simulator.
+The longest path is the coverage simulator's builds of the top-level
+testbenches followed by their longest tests.
 
 .. list-table::
    :header-rows: 1
@@ -61,27 +60,29 @@ tests.
    * - step
      - time in that run
    * - ``make lint``
-     - 85 s
+     - 95 s
    * - ``make formal``
-     - 635 s
+     - 610 s
    * - ``make mutants``
-     - 667 s
+     - 665 s
    * - ``make test``
-     - 1,961 s
+     - 2,361 s
    * - build of ``tb_small`` in the coverage simulator
-     - 2,323 s
+     - 2,417 s
    * - build of ``tb_large`` in the coverage simulator
-     - 2,975 s
+     - 2,703 s
    * - ``make coverage``
-     - 4,014 s
+     - 4,212 s
 
-In that run the coverage simulator's generated code of each top-level
-testbench was compiled as two files, and one compiler process spent most
-of the build on the per-cycle code. The coverage run now joins the
+The run before it compiled the coverage simulator's generated code of each
+top-level testbench as two files, and one compiler process spent most of
+the build on the per-cycle code. The coverage run now joins the
 generated files into as many groups as the build has jobs. The build of
 ``tb_large`` with four build jobs was measured alone in both forms on the
 same 8-core machine, while other jobs kept it loaded. The load was
-not the same in the two builds, so the table gives its mean.
+not the same in the two builds, so the table gives its mean. In the last
+clean-clone run, beside two layout runs, the grouped builds still took
+2,417 s and 2,703 s.
 
 .. list-table::
    :header-rows: 1
@@ -89,7 +90,7 @@ not the same in the two builds, so the table gives its mean.
    * - build of ``tb_large``, four build jobs
      - mean load average
      - time
-   * - two files, as in the run above
+   * - two files, as in the run before the last
      - 50
      - 1,177 s
    * - one group per build job

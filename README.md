@@ -64,9 +64,9 @@ the CI shares, coverage rules and proofs are described in
 
 The figures are measured at 320 MHz with the reset-default timing set and
 per-bank refresh on, with the device models checking every constraint and
-refresh in real time. The layout figures are on revision 4f43648, which
-has the first timing changes but not the later refresh, switch and window
-changes. The synthesis figures are on the RTL as it stands here.
+refresh in real time. The synthesis and layout figures are on revision
+0dfe866, whose RTL, constraints and layout scripts are those of this
+revision.
 
 | figure | target | small build | large build | make target |
 |---|---|---|---|---|
@@ -81,14 +81,14 @@ changes. The synthesis figures are on the RTL as it stands here.
 | audio FIFO underruns over 100 random switches | none | none | none | `make test` (`top_sw_underrun_*`) |
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
 | constraints met at exactly their minimum in a directed test | every one | every one | every one | `make test` (`top_min_spacing_4tck_*`, `top_max_spacing_*`, `top_maint_min_spacing_low_*`, `top_maint_min_spacing_high_*`, `top_feat_rpab_exact_*`) |
-| test bugs caught | every one, at most two waived | 73 of 79 caught, 4 proved equivalent, 2 waived | | `make mutants` |
+| test bugs caught | every one, at most two waived | 85 of 92 caught, 5 proved equivalent, 2 waived | | `make mutants` |
 | ordering models | every shipped configuration passes, every rejected rule fails | 3 pass, 7 fail as expected | | `make model` |
-| line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.1% of lines, 98.2% of branches (97.6% of expressions, reported only) over both builds; one cover point (SRX in phase 2) missed, in a run on this RTL with the counting gate that was taken out again, whose four failing tests were corrected afterwards | | `make coverage` |
+| line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.0% of lines, 98.0% of branches (97.6% of expressions, reported only) over both builds, every cover point hit | | `make coverage` |
 | full-size synthesis, slow corner | no negative slack | 10 ps on the layout estimate, 225 ps short before repair (132,817 cells) | 7 ps on the layout estimate, 404 ps short before repair (336,082 cells) | `make synth` |
-| setup slack after layout, WC | no negative slack | 267.6 ps | 199.2 ps | `make pnr` |
-| hold slack after layout, BC | no negative slack | 5.6 ps | 2.4 ps | `make pnr` |
+| setup slack after layout, WC | no negative slack | 194.8 ps | 360.4 ps | `make pnr` |
+| hold slack after layout, BC | no negative slack | 5.5 ps | 5.6 ps | `make pnr` |
 | unrouted nets and router DRC violations | none | none | none | `make pnr` |
-| cells after layout, with clock tree and hold buffers | | 172,313, 15 macros, 25,312 um2 | 418,659, 38 macros, 61,080 um2 | `make pnr` |
+| cells after layout, with clock tree and hold buffers | | 175,057, 15 macros, 25,635 um2 | 423,571, 38 macros, 61,722 um2 | `make pnr` |
 | routed netlist equal to the RTL | proved | proved | proved | `make pnr` |
 | synthesized netlist runs `top_smoke_small`, control outputs known after reset | both pass | both pass | not required | `make pnr`, `make netlist-sim` |
 
@@ -159,7 +159,6 @@ Refresh, switch and PHY windows:
 
 Proofs, coverage and test bugs:
 
-- The cover point of SRX in phase 2 was missed in the last coverage run, on the RTL with the counting gate that was taken out again; `top_maint_min_spacing_high_large` reaches it in the simulator on this RTL, and the coverage run has not been repeated.
 - The exact-minimum hits of `top_maint_min_spacing_*` that no sweep aims (tZQLAT among them) depend on the random stream, so a changed stream can miss one despite the fallback loop.
 - The stretch proof assumes that a PREA carried into a switch is decided within eight paused cycles, because its channel model has no timing, and its cover run no longer reaches a stretch after a late power exit.
 - No proof covers how the audio-bank input keeps maintenance off waiting audio, because the formal harnesses hold that input at zero.
@@ -169,10 +168,9 @@ Proofs, coverage and test bugs:
 - Only `top_feat_addr_map_*` programs the address map and only `top_feat_page_policy_*`, `top_feat_urgency_large` and `top_feat_rpab_exact_*` change SCHED, so other tests use the defaults.
 - `top_feat_urgency_large` does not check the arbiter's bound of `starve_limit + 4 * B + 1` open cycles, because the ports do not show the queue's free count.
 - The ordering model's four-entry pipeline run is bounded at 9 cycles and leaves out one request kind, because the full run takes over five minutes.
-- `make ci` took over an hour in its last clean-clone run against its half-hour aim, on a machine shared with layout and proof runs, because the coverage simulator's builds of `tb_small` and `tb_large` took 2,323 s and 2,975 s; that run's coverage target took 4,014 s.
+- `make ci` took 70 minutes in its last clean-clone run against its half-hour aim, on an 8-core machine that was laying out both builds at the same time; the coverage target was the longest (4,212 s, of which 2,703 s for the coverage simulator's build of `tb_large`), then the test target (2,361 s).
 
 Layout and timing:
 
 - Before repair, `make synth` misses 320 MHz by 225 ps in the small build, within the aim of about 300 ps, and by 404 ps in the large build (a queue entry's valid flag into the timing unit's legality registers of channel 1); no refresh path is among the worst since the refresh unit was pipelined, the leading paths move between units from one synthesis to the next (330 ps and 470 ps in runs on nearby revisions), and both builds meet the clock on the estimate after repair.
-- The layout figures are on revision 4f43648, and the later refresh, switch, window and timing changes have not been laid out.
 - Paths through ports read worse than they are, because all port delays count from one virtual clock whose latency spans both corners.
