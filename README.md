@@ -71,12 +71,12 @@ revision.
 | figure | target | small build | large build | make target |
 |---|---|---|---|---|
 | data-bus utilization, 64-byte sequential reads, one port | at least 85% | 98.0% | 99.9% | `make test` (`top_util_seq_*`, `top_maint_util_seq_*`) |
-| data-bus utilization, random 2:1 read/write mix, three ports | at least 55% | not applicable | 62.6% to 65.6% | `make test` (`top_util_mix_large`, `top_maint_util_mix_large`) |
-| worst audio read latency, other ports saturating | at most 150 cycles | 73 cycles | 73 cycles | `make test` (`top_r6_audio_latency_*`, `top_maint_audio_latency_*`) |
-| worst audio read latency with PHY update windows | at most 150 cycles | 66 cycles | 83 cycles | `make test` (`top_maint_update_windows_*`) |
+| data-bus utilization, random 2:1 read/write mix, three ports | at least 55% | not applicable | 64.3% to 66.9% | `make test` (`top_util_mix_large`, `top_maint_util_mix_large`) |
+| worst audio read latency, other ports saturating | at most 150 cycles | 73 cycles | 71 cycles | `make test` (`top_r6_audio_latency_*`, `top_maint_audio_latency_*`) |
+| worst audio read latency with PHY update windows | at most 150 cycles | 66 cycles | 78 cycles | `make test` (`top_maint_update_windows_*`) |
 | worst audio read latency with PHY update windows under audio on every bank of a rank | at most 150 cycles | 141 cycles | 119 cycles | `make test` (`top_audio_window_*`) |
 | worst audio read latency with a late PHY window paid by REFAB, audio on every bank of a rank | at most 150 cycles | 360 cycles (missed, 4x) | 337 cycles (missed, 2x and 4x) | `make test` (`top_audio_window_late_refab_*`, known failures) |
-| switch request to release, 40 MHz, debt at its limit, audio DMA running | at most 10 us (audio FIFO) | 6.6 us | 8.4 us | `make test` (`top_maint_switch_debt_40_*`) |
+| switch request to release, 40 MHz, debt at its limit, audio DMA running | at most 10 us (audio FIFO) | 6.6 us | 8.1 us | `make test` (`top_maint_switch_debt_40_*`) |
 | switch blackout, worst pair of points | at most 4 us | 3.6 us | 3.5 us | `make test` (`top_sw_blackout_idle_*`, `top_sw_blackout_sr_*`, `top_sw_underrun_*`) |
 | audio FIFO underruns over 100 random switches | none | none | none | `make test` (`top_sw_underrun_*`) |
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
@@ -131,7 +131,7 @@ Two tests are marked as known failures in both simulators (`top_audio_window_lat
 
 Refresh, switch and PHY windows:
 
-- The specification's switch bound (payment, port holds, drain, blackout and one audio read) reaches 10.2 us for 80 to 40 MHz with 24 units to pay, so it does not show the audio FIFO's 10 us for every legal `SWITCH_THRESHOLD`; a 40 MHz switch stays below 10 us only while its port holds add at most 2.8 us (worst seen 8.4 us, `top_maint_switch_debt_40_large`, no underrun in any test).
+- The specification's switch bound (payment, port holds, drain, blackout and one audio read) reaches 10.2 us for 80 to 40 MHz with 24 units to pay, so it does not show the audio FIFO's 10 us for every legal `SWITCH_THRESHOLD`; a 40 MHz switch stays below 10 us only while its port holds add at most 2.8 us (worst seen 8.1 us in the last run of `top_maint_switch_debt_40_large`, 8.4 us in earlier runs, no underrun in any test).
 - Each REFAB of a switch payment that audio blocks holds the real-time port once (about 0.7 us at 40 MHz), because the other rank's drain-class REFAB ends the channel's blocked report.
 - `top_audio_window_late_refab_small` and `_large` are known failures: a late PHY window payment by REFAB (large build at 2x and above, small build at 4x, reset timing set) issues the REFABs of the audio rank back to back, so audio reads wait up to about three tRFCab, 360 cycles (small) and 337 cycles (large) against 150; the grants stay within their bound (612 of 902 cycles, and 622 of 1,278 and 1,936), and the audio guard also flags a few limit-class REFPBs up to 9.4 ns before its lead, inside the start allowance.
 - The grant bound of a late PHY window paid by REFAB needs the ranks' REFAB spacing below eight units, a programming rule that the hardware does not check.
