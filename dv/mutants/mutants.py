@@ -272,12 +272,17 @@ def miter_source(ports):
     return "\n".join(lines) + "\n"
 
 
+def read_side(side, top, params, files):
+    """The command that reads one copy of the RTL at the row's parameters."""
+    options = " ".join(f"-G {param}" for param in params)
+    sources = " ".join(f"{side}/{name}" for name in files)
+    return f"read_slang -DSYNTHESIS --top {top} {options} {sources}"
+
+
 def prove_sequential(row, top, params, work, files):
     """Prove equal outputs in every cycle after a reset, by PDR on a miter of the two copies."""
-    options = " ".join(f"-G {param}" for param in params)
     for side in ("gold", "gate"):
-        sources = " ".join(f"{side}/{name}" for name in files)
-        script = (f"read_slang -DSYNTHESIS --top {top} {options} {sources}; "
+        script = (f"{read_side(side, top, params, files)}; "
                   f"prep -flatten -top {top}; memory_map; opt_clean; rename {top} {side}; "
                   f"write_rtlil {side}.il; write_json {side}.json")
         subprocess.run(["yosys", "-q", "-p", script], cwd=work, check=True)
@@ -301,10 +306,8 @@ def prove_sequential(row, top, params, work, files):
 
 def prove_cec(row, top, params, work, files):
     """Prove a combinational fault equivalent by comparing the and-inverter graphs of the two copies."""
-    options = " ".join(f"-G {param}" for param in params)
     for side in ("gold", "gate"):
-        sources = " ".join(f"{side}/{name}" for name in files)
-        script = (f"read_slang -DSYNTHESIS --top {top} {options} {sources}; "
+        script = (f"{read_side(side, top, params, files)}; "
                   f"prep -top {top}; memory_map; flatten; opt_clean; setundef -zero; "
                   f"techmap; opt -fast; abc -g AND; aigmap; write_aiger -zinit {side}.aig")
         subprocess.run(["yosys", "-q", "-p", script], cwd=work, check=True)
@@ -346,11 +349,9 @@ def prove(args):
         code = prove_sequential(row, top, params, work, files)
         print(f"{row['id']} {'PROVED EQUIVALENT' if code == 0 else 'NOT PROVED'}")
         return code
-    options = " ".join(f"-G {param}" for param in params)
     with open(os.path.join(work, "mutant.eqy"), "w") as handle:
         for side in ("gold", "gate"):
-            sources = " ".join(f"{side}/{name}" for name in files)
-            handle.write(f"[{side}]\nread_slang -DSYNTHESIS --top {top} {options} {sources}\n")
+            handle.write(f"[{side}]\n{read_side(side, top, params, files)}\n")
             handle.write(f"prep -top {top}\nmemory_map\n\n")
         handle.write("[strategy simple]\nuse sat\ndepth 1\n")
     result = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work)
