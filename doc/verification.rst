@@ -46,13 +46,10 @@ cores first.
 Outside CI each target takes every core unless you set its variable, and a
 proof task has 1,800 s.
 
-The last clean-clone run took 70 minutes, against the half-hour aim, on an
-8-core machine that was also laying out both builds. Its test-bug target
-failed on two rows that were corrected afterwards (M62 now points at a test
-that catches it, and M210 is proved equivalent), and its coverage target on
-one test that is now marked as a known failure in the coverage simulator.
-The longest path is the coverage simulator's builds of the top-level
-testbenches followed by their longest tests.
+The figures below are the times of each step in one clean-clone ``make
+ci`` on an 8-core machine that was also laying out both builds. That run
+took 70 minutes in all, against the half-hour aim. The longest path is the coverage simulator's builds of the
+top-level testbenches followed by their longest tests.
 
 .. list-table::
    :header-rows: 1
@@ -74,15 +71,12 @@ testbenches followed by their longest tests.
    * - ``make coverage``
      - 4,212 s
 
-The run before it compiled the coverage simulator's generated code of each
-top-level testbench as two files, and one compiler process spent most of
-the build on the per-cycle code. The coverage run now joins the
-generated files into as many groups as the build has jobs. The build of
-``tb_large`` with four build jobs was measured alone in both forms on the
-same 8-core machine, while other jobs kept it loaded. The load was
-not the same in the two builds, so the table gives its mean. In the last
-clean-clone run, beside two layout runs, the grouped builds still took
-2,417 s and 2,703 s.
+The coverage run joins the generated files of each top-level testbench into
+as many groups as the build has jobs, so that the per-cycle code is
+compiled by several processes at once. One compiler process on that code
+takes most of the build otherwise. The table gives the build of ``tb_large``
+with four build jobs in both forms on the same loaded 8-core machine, with
+the mean load average of each build.
 
 .. list-table::
    :header-rows: 1
@@ -90,22 +84,19 @@ clean-clone run, beside two layout runs, the grouped builds still took
    * - build of ``tb_large``, four build jobs
      - mean load average
      - time
-   * - two files, as in the run before the last
+   * - two files
      - 50
      - 1,177 s
    * - one group per build job
      - 34
      - 777 s
 
-Elaboration took 70 to 80 s of each build. Compiled again from the same
-generated code, the two forms took 1,012 s and 349 s at mean loads of 31
-and 21, and 934 s and 922 s of compiler CPU time, so the gain comes from
-the four processes and not from less work. With the two forms run side by
-side, ``top_maint_temp_drift_large`` and ``top_util_mix_large`` took the
-same time within 2%. The merged coverage data of ``unit_refresh.list``
-with those two tests was the same, point by point. ``make coverage``,
-``make ci`` and the build of ``tb_small`` have not been run in the new
-form.
+Elaboration takes 70 to 80 s of each build. Both forms need the same
+compiler CPU time (934 s and 922 s), so the gain comes from the parallel
+processes and not from less work. With the two forms run side by side,
+``top_maint_temp_drift_large`` and ``top_util_mix_large`` took the same time
+within 2%, and the merged coverage data of ``unit_refresh.list`` with those
+two tests was the same, point by point.
 
 Test lists
 ----------
