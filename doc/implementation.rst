@@ -183,9 +183,8 @@ Results
 -------
 
 Every figure below comes from one whole run of ``make pnr`` per block, on a
-shared 8-core machine with three or four threads. The small build was laid
-out on revision 0dfe866, whose RTL, constraints and layout scripts are
-unchanged since, and so was the large build. Cells
+shared 8-core machine with three or four threads, on the revision that the
+table gives. Cells
 include the clock tree and the hold buffers and leave out fillers and taps.
 The area is that of the cells and macros. Flow time runs from synthesis to
 the report check, and leaves out the equivalence check.
@@ -228,11 +227,10 @@ the report check, and leaves out the equivalence check.
      - 1,611 s
 
 Synthesis in ``make pnr`` gave 141,665 cells with 25,206 registers for the
-small build and 347,525 cells with 53,745 registers for the large one. On
-the earlier revision 4f43648 the flow took at most 2.9 GB of memory for the
-small build and 6.9 GB for the large one, and the equivalence check 5.2 GB
-and 10.3 GB, and the two builds were laid out both times without running
-out of memory.
+small build and 347,525 cells with 53,745 registers for the large one. The
+flow needs at most 2.9 GB of memory for the small build and 6.9 GB for the
+large one, and the equivalence check 5.2 GB and 10.3 GB, as measured on
+revision 4f43648.
 
 The hold repairs of the ``make pnr`` runs on 4f43648 added the following. Total
 negative slack is zero at both corners in both builds.
