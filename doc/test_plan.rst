@@ -706,8 +706,8 @@ accounting at zero debt with the programmed tREFI and limits, as the
 controller does. ``+REFRESH_CHECK`` turns on the accounting at the end of
 reset for a test that skips the power-up.
 
-Without ``+POWER_UP`` a controller reset in mid-traffic still closes every
-bank of the device models for the controller, as before. With it, the
+Without ``+POWER_UP`` a controller reset in mid-traffic closes every
+bank of the device models for the controller. With it, the
 testbench only drops the data in flight, and the controller must run the
 power-up sequence again after firmware writes INIT_CTRL.START. A test does
 this by calling ``power_up`` after ``controller_reset``, or by passing
@@ -1127,8 +1127,7 @@ the cycle in which its interval makes it due, and time it from the cycle in
 which that count reaches ``escalate_wait + 2048``. Over five poll intervals
 they check that each rank takes at least three such late polls, each
 decided within ``(R + 1) * 2 + 4`` cycles of that cycle, with every check of
-the other tests on. Both fail on an RTL in which audio holds back every
-poll below the limit class.
+the other tests on.
 
 A unit testbench drives ``bsl_init`` with stand-ins for the switch unit, the
 power units, the scheduler with queue traffic and refresh, and the PHY
@@ -1340,14 +1339,6 @@ maintenance tests.
        completes, the APB access completed in it without PSLVERR, the
        written value read back and the ID value returned
 
-Every edge test has run in the simulator and in the coverage simulator on
-both builds. ``top_edge_wlast_ignored`` and ``top_edge_phy_error_reset``
-failed in both. Since their fixes (E1 and E2 in the design review) they pass
-in the simulator, and have not been run again in the coverage simulator. In
-the coverage simulator the large-build run of ``top_edge_reset_handshake``
-predates its last check (the reset position), so on the large build that
-check has run in the simulator only.
-
 Feature tests
 -------------
 
@@ -1431,12 +1422,7 @@ Results
 ~~~~~~~
 
 The results below come from ``make test`` on the lines of
-``dv/lists/top_feature.list`` with ``JOBS=2``. The same lines were run in
-the coverage simulator, where every test passed except
-``top_feat_urgency_large``, which failed there with the same figures. That
-run came before the aged entries' stop on younger hits. Since the stop,
-``top_feat_urgency_large`` passes in the coverage simulator too, and the
-other feature tests have not been run there again.
+``dv/lists/top_feature.list`` with ``JOBS=2``.
 
 .. list-table::
    :header-rows: 1
@@ -1455,23 +1441,20 @@ other feature tests have not been run there again.
      - pass, 25 cycles with two commands
      - pass, 202 cycles with two commands
    * - ``top_feat_urgency``
-     - not run
+     - not applicable, large build only
      - pass, worst port 1 read 386 cycles with a starvation limit of 1,023
        and 80 cycles with 16
    * - ``top_feat_rpab_exact``
      - pass, 38 of 38 PREAs followed at exactly 27 tCK
      - pass, 127 commands at exactly 27 tCK after 138 PREAs
 
-``top_feat_urgency_large`` failed before the aged entries' stop on younger
-hits was added. With a starvation limit of 1,023 a port 1 read still waited
-after 4,000 cycles, and with a limit of 16 the worst read took 2,917 cycles.
-Bank 4 took 1,000 RDs and no precharge in those 4,000 cycles, because with
-the reset-default set a BL32 RD needs 18 tCK before a PRE (``rtp`` of 10
-plus 8) and the next BL32 RD only 16 tCK (``ccd``).
+``top_feat_urgency`` needs the aged entries' stop on younger hits. Without
+it, bank 4 keeps its row open under the hits, because with the
+reset-default set a BL32 RD needs 18 tCK before a PRE (``rtp`` of 10 plus 8)
+and the next BL32 RD only 16 tCK (``ccd``).
 
-A copy of the address map test that kept the AMAP0 BANK_HASH bit clear
-failed on the first WR, which shows that the test checks the placement, not
-only the data.
+``top_feat_addr_map`` checks where each access is placed, not only its data,
+so a map with BANK_HASH clear fails it on the first WR.
 
 Refresh rule tests
 ------------------
@@ -2572,16 +2555,11 @@ bit. The pick proof reads the scheduler's candidate vector
 ``bsl_sched``. The same file is part of the top-level testbench, so every
 top-level test runs the first-legal rule as concurrent assertions.
 
-With the switch unit alone in the proof, two cover points showed that a
-clock handshake of a switch is reached after a power exit decided in the
-last allowed paused cycle, and a relaxed exit bound of 16 paused cycles
-made the proof fail, as it should. With the initialization unit added, a
-switch can start only after the whole power-up, and the cover run did not
-reach the handshake of a switch within a quarter of an hour (it reached
-the carried PREA at step 50 and then stalled), so those two cover points
-were taken out and the relaxed bound was not tried again. The switch
-handshakes with initialization in the loop are reached in simulation
-(``bsl_formal_tb`` runs 58 switches).
+With the initialization unit in the proof, a switch can start only after
+the whole power-up, which the cover run does not reach within a quarter of
+an hour, so the stretch proof has no cover point for the clock handshake of
+a switch. The switch handshakes with initialization in the loop are reached
+in simulation (``bsl_formal_tb`` runs 58 switches).
 
 Results
 ~~~~~~~
@@ -2640,19 +2618,8 @@ about 970 s of wall time.
      - 7
      -
 
-The bank-state proof took about 950 s of process time while it ran on
-the whole scheduler, and ran past the hour that CI gives each proof.
-With the cuts above it passed in 347 s, 599 s, 642 s and 611 s of wall
-time in four runs at such loads. PDR gives up on a frame after a time limit and
-starts a new pass, so its time varies with the load. A run of the same
-model through ABC's PDR without that schedule proved it in 204 s
-of process time. Induction with yices and bitwuzla at depths 1 to 6,
-with and without the cuts, gave no answer within several minutes, so the
-proof stays with PDR.
-
-Two copies of the RTL with a planted fault showed that the changed proofs
-still fail where they should. A copy of the pick that lets a candidate
-beat one of its own class left the one-step pick check undecided, and a
-copy of the candidate builder that lets a queued write take its column
-command on an open bank with another row made the bank-state proof fail
-with a four-cycle trace.
+The bank-state proof needs the cuts above to finish within the hour that
+CI gives each proof. PDR gives up on a frame after a time limit and starts
+a new pass, so its time varies with the load. Induction with yices and
+bitwuzla at depths 1 to 6, with and without the cuts, gives no answer
+within several minutes, so the proof uses PDR.
