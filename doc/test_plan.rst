@@ -511,7 +511,7 @@ is printed apart.
      - 100 switches to random points, with random self-refresh choice and
        MRW tables of 0 to 8 entries, 1 to 5 us apart, with the audio DMA
        and the best-effort ports saturating. The playback FIFO must never
-       underrun. It takes under a minute on either build
+       underrun
      - 100 switches
    * - ``top_sw_debt_audio``
      - all-bank refresh, postponement limit 16 (limit level 14), switch
@@ -2561,65 +2561,9 @@ an hour, so the stretch proof has no cover point for the clock handshake of
 a switch. The switch handshakes with initialization in the loop are reached
 in simulation (``bsl_formal_tb`` runs 58 switches).
 
-Results
-~~~~~~~
-
-The figures below come from ``make formal`` with ``FORMAL_JOBS=2`` and
-the default time limit, on the shared 8-core machine while other runs
-held its load average above 20, so the wall times are long. The
-process times are what each task needs on one core. The whole run took
-about 970 s of wall time.
-
-.. list-table::
-   :header-rows: 1
-
-   * - task
-     - result
-     - wall time (s)
-     - process time (s)
-   * - ``bsl_sched_bank``
-     - pass
-     - 642
-     - 369
-   * - ``bsl_sched_pick:pick_one_rank``
-     - pass
-     - 177
-     - 43
-   * - ``bsl_sched_pick:pick_two_ranks``
-     - pass
-     - 256
-     - 59
-   * - ``bsl_sched_pick:candidates``
-     - pass
-     - 177
-     - 69
-   * - ``bsl_freq_stretch:prove``
-     - pass
-     - 127
-     - 63
-   * - ``bsl_freq_stretch:reach``
-     - pass
-     - 219
-     - 138
-   * - ``bsl_cmd_queue_order``
-     - pass
-     - 65
-     - 32
-   * - ``bsl_timing_counter:burst``
-     - pass
-     - 7
-     - 2
-   * - ``bsl_timing_counter:plain``
-     - pass
-     - 5
-     - 2
-   * - ``bsl_formal_tb`` (simulator, 20,000 cycles)
-     - pass
-     - 7
-     -
-
 The bank-state proof needs the cuts above to finish within the hour that
 CI gives each proof. PDR gives up on a frame after a time limit and starts
 a new pass, so its time varies with the load. Induction with yices and
 bitwuzla at depths 1 to 6, with and without the cuts, gives no answer
-within several minutes, so the proof uses PDR.
+within several minutes, so the proof uses PDR. The time of each proof task
+is given in the verification flow, under Formal proofs.
