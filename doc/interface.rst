@@ -684,9 +684,13 @@ bytes sit on their usual byte lanes.
 A read of both 32-byte halves of a 64-byte block reads the whole block once.
 A FIXED read reads its 16-byte row once and returns it on every beat. A
 WRAP burst with an unaligned address is served as if its address were
-aligned to its size. A port holds up to 32 read bursts and 16 write bursts
-outstanding, and keeps AR ready low while it has 32 reads, or AW ready low
-while it has 16 writes, that have not had their last R beat or their B.
+aligned to its size. A port holds up to 32 read bursts outstanding, and
+keeps AR ready low while 32 reads have not had their last R beat. It works on
+up to 16 write bursts that have not had their B, and holds up to three more
+at its address stage (a two-entry AW buffer and the checked burst). It takes
+no W beat of such a held write until an earlier write has had its B, and
+keeps AW ready low while its AW buffer is full, so at most 19 writes are
+without their B.
 
 WREADY stays low until the AW of the burst has been accepted, so W beats
 are never taken ahead of their address. The port counts the beats of a
