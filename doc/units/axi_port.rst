@@ -334,8 +334,9 @@ Limits and latency
 
    * - item
      - value
-   * - write bursts from AW acceptance to B
-     - 16
+   * - write bursts from the write splitter to B
+     - 16, and up to three more wait at the address stage (two in the AW
+       skid, one in the checked register)
    * - read bursts from AR handshake to the last R beat
      - 32 (AR ready stays low while 32 are in flight)
    * - read pieces in flight per channel
@@ -395,6 +396,7 @@ write is taken, so every refused burst gives exactly one event.
 Reset
 -----
 
-Every ready is low while ``i_rst_n`` is low and in the first cycle after it
-rises. Reset clears every FIFO, slot ring, head, stamp and counter, and the port
+Every ready is low while ``i_rst_n`` is low and up to the first rising edge
+of ``i_clk`` that samples it high, and AW and AR ready are high from that
+edge unless a limit above holds them. Reset clears every FIFO, slot ring, head, stamp and counter, and the port
 forgets every burst in flight.
