@@ -681,7 +681,10 @@ normal access and answered OKAY. Read data of a narrow transfer is returned
 as the whole 128-bit row that holds the beat's address, so the requested
 bytes sit on their usual byte lanes.
 
-A read of both 32-byte halves of a 64-byte block reads the whole block once.
+An INCR read that touches both 32-byte halves of a 64-byte block reads the
+whole block once. A WRAP read reads a block whole only where it covers the
+whole block before or after its wrap point, and otherwise reads each half
+that it touches on its own, so a half can be read twice.
 A FIXED read reads its 16-byte row once and returns it on every beat. A
 WRAP burst with an unaligned address is served as if its address were
 aligned to its size. A port holds up to 32 read bursts outstanding, and
@@ -692,8 +695,9 @@ no W beat of such a held write until an earlier write has had its B, and
 keeps AW ready low while its AW buffer is full, so at most 19 writes are
 without their B.
 
-WREADY stays low until the AW of the burst has been accepted, so W beats
-are never taken ahead of their address. The port counts the beats of a
+WREADY stays low until the AW of the burst has been accepted and the port
+has started to work on it (see the limits above), so W beats are never taken
+ahead of their address. The port counts the beats of a
 write by its AWLEN and ignores WLAST. A burst whose WLAST is missing, set
 early or set on several beats is written and answered as its AWLEN says,
 with one B after the last beat that AWLEN counts. The AXI protocol still
