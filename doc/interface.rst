@@ -643,6 +643,13 @@ completes. A request at a port while ``i_rst_n`` is low is not accepted,
 because every ready is low. A master that keeps its valid high through the
 reset has its transfer accepted in the first cycle after it.
 
+An APB transfer that a controller reset interrupts does not complete while
+the reset lasts, and a write in it changes nothing. An APB master that holds
+the transfer in its access phase through the reset sees it complete in the
+first cycle after the reset, as a new transfer: a write then takes effect on
+the reset register values, and a read returns the register as it stands
+after the reset.
+
 Because the reset drops every request at once, a reset can end a
 clock-generator, PHY, training or window handshake before its acknowledge.
 The clock generator and the PHY must then finish or abandon that handshake
