@@ -6,8 +6,8 @@ OpenROAD-flow-scripts flow, starting from the netlist of the project's own
 synthesis step. ``make pnr`` synthesizes each layout block, places and
 routes it, checks the flow's reports, proves the routed netlist equal to
 the RTL and then runs the synthesized small build in the simulator. It runs
-outside CI. The tools behind each step and their versions are listed in
-``tools/README.rst``.
+outside CI. The tools behind each step and their versions are listed in the
+Tools guide in ``tools/``.
 
 Running the layout
 ------------------
