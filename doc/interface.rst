@@ -268,8 +268,8 @@ controller clock's domain, as a DFI PHY does.
      -
      - PHY error status, taken on its rising edge
 
-DFI-style command and data
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+DFI-style command and data ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
