@@ -43,8 +43,9 @@ cores first.
      - not limited
      -
 
-Outside CI each target takes every core unless you set its variable, and a
-proof task has 1,800 s.
+Outside CI the test, coverage and test-bug runs take every core unless you
+set their variable, the proofs run one task at a time unless you set
+``FORMAL_JOBS``, and a proof task has 1,800 s.
 
 The figures below are the times of each step in one clean-clone ``make
 ci`` on an 8-core machine that was also laying out both builds. That run
