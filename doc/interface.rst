@@ -911,8 +911,9 @@ placed in the phase in which it starts, with ``cmd`` = ``CMD_NOP`` in every
 other phase. It occupies the CA bus for 2 tCK (PRE, PREA, REFAB, REFPB, SRE,
 SRX, PDE, PDX) or 4 tCK (ACT, RD, WR, MWR, MRW, MRR, ZQSTART, ZQLATCH), so a
 4-tCK command started in phase 1 to 3 runs into the next cycle, and no other
-command starts before it ends. ``cs`` is a chip-select mask, and only MRW and
-SRX may select more than one rank. ``bl32`` is set on a BL32 RD or WR, and
+command starts before it ends. ``cs`` is a chip-select mask, and only MRW,
+SRX and the PDX of power-up (which raises CKE) may select more than one
+rank. ``bl32`` is set on a BL32 RD or WR, and
 MWR is always BL16. ``col`` is the column of the first 16-bit word of the
 burst. ``mr_addr`` and ``mr_data`` are valid for MRW and MRR.
 
