@@ -286,8 +286,9 @@ a BL16 first command, and 8 tCK are added when the first command is BL32
 
 A command also needs the CA bus: it starts only after the previous command's
 CA occupancy (2 tCK for PRE, PREA, REFAB, REFPB, SRE, SRX, PDE and PDX, 4 tCK
-for the others) has ended. A command sent to several ranks at once (MRW and
-SRX with more than one chip select) is checked against each of them.
+for the others) has ended. A command sent to several ranks at once (MRW,
+SRX and the PDX of power-up with more than one chip select) is checked
+against each of them.
 
 Two column commands in the same direction are also held a whole burst apart
 on the data bus: 8 tCK after a BL16 command and 16 after a BL32 command. A
