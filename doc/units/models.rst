@@ -68,7 +68,8 @@ than the first one's start plus the constraint times the first one's tCK.
        self-refresh, PDX or SRX to a rank that is not in that state
    * - ``cs``
      - no chip select, a select of a rank that is not built, more than one
-       rank for a command other than MRW and SRX, an unknown command code
+       rank for a command other than MRW, SRX and the PDX of power-up, an
+       unknown command code
    * - ``burst``
      - a BL32 MWR, or a RD, WR or MWR whose column is not on its burst
        boundary (16 columns for BL16, 32 for BL32)
