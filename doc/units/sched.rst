@@ -499,14 +499,10 @@ The assertions sit at the end of ``bsl_sched`` and ``bsl_sched_bank`` inside
 The top-level testbench and the formal testbench also bind the checker
 ``bsl_sched_first_legal`` (``dv/formal/bsl_sched_bind.sv``) into every
 scheduler. It reads the candidate vector ``cand`` and the CA spill register
-``spill_r`` beside ``o_issue`` and ``o_dp_cmd``, and checks the rule that
-the placement section states: when a candidate of the highest class present
-can start in a legal phase at or after the spill, a command is decided in
-that cycle, and the first command is such a candidate in its first such
-phase. It also checks that a queue candidate belongs to a valid entry and
-that only a FWD needs no CA slot. A change that moves the pick away from
-``cand`` and ``spill_r``, or registers the candidates before it, must move
-the bind with it.
+``spill_r`` beside ``o_issue`` and ``o_dp_cmd``, so a change that moves the
+pick away from ``cand`` and ``spill_r``, or registers the candidates before
+it, must move the bind with it. What the checker asserts is given in the
+test plan, under Formal proofs.
 
 Known limits
 ------------
