@@ -759,9 +759,8 @@ There are four timing sets, one per operating point. Set ``p`` starts at
 from the start of the set. Each value is in DRAM clocks (tCK) and must be at
 least 4, except PPD and RDDATA. WRDATA is included, because 4 tCK is the
 smallest write latency that the datapath supports. A value marked (+BL) is
-the one
-for a BL16 first command, and 8 tCK are added after a BL32 command. The reset
-values of every set are the nominal 8 Gb values at 320 MHz.
+the one for a BL16 first command, and 8 tCK are added after a BL32 command.
+The reset values of every set are the nominal 8 Gb values at 320 MHz.
 
 What you write goes into a shadow copy, which is what you read back. A
 commit copies the shadow set into the live set, and the timing unit loads
