@@ -49,8 +49,9 @@ set their variable, the proofs run one task at a time unless you set
 
 The figures below are the times of each step in one clean-clone ``make
 ci`` on an 8-core machine that was also laying out both builds. That run
-took 70 minutes in all, against the half-hour aim. The longest path is the coverage simulator's builds of the
-top-level testbenches followed by their longest tests.
+took 70 minutes in all, against the half-hour aim. The longest path is the
+coverage simulator's builds of the top-level testbenches followed by their
+longest tests.
 
 .. list-table::
    :header-rows: 1
