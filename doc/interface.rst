@@ -268,8 +268,8 @@ controller clock's domain, as a DFI PHY does.
      -
      - PHY error status, taken on its rising edge
 
-DFI-style command and data
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+DFI-style command and data ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -643,6 +643,13 @@ completes. A request at a port while ``i_rst_n`` is low is not accepted,
 because every ready is low. A master that keeps its valid high through the
 reset has its transfer accepted in the first cycle after it.
 
+An APB transfer that a controller reset interrupts does not complete while
+the reset lasts, and a write in it changes nothing. An APB master that holds
+the transfer in its access phase through the reset sees it complete in the
+first cycle after the reset, as a new transfer: a write then takes effect on
+the reset register values, and a read returns the register as it stands
+after the reset.
+
 Because the reset drops every request at once, a reset can end a
 clock-generator, PHY, training or window handshake before its acknowledge.
 The clock generator and the PHY must then finish or abandon that handshake
@@ -681,15 +688,23 @@ normal access and answered OKAY. Read data of a narrow transfer is returned
 as the whole 128-bit row that holds the beat's address, so the requested
 bytes sit on their usual byte lanes.
 
-A read of both 32-byte halves of a 64-byte block reads the whole block once.
+An INCR read that touches both 32-byte halves of a 64-byte block reads the
+whole block once. A WRAP read reads a block whole only where it covers the
+whole block before or after its wrap point, and otherwise reads each half
+that it touches on its own, so a half can be read twice.
 A FIXED read reads its 16-byte row once and returns it on every beat. A
 WRAP burst with an unaligned address is served as if its address were
-aligned to its size. A port holds up to 32 read bursts and 16 write bursts
-outstanding, and keeps AR ready low while it has 32 reads, or AW ready low
-while it has 16 writes, that have not had their last R beat or their B.
+aligned to its size. A port holds up to 32 read bursts outstanding, and
+keeps AR ready low while 32 reads have not had their last R beat. It works on
+up to 16 write bursts that have not had their B, and holds up to three more
+at its address stage (a two-entry AW buffer and the checked burst). It takes
+no W beat of such a held write until an earlier write has had its B, and
+keeps AW ready low while its AW buffer is full, so at most 19 writes are
+without their B.
 
-WREADY stays low until the AW of the burst has been accepted, so W beats
-are never taken ahead of their address. The port counts the beats of a
+WREADY stays low until the AW of the burst has been accepted and the port
+has started to work on it (see the limits above), so W beats are never taken
+ahead of their address. The port counts the beats of a
 write by its AWLEN and ignores WLAST. A burst whose WLAST is missing, set
 early or set on several beats is written and answered as its AWLEN says,
 with one B after the last beat that AWLEN counts. The AXI protocol still
@@ -896,8 +911,9 @@ placed in the phase in which it starts, with ``cmd`` = ``CMD_NOP`` in every
 other phase. It occupies the CA bus for 2 tCK (PRE, PREA, REFAB, REFPB, SRE,
 SRX, PDE, PDX) or 4 tCK (ACT, RD, WR, MWR, MRW, MRR, ZQSTART, ZQLATCH), so a
 4-tCK command started in phase 1 to 3 runs into the next cycle, and no other
-command starts before it ends. ``cs`` is a chip-select mask, and only MRW and
-SRX may select more than one rank. ``bl32`` is set on a BL32 RD or WR, and
+command starts before it ends. ``cs`` is a chip-select mask, and only MRW,
+SRX and the PDX of power-up (which raises CKE) may select more than one
+rank. ``bl32`` is set on a BL32 RD or WR, and
 MWR is always BL16. ``col`` is the column of the first 16-bit word of the
 burst. ``mr_addr`` and ``mr_data`` are valid for MRW and MRR.
 
