@@ -757,8 +757,9 @@ Timing sets
 There are four timing sets, one per operating point. Set ``p`` starts at
 ``0x100 + 0x40 * p`` and holds the nine words below, at the offsets given
 from the start of the set. Each value is in DRAM clocks (tCK) and must be at
-least 4, except PPD and RDDATA. WRDATA is included, because 4 tCK is the
-smallest write latency that the datapath supports. A value marked (+BL) is
+least 4, except RDDATA. PPD is included, because every constraint is
+encoded from 4 tCK, and so is WRDATA, because 4 tCK is the smallest write
+latency that the datapath supports. A value marked (+BL) is
 the one for a BL16 first command, and 8 tCK are added after a BL32 command.
 The reset values of every set are the nominal 8 Gb values at 320 MHz.
 
