@@ -48,6 +48,8 @@ module bsl_init_window
   localparam int INTERVAL_W = 25;
   localparam int TIMEOUT_W = 17;
   localparam int RESPONSE_W = $bits(i_cfg.response);
+  localparam int GAP_CYCLES = 150;
+  localparam int GAP_W = $clog2(GAP_CYCLES + 1);
   localparam logic [MAX_RANKS-1:0] RANK_MASK = MAX_RANKS'((1 << NUM_RANKS) - 1);
 
   window_state_e                  state_r;
@@ -84,6 +86,8 @@ module bsl_init_window
   logic          [RESPONSE_W-1:0] ctrlupd_wait_nxt;
   logic                           late_r;
   logic                           late_nxt;
+  logic          [     GAP_W-1:0] gap_r;
+  logic          [     GAP_W-1:0] gap_nxt;
 
   logic                           defer_done;
   logic          [  LENGTH_W-1:0] alone_max;
@@ -98,6 +102,8 @@ module bsl_init_window
   logic          [    RANK_W-1:0] close_rank;
   logic                           drained;
   logic                           serving;
+  logic                           holding;
+  logic                           gap_done;
 
   // Window limits
   assign alone_max = (LENGTH_W'(i_cfg.update_max) < i_cfg.master_max) ?
@@ -179,6 +185,22 @@ module bsl_init_window
     end
   end
 
+  // Count the cycles since the last window held the queue. A controller
+  // update starts only after the audio latency bound has passed, so an audio
+  // read accepted before that window ended never waits for this one too.
+  assign holding = (state_r inside {WSTATE_DRAIN, WSTATE_CLOSE, WSTATE_QUIET, WSTATE_GRANT,
+                                    WSTATE_END});
+  assign gap_done = (gap_r >= GAP_W'(GAP_CYCLES));
+
+  always_comb begin
+    gap_nxt = gap_r;
+    if (holding) begin
+      gap_nxt = '0;
+    end else if (!gap_done) begin
+      gap_nxt = gap_r + 1'b1;
+    end
+  end
+
   // Flag a request that has waited its response time before its grant
   assign serving = (state_nxt inside {WSTATE_PAY, WSTATE_DRAIN, WSTATE_CLOSE, WSTATE_QUIET});
 
@@ -251,7 +273,8 @@ module bsl_init_window
           end else if (master_req && defer_done) begin
             kind_nxt  = WINDOW_MASTER;
             state_nxt = WSTATE_PAY;
-          end else if (ctrlupd_due_r && (ctrlupd_forced || !i_chan_status.audio_queued)) begin
+          end else if (ctrlupd_due_r && gap_done
+              && (ctrlupd_forced || !i_chan_status.audio_queued)) begin
             kind_nxt  = WINDOW_CTRLUPD;
             state_nxt = WSTATE_PAY;
           end
@@ -374,6 +397,7 @@ module bsl_init_window
       master_wait_r <= '0;
       ctrlupd_wait_r <= '0;
       late_r <= 1'b0;
+      gap_r <= GAP_W'(GAP_CYCLES);
       end_ticks_r <= '0;
       defer_r <= '0;
       interval_r <= '0;
@@ -392,6 +416,7 @@ module bsl_init_window
       master_wait_r <= master_wait_nxt;
       ctrlupd_wait_r <= ctrlupd_wait_nxt;
       late_r <= late_nxt;
+      gap_r <= gap_nxt;
       end_ticks_r <= end_ticks_nxt;
       defer_r <= defer_nxt;
       interval_r <= interval_nxt;
@@ -405,8 +430,7 @@ module bsl_init_window
   assign o_phymstr_ack = (state_r == WSTATE_GRANT) && (kind_r == WINDOW_MASTER);
   assign o_ctrlupd_req = (state_r == WSTATE_GRANT) && (kind_r == WINDOW_CTRLUPD);
   assign o_pay_refresh = (state_r == WSTATE_PAY);
-  assign o_hold_queue = (state_r inside {WSTATE_DRAIN, WSTATE_CLOSE, WSTATE_QUIET, WSTATE_GRANT,
-                                         WSTATE_END});
+  assign o_hold_queue = holding;
   assign o_pause = o_hold_queue;
   assign o_wake = (state_r == WSTATE_CLOSE) ? RANK_MASK : '0;
   assign o_req = req_r;
@@ -498,7 +522,7 @@ module bsl_init_window
   a_forced_starts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ctrlupd_forced && (state_r == WSTATE_IDLE) && i_enable && !i_switch_busy && !phyupd_req
-      && !(master_req && defer_done)
+      && !(master_req && defer_done) && gap_done
     |=> (state_r == WSTATE_PAY) && (kind_r == WINDOW_CTRLUPD))
   else $error("forced controller update not started");
 
@@ -515,6 +539,13 @@ module bsl_init_window
     (state_r == WSTATE_PAY) && (kind_r == WINDOW_CTRLUPD) && (ctrlupd_wait_r != '0)
       && (ctrlupd_wait_r >= i_cfg.response) && $stable(i_cfg.response) |-> o_window_late)
   else $error("forced controller update past its response time not flagged late");
+
+  // A controller update never starts within the gap after another window
+  a_update_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == WSTATE_PAY) && (kind_r == WINDOW_CTRLUPD) && !$past(state_r == WSTATE_PAY)
+    |-> $past(gap_r) >= GAP_W'(GAP_CYCLES))
+  else $error("controller update started within the gap after a window");
 
   // No window before initialization completes
   a_enabled :

@@ -36,6 +36,10 @@ module tb_init;
   localparam int CTRLUPD_LATE_CYCLES = LONGEST_DRAIN_CYCLES + 2;
   localparam int CTRLUPD_PAY_CYCLES = 2;
 
+  // Cycles without a window's hold before a controller update starts its
+  // payment, the audio latency bound
+  localparam int UPDATE_GAP_CYCLES = 150;
+
   typedef struct {
     cmd_e                 cmd;
     logic [MAX_RANKS-1:0] cs;
@@ -228,6 +232,13 @@ module tb_init;
   int                            forced_updates       [NUM_CHANNELS];
   bit                            forced_check;
 
+  // Holds before each controller update: the last cycle of the latest hold
+  // that has ended, the first cycle of the latest payment, and the updates
+  // forced while a window held the channel
+  longint                        hold_end             [NUM_CHANNELS];
+  longint                        pay_rise             [NUM_CHANNELS];
+  int                            gap_updates          [NUM_CHANNELS];
+
   // PHY stand-ins
   longint                        phy_ready_at         [NUM_CHANNELS];
   int                            train_state          [NUM_CHANNELS];
@@ -298,6 +309,12 @@ module tb_init;
     return fewest;
   endfunction
 
+  // The later of a cycle and a cycle a fixed distance after the last hold
+  function automatic longint after_gap(longint from, longint last_hold, int distance);
+    if (last_hold >= 0 && last_hold + distance > from) return last_hold + distance;
+    return from;
+  endfunction
+
   // Clear every stand-in at a controller reset
   task automatic clear_state();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -339,6 +356,9 @@ module tb_init;
       forced_debt[c] = 0;
       forced_held[c] = 0;
       forced_updates[c] = 0;
+      hold_end[c] = -1;
+      pay_rise[c] = -1;
+      gap_updates[c] = 0;
       phy_ready_at[c] = -1;
       train_state[c] = 0;
       ctrlupd_count[c] = 0;
@@ -786,19 +806,28 @@ module tb_init;
 
   // Controller update spacing against the programmed interval
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_interval
+    bit held_d;
     always @(posedge clk) begin
       bit     timer_on;
       longint ticks_before;
       longint spacing;
       longint late;
       longint bound;
+      longint update_from;
+      longint forced_from;
       if (!rst_n) begin
         update_mark[c] = -1;
         update_due[c]  = -1;
         forced_at[c]   = -1;
+        held_d = 1'b0;
       end else begin
         timer_on = status.done && cfg.ctrlupd_enable;
         ticks_before = ticks_total - cycle_ticks;
+
+        // Note the end of each hold and the start of each payment
+        if (held_d && !hold_queue[c]) hold_end[c] = cycle - 1;
+        held_d = hold_queue[c];
+        if (pay_refresh[c] && !pay_d[c]) pay_rise[c] = cycle;
 
         // Start counting when the timer is enabled
         if (!timer_on) begin
@@ -828,13 +857,31 @@ module tb_init;
         end
         forced_at_q[c] <= forced_at[c];
 
+        // A controller update starts its payment only after the gap that
+        // follows the last hold, so time it from the later of the two
+        update_from = after_gap(update_due[c], hold_end[c], UPDATE_GAP_CYCLES);
+        forced_from = after_gap(forced_at[c], hold_end[c], UPDATE_GAP_CYCLES + 1);
+
         // Check each request against the interval
         if (ctrlupd_req[c] && !ctrlupd_d[c]) begin
           spacing = ticks_before - update_mark[c];
           check(update_mark[c] >= 0 && spacing >= longint'(cfg.ctrlupd_interval), $sformatf(
                 "channel %0d: controller update after %0d ticks, below the interval", c, spacing));
+
+          // No audio read accepted before the last hold ended waits for this one
+          if (hold_end[c] >= 0) begin
+            check(pay_rise[c] - hold_end[c] - 1 >= longint'(UPDATE_GAP_CYCLES), $sformatf(
+                  "channel %0d: controller update paid from %0d cycles after the last hold, granted after %0d",
+                  c, pay_rise[c] - hold_end[c] - 1, cycle - hold_end[c] - 1));
+          end
+          if (forced_at[c] >= 0 && forced_at[c] <= hold_end[c]) begin
+            gap_updates[c]++;
+            $display("tb_init: cycle %0d: channel %0d controller update forced %0d cycles before a hold ended, paid from %0d and granted %0d cycles after that end",
+                     cycle, c, hold_end[c] - forced_at[c], pay_rise[c] - hold_end[c] - 1,
+                     cycle - hold_end[c] - 1);
+          end
           if (update_due[c] >= 0 && update_clean[c]) begin
-            late = cycle - update_due[c] - update_pay[c];
+            late = cycle - update_from - update_pay[c];
             check(late <= longint'(CTRLUPD_LATE_CYCLES), $sformatf(
                   "channel %0d: controller update %0d cycles after its interval", c, late));
             update_spacings[c]++;
@@ -850,14 +897,15 @@ module tb_init;
               bound = longint'(cfg.response) + LONGEST_DRAIN_CYCLES + 6 + forced_held[c]
                   + longint'(forced_debt[c] - WINDOW_THRESHOLD + 3
                              + (cycle - forced_at[c]) / DEBT_GROWTH) * REFRESH_SPACING;
-              check(forced_pay_start[c] == forced_at[c] + 1, $sformatf(
-                    "channel %0d: forced controller update paid from %0d cycles after it was forced",
-                    c, forced_pay_start[c] - forced_at[c]));
-              check(cycle - forced_at[c] <= bound, $sformatf(
-                    "channel %0d: forced controller update granted %0d cycles after it was forced, bound %0d",
-                    c, cycle - forced_at[c], bound));
+              check(forced_pay_start[c] == forced_from + 1, $sformatf(
+                    "channel %0d: forced controller update paid from %0d cycles after it was forced, expected %0d",
+                    c, forced_pay_start[c] - forced_at[c], forced_from + 1 - forced_at[c]));
+              check(cycle - forced_from <= bound, $sformatf(
+                    "channel %0d: forced controller update granted %0d cycles after it was forced and the gap had passed, bound %0d",
+                    c, cycle - forced_from, bound));
               check(cycle - update_due[c]
-                      <= longint'(cfg.ctrlupd_interval + 1) * longint'(tick_cycles()) + bound,
+                      <= longint'(cfg.ctrlupd_interval + 1) * longint'(tick_cycles())
+                         + (forced_from - forced_at[c]) + bound,
                     $sformatf("channel %0d: controller update granted %0d cycles after it fell due",
                               c, cycle - update_due[c]));
               $display("tb_init: cycle %0d: channel %0d forced controller update granted %0d cycles after it fell due, %0d after it was forced",
@@ -884,6 +932,7 @@ module tb_init;
         update_busy[c] = audio_queued || switch_busy || phyupd_req[c] || phymstr_req[c]
             || ctrlupd_ack[c];
         if (update_due[c] >= 0) begin
+          update_from = after_gap(update_due[c], hold_end[c], UPDATE_GAP_CYCLES);
           if (update_busy[c] || update_busy_d[c] || chan_status[c].audio_queued) begin
             update_clean[c] = 1'b0;
           end
@@ -894,11 +943,11 @@ module tb_init;
           if (update_clean[c] && !update_started[c] && pay_refresh[c] && !pay_d[c]) begin
             update_started[c] = 1'b1;
             update_starts[c]++;
-            check(cycle - update_due[c] <= longint'(CTRLUPD_PAY_CYCLES), $sformatf(
-                  "channel %0d: controller update paid from %0d cycles after its interval", c,
-                  cycle - update_due[c]));
+            check(cycle - update_from <= longint'(CTRLUPD_PAY_CYCLES), $sformatf(
+                  "channel %0d: controller update paid from %0d cycles after its interval and gap", c,
+                  cycle - update_from));
           end
-          late = cycle - update_due[c] - update_pay[c];
+          late = cycle - update_from - update_pay[c];
           if (update_clean[c] && late > longint'(CTRLUPD_LATE_CYCLES)) begin
             check(0, $sformatf(
                   "channel %0d: no controller update %0d cycles after its interval", c, late));
@@ -1410,6 +1459,40 @@ module tb_init;
     audio_block = 1'b0;
   endtask
 
+  // A PHY update that ends while a controller update is forced: the update
+  // waits out the gap after the window's hold before it pays
+  task automatic test_ctrlupd_gap();
+    longint deadline;
+    short_settings();
+    cfg.ctrlupd_enable = 1'b1;
+    cfg.ctrlupd_interval = 24'd60;
+    cfg.response = 16'd40;
+    audio_queued = 1'b1;
+    power_up();
+    traffic_on = 1'b1;
+    forced_check = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      // Request the PHY update three ticks before the controller update is
+      // forced, so that it goes first and holds the channel meanwhile
+      deadline = cycle + 3 * longint'(cfg.ctrlupd_interval) * tick_cycles() + 1000;
+      while (!(update_due[0] >= 0
+               && ticks_total - forced_mark[0] >= longint'(cfg.ctrlupd_interval) - 3)
+             && cycle < deadline) begin
+        @(posedge clk);
+      end
+      phyupd_window(0, 10);
+      $display("tb_init: cycle %0d: PHY update ended, controller update forced %0d cycles ago",
+               cycle, forced_at[0] >= 0 ? cycle - forced_at[0] : -1);
+      while (gap_updates[0] <= round && cycle < deadline) @(posedge clk);
+      check(gap_updates[0] == round + 1, $sformatf(
+            "round %0d: no controller update granted after a PHY update that ended while it was forced",
+            round));
+      if (gap_updates[0] <= round) break;
+    end
+    check(window_events == 0 && !fail, "errors in forced controller updates after PHY updates");
+    forced_check = 1'b0;
+  endtask
+
   task automatic test_overrun();
     short_settings();
     cfg.update_max = 8'd12;
@@ -1659,6 +1742,7 @@ module tb_init;
     else if (has_prefix(test_name, "init_phy_error")) test_phy_error();
     else if (has_prefix(test_name, "init_phyupd")) test_phyupd();
     else if (has_prefix(test_name, "init_ctrlupd_audio")) test_ctrlupd_audio();
+    else if (has_prefix(test_name, "init_ctrlupd_gap")) test_ctrlupd_gap();
     else if (has_prefix(test_name, "init_ctrlupd")) test_ctrlupd();
     else if (has_prefix(test_name, "init_master_switch")) test_master_switch();
     else if (has_prefix(test_name, "init_master_alone")) test_master_alone();
