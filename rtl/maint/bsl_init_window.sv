@@ -105,6 +105,11 @@ module bsl_init_window
   logic                           holding;
   logic                           gap_done;
 
+  // Add a cycle to a wait count, holding at its largest value
+  function automatic logic [RESPONSE_W-1:0] count_wait(logic [RESPONSE_W-1:0] count);
+    return (count == '1) ? count : count + 1'b1;
+  endfunction
+
   // Window limits
   assign alone_max = (LENGTH_W'(i_cfg.update_max) < i_cfg.master_max) ?
       LENGTH_W'(i_cfg.update_max) : i_cfg.master_max;
@@ -175,13 +180,13 @@ module bsl_init_window
     master_wait_nxt = '0;
     ctrlupd_wait_nxt = '0;
     if (phyupd_req) begin
-      phyupd_wait_nxt = (phyupd_wait_r == '1) ? phyupd_wait_r : phyupd_wait_r + 1'b1;
+      phyupd_wait_nxt = count_wait(phyupd_wait_r);
     end
     if (master_req) begin
-      master_wait_nxt = (master_wait_r == '1) ? master_wait_r : master_wait_r + 1'b1;
+      master_wait_nxt = count_wait(master_wait_r);
     end
     if (ctrlupd_forced) begin
-      ctrlupd_wait_nxt = (ctrlupd_wait_r == '1) ? ctrlupd_wait_r : ctrlupd_wait_r + 1'b1;
+      ctrlupd_wait_nxt = count_wait(ctrlupd_wait_r);
     end
   end
 
