@@ -1078,24 +1078,50 @@ any reason, once TICKS further ticks have been counted since it fell due is
 forced. Its forced request is the cycle after the one that counts the last
 of those ticks. From that cycle the update starts whatever audio is queued,
 no longer gives up for audio, and is treated like a PHY update request
-raised in that cycle. It goes late ``response`` cycles later, its payment
-then takes ``MPRI_LIMIT``, and it is granted within ``t_grant`` above,
-counted from the forced request. The worst time from an update falling due
-to its grant is therefore::
+raised in that cycle. It goes late ``response`` cycles later, and its
+payment then takes ``MPRI_LIMIT``.
 
-   t_update = TICKS reference ticks + t_grant
+An update, forced or not, starts only after a gap of ``G`` cycles (150, the
+audio latency bound) in which no window of the channel has held it. The gap
+counts from the last cycle of the hold of the channel's latest window (PHY
+update, PHY master or controller update, also one given up in its drain).
+Its end is cycle ``G + 1`` after that last cycle, and an update that waits
+for it is treated as a request raised in that cycle. An audio read accepted
+before the hold ended has returned its last data within the bound of its
+acceptance, so before the end of the gap, and no audio read waits through
+the hold of a controller update and of the window before it. A forced
+update no longer waits for a gap in the audio, and without this gap it
+could start right after a PHY window and hold such a read a second time.
+The gap moves neither the forced request nor the late point, so a forced
+update that waits out the gap for longer than ``response`` cycles pays late
+from its first cycle.
+
+A forced update is granted within ``t_grant`` above, counted from the later
+of its forced request and the end of the gap. A hold that ends before the
+forced request ends at least one cycle before it, so the worst time from an
+update falling due to its grant is::
+
+   t_update = TICKS reference ticks + G + t_grant
 
 Measured from the first cycle of the last request, or from the completion
 of initialization, the next request comes within ``2 * TICKS + 2``
-reference ticks and ``t_grant``, because the tick of the cycle in which each
-count ends is not carried over. A forced request still waits for a PHY
-update or a PHY master window that goes before it, and for a switch, and
-then counts ``t_grant`` from the end of that window or switch, as a PHY
-update request does. An update that finds a gap in the audio before it is
-forced runs as before and is never late. With the reset values (TICKS of
-245,760, which is 10 ms, and ``response`` of 4,096) at 320 MHz and 1x in the
-large build with ``window_threshold`` at 29, ``t_update`` is 10 ms and 6,608
-cycles (20.7 us). A TICKS of 0 forces every update as soon as it falls due.
+reference ticks and ``G + t_grant`` cycles, because the tick of the cycle
+in which each count ends is not carried over. A forced request still waits
+for a PHY update or a PHY master window that goes before it, and for a
+switch, and then counts ``t_grant`` from the later of the end of the gap
+after the last window and the end of the switch. A PHY update request, or
+a PHY master request whose deferral has ended, that is high in any of the
+``G + 1`` cycles after a hold goes first. The forced update therefore
+starts at the end of the first gap after which the PHY has left ``G + 1``
+cycles (151 cycles at any point) without such a request, and a PHY that
+always asks again sooner keeps it out for good. You must leave at least
+that much between the end of a PHY window and the next PHY request, which
+the audio budget asks of the PHY as well. An update that finds a gap in the
+audio before it is forced runs as before and is never late. With the reset
+values (TICKS of 245,760, which is 10 ms, and ``response`` of 4,096) at
+320 MHz and 1x in the large build with ``window_threshold`` at 29,
+``t_update`` is 10 ms and 6,758 cycles (21.1 us). A TICKS of 0 forces every
+update as soon as it falls due, and the gap then spaces them.
 
 **Audio budget.** The audio latency bound (150 cycles at 320 MHz) counts one
 window of the channel together with its payment. With per-bank refresh at
@@ -1140,10 +1166,12 @@ late MR4 poll (Late poll) are outside it.
 A controller update that is not forced holds an audio request only when the
 audio arrives after the update's payment has ended, and it is then the
 budget's one window. A forced update has the same hold and a payment that
-goes late in the same way as a PHY update, so alone it is also the budget's
-one window. Because it no longer waits for a gap in the audio, it can start
-right after a PHY window of the channel, and an audio request that waits
-through both windows is outside the bound. This is accepted because a
-forced update comes at most once per CTRLUPD_INTERVAL, and only after audio
-or other windows have kept it off for a whole interval. Waiting longer for a
-gap would leave the update without a bound under unbroken audio.
+goes late in the same way as a PHY update, so it is also the budget's one
+window. Neither starts within ``G`` cycles of the end of another window's
+hold (Controller update deferral), so no audio read waits through a window
+and a controller update after it. A PHY update or PHY master request that
+follows a controller update is not held back, because its grant bound
+counts from the end of that window. As between its own windows, the PHY
+must therefore leave more than the bound between the end of a controller
+update and its next request, or an audio read that waits through both
+windows is outside the bound.

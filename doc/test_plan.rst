@@ -1143,9 +1143,14 @@ limit drops its acknowledge in the next cycle with one error event, and that
 ``o_window_late`` is set exactly while a PHY update or PHY master window
 waits for its grant with its request high for ``response`` cycles or more,
 or a controller update waits with ``response`` cycles or more passed since
-it was forced. A controller update that nothing else holds starts
-its payment within two cycles of the reference tick that completes its
-interval, counted from the cycle after its request.
+it was forced. Every controller update starts its payment no earlier than
+cycle 152 after the last cycle in which a window held its channel, the
+cycle after the end of the gap. A
+controller update that nothing else holds starts its payment within two
+cycles of the later of the reference tick that completes its interval,
+counted from the cycle after its request, and the end of that gap. A forced
+update starts its payment in the cycle after the later of the cycle in
+which it is forced and the end of the gap.
 
 .. list-table::
    :header-rows: 1
@@ -1192,6 +1197,15 @@ interval, counted from the cycle after its request.
        after that, and be granted within the response time, the payment and
        the drain from there, and so within the interval and that bound from
        the cycle in which they fell due
+   * - ``init_ctrlupd_gap_large``, ``init_ctrlupd_gap_small``
+     - the same settings with audio queued throughout. In three rounds a PHY
+       update is requested three ticks before the controller update of
+       channel 0 is forced, so the update is forced while the PHY window
+       holds the channel. The update must start its payment exactly in
+       cycle 152 after the last cycle of that hold, so it is not granted
+       within the gap, and be granted within the response time, the payment
+       and the drain from there. Both fail on an RTL that starts a forced
+       update right after a PHY window
 
 Audio rule tests
 ----------------

@@ -288,8 +288,9 @@ master inside a switch, whose switch pays the refresh.
 again that many ticks after each request (the first cycle of
 ``o_ctrlupd_req``). The count runs through windows and switches, so two
 requests are at least ``ctrlupd_interval`` ticks apart. On a channel that
-nothing else holds, the request follows the due point within one reference
-tick, the pay phase, the drain and two cycles. Until it is forced, an update
+nothing else holds, the request follows the later of the due point and the
+end of the gap below within one reference tick, the pay phase, the drain
+and two cycles. Until it is forced, an update
 starts only while the channel has no audio entry queued, and gives up before
 the drain if one arrives in the pay phase.
 
@@ -304,6 +305,24 @@ from the due point to the grant. Besides the interval count, a forced
 update keeps a 16-bit count of the cycles since it was forced, because
 ``response`` is in controller cycles while the interval count is in
 reference ticks.
+
+**Gap after a window.** A controller update, forced or not, starts from
+idle only once the channel has gone 150 cycles, the audio latency bound,
+without a hold. An 8-bit count restarts at 0 in every cycle of the drain,
+close, quiet, grant and end phases of any window, granted or not, and
+otherwise counts up to 150 and holds there. It starts at 150 after reset.
+An audio read accepted before a hold ended has returned its data within
+the bound, so no audio read waits through a window and a controller update
+after it. The gap moves neither the interval count nor the forced update's
+wait count, so a forced update that waits out a gap longer than
+``response`` is late from its first pay cycle. A PHY update, or a PHY
+master request whose deferral has ended, still starts during the gap, and
+its hold starts the count again. A PHY that always raises its next request
+within 151 cycles of a window's end therefore keeps a forced update out.
+The gap holds back only controller updates. A PHY update or PHY master
+request raised soon after a controller update starts at once, and the PHY
+must space its requests from the end of a controller update as it does
+from its own windows.
 
 ``o_ctrlupd_req`` stays high for exactly ``update_max`` cycles whether or
 not the PHY acknowledges. If ``i_ctrlupd_ack`` is still high ``timeout``

@@ -870,15 +870,15 @@ module tb_init;
 
           // No audio read accepted before the last hold ended waits for this one
           if (hold_end[c] >= 0) begin
-            check(pay_rise[c] - hold_end[c] - 1 >= longint'(UPDATE_GAP_CYCLES), $sformatf(
-                  "channel %0d: controller update paid from %0d cycles after the last hold, granted after %0d",
-                  c, pay_rise[c] - hold_end[c] - 1, cycle - hold_end[c] - 1));
+            check(pay_rise[c] - hold_end[c] >= longint'(UPDATE_GAP_CYCLES + 2), $sformatf(
+                  "channel %0d: controller update paid from cycle %0d after the last hold, granted in cycle %0d",
+                  c, pay_rise[c] - hold_end[c], cycle - hold_end[c]));
           end
           if (forced_at[c] >= 0 && forced_at[c] <= hold_end[c]) begin
             gap_updates[c]++;
-            $display("tb_init: cycle %0d: channel %0d controller update forced %0d cycles before a hold ended, paid from %0d and granted %0d cycles after that end",
-                     cycle, c, hold_end[c] - forced_at[c], pay_rise[c] - hold_end[c] - 1,
-                     cycle - hold_end[c] - 1);
+            $display("tb_init: cycle %0d: channel %0d controller update forced %0d cycles before a hold ended, paid from cycle %0d and granted in cycle %0d after that end",
+                     cycle, c, hold_end[c] - forced_at[c], pay_rise[c] - hold_end[c],
+                     cycle - hold_end[c]);
           end
           if (update_due[c] >= 0 && update_clean[c]) begin
             late = cycle - update_from - update_pay[c];
