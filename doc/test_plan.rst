@@ -1145,12 +1145,11 @@ waits for its grant with its request high for ``response`` cycles or more,
 or a controller update waits with ``response`` cycles or more passed since
 it was forced. Every controller update starts its payment no earlier than
 cycle 152 after the last cycle in which a window held its channel, the
-cycle after the end of the gap. A
-controller update that nothing else holds starts its payment within two
-cycles of the later of the reference tick that completes its interval,
-counted from the cycle after its request, and the end of that gap. A forced
-update starts its payment in the cycle after the later of the cycle in
-which it is forced and the end of the gap.
+cycle after the end of the gap. A controller update that nothing else holds
+starts its payment within two cycles of the later of the end of that gap
+and the reference tick that completes its interval, counted from the cycle
+after its request. A forced update starts its payment in the cycle after
+the later of the cycle in which it is forced and the end of the gap.
 
 .. list-table::
    :header-rows: 1
