@@ -544,7 +544,11 @@ queue holds an audio entry, and one whose refresh payment ends while the
 queue holds an audio entry gives up and is tried again later. An update that
 is still put off one further CTRLUPD_INTERVAL after it fell due is forced.
 It then starts whatever audio is queued and is raised within the bound that
-the design specification gives (Maintenance, PHY windows). No window is
+the design specification gives (Maintenance, PHY windows). A controller
+update, forced or not, starts only after 150 cycles in which no window has
+held its channel, so that an audio read never waits through two windows.
+The PHY must leave the same 150 cycles after a controller update before it
+raises an update or master request. No window is
 granted before initialization has completed, so a request raised earlier
 waits. A window and a switch meet as
 follows:
