@@ -192,7 +192,14 @@ class bsl_audio_guard;
     p.channel = amap.two_channels ? int'(a[amap.chan_pos]) : 0;
     p.rank = amap.two_ranks ? int'(a[amap.rank_pos]) : 0;
     p.bank = int'((a >> amap.bank_pos) & 7);
-    p.block = int'(a[10:6]);
+    if (amap.bank_hash) p.bank ^= int'((a >> amap.row_pos) & 7);
+    p.block = 0;
+
+    // Gather col[9:5] from the low and high column fields of the map
+    for (int i = 1; i < 6; i++) begin
+      if (i < int'(amap.col_low_bits)) p.block |= int'(a[5 + i]) << (i - 1);
+      else p.block |= int'(a[int'(amap.col_high_pos) + i - int'(amap.col_low_bits)]) << (i - 1);
+    end
     p.arrival = cycle;
     if (verbose) $display("guard: audio %s burst %0d waits on channel %0d rank %0d bank %0d block %0d from cycle %0d",
                           write ? "write" : "read", burst, p.channel, p.rank, p.bank, p.block, cycle);
