@@ -7,6 +7,11 @@ class bsl_gap_tests extends bsl_release_tests;
   localparam int ERR_SOURCE_TEMP_RANGE = 6;
   localparam int IRQ_DECERR = 1;
 
+  // Power state of every rank, from the commands on the DFI
+  logic [MAX_RANKS-1:0] rank_in_sr[MAX_CHANNELS];
+  logic [MAX_RANKS-1:0] rank_in_pd[MAX_CHANNELS];
+  bit                   sleep_watching;
+
   function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
     super.new(tb, apb_vif, axi_vifs);
   endfunction
@@ -15,11 +20,18 @@ class bsl_gap_tests extends bsl_release_tests;
     string base;
     base = base_name(test_name);
     super.configure_maintenance();
-    if (base != "map_bursts" && base != "irq_errors" && base != "queue_settings" && base != "starve_limits")
+    if (base != "map_bursts" && base != "irq_errors" && base != "queue_settings" && base != "starve_limits" &&
+        base != "switch_asleep")
       return;
     power_up_mode = 1;
     refresh_check_mode = 1;
     if (base == "irq_errors") refresh_cfg.temp_interval = 24'd100;
+    if (base == "switch_asleep") begin
+      power_cfg.pd_enable = 1'b1;
+      power_cfg.pd_idle = 12'd16;
+      power_cfg.sr_enable = 1'b1;
+      power_cfg.sr_idle = 20'd24;
+    end
   endfunction
 
   virtual task run_more(string base, int cycles, output bit found);
@@ -29,6 +41,7 @@ class bsl_gap_tests extends bsl_release_tests;
       "irq_errors":      test_irq_errors();
       "queue_settings":  test_queue_settings(cycles > 0 ? cycles : 6000);
       "starve_limits":   test_starve_limits(cycles > 0 ? cycles : 12000);
+      "switch_asleep":   test_switch_asleep();
       default: super.run_more(base, cycles, found);
     endcase
   endtask
@@ -397,6 +410,149 @@ class bsl_gap_tests extends bsl_release_tests;
                      starve_limits[k], age_limits[k], served, worst));
       check(served > 0, "port 1 was never served");
     end
+  endtask
+
+  // Switches from sleeping ranks
+
+  // Follow SRE, SRX, PDE and PDX of every rank
+  task watch_sleep();
+    if (sleep_watching) return;
+    sleep_watching = 1;
+    for (int c = 0; c < MAX_CHANNELS; c++) begin
+      rank_in_sr[c] = '0;
+      rank_in_pd[c] = '0;
+    end
+    fork
+      forever begin
+        @(posedge tb.clk);
+        for (int c = 0; c < num_channels; c++) begin
+          for (int p = 0; p < NUM_PHASES; p++) begin
+            dfi_cmd_t cmd;
+            cmd = tb.cmd[c][p];
+            case (cmd.cmd)
+              CMD_SRE: rank_in_sr[c] |= cmd.cs;
+              CMD_SRX: rank_in_sr[c] &= ~cmd.cs;
+              CMD_PDE: rank_in_pd[c] |= cmd.cs;
+              CMD_PDX: rank_in_pd[c] &= ~cmd.cs;
+              default: ;
+            endcase
+          end
+        end
+      end
+    join_none
+  endtask
+
+  // Every rank of every channel in the given mask of states
+  function bit all_asleep(bit self_refresh);
+    logic [MAX_RANKS-1:0] every;
+    every = MAX_RANKS'((1 << num_ranks) - 1);
+    for (int c = 0; c < num_channels; c++) begin
+      if (self_refresh && rank_in_sr[c] != every) return 0;
+      if (!self_refresh && (rank_in_pd[c] | rank_in_sr[c]) != every) return 0;
+    end
+    return 1;
+  endfunction
+
+  task wait_asleep(bit self_refresh, int limit_cycles, output bit reached);
+    int waited;
+    waited = 0;
+    while (!all_asleep(self_refresh) && waited < limit_cycles) begin
+      @(posedge tb.clk);
+      waited++;
+    end
+    reached = all_asleep(self_refresh);
+  endtask
+
+  // Switches requested with every rank in self-refresh, with every rank in
+  // power-down, with every rank in self-refresh and a read arriving with the
+  // request, and right after the traffic drains, each to a random point with
+  // or without self-refresh and an MRW table of 0 to 8 entries. A rank that
+  // sleeps in self-refresh at a switch through self-refresh gets no second
+  // SRE, so it counts as entered for the switch's own check.
+  task test_switch_asleep();
+    string modes[4] = '{"every rank in self-refresh", "every rank in power-down",
+                        "every rank in self-refresh and a read with the request", "right after the drain"};
+    int reached_count[4];
+    logic [AXI_ADDR_W-1:0] base;
+    base = 33'h0_0020_0000;
+    watch_sleep();
+    switch_setup(0);
+    foreach (masters[p]) begin
+      masters[p].max_reads = 4;
+      masters[p].max_writes = 4;
+    end
+    note("preload 16 KB, power-down after 16 idle cycles, self-refresh after 24 idle ticks");
+    for (int a = 0; a < 16384; a += 256) void'(write_block(be_port(a / 256), base + AXI_ADDR_W'(a), 256, 3));
+    drain(100000);
+    foreach (reached_count[m]) reached_count[m] = 0;
+
+    for (int round = 0; round < 16; round++) begin
+      int mode;
+      int target;
+      bit self_refresh;
+      int mrw_count;
+      bit reached;
+      logic [MAX_RANKS-1:0] sleeping[MAX_CHANNELS];
+      bsl_axi_txn woken;
+      mode = round % 4;
+
+      // Traffic of every burst type, then idle
+      for (int i = 0; i < 24; i++)
+        for (int p = 0; p < num_ports; p++) void'(random_burst(p, $urandom_range(1, 0), base, 16384, 16));
+      drain(100000);
+      reached = 1;
+      case (mode)
+        0, 2: wait_asleep(1, 40000, reached);
+        1: wait_asleep(0, 40000, reached);
+        default: ;
+      endcase
+      if (mode == 1) reached = reached && !all_asleep(1);
+      if (reached) reached_count[mode]++;
+
+      // A random target, with or without self-refresh
+      target = random_other_point();
+      self_refresh = $urandom_range(1, 0);
+      mrw_count = (round % 3 == 0) ? 0 : $urandom_range(8, 1);
+      set_point(target, self_refresh, mrw_count, 2);
+      for (int c = 0; c < MAX_CHANNELS; c++) sleeping[c] = rank_in_sr[c];
+      note($sformatf("round %0d: %s (%0s), switch to point %0d %s, %0d MRW entries", round, modes[mode],
+                     reached ? "reached" : "not reached", target,
+                     self_refresh ? "through self-refresh" : "in precharged idle", mrw_count));
+      if (self_refresh) begin
+        fork
+          begin
+            repeat (2) @(posedge tb.clk);
+            for (int c = 0; c < num_channels; c++) sre_seen[c] |= sleeping[c];
+          end
+        join_none
+      end
+      woken = null;
+      if (mode == 2) woken = read_block(be_port(round), base + AXI_ADDR_W'(1024 * (round % 16)), 64, 2);
+      run_switch(target, 0, 30000.0);
+      if (woken != null) wait_done(woken, 40000);
+
+      // Write and read back every rank of every channel at the new point
+      for (int c = 0; c < num_channels; c++) begin
+        for (int r = 0; r < num_ranks; r++) begin
+          bsl_axi_txn w;
+          bsl_axi_txn rd;
+          w = write_block(be_port(round + r), dram_addr(c, r, round % 8, 300 + round, 64 * r), 64, 1);
+          wait_done(w, 40000);
+          rd = read_block(be_port(round + r + 1), dram_addr(c, r, round % 8, 300 + round, 64 * r), 64, 1);
+          wait_done(rd, 40000);
+          compare(w, rd);
+        end
+      end
+    end
+
+    // Back to point 0 and read the region back
+    if (point_now != 0) run_switch(0, 0, 30000.0);
+    note("read the region back");
+    for (int a = 0; a < 16384; a += 1024) void'(read_block(1, base + AXI_ADDR_W'(a), 1024, 1));
+    drain(100000);
+    foreach (modes[m]) note($sformatf("%s: %0d of 4 switches requested in that state", modes[m], reached_count[m]));
+    check(reached_count[0] >= 2 && reached_count[1] >= 2 && reached_count[2] >= 2,
+          "fewer than two switches from each sleeping state");
   endtask
 
 endclass
