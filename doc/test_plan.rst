@@ -104,7 +104,9 @@ An audio request waits on each 64-byte block that it addresses, from the
 cycle of its address handshake until a RD (for a read) or a WR or MWR (for
 a write) of that block, decided after the handshake, reaches the DFI. Such
 a command ends the wait of every audio request of its direction on the
-block, because the queue may serve two of them with one command. A
+block, because the queue may serve two of them with one command. The
+guard places a block by the address map in force, with bank hashing, as the
+test programs it. A
 maintenance command counts when it is decided, two cycles before it
 reaches the DFI, in a later cycle than the handshake, so a command decided
 before the audio request arrived is not flagged. A write block counts once a
@@ -1610,6 +1612,87 @@ the number of ranks and the refresh settings that the test programs.
      - as ``maint_ctrlupd_audio``, and at least one refresh that the guard
        passes as a late payment
 
+Map, interrupt, limit and sleep tests
+-------------------------------------
+
+These tests are the lines of ``dv/lists/top_gaps.list``. Each runs the
+power-up sequence and the device models' refresh accounting, and the audio
+guard and the reference model judge every one of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked
+   * - ``top_map_bursts``
+     - the map of ``top_feat_addr_map`` (4 Gb, bank hashing on, every field
+       moved) programmed before any traffic. Two 64 KB regions, at the
+       bottom and at the top of the capacity, preloaded, then four rounds of
+       60 random bursts per port over them (INCR, WRAP and FIXED of every
+       size, unaligned starts, random strobes, four reads and four writes
+       outstanding per port), then 300 random 32- and 64-byte reads, writes
+       and masked writes from every port on six hot blocks, then both
+       regions read back
+     - every read returns what the reference model predicts, every
+       response in order per ID, no device violation, and a read at the
+       capacity returns DECERR
+   * - ``top_irq_errors``
+     - the same map, every interrupt enable off and every status cleared.
+       A DECERR read from every port, one at a time, then a DECERR write
+       at an address with bit 32 set after the clear. A WRAP write of 3
+       beats and a reserved-type read for SLVERR. The enables of DECERR and
+       SLVERR written on and off, then clean traffic. Then MR4 polls every
+       100 ticks and the code 0x07, which matches the out-of-range entry,
+       on channel 0, then 0x03 again
+     - each status bit set with its enable off and the output low, the
+       output high one cycle after the access phase of the enable write and
+       low one cycle after that of the clear or of the enable's removal.
+       The DECERR and SLVERR captures hold the first burst's address,
+       ADDR_HIGH, port and ID over the later events, and a DECERR after the
+       clear is captured anew. TEMP_RANGE rises without TEMP_MISS within
+       four poll intervals plus 20 us, with channel 0 in ADDR, the rank of
+       the first MR4 readout of 0x07 in PORT and 0x07 in INFO, and stays
+       clear for two poll intervals after the restore
+   * - ``top_queue_settings``
+     - the audio DMA at 150 MB/s each way and the best-effort ports
+       saturating as in ``top_r6_audio_latency``, for 6,000 cycles under
+       each of seven QUEUE settings in turn (RT_RESERVED, WR_HIGH_WM,
+       WR_LOW_WM): 4, 5, 1; 0, 5, 1; 1, 15, 15; 4, 0, 0; 2, 1, 15; 2, 15, 0;
+       and the reset value 2, 5, 1. Each setting is written while no
+       traffic runs
+     - QUEUE reads back as written, every burst completes within the
+       drain bound and reads back, no playback underrun, and every audio
+       read within 150 cycles wherever RT_RESERVED is at least 1. With
+       RT_RESERVED at 0 the worst audio read is printed only, because the
+       interface specification bounds only bursts that fit the reserve
+   * - ``top_starve_limits`` (large build)
+     - weights 0, 15 and 15, ports 2 and 3 saturating channel 0 and the
+       audio DMA running, while port 1 keeps two reads outstanding, for
+       12,000 cycles under each pair of STARVE_LIMIT and AGE_LIMIT in turn:
+       1,023 and 255, 0 and 0, 1,023 and 0, 0 and 255
+     - QOS reads back as written, no port 1 read waits more than
+       ``4 * (STARVE_LIMIT + AGE_LIMIT) + 4000`` cycles, which is a progress
+       bound of the test and not a figure of the specification, port 1 is
+       served under every pair, and the worst port 1 read is printed
+   * - ``top_switch_asleep``
+     - power-down after 16 idle cycles and self-refresh after 24 idle
+       ticks, a 16 KB region preloaded. Sixteen rounds of 24 random bursts
+       of every type per port, a drain, then a switch to a random other
+       point with or without self-refresh and an MRW table of 0 to 8
+       entries (empty every third round). In turn the switch is requested
+       once every rank is in self-refresh, once every rank is in power-down
+       or self-refresh but not all in self-refresh, once every rank is in
+       self-refresh with a read offered together with the request, and
+       right after the drain. After each switch a write and its read-back
+       on every rank of every channel, and at the end the region read back
+     - every switch ends within 30 us with the checks of the switch tests,
+       where a rank that already sleeps in self-refresh at a switch through
+       self-refresh counts as having entered it, because it gets no second
+       SRE. At least two switches are requested from each of the three
+       sleeping states. The data reads back as the reference model
+       predicts, with no device violation
+
 Measurements
 ------------
 
@@ -1673,6 +1756,266 @@ are covered by these tests. Each runs under a cycle watchdog.
      - ``top_sw_faw_small``, ``top_sw_faw_large``, ``timing_faw_swap``
    * - per-bank refresh due on the bank holding the audio page
      - ``top_maint_audio_refpb_bank_small``, ``top_maint_audio_refpb_bank_large``
+
+Requirements and their tests
+----------------------------
+
+The table maps each feature, invariant, target and corner case of the
+requirements to the top-level tests that exercise and check it, and to the
+unit tests and proofs behind them. A test name without a build stands for
+both builds. Status is "top level" where a top-level test checks the item
+against an expected value, and names the known issue or missed target that
+still stands against it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 36 24 18
+
+   * - requirement
+     - top-level tests
+     - unit tests and proofs
+     - status
+   * - two builds
+     - every top-level test runs on both, except the large-only lines
+     - the unit lists of each unit
+     - top level
+   * - AXI4 bursts of every type, size and alignment, split into 32- and
+       64-byte accesses, with strobes
+     - ``top_bursts``, ``top_fixed_bursts``, ``top_map_bursts``,
+       ``top_edge_w_before_aw``, ``top_edge_wlast_ignored``,
+       ``top_same_addr``
+     - ``unit_axi_port_random_*``, ``unit_axi_port_stream``
+     - top level
+   * - DECERR, SLVERR and exclusive access
+     - ``top_errors``, ``top_irq_errors``, ``top_maint_fatal_*``,
+       ``top_edge_phy_error_reset``
+     - ``unit_axi_port_error``, ``unit_axi_port_fail*``
+     - top level
+   * - per-ID order, and a read returns the newest write even when both
+       are queued
+     - the reference model in every test, ``top_same_addr``,
+       ``top_r1_audio_masked``, ``top_r3_stale_half``, ``top_sw_raw``,
+       ``top_sw_raw_queued``, ``top_map_bursts``
+     - ``cmd_queue_*``, ``dp_fwd``, ``bsl_cmd_queue_order``, the ordering
+       models
+     - top level
+   * - backpressure, full queue, write buffer and read buffers
+     - ``top_backpressure``, ``top_full_queues``, ``top_audio_rready_hold``,
+       ``top_mp_audio_rready``
+     - ``unit_axi_port_rt_rstall``, ``cmd_queue_full``, ``dp_tracker_full``
+     - top level
+   * - APB4 registers, reset values, refused accesses, C header
+     - ``top_apb``, ``top_regs_doc``, ``top_regs_header``,
+       ``top_edge_first_cycle``
+     - ``regs_*``
+     - top level
+   * - interrupt status, enable, output and error captures
+     - ``top_irq_errors``, ``top_ref_reset``, ``top_maint_training_*``,
+       ``top_maint_phy_error``, ``top_sw_timeout``, ``top_feat_err_channel``,
+       ``top_maint_phy_stuck_*``, ``top_maint_poll_no_pace``
+     - ``regs_*``
+     - top level
+   * - per-port latency and bandwidth counters
+     - ``top_counters``
+     - ``regs_*``, ``unit_axi_port_stat_wrap``
+     - top level
+   * - clock-generator handshake, no command while the clock is stretched
+     - the stretch monitor in every test, ``top_sw_stretch``,
+       ``top_sw_timeout``, ``top_edge_reset_handshake``
+     - ``freq_*``, ``bsl_freq_stretch``
+     - top level
+   * - PHY status, training, update and master windows
+     - ``top_maint_training_*``, ``top_maint_update_windows``,
+       ``top_maint_window_drain``, ``top_maint_phy_stuck_*``,
+       ``top_audio_window_*``, ``top_maint_ctrlupd_audio*``
+     - ``init_*``
+     - top level, audio miss of a late payment by REFAB
+   * - command set at every DFI phase, with bank, row, column and chip
+       select
+     - the device model in every test, ``top_feat_dual_issue``,
+       ``top_maint_min_spacing_*``, ``top_feat_rpab_exact``
+     - ``sched_random``, ``timing_*``
+     - top level
+   * - mode registers written only from firmware tables
+     - ``top_sw_mrw_40``, ``top_maint_training_pass``, the MRW check of
+       every switch
+     - ``freq_sequence``, ``init_full_*``
+     - top level
+   * - MR4 readout to multiplier through the mask-and-compare table
+     - ``top_maint_refresh_temps``, ``top_maint_temp_drift*``,
+       ``top_feat_err_channel``, ``top_irq_errors``
+     - ``refresh_two_ranks``, ``refresh_one_rank``
+     - top level
+   * - timing per operating point through registers, smallest and largest
+       encodable values
+     - ``top_min_spacing_4tck``, ``top_max_spacing``,
+       ``top_maint_min_spacing_low``, ``top_maint_min_spacing_high``,
+       ``top_sw_min_spacing``, ``top_timing_commit``,
+       ``top_mixed_spacing_*``
+     - ``timing_min``, ``timing_max``
+     - top level
+   * - every command meets every enabled constraint, also around a switch
+     - the device model in every test, ``top_sw_min_spacing``,
+       ``top_sw_faw``, ``top_sw_sr_320``
+     - ``timing_*``, ``sched_timing_*``, ``bsl_timing_counter``
+     - top level
+   * - an unblocked command issues on its first legal cycle
+     - the first-legal assertions bound into the scheduler in every test
+     - ``sched_*``, ``bsl_sched_pick``
+     - top level, page-close and maintenance precharges and entries near
+       ``age_limit`` left out
+   * - refresh in reference time within the postponement and pull-in
+       limits, at every point and across switches, power-down and
+       self-refresh
+     - the device models' refresh accounting in every test,
+       ``top_maint_refresh_*``, ``top_maint_limit_*``,
+       ``top_maint_temp_drift*``, the refresh rule tests,
+       ``top_sw_blackout_4x``
+     - ``refresh_*``, ``reftime_*``
+     - top level, a late MR4 poll can pass the limit (no test)
+   * - no best-effort request passes waiting audio, and audio never waits
+       behind a refresh that could be postponed
+     - the audio guard in every test, ``top_r1_audio_masked``,
+       ``top_maint_audio_refpb_bank``, ``top_maint_audio_pay_*``,
+       ``top_maint_audio_mrr``, ``top_maint_audio_zq``,
+       ``top_sw_accept_cycle``
+     - ``qos_arb_audio_large``, ``sched_random_audio``,
+       ``refresh_poll_audio*``
+     - top level, a late MR4 poll passes audio by design
+   * - arbiter: strict audio priority, weighted round-robin, starvation
+       timers and urgency
+     - ``top_edge_qos_weight``, ``top_mp_starve``, ``top_feat_urgency``,
+       ``top_starve_limits_large``
+     - ``qos_arb_*``, ``sched_urgent``
+     - top level
+   * - queue: audio reserve, address map and bank hashing, hazards and
+       forwarding
+     - ``top_queue_settings``, ``top_feat_addr_map``, ``top_map_bursts``,
+       ``top_same_addr``, ``top_mp_fwd_stream``
+     - ``cmd_queue_*``, ``unit_axi_port_rt_2rank_low_map``
+     - top level
+   * - scheduler: bank state, adaptive page policy, read/write grouping
+       with watermarks, dual issue
+     - ``top_feat_page_policy``, ``top_r2_grouping``,
+       ``top_queue_settings``, ``top_feat_dual_issue``
+     - ``sched_*``, ``bsl_sched_bank``
+     - top level
+   * - timing unit: four-activate window, two live timing banks
+     - ``top_sw_faw``, ``top_sw_min_spacing``, ``top_timing_commit``
+     - ``timing_swap``, ``timing_faw_swap``
+     - top level
+   * - refresh unit: all-bank and per-bank refresh, MR4 polling, ZQ
+       calibration
+     - ``top_maint_refresh_allbank``, ``top_maint_refresh_temps``,
+       ``top_maint_polling_saturated``, ``top_edge_ref_enables``,
+       ``top_maint_poll_no_pace``
+     - ``refresh_*``
+     - top level, ZQ held back by unbroken audio
+   * - power-down and self-refresh on idle timers, wake for audio
+     - ``top_maint_refresh_power``, ``top_maint_pd_rank_large``,
+       ``top_maint_sr_audio_entry``, ``top_maint_sr_phase*``,
+       ``top_maint_refresh_off_power``, ``top_switch_asleep``
+     - ``power_*``
+     - top level
+   * - operating-point switch: drain, precharge, self-refresh or idle,
+       handshakes, timing swap, MRW table
+     - ``top_sw_*``, ``top_maint_switch_debt_40``,
+       ``top_maint_refresh_off_switch``, ``top_switch_asleep``
+     - ``freq_*``
+     - top level
+   * - power-up sequencing and training
+     - ``top_maint_power_up*``, ``top_maint_training_*``,
+       ``top_maint_fatal_*``
+     - ``init_*``
+     - top level
+   * - datapath: write masks, read capture, 16 read slots per channel
+     - ``top_same_addr``, ``top_r1_audio_masked``, ``top_full_queues``
+     - ``dp_*``
+     - top level
+   * - shadowed timing sets
+     - ``top_timing_commit``, ``top_sw_min_spacing``
+     - ``regs_*``
+     - top level
+   * - each reset alone, in mid-traffic, and an access in the first cycle
+       after it
+     - ``top_reset``, ``top_edge_first_cycle``, ``top_ref_reset``,
+       ``top_maint_power_up*``, ``top_maint_refresh_ref_reset``,
+       ``top_edge_reset_handshake``, ``top_random_start``
+     - the reset tests of each unit list
+     - top level
+   * - audio read latency at most 150 cycles
+     - ``top_r6_audio_latency``, ``top_maint_audio_latency``,
+       ``top_maint_update_windows``, ``top_audio_window_*``,
+       ``top_queue_settings``, ``top_audio_window_late_refab``
+     - ``qos_arb_audio_large``, ``sched_random_audio``
+     - met, except a late PHY window paid by REFAB (known failure)
+   * - switch blackout at most 4 us, with 2 us relock
+     - ``top_sw_blackout_idle``, ``top_sw_blackout_sr``,
+       ``top_sw_underrun``
+     - ``freq_blackout``
+     - met
+   * - no audio FIFO underrun over 100 random switches
+     - ``top_sw_underrun``
+     - ``freq_random``
+     - met
+   * - utilization at least 85%, sequential 64-byte reads
+     - ``top_util_seq``, ``top_maint_util_seq``
+     -
+     - met
+   * - utilization at least 55%, random 2:1 mix from three ports
+     - ``top_util_mix_large``, ``top_maint_util_mix_large``
+     -
+     - met, large build only
+   * - zero constraint violations reported by the device model
+     - every top-level test
+     - ``models_checker``
+     - met
+   * - each constraint hit at exactly its minimum in a directed test
+     - ``top_min_spacing_4tck``, ``top_max_spacing``,
+       ``top_maint_min_spacing_*``, ``top_feat_rpab_exact``,
+       ``top_r10_bl_pairs``, ``top_burst_gap_4tck``
+     - ``timing_min``
+     - met, some hits rest on the random stream
+   * - corner cases of the requirements
+     - the tests of Cases of the review
+     - ``timing_faw_swap``, ``freq_pay_wait``
+     - top level
+   * - proofs of the timing counters, bank state and no command while the
+       clock is stretched, also run as assertions
+     - the bound assertions in every test
+     - the proofs of ``dv/formal``
+     - top level by assertion
+
+Each wait that the specification bounds is driven to its bound by at least
+one top-level test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - wait
+     - top-level tests
+   * - queue, write buffer and read buffers full
+     - ``top_full_queues``, ``top_audio_rready_hold``, ``top_mp_audio_rready``
+   * - audio reserve at 0 and at 4
+     - ``top_queue_settings``
+   * - starvation timers at 0, 16, 64 and 1,023 cycles
+     - ``top_starve_limits_large``, ``top_mp_starve``, ``top_feat_urgency_large``
+   * - PHY windows at their maximum, held requests, late payment
+     - ``top_maint_phy_stuck_*``, ``top_maint_window_drain``,
+       ``top_audio_window_*``, ``top_maint_update_debt_limit``,
+       ``top_maint_ctrlupd_audio_late``
+   * - switch handshake timeout, payment at the limit level
+     - ``top_sw_timeout``, ``top_maint_fatal_switch_timeout``,
+       ``top_sw_debt_limit_audio``, ``top_maint_switch_debt_40``
+   * - self-refresh wake at tSR and tXSR, and a switch from sleeping ranks
+     - ``top_maint_sr_audio_entry``, ``top_maint_sr_phase*``,
+       ``top_maint_min_spacing_low``, ``top_maint_min_spacing_high``,
+       ``top_switch_asleep``
+   * - MRR readout before a switch, poll in refresh miss
+     - ``top_maint_switch_poll_rise``, ``top_maint_audio_mrr``,
+       ``top_maint_poll_no_pace``
+   * - initialization and training timeout
+     - ``top_maint_training_timeout``, ``top_maint_fatal_init_timeout``
 
 Cover points
 ------------
