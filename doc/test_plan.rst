@@ -1692,6 +1692,27 @@ guard and the reference model judge every one of them.
        SRE. At least two switches are requested from each of the three
        sleeping states. The data reads back as the reference model
        predicts, with no device violation
+   * - ``top_switch_bursts``
+     - a 16 KB region preloaded, then random bursts of every type, size and
+       strobe pattern from every port kept in flight over it, up to three
+       queued per port, while twelve events come 800 to 3,000 cycles apart:
+       eight switches to random points with a random self-refresh choice
+       and MRW tables of 0 to 8 entries, and four PHY windows of 40 ns on
+       channel 0, updates and master windows in turn, with PHY_MASTER.DEFER
+       at 16 ticks so that a master window between switches runs alone.
+       Then the region is read back at point 0
+     - every switch ends within 30 us with the checks of the switch tests,
+       every window is granted within 20,000 cycles, every read returns what
+       the reference model predicts, no device violation, and the switch
+       unit's assertions, among them its bound on a real-time port hold.
+       The large build fails that bound (a known failure), because audio
+       bursts beyond the queue reserve fall outside the audio latency bound
+       that the hold bound is built on
+   * - ``top_switch_bursts_audio64``
+     - as ``top_switch_bursts``, with the audio port kept to 64-byte reads
+       and writes, at most two outstanding each way, so that its bursts fit
+       the queue reserve
+     - as ``top_switch_bursts``
 
 Measurements
 ------------
@@ -1782,8 +1803,8 @@ still stands against it.
    * - AXI4 bursts of every type, size and alignment, split into 32- and
        64-byte accesses, with strobes
      - ``top_bursts``, ``top_fixed_bursts``, ``top_map_bursts``,
-       ``top_edge_w_before_aw``, ``top_edge_wlast_ignored``,
-       ``top_same_addr``
+       ``top_switch_bursts*``, ``top_edge_w_before_aw``,
+       ``top_edge_wlast_ignored``, ``top_same_addr``
      - ``unit_axi_port_random_*``, ``unit_axi_port_stream``
      - top level
    * - DECERR, SLVERR and exclusive access
@@ -1827,7 +1848,8 @@ still stands against it.
    * - PHY status, training, update and master windows
      - ``top_maint_training_*``, ``top_maint_update_windows``,
        ``top_maint_window_drain``, ``top_maint_phy_stuck_*``,
-       ``top_audio_window_*``, ``top_maint_ctrlupd_audio*``
+       ``top_audio_window_*``, ``top_maint_ctrlupd_audio*``,
+       ``top_switch_bursts*``
      - ``init_*``
      - top level, audio miss of a late payment by REFAB
    * - command set at every DFI phase, with bank, row, column and chip
@@ -1920,9 +1942,11 @@ still stands against it.
    * - operating-point switch: drain, precharge, self-refresh or idle,
        handshakes, timing swap, MRW table
      - ``top_sw_*``, ``top_maint_switch_debt_40``,
-       ``top_maint_refresh_off_switch``, ``top_switch_asleep``
+       ``top_maint_refresh_off_switch``, ``top_switch_asleep``,
+       ``top_switch_bursts*``
      - ``freq_*``
-     - top level
+     - top level, a real-time port hold past its bound under audio bursts
+       beyond the queue reserve
    * - power-up sequencing and training
      - ``top_maint_power_up*``, ``top_maint_training_*``,
        ``top_maint_fatal_*``

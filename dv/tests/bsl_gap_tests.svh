@@ -12,6 +12,11 @@ class bsl_gap_tests extends bsl_release_tests;
   logic [MAX_RANKS-1:0] rank_in_pd[MAX_CHANNELS];
   bit                   sleep_watching;
 
+  // Background bursts of every type, with the audio port kept to 64-byte
+  // blocks inside its queue reserve where audio_blocks is set
+  bit                   bursts_on;
+  bit                   audio_blocks;
+
   function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
     super.new(tb, apb_vif, axi_vifs);
   endfunction
@@ -21,11 +26,15 @@ class bsl_gap_tests extends bsl_release_tests;
     base = base_name(test_name);
     super.configure_maintenance();
     if (base != "map_bursts" && base != "irq_errors" && base != "queue_settings" && base != "starve_limits" &&
-        base != "switch_asleep")
+        base != "switch_asleep" && base != "switch_bursts" && base != "switch_bursts_audio64")
       return;
     power_up_mode = 1;
     refresh_check_mode = 1;
     if (base == "irq_errors") refresh_cfg.temp_interval = 24'd100;
+    // A PHY master window waits up to its deferral for a switch, so a short
+    // one lets the windows between switches run alone within the test's wait
+    if (base == "switch_bursts" || base == "switch_bursts_audio64") init_cfg.master_defer = 16'd16;
+    audio_blocks = base == "switch_bursts_audio64";
     if (base == "switch_asleep") begin
       power_cfg.pd_enable = 1'b1;
       power_cfg.pd_idle = 12'd16;
@@ -42,6 +51,7 @@ class bsl_gap_tests extends bsl_release_tests;
       "queue_settings":  test_queue_settings(cycles > 0 ? cycles : 6000);
       "starve_limits":   test_starve_limits(cycles > 0 ? cycles : 12000);
       "switch_asleep":   test_switch_asleep();
+      "switch_bursts", "switch_bursts_audio64": test_switch_bursts();
       default: super.run_more(base, cycles, found);
     endcase
   endtask
@@ -553,6 +563,87 @@ class bsl_gap_tests extends bsl_release_tests;
     foreach (modes[m]) note($sformatf("%s: %0d of 4 switches requested in that state", modes[m], reached_count[m]));
     check(reached_count[0] >= 2 && reached_count[1] >= 2 && reached_count[2] >= 2,
           "fewer than two switches from each sleeping state");
+  endtask
+
+  // Bursts of every type across switches and PHY windows
+
+  // Random bursts of every type, size and strobe pattern from every port,
+  // kept in flight until stopped
+  task bursts_start(logic [AXI_ADDR_W-1:0] base, int span);
+    bursts_on = 1;
+    fork
+      while (bursts_on) begin
+        for (int p = 0; p < num_ports; p++) begin
+          if (masters[p].ar_q.size() + masters[p].aw_q.size() >= 3) continue;
+          if (p == 0 && audio_blocks) begin
+            logic [AXI_ADDR_W-1:0] a;
+            a = base + AXI_ADDR_W'(64 * $urandom_range(span / 64 - 1, 0));
+            if ($urandom_range(1, 0)) void'(write_block(0, a, 64, 1));
+            else void'(read_block(0, a, 64, 1));
+          end else begin
+            void'(random_burst(p, $urandom_range(1, 0), base, span, 16));
+          end
+        end
+        @(posedge tb.clk);
+      end
+    join_none
+  endtask
+
+  // Twelve events 800 to 3,000 cycles apart while the bursts run: eight
+  // switches to random points with random self-refresh choice and MRW tables
+  // of 0 to 8 entries, and four PHY windows of 40 ns on channel 0, updates
+  // and master windows in turn. Then the region is read back at point 0.
+  task test_switch_bursts();
+    logic [AXI_ADDR_W-1:0] base;
+    int windows;
+    base = 33'h0_0030_0000;
+    watch_windows();
+    switch_setup(0);
+    phy_setup('1, 1000.0, 8'h00, 8'h00, 2000.0, 0, 2, 0, 0.0, 40.0);
+    foreach (masters[p]) begin
+      masters[p].max_reads = 4;
+      masters[p].max_writes = 4;
+    end
+    if (audio_blocks) begin
+      masters[0].max_reads = 2;
+      masters[0].max_writes = 2;
+    end
+    note($sformatf("preload 16 KB, then bursts of every type from every port across switches and PHY windows%s",
+                   audio_blocks ? ", 64-byte blocks on the audio port" : ""));
+    for (int a = 0; a < 16384; a += 256) void'(write_block(be_port(a / 256), base + AXI_ADDR_W'(a), 256, 3));
+    drain(100000);
+    bursts_start(base, 16384);
+    windows = 0;
+    for (int k = 0; k < 12; k++) begin
+      repeat ($urandom_range(3000, 800)) @(posedge tb.clk);
+      if (k % 3 != 2) begin
+        int target;
+        target = random_other_point();
+        set_point(target, $urandom_range(1, 0), $urandom_range(8, 0), 2);
+        run_switch(target, 0, 30000.0);
+      end else begin
+        int grants_before;
+        longint unsigned stop_at;
+        bit master;
+        master = windows % 2;
+        grants_before = master ? mstr_ack_rises : upd_ack_rises;
+        note($sformatf("PHY %s window of 40 ns on channel 0 at point %0d", master ? "master" : "update", point_now));
+        if (master) phy_request_master(1, 40.0);
+        else phy_request_update(1, 40.0);
+        stop_at = tb.cycle + 20000;
+        while ((master ? mstr_ack_rises : upd_ack_rises) == grants_before && tb.cycle < stop_at) @(posedge tb.clk);
+        check((master ? mstr_ack_rises : upd_ack_rises) > grants_before,
+              $sformatf("PHY %s window %0d not granted within 20,000 cycles", master ? "master" : "update", windows));
+        windows++;
+      end
+    end
+    bursts_on = 0;
+    drain(100000);
+    if (point_now != 0) run_switch(0, 0, 30000.0);
+    note("read the region back");
+    for (int a = 0; a < 16384; a += 1024) void'(read_block(1, base + AXI_ADDR_W'(a), 1024, 1));
+    drain(100000);
+    note($sformatf("%0d reads and %0d writes checked", model.reads_checked, model.writes_checked));
   endtask
 
 endclass
