@@ -1713,6 +1713,22 @@ guard and the reference model judge every one of them.
        and writes, at most two outstanding each way, so that its bursts fit
        the queue reserve
      - as ``top_switch_bursts``
+   * - ``top_ref_reset_switch``
+     - the bursts of ``top_switch_bursts`` over another region. Six
+       reference resets of 2 to 5 us, each with a switch to a random point
+       through self-refresh or not: the reset asserted first and the switch
+       requested inside it, the switch requested first and the reset
+       asserted 0 to 1.5 us into it, and the reset held through a whole
+       switch, twice each. A read offered in the cycle after each release
+     - every switch ends within 30 us with the checks of the switch tests,
+       each read completes, STATUS.REF_FAULT falls within 2 us of the
+       release, IRQ_STATUS.REF_FAULT is set, the region reads back as the
+       reference model predicts, the device models' refresh accounting and
+       the audio guard hold. Both builds fail (known failures): the
+       fallback count of REF_FALLBACK runs fast at 80 and 40 MHz and the
+       time it gains is kept, so limit-class REFPBs pass waiting audio with
+       2 to 7 us left before the limit, and the large build pulls in one
+       and two per-bank refreshes past the pull-in limit
 
 Measurements
 ------------
@@ -1894,7 +1910,8 @@ still stands against it.
        ``top_maint_temp_drift*``, the refresh rule tests,
        ``top_sw_blackout_4x``
      - ``refresh_*``, ``reftime_*``
-     - top level, a late MR4 poll can pass the limit (no test)
+     - top level, a late MR4 poll can pass the limit (no test), the pull-in
+       limit passed after reference resets at 80 and 40 MHz
    * - no best-effort request passes waiting audio, and audio never waits
        behind a refresh that could be postponed
      - the audio guard in every test, ``top_r1_audio_masked``,
@@ -1903,7 +1920,8 @@ still stands against it.
        ``top_sw_accept_cycle``
      - ``qos_arb_audio_large``, ``sched_random_audio``,
        ``refresh_poll_audio*``
-     - top level, a late MR4 poll passes audio by design
+     - top level, a late MR4 poll passes audio by design, limit-class
+       refresh passes audio early after reference resets at 80 and 40 MHz
    * - arbiter: strict audio priority, weighted round-robin, starvation
        timers and urgency
      - ``top_edge_qos_weight``, ``top_mp_starve``, ``top_feat_urgency``,
@@ -1964,9 +1982,11 @@ still stands against it.
        after it
      - ``top_reset``, ``top_edge_first_cycle``, ``top_ref_reset``,
        ``top_maint_power_up*``, ``top_maint_refresh_ref_reset``,
-       ``top_edge_reset_handshake``, ``top_random_start``
+       ``top_edge_reset_handshake``, ``top_random_start``,
+       ``top_ref_reset_switch``
      - the reset tests of each unit list
-     - top level
+     - top level, refresh and audio rules broken after reference resets at
+       80 and 40 MHz
    * - audio read latency at most 150 cycles
      - ``top_r6_audio_latency``, ``top_maint_audio_latency``,
        ``top_maint_update_windows``, ``top_audio_window_*``,

@@ -26,7 +26,8 @@ class bsl_gap_tests extends bsl_release_tests;
     base = base_name(test_name);
     super.configure_maintenance();
     if (base != "map_bursts" && base != "irq_errors" && base != "queue_settings" && base != "starve_limits" &&
-        base != "switch_asleep" && base != "switch_bursts" && base != "switch_bursts_audio64")
+        base != "switch_asleep" && base != "switch_bursts" && base != "switch_bursts_audio64" &&
+        base != "ref_reset_switch")
       return;
     power_up_mode = 1;
     refresh_check_mode = 1;
@@ -52,6 +53,7 @@ class bsl_gap_tests extends bsl_release_tests;
       "starve_limits":   test_starve_limits(cycles > 0 ? cycles : 12000);
       "switch_asleep":   test_switch_asleep();
       "switch_bursts", "switch_bursts_audio64": test_switch_bursts();
+      "ref_reset_switch": test_ref_reset_switch();
       default: super.run_more(base, cycles, found);
     endcase
   endtask
@@ -644,6 +646,90 @@ class bsl_gap_tests extends bsl_release_tests;
     for (int a = 0; a < 16384; a += 1024) void'(read_block(1, base + AXI_ADDR_W'(a), 1024, 1));
     drain(100000);
     note($sformatf("%0d reads and %0d writes checked", model.reads_checked, model.writes_checked));
+  endtask
+
+  // Reference reset across switches
+
+  // Bursts of every type from every port. Six times a reference reset of 2
+  // to 5 us: asserted before a switch to a random point, asserted 0 to 1.5 us
+  // into one, or asserted with a switch running through all of it, each
+  // switch through self-refresh or not at random. After each reset a read
+  // offered right after the release, and STATUS.REF_FAULT low again.
+  task test_ref_reset_switch();
+    logic [AXI_ADDR_W-1:0] base;
+    logic [APB_DATA_W-1:0] data;
+    base = 33'h0_0050_0000;
+    switch_setup(0);
+    foreach (masters[p]) begin
+      masters[p].max_reads = 4;
+      masters[p].max_writes = 4;
+    end
+    note("preload 16 KB, then bursts of every type from every port and reference resets across switches");
+    for (int a = 0; a < 16384; a += 256) void'(write_block(be_port(a / 256), base + AXI_ADDR_W'(a), 256, 3));
+    drain(100000);
+    bursts_start(base, 16384);
+    for (int k = 0; k < 6; k++) begin
+      int target;
+      real hold_ns;
+      bsl_axi_txn r;
+      repeat ($urandom_range(3000, 1000)) @(posedge tb.clk);
+      target = random_other_point();
+      set_point(target, $urandom_range(1, 0), $urandom_range(8, 0), 2);
+      hold_ns = 2000.0 + 1000.0 * $urandom_range(3, 0);
+      case (k % 3)
+        0: begin
+          note($sformatf("reset %0d: reference reset of %0.0f ns, then a switch inside it", k, hold_ns));
+          reference_reset(1);
+          fork
+            run_switch(target, 0, 30000.0);
+            begin
+              wait_ns(hold_ns);
+              reference_reset(0);
+            end
+          join
+        end
+        1: begin
+          real into_ns;
+          into_ns = 100.0 * $urandom_range(15, 0);
+          note($sformatf("reset %0d: a switch, with a reference reset of %0.0f ns %0.0f ns into it", k, hold_ns,
+                         into_ns));
+          fork
+            run_switch(target, 0, 30000.0);
+            begin
+              wait_ns(into_ns);
+              reference_reset(1);
+              wait_ns(hold_ns);
+              reference_reset(0);
+            end
+          join
+        end
+        default: begin
+          note($sformatf("reset %0d: a reference reset held through a whole switch", k));
+          reference_reset(1);
+          run_switch(target, 0, 30000.0);
+          reference_reset(0);
+        end
+      endcase
+      @(posedge tb.clk);
+      r = read_block(be_port(k), base + AXI_ADDR_W'(2048 * (k % 8)), 64, 2);
+      wait_done(r, 40000);
+      begin
+        real stop_at;
+        stop_at = tb.now_ns + 2000.0;
+        do reg_read(REG_STATUS, data);
+        while (data[STATUS_REF_FAULT] && tb.now_ns < stop_at);
+      end
+      check(!data[STATUS_REF_FAULT], $sformatf("STATUS.REF_FAULT still high 2 us after reference reset %0d", k));
+    end
+    bursts_on = 0;
+    drain(100000);
+    if (point_now != 0) run_switch(0, 0, 30000.0);
+    reg_read(REG_IRQ_STATUS, data);
+    check(data[0], "IRQ_STATUS.REF_FAULT not set by the reference resets");
+    clear_irq(32'h1);
+    note("read the region back");
+    for (int a = 0; a < 16384; a += 1024) void'(read_block(1, base + AXI_ADDR_W'(a), 1024, 1));
+    drain(100000);
   endtask
 
 endclass
