@@ -1,4 +1,4 @@
-// Address map bursts, error interrupts and queue setting tests
+// Map, interrupt, limit, sleep and reference reset tests
 
 class bsl_gap_tests extends bsl_release_tests;
 
@@ -454,7 +454,7 @@ class bsl_gap_tests extends bsl_release_tests;
     join_none
   endtask
 
-  // Every rank of every channel in the given mask of states
+  // Every rank of every channel in self-refresh, or asleep in either state
   function bit all_asleep(bit self_refresh);
     logic [MAX_RANKS-1:0] every;
     every = MAX_RANKS'((1 << num_ranks) - 1);
