@@ -675,8 +675,8 @@ registers running. The controller counts reference time from its own clock
 interrupt and resynchronizes when the reference counter restarts. The jump
 of the counter is never counted as elapsed time. Across the fault the counted
 time is never behind real time by more than one tick, and runs ahead by at
-most two ticks plus the rounding of REF_FALLBACK, so refresh is never owed
-unseen. Nothing at the ports marks the first cycle after a reference reset.
+most two ticks plus the rounding of REF_FALLBACK (at most 0.2% with the
+reset values), so refresh is never owed unseen. Nothing at the ports marks the first cycle after a reference reset.
 
 AXI behaviour
 -------------

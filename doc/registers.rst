@@ -712,10 +712,13 @@ Reference fallback (REF_FALLBACK)
 
 While the reference clock is missing, the controller counts one reference
 tick every REF_FALLBACK.POINTn controller cycles at operating point ``n``.
-Round the value down, so that time is never counted late and refresh is
-never owed unseen. The reset values assume that point ``n`` runs at
-320 / 2^n MHz, giving 13, 6, 3 and 1 cycles for the 24.576 MHz reference.
-Program them again if your points run at other clocks.
+Each field holds the cycles per tick in sixteenths, with four integer and
+four fraction bits, so 16 to 255 give 1 to 15.94 cycles. Values 0 to 15 act
+as 16. Round the value down, so that time is never counted late and refresh
+is never owed unseen. The reset values assume that point ``n`` runs at
+320 / 2^n MHz, giving 208, 104, 52 and 26 (13.0, 6.5, 3.25 and 1.625 cycles)
+for the 24.576 MHz reference. Program them again if your points run at other
+clocks.
 
 .. list-table::
    :header-rows: 1
@@ -730,25 +733,25 @@ Program them again if your points run at other clocks.
      - POINT0
      - 7:0
      - RW
-     - 0xd
-     - Controller cycles per reference tick at point 0
+     - 0xd0
+     - Controller cycles per reference tick at point 0, in sixteenths
    * -
      - POINT1
      - 15:8
      - RW
-     - 0x6
+     - 0x68
      - The same at point 1
    * -
      - POINT2
      - 23:16
      - RW
-     - 0x3
+     - 0x34
      - The same at point 2
    * -
      - POINT3
      - 31:24
      - RW
-     - 0x1
+     - 0x1a
      - The same at point 3
 
 Timing sets

@@ -1720,11 +1720,7 @@ guard and the reference model judge every one of them.
        each read completes, STATUS.REF_FAULT falls within 2 us of the
        release, IRQ_STATUS.REF_FAULT is set, the region reads back as the
        reference model predicts, the device models' refresh accounting and
-       the audio guard hold. Both builds fail (known failures): the
-       fallback count of REF_FALLBACK runs fast at 80 and 40 MHz and the
-       time it gains is kept, so limit-class REFPBs pass waiting audio with
-       2 to 7 us left before the limit, and the large build pulls in one
-       and two per-bank refreshes past the pull-in limit
+       the audio guard hold
 
 Measurements
 ------------
@@ -2607,21 +2603,27 @@ never fall behind real time by more than one tick.
      - controller clock
      - what it checks
    * - ``reftime_320``
-     - 320 MHz, 13 cycles a tick
+     - 320 MHz, 208 sixteenths a tick
      - power-up with the reference first, five 5 us windows each with one
        0.25 us stretch, a 5 us reference reset in mid-run (fault raised and
        cleared), windows after it, a controller reset alone and windows
        after it
    * - ``reftime_160``
-     - 160 MHz, 6 cycles a tick
+     - 160 MHz, 104 sixteenths a tick
      - the same sequence
    * - ``reftime_40``
-     - 40 MHz, 1 cycle a tick
+     - 40 MHz, 26 sixteenths a tick
      - the same sequence
    * - ``reftime_late_320``, ``reftime_late_40``
      - 320 and 40 MHz
      - power-up with the reference held in reset for 3 us after the
        controller (fault raised after the grace), then the same sequence
+   * - ``reftime_fallback_points``
+     - 320, 160, 80 and 40 MHz in turn, at the REF_FALLBACK reset value of
+       each
+     - a 200 us reference reset at each clock, after which the counted ticks
+       must be within one tick behind and 0.2% of the fault time plus two
+       ticks ahead of the real count, with one tick a cycle at most
 
 Register file
 ~~~~~~~~~~~~~

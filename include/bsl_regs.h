@@ -189,9 +189,9 @@
 #define BSL_QOS_STARVE_LIMIT_SHIFT          16
 #define BSL_QOS_STARVE_LIMIT_MASK           0x03FF0000u
 
-/* Controller cycles per reference tick, per operating point */
+/* Controller cycles per reference tick in sixteenths (4.4), per operating point */
 #define BSL_REF_FALLBACK_OFFSET             0x040u
-#define BSL_REF_FALLBACK_RESET              0x0103060Du
+#define BSL_REF_FALLBACK_RESET              0x1A3468D0u
 #define BSL_REF_FALLBACK_POINT0_SHIFT       0
 #define BSL_REF_FALLBACK_POINT0_MASK        0x000000FFu
 #define BSL_REF_FALLBACK_POINT1_SHIFT       8

@@ -27,7 +27,7 @@ Ports
      - controller clock and reset
    * - ``i_fallback_cycles``
      - in
-     - controller cycles per reference tick at the operating point in force
+     - controller cycles per reference tick at the operating point in force, in sixteenths
    * - ``o_ticks``
      - out
      - reference ticks elapsed in this cycle, 0 to 15, registered
@@ -58,18 +58,28 @@ Fallback
 
 When the flag drops, or a difference above the bound is seen, the unit counts
 one tick at once for the tick in progress, raises ``o_fault``, and from then
-on counts one tick every ``i_fallback_cycles`` controller cycles (0 acts as
-1). The register file gives the value for the operating point in force, which
-you should round down (13 at 320 MHz), so the fallback count runs ahead of
-real time and refresh is never owed unseen. When the flag is set again, the
+on counts one tick every ``i_fallback_cycles`` controller cycles. The value
+is in sixteenths of a cycle (four integer and four fraction bits), so 16 to
+255 give 1 to 15.94 cycles a tick, and 0 to 15 act as 16. An accumulator
+adds 16 in every cycle. When the sum reaches the value, a tick is counted
+and the value is taken off, so the fraction carries over and at most one
+tick is counted in a cycle. After a tick the accumulator keeps at most 15,
+so a smaller value after a switch adds one tick at most.
+
+The register file gives the value for the operating point in force, which
+you should round down (208 at 320 MHz, for 13.02 cycles), so the fallback
+count runs ahead of real time and refresh is never owed unseen. The reset
+values are 208, 104, 52 and 26 for 320, 160, 80 and 40 MHz, against
+13.02, 6.51, 3.255 and 1.628 cycles. When the flag is set again, the
 first valid sample becomes the new base and its jump is not counted. A part
 tick in progress at that moment is counted as a whole one. ``o_fault`` drops
 in the same cycle. The interrupt status in the register file keeps the event.
 
 Across a reference fault, the counted time is never behind real time by more
 than one tick. It runs ahead by at most two ticks plus the rounding of
-``i_fallback_cycles`` for the time the fault lasts (0.2% at 320 MHz with 13,
-and 63% at 40 MHz with 1).
+``i_fallback_cycles`` for the time the fault lasts. With the reset values
+the rounding is 0.16% at every point, within 0.2%, or about 8 ticks in a
+200 us fault.
 
 Resets
 ------

@@ -21,6 +21,8 @@ module bsl_reftime
   localparam int BOOT_TICKS = 16;
   localparam int BOOT_W = $clog2(BOOT_TICKS + 1);
   localparam int FALLBACK_W = 8;
+  localparam int SUM_W = FALLBACK_W + 1;
+  localparam int ONE_CYCLE = 16;
 
   typedef struct packed {
     logic               valid;
@@ -106,11 +108,20 @@ module bsl_reftime
 
   logic [   COUNT_W-1:0] elapsed;
   logic                  elapsed_ok;
+  logic [FALLBACK_W-1:0] fallback_period;
+  logic [     SUM_W-1:0] fallback_sum;
+  logic [     SUM_W-1:0] fallback_rest;
   logic                  fallback_tick;
 
   assign elapsed = sample_count_r - last_count_r;
   assign elapsed_ok = sample_valid_r && (elapsed <= COUNT_W'(MAX_TICKS));
-  assign fallback_tick = ({1'b0, fallback_count_r} + 1'b1 >= {1'b0, i_fallback_cycles});
+
+  // Add one cycle in sixteenths, and take a tick off when the sum reaches the period
+  assign fallback_period = (i_fallback_cycles < FALLBACK_W'(ONE_CYCLE)) ?
+      FALLBACK_W'(ONE_CYCLE) : i_fallback_cycles;
+  assign fallback_sum = {1'b0, fallback_count_r} + SUM_W'(ONE_CYCLE);
+  assign fallback_tick = (fallback_sum >= {1'b0, fallback_period});
+  assign fallback_rest = fallback_sum - {1'b0, fallback_period};
 
   always_comb begin
     synced_nxt = synced_r;
@@ -131,8 +142,15 @@ module bsl_reftime
         ticks_nxt  = TICKS_W'(1);
       end
     end else begin
-      // Count on the controller clock
-      fallback_count_nxt = fallback_tick ? '0 : fallback_count_r + 1'b1;
+      // Count on the controller clock. Keep less than a cycle after a tick, so that a smaller
+      // period after a switch adds one tick at most.
+      if (!fallback_tick) begin
+        fallback_count_nxt = FALLBACK_W'(fallback_sum);
+      end else if (fallback_rest < SUM_W'(ONE_CYCLE)) begin
+        fallback_count_nxt = FALLBACK_W'(fallback_rest);
+      end else begin
+        fallback_count_nxt = FALLBACK_W'(ONE_CYCLE - 1);
+      end
       ticks_nxt = TICKS_W'(fallback_tick);
 
       if (sample_valid_r) begin

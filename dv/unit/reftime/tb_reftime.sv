@@ -8,11 +8,17 @@ module tb_reftime;
   localparam realtime WINDOW = 5_000.0;
   localparam realtime STRETCH = 250.0;
   localparam realtime REF_RESET_LENGTH = 5_000.0;
+  localparam realtime LONG_RESET_LENGTH = 200_000.0;
+  localparam real FAST_LIMIT = 0.002;
+  localparam int NUM_POINTS = 4;
+  localparam int POINT_PS[NUM_POINTS] = '{3125, 6250, 12500, 25000};
+  localparam int POINT_FALLBACK[NUM_POINTS] = '{208, 104, 52, 26};
 
   string   name;
   realtime clk_period;
   int      fallback;
   bit      late_reference;
+  bit      fallback_points;
 
   logic ref_clk = 1'b0;
   logic ref_rst_n = 1'b0;
@@ -106,8 +112,10 @@ module tb_reftime;
 
   // Ticks that fallback counting gains on real time over a number of cycles
   function automatic longint fallback_excess(longint cycles_in_fault);
-    return longint'($ceil(real'(cycles_in_fault) * (REF_PERIOD - real'(fallback) * clk_period) /
-                          (real'(fallback) * REF_PERIOD)));
+    realtime tick_period;
+    tick_period = real'(fallback) * clk_period / 16.0;
+    return longint'($ceil(real'(cycles_in_fault) * (REF_PERIOD - tick_period) /
+                          (tick_period * REF_PERIOD) * clk_period));
   endfunction
 
   // Window checks
@@ -132,12 +140,13 @@ module tb_reftime;
 
     if (!$value$plusargs("name=%s", name)) name = "reftime";
     late_reference = $test$plusargs("late_reference");
+    fallback_points = $test$plusargs("fallback_points");
     if (!$value$plusargs("clk_ps=%d", fallback)) fallback = 3125;
     clk_period = real'(fallback) / 1000.0;
-    fallback = int'($floor(REF_PERIOD / clk_period));
+    fallback = int'($floor(16.0 * REF_PERIOD / clk_period));
     fallback_cycles = 8'(fallback);
-    $display("tb_reftime: controller period %0.3f ns, %0d cycles a tick in fallback", clk_period,
-             fallback);
+    $display("tb_reftime: controller period %0.3f ns, %0d sixteenths of a cycle a tick in fallback",
+             clk_period, fallback);
 
     if (!late_reference) begin
       // Power-up, reference first
@@ -168,6 +177,49 @@ module tb_reftime;
       fault_seen = 1'b0;
       fault_cycles = 0;
       fault_ticks = 0;
+    end
+
+    // Long reference reset at the reset value of every operating point
+    if (fallback_points) begin
+      for (int p = 0; p < NUM_POINTS; p++) begin
+        longint real_delta;
+        longint fault_real;
+        longint high_slack;
+        @(posedge clk);
+        clk_period = real'(POINT_PS[p]) / 1000.0;
+        fallback = POINT_FALLBACK[p];
+        fallback_cycles = 8'(fallback);
+        #2000.0;
+        @(posedge clk);
+        counted_start = counted;
+        edges_start = ref_edges;
+        fault_cycles = 0;
+        fault_seen = 1'b0;
+        in_ref_fault_window = 1'b1;
+        @(posedge ref_clk) ref_rst_n <= 1'b0;
+        #(LONG_RESET_LENGTH) @(posedge ref_clk) ref_rst_n <= 1'b1;
+        #3000.0;
+        if (!fault_seen || fault) begin
+          fail($sformatf("point %0d: fault seen %0b, still raised %0b", p, fault_seen, fault));
+        end
+        in_ref_fault_window = 1'b0;
+        @(posedge clk);
+        real_delta = ref_edges - edges_start;
+        fault_real = longint'($floor(real'(fault_cycles) * clk_period / REF_PERIOD));
+        high_slack = longint'($ceil(FAST_LIMIT * real'(fault_real))) + 2;
+        $display("tb_reftime: point %0d, %0d sixteenths at %0.3f ns: %0d fault cycles, %0d counted, %0d real, %0d allowed ahead",
+                 p, fallback, clk_period, fault_cycles, counted - counted_start, real_delta,
+                 high_slack);
+        check_window(counted_start, edges_start, $sformatf("long fallback at point %0d", p), 1,
+                     high_slack);
+      end
+      $display("tb_reftime: %0d cycles, %0d windows, largest step %0d, %0d errors", cycles,
+               windows_checked, max_ticks, errors);
+      if (errors != 0) begin
+        $fatal(1, "tb_reftime: %0d errors", errors);
+      end
+      $display("PASS %s", name);
+      $finish;
     end
 
     // Clean windows, with a stretch inside each
