@@ -193,7 +193,7 @@ module bsl_regs_general
     if (!i_rst_n) begin
       amap_r <= default_addr_map(NUM_CHANNELS, NUM_RANKS);
       cfg_r <= CTRL_CFG_DEFAULT;
-      // Cycles per 24.576 MHz tick at 320, 160, 80 and 40 MHz, rounded down
+      // Sixteenths of a cycle per 24.576 MHz tick at 320, 160, 80 and 40 MHz, rounded down
       fallback_r <= {8'd26, 8'd52, 8'd104, 8'd208};
     end else begin
       amap_r <= amap_nxt;
