@@ -331,9 +331,20 @@ module bsl_freq
         end
       end
 
-      // Drain queues, read data and write data
+      // Drain queues, read data and write data, and pay the debt that grows
+      // meanwhile. Audio held at the real-time port keeps a payment refresh
+      // off its rank, so while a channel reports one, that port alone is
+      // admitted and stops accepting. The queue status is trusted again only
+      // three cycles after admission is held once more.
       STEP_DRAIN: begin
-        if (dwelt(dwell_r, SETTLE_CYCLES) && drained) begin
+        if (i_pay_blocked != '0) begin
+          hold_admit_nxt = 1'b0;
+        end else if (!hold_admit_r) begin
+          hold_admit_nxt = 1'b1;
+          dwell_nxt = '0;
+        end
+        if (dwelt(dwell_r, SETTLE_CYCLES) && hold_admit_r && (i_pay_blocked == '0) && drained
+            && refresh_ready) begin
           step_nxt = STEP_PRECHARGE;
           dwell_nxt = '0;
           hold_queue_nxt = 1'b1;
@@ -357,15 +368,13 @@ module bsl_freq
           end
         end
         // Check the debt again before the clock handshake. A readout or the
-        // drain itself can leave it above the threshold, and audio held at
-        // its port would keep the payment off its rank, so go back to the
-        // payment with traffic running instead of waiting here.
+        // precharge itself can leave it above the threshold, and audio held
+        // at its port would keep the payment off its rank while the queue is
+        // held, so go back to the drain and pay there instead of waiting here.
         if (dwelt(dwell_r, SETTLE_CYCLES) && closed && req_r == '0) begin
           if (!refresh_ready) begin
-            step_nxt = STEP_PAY;
+            step_nxt = STEP_DRAIN;
             dwell_nxt = '0;
-            hold_admit_nxt = 1'b0;
-            hold_best_effort_nxt = 1'b0;
             hold_queue_nxt = 1'b0;
           end else if (!sr_used_r && (i_refresh_sr == '0)) begin
             step_nxt = STEP_QUIET;
@@ -652,8 +661,10 @@ module bsl_freq
   // Stop the real-time port accepting while a payment refresh waits on its
   // audio. A channel reports the wait until that refresh is decided, so the
   // hold lasts as long as the audio already accepted needs to issue, and
-  // audio that keeps a bank busy for good cannot stall the payment.
-  assign hold_accept_nxt = (step_nxt == STEP_PAY) && (i_pay_blocked != '0);
+  // audio that keeps a bank busy for good cannot stall the payment. In the
+  // drain, hold it only while that port alone is admitted.
+  assign hold_accept_nxt = (i_pay_blocked != '0)
+      && ((step_nxt == STEP_PAY) || ((step_nxt == STEP_DRAIN) && !hold_admit_nxt));
 
   // Outputs
   assign o_boot_done = boot_done_r;
@@ -833,14 +844,22 @@ module bsl_freq
 
   a_accept_in_payment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_hold_accept |-> step_r == STEP_PAY && $past(i_pay_blocked != '0))
+    o_hold_accept |-> (step_r inside {STEP_PAY, STEP_DRAIN}) && $past(i_pay_blocked != '0))
   else $error("real-time port held outside a blocked payment");
 
   a_admit_lead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $fell(o_hold_admit) |-> (step_r == STEP_IDLE) || (step_r == STEP_PAY) || ((step_r == STEP_MRW)
+    $fell(o_hold_admit) |-> (step_r == STEP_IDLE) || (step_r == STEP_PAY)
+      || ((step_r == STEP_DRAIN) && o_hold_accept) || ((step_r == STEP_MRW)
       && ((MRW_IDX_W + 1)'(mrw_count_r) <= mrw_index_r + (MRW_IDX_W + 1)'(2))))
-  else $error("admission opened outside the release or the last MRW's lead");
+  else $error("admission opened outside the release, the last MRW's lead or a blocked drain");
+
+  // In the drain only the real-time port is admitted, and only while it
+  // accepts nothing new
+  a_drain_admit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (step_r == STEP_DRAIN) && !o_hold_admit |-> o_hold_best_effort && o_hold_accept)
+  else $error("drain admitted best-effort work or new audio");
 
   a_sr_enter_no_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -148,6 +148,7 @@ module tb_freq
   int                                     wake_pct = 0;
   int                                     threshold = 2;
   logic                                   audio_block = 1'b0;
+  logic                                   port_audio = 1'b0;
   logic                                   late_report = 1'b0;
   int                                     pay_ticks = 0;
   int                                     max_ack_delay = 3;
@@ -181,6 +182,7 @@ module tb_freq
         .i_power_down_pct(power_down_pct),
         .i_wake_pct      (wake_pct),
         .i_audio_block   (audio_block),
+        .i_port_audio    (port_audio),
         .i_hold_admit    (hold_admit),
         .i_hold_accept   (hold_accept),
         .i_hold_queue    (hold_queue),
@@ -340,7 +342,10 @@ module tb_freq
   int                            escalations = 0;
   logic                          hold_queue_d = 1'b0;
   logic       [NUM_CHANNELS-1:0] refresh_ready_d = '0;
-  logic                          back_to_pay;
+  freq_step_e                    step_seen_d = STEP_IDLE;
+  int                            drain_pulses = 0;
+  int                            drain_returns = 0;
+  logic                          back_to_drain;
   logic                          clkgen_req_d = 1'b0;
   logic                          sr_enter_d = 1'b0;
   logic                          quiet_d = 1'b0;
@@ -352,8 +357,8 @@ module tb_freq
   logic       [NUM_CHANNELS-1:0] phy_start_d = '0;
   timing_t    [  NUM_POINTS-1:0] set_d;
 
-  // Switch sent back to its payment by a channel not ready after the precharge
-  assign back_to_pay = hold_queue_d && !hold_queue && !sw_swap && pay_refresh
+  // Switch sent back to its drain by a channel not ready after the precharge
+  assign back_to_drain = hold_queue_d && !hold_queue && !sw_swap && pay_refresh
       && (refresh_ready_d != '1);
 
   task automatic fail(string message);
@@ -392,8 +397,9 @@ module tb_freq
         $display("%0t: blackout %0.1f ns into point %0d", $realtime, blackout_last, expected_point);
       end
 
-      // Admission stops only once refresh is paid
-      if (hold_admit && !hold_admit_d) begin
+      // Admission stops only once refresh is paid, and stops again in the
+      // drain at the end of each hold of the real-time port
+      if (hold_admit && !hold_admit_d && step_seen_d != STEP_DRAIN) begin
         if (!in_switch) fail("admission held outside a switch");
         for (int c = 0; c < NUM_CHANNELS; c++) begin
           if (chan_debt[c] > threshold + 1) begin
@@ -603,10 +609,11 @@ module tb_freq
             admit_lead_cycle = cycle;
           end
           admit_leads++;
-        end else if (back_to_pay) begin
-          // A channel not ready at the end of the precharge sends the switch
-          // back to its payment with both holds dropped
-          $display("tb_freq: cycle %0d: switch back to its payment", cycle);
+        end else if (status.step == STEP_DRAIN) begin
+          // A payment that waits on audio held at the port admits that port
+          // alone in the drain
+          if (!hold_accept || !hold_best_effort) fail("drain admitted more than the held audio");
+          drain_pulses++;
         end else if (sw_count != 0) begin
           fail("admission held until the queue was released");
         end
@@ -619,7 +626,17 @@ module tb_freq
           sw_mrw_ack_cycle[c] = cycle;
         end
       end
-      if (!hold_queue && hold_queue_d && in_switch && sw_count > 0 && !back_to_pay) begin
+      // A channel not ready at the end of the precharge sends the switch back
+      // to its drain with admission still held
+      if (back_to_drain) begin
+        if (!hold_admit || !hold_best_effort) begin
+          fail("switch sent back from the precharge with admission open");
+        end
+        drain_returns++;
+        $display("tb_freq: cycle %0d: switch back to its drain", cycle);
+      end
+
+      if (!hold_queue && hold_queue_d && in_switch && sw_count > 0 && !back_to_drain) begin
         longint last_ack;
         longint due;
         bit all_acked;
@@ -640,7 +657,7 @@ module tb_freq
       end
 
       // Resume
-      if (!hold_queue && hold_queue_d && in_switch && !back_to_pay) begin
+      if (!hold_queue && hold_queue_d && in_switch && !back_to_drain) begin
         if (!sw_swap) fail("traffic resumed without a swap");
         if (sw_sr && chan_any_sr != '0) fail("traffic resumed in self-refresh");
         for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -668,6 +685,7 @@ module tb_freq
     pay_blocked_d <= pay_blocked;
     hold_queue_d <= hold_queue;
     refresh_ready_d <= refresh_ready;
+    step_seen_d <= freq_step_e'(status.step);
     clkgen_req_d <= clkgen_req;
     sr_enter_d <= sr_enter;
     quiet_d <= quiet;
@@ -1081,6 +1099,21 @@ module tb_freq
         end
       end
 
+      // Audio held at the real-time port during the drain and the precharge
+      // while the debt passes the threshold
+      "freq_drain_pay": begin
+        port_audio = 1'b1;
+        for (int i = 0; i < count; i++) begin
+          threshold = $urandom_range(3);
+          refresh_period = $urandom_range(24, 6);
+          max_ack_delay = $urandom_range(3);
+          if (i % 8 == 0) random_tables(4);
+          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+          settle($urandom_range(40, 2));
+        end
+        if (drain_pulses == 0) fail("no payment waited on held audio in the drain");
+      end
+
       // Blackout of the longest switches
       "freq_blackout": begin
         max_ack_delay = 2;
@@ -1112,6 +1145,8 @@ module tb_freq
              test_name, releases_timed, admit_leads);
     $display("%s: %0d real-time port holds, longest %0d cycles, %0d best-effort escalations",
              test_name, accept_holds, accept_longest, escalations);
+    $display("%s: %0d holds of the real-time port in the drain, %0d returns from the precharge",
+             test_name, drain_pulses, drain_returns);
     if (test_name == "freq_pay_wait" && (accept_holds == 0 || escalations == 0)) begin
       fail("payment ran without a real-time port hold or an escalation");
     end

@@ -17,6 +17,7 @@ module tb_freq_channel
     input int   i_power_down_pct,
     input int   i_wake_pct,
     input logic i_audio_block,
+    input logic i_port_audio,
 
     // Switch unit
     input  logic         i_hold_admit,
@@ -66,6 +67,7 @@ module tb_freq_channel
   int                                  exit_wait   [MAX_RANKS];
   int                                  debt;
   int                                  debt_clock;
+  bit                                  port_held;
   bit                                  pause_d;
   int                                  req_wait;
   int                                  req_delay;
@@ -123,6 +125,7 @@ module tb_freq_channel
       foreach (exit_wait[r]) exit_wait[r] = 0;
       debt = 0;
       debt_clock = 0;
+      port_held = 1'b0;
       pause_d = 1'b0;
       req_wait = 0;
       req_delay = 0;
@@ -202,9 +205,16 @@ module tb_freq_channel
           debt++;
         end
       end
+      // Audio accepted at the real-time port while admission is held keeps
+      // the payment off its rank until the port is admitted again
+      if (i_port_audio && i_traffic && i_pay_refresh && i_hold_admit && !i_hold_accept && !port_held
+          && $urandom_range(3) == 0) begin
+        port_held = 1'b1;
+      end
+
       // With audio blocking, every bank holds a queued audio entry until the
       // audio stops coming and the queue is empty
-      if (!decided && i_traffic && !pause_d && rank_sr == '0 && debt > 0
+      if (!decided && i_traffic && !pause_d && rank_sr == '0 && debt > 0 && !port_held
           && (!i_audio_block || ((i_hold_admit || i_hold_accept) && queue_count == 0))
           && (i_pay_refresh && debt > i_threshold || $urandom_range(
               99
@@ -286,11 +296,18 @@ module tb_freq_channel
       if (wdb_busy > 0) wdb_busy--;
 
       // Admission, with the status a cycle behind the queue as in the real channel
+      // The audio held at the port goes first, and nothing else is taken
+      // while the port is held
       if (admit) queue_count++;
       admit = take;
-      take  = i_traffic && !i_hold_admit && !(i_audio_block && i_hold_accept)
-          && queue_count < QUEUE_DEPTH - 2
-          && (i_audio_block || $urandom_range(2) == 0);
+      if (port_held && !i_hold_admit) begin
+        take = 1'b1;
+        port_held = 1'b0;
+      end else begin
+        take = i_traffic && !i_hold_admit && !((i_audio_block || i_port_audio) && i_hold_accept)
+            && queue_count < QUEUE_DEPTH - 2
+            && (i_audio_block || $urandom_range(2) == 0);
+      end
     end
 
     // Outputs
@@ -304,8 +321,8 @@ module tb_freq_channel
       o_status.banks_closed[r] <= (open[r] == '0);
     end
     o_refresh_ready <= (debt <= i_threshold);
-    o_pay_blocked <= i_audio_block && i_traffic && i_pay_refresh && (debt > i_threshold)
-        && (queue_count != 0);
+    o_pay_blocked <= i_traffic && i_pay_refresh && (debt > i_threshold)
+        && ((i_audio_block && (queue_count != 0)) || port_held);
     o_all_sr <= ((rank_sr & ALL_RANKS) == ALL_RANKS);
     o_cmd_valid <= decided;
     o_cmd <= cmd;
