@@ -768,12 +768,18 @@ the best-effort ports are held (``o_hold_best_effort``), so that saturating
 best-effort work can no longer keep the payment off its banks.
 A refresh still owed when the payment ends is kept off waiting audio as
 usual, because the steps that follow do not wait for it. The unit then
-holds admission, waits until every queue, write data buffer and
-in-flight read is empty, holds the queues, precharges every rank and, if the
-target point's table entry says so, puts every rank into self-refresh through
-``bsl_power``. From then until traffic resumes, refresh and power requests
-are paused (``i_maint_enable`` low), and debt keeps growing for ranks that
-are not in self-refresh. The unit then runs the clock-generator and PHY
+holds admission and waits until every queue, write data buffer and
+in-flight read is empty and every channel is ready again, so that the debt
+that grows during the drain is paid in the drain. While a channel reports
+a payment refresh waiting on audio that the real-time port holds, the port
+stops accepting and is the only port admitted, until the refresh is
+decided, because the admission hold would otherwise keep that audio, and
+the refresh behind it, waiting for good. The unit then holds the queues,
+precharges every rank and, if the target point's table entry says so,
+puts every rank into self-refresh through ``bsl_power``. From then until
+traffic resumes, refresh and power requests are paused (``i_maint_enable``
+low), and debt keeps growing for ranks that are not in self-refresh. The
+unit then runs the clock-generator and PHY
 handshakes, swaps the timing bank, exits self-refresh on every rank at once
 and plays the target point's MRW table. It opens admission again with the
 request of the second-to-last MRW entry (a table of one entry holds its
@@ -799,10 +805,10 @@ rank's poll waits for its readout, so the payment step does not end before
 the readout, and the switch unit checks ``i_refresh_ready`` again at the end
 of the precharge, before the self-refresh entry and the pause. If a channel
 is not ready then, because of a readout or of debt that grew during the
-drain, the switch goes back to the payment step, drops the admission and
-queue holds so that traffic runs again, and then drains and precharges
-again. It does not wait in the precharge step, because audio held at its
-port would keep the payment off its rank there. The clock handshake
+precharge, the switch goes back to the drain step with only the queue hold
+dropped, pays there as above and precharges again. It does not wait in the
+precharge step, because audio held at its port would keep the payment off
+its rank while the queue is held. The clock handshake
 therefore never starts with a debt that the threshold check has not seen.
 
 A switch is paid with REFAB, also in per-bank mode, because one REFAB pays
@@ -834,18 +840,19 @@ is the sum of five terms:
        is the debt at the request less the payment target and ``n = 8 - s /
        unit`` the units that a step gains
    * - acceptance pulses
-     - one pulse for each payment REFAB that audio blocks, at most one per
-       step of a rank that carries audio, each as long as the audio that the
-       real-time port holds takes to issue (see above)
+     - one pulse for each payment REFAB that audio blocks, in the payment
+       or the drain, at most one per step of a rank that carries audio, each
+       as long as the audio that the real-time port holds takes to issue
+       (see above)
    * - drain
-     - 16 tCK of data for each of the eight queue entries, the return of
-       the last read, and one payment REFAB with its close for the debt that
-       grows during the drain: 0.5 us at 320 MHz, 0.85 us at 80 MHz and
-       1.3 us at 40 MHz
+     - 16 tCK of data for each of the eight queue entries and one step
+       ``s`` for each REFAB of the debt that grows during the drain and the
+       precharge, one below 4x and two at 4x and 40 MHz: 0.45 us at
+       320 MHz, 0.79 us at 80 MHz and 1.24 us at 40 MHz (1.68 us at 4x)
    * - blackout
      - 4 us, the limit of the requirements
    * - one audio read
-     - 150 cycles of the target point
+     - 112 cycles of the target point
 
 The 60 ns are the close of a rank that took an ACT just before its REFAB
 (``ras`` and ``rp``). The payment target is the switch threshold, lowered
@@ -854,7 +861,25 @@ switch without self-refresh, and raised to ``postpone_limit - 19`` at 4x.
 You must keep ``switch_threshold`` at or above ``postpone_limit - 24``,
 which the reset values (32 and 8) meet, so that ``U`` is at most 24 below 4x
 and at most 19 at 4x. With the nominal set a step is 0.35 us at 320 MHz,
-0.39 us at 80 MHz and 0.44 us at 40 MHz.
+0.39 us at 80 MHz and 0.44 us at 40 MHz. The payment term also needs every
+rank above its target to be able to pay a REFAB at once, which in all-bank
+mode takes ``switch_threshold + pullin_limit`` of 8 or more. Below that, a
+rank whose debt is above the threshold but too small for a REFAB within the
+pull-in limit makes no request until its debt has grown enough, which takes
+up to seven units (3.4 us at 1x, four times as long at 0.25x).
+
+The drain term runs to the last traffic command, so the return of the last
+read lies in the blackout. The drain ends only once every channel is ready,
+and a return from the precharge comes only where the drain paid nothing, so
+the two pay no more REFABs than the drain term counts. A readout that
+raises the multiplier during the payment or the drain lowers the target and
+can add a REFAB for every eight units. The audio read term is the audio
+latency bound of 150 cycles less two of its terms that the first audio read
+after the release cannot meet. That read waited at the real-time port,
+whose pieces enter the queue before any best-effort piece, and every bank
+is closed at the release. It therefore depends on no best-effort entry (18
+cycles) and finds no row just opened on its bank (the rest of ``ras`` and
+``rp``, 20 cycles with the reset-default set).
 
 A rank whose debt is already inside its limit lead at the request pays
 REFPB at ``MPRI_LIMIT`` first, one unit each, and its REFAB waits for a
@@ -863,15 +888,21 @@ wait is part of the pulse term. With two ranks at 40 MHz and the nominal
 set the lead is 1.7 units at 1x, so a debt of ``postpone_limit - 2``
 reaches it within a unit of the request.
 
-Without pulses the sum is 10.2 us for a switch from 80 MHz to 40 MHz with
-``U`` of 24 (1.56 us of payment, 0.85 us of drain and 3.75 us for the
-audio read at 40 MHz), and 7.5 us for a switch from 40 MHz to 320 MHz. With
-the blackout budget of the switch unit instead of the 4 us limit (3.45 us
-into 40 MHz, 3.65 us out of it) the sums are 9.6 us and 7.2 us. A switch
-from 40 MHz then stays below the audio FIFO's 10 us while its pulses add at
-most 2.8 us. A pulse at 40 MHz is bounded only by the audio latency bound
-of 150 cycles (3.75 us), so the sum does not show the 10 us for every legal
-switch threshold, and the switch tests check the FIFO directly.
+Without pulses the sum is 9.2 us for a switch from 80 MHz to 40 MHz with
+``U`` of 24 (1.56 us of payment, 0.79 us of drain and 2.8 us for the audio
+read at 40 MHz), the worst pair of points, and 8.4 us for a switch from
+40 MHz to 80 MHz, the worst from 40 MHz. At 4x, where ``U`` is at most 19
+but a unit lasts 121 ns, the payment from 40 MHz takes five steps (2.2 us)
+and its drain two REFABs, and the switch from 40 MHz to 80 MHz reaches
+9.3 us. With the blackout budget of the switch unit instead of the 4 us
+limit (3.45 us into 40 MHz, 3.65 us out of it) the three sums are 8.6 us,
+8.1 us and 8.9 us. Without pulses the sum therefore stays below the audio
+FIFO's 10 us for every legal switch threshold. With pulses it does so only
+while they add at most 0.8 us to a switch from 80 MHz to 40 MHz and 0.7 us
+to a switch from 40 MHz (1.6 us below 4x). A pulse is bounded only by the
+audio latency bound of 150 cycles at the point of the payment (1.9 us at
+80 MHz, 3.75 us at 40 MHz), so the sum does not show the 10 us for a
+payment that audio blocks, and the switch tests check the FIFO directly.
 
 ``bsl_init`` runs after every controller reset. It asks ``bsl_freq`` to take
 the clock generator and the PHY to the boot point (``o_boot_req``), waits

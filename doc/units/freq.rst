@@ -36,9 +36,12 @@ the step code.
      - every channel reports ``i_refresh_ready``
    * - 2
      - ``DRAIN``
-     - ``o_hold_admit`` and ``o_hold_best_effort`` as well
+     - ``o_hold_admit`` and ``o_hold_best_effort`` as well, and
+       ``o_hold_accept`` in place of ``o_hold_admit`` while a channel
+       reports ``i_pay_blocked``
      - every channel has an empty queue, no read in flight and an empty
-       write data buffer
+       write data buffer, reports ``i_refresh_ready`` and no
+       ``i_pay_blocked``, and admission has been held for three cycles
    * - 3
      - ``PRECHARGE``
      - ``o_hold_queue`` as well, and a PREA at class ``MPRI_HOLD`` for each
@@ -47,8 +50,8 @@ the step code.
      - every rank of every channel has its banks closed, no PREA is
        pending and every channel reports ``i_refresh_ready``, and for a
        switch with self-refresh ``i_window_busy`` is low. A channel that is
-       not ready sends the switch back to ``PAY`` with the admission and
-       queue holds dropped.
+       not ready sends the switch back to ``DRAIN`` with the queue hold
+       dropped.
    * - 4
      - ``SELF_REFRESH`` (only when the target's ``self_refresh`` is set or
        a channel reports ``i_refresh_sr``)
@@ -109,11 +112,26 @@ channel with a rank at 4x reports ``i_refresh_sr``, and the switch then
 enters self-refresh at the end of ``PRECHARGE`` whatever the entry says. The
 multiplier cannot change after the drain, so the choice is made once.
 
+The drain pays the debt that grows while it runs. It ends only when every
+channel is ready again, so a payment refresh for that debt is decided
+before the queues are held. Audio held at the real-time port keeps such a
+refresh off its rank, and the admission hold would keep that audio at the
+port for good. While a channel reports ``i_pay_blocked`` in the drain, the
+unit therefore drops ``o_hold_admit`` and sets ``o_hold_accept``, so the
+real-time port alone is admitted and takes no new address. Its held audio
+reaches the queue and issues, the refresh is decided and the report ends.
+Admission is then held again, and the drain reads the queue status only
+three cycles later, because a piece admitted in the last cycle of the hold
+reaches the status that late. Without this, the precharge would find the
+channel not ready and the switch would return to ``PAY``, run best-effort
+traffic again and drain a second time (about 2 us at 40 MHz).
+
 ``i_refresh_ready`` is checked again at the end of ``PRECHARGE``. A channel
-that is not ready then, because debt grew in the drain or a poll's readout
-raised the multiplier, sends the switch back to ``PAY`` rather than making
-it wait, because audio held at its port would keep a payment refresh off its
-rank while admission is held.
+that is not ready then, because debt grew in the precharge or a poll's
+readout raised the multiplier, sends the switch back to ``DRAIN`` with only
+the queue hold dropped, rather than making it wait, because audio held at
+its port would keep a payment refresh off its rank while the queue is
+held.
 
 A channel reports ``i_pay_blocked`` once its payment refresh request has
 named, for two cycles in a row, a bank (or for a REFAB a rank) that the
@@ -125,11 +143,11 @@ payment ends. A limit-class REFPB that overtakes the blocked refresh does
 not end it, because near the limit at 40 MHz a unit falls due faster than
 the held audio drains, and a report that ended on each such REFPB would
 leave the payment without progress. ``o_hold_accept`` is set in the
-cycle after any channel reports, and the real-time port accepts no address
-while it is set. The port is held until the decision and not only until the
-bank is free, because a new audio address on that bank would otherwise block
-the refresh again before its precharge and ``rppb`` have passed. The
-specification bounds each pulse.
+cycle after any channel reports, in ``PAY`` and in ``DRAIN``, and the
+real-time port accepts no address while it is set. The port is held until
+the decision and not only until the bank is free, because a new audio
+address on that bank would otherwise block the refresh again before its
+precharge and ``rppb`` have passed. The specification bounds each pulse.
 
 Once ``PAY`` has lasted ``i_pay_wait`` reference ticks (the refresh setting
 ``escalate_wait``, 83 us by default), ``o_hold_best_effort`` stops admission
@@ -458,8 +476,13 @@ Every assertion is disabled during reset.
        the frozen swap cycle with a shift of -3 to 3
    * - ``a_hold_nested``, ``a_admit_lead``
      - the queue is held without admission held only in the MRW steps, and
-       admission opens only with the second-to-last entry's request, ahead
-       of a one-entry table's request, or at the release
+       admission opens only in the payment, in a drain hold of the
+       real-time port, with the second-to-last entry's request, ahead of a
+       one-entry table's request, or at the release
+   * - ``a_accept_in_payment``, ``a_drain_admit``
+     - the real-time port is held only in ``PAY`` or ``DRAIN`` after a
+       channel's report, and in ``DRAIN`` admission is open only for that
+       port while it is held
    * - ``a_sr_exclusive``
      - self-refresh entry and exit are never requested together
 
