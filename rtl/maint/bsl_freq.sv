@@ -331,10 +331,12 @@ module bsl_freq
         end
       end
 
-      // Drain queues, read data and write data, and pay the debt that grows
-      // meanwhile. Audio held at the real-time port keeps a payment refresh
-      // off its rank, so while a channel reports one, that port alone is
-      // admitted and stops accepting. The queue status is trusted again only
+      // Drain queues, read data and write data
+      //
+      // Audio held at the real-time port keeps a payment refresh for the debt
+      // that grows meanwhile off its rank. While a channel reports one, admit
+      // that port alone and stop it accepting, and do not end the drain, so
+      // that the refresh is decided here. Trust the queue status again only
       // three cycles after admission is held once more.
       STEP_DRAIN: begin
         if (i_pay_blocked != '0) begin
@@ -343,8 +345,7 @@ module bsl_freq
           hold_admit_nxt = 1'b1;
           dwell_nxt = '0;
         end
-        if (dwelt(dwell_r, SETTLE_CYCLES) && hold_admit_r && (i_pay_blocked == '0) && drained
-            && refresh_ready) begin
+        if (dwelt(dwell_r, SETTLE_CYCLES) && hold_admit_r && (i_pay_blocked == '0) && drained) begin
           step_nxt = STEP_PRECHARGE;
           dwell_nxt = '0;
           hold_queue_nxt = 1'b1;
@@ -368,13 +369,15 @@ module bsl_freq
           end
         end
         // Check the debt again before the clock handshake. A readout or the
-        // precharge itself can leave it above the threshold, and audio held
-        // at its port would keep the payment off its rank while the queue is
-        // held, so go back to the drain and pay there instead of waiting here.
+        // drain itself can leave it above the threshold, and audio held at
+        // its port would keep the payment off its rank, so go back to the
+        // payment with traffic running instead of waiting here.
         if (dwelt(dwell_r, SETTLE_CYCLES) && closed && req_r == '0) begin
           if (!refresh_ready) begin
-            step_nxt = STEP_DRAIN;
+            step_nxt = STEP_PAY;
             dwell_nxt = '0;
+            hold_admit_nxt = 1'b0;
+            hold_best_effort_nxt = 1'b0;
             hold_queue_nxt = 1'b0;
           end else if (!sr_used_r && (i_refresh_sr == '0)) begin
             step_nxt = STEP_QUIET;

@@ -344,8 +344,8 @@ module tb_freq
   logic       [NUM_CHANNELS-1:0] refresh_ready_d = '0;
   freq_step_e                    step_seen_d = STEP_IDLE;
   int                            drain_pulses = 0;
-  int                            drain_returns = 0;
-  logic                          back_to_drain;
+  int                            pay_returns = 0;
+  logic                          back_to_pay;
   logic                          clkgen_req_d = 1'b0;
   logic                          sr_enter_d = 1'b0;
   logic                          quiet_d = 1'b0;
@@ -357,8 +357,8 @@ module tb_freq
   logic       [NUM_CHANNELS-1:0] phy_start_d = '0;
   timing_t    [  NUM_POINTS-1:0] set_d;
 
-  // Switch sent back to its drain by a channel not ready after the precharge
-  assign back_to_drain = hold_queue_d && !hold_queue && !sw_swap && pay_refresh
+  // Switch sent back to its payment by a channel not ready after the precharge
+  assign back_to_pay = hold_queue_d && !hold_queue && !sw_swap && pay_refresh
       && (refresh_ready_d != '1);
 
   task automatic fail(string message);
@@ -428,9 +428,11 @@ module tb_freq
         accept_cycles = 0;
       end
 
-      // The queue is held only once every channel is drained
+      // The queue is held only once every channel is drained and no payment
+      // waits on audio held at the port
       if (hold_queue && !hold_queue_d) begin
         if (!hold_admit) fail("queue held while admission runs");
+        if (pay_blocked_d != '0) fail("queue held while a payment waits on held audio");
         if (chan_drained != '1)
           fail($sformatf("queue held before the drain ended (%b)", chan_drained));
       end
@@ -614,6 +616,11 @@ module tb_freq
           // alone in the drain
           if (!hold_accept || !hold_best_effort) fail("drain admitted more than the held audio");
           drain_pulses++;
+        end else if (back_to_pay) begin
+          // A channel not ready at the end of the precharge sends the switch
+          // back to its payment with both holds dropped
+          pay_returns++;
+          $display("tb_freq: cycle %0d: switch back to its payment", cycle);
         end else if (sw_count != 0) begin
           fail("admission held until the queue was released");
         end
@@ -626,17 +633,7 @@ module tb_freq
           sw_mrw_ack_cycle[c] = cycle;
         end
       end
-      // A channel not ready at the end of the precharge sends the switch back
-      // to its drain with admission still held
-      if (back_to_drain) begin
-        if (!hold_admit || !hold_best_effort) begin
-          fail("switch sent back from the precharge with admission open");
-        end
-        drain_returns++;
-        $display("tb_freq: cycle %0d: switch back to its drain", cycle);
-      end
-
-      if (!hold_queue && hold_queue_d && in_switch && sw_count > 0 && !back_to_drain) begin
+      if (!hold_queue && hold_queue_d && in_switch && sw_count > 0 && !back_to_pay) begin
         longint last_ack;
         longint due;
         bit all_acked;
@@ -657,7 +654,7 @@ module tb_freq
       end
 
       // Resume
-      if (!hold_queue && hold_queue_d && in_switch && !back_to_drain) begin
+      if (!hold_queue && hold_queue_d && in_switch && !back_to_pay) begin
         if (!sw_swap) fail("traffic resumed without a swap");
         if (sw_sr && chan_any_sr != '0) fail("traffic resumed in self-refresh");
         for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -1145,8 +1142,8 @@ module tb_freq
              test_name, releases_timed, admit_leads);
     $display("%s: %0d real-time port holds, longest %0d cycles, %0d best-effort escalations",
              test_name, accept_holds, accept_longest, escalations);
-    $display("%s: %0d holds of the real-time port in the drain, %0d returns from the precharge",
-             test_name, drain_pulses, drain_returns);
+    $display("%s: %0d holds of the real-time port in the drain, %0d returns to the payment",
+             test_name, drain_pulses, pay_returns);
     if (test_name == "freq_pay_wait" && (accept_holds == 0 || escalations == 0)) begin
       fail("payment ran without a real-time port hold or an escalation");
     end
