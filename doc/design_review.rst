@@ -637,7 +637,7 @@ the RTL changed.
      - high
      - No MR4 poll is issued from the switch request to the release, and
        switch readiness is checked again at the end of the precharge, so a
-       late readout sends the switch back to its drain, which pays it.
+       late readout sends the switch back to its payment.
      - ``top_maint_switch_poll_rise_*``, ``freq_random``
    * - D4
      - A PHY window's payment of 16 per-bank units at 320 MHz takes about

@@ -769,12 +769,12 @@ best-effort work can no longer keep the payment off its banks.
 A refresh still owed when the payment ends is kept off waiting audio as
 usual, because the steps that follow do not wait for it. The unit then
 holds admission and waits until every queue, write data buffer and
-in-flight read is empty and every channel is ready again, so that the debt
-that grows during the drain is paid in the drain. While a channel reports
-a payment refresh waiting on audio that the real-time port holds, the port
-stops accepting and is the only port admitted, until the refresh is
-decided, because the admission hold would otherwise keep that audio, and
-the refresh behind it, waiting for good. The unit then holds the queues,
+in-flight read is empty. While a channel reports a payment refresh waiting
+on audio that the real-time port holds, the port stops accepting and is the
+only port admitted, and the drain does not end, until the refresh is
+decided. The admission hold would otherwise keep that audio, and the
+refresh behind it, waiting until the precharge sent the switch back to its
+payment. The unit then holds the queues,
 precharges every rank and, if the target point's table entry says so,
 puts every rank into self-refresh through ``bsl_power``. From then until
 traffic resumes, refresh and power requests are paused (``i_maint_enable``
@@ -805,10 +805,10 @@ rank's poll waits for its readout, so the payment step does not end before
 the readout, and the switch unit checks ``i_refresh_ready`` again at the end
 of the precharge, before the self-refresh entry and the pause. If a channel
 is not ready then, because of a readout or of debt that grew during the
-precharge, the switch goes back to the drain step with only the queue hold
-dropped, pays there as above and precharges again. It does not wait in the
-precharge step, because audio held at its port would keep the payment off
-its rank while the queue is held. The clock handshake
+drain, the switch goes back to the payment step, drops the admission and
+queue holds so that traffic runs again, and then drains and precharges
+again. It does not wait in the precharge step, because audio held at its
+port would keep the payment off its rank there. The clock handshake
 therefore never starts with a debt that the threshold check has not seen.
 
 A switch is paid with REFAB, also in per-bank mode, because one REFAB pays
@@ -846,8 +846,8 @@ is the sum of five terms:
        (see above)
    * - drain
      - 16 tCK of data for each of the eight queue entries and one step
-       ``s`` for each REFAB of the debt that grows during the drain and the
-       precharge, one below 4x and two at 4x and 40 MHz: 0.45 us at
+       ``s`` for each REFAB of the debt that grows during the drain, one
+       below 4x and two at 4x and 40 MHz: 0.45 us at
        320 MHz, 0.79 us at 80 MHz and 1.24 us at 40 MHz (1.68 us at 4x)
    * - blackout
      - 4 us, the limit of the requirements
@@ -869,17 +869,20 @@ pull-in limit makes no request until its debt has grown enough, which takes
 up to seven units (3.4 us at 1x, four times as long at 0.25x).
 
 The drain term runs to the last traffic command, so the return of the last
-read lies in the blackout. The drain ends only once every channel is ready,
-and a return from the precharge comes only where the drain paid nothing, so
-the two pay no more REFABs than the drain term counts. A readout that
-raises the multiplier during the payment or the drain lowers the target and
-can add a REFAB for every eight units. The audio read term is the audio
-latency bound of 150 cycles less two of its terms that the first audio read
-after the release cannot meet. That read waited at the real-time port,
-whose pieces enter the queue before any best-effort piece, and every bank
-is closed at the release. It therefore depends on no best-effort entry (18
-cycles) and finds no row just opened on its bank (the rest of ``ras`` and
-``rp``, 20 cycles with the reset-default set).
+read lies in the blackout. A return from the precharge to the payment, where
+a refresh of the debt that grew during the drain is still owed at the end of
+the precharge or a readout has raised the multiplier, adds a payment step
+and a second drain, which the sum does not count. A payment refresh that
+audio held at the real-time port blocks in the drain does not cause one,
+because the drain admits that audio and waits until the refresh is decided.
+A readout that raises the multiplier during the payment or the drain lowers
+the target and can add a REFAB for every eight units. The audio read term is
+the audio latency bound of 150 cycles less two of its terms that the first
+audio read after the release cannot meet. That read waited at the real-time
+port, whose pieces enter the queue before any best-effort piece, and every
+bank is closed at the release. It therefore depends on no best-effort entry
+(18 cycles) and finds no row just opened on its bank (the rest of ``ras``
+and ``rp``, 20 cycles with the reset-default set).
 
 A rank whose debt is already inside its limit lead at the request pays
 REFPB at ``MPRI_LIMIT`` first, one unit each, and its REFAB waits for a
@@ -890,16 +893,17 @@ reaches it within a unit of the request.
 
 Without pulses the sum is 9.2 us for a switch from 80 MHz to 40 MHz with
 ``U`` of 24 (1.56 us of payment, 0.79 us of drain and 2.8 us for the audio
-read at 40 MHz), the worst pair of points, and 8.4 us for a switch from
+read at 40 MHz), the worst pair below 4x, and 8.4 us for a switch from
 40 MHz to 80 MHz, the worst from 40 MHz. At 4x, where ``U`` is at most 19
 but a unit lasts 121 ns, the payment from 40 MHz takes five steps (2.2 us)
 and its drain two REFABs, and the switch from 40 MHz to 80 MHz reaches
 9.3 us. With the blackout budget of the switch unit instead of the 4 us
 limit (3.45 us into 40 MHz, 3.65 us out of it) the three sums are 8.6 us,
-8.1 us and 8.9 us. Without pulses the sum therefore stays below the audio
-FIFO's 10 us for every legal switch threshold. With pulses it does so only
-while they add at most 0.8 us to a switch from 80 MHz to 40 MHz and 0.7 us
-to a switch from 40 MHz (1.6 us below 4x). A pulse is bounded only by the
+8.1 us and 8.9 us. Without pulses and without a return from the
+precharge, the sum therefore stays below the audio FIFO's 10 us for every
+legal switch threshold. With pulses it does so only while they add at most
+0.8 us to a switch from 80 MHz to 40 MHz and 0.7 us to a switch from 40 MHz
+(1.6 us below 4x). A pulse is bounded only by the
 audio latency bound of 150 cycles at the point of the payment (1.9 us at
 80 MHz, 3.75 us at 40 MHz), so the sum does not show the 10 us for a
 payment that audio blocks, and the switch tests check the FIFO directly.

@@ -2302,8 +2302,8 @@ The checks are written from the switch unit's sequence. A test fails on:
   ``o_hold_accept`` outside ``PAY`` and ``DRAIN``, with admission held, or
   without a channel's report in the cycle before,
 * admission opened in ``DRAIN`` with the real-time port accepting or the
-  best-effort ports running, and a return from the precharge with
-  admission open,
+  best-effort ports running, and the queue held while a channel reports a
+  payment waiting on held audio,
 * self-refresh with a bank open, and a clock request with traffic running,
   a bank open, the wrong self-refresh state or a PHY master window open,
 * a loaded set other than the target's live set, a load or swap outside a
@@ -2379,10 +2379,9 @@ The checks are written from the switch unit's sequence. A test fails on:
      - 40 and 30 switches with thresholds of 0 to 3 and a unit every 6 to 24
        cycles, in which the stand-in's real-time port takes audio while
        admission is held in the drain and the precharge, and refresh pays
-       nothing while that audio waits at the port. The switch must pay in
-       the drain through a hold of the real-time port, and never return to
-       its payment with admission open. The test fails without at least one
-       such hold.
+       nothing while that audio waits at the port. The drain must admit that
+       audio through a hold of the real-time port and must not end while the
+       report stands. The test fails without at least one such hold.
 
 The stand-ins have no ``xsr`` or ``mrw``, so the blackouts of these tests
 stay below the switch unit's budget. The blackout of the whole controller

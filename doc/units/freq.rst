@@ -40,8 +40,8 @@ the step code.
        ``o_hold_accept`` in place of ``o_hold_admit`` while a channel
        reports ``i_pay_blocked``
      - every channel has an empty queue, no read in flight and an empty
-       write data buffer, reports ``i_refresh_ready`` and no
-       ``i_pay_blocked``, and admission has been held for three cycles
+       write data buffer, no channel reports ``i_pay_blocked``, and
+       admission has been held for three cycles
    * - 3
      - ``PRECHARGE``
      - ``o_hold_queue`` as well, and a PREA at class ``MPRI_HOLD`` for each
@@ -50,8 +50,8 @@ the step code.
      - every rank of every channel has its banks closed, no PREA is
        pending and every channel reports ``i_refresh_ready``, and for a
        switch with self-refresh ``i_window_busy`` is low. A channel that is
-       not ready sends the switch back to ``DRAIN`` with the queue hold
-       dropped.
+       not ready sends the switch back to ``PAY`` with the admission and
+       queue holds dropped.
    * - 4
      - ``SELF_REFRESH`` (only when the target's ``self_refresh`` is set or
        a channel reports ``i_refresh_sr``)
@@ -112,26 +112,27 @@ channel with a rank at 4x reports ``i_refresh_sr``, and the switch then
 enters self-refresh at the end of ``PRECHARGE`` whatever the entry says. The
 multiplier cannot change after the drain, so the choice is made once.
 
-The drain pays the debt that grows while it runs. It ends only when every
-channel is ready again, so a payment refresh for that debt is decided
-before the queues are held. Audio held at the real-time port keeps such a
+A payment refresh for the debt that grows during the drain is paid in the
+drain where it can be. Audio held at the real-time port keeps such a
 refresh off its rank, and the admission hold would keep that audio at the
-port for good. While a channel reports ``i_pay_blocked`` in the drain, the
-unit therefore drops ``o_hold_admit`` and sets ``o_hold_accept``, so the
-real-time port alone is admitted and takes no new address. Its held audio
-reaches the queue and issues, the refresh is decided and the report ends.
-Admission is then held again, and the drain reads the queue status only
-three cycles later, because a piece admitted in the last cycle of the hold
-reaches the status that late. Without this, the precharge would find the
-channel not ready and the switch would return to ``PAY``, run best-effort
-traffic again and drain a second time (about 2 us at 40 MHz).
+port until the precharge sent the switch back to ``PAY``, where best-effort
+traffic runs again and the switch drains a second time (about 2 us at
+40 MHz). While a channel reports ``i_pay_blocked`` in the drain, the unit
+therefore drops ``o_hold_admit`` and sets ``o_hold_accept``, so that the
+real-time port alone is admitted and takes no new address, and the drain
+does not end. The held audio reaches the queue and issues, the refresh is
+decided and the report ends. Admission is then held again, and the drain
+reads the queue status only three cycles later, because a piece admitted in
+the last cycle of the hold reaches the status that late. The drain does not
+wait for ``i_refresh_ready``. In all-bank mode a rank can be above the
+threshold without a REFAB's worth of debt, and a wait for it after the last
+traffic command would lengthen the blackout.
 
 ``i_refresh_ready`` is checked again at the end of ``PRECHARGE``. A channel
-that is not ready then, because debt grew in the precharge or a poll's
-readout raised the multiplier, sends the switch back to ``DRAIN`` with only
-the queue hold dropped, rather than making it wait, because audio held at
-its port would keep a payment refresh off its rank while the queue is
-held.
+that is not ready then, because debt grew in the drain or a poll's readout
+raised the multiplier, sends the switch back to ``PAY`` rather than making
+it wait, because audio held at its port would keep a payment refresh off its
+rank while admission is held.
 
 A channel reports ``i_pay_blocked`` once its payment refresh request has
 named, for two cycles in a row, a bank (or for a REFAB a rank) that the
