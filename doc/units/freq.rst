@@ -36,9 +36,12 @@ the step code.
      - every channel reports ``i_refresh_ready``
    * - 2
      - ``DRAIN``
-     - ``o_hold_admit`` and ``o_hold_best_effort`` as well
+     - ``o_hold_admit`` and ``o_hold_best_effort`` as well, and
+       ``o_hold_accept`` in place of ``o_hold_admit`` while a channel
+       reports ``i_pay_blocked``
      - every channel has an empty queue, no read in flight and an empty
-       write data buffer
+       write data buffer, no channel reports ``i_pay_blocked``, and
+       admission has been held for three cycles
    * - 3
      - ``PRECHARGE``
      - ``o_hold_queue`` as well, and a PREA at class ``MPRI_HOLD`` for each
@@ -109,6 +112,22 @@ channel with a rank at 4x reports ``i_refresh_sr``, and the switch then
 enters self-refresh at the end of ``PRECHARGE`` whatever the entry says. The
 multiplier cannot change after the drain, so the choice is made once.
 
+A payment refresh for the debt that grows during the drain is paid in the
+drain where it can be. Audio held at the real-time port keeps such a
+refresh off its rank, and the admission hold would keep that audio at the
+port until the precharge sent the switch back to ``PAY``, where best-effort
+traffic runs again and the switch drains a second time (about 2 us at
+40 MHz). While a channel reports ``i_pay_blocked`` in the drain, the unit
+therefore drops ``o_hold_admit`` and sets ``o_hold_accept``, so that the
+real-time port alone is admitted and takes no new address, and the drain
+does not end. The held audio reaches the queue and issues, the refresh is
+decided and the report ends. Admission is then held again, and the drain
+reads the queue status only three cycles later, because a piece admitted in
+the last cycle of the hold reaches the status that late. The drain does not
+wait for ``i_refresh_ready``. In all-bank mode a rank can be above the
+threshold without a REFAB's worth of debt, and a wait for it after the last
+traffic command would lengthen the blackout.
+
 ``i_refresh_ready`` is checked again at the end of ``PRECHARGE``. A channel
 that is not ready then, because debt grew in the drain or a poll's readout
 raised the multiplier, sends the switch back to ``PAY`` rather than making
@@ -125,11 +144,11 @@ payment ends. A limit-class REFPB that overtakes the blocked refresh does
 not end it, because near the limit at 40 MHz a unit falls due faster than
 the held audio drains, and a report that ended on each such REFPB would
 leave the payment without progress. ``o_hold_accept`` is set in the
-cycle after any channel reports, and the real-time port accepts no address
-while it is set. The port is held until the decision and not only until the
-bank is free, because a new audio address on that bank would otherwise block
-the refresh again before its precharge and ``rppb`` have passed. The
-specification bounds each pulse.
+cycle after any channel reports, in ``PAY`` and in ``DRAIN``, and the
+real-time port accepts no address while it is set. The port is held until
+the decision and not only until the bank is free, because a new audio
+address on that bank would otherwise block the refresh again before its
+precharge and ``rppb`` have passed. The specification bounds each pulse.
 
 Once ``PAY`` has lasted ``i_pay_wait`` reference ticks (the refresh setting
 ``escalate_wait``, 83 us by default), ``o_hold_best_effort`` stops admission
@@ -458,8 +477,13 @@ Every assertion is disabled during reset.
        the frozen swap cycle with a shift of -3 to 3
    * - ``a_hold_nested``, ``a_admit_lead``
      - the queue is held without admission held only in the MRW steps, and
-       admission opens only with the second-to-last entry's request, ahead
-       of a one-entry table's request, or at the release
+       admission opens only in the payment, in a drain hold of the
+       real-time port, with the second-to-last entry's request, ahead of a
+       one-entry table's request, or at the release
+   * - ``a_accept_in_payment``, ``a_drain_admit``
+     - the real-time port is held only in ``PAY`` or ``DRAIN`` after a
+       channel's report, and in ``DRAIN`` admission is open only for that
+       port while it is held
    * - ``a_sr_exclusive``
      - self-refresh entry and exit are never requested together
 

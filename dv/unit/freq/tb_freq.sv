@@ -148,6 +148,7 @@ module tb_freq
   int                                     wake_pct = 0;
   int                                     threshold = 2;
   logic                                   audio_block = 1'b0;
+  logic                                   port_audio = 1'b0;
   logic                                   late_report = 1'b0;
   int                                     pay_ticks = 0;
   int                                     max_ack_delay = 3;
@@ -181,6 +182,7 @@ module tb_freq
         .i_power_down_pct(power_down_pct),
         .i_wake_pct      (wake_pct),
         .i_audio_block   (audio_block),
+        .i_port_audio    (port_audio),
         .i_hold_admit    (hold_admit),
         .i_hold_accept   (hold_accept),
         .i_hold_queue    (hold_queue),
@@ -340,6 +342,9 @@ module tb_freq
   int                            escalations = 0;
   logic                          hold_queue_d = 1'b0;
   logic       [NUM_CHANNELS-1:0] refresh_ready_d = '0;
+  freq_step_e                    step_seen_d = STEP_IDLE;
+  int                            drain_pulses = 0;
+  int                            pay_returns = 0;
   logic                          back_to_pay;
   logic                          clkgen_req_d = 1'b0;
   logic                          sr_enter_d = 1'b0;
@@ -392,8 +397,9 @@ module tb_freq
         $display("%0t: blackout %0.1f ns into point %0d", $realtime, blackout_last, expected_point);
       end
 
-      // Admission stops only once refresh is paid
-      if (hold_admit && !hold_admit_d) begin
+      // Admission stops only once refresh is paid, and stops again in the
+      // drain at the end of each hold of the real-time port
+      if (hold_admit && !hold_admit_d && step_seen_d != STEP_DRAIN) begin
         if (!in_switch) fail("admission held outside a switch");
         for (int c = 0; c < NUM_CHANNELS; c++) begin
           if (chan_debt[c] > threshold + 1) begin
@@ -422,9 +428,11 @@ module tb_freq
         accept_cycles = 0;
       end
 
-      // The queue is held only once every channel is drained
+      // The queue is held only once every channel is drained and no payment
+      // waits on audio held at the port
       if (hold_queue && !hold_queue_d) begin
         if (!hold_admit) fail("queue held while admission runs");
+        if (pay_blocked_d != '0) fail("queue held while a payment waits on held audio");
         if (chan_drained != '1)
           fail($sformatf("queue held before the drain ended (%b)", chan_drained));
       end
@@ -603,9 +611,15 @@ module tb_freq
             admit_lead_cycle = cycle;
           end
           admit_leads++;
+        end else if (status.step == STEP_DRAIN) begin
+          // A payment that waits on audio held at the port admits that port
+          // alone in the drain
+          if (!hold_accept || !hold_best_effort) fail("drain admitted more than the held audio");
+          drain_pulses++;
         end else if (back_to_pay) begin
           // A channel not ready at the end of the precharge sends the switch
           // back to its payment with both holds dropped
+          pay_returns++;
           $display("tb_freq: cycle %0d: switch back to its payment", cycle);
         end else if (sw_count != 0) begin
           fail("admission held until the queue was released");
@@ -668,6 +682,7 @@ module tb_freq
     pay_blocked_d <= pay_blocked;
     hold_queue_d <= hold_queue;
     refresh_ready_d <= refresh_ready;
+    step_seen_d <= freq_step_e'(status.step);
     clkgen_req_d <= clkgen_req;
     sr_enter_d <= sr_enter;
     quiet_d <= quiet;
@@ -1081,6 +1096,21 @@ module tb_freq
         end
       end
 
+      // Audio held at the real-time port during the drain and the precharge
+      // while the debt passes the threshold
+      "freq_drain_pay": begin
+        port_audio = 1'b1;
+        for (int i = 0; i < count; i++) begin
+          threshold = $urandom_range(3);
+          refresh_period = $urandom_range(24, 6);
+          max_ack_delay = $urandom_range(3);
+          if (i % 8 == 0) random_tables(4);
+          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+          settle($urandom_range(40, 2));
+        end
+        if (drain_pulses == 0) fail("no payment waited on held audio in the drain");
+      end
+
       // Blackout of the longest switches
       "freq_blackout": begin
         max_ack_delay = 2;
@@ -1112,6 +1142,8 @@ module tb_freq
              test_name, releases_timed, admit_leads);
     $display("%s: %0d real-time port holds, longest %0d cycles, %0d best-effort escalations",
              test_name, accept_holds, accept_longest, escalations);
+    $display("%s: %0d holds of the real-time port in the drain, %0d returns to the payment",
+             test_name, drain_pulses, pay_returns);
     if (test_name == "freq_pay_wait" && (accept_holds == 0 || escalations == 0)) begin
       fail("payment ran without a real-time port hold or an escalation");
     end
