@@ -56,14 +56,22 @@ module bsl_refresh
   localparam logic [MAX_RANKS-1:0] RANK_MASK = MAX_RANKS'((1 << NUM_RANKS) - 1);
   localparam int NUM_SOURCES = 2 * MAX_RANKS + 1;
   localparam int ZQ_SOURCE = 2 * MAX_RANKS;
+  localparam int NUM_ITEMS = MAX_RANKS + 1;
+  localparam int ZQ_ITEM = MAX_RANKS;
+  localparam int ITEM_W = $clog2(NUM_ITEMS);
   localparam int WAIT_W = 16;
   localparam int ZQ_COUNT_W = 28;
   localparam int REFI_UNIT_MIN = 64;
   localparam int POLL_LATE_TICKS = 2048;
+  localparam int LATE_WINDOW_TICKS = 1024;
+  localparam logic [WAIT_W-1:0] LATE_WINDOW_TOP = WAIT_W'((1 << WAIT_W) - 1 - LATE_WINDOW_TICKS);
   localparam logic [MR_ADDR_W-1:0] MR_TEMPERATURE = MR_ADDR_W'(4);
   localparam int SPAN_W = 10;
   localparam int PATH_W = 12;
   localparam int SCALED_W = 16;
+  localparam int LATE_W = LEAD_W + 2;
+  localparam int LATE_SCALED_W = SCALED_W + 2;
+  localparam int READ_SLOT_TCK = 68;
   localparam int RANK_CYCLES_TCK = 16;
   localparam int CHANNEL_CYCLES_TCK = 32;
   localparam int TICK_SIXTEENTHS = 16;
@@ -94,6 +102,22 @@ module bsl_refresh
   logic        [WAIT_W-1:0]            zq_age_nxt;
   logic        [WAIT_W-1:0]            zq_step_age_r;
   logic        [WAIT_W-1:0]            zq_step_age_nxt;
+  logic        [WAIT_W-1:0]            zq_late_age_r;
+  logic        [WAIT_W-1:0]            zq_late_age_nxt;
+
+  // Late window, held by one late item at a time
+  logic        [NUM_ITEMS-1:0]         late_token_r;
+  logic        [NUM_ITEMS-1:0]         late_token_nxt;
+  logic        [ITEM_W-1:0]            late_last_r;
+  logic        [ITEM_W-1:0]            late_last_nxt;
+  logic        [LATE_W-1:0]            lead_late_r;
+  logic        [LATE_W-1:0]            lead_late_nxt;
+  logic        [LATE_W-1:0]            lead_late_all_r;
+  logic        [LATE_W-1:0]            lead_late_all_nxt;
+  logic        [LATE_W-1:0]            lead_limit_r;
+  logic        [LATE_W-1:0]            lead_limit_nxt;
+  logic        [LATE_W-1:0]            lead_limit_all_r;
+  logic        [LATE_W-1:0]            lead_limit_all_nxt;
 
   // Temperature readout
   logic        [MAX_RANKS-1:0]         mrr_wait_r;
@@ -164,6 +188,8 @@ module bsl_refresh
   logic        [MAX_RANKS-1:0]         poll_first;
   logic        [MAX_RANKS-1:0]         poll_late;
   logic        [MAX_RANKS-1:0]         poll_open;
+  logic        [MAX_RANKS-1:0]         poll_near;
+  logic        [MAX_RANKS-1:0]         miss_taken;
   logic        [MAX_RANKS-1:0]         temp_taken;
   logic        [MAX_RANKS-1:0]         paid;
   logic        [MAX_RANKS-1:0]         shift_load;
@@ -189,6 +215,14 @@ module bsl_refresh
   logic                                ack_mrr;
   logic                                ack_zq;
   logic                                zq_skip;
+  logic                                zq_open;
+  logic                                zq_near;
+  logic                                zq_late;
+  logic                                zq_first;
+  maint_req_t                          zq_req;
+  logic        [WAIT_W-1:0]            late_near_level;
+  logic        [NUM_ITEMS-1:0]         item_open;
+  logic        [NUM_ITEMS-1:0]         item_near;
   logic                                table_hit;
   logic                                table_range;
   refresh_shift_t                      table_shift;
@@ -279,6 +313,42 @@ module bsl_refresh
     rfcab_nxt = LEAD_W'(sixteenths(PATH_W'(i_timing.rfcab), i_point));
   end
 
+  // Take tCK to sixteenths of a tick like sixteenths(), for the longer
+  // path of the late lead
+  function automatic logic [LATE_W-1:0] late_sixteenths(logic [PATH_W-1:0] tck,
+                                                        logic [POINT_W-1:0] point);
+    logic [LATE_SCALED_W-1:0] scaled;
+    scaled = (LATE_SCALED_W'({tck, 2'b00}) + LATE_SCALED_W'(tck)) << point;
+    return LATE_W'((scaled + LATE_SCALED_W'(15)) >> 4);
+  endfunction
+
+  // Add one late term to the path of each mode: one more limit-class
+  // request and the longest wait of an MRR for an in-flight read slot
+  always_comb begin
+    logic [PATH_W-1:0] slot;
+    logic [PATH_W-1:0] path_late;
+    logic [PATH_W-1:0] path_late_all;
+    slot = PATH_W'(READ_SLOT_TCK) + ((PATH_W'(i_timing.rddata) + PATH_W'(NUM_PHASES - 1))
+        & ~PATH_W'(NUM_PHASES - 1));
+    path_late = PATH_W'(NUM_RANKS + 1) * (PATH_W'(span_r) + PATH_W'(RANK_CYCLES_TCK))
+        + PATH_W'(CHANNEL_CYCLES_TCK) + slot;
+    path_late_all = PATH_W'(NUM_RANKS + 1) * (PATH_W'(span_all_r) + PATH_W'(RANK_CYCLES_TCK))
+        + PATH_W'(CHANNEL_CYCLES_TCK) + slot;
+    lead_late_nxt = late_sixteenths(path_late, i_point) + LATE_W'(TICK_SIXTEENTHS);
+    lead_late_all_nxt = late_sixteenths(path_late_all, i_point) + LATE_W'(TICK_SIXTEENTHS);
+  end
+
+  // Give the limit compare the late lead while a late item holds the window
+  always_comb begin
+    if (late_token_r != '0) begin
+      lead_limit_nxt = lead_late_r;
+      lead_limit_all_nxt = lead_late_all_r;
+    end else begin
+      lead_limit_nxt = LATE_W'(lead_r);
+      lead_limit_all_nxt = LATE_W'(lead_all_r);
+    end
+  end
+
   // Take a turn of late per-bank payment refreshes, one per rank, each its
   // wait plus the request path rounded up to whole cycles, saturating
   always_comb begin
@@ -367,6 +437,8 @@ module bsl_refresh
         .i_lead_exit  (lead_exit_r),
         .i_lead_all   (lead_all_r),
         .i_lead_exit_all(lead_exit_all_r),
+        .i_lead_limit (lead_limit_r),
+        .i_lead_limit_all(lead_limit_all_r),
         .i_unit_multiple(multiple_r),
         .i_pbr2pbr    (pbr2pbr_r),
         .i_rfcpb      (rfcpb_r),
@@ -428,6 +500,15 @@ module bsl_refresh
   // payment before a switch for good.
   assign audio_hold = i_audio_pending || i_audio_wake || (audio_seen_r != '0);
 
+  // Start the late window 1,024 ticks before an item is late, and no later
+  // than 1,024 ticks before the count saturates
+  always_comb begin
+    logic [WAIT_W:0] level;
+    level = (WAIT_W + 1)'(i_cfg.escalate_wait) + (WAIT_W + 1)'(POLL_LATE_TICKS - LATE_WINDOW_TICKS);
+    late_near_level = (level > (WAIT_W + 1)'(LATE_WINDOW_TOP)) ? LATE_WINDOW_TOP
+                                                                 : level[WAIT_W-1:0];
+  end
+
   // Build the MR4 poll of each rank. A rank that no mode keeps pace with
   // polls at the limit class as soon as the poll falls due, and audio does
   // not hold it back. Only a readout that lowers its multiplier ends the
@@ -436,6 +517,9 @@ module bsl_refresh
   // escalate_wait and 2,048 more ticks, because audio with no three-cycle gap
   // would keep it back for good. Ticks in self-refresh, a switch or a pause
   // do not count, or every poll would pass audio at the wake that ends them.
+  // The last 1,024 of them count only while the poll holds the late window,
+  // and a close takes the count back to the start of the window, so that
+  // the limit lead has taken the late term for 1,024 ticks when it is late.
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
       poll[r] = '0;
@@ -443,16 +527,19 @@ module bsl_refresh
       // Count the ticks in which the poll could be requested
       poll_open[r] = i_enable && i_cfg.temp_enable && temp_due[r] && !mrr_wait_r[r]
           && !i_rank_sr[r] && RANK_MASK[r] && !i_pay_switch;
+      poll_near[r] = late_age_r[r] >= late_near_level;
       if (!temp_due[r] || temp_taken[r]) begin
         late_age_nxt[r] = '0;
-      end else if (poll_open[r]) begin
-        late_age_nxt[r] = age_add(late_age_r[r], i_ref_ticks);
-      end else begin
+      end else if (!poll_open[r]) begin
+        late_age_nxt[r] = poll_near[r] ? late_near_level : late_age_r[r];
+      end else if (poll_near[r] && !late_token_r[r]) begin
         late_age_nxt[r] = late_age_r[r];
+      end else begin
+        late_age_nxt[r] = age_add(late_age_r[r], i_ref_ticks);
       end
-      poll_late[r] = ({1'b0, late_age_r[r]}
+      poll_late[r] = late_token_r[r] && (({1'b0, late_age_r[r]}
           >= ((WAIT_W + 1)'(i_cfg.escalate_wait) + (WAIT_W + 1)'(POLL_LATE_TICKS)))
-          || (&late_age_r[r]);
+          || (&late_age_r[r]));
 
       // Poll no rank from a switch request to the release
       poll[r].valid = i_enable && i_cfg.temp_enable && temp_due[r] && !mrr_wait_r[r]
@@ -472,6 +559,25 @@ module bsl_refresh
     end
   end
 
+  // Build the ZQ step. A late step is requested at the limit class, is not
+  // held back by audio and takes the place of its rank's refresh, unless
+  // the poll of a rank in refresh miss or a late poll holds that place.
+  always_comb begin
+    zq_req = '0;
+    zq_req.valid = i_enable && i_cfg.zq_enable && zq_busy_r && !i_rank_sr[zq_rank_r]
+        && (!audio_hold || zq_late);
+    zq_req.cmd = zq_latch_r ? CMD_ZQLATCH : CMD_ZQSTART;
+    zq_req.cs = MAX_RANKS'(1) << zq_rank_r;
+    if (zq_late) begin
+      zq_req.prio = MPRI_LIMIT;
+    end else if (zq_latch_r) begin
+      zq_req.prio = (zq_step_age_r >= i_cfg.escalate_wait) ? MPRI_DRAIN : MPRI_BACKGROUND;
+    end else begin
+      zq_req.prio = (zq_age_r >= i_cfg.escalate_wait) ? MPRI_DRAIN : MPRI_BACKGROUND;
+    end
+    zq_first = zq_req.valid && zq_late && !poll_first[zq_rank_r];
+  end
+
   // List the requests of every source. The refresh of the rank served
   // last comes second, so that two ranks at their limit take turns. The
   // second list is what the sources will ask for once the held request is
@@ -481,25 +587,40 @@ module bsl_refresh
   // barely longer than pbr2pbr, so a payment that served one rank at a time
   // lost ground on the other. Below the drain class the paid rank may go
   // again, so that back-to-back refreshes of one rank can meet their
-  // smallest spacing. A limit-class poll stands in the place of its rank's
-  // refresh, so that it goes ahead of that refresh and the ranks still take
-  // turns.
+  // smallest spacing. A limit-class poll or ZQ step stands in the place of
+  // its rank's refresh, so that it goes ahead of that refresh and the ranks
+  // still take turns. Only the poll of a rank in refresh miss passes the
+  // turn on. After a late item the rank keeps its turn for its own refresh,
+  // which the late term of the lead counts as one request.
   always_comb begin
     first_rank = (NUM_RANKS > 1) ? last_rank_r + 1'b1 : '0;
     next_first_rank = first_rank;
     if ((NUM_RANKS > 1) && ((ack_refresh && (req_r.prio >= MPRI_DRAIN))
-        || (ack_mrr && (req_r.prio == MPRI_LIMIT)))) begin
+        || (miss_taken != '0))) begin
       next_first_rank = last_rank_nxt + 1'b1;
     end
     for (int r = 0; r < MAX_RANKS; r++) begin
       logic [RANK_W-1:0] rank;
       logic [RANK_W-1:0] rank_next;
+      logic              zq_here;
+      logic              zq_here_next;
       rank = RANK_W'(first_rank + RANK_W'(r));
       rank_next = RANK_W'(next_first_rank + RANK_W'(r));
-      source[r] = poll_first[rank] ? poll[rank] : rank_cand[rank];
-      source_yield[r] = !poll_first[rank] && rank_yield[rank];
+      zq_here = zq_first && (zq_rank_r == rank);
+      zq_here_next = zq_first && (zq_rank_r == rank_next) && !ack_zq;
+      if (poll_first[rank]) begin
+        source[r] = poll[rank];
+      end else if (zq_here) begin
+        source[r] = zq_req;
+      end else begin
+        source[r] = rank_cand[rank];
+      end
+      source_yield[r] = !poll_first[rank] && !zq_here && rank_yield[rank];
       if (poll_first[rank_next] && !temp_taken[rank_next]) begin
         source_next[r] = poll[rank_next];
+        source_next_yield[r] = 1'b0;
+      end else if (zq_here_next) begin
+        source_next[r] = zq_req;
         source_next_yield[r] = 1'b0;
       end else if (is_refresh(req_r.cmd) && req_r.cs[rank_next]) begin
         source_next[r] = rank_cand_paid[rank_next];
@@ -517,18 +638,8 @@ module bsl_refresh
       source[MAX_RANKS+r] = poll_first[r] ? '0 : poll[r];
       source_yield[MAX_RANKS+r] = 1'b0;
     end
-    source[ZQ_SOURCE] = '0;
+    source[ZQ_SOURCE] = zq_first ? '0 : zq_req;
     source_yield[ZQ_SOURCE] = 1'b0;
-    source[ZQ_SOURCE].valid = i_enable && i_cfg.zq_enable && zq_busy_r && !i_rank_sr[zq_rank_r]
-        && !audio_hold;
-    source[ZQ_SOURCE].cmd = zq_latch_r ? CMD_ZQLATCH : CMD_ZQSTART;
-    source[ZQ_SOURCE].cs = MAX_RANKS'(1) << zq_rank_r;
-    if (zq_latch_r) begin
-      source[ZQ_SOURCE].prio = (zq_step_age_r >= i_cfg.escalate_wait) ? MPRI_DRAIN
-                                                                       : MPRI_BACKGROUND;
-    end else begin
-      source[ZQ_SOURCE].prio = (zq_age_r >= i_cfg.escalate_wait) ? MPRI_DRAIN : MPRI_BACKGROUND;
-    end
     for (int s = MAX_RANKS; s < NUM_SOURCES; s++) begin
       source_next[s] = source[s];
       source_next_yield[s] = 1'b0;
@@ -573,11 +684,58 @@ module bsl_refresh
     zq_step_age_nxt = (zq_busy_r && !ack_zq) ? age_add(zq_step_age_r, i_ref_ticks) : '0;
   end
 
-  // Note the rank of each refresh and limit-class poll
+  // Count the ticks in which the ZQ step could be requested, like those of
+  // a poll. A step is late after escalate_wait and 2,048 more of them, the
+  // last 1,024 in the late window.
+  always_comb begin
+    zq_open = i_enable && i_cfg.zq_enable && zq_busy_r && !i_rank_sr[zq_rank_r] && !i_pay_switch;
+    zq_near = zq_late_age_r >= late_near_level;
+    if (!zq_busy_r || ack_zq || zq_skip) begin
+      zq_late_age_nxt = '0;
+    end else if (!zq_open) begin
+      zq_late_age_nxt = zq_near ? late_near_level : zq_late_age_r;
+    end else if (zq_near && !late_token_r[ZQ_ITEM]) begin
+      zq_late_age_nxt = zq_late_age_r;
+    end else begin
+      zq_late_age_nxt = age_add(zq_late_age_r, i_ref_ticks);
+    end
+    zq_late = zq_open && late_token_r[ZQ_ITEM] && (({1'b0, zq_late_age_r}
+        >= ((WAIT_W + 1)'(i_cfg.escalate_wait) + (WAIT_W + 1)'(POLL_LATE_TICKS)))
+        || (&zq_late_age_r));
+  end
+
+  // Hand the late window to one item at a time, in turn after the last
+  // holder. The holder keeps it until it closes or, once acknowledged, its
+  // count restarts. The acknowledge is left out, so that the decision stays
+  // off this path.
+  always_comb begin
+    logic [ITEM_W-1:0] item;
+    logic [(1 << ITEM_W)-1:0] want;
+    item_open = {zq_open, poll_open};
+    item_near = {zq_near, poll_near};
+    want = (1 << ITEM_W)'(item_open & item_near);
+    late_token_nxt = '0;
+    late_last_nxt = late_last_r;
+    item = late_last_r;
+    if ((late_token_r & want[NUM_ITEMS-1:0]) != '0) begin
+      late_token_nxt = late_token_r;
+    end else begin
+      for (int i = 0; i < NUM_ITEMS; i++) begin
+        item = (item == ITEM_W'(NUM_ITEMS - 1)) ? '0 : item + 1'b1;
+        if ((late_token_nxt == '0) && want[item]) begin
+          late_token_nxt[item] = 1'b1;
+          late_last_nxt = item;
+        end
+      end
+    end
+  end
+
+  // Note the rank of each refresh and of each poll in refresh miss
   always_comb begin
     last_rank_nxt = last_rank_r;
     for (int r = MAX_RANKS - 1; r >= 0; r--) begin
-      if (paid[r] || (temp_taken[r] && (req_r.prio == MPRI_LIMIT))) begin
+      miss_taken[r] = temp_taken[r] && (req_r.prio == MPRI_LIMIT) && rank_no_pace[r];
+      if (paid[r] || miss_taken[r]) begin
         last_rank_nxt = RANK_W'(r);
       end
     end
@@ -726,6 +884,13 @@ module bsl_refresh
       last_rank_r <= '0;
       zq_age_r <= '0;
       zq_step_age_r <= '0;
+      zq_late_age_r <= '0;
+      late_token_r <= '0;
+      late_last_r <= '0;
+      lead_late_r <= '0;
+      lead_late_all_r <= '0;
+      lead_limit_r <= '0;
+      lead_limit_all_r <= '0;
       mrr_age_r <= '0;
       late_age_r <= '0;
       zq_count_r <= '0;
@@ -763,6 +928,13 @@ module bsl_refresh
       last_rank_r <= last_rank_nxt;
       zq_age_r <= zq_age_nxt;
       zq_step_age_r <= zq_step_age_nxt;
+      zq_late_age_r <= zq_late_age_nxt;
+      late_token_r <= late_token_nxt;
+      late_last_r <= late_last_nxt;
+      lead_late_r <= lead_late_nxt;
+      lead_late_all_r <= lead_late_all_nxt;
+      lead_limit_r <= lead_limit_nxt;
+      lead_limit_all_r <= lead_limit_all_nxt;
       mrr_age_r <= mrr_age_nxt;
       late_age_r <= late_age_nxt;
       zq_count_r <= zq_count_nxt;
@@ -872,8 +1044,9 @@ module bsl_refresh
   end
 
 `ifndef SYNTHESIS
-  // Count the requests decided ahead of a waiting limit-class poll
+  // Count the requests decided ahead of a waiting limit-class poll or ZQ step
   logic [MAX_RANKS-1:0][1:0] poll_passed_r;
+  logic [1:0]                zq_passed_r;
   always_ff @(posedge i_clk) begin
     for (int r = 0; r < MAX_RANKS; r++) begin
       if (!i_rst_n || !poll_first[r] || temp_taken[r]) begin
@@ -881,6 +1054,11 @@ module bsl_refresh
       end else if (i_ack && (poll_passed_r[r] != '1)) begin
         poll_passed_r[r] <= poll_passed_r[r] + 1'b1;
       end
+    end
+    if (!i_rst_n || !zq_first || ack_zq) begin
+      zq_passed_r <= '0;
+    end else if (i_ack && (zq_passed_r != '1)) begin
+      zq_passed_r <= zq_passed_r + 1'b1;
     end
   end
 
@@ -904,6 +1082,12 @@ module bsl_refresh
     a_poll_late_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (poll_late[r] && poll_open[r]) |-> poll_first[r]);
   end
+  a_zq_late_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      zq_late |-> (zq_first || poll_first[zq_rank_r]));
+  a_zq_in_turn: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      zq_passed_r <= 2'(NUM_RANKS));
+  a_late_one_window: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(late_token_r) && ((late_token_nxt & ~item_open) == '0));
 `endif
 
 endmodule

@@ -34,6 +34,8 @@ module bsl_refresh_rank
   input  logic        [LEAD_W-1:0]    i_lead_exit,
   input  logic        [LEAD_W-1:0]    i_lead_all,
   input  logic        [LEAD_W-1:0]    i_lead_exit_all,
+  input  logic        [LEAD_W+1:0]    i_lead_limit,
+  input  logic        [LEAD_W+1:0]    i_lead_limit_all,
   input  logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] i_unit_multiple,
 
   // Refresh spacings in sixteenths of a tick
@@ -120,6 +122,8 @@ module bsl_refresh_rank
   logic        [LEAD_STEPS-1:0] near_nxt;
   logic        [LEAD_STEPS-1:0] near_exit_r;
   logic        [LEAD_STEPS-1:0] near_exit_nxt;
+  logic        [LEAD_STEPS-1:0] near_limit_r;
+  logic        [LEAD_STEPS-1:0] near_limit_nxt;
   logic signed [WIDE_W-1:0]    limit_r;
   logic signed [WIDE_W-1:0]    limit_nxt;
   logic signed [WIDE_W-1:0]    switch_limit_r;
@@ -318,8 +322,9 @@ module bsl_refresh_rank
   assign no_pace_nxt = i_cfg.enable && no_pace_at_r[shift_place_nxt];
   assign late_pace_nxt = late_pace_at_r[shift_place_nxt];
 
-  // Compare the time left k units before the limit with the lead, and with
-  // the lead plus tXSR for self-refresh entry, for the next cycle. Bit k-1
+  // Compare the time left k units before the limit with the lead, with the
+  // lead that the limit class takes while a late item is near, and with the
+  // lead plus tXSR for self-refresh entry, for the next cycle. Bit k-1
   // is set when k * refi_unit - acc is below the lead at the multiplier then
   // in force. Both sides are taken four times over, so that the lead scales
   // by whole shifts at 0.25x and 0.5x too. The time left is taken before
@@ -331,11 +336,14 @@ module bsl_refresh_rank
     logic        [NEAR_W-1:0]                 acc_now;
     logic        [NUM_SHIFTS-1:0][NEAR_W-1:0] lead_at;
     logic        [NUM_SHIFTS-1:0][NEAR_W-1:0] exit_at;
+    logic        [NUM_SHIFTS-1:0][NEAR_W-1:0] limit_at;
     logic signed [NEAR_W:0]                   lead_scaled;
     logic signed [NEAR_W:0]                   exit_scaled;
+    logic signed [NEAR_W:0]                   limit_scaled;
     logic signed [NEAR_W:0]                   left;
     logic        [LEAD_STEPS+1:0]             below;
     logic        [LEAD_STEPS+1:0]             below_exit;
+    logic        [LEAD_STEPS+1:0]             below_limit;
     acc_now = NEAR_W'({(counting ? acc_sum : {1'b0, acc_r}), 2'b00});
     for (int i = 0; i < NUM_SHIFTS; i++) begin
       refresh_shift_t shift;
@@ -344,19 +352,24 @@ module bsl_refresh_rank
       per_bank = i_cfg.per_bank && pace_at_r[i];
       lead_at[i] = scale4(NEAR_W'(per_bank ? i_lead : i_lead_all), shift);
       exit_at[i] = scale4(NEAR_W'(per_bank ? i_lead_exit : i_lead_exit_all), shift);
+      limit_at[i] = scale4(NEAR_W'(per_bank ? i_lead_limit : i_lead_limit_all), shift);
     end
     lead_scaled = $signed({1'b0, lead_at[shift_place_nxt]});
     exit_scaled = $signed({1'b0, exit_at[shift_place_nxt]});
+    limit_scaled = $signed({1'b0, limit_at[shift_place_nxt]});
     below[0] = 1'b1;
     below_exit[0] = 1'b1;
+    below_limit[0] = 1'b1;
     for (int k = 1; k <= LEAD_STEPS + 1; k++) begin
       left = $signed({1'b0, NEAR_W'({i_unit_multiple[k-1], 2'b00})}) - $signed({1'b0, acc_now});
       below[k] = left < lead_scaled;
       below_exit[k] = left < exit_scaled;
+      below_limit[k] = left < limit_scaled;
     end
     for (int k = 0; k < LEAD_STEPS; k++) begin
       near_nxt[k] = unit_due ? below[k+2] : below[k+1];
       near_exit_nxt[k] = unit_due ? below_exit[k+2] : below_exit[k+1];
+      near_limit_nxt[k] = unit_due ? below_limit[k+2] : below_limit[k+1];
     end
   end
 
@@ -480,7 +493,7 @@ module bsl_refresh_rank
       view_round_want[v] = ((i_sr_want || i_pay_switch) && !view_round_done[v])
           || (i_sr_want && ((v == 0) ? exit_short : exit_short_paid));
       view_round_due[v] = i_pay_switch && !view_round_done[v];
-      view_at_limit[v] = at_limit(view_debt[v], limit_r, near_r);
+      view_at_limit[v] = at_limit(view_debt[v], limit_r, near_limit_r);
       view_switch_short[v] = !i_switch_sr
           && short_of_lead(view_debt[v], switch_limit_r, near_r);
       view_switch_pay[v] = i_pay_switch && ((view_debt[v] > switch_level) || view_round_due[v]
@@ -629,6 +642,7 @@ module bsl_refresh_rank
       warm_old_r <= '0;
       near_r <= '0;
       near_exit_r <= '0;
+      near_limit_r <= '0;
       limit_r <= '0;
       switch_limit_r <= '0;
       pace_r <= 1'b1;
@@ -654,6 +668,7 @@ module bsl_refresh_rank
       warm_old_r <= warm_old_nxt;
       near_r <= near_nxt;
       near_exit_r <= near_exit_nxt;
+      near_limit_r <= near_limit_nxt;
       limit_r <= limit_nxt;
       switch_limit_r <= switch_limit_nxt;
       pace_r <= pace_nxt;

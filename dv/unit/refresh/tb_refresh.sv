@@ -99,6 +99,18 @@ module tb_refresh
   bit          model_on;
   // Hold every command to a rank for tRFCab after its REFAB
   bit          hold_rfcab;
+  // Reference ticks at the real rate of the point, 0.0768 * 2 ** point a cycle
+  bit          real_ticks;
+  int          tick_fraction;
+  // Decide a late item, and the next limit refresh of each rank after it,
+  // as late as the specification allows
+  bit          slow_late;
+  logic [MAX_RANKS-1:0] slow_ranks;
+  maint_req_t  prev_req_q;
+  bit          prev_ack_q;
+  int          slow_left;
+  int          late_refreshes;
+  longint      least_left_q;
   logic [7:0]  code [MAX_RANKS];
 
   // Independent model
@@ -168,6 +180,19 @@ module tb_refresh
   longint      poll_late_cycle [MAX_RANKS];
   int          late_polls [MAX_RANKS];
   longint      longest_late_wait [MAX_RANKS];
+  int          longest_poll_ticks [MAX_RANKS];
+
+  // ZQ sequence as the settings place it, and the ticks its current step
+  // has been due
+  int          zq_clock;
+  bit          zq_busy;
+  int          zq_rank;
+  bit          zq_latch;
+  int          zq_step_ticks;
+  int          zq_steps;
+  int          longest_zq_step;
+  // Cycles left in which a late item may hold the late window
+  int          late_window_left;
 
   // Scheduler model
   maint_req_t  prev_req;
@@ -231,10 +256,46 @@ module tb_refresh
     return (5 * path * (1 << point) + 15) / 16 + 16;
   endfunction
 
+  // Wait term of the limit lead in tCK, of the refresh mode in force
+  function automatic int lead_wait();
+    int close;
+    int span;
+    close = most(int'(timing.ras), most(int'(timing.wr) + 8, int'(timing.rtp) + 8));
+    if (cfg.per_bank) begin
+      close += int'(timing.rppb);
+      span = most(close, most(int'(timing.rfcpb), int'(timing.pbr2pbr)));
+    end else begin
+      close += most(int'(timing.rppb), int'(timing.rpab));
+      span = most(close, int'(timing.rfcab));
+    end
+    span = most(span, int'(timing.cke) + int'(timing.xp));
+    span = most(span, most(int'(timing.zqlat), most(int'(timing.mrd), int'(timing.mrr))));
+    if (cfg.per_bank) span += int'(timing.faw);
+    return span;
+  endfunction
+
+  // Cycles in which a limit-class request is decided, and the longest wait
+  // of an MRR for an in-flight read slot
+  function automatic int limit_cycles();
+    return (lead_wait() + 16 + 3) / 4;
+  endfunction
+
+  function automatic int slot_cycles();
+    return 17 + (int'(timing.rddata) + 3) / 4;
+  endfunction
+
+  // Lead while a late item holds the late window: one more request of the
+  // wait term and the MRR's wait for a read slot
+  function automatic int late_lead_sixteenths();
+    int path;
+    path = (NUM_RANKS + 1) * (lead_wait() + 16) + 32 + 4 * slot_cycles();
+    return (5 * path * (1 << point) + 15) / 16 + 16;
+  endfunction
+
   // Tell whether the time left before a debt passes the limit, k units less
   // the accumulator, is below the lead. Beyond 16 units the 16-unit compare
   // stands in.
-  function automatic bit short_of_lead(int debt_value, int acc_value, int shift_value);
+  function automatic bit short_of(int debt_value, int acc_value, int shift_value, int lead16);
     longint left;
     longint lead;
     int     k;
@@ -243,8 +304,21 @@ module tb_refresh
     if (k > 16) k = 16;
     // Four times both sides, so that 0.25x stays whole
     left = 4 * (longint'(k) * longint'(cfg.refi_unit) - longint'(acc_value));
-    lead = longint'(lead_sixteenths()) << (shift_value + 2);
+    lead = longint'(lead16) << (shift_value + 2);
     return left < lead;
+  endfunction
+
+  function automatic bit short_of_lead(int debt_value, int acc_value, int shift_value);
+    return short_of(debt_value, acc_value, shift_value, lead_sixteenths());
+  endfunction
+
+  // Time left before the debt passes the limit, in controller cycles at the
+  // real tick rate of the point
+  function automatic real cycles_left(int debt_value, int acc_value, int shift_value);
+    real left_ticks;
+    left_ticks = real'((int'(cfg.postpone_limit) + 1 - debt_value) * int'(cfg.refi_unit)
+        - acc_value) / (16.0 * (2.0 ** shift_value));
+    return left_ticks / (0.0768 * (2.0 ** point));
   endfunction
 
   // Lead plus tXSR, for a rank that enters self-refresh
@@ -270,6 +344,13 @@ module tb_refresh
   function automatic bit past_lead(int debt_value, int acc_value, int shift_value);
     if (debt_value < 1) return 1'b0;
     return short_of_lead(debt_value, acc_value, shift_value);
+  endfunction
+
+  // The same against the late lead, which the unit may take while a late
+  // item holds the late window
+  function automatic bit past_late_lead(int debt_value, int acc_value, int shift_value);
+    if (debt_value < 1) return 1'b0;
+    return short_of(debt_value, acc_value, shift_value, late_lead_sixteenths());
   endfunction
 
   // Units of a 4 us blackout (1573 sixteenths) at the multiplier and one
@@ -345,6 +426,11 @@ module tb_refresh
     return ticks >= int'(cfg.escalate_wait) + 2048;
   endfunction
 
+  // The late window starts 1,024 ticks before an item is late
+  function automatic bit near_late(int ticks);
+    return ticks >= int'(cfg.escalate_wait) + 1024;
+  endfunction
+
   // A rank is in refresh miss when tRFCab, taken to sixteenths of a tick,
   // is at least eight units at its multiplier
   function automatic bit in_miss(int rank);
@@ -377,6 +463,10 @@ module tb_refresh
     end else if (stretch_ticks > 0) begin
       ref_ticks <= 4'(stretch_ticks);
       stretch_ticks = 0;
+    end else if (real_ticks) begin
+      tick_fraction += 768 << point;
+      ref_ticks <= 4'(tick_fraction / 10000);
+      tick_fraction = tick_fraction % 10000;
     end else begin
       ref_ticks <= 4'($urandom_range(tick_max, 0));
     end
@@ -395,6 +485,25 @@ module tb_refresh
       audio_after = $urandom_range(6, 1);
     end
   end
+
+  // Note the wait of a ZQ step and move the sequence on
+  task automatic take_zq_step(int rank, bit latch);
+    if (!zq_busy || rank != zq_rank || latch != zq_latch) begin
+      fail($sformatf("ZQ %s rank %0d out of its sequence", latch ? "latch" : "start", rank));
+      return;
+    end
+    zq_steps++;
+    if (zq_step_ticks > longest_zq_step) longest_zq_step = zq_step_ticks;
+    zq_step_ticks = 0;
+    zq_latch = !latch;
+    if (latch) begin
+      zq_rank++;
+      if (zq_rank >= NUM_RANKS) begin
+        zq_busy = 1'b0;
+        zq_rank = 0;
+      end
+    end
+  endtask
 
   // Check one acknowledged command against the model and pay it
   task automatic take_command(maint_req_t cmd);
@@ -427,6 +536,15 @@ module tb_refresh
             && !sr_want[rank] && req_since > queued_changed + 2) begin
           fail($sformatf("pull-in %s on rank %0d with queued work, debt %0d", cmd.cmd.name(), rank,
                          debt[rank]));
+        end
+        if (cmd.prio == MPRI_LIMIT && real_ticks) begin
+          real left;
+          left = cycles_left(debt[rank], accumulator[rank], shift[rank]);
+          if (left < real'(least_left_q)) least_left_q = longint'(left);
+          if (left < 2.0) begin
+            fail($sformatf("limit %s rank %0d reaches the DRAM %0.1f cycles after its debt passes the limit",
+                           cmd.cmd.name(), rank, 2.0 - left));
+          end
         end
         if (cmd.prio == MPRI_LIMIT) begin
           limit_count++;
@@ -479,11 +597,13 @@ module tb_refresh
       CMD_ZQSTART: begin
         if (zq_open >= 0) fail($sformatf("ZQSTART rank %0d while rank %0d calibrates", rank, zq_open));
         zq_open = rank;
+        take_zq_step(rank, 1'b0);
       end
       CMD_ZQLATCH: begin
         if (zq_open != rank) fail($sformatf("ZQLATCH rank %0d without its ZQSTART", rank));
         zq_open = -1;
         zq_count[rank]++;
+        take_zq_step(rank, 1'b1);
       end
       default: fail($sformatf("unexpected command %s", cmd.cmd.name()));
     endcase
@@ -520,10 +640,52 @@ module tb_refresh
   logic ack_ready;
   logic ack_lucky;
   int   ack_wait;
+  logic slow_block;
 
   assign ack = req.valid && !target_asleep(req) && (ack_ready || req.prio >= MPRI_LIMIT)
                && (!target_busy(req) || ack_lucky)
-               && !(hold_rfcab && ((req.cs & rank_refreshing) != '0));
+               && !(hold_rfcab && ((req.cs & rank_refreshing) != '0)) && !slow_block;
+
+  // Cycles to hold a limit-class request newly presented: a late item takes
+  // the longest decision time, c and for an MRR the wait for a read slot,
+  // and so does the next limit refresh of each rank after it
+  function automatic int slow_cycles(maint_req_t r);
+    int rank;
+    rank = lowest_rank(r.cs);
+    if (!slow_late || !r.valid || r.prio != MPRI_LIMIT) return 0;
+    if (r.cmd == CMD_MRR) return limit_cycles() + slot_cycles();
+    if (r.cmd == CMD_ZQSTART || r.cmd == CMD_ZQLATCH) return limit_cycles();
+    if (rank >= 0 && slow_ranks[rank]) return limit_cycles();
+    return 0;
+  endfunction
+
+  function automatic bit newly_presented();
+    return req.valid && (!prev_req_q.valid || prev_ack_q || req != prev_req_q);
+  endfunction
+
+  always_comb begin
+    if (newly_presented()) slow_block = slow_cycles(req) > 0;
+    else slow_block = slow_late && req.valid && slow_left > 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slow_left = 0;
+      slow_ranks = '0;
+    end else begin
+      if (newly_presented()) begin
+        slow_left = slow_cycles(req);
+        if (slow_late && req.prio == MPRI_LIMIT && !is_refresh(req)) begin
+          slow_ranks = MAX_RANKS'((1 << NUM_RANKS) - 1);
+        end else if (slow_left > 0) begin
+          slow_ranks[lowest_rank(req.cs)] = 1'b0;
+        end
+      end
+      if (slow_left > 0) slow_left--;
+    end
+    prev_req_q <= req;
+    prev_ack_q <= ack;
+  end
 
   // Count tRFCab down after each REFAB of a rank
   always @(posedge clk) begin
@@ -573,6 +735,9 @@ module tb_refresh
           was_due = poll_due[r];
           if (ack && req.cmd == CMD_MRR && req.cs[r]) begin
             poll_due[r] = 1'b0;
+            if (was_due && poll_due_ticks[r] > longest_poll_ticks[r]) begin
+              longest_poll_ticks[r] = poll_due_ticks[r];
+            end
             if (was_due && poll_late_cycle[r] >= 0) begin
               late_polls[r]++;
               if (poll_clock - poll_late_cycle[r] > longest_late_wait[r]) begin
@@ -644,7 +809,9 @@ module tb_refresh
     // of the cycles around it
     if (req.valid && !is_refresh(req) && req.prio > MPRI_DRAIN
         && !(req.cmd == CMD_MRR && req.prio == MPRI_LIMIT
-             && (in_miss(rank) || late_enough(poll_due_ticks[rank] + 4 * tick_max)))) begin
+             && (in_miss(rank) || late_enough(poll_due_ticks[rank] + 4 * tick_max)))
+        && !((req.cmd == CMD_ZQSTART || req.cmd == CMD_ZQLATCH) && req.prio == MPRI_LIMIT
+             && late_enough(zq_step_ticks + 4 * (tick_max + 1)))) begin
       fail($sformatf("%s rank %0d at class %s", req.cmd.name(), rank, req.prio.name()));
     end
 
@@ -660,12 +827,18 @@ module tb_refresh
         fail($sformatf("%s rank %0d requested at debt %0d, pull-in limit %0d", req.cmd.name(),
                        rank, built_debt[rank], cfg.pullin_limit));
       end
-      if ((req.prio == MPRI_LIMIT)
-          != past_lead(built_debt[rank], built_acc[rank], built_shift[rank])
-          && !(held && req.prio == MPRI_LIMIT)) begin
-        fail($sformatf("%s rank %0d at class %s with debt %0d, accumulator %0d, shift %0d, lead %0d",
+      // While a late item may hold the late window, the limit class may
+      // start at the late lead
+      if (!(held && req.prio == MPRI_LIMIT)
+          && ((req.prio != MPRI_LIMIT && past_lead(built_debt[rank], built_acc[rank], built_shift[rank]))
+              || (req.prio == MPRI_LIMIT
+                  && !past_lead(built_debt[rank], built_acc[rank], built_shift[rank])
+                  && !(late_window_left > 0
+                       && past_late_lead(built_debt[rank], built_acc[rank], built_shift[rank]))))) begin
+        fail($sformatf("%s rank %0d at class %s with debt %0d, accumulator %0d, shift %0d, lead %0d, late lead %0d%s",
                        req.cmd.name(), rank, req.prio.name(), built_debt[rank], built_acc[rank],
-                       built_shift[rank], lead_sixteenths()));
+                       built_shift[rank], lead_sixteenths(), late_lead_sixteenths(),
+                       late_window_left > 0 ? " in the late window" : ""));
       end
       if (!built_round[rank] && built_debt[rank] <= 0 && !held
           && !(built_pay_switch
@@ -712,7 +885,7 @@ module tb_refresh
     for (int r = 0; r < NUM_RANKS; r++) begin
       if (cfg.enable && !built_sr[r] && past_lead(built_debt[r], built_acc[r], built_shift[r])
           && built_debt[r] - refresh_pay() >= 1 - int'(cfg.pullin_limit)
-          && !((is_refresh(req) || req.cmd == CMD_MRR) && req.prio == MPRI_LIMIT)) begin
+          && !(req.valid && req.prio == MPRI_LIMIT)) begin
         fail($sformatf("rank %0d at debt %0d, accumulator %0d, past its lead, but the request is %s %s",
                        r, built_debt[r], built_acc[r], req.valid ? req.cmd.name() : "none",
                        req.valid ? req.prio.name() : ""));
@@ -730,6 +903,13 @@ module tb_refresh
       built_enable = 1'b0;
       built_audio = 1'b0;
       audio_cycles = 0;
+      zq_clock = 0;
+      zq_busy = 1'b0;
+      zq_rank = 0;
+      zq_latch = 1'b0;
+      zq_step_ticks = 0;
+      late_window_left = 0;
+      tick_fraction = 0;
       for (int r = 0; r < MAX_RANKS; r++) begin
         accumulator[r] = 0;
         debt[r] = 0;
@@ -785,6 +965,41 @@ module tb_refresh
         end
       end
 
+      // Step the ZQ sequence: due every zq_interval ticks from the start of
+      // the last one, and not before the last one ends
+      if (!cfg.zq_enable) begin
+        zq_clock = 0;
+        zq_busy = 1'b0;
+        zq_rank = 0;
+        zq_latch = 1'b0;
+        zq_step_ticks = 0;
+      end else if (enable_seen) begin
+        if (zq_busy) zq_step_ticks += int'(ref_ticks);
+        if (!zq_busy && zq_clock + int'(ref_ticks) >= int'(cfg.zq_interval)) begin
+          zq_clock = 0;
+          zq_busy = 1'b1;
+          zq_rank = 0;
+          zq_latch = 1'b0;
+          zq_step_ticks = 0;
+        end else begin
+          zq_clock += int'(ref_ticks);
+        end
+      end
+
+      // A late item may hold the late window from 1,024 ticks before it is
+      // late, and the unit takes a few cycles to drop the late lead after it
+      begin
+        bit near;
+        int spread;
+        spread = 4 * (tick_max + 1);
+        near = cfg.zq_enable && zq_busy && near_late(zq_step_ticks + spread);
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          near |= cfg.temp_enable && poll_due[r] && near_late(poll_due_ticks[r] + spread);
+        end
+        if (near) late_window_left = 6;
+        else if (late_window_left > 0) late_window_left--;
+      end
+
       // Age the start and the self-refresh state
       if (enable_seen && enable_age < 5) enable_age++;
       for (int r = 0; r < MAX_RANKS; r++) sr_history[r] = {sr_history[r][3:0], rank_sr[r]};
@@ -812,8 +1027,18 @@ module tb_refresh
             || (sr_want[r] && !rank_sr[r] && exit_short(debt[r], accumulator[r], shift[r]));
       end
 
-      // Self-refresh between ZQ start and latch drops the latch
+      // Self-refresh between ZQ start and latch drops the latch, and a rank
+      // in self-refresh is skipped
       if (zq_open >= 0 && rank_sr[zq_open]) zq_open = -1;
+      if (zq_busy && rank_sr[zq_rank] && !(ack && (req.cmd == CMD_ZQSTART || req.cmd == CMD_ZQLATCH))) begin
+        zq_latch = 1'b0;
+        zq_step_ticks = 0;
+        zq_rank++;
+        if (zq_rank >= NUM_RANKS) begin
+          zq_busy = 1'b0;
+          zq_rank = 0;
+        end
+      end
 
       // Apply a readout's shift from the next cycle on
       if (mrr.valid) begin
@@ -935,7 +1160,11 @@ module tb_refresh
       longest_miss_wait[r] = 0;
       late_polls[r] = 0;
       longest_late_wait[r] = 0;
+      longest_poll_ticks[r] = 0;
     end
+    zq_steps = 0;
+    longest_zq_step = 0;
+    least_left_q = 1 << 30;
   endtask
 
   task automatic set_queued(logic [MAX_RANKS-1:0][NUM_BANKS-1:0] value);
@@ -1357,33 +1586,127 @@ module tb_refresh
   endtask
 
   // Audio on its way with no three-cycle gap while the polls of ranks that
-  // keep pace fall due. Each poll must pass the audio once it is late, and
-  // then wait only for the held request and one request of every other
-  // rank, each decided at once at the limit.
+  // keep pace and the ZQ steps fall due. Each must pass the audio once it is
+  // late, after waiting for the late window while each other item holds it
+  // at most once, and then wait only for the held request and one request
+  // of every other rank, each decided at once at the limit.
   task automatic phase_poll_audio();
+    int decide;
     int bound;
-    bound = (NUM_RANKS + 1) * 2 + 4;
-    $display("phase poll under unbroken audio: late after %0d ticks, then bound %0d cycles",
+    decide = ((NUM_RANKS + 1) * 2 + 4) * (tick_max + 1);
+    bound = int'(cfg.escalate_wait) + 2048 + decide + NUM_RANKS * (1024 + decide);
+    $display("phase poll under unbroken audio: late after %0d ticks, decided within %0d ticks",
              int'(cfg.escalate_wait) + 2048, bound);
     for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h03;
     set_queued('0);
     audio_per_mille = 1000;
     run_cycles(200);
     clear_stats();
-    run_cycles(5 * 2 * int'(cfg.temp_interval));
+    run_cycles(7 * 2 * int'(cfg.temp_interval));
     audio_per_mille = 0;
     report("poll under unbroken audio");
+    check_zq_steps(NUM_RANKS);
     for (int r = 0; r < NUM_RANKS; r++) begin
-      $display("rank %0d: %0d late polls, longest wait from late to decision %0d cycles", r,
-               late_polls[r], longest_late_wait[r]);
+      $display("rank %0d: %0d late polls, longest wait from due to decision %0d ticks", r,
+               late_polls[r], longest_poll_ticks[r]);
       if (in_miss(r)) fail($sformatf("rank %0d in refresh miss", r));
       if (late_polls[r] < 3) begin
         fail($sformatf("rank %0d polled %0d times late under unbroken audio, %0d MRR in all", r,
                        late_polls[r], mrr_count[r]));
       end
-      if (longest_late_wait[r] > bound) begin
-        fail($sformatf("late poll of rank %0d waited %0d cycles, bound %0d", r,
-                       longest_late_wait[r], bound));
+      if (longest_poll_ticks[r] > bound) begin
+        fail($sformatf("poll of rank %0d waited %0d ticks, bound %0d", r, longest_poll_ticks[r],
+                       bound));
+      end
+    end
+    run_cycles(4000);
+  endtask
+
+  // Every ZQ step must reach the DFI once it has been open for the
+  // escalation wait and 2,048 ticks, the 1,024 ticks and the decision of each
+  // other late item that holds the late window first, and its own decision
+  task automatic check_zq_steps(int others);
+    int bound;
+    int decide;
+    decide = ((NUM_RANKS + 1) * 2 + 4) * (tick_max + 1);
+    bound = int'(cfg.escalate_wait) + 2048 + decide + others * (1024 + decide);
+    $display("%0d ZQ steps, longest wait %0d ticks, bound %0d ticks", zq_steps, longest_zq_step,
+             bound);
+    if (zq_steps < 2 * NUM_RANKS) begin
+      fail($sformatf("%0d ZQ steps under unbroken audio, %0d expected at least", zq_steps,
+                     2 * NUM_RANKS));
+    end
+    if (longest_zq_step > bound) begin
+      fail($sformatf("a ZQ step waited %0d ticks, bound %0d", longest_zq_step, bound));
+    end
+  endtask
+
+  // ZQ calibration alone under audio with no three-cycle gap: each step is
+  // late after the escalation wait and 2,048 ticks and then passes the audio
+  task automatic phase_zq_audio();
+    $display("phase ZQ under unbroken audio: late after %0d ticks", int'(cfg.escalate_wait) + 2048);
+    set_queued('0);
+    audio_per_mille = 1000;
+    run_cycles(200);
+    clear_stats();
+    run_cycles(3 * 2 * int'(cfg.zq_interval));
+    audio_per_mille = 0;
+    report("ZQ under unbroken audio");
+    check_zq_steps(0);
+    run_cycles(4000);
+  endtask
+
+  // A late MR4 poll under unbroken audio while both ranks pay at the limit
+  // class. The stand-in scheduler decides the late item, and then the next
+  // limit refresh of each rank, in the longest time the specification
+  // gives, and every other limit request at once. Every limit refresh must
+  // still reach the DRAM before its debt passes the limit.
+  task automatic phase_late_lead(int code_value);
+    int target;
+    int waited;
+    bit ready;
+    $display("phase late poll against the limit lead: c %0d cycles, F %0d cycles, lead %0d and late lead %0d sixteenths",
+             limit_cycles(), slot_cycles(), lead_sixteenths(), late_lead_sixteenths());
+
+    // Take the multiplier from early polls, with no audio
+    for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'(code_value);
+    set_queued('0);
+    audio_per_mille = 0;
+    waited = 0;
+    ready = 1'b0;
+    while (!ready && waited < 200000) begin
+      run_cycles(100);
+      waited += 100;
+      ready = 1'b1;
+      for (int r = 0; r < NUM_RANKS; r++) ready &= (mrr_count[r] > 0) && !poll_wait[r];
+    end
+    target = shift[0];
+    $display("multiplier shift %0d after %0d cycles", target, waited);
+    cfg.temp_interval <= 24'd4000;
+    run_cycles(4);
+
+    // Keep every bank busy under audio, so that refresh goes out at the limit
+    set_queued('1);
+    audio_per_mille = 1000;
+    slow_late = 1'b1;
+    clear_stats();
+    run_cycles(int'(real'(14000) / (0.0768 * (2.0 ** point))));
+    slow_late = 1'b0;
+    audio_per_mille = 0;
+    set_queued('0);
+    report("late poll against the limit lead");
+    $display("%0d limit refreshes, the least time left at a limit decision %0d cycles", limit_count,
+             least_left_q);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      $display("rank %0d: %0d late polls, debt up to %0d, limit %0d", r, late_polls[r],
+               debt_high[r], cfg.postpone_limit);
+      if (shift[r] != target) fail($sformatf("rank %0d at shift %0d, %0d expected", r, shift[r], target));
+      if (late_polls[r] < 2) begin
+        fail($sformatf("rank %0d polled %0d times late, 2 expected at least", r, late_polls[r]));
+      end
+      if (debt_high[r] > int'(cfg.postpone_limit)) begin
+        fail($sformatf("rank %0d debt reached %0d, over the limit %0d", r, debt_high[r],
+                       cfg.postpone_limit));
       end
     end
     run_cycles(4000);
@@ -1435,6 +1758,9 @@ module tb_refresh
     enabled_cycle = 0;
     model_on = 1'b0;
     hold_rfcab = 1'b0;
+    real_ticks = 1'b0;
+    slow_late = 1'b0;
+    least_left_q = 1 << 30;
     poll_clock = 0;
     tick_max = 1;
     audio_per_mille = 20;
@@ -1492,6 +1818,45 @@ module tb_refresh
       reset_dut(value);
       phase_poll_no_pace(1'b0);
       phase_poll_no_pace(1'b1);
+    end
+
+    // ZQ calibration alone, per-bank at 1x, under unbroken audio
+    if ($test$plusargs("zq_audio")) begin
+      limits.delete();
+      value = REFRESH_CFG_DEFAULT;
+      value.postpone_limit = LIMIT_W'(32);
+      value.pullin_limit = LIMIT_W'(32);
+      value.refi_unit = 16'd192;
+      value.temp_enable = 1'b0;
+      value.zq_interval = 28'd6000;
+      value.escalate_wait = 16'd400;
+      $display("refresh unit test: %0d ranks, ZQ calibration under unbroken audio", NUM_RANKS);
+      reset_dut(value);
+      model_on = 1'b1;
+      phase_zq_audio();
+      model_on = 1'b0;
+    end
+
+    // Late polls and ZQ steps against the limit lead at the real tick rate,
+    // at the multiplier that the readout code selects
+    if ($test$plusargs("late_lead")) begin
+      int code_value;
+      limits.delete();
+      code_value = 3;
+      void'($value$plusargs("code=%d", code_value));
+      real_ticks = 1'b1;
+      value = REFRESH_CFG_DEFAULT;
+      value.refi_unit = 16'd191;
+      value.temp_interval = 24'd200;
+      value.zq_interval = 28'd9000;
+      value.escalate_wait = 16'd400;
+      $display("refresh unit test: %0d ranks, late items against the limit lead at point %0d",
+               NUM_RANKS, point_value);
+      reset_dut(value);
+      model_on = 1'b1;
+      phase_late_lead(code_value);
+      model_on = 1'b0;
+      real_ticks = 1'b0;
     end
 
     // Polls of ranks that keep pace, per-bank at 1x, under unbroken audio
