@@ -430,9 +430,10 @@ candidates. From the lowest:
      - above best-effort work, below audio
    * - ``MPRI_LIMIT``
      - refresh whose time left before its postponement limit is below the
-       lead of the refresh unit's page, the payment of a PHY window that is
-       late (see PHY windows), and the MR4 poll of a rank in refresh miss
-       or one that is late (see Late poll)
+       lead of the refresh unit's page (or below the late lead, see Late
+       maintenance), the payment of a PHY window that is
+       late (see PHY windows), the MR4 poll of a rank in refresh miss,
+       and an MR4 poll or ZQ step that is late (see Late maintenance)
      - above audio
    * - ``MPRI_WINDOW``, ``MPRI_HOLD``
      - initialization, switch and PHY window commands
@@ -653,70 +654,136 @@ refresh can reach the DRAM up to ``F`` cycles later than the lead allows.
 The audio latency bound does not cover a channel with a rank in refresh
 miss.
 
-Late poll
-~~~~~~~~~
+Late maintenance
+~~~~~~~~~~~~~~~~
 
-The MR4 poll of a rank that keeps pace starts at ``MPRI_BACKGROUND`` and is
-raised to ``MPRI_DRAIN`` once it has been due for ``escalate_wait`` ticks.
-Below ``MPRI_LIMIT`` it is withdrawn while audio is on its way to the queue,
-and audio with no gap of three cycles would keep it back for good, so a
-temperature rise would go unseen while the rank refreshes at the old
-multiplier. The refresh unit therefore also counts the ticks in which the
-poll is open, that is due while ``i_enable`` is set, ``i_pay_switch`` is
-low, the rank is out of self-refresh and no earlier readout of the rank is
-awaited. The poll is late from the cycle after the one in which this count
-reaches ``escalate_wait + 2048`` (65,535 ticks when that is larger). A late
-poll is requested at ``MPRI_LIMIT``, is neither held back nor withdrawn for
-audio, and is decided exactly like the poll of a rank in refresh miss. It
-takes the place of its rank's refresh, the ranks take turns, and the
-scheduler closes the rank for it and places it above audio.
+The MR4 poll of a rank that keeps pace and each step of ZQ calibration (a
+ZQSTART or a ZQLATCH) start at ``MPRI_BACKGROUND`` and are raised to
+``MPRI_DRAIN`` once they have waited ``escalate_wait`` ticks. Below
+``MPRI_LIMIT`` they are withdrawn while audio is on its way to the queue,
+and audio with no gap of three cycles would keep them back for good, so a
+temperature rise would go unseen and the calibration would drift. The
+refresh unit therefore counts the ticks in which each of these late items
+is open:
 
-The 2,048 ticks (83 us, the reset ``escalate_wait``) keep late polls rare
-where ``escalate_wait`` is set short for ZQ and pull-in. A poll then passes
-audio only when the audio has left no gap of three cycles for 83 us beyond
-the drain-class wait, and at most once per poll interval and rank. With
-the reset ``escalate_wait`` a poll is late after 4,096 open ticks (167 us),
-which is 4 % of the reset poll interval of 4 ms. Only open ticks count,
-because a self-refresh, a switch or a PHY window's hold usually ends with
-a wake for audio, and a count that ran on through them would send the next
-poll ahead of that audio.
+* a poll while it is due, ``i_enable`` is set, ``i_pay_switch`` is low, the
+  rank is out of self-refresh and no earlier readout of the rank is awaited,
+* a ZQ step while it is due, ``i_enable`` is set, ``i_pay_switch`` is low and
+  its rank is out of self-refresh.
 
-Let ``t1`` be the first cycle in which the poll is late and open. Its MRR
+A poll counts from the cycle in which it falls due. The first ZQSTART of a
+sequence counts from the start of the sequence, and every later step from
+the acknowledge of the step before it. An item is late from the cycle after
+the one in which its count reaches ``escalate_wait + 2048`` (65,535 ticks
+when that is larger). A late item is requested at ``MPRI_LIMIT``, is neither
+held back nor withdrawn for audio, and takes the place of its rank's
+refresh in the turn of the ranks, as the poll of a rank in refresh miss does.
+A late ZQ step leaves that place to a poll of the same rank that holds it.
+The scheduler closes the rank for the item and places it above audio.
+
+A late item is one more request at ``MPRI_LIMIT``, which the limit lead of
+the refresh unit's page does not count. The unit therefore raises refresh
+at a longer lead while a late item is near, in place of the limit lead::
+
+   late_path = path + (wait + 16) + 4 * F
+
+that is the path of the limit lead, one more limit-class request and the
+longest wait of an MRR for an in-flight read slot (``F`` as in Poll in
+refresh miss), scaled to sixteenths of a tick like the path. This late lead
+is used only by the limit class. Switch readiness, window readiness, the
+blackout check of a switch payment and the self-refresh entry hold keep the
+limit lead.
+
+The late items of a channel hold the late lead one at a time, in a late
+window. An item asks for the window once its count has come within 1,024
+ticks of its late threshold, and the window goes to the items that ask in
+turn (the poll of rank 0, the poll of rank 1, the ZQ step), starting after
+the last holder. The holder keeps it until it is acknowledged or closes.
+An item counts its last 1,024 ticks only while it holds the window, and an
+item that closes after it has asked falls back to the start of the window
+and asks again when it reopens. A late item therefore always holds the
+window, and the late lead has been in force for 1,024 open ticks when it
+becomes late. This is longer than the longest late lead that the field
+ranges give (284 ticks), so every refresh raised at the limit lead before
+the window, or at the late lead for an earlier holder, has reached the DRAM
+before the item is late. Once the late item is decided its rank keeps the
+turn for its own refresh, and the turn passes on after that refresh. A
+limit-class refresh therefore waits for at most one late item and one
+request more than the limit lead counts, and the late term covers both.
+
+The items are served one at a time rather than each adding a late term
+while it is near, because a late poll and a late ZQ step of the same rank
+would each let a refresh of the other rank in once more, which one late
+term per item does not cover. With the reset-default timing set at 320 MHz
+the late lead is 293 sixteenths of a tick (0.75 us, 1.53 units at 1x) in
+the large build and 215 in the small build, against 181 and 104, in
+per-bank mode, and 412 and 295 in all-bank mode. With the nominal set at
+40 MHz (``rddata`` of 5 tCK) it is 631 and 516 sixteenths in per-bank mode.
+
+Let ``t1`` be the first cycle in which an item is late and open. Its command
 is on the DFI command outputs no later than cycle::
 
    t1 + (R + 1) * (c + F) + DECISION_TO_DFI
 
 under any traffic, with ``R``, ``c`` and ``F`` as in Poll in refresh miss.
-The conditions that close the poll keep it back as they do there, and the
-bound counts again from the cycle in which the last of them ends. With the
-reset-default timing set at 320 MHz, ``c`` is 94 cycles and ``F`` 27, so
-the MRR is on the DFI within 365 cycles of ``t1`` in the large build and
-244 cycles in the small build. From the cycle in which the poll falls due,
-the whole wait is therefore at most ``escalate_wait + 2048`` open ticks,
-up to five cycles for the reference crossing and the age register, the
-time in which the poll is closed, and this bound.
+With the reset-default timing set at 320 MHz, ``c`` is 94 cycles and ``F``
+27, so the bound is 365 cycles (1.14 us) in the large build and 244 cycles
+in the small build. With the nominal set at 40 MHz, ``c`` is 16 cycles and
+``F`` 19, so the bound is 107 cycles (2.7 us) and 72 cycles (1.8 us). The
+conditions that close an item keep it back as they keep back a poll in
+refresh miss, and the bound then counts again from the cycle in which the
+item is late and open again. A late ZQ step whose rank is in refresh miss
+leaves its place to the rank's poll, and its bound counts from the decision
+of that poll.
 
-A late poll has two costs that the rest of this specification does not
-cover:
+From the cycle in which an item falls due, its whole wait is at most the
+sum of:
 
-* The limit lead covers one refresh of each rank. A late poll is one more
-  request at ``MPRI_LIMIT``, and it stands in its rank's turn, so a
-  limit-class refresh that reaches the lead while the poll is held can reach
-  the DRAM up to ``c + F`` cycles later than the lead allows (121 cycles, or
-  0.38 us, with the reset-default set at 320 MHz). The debt can then pass
-  ``postpone_limit`` by the units that fall due in that time, once per late
-  poll (one at 1x and up to four at 4x with that set).
-* The audio latency bound does not cover an audio read that a late poll
-  passes. The MRR takes one slot of the command bus and then holds ACT for
-  ``mrr`` (2 cycles at the reset values), and its readout uses the read
-  return path like one BL16 read, ahead of the audio read's own data. Where
-  the rank close for the MRR is also the audio bank's worst conflict, this
-  adds 3 cycles and fits the 3 spare cycles of the budget (Audio budget,
-  under PHY windows). In general it does not fit. A close that reopens the
-  row of the chain or of the audio read adds the rest of ``ras``, ``rppb``
-  and ``rcd`` again (26 cycles), and an MRR that waits for an in-flight
-  slot adds up to ``F`` (27 cycles). One late poll can therefore take an
-  audio read up to 56 cycles past the 147 of the budget, to 203 cycles.
+* ``escalate_wait + 2048`` open ticks,
+* the time in which it asks for the window while other items hold it. Each
+  of the at most two other items of the channel holds it once, for at most
+  1,024 ticks and its own bound,
+* 1,024 open ticks for each close after it has asked, and the time in which
+  it is closed,
+* up to five cycles for the reference crossing and the age register, and
+  the bound above.
+
+With the reset ``escalate_wait`` at 320 MHz an item alone is decided within
+4,096 open ticks (167 us) and 365 cycles of falling due, and one that waits
+for both other items within about 6,200 ticks (252 us). The 2,048 ticks
+(83 us, the reset ``escalate_wait``) keep late items rare where
+``escalate_wait`` is set short for pull-in. An item then passes audio only
+when the audio has left no gap of three cycles for 83 us beyond the
+drain-class wait, at most once per poll interval and rank and four times
+per ZQ sequence of two ranks. Only open ticks count, because a
+self-refresh, a switch or a PHY window's hold usually ends with a wake for
+audio, and a count that ran on through them would send the next item ahead
+of that audio.
+
+The audio latency bound does not cover an audio read that a late item
+passes:
+
+* The MRR of a late poll takes one slot of the command bus and then holds
+  ACT for ``mrr`` (2 cycles at the reset values), and its readout uses the
+  read return path like one BL16 read, ahead of the audio read's own data.
+  Where the rank close for the MRR is also the audio bank's worst conflict,
+  this adds 3 cycles and fits the 3 spare cycles of the budget (Audio
+  budget, under PHY windows). A close that reopens the row of the chain or
+  of the audio read adds the rest of ``ras``, ``rppb`` and ``rcd`` again
+  (26 cycles), and an MRR that waits for an in-flight slot adds up to ``F``
+  (27 cycles). One late poll can therefore take an audio read up to 56
+  cycles past the 147 of the budget, to 203 cycles.
+* A late ZQSTART takes one slot of the command bus and holds nothing after
+  it, so it adds 1 cycle where its rank close is the worst conflict, and 27
+  cycles with a close that reopens the row, to 174 cycles. A late ZQLATCH
+  also holds every command to its rank for ``zqlat`` (10 cycles at the
+  reset values), which adds 11 cycles, and 37 cycles with the reopened row,
+  to 184 cycles. Neither waits for an in-flight slot.
+
+While a late item holds the window, limit-class refresh starts at the late
+lead, so it can pass audio while up to the late lead is left before the
+limit, instead of the limit lead. The budget counts such a refresh as it
+counts one at the limit lead.
 
 Refresh and power
 ~~~~~~~~~~~~~~~~~
@@ -1135,7 +1202,7 @@ the hold lasts up to ``D`` (27 cycles at the reset values) and adds up to
 most 35. The budget holds for one window per audio request, so the PHY must
 space its windows by more than the bound. All-bank refresh (``rfcab``),
 a late window payment by REFAB, self-refresh exit, PHY master windows and a
-late MR4 poll (Late poll) are outside it.
+late MR4 poll or ZQ step (Late maintenance) are outside it.
 
 A controller update that is not forced holds an audio request only when the
 audio arrives after the update's payment has ended, and it is then the

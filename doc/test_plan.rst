@@ -143,6 +143,23 @@ due only after the previous one is decided. The guard takes the escalation
 wait that the test programs, and counts the MRRs that it passes in its
 report as late polls.
 
+A ZQ step that has been open for as long is late too, and while a late poll
+or ZQ step holds the late window the refresh unit raises refresh at its late
+lead (specification, Late maintenance). The guard keeps the earliest time at
+which each item can be due: a poll one interval after the earlier due time
+of its rank and no earlier than the rank's last MRR, the first ZQ start of a
+sequence one interval after the earliest start of the sequence before and
+no earlier than its last latch, and any other ZQ step no earlier than the ZQ
+command before it, each first counted from the reset. It passes a ZQ start
+or latch that reaches the DFI at least ``escalate_wait`` and 2,048 ticks
+after the earliest due time of its step. It passes a REFPB or REFAB while
+the time left is within the late lead, capped and with two cycles added like
+the lead, where any item of the channel can have been due for
+``escalate_wait`` and 1,024 ticks, or an MRR or ZQ command of the channel
+reached the DFI in the last ten cycles. Eight ticks of slack are taken off
+each of these waits. The guard takes the intervals that the test programs,
+and counts the ZQ steps and refreshes that it passes in its report.
+
 Each report names the class of the refresh unit's request when the
 refresh unit acknowledged the command in its decision cycle, so that a
 refresh in the limit class, which the scheduler lets past waiting audio, can
@@ -1120,15 +1137,40 @@ checks of the other tests, because a rank in refresh miss passes its limit.
 
 ``refresh_poll_audio`` (two ranks) and ``refresh_poll_audio_one_rank`` run
 per-bank at 40 MHz and 1x, where every rank keeps pace, with
-``escalate_wait`` of 400 ticks and a poll every 4,000 ticks. Audio is
-pending in every cycle except single cycles between bursts, so it never
-leaves a gap of three cycles. The tests count the ticks of each poll from
-the cycle in which its interval makes it due, and time it from the cycle in
-which that count reaches ``escalate_wait + 2048``. Over five poll intervals
-they check that each rank takes at least three such late polls, each
-decided within ``(R + 1) * 2 + 4`` cycles of that cycle, with every check of
-the other tests on. Both fail on an RTL in which audio holds back every
-poll below the limit class.
+``escalate_wait`` of 400 ticks, a poll every 4,000 ticks and a ZQ sequence
+every 6,000 ticks. Audio is pending in every cycle except single cycles
+between bursts, so it never leaves a gap of three cycles. The tests count
+the ticks of each poll and ZQ step from the cycle in which the settings make
+it due. Over seven poll intervals they check that each rank takes at least
+three late polls, that at least one ZQ sequence per rank completes, and
+that every poll and ZQ step is decided within ``escalate_wait + 2048``
+ticks, plus 1,024 ticks and ``(R + 1) * 2 + 4`` cycles for each other late
+item that can hold the late window first, plus its own ``(R + 1) * 2 + 4``
+cycles, with every check of the other tests on. Both fail on an RTL in
+which audio holds back every poll or ZQ step below the limit class.
+
+``refresh_zq_audio`` (two ranks) and ``refresh_zq_audio_one_rank`` run the
+same audio with MR4 polling off and a ZQ sequence every 6,000 ticks. They
+check that at least one sequence per rank completes and that every ZQ step
+is decided within ``escalate_wait + 2048`` ticks and ``(R + 1) * 2 + 4``
+cycles of the cycle in which it falls due. Both fail on an RTL that never
+raises a ZQ step above ``MPRI_DRAIN``.
+
+``refresh_late_lead`` (two ranks, 1x), ``refresh_late_lead_4x`` (two ranks,
+4x) and ``refresh_late_lead_one_rank`` run per-bank at 320 MHz with the
+reset-default timing set and reference ticks at the real rate of the point.
+Early polls set the multiplier, then every bank is queued and audio is
+pending as in ``refresh_poll_audio``, so that both ranks pay at the limit
+class while their polls and ZQ steps go late. The scheduler model decides
+every limit-class request at once, except that a late item is decided
+after ``c`` cycles, plus ``F`` for an MRR, and the next limit-class refresh
+of each rank after it after ``c`` cycles (Maintenance, Poll in refresh
+miss). With every check of the other tests on, and the class allowed to
+rise at the late lead while a late item can hold the late window, the
+tests check that every limit-class refresh is decided at least
+``DECISION_TO_DFI`` cycles before its debt would pass ``postpone_limit``,
+that the debt never passes it, and that each rank takes at least two late
+polls. They fail on an RTL whose limit lead does not count the late item.
 
 A unit testbench drives ``bsl_init`` with stand-ins for the switch unit, the
 power units, the scheduler with queue traffic and refresh, and the PHY

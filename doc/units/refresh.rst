@@ -128,7 +128,8 @@ The class of the request follows the first condition that holds:
 
    * - condition
      - class
-   * - debt of 1 or more and time left below the lead (see Limit lead), or
+   * - debt of 1 or more and time left below the lead (see Limit lead, and
+       Late lead while a late item holds the late window), or
        ``i_pay_window``, ``i_window_late`` and debt above
        ``window_threshold``
      - ``MPRI_LIMIT``
@@ -329,6 +330,50 @@ a REFAB pays eight, so a REFAB is only requested while the debt is at least
 at least 8 plus the lead in units, rounded up, in all-bank mode, or a REFAB
 at the limit class would break the pull-in limit and is not requested.
 
+Late lead
+~~~~~~~~~
+
+A late MR4 poll or ZQ step (see Escalation) is one more limit-class request,
+and it takes its rank's place in the turn. While a late item holds the late
+window the limit compare takes the late lead instead of the lead, for each
+mode::
+
+   late_path = (R + 1) * (wait + 16) + 32 + 4 * F
+   F = 17 + ceil(rddata / 4)
+
+which is the path plus one more request of the same wait and the longest
+wait of an MRR for an in-flight read slot. It is scaled to sixteenths like
+the path, with one tick added. The unit derives it from the registered
+``wait`` terms into a register, selects it or the lead into a second
+register by the registered holder of the window, and compares the time
+left with it alongside the lead. The limit class therefore takes the late
+lead three cycles after the window is handed out and drops it three cycles
+after the window is released. Only the limit class uses it. The switch compare
+(short of the blackout) and the self-refresh entry hold keep the lead, and
+the late window is released as ``i_pay_switch`` rises.
+
+With the reset-default timing set at 320 MHz the late lead is 293
+sixteenths (0.75 us) in the large build and 215 in the small build in
+per-bank mode, and 412 and 295 in all-bank mode. The specification
+(Maintenance, Late maintenance) explains why one late term covers a late
+item and gives the bounds.
+
+The late window goes to one item of the channel at a time:
+
+* An item asks for it while it is open and its count has come within 1,024
+  ticks of its late threshold.
+* The holder keeps it until it closes, or until the cycle after its
+  acknowledge, when its count restarts. The window then goes to the first
+  item that asks in the order poll of rank 0, poll of rank 1, ZQ step,
+  starting after the last holder.
+* An item that asks without the window holds its count. An item that closes
+  after it has asked sets its count back to the start of the window.
+* An item is late only while it holds the window.
+
+A late item is therefore late only after the late lead has been in force for
+1,024 of its open ticks, which is longer than the longest late lead of the
+field ranges (4,539 sixteenths, 284 ticks).
+
 Refresh mode
 ------------
 
@@ -401,18 +446,21 @@ highest class, the first in this order on a tie: the refresh of each rank,
 starting with the rank after the one refreshed last, then the MRR of rank 0,
 the MRR of rank 1 and the ZQ sequence.
 
-The MR4 poll of a rank in refresh miss or a late poll (see Escalation)
-takes the place of its rank's refresh in this order, so it wins the tie
-with that refresh and the ranks still take turns.
+The MR4 poll of a rank in refresh miss, a late poll or a late ZQ step (see
+Escalation) takes the place of its rank's refresh in this order, so it wins
+the tie with that refresh and the ranks still take turns. A poll holds the
+place before a late ZQ step of the same rank.
 
 A request is held until it is acknowledged. In the acknowledge cycle the
 next request is chosen from the sources as they will be after the
 acknowledge, and it is presented in the next cycle, so back-to-back
 refreshes of one rank can meet ``pbr2pbr`` or ``rfcab`` at their smallest
-value. After a refresh at the drain or limit class, or a poll at the limit
-class, the order starts with the rank after the acknowledged one, so two
-ranks at the same class take turns. After any other acknowledge one rank can pay several refreshes back
-to back.
+value. After a refresh at the drain or limit class, or the poll of a rank in
+refresh miss, the order starts with the rank after the acknowledged one, so
+two ranks at the same class take turns. After a late poll or ZQ step the
+order is kept, so the rank's own refresh follows the late item, which is
+what the late lead counts. After any other acknowledge one rank can pay
+several refreshes back to back.
 
 A held request is replaced when a candidate of a higher class appears. It is
 withdrawn, and replaced by the best remaining candidate, in these cases:
@@ -451,16 +499,24 @@ rank, and ``a_poll_in_turn`` checks that no more are acknowledged ahead of
 it. The specification (Maintenance, Poll in refresh miss) gives the bound
 to the DFI and the conditions that keep the poll back.
 
-Any other MR4 poll is late once it has been open for ``escalate_wait +
-2048`` ticks (65,535 when that is larger, where the count saturates). A
+Any other MR4 poll, and every ZQ step, is late once it has been open for
+``escalate_wait + 2048`` ticks (65,535 when that is larger, where the count
+saturates), the last 1,024 of them in the late window (see Late lead). A
 poll is open while it is due, the unit is enabled, no switch is paying, the
-rank is awake and no readout of the rank is awaited, so a long self-refresh
-does not make the next poll late at the wake. A late poll is requested at
-``MPRI_LIMIT``, is not held back by audio and is decided like the poll of a
-rank in refresh miss, so that audio with no gap of three cycles cannot keep
-the temperature unread. ``a_poll_late_first`` checks that a late open poll
-takes its rank's place. The specification (Maintenance, Late poll) gives
-the bound and what a late poll costs the limit lead and the audio latency.
+rank is awake and no readout of the rank is awaited. A ZQ step is open while
+it is due, the unit is enabled, no switch is paying and its rank is awake.
+A long self-refresh therefore does not make the next item late at the wake.
+A ZQSTART counts from the start of its sequence or the acknowledge of the
+latch before it, and a ZQLATCH from the acknowledge of its start. A late
+item is requested at ``MPRI_LIMIT``, is not held back by audio and is
+decided like the poll of a rank in refresh miss, so that audio with no gap
+of three cycles can keep neither the temperature unread nor the calibration
+back. ``a_poll_late_first`` and ``a_zq_late_first`` check that a late open
+item takes its rank's place, ``a_zq_in_turn`` that no more than one request
+of each rank goes ahead of a late ZQ step, and ``a_late_one_window`` that one
+item at a time holds the late window. The specification (Maintenance, Late
+maintenance) gives the bounds and what a late item costs the audio
+latency.
 
 Temperature polling
 -------------------
@@ -497,7 +553,10 @@ counted from the start of the last sequence, one sequence runs:
 
 The one-rank build runs the first two steps. A rank in self-refresh is
 skipped, and a latch is dropped if its rank enters self-refresh after the
-start, because the device discards the calibration there.
+start, because the device discards the calibration there. Each step is
+requested at ``MPRI_BACKGROUND``, at ``MPRI_DRAIN`` after ``escalate_wait``,
+and at ``MPRI_LIMIT`` once it is late (see Escalation). A held late step
+stays at ``MPRI_LIMIT`` while a switch pays, until it is decided.
 
 Wake and power-down
 -------------------
@@ -611,7 +670,7 @@ Settings
 Assertions
 ----------
 
-Every assertion is disabled during reset. The first eight are in
+Every assertion is disabled during reset. The first eleven are in
 ``bsl_refresh`` and the rest in ``bsl_refresh_rank``.
 
 .. list-table::
@@ -638,6 +697,14 @@ Every assertion is disabled during reset. The first eight are in
        of a rank in refresh miss, or a late poll, waits
    * - ``a_poll_late_first``
      - a late open poll takes its rank's place at the limit class
+   * - ``a_zq_late_first``
+     - a late open ZQ step takes its rank's place at the limit class, unless
+       a poll of that rank holds it
+   * - ``a_zq_in_turn``
+     - no more than ``NUM_RANKS`` requests are acknowledged while a late ZQ
+       step holds its rank's place
+   * - ``a_late_one_window``
+     - at most one item holds the late window, and only an open one
    * - ``a_pullin_limit``
      - the debt stays at or above ``-pullin_limit``
    * - ``a_round_never_full``
@@ -672,10 +739,9 @@ Limitations
 * A poll in refresh miss takes its rank's turn at the limit class, so a
   limit-class refresh of the other rank can wait behind an MRR, which may
   wait for an in-flight slot that the limit lead does not count.
-* An MR4 poll below the limit class is withdrawn while audio is on its way,
-  so an audio stream with no gap of three cycles keeps it back until it is
-  late. A late poll then passes audio, and neither the audio latency bound
-  nor the limit lead counts it.
-* A ZQ step is never raised above ``MPRI_DRAIN`` and is withdrawn while audio
-  is on its way, so an audio stream with no gap of three cycles keeps ZQ
-  calibration back for as long as it lasts.
+* An MR4 poll or ZQ step below the limit class is withdrawn while audio is
+  on its way, so an audio stream with no gap of three cycles keeps it back
+  until it is late. A late item then passes audio, which the audio latency
+  bound does not count.
+* While a late item holds the late window, limit-class refresh starts at the
+  late lead, so more refreshes pass audio in those 1,024 ticks.
