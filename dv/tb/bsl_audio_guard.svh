@@ -26,11 +26,21 @@ endclass
 // controller update request. An MRR that follows the rank's last MRR, or the reset, by at least escalate_wait and
 // 2,048 reference ticks may be a late temperature poll, which may pass audio
 // too. That gap is necessary for a late poll, because a poll cannot fall due
-// before the previous one is decided.
+// before the previous one is decided. A ZQ step passes audio where it may have
+// been due for escalate_wait and 2,048 ticks. A refresh may pass audio up to
+// the late lead while a late poll or ZQ step of its channel may hold the late
+// window, that is may have been due for escalate_wait and 1,024 ticks, and for
+// a few cycles after such an item is decided. A poll falls due no earlier than
+// the previous MRR of its rank and one interval after the previous due time,
+// and a ZQ step no earlier than the ZQ command before it, the first of a
+// sequence also one interval after the start of the previous sequence.
 class bsl_audio_guard;
   localparam int     WINDOW_RESPONSE_RESET = 4096;
   localparam real    REF_TICK_NS = 40.69;
   localparam int     POLL_LATE_TICKS = 2048;
+  localparam int     LATE_WINDOW_TICKS = 1024;
+  localparam int     TICK_SLACK = 8;
+  localparam int     RELEASE_CYCLES = 10;
 
   virtual bsl_tb_if  tb;
   virtual bsl_axi_if audio;
@@ -67,6 +77,20 @@ class bsl_audio_guard;
   int                escalate_wait = 2048;
   real               last_mrr_ns[MAX_CHANNELS][MAX_RANKS];
   int                late_polls;
+
+  // Intervals in force, the earliest due time of each rank's poll and of the
+  // channel's ZQ step, the earliest start of the ZQ sequence in progress, and
+  // the last MRR or ZQ command of each channel
+  int                temp_interval = 98304;
+  int                zq_interval = 2457600;
+  real               poll_due_ns[MAX_CHANNELS][MAX_RANKS];
+  real               zq_step_ns[MAX_CHANNELS];
+  real               zq_sequence_ns[MAX_CHANNELS];
+  real               late_item_ns[MAX_CHANNELS];
+  real               cleared_ns;
+  real               late_lead;
+  int                late_window_passed;
+  int                late_zq;
 
   int                flagged;
   int                judged;
@@ -137,6 +161,11 @@ class bsl_audio_guard;
     lead16 = (5 * path * (1 << point) + 15) / 16 + 16;
     lead = real'(lead16) * 2.5431;
 
+    // One more request and an MRR's wait for an in-flight read slot
+    path += wait_tck + 16 + 4 * (17 + (int'(timing.rddata) + 3) / 4);
+    lead16 = (5 * path * (1 << point) + 15) / 16 + 16;
+    late_lead = real'(lead16) * 2.5431;
+
     // Allow the cycles from decision to DFI at the point in force, because the
     // unit resumes counting at the SRX decision and the device at the SRX. A
     // switch to a slower point leaves the unit up to that much ahead.
@@ -162,8 +191,15 @@ class bsl_audio_guard;
       window_granted[c] = 0;
       window_request_seen[c] = 0;
       window_ack_seen[c] = 0;
-      for (int r = 0; r < MAX_RANKS; r++) last_mrr_ns[c][r] = $realtime / 1ns;
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        last_mrr_ns[c][r] = $realtime / 1ns;
+        poll_due_ns[c][r] = -1.0;
+      end
+      zq_step_ns[c] = -1.0;
+      zq_sequence_ns[c] = -1.0;
+      late_item_ns[c] = -1.0e9;
     end
+    cleared_ns = $realtime / 1ns;
   endfunction
 
   task run();
@@ -180,6 +216,65 @@ class bsl_audio_guard;
     real cap;
     cap = 16.0 * unit_ns[slot][channel][rank];
     return ((lead < cap) ? lead : cap) + exit_margin;
+  endfunction
+
+  function real late_lead_ns(int slot, int channel, int rank);
+    real cap;
+    cap = 16.0 * unit_ns[slot][channel][rank];
+    return ((late_lead < cap) ? late_lead : cap) + exit_margin;
+  endfunction
+
+  // Whether an item due no earlier than due_ns may have waited the ticks
+  function bit waited(real due_ns, int ticks);
+    return $realtime / 1ns - due_ns >= real'(ticks - TICK_SLACK) * REF_TICK_NS;
+  endfunction
+
+  // Earliest due times, one interval after the reset before the first item
+  function real poll_due(int channel, int rank);
+    if (poll_due_ns[channel][rank] < 0.0) return cleared_ns + real'(temp_interval) * REF_TICK_NS;
+    return poll_due_ns[channel][rank];
+  endfunction
+
+  function real zq_due(int channel);
+    if (zq_step_ns[channel] < 0.0) return cleared_ns + real'(zq_interval) * REF_TICK_NS;
+    return zq_step_ns[channel];
+  endfunction
+
+  // Whether a late item of the channel may hold the late window, or held it
+  // in the last few cycles
+  function bit late_window(int channel);
+    int near;
+    near = escalate_wait + POLL_LATE_TICKS - LATE_WINDOW_TICKS;
+    if ($realtime / 1ns - late_item_ns[channel] <= 3.125 * real'((1 << point) * RELEASE_CYCLES)) begin
+      return 1;
+    end
+    if (waited(zq_due(channel), near)) return 1;
+    for (int r = 0; r < num_ranks; r++) if (waited(poll_due(channel, r), near)) return 1;
+    return 0;
+  endfunction
+
+  // Move the earliest due times on with an MRR or ZQ command on the DFI
+  function void note_item(int channel, dfi_cmd_t cmd);
+    real now;
+    now = $realtime / 1ns;
+    if (!(cmd.cmd inside {CMD_MRR, CMD_ZQSTART, CMD_ZQLATCH})) return;
+    late_item_ns[channel] = now;
+    for (int r = 0; r < num_ranks; r++) begin
+      if (!cmd.cs[r]) continue;
+      if (cmd.cmd == CMD_MRR) begin
+        last_mrr_ns[channel][r] = now;
+        poll_due_ns[channel][r] = poll_due(channel, r) + real'(temp_interval) * REF_TICK_NS;
+        if (poll_due_ns[channel][r] < now) poll_due_ns[channel][r] = now;
+      end else if (cmd.cmd == CMD_ZQSTART && r == 0) begin
+        zq_sequence_ns[channel] = zq_due(channel);
+        zq_step_ns[channel] = now;
+      end else if (cmd.cmd == CMD_ZQLATCH && r == num_ranks - 1 && zq_sequence_ns[channel] >= 0.0) begin
+        zq_step_ns[channel] = zq_sequence_ns[channel] + real'(zq_interval) * REF_TICK_NS;
+        if (zq_step_ns[channel] < now) zq_step_ns[channel] = now;
+      end else begin
+        zq_step_ns[channel] = now;
+      end
+    end
   endfunction
 
   function piece_t make_piece(int burst, bit write, longint unsigned block, longint unsigned cycle);
@@ -413,6 +508,20 @@ class bsl_audio_guard;
                                 tb.cycle, decided);
           return;
         end
+        if ((cmd.cmd inside {CMD_ZQSTART, CMD_ZQLATCH})
+            && waited(zq_due(channel), escalate_wait + POLL_LATE_TICKS)) begin
+          late_zq++;
+          if (verbose) $display("guard: cycle %0d: %s decided in cycle %0d passes audio as a late ZQ step",
+                                tb.cycle, cmd.cmd.name(), decided);
+          return;
+        end
+        if ((cmd.cmd inside {CMD_REFPB, CMD_REFAB}) && late_window(channel)
+            && left_ns[slot][channel][p.rank] <= late_lead_ns(slot, channel, p.rank)) begin
+          late_window_passed++;
+          if (verbose) $display("guard: cycle %0d: %s decided in cycle %0d passes audio at the late lead",
+                                tb.cycle, cmd.cmd.name(), decided);
+          return;
+        end
         flagged++;
         if (flagged <= shown_max) begin
           $error("cycle %0d: %s to channel %0d rank %0d bank %0d decided in cycle %0d (%s), while the audio %s accepted in cycle %0d waits on bank %0d, %0.1f ns before the limit, lead time %0.1f ns",
@@ -461,15 +570,14 @@ class bsl_audio_guard;
         cmd = tb.cmd[c][phase];
         if (cmd.cmd inside {CMD_RD, CMD_WR, CMD_MWR}) retire(c, cmd, decided);
         else if (enabled && judged_kind(cmd.cmd)) judge(c, cmd, decided, decided_slot);
-        if (cmd.cmd == CMD_MRR) begin
-          for (int r = 0; r < num_ranks; r++) if (cmd.cs[r]) last_mrr_ns[c][r] = $realtime / 1ns;
-        end
+        note_item(c, cmd);
       end
     end
   endfunction
 
   function void report(string test_name);
-    $display("[%0d] %s: audio guard judged %0d maintenance commands beside waiting audio, %0d flagged, %0d late window payments, %0d late polls",
-             tb.cycle, test_name, judged, flagged, late_passed, late_polls);
+    $display("[%0d] %s: audio guard judged %0d maintenance commands beside waiting audio, %0d flagged, %0d late window payments, %0d late polls, %0d late ZQ steps, %0d refreshes at the late lead",
+             tb.cycle, test_name, judged, flagged, late_passed, late_polls, late_zq,
+             late_window_passed);
   endfunction
 endclass

@@ -257,6 +257,8 @@ class bsl_top_env;
     reg_write(REG_REF_ZQ_INTERVAL, {4'h0, refresh_cfg.zq_interval});
     reg_write(REG_REF_ESCALATE, {16'h0, refresh_cfg.escalate_wait});
     guard.escalate_wait = int'(refresh_cfg.escalate_wait);
+    guard.temp_interval = int'(refresh_cfg.temp_interval);
+    guard.zq_interval = int'(refresh_cfg.zq_interval);
     guard.set_conditions(guard.timing, guard.point, refresh_cfg.per_bank);
   endtask
 
