@@ -92,6 +92,7 @@ module bsl_refresh_rank
   localparam logic signed [DEBT_W-1:0] DEBT_MAX = {1'b0, {(DEBT_W - 1) {1'b1}}};
   localparam int NUM_SHIFTS = 5;
   localparam int SHIFT_LOW = -2;
+  localparam int SHIFT_HIGH = 2;
   localparam int PLACE_W = $clog2(NUM_SHIFTS);
 
   logic        [ACC_W-1:0]     acc_r;
@@ -146,6 +147,7 @@ module bsl_refresh_rank
   logic        [START_DELAY-1:0] start_delay_nxt;
 
   logic        [PLACE_W-1:0]   shift_place_nxt;
+  logic        [NUM_SHIFTS-1:0] shift_hot_nxt;
   logic                        counting;
   logic        [INC_W-1:0]     increment;
   logic        [ACC_W:0]       acc_sum;
@@ -207,43 +209,24 @@ module bsl_refresh_rank
     return (debt >= WIDE_W'(1)) && short_of_lead(debt, limit, near);
   endfunction
 
-  // Scale a time by four times the multiplier, so that 0.25x stays whole.
-  // Shifts outside the table's range take the nearest end.
-  function automatic logic [NEAR_W-1:0] scale4(logic [NEAR_W-1:0] value, refresh_shift_t shift);
-    case (shift)
-      -3'sd2:  return value;
-      -3'sd1:  return value << 1;
-      3'sd0:   return value << 2;
-      3'sd1:   return value << 3;
-      3'sd2:   return value << 4;
-      default: return (shift < 0) ? value : value << 4;
-    endcase
+  // Place a shift among the five multipliers, the nearest end outside them.
+  // The place is also the shift of four times the multiplier.
+  function automatic logic [PLACE_W-1:0] shift_place(refresh_shift_t shift);
+    if (int'(shift) < SHIFT_LOW) begin
+      return '0;
+    end else if (int'(shift) > SHIFT_HIGH) begin
+      return PLACE_W'(NUM_SHIFTS - 1);
+    end
+    return PLACE_W'(int'(shift) - SHIFT_LOW);
   endfunction
 
-  // Place a shift among the five multipliers, the nearest end outside them
-  function automatic logic [PLACE_W-1:0] shift_place(refresh_shift_t shift);
-    case (shift)
-      -3'sd2:  return PLACE_W'(0);
-      -3'sd1:  return PLACE_W'(1);
-      3'sd0:   return PLACE_W'(2);
-      3'sd1:   return PLACE_W'(3);
-      3'sd2:   return PLACE_W'(4);
-      default: return (shift < 0) ? PLACE_W'(0) : PLACE_W'(4);
-    endcase
+  // Scale a time by four times the multiplier, so that 0.25x stays whole
+  function automatic logic [NEAR_W-1:0] scale4(logic [NEAR_W-1:0] value, refresh_shift_t shift);
+    return value << shift_place(shift);
   endfunction
 
   // Scale the elapsed ticks by the multiplier in force
-  always_comb begin
-    case (shift_r)
-      -3'sd2:  increment = INC_W'({i_ref_ticks, 2'b00});
-      -3'sd1:  increment = INC_W'({i_ref_ticks, 3'b000});
-      3'sd0:   increment = INC_W'({i_ref_ticks, 4'b0000});
-      3'sd1:   increment = INC_W'({i_ref_ticks, 5'b00000});
-      3'sd2:   increment = INC_W'({i_ref_ticks, 6'b000000});
-      default: increment = (shift_r < 0) ? INC_W'({i_ref_ticks, 2'b00})
-                                          : INC_W'({i_ref_ticks, 6'b000000});
-    endcase
-  end
+  assign increment = INC_W'({i_ref_ticks, 2'b00}) << shift_place(shift_r);
 
   // Delay the self-refresh state and the start to the ticks they cover.
   // A tick is counted four cycles after its edge, and the device pauses at
@@ -294,6 +277,7 @@ module bsl_refresh_rank
   // ticks on, and nothing is made up for the time since the MRR.
   assign shift_nxt = i_shift_load ? i_shift : shift_r;
   assign shift_place_nxt = shift_place(shift_nxt);
+  assign shift_hot_nxt = NUM_SHIFTS'(1) << shift_place_nxt;
 
   // Tell whether per-bank refresh keeps pace at each multiplier. REFPBs of
   // one rank come no closer than pbr2pbr, and a round of eight needs rfcpb
@@ -318,9 +302,9 @@ module bsl_refresh_rank
   end
 
   // Select the pace at the next multiplier
-  assign pace_nxt = pace_at_r[shift_place_nxt];
-  assign no_pace_nxt = i_cfg.enable && no_pace_at_r[shift_place_nxt];
-  assign late_pace_nxt = late_pace_at_r[shift_place_nxt];
+  assign pace_nxt = (pace_at_r & shift_hot_nxt) != '0;
+  assign no_pace_nxt = i_cfg.enable && ((no_pace_at_r & shift_hot_nxt) != '0);
+  assign late_pace_nxt = (late_pace_at_r & shift_hot_nxt) != '0;
 
   // Compare the time left k units before the limit with the lead, with the
   // lead that the limit class takes while a late item is near, and with the
@@ -354,9 +338,16 @@ module bsl_refresh_rank
       exit_at[i] = scale4(NEAR_W'(per_bank ? i_lead_exit : i_lead_exit_all), shift);
       limit_at[i] = scale4(NEAR_W'(per_bank ? i_lead_limit : i_lead_limit_all), shift);
     end
-    lead_scaled = $signed({1'b0, lead_at[shift_place_nxt]});
-    exit_scaled = $signed({1'b0, exit_at[shift_place_nxt]});
-    limit_scaled = $signed({1'b0, limit_at[shift_place_nxt]});
+    lead_scaled = '0;
+    exit_scaled = '0;
+    limit_scaled = '0;
+    for (int i = 0; i < NUM_SHIFTS; i++) begin
+      if (shift_hot_nxt[i]) begin
+        lead_scaled = $signed({1'b0, lead_at[i]});
+        exit_scaled = $signed({1'b0, exit_at[i]});
+        limit_scaled = $signed({1'b0, limit_at[i]});
+      end
+    end
     below[0] = 1'b1;
     below_exit[0] = 1'b1;
     below_limit[0] = 1'b1;
