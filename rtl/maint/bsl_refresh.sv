@@ -542,9 +542,7 @@ module bsl_refresh
           || (&late_age_r[r]));
 
       // Poll no rank from a switch request to the release
-      poll[r].valid = i_enable && i_cfg.temp_enable && temp_due[r] && !mrr_wait_r[r]
-          && !i_rank_sr[r] && RANK_MASK[r] && !i_pay_switch
-          && (!audio_hold || rank_no_pace[r] || poll_late[r]);
+      poll[r].valid = poll_open[r] && (!audio_hold || rank_no_pace[r] || poll_late[r]);
       poll[r].cmd = CMD_MRR;
       poll[r].cs = MAX_RANKS'(1) << r;
       poll[r].mr_addr = MR_TEMPERATURE;
