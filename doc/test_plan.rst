@@ -1163,9 +1163,10 @@ Early polls set the multiplier, then every bank is queued and audio is
 pending as in ``refresh_poll_audio``, so that both ranks pay at the limit
 class while their polls and ZQ steps go late. The scheduler model decides
 every limit-class request at once, except that a late item is decided
-after ``c`` cycles, plus ``F`` for an MRR, and the next limit-class refresh
-of each rank after it after ``c`` cycles (Maintenance, Poll in refresh
-miss). With every check of the other tests on, and the class allowed to
+``ceil((wait + 16) / 4)`` cycles after it is presented, plus ``F`` for an
+MRR, and so is the next limit-class refresh of each rank after it, with the
+per-bank ``wait`` of the limit lead and ``F`` as in the specification
+(Maintenance, Poll in refresh miss). With every check of the other tests on, and the class allowed to
 rise at the late lead while a late item can hold the late window, the
 tests check that every limit-class refresh is decided at least
 ``DECISION_TO_DFI`` cycles before its debt would pass ``postpone_limit``,
