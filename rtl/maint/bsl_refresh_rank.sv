@@ -34,6 +34,8 @@ module bsl_refresh_rank
   input  logic        [LEAD_W-1:0]    i_lead_exit,
   input  logic        [LEAD_W-1:0]    i_lead_all,
   input  logic        [LEAD_W-1:0]    i_lead_exit_all,
+  input  logic        [LEAD_W+1:0]    i_lead_limit,
+  input  logic        [LEAD_W+1:0]    i_lead_limit_all,
   input  logic        [LEAD_STEPS:0][MULTIPLE_W-1:0] i_unit_multiple,
 
   // Refresh spacings in sixteenths of a tick
@@ -90,6 +92,7 @@ module bsl_refresh_rank
   localparam logic signed [DEBT_W-1:0] DEBT_MAX = {1'b0, {(DEBT_W - 1) {1'b1}}};
   localparam int NUM_SHIFTS = 5;
   localparam int SHIFT_LOW = -2;
+  localparam int SHIFT_HIGH = 2;
   localparam int PLACE_W = $clog2(NUM_SHIFTS);
 
   logic        [ACC_W-1:0]     acc_r;
@@ -120,6 +123,8 @@ module bsl_refresh_rank
   logic        [LEAD_STEPS-1:0] near_nxt;
   logic        [LEAD_STEPS-1:0] near_exit_r;
   logic        [LEAD_STEPS-1:0] near_exit_nxt;
+  logic        [LEAD_STEPS-1:0] near_limit_r;
+  logic        [LEAD_STEPS-1:0] near_limit_nxt;
   logic signed [WIDE_W-1:0]    limit_r;
   logic signed [WIDE_W-1:0]    limit_nxt;
   logic signed [WIDE_W-1:0]    switch_limit_r;
@@ -142,6 +147,7 @@ module bsl_refresh_rank
   logic        [START_DELAY-1:0] start_delay_nxt;
 
   logic        [PLACE_W-1:0]   shift_place_nxt;
+  logic        [NUM_SHIFTS-1:0] shift_hot_nxt;
   logic                        counting;
   logic        [INC_W-1:0]     increment;
   logic        [ACC_W:0]       acc_sum;
@@ -203,43 +209,24 @@ module bsl_refresh_rank
     return (debt >= WIDE_W'(1)) && short_of_lead(debt, limit, near);
   endfunction
 
-  // Scale a time by four times the multiplier, so that 0.25x stays whole.
-  // Shifts outside the table's range take the nearest end.
-  function automatic logic [NEAR_W-1:0] scale4(logic [NEAR_W-1:0] value, refresh_shift_t shift);
-    case (shift)
-      -3'sd2:  return value;
-      -3'sd1:  return value << 1;
-      3'sd0:   return value << 2;
-      3'sd1:   return value << 3;
-      3'sd2:   return value << 4;
-      default: return (shift < 0) ? value : value << 4;
-    endcase
+  // Place a shift among the five multipliers, the nearest end outside them.
+  // The place is also the shift of four times the multiplier.
+  function automatic logic [PLACE_W-1:0] shift_place(refresh_shift_t shift);
+    if (int'(shift) < SHIFT_LOW) begin
+      return '0;
+    end else if (int'(shift) > SHIFT_HIGH) begin
+      return PLACE_W'(NUM_SHIFTS - 1);
+    end
+    return PLACE_W'(int'(shift) - SHIFT_LOW);
   endfunction
 
-  // Place a shift among the five multipliers, the nearest end outside them
-  function automatic logic [PLACE_W-1:0] shift_place(refresh_shift_t shift);
-    case (shift)
-      -3'sd2:  return PLACE_W'(0);
-      -3'sd1:  return PLACE_W'(1);
-      3'sd0:   return PLACE_W'(2);
-      3'sd1:   return PLACE_W'(3);
-      3'sd2:   return PLACE_W'(4);
-      default: return (shift < 0) ? PLACE_W'(0) : PLACE_W'(4);
-    endcase
+  // Scale a time by four times the multiplier, so that 0.25x stays whole
+  function automatic logic [NEAR_W-1:0] scale4(logic [NEAR_W-1:0] value, refresh_shift_t shift);
+    return value << shift_place(shift);
   endfunction
 
   // Scale the elapsed ticks by the multiplier in force
-  always_comb begin
-    case (shift_r)
-      -3'sd2:  increment = INC_W'({i_ref_ticks, 2'b00});
-      -3'sd1:  increment = INC_W'({i_ref_ticks, 3'b000});
-      3'sd0:   increment = INC_W'({i_ref_ticks, 4'b0000});
-      3'sd1:   increment = INC_W'({i_ref_ticks, 5'b00000});
-      3'sd2:   increment = INC_W'({i_ref_ticks, 6'b000000});
-      default: increment = (shift_r < 0) ? INC_W'({i_ref_ticks, 2'b00})
-                                          : INC_W'({i_ref_ticks, 6'b000000});
-    endcase
-  end
+  assign increment = INC_W'({i_ref_ticks, 2'b00}) << shift_place(shift_r);
 
   // Delay the self-refresh state and the start to the ticks they cover.
   // A tick is counted four cycles after its edge, and the device pauses at
@@ -290,6 +277,7 @@ module bsl_refresh_rank
   // ticks on, and nothing is made up for the time since the MRR.
   assign shift_nxt = i_shift_load ? i_shift : shift_r;
   assign shift_place_nxt = shift_place(shift_nxt);
+  assign shift_hot_nxt = NUM_SHIFTS'(1) << shift_place_nxt;
 
   // Tell whether per-bank refresh keeps pace at each multiplier. REFPBs of
   // one rank come no closer than pbr2pbr, and a round of eight needs rfcpb
@@ -314,12 +302,13 @@ module bsl_refresh_rank
   end
 
   // Select the pace at the next multiplier
-  assign pace_nxt = pace_at_r[shift_place_nxt];
-  assign no_pace_nxt = i_cfg.enable && no_pace_at_r[shift_place_nxt];
-  assign late_pace_nxt = late_pace_at_r[shift_place_nxt];
+  assign pace_nxt = (pace_at_r & shift_hot_nxt) != '0;
+  assign no_pace_nxt = i_cfg.enable && ((no_pace_at_r & shift_hot_nxt) != '0);
+  assign late_pace_nxt = (late_pace_at_r & shift_hot_nxt) != '0;
 
-  // Compare the time left k units before the limit with the lead, and with
-  // the lead plus tXSR for self-refresh entry, for the next cycle. Bit k-1
+  // Compare the time left k units before the limit with the lead, with the
+  // lead that the limit class takes while a late item is near, and with the
+  // lead plus tXSR for self-refresh entry, for the next cycle. Bit k-1
   // is set when k * refi_unit - acc is below the lead at the multiplier then
   // in force. Both sides are taken four times over, so that the lead scales
   // by whole shifts at 0.25x and 0.5x too. The time left is taken before
@@ -331,11 +320,14 @@ module bsl_refresh_rank
     logic        [NEAR_W-1:0]                 acc_now;
     logic        [NUM_SHIFTS-1:0][NEAR_W-1:0] lead_at;
     logic        [NUM_SHIFTS-1:0][NEAR_W-1:0] exit_at;
+    logic        [NUM_SHIFTS-1:0][NEAR_W-1:0] limit_at;
     logic signed [NEAR_W:0]                   lead_scaled;
     logic signed [NEAR_W:0]                   exit_scaled;
+    logic signed [NEAR_W:0]                   limit_scaled;
     logic signed [NEAR_W:0]                   left;
     logic        [LEAD_STEPS+1:0]             below;
     logic        [LEAD_STEPS+1:0]             below_exit;
+    logic        [LEAD_STEPS+1:0]             below_limit;
     acc_now = NEAR_W'({(counting ? acc_sum : {1'b0, acc_r}), 2'b00});
     for (int i = 0; i < NUM_SHIFTS; i++) begin
       refresh_shift_t shift;
@@ -344,19 +336,31 @@ module bsl_refresh_rank
       per_bank = i_cfg.per_bank && pace_at_r[i];
       lead_at[i] = scale4(NEAR_W'(per_bank ? i_lead : i_lead_all), shift);
       exit_at[i] = scale4(NEAR_W'(per_bank ? i_lead_exit : i_lead_exit_all), shift);
+      limit_at[i] = scale4(NEAR_W'(per_bank ? i_lead_limit : i_lead_limit_all), shift);
     end
-    lead_scaled = $signed({1'b0, lead_at[shift_place_nxt]});
-    exit_scaled = $signed({1'b0, exit_at[shift_place_nxt]});
+    lead_scaled = '0;
+    exit_scaled = '0;
+    limit_scaled = '0;
+    for (int i = 0; i < NUM_SHIFTS; i++) begin
+      if (shift_hot_nxt[i]) begin
+        lead_scaled = $signed({1'b0, lead_at[i]});
+        exit_scaled = $signed({1'b0, exit_at[i]});
+        limit_scaled = $signed({1'b0, limit_at[i]});
+      end
+    end
     below[0] = 1'b1;
     below_exit[0] = 1'b1;
+    below_limit[0] = 1'b1;
     for (int k = 1; k <= LEAD_STEPS + 1; k++) begin
       left = $signed({1'b0, NEAR_W'({i_unit_multiple[k-1], 2'b00})}) - $signed({1'b0, acc_now});
       below[k] = left < lead_scaled;
       below_exit[k] = left < exit_scaled;
+      below_limit[k] = left < limit_scaled;
     end
     for (int k = 0; k < LEAD_STEPS; k++) begin
       near_nxt[k] = unit_due ? below[k+2] : below[k+1];
       near_exit_nxt[k] = unit_due ? below_exit[k+2] : below_exit[k+1];
+      near_limit_nxt[k] = unit_due ? below_limit[k+2] : below_limit[k+1];
     end
   end
 
@@ -480,7 +484,7 @@ module bsl_refresh_rank
       view_round_want[v] = ((i_sr_want || i_pay_switch) && !view_round_done[v])
           || (i_sr_want && ((v == 0) ? exit_short : exit_short_paid));
       view_round_due[v] = i_pay_switch && !view_round_done[v];
-      view_at_limit[v] = at_limit(view_debt[v], limit_r, near_r);
+      view_at_limit[v] = at_limit(view_debt[v], limit_r, near_limit_r);
       view_switch_short[v] = !i_switch_sr
           && short_of_lead(view_debt[v], switch_limit_r, near_r);
       view_switch_pay[v] = i_pay_switch && ((view_debt[v] > switch_level) || view_round_due[v]
@@ -629,6 +633,7 @@ module bsl_refresh_rank
       warm_old_r <= '0;
       near_r <= '0;
       near_exit_r <= '0;
+      near_limit_r <= '0;
       limit_r <= '0;
       switch_limit_r <= '0;
       pace_r <= 1'b1;
@@ -654,6 +659,7 @@ module bsl_refresh_rank
       warm_old_r <= warm_old_nxt;
       near_r <= near_nxt;
       near_exit_r <= near_exit_nxt;
+      near_limit_r <= near_limit_nxt;
       limit_r <= limit_nxt;
       switch_limit_r <= switch_limit_nxt;
       pace_r <= pace_nxt;
