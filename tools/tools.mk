@@ -15,8 +15,11 @@ LINT_SECOND = $(SLANG) --top bsl_top -Werror -q -f
 # Elaboration: no latch, loop, undriven or multiply driven net
 ELAB = $(GATESYN) lint --top bsl_top --rules chip --no-latches -f
 
-# Test runner: list files in, one line per test
-RUN_TESTS = SIM="$(SIM)" tools/run_tests.sh
+# Test runner: list files in, one line per test. The simulator keeps each
+# compiled testbench in a cache folder, so the tests of one testbench and
+# options compile it once. An entry is used only while every source file
+# it was compiled from is unchanged.
+RUN_TESTS = SIM="$(SIM) --cache $(or $(OUT),build/test)/cache" tools/run_tests.sh
 
 # Full-size synthesis at the slow corner
 SYNTH = SYNTH_THREADS=$(shell nproc) $(GATESYN) tools/synth.tcl
