@@ -8,6 +8,7 @@ import glob
 import heapq
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -28,6 +29,11 @@ TOP_LEVEL = r"^dv/tb/"
 # At -O0 the tests spend most of their time in calls that -O1 inlines, and
 # -O2 made the build of that code alone longer than the tests it speeds up.
 FAST_OPT = "-O1"
+
+# The builds and tests of the unit testbenches run at this lower priority,
+# so that the top-level builds and their longest tests, the longest path of
+# the run, get the cores first
+UNIT_NICE = 10
 
 # Units by file name, first match wins
 UNITS = [
@@ -73,7 +79,12 @@ def build_name(flist, top):
     return f"{top}.{stem}"
 
 
-def build(key, out, verilator, flags, build_jobs, fast_opt):
+def priority(flist):
+    """Command prefix that lowers the priority of a unit testbench's work."""
+    return [] if re.match(TOP_LEVEL, flist) else ["nice", "-n", str(UNIT_NICE)]
+
+
+def build(key, out, verilator, flags, build_jobs, fast_opt, objcache):
     flist, top = key
     folder = os.path.join(out, "obj", build_name(flist, top))
     logfile = os.path.join(out, "build", build_name(flist, top) + ".log")
@@ -88,9 +99,14 @@ def build(key, out, verilator, flags, build_jobs, fast_opt):
     # -O1 the compiler spent over an hour on the queue testbench's per-cycle
     # file, whose tests take seconds.
     opt = fast_opt if re.match(TOP_LEVEL, flist) else "-O0"
-    command = [verilator] + flags + groups + ["--build-jobs", str(jobs),
-                                     "-MAKEFLAGS", f"OPT_FAST={opt} OPT_SLOW=-O0 OPT_GLOBAL=-O0",
-                                     "-Mdir", folder, "--top-module", top, "-f", flist]
+    # Every build compiles the same runtime files, which the object cache
+    # then gives back to all but the first
+    make_flags = f"OPT_FAST={opt} OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+    if objcache:
+        make_flags += f" OBJCACHE={objcache}"
+    command = priority(flist) + [verilator] + flags + groups + [
+        "--build-jobs", str(jobs), "-MAKEFLAGS", make_flags,
+        "-Mdir", folder, "--top-module", top, "-f", flist]
     start = time.time()
     with open(logfile, "w") as handle:
         handle.write(" ".join(command) + "\n")
@@ -121,8 +137,8 @@ def run(test, binary, out, timeout):
     else:
         with open(logfile, "w") as handle:
             try:
-                rc = subprocess.call([os.path.abspath(binary)] + args, stdout=handle,
-                                     stderr=subprocess.STDOUT, timeout=timeout)
+                command = priority(test["flist"]) + [os.path.abspath(binary)] + args
+                rc = subprocess.call(command, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
                 note = f"exit {rc}"
             except subprocess.TimeoutExpired:
                 rc, note = None, f"timed out after {timeout}s"
@@ -322,6 +338,14 @@ def main():
              "--x-initial", "unique", "-j", "1",
              "-CFLAGS", f"-I{root}",
              os.path.join(root, "tools", "coverage.vlt")]
+    # Keep the object cache in the output folder, so that a run starts from
+    # the cache of the last run in the same clone and from none in a clean one
+    objcache = shutil.which("ccache")
+    if objcache:
+        os.environ["CCACHE_DIR"] = os.path.abspath(os.path.join(out, "ccache"))
+        log(f"coverage: compiling through {objcache}, cache in {os.environ['CCACHE_DIR']}")
+    else:
+        log("coverage: ccache not found, so every build compiles the runtime files again")
     rules = read_exclusions(options.exclusions)
     tests = read_lists(options.lists)
     keys = sorted({(test["flist"], test["top"]) for test in tests},
@@ -345,7 +369,7 @@ def main():
             while len(running) < options.jobs and (waiting or ready):
                 if waiting:
                     running.add(pool.submit(build, waiting.pop(0), out, options.verilator, flags,
-                                            options.build_jobs, options.fast_opt))
+                                            options.build_jobs, options.fast_opt, objcache))
                 else:
                     _, _, test, binary = heapq.heappop(ready)
                     running.add(pool.submit(run, test, binary, out, options.timeout))
