@@ -19,9 +19,11 @@ CI_SHARE_mutants := MUTANT_JOBS=4
 CI_SHARE_coverage := COVERAGE_JOBS=$(shell nproc)
 CI_SHARE_formal := FORMAL_JOBS=2 FORMAL_TIMEOUT=3600
 # The single-threaded proofs get their cores first, so that the long
-# bank-state proof is not starved by the test runs
+# bank-state proof is not starved by the test runs. So does the coverage
+# run's work on the top-level testbenches, whose builds and longest tests
+# are the longest path of CI. The coverage run lowers the priority of its
+# unit testbenches itself.
 CI_NICE_test := nice -n 10
-CI_NICE_coverage := nice -n 10
 CI_NICE_mutants := nice -n 10
 COVERAGE_JOBS ?= $(shell nproc)
 
