@@ -319,7 +319,7 @@ def main():
     parser.add_argument("lists", nargs="+", help="test list files")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "3")))
-    parser.add_argument("--build-jobs", type=int, default=int(os.environ.get("BUILD_JOBS", "4")),
+    parser.add_argument("--build-jobs", type=int, default=int(os.environ.get("BUILD_JOBS", len(os.sched_getaffinity(0)))),
                         help="compiler processes of each top-level build")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per test")
     parser.add_argument("--fast-opt", default=os.environ.get("COVERAGE_FAST_OPT", FAST_OPT),
@@ -355,6 +355,8 @@ def main():
     # Build each testbench once per file list. A free slot takes the next
     # build, or else the longest test whose testbench is built, so that a
     # long test of the last build to finish does not wait behind short ones.
+    # The slot of a finished top-level build goes straight to the longest
+    # built test, which would otherwise wait for every unit build to start.
     results = []
     started = time.time()
     by_build = collections.defaultdict(list)
@@ -364,10 +366,15 @@ def main():
     waiting = list(keys)
     ready = []
     running = set()
+    handoff = 0
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         while waiting or ready or running:
             while len(running) < options.jobs and (waiting or ready):
-                if waiting:
+                if handoff and ready:
+                    handoff -= 1
+                    _, _, test, binary = heapq.heappop(ready)
+                    running.add(pool.submit(run, test, binary, out, options.timeout))
+                elif waiting:
                     running.add(pool.submit(build, waiting.pop(0), out, options.verilator, flags,
                                             options.build_jobs, options.fast_opt, objcache))
                 else:
@@ -382,6 +389,8 @@ def main():
                     log(f"coverage: {build_name(*key)} {state} ({took:.0f}s)")
                     for test in by_build[key]:
                         heapq.heappush(ready, (rank[test["name"]], test["name"], test, binary))
+                    if re.match(TOP_LEVEL, key[0]):
+                        handoff += 1
                 else:
                     test, verdict, note, took, data = outcome
                     results.append((test, verdict, data, took))
