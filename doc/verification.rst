@@ -17,9 +17,13 @@ and ends, with the end of the log of any target that fails. It fails when
 any target fails.
 
 The long targets share the cores as follows, so that no core idles once the
-shorter targets end. The test, coverage and test-bug runs are started at a
-lower scheduling priority, so that the single-threaded proofs get their
-cores first.
+shorter targets end. The test and test-bug runs, and the coverage run's
+builds and tests of the unit testbenches, are started at a lower scheduling
+priority. The single-threaded proofs therefore get their cores first, and
+so do the coverage run's builds and tests of the top-level testbenches,
+which are the longest path of CI. When a top-level coverage build ends, the
+longest test that is built starts in its place at once, ahead of the unit
+builds still waiting.
 
 .. list-table::
    :header-rows: 1
@@ -45,6 +49,11 @@ cores first.
 
 Outside CI each target takes every core unless you set its variable, and a
 proof task has 1,800 s.
+
+The test run compiles each testbench once and keeps it in a cache folder in
+``build/test`` for the testbench's other tests. The coverage run compiles
+through an object cache in ``build/coverage``, which CI installs, so the
+runtime files that every coverage build needs are compiled once in a clone.
 
 The last clean-clone run took 70 minutes, against the half-hour aim, on an
 8-core machine that was also laying out both builds. Its test-bug target
