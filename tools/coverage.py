@@ -8,6 +8,7 @@ import glob
 import heapq
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -28,7 +29,11 @@ TOP_LEVEL = r"^dv/tb/"
 # The code that runs every cycle is compiled at -O1 and the rest at -O0.
 # At -O0 the tests spend most of their time in calls that -O1 inlines, and
 # -O2 made the build of that code alone longer than the tests it speeds up.
-FAST_OPT = "-O1"
+# The compiler spent a third of its -O1 time walking aliases for value
+# numbering in the large generated functions. Capping its queries per
+# access cut the build by an eighth, and the tests ran as fast with the
+# same coverage data.
+FAST_OPT = "-O1 --param=sccvn-max-alias-queries-per-access=100"
 
 # The builds and tests of the unit testbenches run at this lower priority,
 # so that the top-level builds and their longest tests, the longest path of
@@ -101,7 +106,7 @@ def build(key, out, verilator, flags, build_jobs, fast_opt, objcache):
     opt = fast_opt if re.match(TOP_LEVEL, flist) else "-O0"
     # Every build compiles the same runtime files, which the object cache
     # then gives back to all but the first
-    make_flags = f"OPT_FAST={opt} OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+    make_flags = f"OPT_FAST={shlex.quote(opt)} OPT_SLOW=-O0 OPT_GLOBAL=-O0"
     if objcache:
         make_flags += f" OBJCACHE={objcache}"
     command = priority(flist) + [verilator] + flags + groups + [
