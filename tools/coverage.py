@@ -324,7 +324,10 @@ def main():
     parser.add_argument("lists", nargs="+", help="test list files")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "3")))
-    parser.add_argument("--build-jobs", type=int, default=int(os.environ.get("BUILD_JOBS", len(os.sched_getaffinity(0)))),
+    # The two top-level builds run at once, so half the cores each keeps
+    # their compiler processes, up to 2 GB each, to one per core
+    parser.add_argument("--build-jobs", type=int,
+                        default=int(os.environ.get("BUILD_JOBS", max(1, len(os.sched_getaffinity(0)) // 2))),
                         help="compiler processes of each top-level build")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per test")
     parser.add_argument("--fast-opt", default=os.environ.get("COVERAGE_FAST_OPT", FAST_OPT),
