@@ -53,7 +53,8 @@ proof task has 1,800 s.
 The test run compiles each testbench once and keeps it in a cache folder in
 ``build/test`` for the testbench's other tests. The coverage run compiles
 through an object cache in ``build/coverage``, which CI installs, so the
-runtime files that every coverage build needs are compiled once in a clone.
+runtime files that every coverage build needs are compiled only by the
+first builds in a clone.
 
 The last clean-clone run took 70 minutes, against the half-hour aim, on an
 8-core machine that was also laying out both builds. Its test-bug target
