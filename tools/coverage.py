@@ -31,8 +31,8 @@ TOP_LEVEL = r"^dv/tb/"
 # -O2 made the build of that code alone longer than the tests it speeds up.
 # The compiler spent a third of its -O1 time walking aliases for value
 # numbering in the large generated functions. Capping its queries per
-# access cut the build by an eighth, and the tests ran as fast with the
-# same coverage data.
+# access cut the compiler time of that code by a quarter, and the tests
+# took the same time within 3% with the same coverage data.
 FAST_OPT = "-O1 --param=sccvn-max-alias-queries-per-access=100"
 
 # The builds and tests of the unit testbenches run at this lower priority,
@@ -105,7 +105,7 @@ def build(key, out, verilator, flags, build_jobs, fast_opt, objcache):
     # file, whose tests take seconds.
     opt = fast_opt if re.match(TOP_LEVEL, flist) else "-O0"
     # Every build compiles the same runtime files, which the object cache
-    # then gives back to all but the first
+    # gives back to the builds that start after the first ones end
     make_flags = f"OPT_FAST={shlex.quote(opt)} OPT_SLOW=-O0 OPT_GLOBAL=-O0"
     if objcache:
         make_flags += f" OBJCACHE={objcache}"
