@@ -8,6 +8,8 @@ import glob
 import heapq
 import os
 import re
+import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -27,7 +29,16 @@ TOP_LEVEL = r"^dv/tb/"
 # The code that runs every cycle is compiled at -O1 and the rest at -O0.
 # At -O0 the tests spend most of their time in calls that -O1 inlines, and
 # -O2 made the build of that code alone longer than the tests it speeds up.
-FAST_OPT = "-O1"
+# The compiler spent a third of its -O1 time walking aliases for value
+# numbering in the large generated functions. Capping its queries per
+# access cut the compiler time of that code by a quarter, and the tests
+# took the same time within 3% with the same coverage data.
+FAST_OPT = "-O1 --param=sccvn-max-alias-queries-per-access=100"
+
+# The builds and tests of the unit testbenches run at this lower priority,
+# so that the top-level builds and their longest tests, the longest path of
+# the run, get the cores first
+UNIT_NICE = 10
 
 # Units by file name, first match wins
 UNITS = [
@@ -73,7 +84,12 @@ def build_name(flist, top):
     return f"{top}.{stem}"
 
 
-def build(key, out, verilator, flags, build_jobs, fast_opt):
+def priority(flist):
+    """Command prefix that lowers the priority of a unit testbench's work."""
+    return [] if re.match(TOP_LEVEL, flist) else ["nice", "-n", str(UNIT_NICE)]
+
+
+def build(key, out, verilator, flags, build_jobs, fast_opt, objcache):
     flist, top = key
     folder = os.path.join(out, "obj", build_name(flist, top))
     logfile = os.path.join(out, "build", build_name(flist, top) + ".log")
@@ -88,9 +104,14 @@ def build(key, out, verilator, flags, build_jobs, fast_opt):
     # -O1 the compiler spent over an hour on the queue testbench's per-cycle
     # file, whose tests take seconds.
     opt = fast_opt if re.match(TOP_LEVEL, flist) else "-O0"
-    command = [verilator] + flags + groups + ["--build-jobs", str(jobs),
-                                     "-MAKEFLAGS", f"OPT_FAST={opt} OPT_SLOW=-O0 OPT_GLOBAL=-O0",
-                                     "-Mdir", folder, "--top-module", top, "-f", flist]
+    # Every build compiles the same runtime files, which the object cache
+    # gives back to the builds that start after the first ones end
+    make_flags = f"OPT_FAST={shlex.quote(opt)} OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+    if objcache:
+        make_flags += f" OBJCACHE={objcache}"
+    command = priority(flist) + [verilator] + flags + groups + [
+        "--build-jobs", str(jobs), "-MAKEFLAGS", make_flags,
+        "-Mdir", folder, "--top-module", top, "-f", flist]
     start = time.time()
     with open(logfile, "w") as handle:
         handle.write(" ".join(command) + "\n")
@@ -121,8 +142,8 @@ def run(test, binary, out, timeout):
     else:
         with open(logfile, "w") as handle:
             try:
-                rc = subprocess.call([os.path.abspath(binary)] + args, stdout=handle,
-                                     stderr=subprocess.STDOUT, timeout=timeout)
+                command = priority(test["flist"]) + [os.path.abspath(binary)] + args
+                rc = subprocess.call(command, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
                 note = f"exit {rc}"
             except subprocess.TimeoutExpired:
                 rc, note = None, f"timed out after {timeout}s"
@@ -303,7 +324,10 @@ def main():
     parser.add_argument("lists", nargs="+", help="test list files")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "3")))
-    parser.add_argument("--build-jobs", type=int, default=int(os.environ.get("BUILD_JOBS", "4")),
+    # The two top-level builds run at once, so half the cores each keeps
+    # their compiler processes, up to 2 GB each, to one per core
+    parser.add_argument("--build-jobs", type=int,
+                        default=int(os.environ.get("BUILD_JOBS", max(1, len(os.sched_getaffinity(0)) // 2))),
                         help="compiler processes of each top-level build")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per test")
     parser.add_argument("--fast-opt", default=os.environ.get("COVERAGE_FAST_OPT", FAST_OPT),
@@ -322,6 +346,14 @@ def main():
              "--x-initial", "unique", "-j", "1",
              "-CFLAGS", f"-I{root}",
              os.path.join(root, "tools", "coverage.vlt")]
+    # Keep the object cache in the output folder, so that a run starts from
+    # the cache of the last run in the same clone and from none in a clean one
+    objcache = shutil.which("ccache")
+    if objcache:
+        os.environ["CCACHE_DIR"] = os.path.abspath(os.path.join(out, "ccache"))
+        log(f"coverage: compiling through {objcache}, cache in {os.environ['CCACHE_DIR']}")
+    else:
+        log("coverage: ccache not found, so every build compiles the runtime files again")
     rules = read_exclusions(options.exclusions)
     tests = read_lists(options.lists)
     keys = sorted({(test["flist"], test["top"]) for test in tests},
@@ -331,6 +363,8 @@ def main():
     # Build each testbench once per file list. A free slot takes the next
     # build, or else the longest test whose testbench is built, so that a
     # long test of the last build to finish does not wait behind short ones.
+    # The slot of a finished top-level build goes straight to the longest
+    # built test, which would otherwise wait for every unit build to start.
     results = []
     started = time.time()
     by_build = collections.defaultdict(list)
@@ -340,12 +374,17 @@ def main():
     waiting = list(keys)
     ready = []
     running = set()
+    handoff = 0
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         while waiting or ready or running:
             while len(running) < options.jobs and (waiting or ready):
-                if waiting:
+                if handoff and ready:
+                    handoff -= 1
+                    _, _, test, binary = heapq.heappop(ready)
+                    running.add(pool.submit(run, test, binary, out, options.timeout))
+                elif waiting:
                     running.add(pool.submit(build, waiting.pop(0), out, options.verilator, flags,
-                                            options.build_jobs, options.fast_opt))
+                                            options.build_jobs, options.fast_opt, objcache))
                 else:
                     _, _, test, binary = heapq.heappop(ready)
                     running.add(pool.submit(run, test, binary, out, options.timeout))
@@ -358,6 +397,8 @@ def main():
                     log(f"coverage: {build_name(*key)} {state} ({took:.0f}s)")
                     for test in by_build[key]:
                         heapq.heappush(ready, (rank[test["name"]], test["name"], test, binary))
+                    if re.match(TOP_LEVEL, key[0]):
+                        handoff += 1
                 else:
                     test, verdict, note, took, data = outcome
                     results.append((test, verdict, data, took))
