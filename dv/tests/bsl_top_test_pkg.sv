@@ -21,5 +21,6 @@ package bsl_top_test_pkg;
   `include "bsl_refresh_rule_tests.svh"
   `include "bsl_feature_tests.svh"
   `include "bsl_release_tests.svh"
+  `include "bsl_late_tests.svh"
 
 endpackage
