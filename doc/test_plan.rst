@@ -143,6 +143,19 @@ due only after the previous one is decided. The guard takes the escalation
 wait that the test programs, and counts the MRRs that it passes in its
 report as late polls.
 
+The late maintenance tests (Late maintenance tests below) time each late
+MR4 poll and ZQ step themselves and tell the guard about them. For a ZQ
+step they give the first cycle from which it may be late, one reference
+tick before the latest cycle in which they find it late, and the guard
+passes a ZQ start or latch decided from then until the step has reached
+the DFI, and counts it as a late ZQ step. They also open a span two ticks
+before a late item can ask for the refresh unit's late window and close it
+three cycles after the decision of the last item of the round. In the span
+the guard judges refresh against the refresh unit's late lead (refresh
+unit page, Late lead), whose path adds one more request of the same wait
+and ``4 * F`` tCK to the path of the lead, with ``F = 17 + ceil(rddata /
+4)``. No other test gives the guard such a cycle or span.
+
 Each report names the class of the refresh unit's request when the
 refresh unit acknowledged the command in its decision cycle, so that a
 refresh in the limit class, which the scheduler lets past waiting audio, can
@@ -1609,6 +1622,65 @@ the number of ranks and the refresh settings that the test programs.
        that a forced update pays refresh of the audio rank and goes late
      - as ``maint_ctrlupd_audio``, and at least one refresh that the guard
        passes as a late payment
+
+Late maintenance tests
+----------------------
+
+These tests are the lines of ``dv/lists/top_late.list`` and run on both
+builds with the power-up sequence, at 320 MHz with the reset-default timing
+set and ``escalate_wait`` of 8 ticks. The audio stream keeps 40 reads
+outstanding on port 0, one 64-byte block after another over the eight banks
+of rank 0 of channel 0, so that ARVALID of port 0 never falls for three
+cycles, and the other ports send random reads and writes. Each test fails
+if ARVALID falls for three cycles or more.
+
+The testbench records the controller cycle of every reference edge from
+time zero. An item that falls due ``n`` ticks after the refresh unit starts
+counting is taken as late in the fifth cycle after the ``n + escalate_wait
++ 2048``-th edge after initialization completed, or after the decision of
+the step before it. This is the latest cycle in which it can go late, so a
+measured time from lateness to the DFI can be short by up to a tick. Audio
+reads that are outstanding at the decision of a late MRR or ZQ step are
+counted apart, because the audio latency bound does not cover them. Every
+other audio read must complete within 150 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked
+   * - ``maint_zq_audio``
+     - temperature polling off, ``zq_interval`` 200 ticks (raised to its
+       largest value once the first ZQ start is on the DFI, so that one
+       sequence runs), the audio stream and best-effort traffic
+     - every ZQ start and latch of every rank of channel 0 on the DFI, each
+       within the late poll bound of the specification's Late poll and one
+       more ``c + F`` of the cycle in which it is late, no device violation,
+       the guard. The test prints each step's time from lateness to the DFI
+   * - ``maint_poll_late_audio``
+     - ZQ off, MR4 polled every 2,200 ticks, three polls under the audio
+       stream and best-effort traffic
+     - every poll of every rank of channel 0 late, its MRR on the DFI within
+       ``(R + 1) * (c + F) + DECISION_TO_DFI`` cycles of the cycle in which
+       it is late (specification, Late poll), the worst audio read that no
+       late poll passed within 150 cycles and the worst one that a late poll
+       passed within 203 cycles, no device violation, the guard
+   * - ``maint_poll_late_limit_4x``, ``maint_poll_late_limit_1x``
+     - ZQ off, the MR4 poll read at 4x (or 1x) before the audio starts
+       with a poll interval of 100 ticks, which is then set to 2,200 ticks.
+       The audio stream keeps every bank of rank 0 busy, so that its
+       refreshes wait for the limit class. Four late polls, each with an
+       escalation wait chosen so that the poll goes late 0, -1, +1 and -2
+       ticks from the reference edge of a limit-class refresh of rank 0
+       that the testbench predicts from the last ones, which it reads from
+       the refresh unit's request
+     - the device model never sees the postponement limit passed, the MRR
+       within the late poll bound, at least one late poll that goes late
+       while a limit-class refresh of rank 0 waits or reaches the limit
+       class, the worst audio read that no late poll passed within 150
+       cycles, the guard. The test prints the least time left before the
+       limit and the highest debt per rank
 
 Measurements
 ------------

@@ -9,6 +9,13 @@ class bsl_late_tests extends bsl_release_tests;
   // crossing and the age register
   localparam int LATE_CROSSING = 5;
 
+  // Ticks before its late threshold in which a late item holds the late
+  // window, the only one in which it counts
+  localparam int LATE_WINDOW_TICKS = 1024;
+
+  // Controller cycles in a reference tick at 320 MHz, rounded up
+  localparam int TICK_CYCLES = 14;
+
   // Poll interval of the late poll tests, longer than a late poll's whole
   // wait, so that each poll falls due on its own grid point
   localparam int LATE_POLL_INTERVAL = 2200;
@@ -146,6 +153,28 @@ class bsl_late_tests extends bsl_release_tests;
     return edge_index_after(to) - edge_index_after(from);
   endfunction
 
+  // Wait for the n-th edge after a cycle and give its cycle
+  task wait_edge(longint unsigned from, int n, output longint unsigned at);
+    while (edge_after(from, n) == 0) @(posedge tb.clk);
+    at = edge_after(from, n);
+  endtask
+
+  // End the span of a late item decided in the cycle before it reached the
+  // DFI, once the guard has judged it, and let no ZQ step pass audio
+  task late_span_end(longint unsigned seen_at);
+    guard.late_span_close(0, (seen_at == 0) ? tb.cycle : seen_at - DECISION_TO_DFI + 3);
+    repeat (4) @(posedge tb.clk);
+    guard.zq_late_from[0] = 0;
+  endtask
+
+  // Let the audio guard take the late lead from two ticks before a late
+  // item can ask for the late window, n ticks after a cycle
+  task late_span_begin(longint unsigned from, int n);
+    longint unsigned at;
+    wait_edge(from, n - LATE_WINDOW_TICKS - 2, at);
+    guard.late_span_open(0, at);
+  endtask
+
   // Wait for the n-th edge after a cycle and give the first late cycle of a
   // count that reaches n there
   task late_cycle(longint unsigned from, int n, output longint unsigned late);
@@ -234,6 +263,18 @@ class bsl_late_tests extends bsl_release_tests;
       return ended >= at;
     end
     return 0;
+  endfunction
+
+  // Longest wait from raise to end of the limit-class refreshes of a rank
+  // raised in a span of cycles
+  function longint unsigned longest_limit_wait(int rank, longint unsigned from, longint unsigned to);
+    longint unsigned most;
+    most = 0;
+    foreach (limit_raised[rank][i]) begin
+      if (limit_raised[rank][i] < from || limit_raised[rank][i] > to || i >= limit_ended[rank].size()) continue;
+      if (limit_ended[rank][i] - limit_raised[rank][i] > most) most = limit_ended[rank][i] - limit_raised[rank][i];
+    end
+    return most;
   endfunction
 
   // Whether a limit-class refresh of a rank was raised in a span of cycles
@@ -385,7 +426,9 @@ class bsl_late_tests extends bsl_release_tests;
         longint unsigned seen_at;
         string step;
         step = $sformatf("ZQ %s of rank %0d", latch ? "latch" : "start", r);
+        late_span_begin(open_from, late_wait);
         late_cycle(open_from, late_wait, late);
+        guard.zq_late_from[0] = late - TICK_CYCLES;
         seen_at = 0;
         while (tb.cycle < late + bound + 2000) begin
           seen_at = first_from(latch ? late_zq_latch[0][r] : late_zq_start[0][r], open_from);
@@ -395,6 +438,7 @@ class bsl_late_tests extends bsl_release_tests;
 
         // Keep a second sequence away once the first has started
         if (r == 0 && latch == 0 && seen_at != 0) reg_write(REG_REF_ZQ_INTERVAL, APB_DATA_W'(ZQ_INTERVAL_FAR));
+        late_span_end(seen_at);
         if (seen_at == 0) begin
           note($sformatf("%s: not on the DFI %0d cycles after it was late (open from cycle %0d, late in cycle %0d)",
                          step, tb.cycle - late, open_from, late));
@@ -439,6 +483,48 @@ class bsl_late_tests extends bsl_release_tests;
 
   // MR4 poll under unbroken audio
 
+  // Wait for the polls of every rank of channel 0 that fell due in one
+  // cycle and went late by their own count in another, and judge each from
+  // the latest cycle in which it can be late. The first one decided held
+  // the late window first. Each later one counts its last 1,024 ticks only
+  // once the one before it is decided, so it is late no earlier than that.
+  task late_round(longint unsigned due, longint unsigned late, int bound, output longint unsigned seen[MAX_RANKS],
+                  output longint unsigned judged[MAX_RANKS]);
+    longint unsigned deadline;
+    longint unsigned freed;
+    bit done[MAX_RANKS];
+    bit all;
+    deadline = late + bound + 2000 + (num_ranks - 1) * (LATE_WINDOW_TICKS * TICK_CYCLES + bound);
+    do begin
+      all = 1;
+      for (int r = 0; r < num_ranks; r++) begin
+        seen[r] = first_from(late_mrr[0][r], due);
+        if (seen[r] == 0) all = 0;
+      end
+      if (!all) @(posedge tb.clk);
+    end while (!all && tb.cycle < deadline);
+    freed = 0;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      done[r] = 0;
+      judged[r] = late;
+    end
+    for (int k = 0; k < num_ranks; k++) begin
+      int next;
+      next = -1;
+      for (int r = 0; r < num_ranks; r++)
+        if (!done[r] && seen[r] != 0 && (next < 0 || seen[r] < seen[next])) next = r;
+      if (next < 0) break;
+      done[next] = 1;
+      if (freed != 0) begin
+        longint unsigned handed;
+        late_cycle(freed, LATE_WINDOW_TICKS, handed);
+        if (handed > judged[next]) judged[next] = handed;
+      end
+      freed = seen[next] - DECISION_TO_DFI;
+    end
+    late_span_end(freed == 0 ? 0 : freed + DECISION_TO_DFI);
+  endtask
+
   // Three polls fall due under unbroken audio, each on its own grid point
   // of the poll interval from initialization. A poll is late
   // escalate_wait and 2,048 open ticks after it fell due.
@@ -447,10 +533,11 @@ class bsl_late_tests extends bsl_release_tests;
     int bound;
     int polls;
     int late_wait;
+    int late_count;
     int passed;
     int others;
     longint unsigned enabled;
-    longint unsigned worst;
+    longint worst;
     longint unsigned worst_passed;
     longint unsigned worst_other;
     t = timing_at_point(TIMING_DEFAULT, 0);
@@ -463,34 +550,32 @@ class bsl_late_tests extends bsl_release_tests;
                    refresh_cfg.temp_interval, refresh_cfg.escalate_wait, late_wait, bound, late_c(t), late_f(t),
                    num_ranks));
     audio_begin();
-    worst = 0;
+    worst = -1000000;
+    late_count = 0;
     for (int k = 1; k <= polls; k++) begin
       longint unsigned late;
       longint unsigned due;
+      longint unsigned seen[MAX_RANKS];
+      longint unsigned judged[MAX_RANKS];
+      late_span_begin(enabled, k * int'(refresh_cfg.temp_interval) + late_wait);
       late_cycle(enabled, k * int'(refresh_cfg.temp_interval) + late_wait, late);
       due = edge_after(enabled, k * int'(refresh_cfg.temp_interval));
+      late_round(due, late, bound, seen, judged);
       for (int r = 0; r < num_ranks; r++) begin
-        longint unsigned seen_at;
-        seen_at = 0;
-        while (tb.cycle < late + bound + 2000) begin
-          seen_at = first_from(late_mrr[0][r], due);
-          if (seen_at != 0) break;
-          @(posedge tb.clk);
-        end
-        if (seen_at == 0) begin
+        longint waited;
+        if (seen[r] == 0) begin
           check(0, $sformatf("poll %0d of rank %0d not on the DFI %0d cycles after it was late, bound %0d", k, r,
-                             tb.cycle - late, bound));
-        end else if (seen_at < late) begin
-          note($sformatf("poll %0d of rank %0d: on the DFI in cycle %0d, %0d cycles before it was late, so the audio left a gap",
-                         k, r, seen_at, late - seen_at));
-        end else begin
-          note($sformatf("poll %0d of rank %0d: due in cycle %0d, late in cycle %0d, on the DFI %0d cycles later (bound %0d)",
-                         k, r, due, late, seen_at - late, bound));
-          check(seen_at - late <= longint'(bound), $sformatf("poll %0d of rank %0d reached the DFI %0d cycles after it was late, bound %0d",
-                                                             k, r, seen_at - late, bound));
-          if (seen_at - late > worst) worst = seen_at - late;
-          passed_at.push_back(seen_at - DECISION_TO_DFI);
+                             tb.cycle - judged[r], bound));
+          continue;
         end
+        waited = longint'(seen[r]) - longint'(judged[r]);
+        note($sformatf("poll %0d of rank %0d: due in cycle %0d, late in cycle %0d at the latest, on the DFI %0d cycles later (bound %0d)",
+                       k, r, due, judged[r], waited, bound));
+        check(waited <= longint'(bound), $sformatf("poll %0d of rank %0d reached the DFI %0d cycles after it was late, bound %0d",
+                                                   k, r, waited, bound));
+        if (waited > worst) worst = waited;
+        if (seen[r] + TICK_CYCLES >= late) late_count++;
+        passed_at.push_back(seen[r] - DECISION_TO_DFI);
       end
     end
 
@@ -499,13 +584,13 @@ class bsl_late_tests extends bsl_release_tests;
     audio_end();
     audio_split(worst_passed, worst_other, passed, others);
     note($sformatf("%0d late polls on channel 0, %0d audio reads outstanding at one, %0d others, guard passed %0d late polls",
-                   passed_at.size(), passed, others, guard.late_polls));
+                   late_count, passed, others, guard.late_polls));
     measure("longest time from a late poll to its MRR on the DFI", real'(worst), "cycles", "<=", real'(bound));
     measure("worst latency of audio reads that no late poll passed", real'(worst_other), "cycles", "<=",
             real'(AUDIO_LATENCY_BOUND));
     measure("worst latency of audio reads outstanding at a late poll", real'(worst_passed), "cycles", "<=", 203.0);
-    check(passed_at.size() == polls * num_ranks, $sformatf("%0d of %0d polls of channel 0 were late",
-                                                           passed_at.size(), polls * num_ranks));
+    check(late_count == polls * num_ranks, $sformatf("%0d of %0d polls of channel 0 were late", late_count,
+                                                     polls * num_ranks));
     check(worst_other <= AUDIO_LATENCY_BOUND, $sformatf("an audio read that no late poll passed took %0d cycles",
                                                         worst_other));
     check(worst_passed <= 203, $sformatf("an audio read that a late poll passed took %0d cycles, the specification gives 203",
@@ -537,7 +622,6 @@ class bsl_late_tests extends bsl_release_tests;
     timing_t t;
     int bound;
     int base;
-    int write_at;
     int aimed_hits;
     int passed;
     int others;
@@ -547,6 +631,7 @@ class bsl_late_tests extends bsl_release_tests;
     longint unsigned worst_passed;
     longint unsigned worst_other;
     longint unsigned early_polls;
+    longint unsigned held_most;
     logic [APB_DATA_W-1:0] irq;
     t = timing_at_point(TIMING_DEFAULT, 0);
     bound = poll_miss_bound(t);
@@ -574,6 +659,7 @@ class bsl_late_tests extends bsl_release_tests;
 
     worst = 0;
     aimed_hits = 0;
+    held_most = 0;
     foreach (offsets[k]) begin
       int due_index;
       int escalate;
@@ -583,11 +669,18 @@ class bsl_late_tests extends bsl_release_tests;
       longint unsigned due;
       bit waiting;
       bit raised;
+      longint unsigned held;
+      longint unsigned seen[MAX_RANKS];
+      longint unsigned judged[MAX_RANKS];
       due_index = base + (k + 1) * LATE_POLL_INTERVAL;
+
+      // Let the guard take the late lead once the poll can ask for the
+      // window at the smallest escalation wait
+      late_span_begin(enabled, due_index + 8 + LATE_EXTRA_TICKS);
 
       // Aim the late edge at a predicted limit-class raise. The escalation
       // wait is read at the late compare, so it is written shortly before.
-      while (edges_between(enabled, tb.cycle) < due_index + LATE_EXTRA_TICKS - 40) @(posedge tb.clk);
+      while (edges_between(enabled, tb.cycle) < due_index + LATE_EXTRA_TICKS - 4) @(posedge tb.clk);
       raise_edge = last_raise_edge(enabled);
       escalate = 8 + k;
       if (raise_edge > 0) begin
@@ -599,28 +692,30 @@ class bsl_late_tests extends bsl_release_tests;
       reg_write(REG_REF_ESCALATE, APB_DATA_W'(escalate));
       late_cycle(enabled, due_index + escalate + LATE_EXTRA_TICKS, late);
       due = edge_after(enabled, due_index);
-
-      seen_at = 0;
-      while (tb.cycle < late + bound + 2000) begin
-        seen_at = first_from(late_mrr[0][0], due);
-        if (seen_at != 0) break;
-        @(posedge tb.clk);
-      end
+      late_round(due, late, bound, seen, judged);
+      seen_at = seen[0];
+      late = judged[0];
       if (seen_at == 0) begin
         check(0, $sformatf("poll %0d of rank 0 not on the DFI %0d cycles after it was late, bound %0d", k,
                            tb.cycle - late, bound));
         continue;
       end
-      passed_at.push_back(seen_at - DECISION_TO_DFI);
-      waiting = limit_waiting(0, late);
-      raised = limit_raised_in(0, late, seen_at - DECISION_TO_DFI);
+      for (int r = 0; r < num_ranks; r++) if (seen[r] != 0) passed_at.push_back(seen[r] - DECISION_TO_DFI);
+
+      // The poll can be late up to one tick before the estimate, and a
+      // refresh that reaches the limit class behind the poll shows in the
+      // cycle after the poll's decision
+      waiting = limit_waiting(0, late - TICK_CYCLES);
+      raised = limit_raised_in(0, late - TICK_CYCLES, seen_at - DECISION_TO_DFI + 2);
       if (waiting || raised) aimed_hits++;
 
       // Let the refreshes held behind the poll land
-      repeat (3 * late_c(t)) @(posedge tb.clk);
-      note($sformatf("poll %0d: aimed %0d ticks from a limit-class raise, escalation %0d ticks, late in cycle %0d, MRR of rank 0 on the DFI %0d cycles later (bound %0d), limit-class refresh of rank 0 %s at lateness and %s while the poll waited, least time left on rank 0 so far %0.1f ns, debt %0d",
+      repeat (4 * late_c(t)) @(posedge tb.clk);
+      held = longest_limit_wait(0, late - TICK_CYCLES, seen_at + 2 * late_c(t));
+      if (held > held_most) held_most = held;
+      note($sformatf("poll %0d: aimed %0d ticks from a limit-class raise, escalation %0d ticks, late in cycle %0d, MRR of rank 0 on the DFI %0d cycles later (bound %0d), limit-class refresh of rank 0 %s at lateness and %s while the poll waited, longest limit-class wait around the poll %0d cycles, least time left on rank 0 so far %0.1f ns, debt %0d",
                      k, offsets[k], escalate, late, longint'(seen_at) - longint'(late), bound,
-                     waiting ? "waiting" : "not waiting", raised ? "raised" : "not raised", left_least[0][0],
+                     waiting ? "waiting" : "not waiting", raised ? "raised" : "not raised", held, left_least[0][0],
                      tb.dev_refresh_debt[0][0]));
       if (seen_at >= late) begin
         if (seen_at - late > worst) worst = seen_at - late;
@@ -631,8 +726,9 @@ class bsl_late_tests extends bsl_release_tests;
     reg_write(REG_REF_ESCALATE, APB_DATA_W'(refresh_cfg.escalate_wait));
     audio_end();
     audio_split(worst_passed, worst_other, passed, others);
-    note($sformatf("%0d limit-class refreshes of rank 0 raised under audio, %0d late polls aimed at a waiting one, %0d audio reads outstanding at a late poll, %0d others",
-                   limit_raised[0].size(), aimed_hits, passed, others));
+    note($sformatf("%0d limit-class refreshes of rank 0 raised under audio, longest wait %0d cycles, %0d of %0d late polls met one, longest wait of one beside a late poll %0d cycles, %0d audio reads outstanding at a late poll, %0d others",
+                   limit_raised[0].size(), longest_limit_wait(0, 0, tb.cycle), aimed_hits, $size(offsets), held_most,
+                   passed, others));
     for (int c = 0; c < num_channels; c++) begin
       for (int r = 0; r < num_ranks; r++) begin
         note($sformatf("channel %0d rank %0d: highest device debt %0d against the limit %0d, least time left %0.1f ns, %0d refresh violations",
