@@ -1638,8 +1638,12 @@ The testbench records the controller cycle of every reference edge from
 time zero. An item that falls due ``n`` ticks after the refresh unit starts
 counting is taken as late in the fifth cycle after the ``n + escalate_wait
 + 2048``-th edge after initialization completed, or after the decision of
-the step before it. This is the latest cycle in which it can go late, so a
-measured time from lateness to the DFI can be short by up to a tick. Audio
+the step before it. Where the polls of two ranks fall due together, the
+one decided second is taken as late no earlier than 1,024 ticks after the
+decision of the first, because it counts its last 1,024 ticks only while
+it holds the refresh unit's late window. This is the latest cycle in which
+an item can go late, so a measured time from lateness to the DFI can be
+short by up to a tick, and is negative for an item decided before it. Audio
 reads that are outstanding at the decision of a late MRR or ZQ step are
 counted apart, because the audio latency bound does not cover them. Every
 other audio read must complete within 150 cycles.
@@ -1670,14 +1674,14 @@ other audio read must complete within 150 cycles.
      - ZQ off, the MR4 poll read at 4x (or 1x) before the audio starts
        with a poll interval of 100 ticks, which is then set to 2,200 ticks.
        The audio stream keeps every bank of rank 0 busy, so that its
-       refreshes wait for the limit class. Four late polls, each with an
-       escalation wait chosen so that the poll goes late 0, -1, +1 and -2
-       ticks from the reference edge of a limit-class refresh of rank 0
-       that the testbench predicts from the last ones, which it reads from
-       the refresh unit's request
+       refreshes wait for the limit class. Six late polls, each with an
+       escalation wait chosen so that the poll goes late 0, -1, +1, -2, +2
+       and -3 ticks from the reference edge of a limit-class refresh of
+       channel 0 that the testbench predicts from the last ones, which it
+       reads from the refresh unit's request
      - the device model never sees the postponement limit passed, the MRR
        within the late poll bound, at least one late poll that goes late
-       while a limit-class refresh of rank 0 waits or reaches the limit
+       while a limit-class refresh of channel 0 waits or reaches the limit
        class, the worst audio read that no late poll passed within 150
        cycles, the guard. The test prints the least time left before the
        limit and the highest debt per rank

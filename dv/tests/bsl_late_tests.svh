@@ -517,7 +517,11 @@ class bsl_late_tests extends bsl_release_tests;
       done[next] = 1;
       if (freed != 0) begin
         longint unsigned handed;
-        late_cycle(freed, LATE_WINDOW_TICKS, handed);
+
+        // A poll decided before the window could come back to it was not
+        // late by its count, and counts from now
+        handed = edge_after(freed, LATE_WINDOW_TICKS);
+        handed = (handed == 0) ? tb.cycle : handed + LATE_CROSSING;
         if (handed > judged[next]) judged[next] = handed;
       end
       freed = seen[next] - DECISION_TO_DFI;
@@ -585,10 +589,12 @@ class bsl_late_tests extends bsl_release_tests;
     audio_split(worst_passed, worst_other, passed, others);
     note($sformatf("%0d late polls on channel 0, %0d audio reads outstanding at one, %0d others, guard passed %0d late polls",
                    late_count, passed, others, guard.late_polls));
-    measure("longest time from a late poll to its MRR on the DFI", real'(worst), "cycles", "<=", real'(bound));
+    if (late_count > 0)
+      measure("longest time from a late poll to its MRR on the DFI", real'(worst), "cycles", "<=", real'(bound));
     measure("worst latency of audio reads that no late poll passed", real'(worst_other), "cycles", "<=",
             real'(AUDIO_LATENCY_BOUND));
-    measure("worst latency of audio reads outstanding at a late poll", real'(worst_passed), "cycles", "<=", 203.0);
+    if (passed > 0)
+      measure("worst latency of audio reads outstanding at a late poll", real'(worst_passed), "cycles", "<=", 203.0);
     check(late_count == polls * num_ranks, $sformatf("%0d of %0d polls of channel 0 were late", late_count,
                                                      polls * num_ranks));
     check(worst_other <= AUDIO_LATENCY_BOUND, $sformatf("an audio read that no late poll passed took %0d cycles",
@@ -605,11 +611,14 @@ class bsl_late_tests extends bsl_release_tests;
     return edges_between(enabled, cycle) + 1;
   endfunction
 
-  // Reference edge that led to the last limit-class raise of rank 0 of
+  // Reference edge that led to the last limit-class raise of a rank of
   // channel 0, as an index from the enable, or 0 when none was seen
   function int last_raise_edge(longint unsigned enabled);
-    if (limit_raised[0].size() == 0) return 0;
-    return edges_between(enabled, limit_raised[0][$] - 6);
+    longint unsigned last;
+    last = 0;
+    for (int r = 0; r < num_ranks; r++)
+      if (limit_raised[r].size() > 0 && limit_raised[r][$] > last) last = limit_raised[r][$];
+    return (last == 0) ? 0 : edges_between(enabled, last - 6);
   endfunction
 
   // The poll is read at the multiplier of the test with no audio, the
@@ -618,7 +627,7 @@ class bsl_late_tests extends bsl_release_tests;
   // a limit-class refresh of rank 0 predicted from the last ones, while the
   // debt rides the limit lead.
   task test_poll_late_limit(int shift);
-    int offsets[4] = '{0, -1, 1, -2};
+    int offsets[6] = '{0, -1, 1, -2, 2, -3};
     timing_t t;
     int bound;
     int base;
@@ -705,15 +714,22 @@ class bsl_late_tests extends bsl_release_tests;
       // The poll can be late up to one tick before the estimate, and a
       // refresh that reaches the limit class behind the poll shows in the
       // cycle after the poll's decision
-      waiting = limit_waiting(0, late - TICK_CYCLES);
-      raised = limit_raised_in(0, late - TICK_CYCLES, seen_at - DECISION_TO_DFI + 2);
+      waiting = 0;
+      raised = 0;
+      for (int r = 0; r < num_ranks; r++) begin
+        if (limit_waiting(r, late - TICK_CYCLES)) waiting = 1;
+        if (limit_raised_in(r, late - TICK_CYCLES, seen_at - DECISION_TO_DFI + 2)) raised = 1;
+      end
       if (waiting || raised) aimed_hits++;
 
       // Let the refreshes held behind the poll land
       repeat (4 * late_c(t)) @(posedge tb.clk);
-      held = longest_limit_wait(0, late - TICK_CYCLES, seen_at + 2 * late_c(t));
+      held = 0;
+      for (int r = 0; r < num_ranks; r++)
+        if (longest_limit_wait(r, late - TICK_CYCLES, seen_at + 2 * late_c(t)) > held)
+          held = longest_limit_wait(r, late - TICK_CYCLES, seen_at + 2 * late_c(t));
       if (held > held_most) held_most = held;
-      note($sformatf("poll %0d: aimed %0d ticks from a limit-class raise, escalation %0d ticks, late in cycle %0d, MRR of rank 0 on the DFI %0d cycles later (bound %0d), limit-class refresh of rank 0 %s at lateness and %s while the poll waited, longest limit-class wait around the poll %0d cycles, least time left on rank 0 so far %0.1f ns, debt %0d",
+      note($sformatf("poll %0d: aimed %0d ticks from a limit-class raise, escalation %0d ticks, late in cycle %0d, MRR of rank 0 on the DFI %0d cycles later (bound %0d), limit-class refresh of channel 0 %s at lateness and %s while the poll waited, longest limit-class wait around the poll %0d cycles, least time left on rank 0 so far %0.1f ns, debt %0d",
                      k, offsets[k], escalate, late, longint'(seen_at) - longint'(late), bound,
                      waiting ? "waiting" : "not waiting", raised ? "raised" : "not raised", held, left_least[0][0],
                      tb.dev_refresh_debt[0][0]));
@@ -743,7 +759,7 @@ class bsl_late_tests extends bsl_release_tests;
             real'(AUDIO_LATENCY_BOUND));
     if (passed > 0) note($sformatf("worst latency of audio reads outstanding at a late poll: %0d cycles", worst_passed));
     check(limit_raised[0].size() > 0, "no refresh of rank 0 reached the limit class under audio");
-    check(aimed_hits > 0, "no late poll went late while a limit-class refresh of rank 0 waited");
+    check(aimed_hits > 0, "no late poll went late while a limit-class refresh of channel 0 waited");
     for (int c = 0; c < num_channels; c++)
       check(tb.dev_refresh_violations[c] == 0, $sformatf("device model on channel %0d saw the postponement limit passed %0d times",
                                                          c, tb.dev_refresh_violations[c]));
