@@ -1558,6 +1558,69 @@ rank before it goes on.
      - the highest device debt at or below the postponement limit, no
        device violation
 
+Late maintenance tests
+----------------------
+
+These tests are the lines of ``dv/lists/top_late.list`` and run on both
+builds with the power-up sequence, at 320 MHz with the reset-default timing
+set and ``escalate_wait`` of 8 ticks. The audio stream keeps 40 reads
+outstanding on port 0, one 64-byte block after another over the eight banks
+of rank 0 of channel 0, so that ARVALID of port 0 never falls for three
+cycles, and the other ports send random reads and writes. Each test fails
+if ARVALID falls for three cycles or more.
+
+The testbench records the controller cycle of every reference edge from
+time zero. An item that falls due ``n`` ticks after the refresh unit starts
+counting is taken as late in the fifth cycle after the ``n + escalate_wait
++ 2048``-th edge after initialization completed, or after the decision of
+the step before it. Where the polls of two ranks fall due together, the
+one decided second is taken as late no earlier than 1,024 ticks after the
+decision of the first, because it counts its last 1,024 ticks only while
+it holds the refresh unit's late window. This is the latest cycle in which
+an item can go late, so a measured time from lateness to the DFI can be
+short by up to a tick, and is negative for an item decided before it. Audio
+reads that are outstanding at the decision of a late MRR or ZQ step are
+counted apart, because the audio latency bound does not cover them. Every
+other audio read must complete within 150 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked
+   * - ``maint_zq_audio``
+     - temperature polling off, ``zq_interval`` 200 ticks (raised to its
+       largest value once the first ZQ start is on the DFI, so that one
+       sequence runs), the audio stream and best-effort traffic
+     - every ZQ start and latch of every rank of channel 0 on the DFI, each
+       within the late poll bound of the specification's Late poll and one
+       more ``c + F`` of the cycle in which it is late, no device violation,
+       the guard. The test prints each step's time from lateness to the DFI
+   * - ``maint_poll_late_audio``
+     - ZQ off, MR4 polled every 2,200 ticks, three polls under the audio
+       stream and best-effort traffic
+     - every poll of every rank of channel 0 late, its MRR on the DFI within
+       ``(R + 1) * (c + F) + DECISION_TO_DFI`` cycles of the cycle in which
+       it is late (specification, Late poll), the worst audio read that no
+       late poll passed within 150 cycles and the worst one that a late poll
+       passed within 203 cycles, no device violation, the guard
+   * - ``maint_poll_late_limit_4x``, ``maint_poll_late_limit_1x``
+     - ZQ off, the MR4 poll read at 4x (or 1x) before the audio starts
+       with a poll interval of 100 ticks, which is then set to 2,200 ticks.
+       The audio stream keeps every bank of rank 0 busy, so that its
+       refreshes wait for the limit class. Six late polls, each with an
+       escalation wait chosen so that the poll goes late 0, -1, +1, -2, +2
+       and -3 ticks from the reference edge of a limit-class refresh of
+       channel 0 that the testbench predicts from the last ones, which it
+       reads from the refresh unit's request
+     - the device model never sees the postponement limit passed, the MRR
+       within the late poll bound, at least one late poll that goes late
+       while a limit-class refresh of channel 0 waits or reaches the limit
+       class, the worst audio read that no late poll passed within 150
+       cycles, the guard. The test prints the least time left before the
+       limit and the highest debt per rank
+
 Late window, poll and controller update tests
 ---------------------------------------------
 
@@ -1622,69 +1685,6 @@ the number of ranks and the refresh settings that the test programs.
        that a forced update pays refresh of the audio rank and goes late
      - as ``maint_ctrlupd_audio``, and at least one refresh that the guard
        passes as a late payment
-
-Late maintenance tests
-----------------------
-
-These tests are the lines of ``dv/lists/top_late.list`` and run on both
-builds with the power-up sequence, at 320 MHz with the reset-default timing
-set and ``escalate_wait`` of 8 ticks. The audio stream keeps 40 reads
-outstanding on port 0, one 64-byte block after another over the eight banks
-of rank 0 of channel 0, so that ARVALID of port 0 never falls for three
-cycles, and the other ports send random reads and writes. Each test fails
-if ARVALID falls for three cycles or more.
-
-The testbench records the controller cycle of every reference edge from
-time zero. An item that falls due ``n`` ticks after the refresh unit starts
-counting is taken as late in the fifth cycle after the ``n + escalate_wait
-+ 2048``-th edge after initialization completed, or after the decision of
-the step before it. Where the polls of two ranks fall due together, the
-one decided second is taken as late no earlier than 1,024 ticks after the
-decision of the first, because it counts its last 1,024 ticks only while
-it holds the refresh unit's late window. This is the latest cycle in which
-an item can go late, so a measured time from lateness to the DFI can be
-short by up to a tick, and is negative for an item decided before it. Audio
-reads that are outstanding at the decision of a late MRR or ZQ step are
-counted apart, because the audio latency bound does not cover them. Every
-other audio read must complete within 150 cycles.
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - stimulus
-     - checked
-   * - ``maint_zq_audio``
-     - temperature polling off, ``zq_interval`` 200 ticks (raised to its
-       largest value once the first ZQ start is on the DFI, so that one
-       sequence runs), the audio stream and best-effort traffic
-     - every ZQ start and latch of every rank of channel 0 on the DFI, each
-       within the late poll bound of the specification's Late poll and one
-       more ``c + F`` of the cycle in which it is late, no device violation,
-       the guard. The test prints each step's time from lateness to the DFI
-   * - ``maint_poll_late_audio``
-     - ZQ off, MR4 polled every 2,200 ticks, three polls under the audio
-       stream and best-effort traffic
-     - every poll of every rank of channel 0 late, its MRR on the DFI within
-       ``(R + 1) * (c + F) + DECISION_TO_DFI`` cycles of the cycle in which
-       it is late (specification, Late poll), the worst audio read that no
-       late poll passed within 150 cycles and the worst one that a late poll
-       passed within 203 cycles, no device violation, the guard
-   * - ``maint_poll_late_limit_4x``, ``maint_poll_late_limit_1x``
-     - ZQ off, the MR4 poll read at 4x (or 1x) before the audio starts
-       with a poll interval of 100 ticks, which is then set to 2,200 ticks.
-       The audio stream keeps every bank of rank 0 busy, so that its
-       refreshes wait for the limit class. Six late polls, each with an
-       escalation wait chosen so that the poll goes late 0, -1, +1, -2, +2
-       and -3 ticks from the reference edge of a limit-class refresh of
-       channel 0 that the testbench predicts from the last ones, which it
-       reads from the refresh unit's request
-     - the device model never sees the postponement limit passed, the MRR
-       within the late poll bound, at least one late poll that goes late
-       while a limit-class refresh of channel 0 waits or reaches the limit
-       class, the worst audio read that no late poll passed within 150
-       cycles, the guard. The test prints the least time left before the
-       limit and the highest debt per rank
 
 Measurements
 ------------
