@@ -143,19 +143,6 @@ due only after the previous one is decided. The guard takes the escalation
 wait that the test programs, and counts the MRRs that it passes in its
 report as late polls.
 
-The late maintenance tests (Late maintenance tests below) time each late
-MR4 poll and ZQ step themselves and tell the guard about them. For a ZQ
-step they give the first cycle from which it may be late, one reference
-tick before the latest cycle in which they find it late, and the guard
-passes a ZQ start or latch decided from then until the step has reached
-the DFI, and counts it as a late ZQ step. They also open a span two ticks
-before a late item can ask for the refresh unit's late window and close it
-three cycles after the decision of the last item of the round. In the span
-the guard judges refresh against the refresh unit's late lead (refresh
-unit page, Late lead), whose path adds one more request of the same wait
-and ``4 * F`` tCK to the path of the lead, with ``F = 17 + ceil(rddata /
-4)``. No other test gives the guard such a cycle or span.
-
 Each report names the class of the refresh unit's request when the
 refresh unit acknowledged the command in its decision cycle, so that a
 refresh in the limit class, which the scheduler lets past waiting audio, can

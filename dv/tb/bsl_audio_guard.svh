@@ -27,10 +27,6 @@ endclass
 // 2,048 reference ticks may be a late temperature poll, which may pass audio
 // too. That gap is necessary for a late poll, because a poll cannot fall due
 // before the previous one is decided.
-// A test that times late maintenance itself can also name the first cycle
-// from which a ZQ step of a channel may be late and pass audio, and spans in
-// which a late MR4 poll or ZQ step may hold the refresh unit's late window,
-// in which refresh is judged against the late lead instead of the lead.
 class bsl_audio_guard;
   localparam int     WINDOW_RESPONSE_RESET = 4096;
   localparam real    REF_TICK_NS = 40.69;
@@ -53,18 +49,6 @@ class bsl_audio_guard;
   bit                per_bank;
   real               lead;
   real               exit_margin;
-
-  // Late lead of the refresh unit, taken for refresh decided in a span in
-  // which a test lets a late MR4 poll or ZQ step hold the late window
-  real               late_lead;
-  bit                late_span_on[MAX_CHANNELS];
-  longint unsigned   late_span_from[MAX_CHANNELS];
-  longint unsigned   late_span_to[MAX_CHANNELS];
-
-  // First cycle in which a test lets a ZQ step of each channel be late, 0
-  // where none may be
-  longint unsigned   zq_late_from[MAX_CHANNELS];
-  int                late_zq;
 
   // First cycle of each channel's PHY window request and its last grant
   int                window_response;
@@ -153,11 +137,6 @@ class bsl_audio_guard;
     lead16 = (5 * path * (1 << point) + 15) / 16 + 16;
     lead = real'(lead16) * 2.5431;
 
-    // Add one more request and the longest wait of an MRR for a read slot
-    path += wait_tck + 16 + 4 * (17 + (int'(timing.rddata) + 3) / 4);
-    lead16 = (5 * path * (1 << point) + 15) / 16 + 16;
-    late_lead = real'(lead16) * 2.5431;
-
     // Allow the cycles from decision to DFI at the point in force, because the
     // unit resumes counting at the SRX decision and the device at the SRX. A
     // switch to a slower point leaves the unit up to that much ahead.
@@ -183,8 +162,6 @@ class bsl_audio_guard;
       window_granted[c] = 0;
       window_request_seen[c] = 0;
       window_ack_seen[c] = 0;
-      late_span_on[c] = 0;
-      zq_late_from[c] = 0;
       for (int r = 0; r < MAX_RANKS; r++) last_mrr_ns[c][r] = $realtime / 1ns;
     end
   endfunction
@@ -199,29 +176,10 @@ class bsl_audio_guard;
   endtask
 
   // The unit compares at most 16 units ahead
-  function real lead_ns(int slot, int channel, int rank, longint unsigned decided = 0);
+  function real lead_ns(int slot, int channel, int rank);
     real cap;
-    real in_force;
     cap = 16.0 * unit_ns[slot][channel][rank];
-    in_force = late_span(channel, decided) ? late_lead : lead;
-    return ((in_force < cap) ? in_force : cap) + exit_margin;
-  endfunction
-
-  // Open a span in which a late item may hold the late window, or close it
-  // at a cycle
-  function void late_span_open(int channel, longint unsigned from);
-    late_span_on[channel] = 1;
-    late_span_from[channel] = from;
-    late_span_to[channel] = 0;
-  endfunction
-
-  function void late_span_close(int channel, longint unsigned to);
-    late_span_to[channel] = to;
-  endfunction
-
-  function bit late_span(int channel, longint unsigned decided);
-    if (!late_span_on[channel] || decided < late_span_from[channel]) return 0;
-    return late_span_to[channel] == 0 || decided <= late_span_to[channel];
+    return ((lead < cap) ? lead : cap) + exit_margin;
   endfunction
 
   function piece_t make_piece(int burst, bit write, longint unsigned block, longint unsigned cycle);
@@ -441,18 +399,11 @@ class bsl_audio_guard;
       if (cmd.cmd == CMD_REFPB && int'(cmd.bank) != p.bank) continue;
       if (!counted) judged++;
       counted = 1;
-      if (left_ns[slot][channel][p.rank] > lead_ns(slot, channel, p.rank, decided)) begin
+      if (left_ns[slot][channel][p.rank] > lead_ns(slot, channel, p.rank)) begin
         if (window_late(channel, cmd.cmd, decided) ||
             ctrlupd_late(channel, cmd.cmd, tb.now_ns - 3.125 * real'((1 << point) * DECISION_TO_DFI))) begin
           late_passed++;
           if (verbose) $display("guard: cycle %0d: %s decided in cycle %0d passes audio as a late window payment",
-                                tb.cycle, cmd.cmd.name(), decided);
-          return;
-        end
-        if (cmd.cmd inside {CMD_ZQSTART, CMD_ZQLATCH} && zq_late_from[channel] != 0 &&
-            decided >= zq_late_from[channel]) begin
-          late_zq++;
-          if (verbose) $display("guard: cycle %0d: %s decided in cycle %0d passes audio as a late ZQ step",
                                 tb.cycle, cmd.cmd.name(), decided);
           return;
         end
@@ -467,7 +418,7 @@ class bsl_audio_guard;
           $error("cycle %0d: %s to channel %0d rank %0d bank %0d decided in cycle %0d (%s), while the audio %s accepted in cycle %0d waits on bank %0d, %0.1f ns before the limit, lead time %0.1f ns",
                  tb.cycle, cmd.cmd.name(), channel, p.rank, cmd.bank, decided, source_of(channel, cmd, slot),
                  p.write ? "write" : "read", p.arrival, p.bank, left_ns[slot][channel][p.rank],
-                 lead_ns(slot, channel, p.rank, decided));
+                 lead_ns(slot, channel, p.rank));
         end
         return;
       end
@@ -518,7 +469,7 @@ class bsl_audio_guard;
   endfunction
 
   function void report(string test_name);
-    $display("[%0d] %s: audio guard judged %0d maintenance commands beside waiting audio, %0d flagged, %0d late window payments, %0d late polls, %0d late ZQ steps",
-             tb.cycle, test_name, judged, flagged, late_passed, late_polls, late_zq);
+    $display("[%0d] %s: audio guard judged %0d maintenance commands beside waiting audio, %0d flagged, %0d late window payments, %0d late polls",
+             tb.cycle, test_name, judged, flagged, late_passed, late_polls);
   endfunction
 endclass

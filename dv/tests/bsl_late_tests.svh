@@ -159,22 +159,6 @@ class bsl_late_tests extends bsl_release_tests;
     at = edge_after(from, n);
   endtask
 
-  // End the span of a late item decided in the cycle before it reached the
-  // DFI, once the guard has judged it, and let no ZQ step pass audio
-  task late_span_end(longint unsigned seen_at);
-    guard.late_span_close(0, (seen_at == 0) ? tb.cycle : seen_at - DECISION_TO_DFI + 3);
-    repeat (4) @(posedge tb.clk);
-    guard.zq_late_from[0] = 0;
-  endtask
-
-  // Let the audio guard take the late lead from two ticks before a late
-  // item can ask for the late window, n ticks after a cycle
-  task late_span_begin(longint unsigned from, int n);
-    longint unsigned at;
-    wait_edge(from, n - LATE_WINDOW_TICKS - 2, at);
-    guard.late_span_open(0, at);
-  endtask
-
   // Wait for the n-th edge after a cycle and give the first late cycle of a
   // count that reaches n there
   task late_cycle(longint unsigned from, int n, output longint unsigned late);
@@ -426,9 +410,7 @@ class bsl_late_tests extends bsl_release_tests;
         longint unsigned seen_at;
         string step;
         step = $sformatf("ZQ %s of rank %0d", latch ? "latch" : "start", r);
-        late_span_begin(open_from, late_wait);
         late_cycle(open_from, late_wait, late);
-        guard.zq_late_from[0] = late - TICK_CYCLES;
         seen_at = 0;
         while (tb.cycle < late + bound + 2000) begin
           seen_at = first_from(latch ? late_zq_latch[0][r] : late_zq_start[0][r], open_from);
@@ -438,7 +420,6 @@ class bsl_late_tests extends bsl_release_tests;
 
         // Keep a second sequence away once the first has started
         if (r == 0 && latch == 0 && seen_at != 0) reg_write(REG_REF_ZQ_INTERVAL, APB_DATA_W'(ZQ_INTERVAL_FAR));
-        late_span_end(seen_at);
         if (seen_at == 0) begin
           note($sformatf("%s: not on the DFI %0d cycles after it was late (open from cycle %0d, late in cycle %0d)",
                          step, tb.cycle - late, open_from, late));
@@ -526,7 +507,6 @@ class bsl_late_tests extends bsl_release_tests;
       end
       freed = seen[next] - DECISION_TO_DFI;
     end
-    late_span_end(freed == 0 ? 0 : freed + DECISION_TO_DFI);
   endtask
 
   // Three polls fall due under unbroken audio, each on its own grid point
@@ -561,7 +541,6 @@ class bsl_late_tests extends bsl_release_tests;
       longint unsigned due;
       longint unsigned seen[MAX_RANKS];
       longint unsigned judged[MAX_RANKS];
-      late_span_begin(enabled, k * int'(refresh_cfg.temp_interval) + late_wait);
       late_cycle(enabled, k * int'(refresh_cfg.temp_interval) + late_wait, late);
       due = edge_after(enabled, k * int'(refresh_cfg.temp_interval));
       late_round(due, late, bound, seen, judged);
@@ -682,10 +661,6 @@ class bsl_late_tests extends bsl_release_tests;
       longint unsigned seen[MAX_RANKS];
       longint unsigned judged[MAX_RANKS];
       due_index = base + (k + 1) * LATE_POLL_INTERVAL;
-
-      // Let the guard take the late lead once the poll can ask for the
-      // window at the smallest escalation wait
-      late_span_begin(enabled, due_index + 8 + LATE_EXTRA_TICKS);
 
       // Aim the late edge at a predicted limit-class raise. The escalation
       // wait is read at the late compare, so it is written shortly before.
