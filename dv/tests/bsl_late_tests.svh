@@ -413,7 +413,8 @@ class bsl_late_tests extends bsl_release_tests;
         late_cycle(open_from, late_wait, late);
         seen_at = 0;
         while (tb.cycle < late + bound + 2000) begin
-          seen_at = first_from(latch ? late_zq_latch[0][r] : late_zq_start[0][r], open_from);
+          if (latch) seen_at = first_from(late_zq_latch[0][r], open_from);
+          else seen_at = first_from(late_zq_start[0][r], open_from);
           if (seen_at != 0) break;
           @(posedge tb.clk);
         end
