@@ -661,6 +661,7 @@ class bsl_late_tests extends bsl_release_tests;
       longint unsigned held;
       longint unsigned seen[MAX_RANKS];
       longint unsigned judged[MAX_RANKS];
+      longint unsigned last_seen;
       due_index = base + (k + 1) * LATE_POLL_INTERVAL;
 
       // Aim the late edge at a predicted limit-class raise. The escalation
@@ -688,13 +689,15 @@ class bsl_late_tests extends bsl_release_tests;
       for (int r = 0; r < num_ranks; r++) if (seen[r] != 0) passed_at.push_back(seen[r] - DECISION_TO_DFI);
 
       // The poll can be late up to one tick before the estimate, and a
-      // refresh that reaches the limit class behind the poll shows in the
-      // cycle after the poll's decision
+      // refresh that reaches the limit class behind the polls of the round
+      // shows in the cycle after the last of them is decided
+      last_seen = seen_at;
+      for (int r = 0; r < num_ranks; r++) if (seen[r] > last_seen) last_seen = seen[r];
       waiting = 0;
       raised = 0;
       for (int r = 0; r < num_ranks; r++) begin
         if (limit_waiting(r, late - TICK_CYCLES)) waiting = 1;
-        if (limit_raised_in(r, late - TICK_CYCLES, seen_at - DECISION_TO_DFI + 2)) raised = 1;
+        if (limit_raised_in(r, late - TICK_CYCLES, last_seen - DECISION_TO_DFI + 2)) raised = 1;
       end
       if (waiting || raised) aimed_hits++;
 
