@@ -621,11 +621,16 @@ one unit inside the pull-in limit. With the reset settings, the reset-default ti
      - 37, not paid
      - 13 (``postpone_limit - 19``), through self-refresh
 
-A rank whose next refresh would pass the pull-in limit counts as ready. To
-keep the postponement limit through the blackout you must therefore program
-``postpone_limit + pullin_limit`` of at least ``blackout`` plus the lead in
-units plus 1 at the highest multiplier in use, and a ``refi_unit`` of 93 or
-more. Below 93 the unit takes ``B`` as 31, which no payment covers. The
+A rank whose next refresh would pass the pull-in limit counts as covering
+the blackout, but its debt must still be at or below ``switch_threshold``.
+To keep the postponement limit through the blackout you must therefore
+program ``postpone_limit + pullin_limit`` of at least ``blackout`` plus the
+lead in units plus 1 at the highest multiplier in use (plus 7 in all-bank
+mode, where a rank that cannot pay a REFAB can enter the blackout up to
+seven units short), and a ``refi_unit`` of 93 or more. In all-bank mode you
+must also program ``switch_threshold + pullin_limit`` of 8 or more, or a
+rank above the threshold but short of a whole REFAB waits for its debt to
+grow before it can pay (specification, Switch and initialization). Below 93 the unit takes ``B`` as 31, which no payment covers. The
 specification (Maintenance, Switch and initialization) bounds the payment,
 and its PHY windows section gives the window threshold and the grant bound.
 
