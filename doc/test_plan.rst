@@ -152,8 +152,13 @@ which each item can be due: a poll one interval after the earlier due time
 of its rank and no earlier than the rank's last MRR, the first ZQ start of a
 sequence one interval after the earliest start of the sequence before and
 no earlier than its last latch, and any other ZQ step no earlier than the ZQ
-command before it, each first counted from the reset. It passes a ZQ start
-or latch that reaches the DFI at least ``escalate_wait`` and 2,048 ticks
+command before it. The first poll is counted from the reset. The refresh
+unit starts counting when initialization completes, so its first ZQ sequence
+falls due one interval after that, and the ZQ steps of initialization are
+not one of its sequences. The guard tells those steps apart by the missing
+acknowledge of the refresh unit and counts the first sequence from the last
+of them, or from the reset where there is none. It passes a ZQ start or
+latch that reaches the DFI at least ``escalate_wait`` and 2,048 ticks
 after the earliest due time of its step. It passes a REFPB or REFAB while
 the time left is within the late lead, capped and with two cycles added like
 the lead, where any item of the channel can have been due for

@@ -33,7 +33,10 @@ endclass
 // a few cycles after such an item is decided. A poll falls due no earlier than
 // the previous MRR of its rank and one interval after the previous due time,
 // and a ZQ step no earlier than the ZQ command before it, the first of a
-// sequence also one interval after the start of the previous sequence.
+// sequence also one interval after the start of the previous sequence. The
+// ZQ steps of initialization are not a sequence of the refresh unit, whose first
+// sequence falls due one interval after initialization completes, so no
+// earlier than one interval after the last of them.
 class bsl_audio_guard;
   localparam int     WINDOW_RESPONSE_RESET = 4096;
   localparam real    REF_TICK_NS = 40.69;
@@ -86,6 +89,7 @@ class bsl_audio_guard;
   real               poll_due_ns[MAX_CHANNELS][MAX_RANKS];
   real               zq_step_ns[MAX_CHANNELS];
   real               zq_sequence_ns[MAX_CHANNELS];
+  real               zq_init_ns[MAX_CHANNELS];
   real               late_item_ns[MAX_CHANNELS];
   real               cleared_ns;
   real               late_lead;
@@ -197,6 +201,7 @@ class bsl_audio_guard;
       end
       zq_step_ns[c] = -1.0;
       zq_sequence_ns[c] = -1.0;
+      zq_init_ns[c] = -1.0;
       late_item_ns[c] = -1.0e9;
     end
     cleared_ns = $realtime / 1ns;
@@ -236,8 +241,10 @@ class bsl_audio_guard;
   endfunction
 
   function real zq_due(int channel);
-    if (zq_step_ns[channel] < 0.0) return cleared_ns + real'(zq_interval) * REF_TICK_NS;
-    return zq_step_ns[channel];
+    real start;
+    if (zq_step_ns[channel] >= 0.0) return zq_step_ns[channel];
+    start = (zq_init_ns[channel] > cleared_ns) ? zq_init_ns[channel] : cleared_ns;
+    return start + real'(zq_interval) * REF_TICK_NS;
   endfunction
 
   // Whether a late item of the channel may hold the late window, or held it
@@ -254,10 +261,18 @@ class bsl_audio_guard;
   endfunction
 
   // Move the earliest due times on with an MRR or ZQ command on the DFI
-  function void note_item(int channel, dfi_cmd_t cmd);
+  function void note_item(int channel, dfi_cmd_t cmd, int slot);
     real now;
     now = $realtime / 1ns;
     if (!(cmd.cmd inside {CMD_MRR, CMD_ZQSTART, CMD_ZQLATCH})) return;
+
+    // Keep the ZQ steps of initialization apart from the periodic sequences
+    if (cmd.cmd != CMD_MRR && !from_refresh(channel, cmd, slot)) begin
+      zq_init_ns[channel] = now;
+      if (verbose) $display("guard: cycle %0d: %s of initialization, the first ZQ sequence is due from %0.1f ns",
+                            tb.cycle, cmd.cmd.name(), zq_due(channel));
+      return;
+    end
     late_item_ns[channel] = now;
     for (int r = 0; r < num_ranks; r++) begin
       if (!cmd.cs[r]) continue;
@@ -483,12 +498,15 @@ class bsl_audio_guard;
     end
   endfunction
 
+  // Whether the refresh unit's request was acknowledged for a command
+  function bit from_refresh(int channel, dfi_cmd_t cmd, int slot);
+    return refresh_taken[slot][channel] && refresh_taken_req[slot][channel].cmd == cmd.cmd;
+  endfunction
+
   // Name the refresh unit's class of a judged command, where it came from there
   function string source_of(int channel, dfi_cmd_t cmd, int slot);
-    maint_req_t req;
-    req = refresh_taken_req[slot][channel];
-    if (!refresh_taken[slot][channel] || req.cmd != cmd.cmd) return "not from the refresh unit";
-    return $sformatf("refresh unit class %s", req.prio.name());
+    if (!from_refresh(channel, cmd, slot)) return "not from the refresh unit";
+    return $sformatf("refresh unit class %s", refresh_taken_req[slot][channel].prio.name());
   endfunction
 
   function void judge(int channel, dfi_cmd_t cmd, longint unsigned decided, int slot);
@@ -577,7 +595,7 @@ class bsl_audio_guard;
         cmd = tb.cmd[c][phase];
         if (cmd.cmd inside {CMD_RD, CMD_WR, CMD_MWR}) retire(c, cmd, decided);
         else if (enabled && judged_kind(cmd.cmd)) judge(c, cmd, decided, decided_slot);
-        note_item(c, cmd);
+        note_item(c, cmd, decided_slot);
       end
     end
   endfunction

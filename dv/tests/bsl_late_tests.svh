@@ -420,7 +420,10 @@ class bsl_late_tests extends bsl_gap_tests;
         end
 
         // Keep a second sequence away once the first has started
-        if (r == 0 && latch == 0 && seen_at != 0) reg_write(REG_REF_ZQ_INTERVAL, APB_DATA_W'(ZQ_INTERVAL_FAR));
+        if (r == 0 && latch == 0 && seen_at != 0) begin
+          reg_write(REG_REF_ZQ_INTERVAL, APB_DATA_W'(ZQ_INTERVAL_FAR));
+          guard.zq_interval = ZQ_INTERVAL_FAR;
+        end
         if (seen_at == 0) begin
           note($sformatf("%s: not on the DFI %0d cycles after it was late (open from cycle %0d, late in cycle %0d)",
                          step, tb.cycle - late, open_from, late));
