@@ -326,6 +326,11 @@ drain-class MRR stops the best-effort ones. The hold is then no longer
 renewed, and it keeps the MRR back for at most the ``fwd_hold_r`` in force
 when the MRR became ready (27 cycles).
 
+From the cycle after a limit-class MRR is offered to its closed rank and not
+decided, no RD, WR, MWR or FWD of a queue entry is decided until the MRR is,
+so that the read slot, the return path and the read spacing of the other
+rank come free for it (``mrr_wait_r``).
+
 Write data landing
 ------------------
 

@@ -114,6 +114,9 @@ module bsl_sched
   logic        [HOLD_W-1:0]                              fwd_hold_nxt;
   logic                                                  fwd_block_r;
   logic                                                  fwd_block_nxt;
+  logic        [NUM_MAINT-1:0]                           mrr_limit;
+  logic                                                  mrr_wait_r;
+  logic                                                  mrr_wait_nxt;
 
   bsl_sched_cand #(
     .NUM_RANKS(NUM_RANKS)
@@ -146,12 +149,14 @@ module bsl_sched
     .i_land_hold           (land_hold),
     .i_fwd_block           (fwd_block_r),
     .i_hold_queue          (i_hold_queue),
+    .i_mrr_wait            (mrr_wait_r),
     .i_audio_banks         (i_audio_banks),
     .i_limit_banks         (i_limit_banks),
     .i_maint_req           (i_maint_req),
     .o_cand                (cand),
     .o_bank_busy           (bank_busy),
     .o_bank_ready          (o_bank_ready),
+    .o_mrr_limit           (mrr_limit),
     .o_read_can_issue      (read_can_issue),
     .o_write_can_issue     (write_can_issue),
     .o_audio_read_can_issue(audio_read_can_issue),
@@ -378,6 +383,10 @@ module bsl_sched
   assign fwd_block_nxt = read_waiting && (o_dp_cmd.op != DP_RD)
       && (fwd_block_r || (o_dp_cmd.op == DP_FWD));
 
+  // Hold column commands from the cycle after a limit-class MRR was ready
+  // and not decided. The hold is registered to keep it off the pick path.
+  assign mrr_wait_nxt = |(mrr_limit & ~decided[MAINT_BASE+:NUM_MAINT]);
+
   // Place decided commands on their phases
   always_comb begin
     for (int p = 0; p < NUM_PHASES; p++) begin
@@ -421,6 +430,7 @@ module bsl_sched
       read_busy_r <= '0;
       fwd_hold_r <= '0;
       fwd_block_r <= 1'b0;
+      mrr_wait_r <= 1'b0;
       for (int s = 0; s < DECISION_TO_DFI; s++) begin
         for (int p = 0; p < NUM_PHASES; p++) begin
           dfi_r[s][p] <= '0;
@@ -436,6 +446,7 @@ module bsl_sched
       read_busy_r <= read_busy_nxt;
       fwd_hold_r <= fwd_hold_nxt;
       fwd_block_r <= fwd_block_nxt;
+      mrr_wait_r <= mrr_wait_nxt;
       dfi_r[0] <= dfi_nxt;
       for (int s = 1; s < DECISION_TO_DFI; s++) begin
         dfi_r[s] <= dfi_r[s-1];

@@ -39,6 +39,7 @@ module bsl_sched_cand
   input  logic        [QUEUE_DEPTH-1:0]                  i_land_hold,
   input  logic                                           i_fwd_block,
   input  logic                                           i_hold_queue,
+  input  logic                                           i_mrr_wait,
   input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     i_audio_banks,
   input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     i_limit_banks,
   input  maint_req_t  [NUM_MAINT-1:0]                    i_maint_req,
@@ -46,6 +47,7 @@ module bsl_sched_cand
   output cand_t       [NUM_CAND-1:0]                     o_cand,
   output logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     o_bank_busy,
   output logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     o_bank_ready,
+  output logic        [NUM_MAINT-1:0]                    o_mrr_limit,
   output logic                                           o_read_can_issue,
   output logic                                           o_write_can_issue,
   output logic                                           o_audio_read_can_issue,
@@ -396,6 +398,13 @@ module bsl_sched_cand
         cand.cls = audio_class ? CLS_AUDIO : (i_aged[e] ? CLS_AGED : CLS_OTHER);
         can_issue[e] = base_ok && (audio_class || !older_hit);
       end
+
+      // Hold column commands while a limit-class MRR waits. Back-to-back reads
+      // on the other rank would otherwise renew the rank switch spacing, and
+      // reads would keep taking the read slot that frees.
+      if ((cand.kind == KIND_COL) && i_mrr_wait) begin
+        cand.valid = 1'b0;
+      end
       entry_cand[e] = cand;
 
       // Collect issue readiness for grouping
@@ -463,6 +472,7 @@ module bsl_sched_cand
       end
 
       mrr_ready[m] = 1'b0;
+      o_mrr_limit[m] = 1'b0;
       cand = '0;
       cand.cls = maint_class(req.prio);
       cand.last = 1'b1;
@@ -521,6 +531,7 @@ module bsl_sched_cand
           end else if (req.cmd == CMD_MRR) begin
             cand.kind = KIND_COL;
             cand.dp_op = DP_MRR;
+            o_mrr_limit[m] = cand.valid && (cand.cls >= CLS_LIMIT);
             mrr_ready[m] = cand.valid && !i_inflight_full;
             cand.valid = mrr_ready[m] && !i_read_hold;
           end
