@@ -2539,6 +2539,12 @@ at least once (``bl_pairs`` stands for the four burst-length pairs of
        piece a cycle. The MRR goes to each rank in turn, so on the second
        rank no bank block stops the FWDs. Each DRAM read must retire and
        each MRR must be acknowledged within 40 cycles.
+   * - ``sched_mrr_audio``
+     - six rounds, each of a best-effort read that leaves a row of the second
+       rank open, then 96 audio 64-byte reads over every bank of the first
+       rank, one a cycle, with a limit-class MRR to the second rank raised
+       after the 24th. The MRR closes the second rank and must be
+       acknowledged within 40 cycles.
 
 Timing unit
 ~~~~~~~~~~~

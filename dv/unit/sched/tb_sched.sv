@@ -867,6 +867,16 @@ module tb_sched
     return 1'b1;
   endfunction
 
+  // Tell whether a limit-class MRR is requested, which may hold column commands
+  function automatic bit limit_mrr(bit previous);
+    for (int m = 0; m < NUM_MAINT; m++) begin
+      maint_req_t req;
+      req = previous ? prev_maint_req[m] : maint_req[m];
+      if (req.valid && req.cmd == CMD_MRR && req.prio >= MPRI_LIMIT) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // An entry surely offered its column command in the previous cycle
   function automatic bit prev_column_offered(int e, int r, int b);
     q_entry_t x;
@@ -889,6 +899,9 @@ module tb_sched
         end
       end
     end
+
+    // Skip column commands while a limit-class MRR may hold them
+    if (limit_mrr(1'b1)) return 1'b0;
     if (x.write) return prev_wslot_ready[x.wslot];
     return !prev_inflight_full && rm_hold_prev == 0 && !landing(e, cycle - 1);
   endfunction
@@ -1685,6 +1698,7 @@ module tb_sched
       bit     last;
       int     column;
       if (qm_dep[e] != 0) return 1'b0;
+      if (limit_mrr(1'b0) || limit_mrr(1'b1)) return 1'b0;
       if (!x.audio) begin
         if (writes_seen || x.write) return 1'b0;
         for (int a = 0; a < QUEUE_DEPTH; a++) begin
@@ -1883,6 +1897,25 @@ module tb_sched
             if (i == 12) add_action(-1, 1'b1, MAINT_INIT, CMD_MRR, k % NUM_RANKS, 0, MPRI_LIMIT, 0);
             add(1, 1, 0, i % 4, 0, 2'b11, (i == 0) ? 80 : 0);
             add(0, 1, 0, i % 4, 0, 2'b00, 0);
+          end
+        end
+      end
+      // A limit-class MRR of rank 1 among back-to-back audio reads of rank 0.
+      // A best-effort read leaves a row of rank 1 open, so the MRR closes the
+      // rank first.
+      "mrr_audio": begin
+        cfg.page_idle = 8'd255;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          set_block(b, 0, b, 3, 0);
+        end
+        set_block(NUM_BANKS, NUM_RANKS - 1, 2, 9, 0);
+        for (int k = 0; k < 6; k++) begin
+          add(0, 1, 0, NUM_BANKS, 0, 2'b00, 40);
+          for (int i = 0; i < 96; i++) begin
+            if (i == 24) begin
+              add_action(-1, 1'b1, MAINT_REFRESH, CMD_MRR, NUM_RANKS - 1, 0, MPRI_LIMIT, 0);
+            end
+            add(0, 1, 1, i % NUM_BANKS, 0, 2'b00, 0);
           end
         end
       end
