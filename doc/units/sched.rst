@@ -500,6 +500,8 @@ The assertions sit at the end of ``bsl_sched`` and ``bsl_sched_bank`` inside
        is at most 20 cycles, and no held read retires (in ``bsl_sched_land``)
    * - ``a_fwd_block``
      - no best-effort FWD while ``fwd_block_r`` is set
+   * - ``a_mrr_wait``
+     - no column operation of a queue entry while ``mrr_wait_r`` is set
 
 The top-level testbench and the formal testbench also bind the checker
 ``bsl_sched_first_legal`` (``dv/formal/bsl_sched_bind.sv``) into every

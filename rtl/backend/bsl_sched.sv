@@ -527,6 +527,10 @@ module bsl_sched
     a_fwd_block: assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (decided[e] && (cand[e].dp_op == DP_FWD) && fwd_block_r) |-> (cand[e].cls == CLS_AUDIO));
   end
+  for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_mrr_wait
+    a_mrr_wait: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (decided[e] && (cand[e].kind == KIND_COL)) |-> !mrr_wait_r);
+  end
   a_no_ghost_rank: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((o_issue[0].cmd.cs & ~RANK_MASK) == '0 || !o_issue[0].valid)
       && ((o_issue[1].cmd.cs & ~RANK_MASK) == '0 || !o_issue[1].valid));
