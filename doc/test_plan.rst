@@ -2445,8 +2445,9 @@ cycles), power-down and self-refresh with exit, MRW, PRE and PREA under
 A queue command counts as surely offered when no queue hold and no
 maintenance request on its rank was present, its rank was awake, its bank
 was not held for an audio entry, a best-effort PRE had no older pending hit,
-a column command had no dependency and its datapath resource, and a
-best-effort command was in the current group. The group is read from the
+a column command had no dependency and its datapath resource and no
+limit-class MRR was requested, and a best-effort command was in the current
+group. The group is read from the
 scheduler's ``write_group_r`` and ``group_yield_r``, because the testbench
 does not model the grouping rules. An entry counts as aged only when it is
 urgent or more than two cycles past ``age_limit``, and a best-effort column
