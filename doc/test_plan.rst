@@ -2450,8 +2450,9 @@ cycles), power-down and self-refresh with exit, MRW, PRE and PREA under
 A queue command counts as surely offered when no queue hold and no
 maintenance request on its rank was present, its rank was awake, its bank
 was not held for an audio entry, a best-effort PRE had no older pending hit,
-a column command had no dependency and its datapath resource, and a
-best-effort command was in the current group. The group is read from the
+a column command had no dependency and its datapath resource and no
+limit-class MRR was requested, and a best-effort command was in the current
+group. The group is read from the
 scheduler's ``write_group_r`` and ``group_yield_r``, because the testbench
 does not model the grouping rules. An entry counts as aged only when it is
 urgent or more than two cycles past ``age_limit``, and a best-effort column
@@ -2544,6 +2545,12 @@ at least once (``bl_pairs`` stands for the four burst-length pairs of
        piece a cycle. The MRR goes to each rank in turn, so on the second
        rank no bank block stops the FWDs. Each DRAM read must retire and
        each MRR must be acknowledged within 40 cycles.
+   * - ``sched_mrr_audio``
+     - six rounds, each of a best-effort read that leaves a row of the second
+       rank open, then 96 audio 64-byte reads over every bank of the first
+       rank, one a cycle, with a limit-class MRR to the second rank raised
+       after the 24th. The MRR closes the second rank and must be
+       acknowledged within 40 cycles.
 
 Timing unit
 ~~~~~~~~~~~

@@ -326,6 +326,11 @@ drain-class MRR stops the best-effort ones. The hold is then no longer
 renewed, and it keeps the MRR back for at most the ``fwd_hold_r`` in force
 when the MRR became ready (27 cycles).
 
+From the cycle after a limit-class MRR is offered to its closed rank and not
+decided, no RD, WR, MWR or FWD of a queue entry is decided until the MRR is,
+so that the read slot, the return path and the read spacing of the other
+rank come free for it (``mrr_wait_r``).
+
 Write data landing
 ------------------
 
@@ -495,6 +500,8 @@ The assertions sit at the end of ``bsl_sched`` and ``bsl_sched_bank`` inside
        is at most 20 cycles, and no held read retires (in ``bsl_sched_land``)
    * - ``a_fwd_block``
      - no best-effort FWD while ``fwd_block_r`` is set
+   * - ``a_mrr_wait``
+     - no column operation of a queue entry while ``mrr_wait_r`` is set
 
 The top-level testbench and the formal testbench also bind the checker
 ``bsl_sched_first_legal`` (``dv/formal/bsl_sched_bind.sv``) into every
