@@ -808,3 +808,63 @@ faults.
      - low
      - The channel is captured in ADDR.
      - ``top_feat_err_channel_large``
+   * - A13
+     - A late MR4 poll took its rank's turn ahead of a waiting limit-class
+       refresh, and the limit lead counts one request per rank, so once per
+       late poll the debt could pass ``postpone_limit`` by one unit at 1x
+       and up to four at 4x.
+     - high
+     - Late polls and late ZQ steps hold a late window one at a time. From
+       1,024 ticks before the item is late until it is decided, the limit
+       compare takes a late lead of one more request and an MRR's wait for
+       a read slot, so refreshes pay down ahead of it.
+     - ``refresh_late_lead``, ``refresh_late_lead_4x``,
+       ``refresh_late_lead_one_rank``, ``top_maint_poll_late_limit_*``
+   * - A14
+     - ZQ calibration was never raised above the drain class and was
+       withdrawn while audio was on its way, so unbroken audio kept it back
+       without bound.
+     - medium
+     - A ZQ step open for ``escalate_wait`` plus 2,048 ticks is late like a
+       poll, goes to the limit class, is not held back by audio and takes
+       its rank's place.
+     - ``refresh_zq_audio``, ``refresh_zq_audio_one_rank``,
+       ``refresh_poll_audio``, ``top_maint_zq_audio_*``
+   * - A15
+     - A limit-class MRR to one rank was never legal while back-to-back
+       reads ran on the other rank, because each read renewed the rank
+       switch spacing, so a late poll held the refresh unit's request and
+       refresh stopped on both ranks.
+     - high
+     - While a limit-class MRR is offered and not decided, the scheduler
+       holds every column command of the queue from the next cycle.
+     - ``sched_mrr_audio``, ``top_maint_poll_late_audio_*``,
+       ``top_maint_poll_late_limit_1x_large``
+   * - A16
+     - The fallback count of reference time counted whole cycles per tick,
+       so it ran 63% fast at 40 MHz. After reference faults the time gained
+       was kept, refreshes passed waiting audio microseconds early and the
+       large build refreshed 34 per-bank units ahead against a pull-in
+       limit of 32.
+     - high
+     - The REF_FALLBACK fields are in sixteenths of a cycle and the count
+       carries the fraction, so it runs at most 0.2% fast.
+     - ``reftime_fallback_points``, ``top_ref_reset_switch_*``
+   * - A17
+     - A controller update could start right after a PHY window, so an
+       audio read accepted before the window ended waited through both.
+     - medium
+     - A controller update starts only after 150 cycles without a window
+       hold.
+     - ``init_ctrlupd_gap_large``, ``init_ctrlupd_gap_small``
+   * - A18
+     - A payment refresh that audio held at the real-time port during the
+       switch drain could not be decided while admission was held, so the
+       precharge sent the switch back to its payment and it drained twice,
+       about 2 us more at 40 MHz than its bound counts.
+     - medium
+     - While a channel reports a blocked payment refresh in the drain, the
+       real-time port alone is admitted and accepts nothing new, and the
+       drain does not end until the report clears.
+     - ``freq_drain_pay``, ``freq_drain_pay_small``,
+       ``top_maint_switch_debt_40_large``
