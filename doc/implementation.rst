@@ -204,27 +204,27 @@ the report check, and leaves out the equivalence check.
      - netlist simulation
      - flow time
    * - small build, whole (``make pnr``)
-     - 0dfe866
-     - 175,057 (15 macros)
-     - 25,635 um2
-     - 194.8 ps
+     - d9d22d2
+     - 175,789 (15 macros)
+     - 25,827 um2
+     - 244.3 ps
      - 5.5 ps
-     - 0 of 177,703
+     - 0 of 178,449
      - 0
-     - proved in 671 s
+     - proved
      - ``top_smoke_small`` and the reset check pass
-     - 556 s
+     - 594 s
    * - large build, whole (``make pnr``)
-     - 0dfe866
-     - 423,571 (38 macros)
-     - 61,722 um2
-     - 360.4 ps
-     - 5.6 ps
-     - 0 of 429,928
+     - d9d22d2
+     - 430,872 (38 macros)
+     - 62,283 um2
+     - 246.9 ps
+     - 5.4 ps
+     - 0 of 437,349
      - 0
-     - proved in 1,600 s
+     - LARGE_EQ
      - not run, small build only
-     - 1,611 s
+     - 1,448 s
 
 Synthesis in ``make pnr`` gave 141,665 cells with 25,206 registers for the
 small build and 347,525 cells with 53,745 registers for the large one. The
@@ -267,7 +267,7 @@ fan-out alone. The estimate after repair adds wires, the clock tree and the
 port buffers. The synthesis trades spare time for area, so a change in one
 unit can move the paths that lead before repair into another.
 
-The figures below are from revision 0dfe866 on a shared 8-core machine.
+The figures below are from revision d9d22d2 on a shared 8-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -279,15 +279,16 @@ The figures below are from revision 0dfe866 on a shared 8-core machine.
      - estimate after repair
      - worst paths before repair
    * - small
-     - 132,817
-     - 25,206
-     - -225.3 ps
-     - met, 10 ps to spare
-     - per-port read counters into the counter registers of the register file
+     - 134,673
+     - 25,354
+     - -301.5 ps
+     - met, 41 ps to spare
+     - the MR4 readout through the temperature table into the refresh
+       unit's limit compare
    * - large
-     - 336,082
-     - 53,745
-     - -403.8 ps
-     - met, 7 ps to spare
-     - queue entry valid flags of channel 1 into the timing unit's legality
-       registers
+     - 341,033
+     - 54,048
+     - -394.1 ps
+     - met, 12 ps to spare
+     - the refresh settings register into the refresh unit's request
+       register

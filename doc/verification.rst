@@ -58,8 +58,8 @@ runtime files that every coverage build needs are compiled only by the
 first builds in a clone.
 
 The figures below are the times of each step in one clean-clone ``make
-ci`` on an 8-core machine that was also laying out both builds. That run
-took 70 minutes in all, against the half-hour aim. The longest path is the
+ci`` on revision d9d22d2, on an 8-core machine that was also laying out
+both builds. That run took 71 minutes in all, against the half-hour aim. The longest path is the
 coverage simulator's builds of the top-level testbenches followed by their
 longest tests.
 
@@ -69,19 +69,15 @@ longest tests.
    * - step
      - time in that run
    * - ``make lint``
-     - 95 s
+     - 204 s
    * - ``make formal``
-     - 610 s
+     - 1,163 s
    * - ``make mutants``
-     - 665 s
+     - 1,276 s
    * - ``make test``
-     - 2,361 s
-   * - build of ``tb_small`` in the coverage simulator
-     - 2,417 s
-   * - build of ``tb_large`` in the coverage simulator
-     - 2,703 s
+     - 4,234 s
    * - ``make coverage``
-     - 4,212 s
+     - 4,171 s
 
 The coverage run joins the generated files of each top-level testbench into
 as many groups as the build has jobs, so that the per-cycle code is

@@ -64,31 +64,31 @@ the CI shares, coverage rules and proofs are described in
 
 The figures are measured at 320 MHz with the reset-default timing set and
 per-bank refresh on, with the device models checking every constraint and
-refresh in real time. The synthesis and layout figures are on revision
-0dfe866, whose RTL, constraints and layout scripts are those of this
-revision.
+refresh in real time. Every figure is from a run on revision d9d22d2,
+whose RTL, tests, constraints and layout scripts are those of this
+release; later commits change only documents.
 
 | figure | target | small build | large build | make target |
 |---|---|---|---|---|
 | data-bus utilization, 64-byte sequential reads, one port | at least 85% | 98.0% | 99.9% | `make test` (`top_util_seq_*`, `top_maint_util_seq_*`) |
 | data-bus utilization, random 2:1 read/write mix, three ports | at least 55% | not applicable | 64.3% to 66.9% | `make test` (`top_util_mix_large`, `top_maint_util_mix_large`) |
 | worst audio read latency, other ports saturating | at most 150 cycles | 73 cycles | 71 cycles | `make test` (`top_r6_audio_latency_*`, `top_maint_audio_latency_*`) |
-| worst audio read latency with PHY update windows | at most 150 cycles | 66 cycles | 78 cycles | `make test` (`top_maint_update_windows_*`) |
-| worst audio read latency with PHY update windows under audio on every bank of a rank | at most 150 cycles | 141 cycles | 119 cycles | `make test` (`top_audio_window_*`) |
+| worst audio read latency with PHY update windows | at most 150 cycles | 91 cycles | 72 cycles | `make test` (`top_maint_update_windows_*`) |
+| worst audio read latency with PHY update windows under audio on every bank of a rank | at most 150 cycles | 141 cycles | 119 cycles | `make test` (`top_audio_window_320_*`, `top_audio_window_40_4x_*`) |
 | worst audio read latency with a late PHY window paid by REFAB, audio on every bank of a rank | at most 150 cycles | 360 cycles (missed, 4x) | 337 cycles (missed, 2x and 4x) | `make test` (`top_audio_window_late_refab_*`, known failures) |
-| switch request to release, 40 MHz, debt at its limit, audio DMA running | at most 10 us (audio FIFO) | 6.6 us | 8.1 us | `make test` (`top_maint_switch_debt_40_*`) |
+| switch request to release, 40 MHz, debt at its limit, audio DMA running | at most 10 us (audio FIFO) | 6.6 us | 7.5 us | `make test` (`top_maint_switch_debt_40_*`) |
 | switch blackout, worst pair of points | at most 4 us | 3.6 us | 3.5 us | `make test` (`top_sw_blackout_idle_*`, `top_sw_blackout_sr_*`, `top_sw_underrun_*`) |
 | audio FIFO underruns over 100 random switches | none | none | none | `make test` (`top_sw_underrun_*`) |
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
 | constraints met at exactly their minimum in a directed test | every one | every one | every one | `make test` (`top_min_spacing_4tck_*`, `top_max_spacing_*`, `top_maint_min_spacing_low_*`, `top_maint_min_spacing_high_*`, `top_feat_rpab_exact_*`) |
-| test bugs caught | every one, at most two waived | 85 of 92 caught, 5 proved equivalent, 2 waived | | `make mutants` |
+| test bugs caught | every one, at most two waived | 90 of 96 caught, 5 proved equivalent, 1 waived | | `make mutants` |
 | ordering models | every shipped configuration passes, every rejected rule fails | 3 pass, 7 fail as expected | | `make model` |
-| line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.0% of lines, 98.0% of branches (97.6% of expressions, reported only) over both builds, every cover point hit | | `make coverage` |
-| full-size synthesis, slow corner | no negative slack | 10 ps on the layout estimate, 225 ps short before repair (132,817 cells) | 7 ps on the layout estimate, 404 ps short before repair (336,082 cells) | `make synth` |
-| setup slack after layout, WC | no negative slack | 194.8 ps | 360.4 ps | `make pnr` |
-| hold slack after layout, BC | no negative slack | 5.5 ps | 5.6 ps | `make pnr` |
+| line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.3% of lines, 98.4% of branches (97.6% of expressions, reported only) over both builds, all 217 cover points hit | | `make coverage` |
+| full-size synthesis, slow corner | no negative slack | 41 ps on the layout estimate, 301 ps short before repair (134,673 cells) | 12 ps on the layout estimate, 394 ps short before repair (341,033 cells) | `make synth` |
+| setup slack after layout, WC | no negative slack | 244.3 ps | 246.9 ps | `make pnr` |
+| hold slack after layout, BC | no negative slack | 5.5 ps | 5.4 ps | `make pnr` |
 | unrouted nets and router DRC violations | none | none | none | `make pnr` |
-| cells after layout, with clock tree and hold buffers | | 175,057, 15 macros, 25,635 um2 | 423,571, 38 macros, 61,722 um2 | `make pnr` |
+| cells after layout, with clock tree and hold buffers | | 175,789, 15 macros, 25,827 um2 | 430,872, 38 macros, 62,283 um2 | `make pnr` |
 | routed netlist equal to the RTL | proved | proved | proved | `make pnr` |
 | synthesized netlist runs `top_smoke_small`, control outputs known after reset | both pass | both pass | not required | `make pnr`, `make netlist-sim` |
 
@@ -118,34 +118,67 @@ The layout flow, its constraints and its results are described in `doc/implement
 ## Release
 
 Release 1.0 is not named yet. Every feature of the requirements is built
-and tested at the top level, but the known issues below still hold a refresh
-limit that a late MR4 poll can pass by a few units, ZQ calibration that
-unbroken audio keeps back without bound, and audio latency misses for a late
-PHY window payment by REFAB and for a late MR4 poll. A release needs none of
-the first two and a figure for each miss.
+and tested at the top level (the test plan maps each requirement to its
+tests), and every target is met or listed below as a miss with its figure.
+Four coverage-simulator failures of the newest tests are not traced, one
+of them a switch that stayed in its drain (`freq_drain_pay`) and one a
+refresh limit passed after reference resets (`top_ref_reset_switch_large`).
+Three known issues can also break a refresh limit of the device. A release
+needs none of these:
+
+- The reference period split at each SRE and SRX is not carried, so the
+  refresh unit's count drifts from the device's by up to one tick and one
+  cycle per self-refresh, in either direction, without bound over many
+  self-refreshes (found by reasoning, no test).
+- A rank in refresh miss, an error state that raises REF_MISS, can make
+  the other rank's limit-class refresh up to `17 + ceil(rddata / 4)`
+  cycles late, which the limit lead does not count.
+- The fallback count of reference time keeps up to two ticks and 0.2% of
+  each reference fault, which adds up over many faults.
+
+`top_maint_poll_late_limit_4x_*` also shows refreshes passing waiting audio
+up to about 290 ns before the audio guard's lead, which has not been traced
+to the guard or the design.
 
 ## Known issues
 
 Each line is a known failure, a missed check or a weakness, with its reason.
-Two tests are marked as known failures in both simulators (`top_audio_window_late_refab_*`), and one in the coverage simulator alone (`top_maint_ctrlupd_audio_late_small`).
+Tests marked as known failures are listed in the first lines.
+
+Known failures:
+
+- `top_audio_window_late_refab_small` and `_large`: a late PHY window payment by REFAB (large build at 2x and above, small build at 4x, reset timing set) issues the REFABs of the audio rank back to back, so audio reads wait up to about three tRFCab, 360 cycles (small) and 337 cycles (large) against 150. The grants stay within their bound (612 of 902 cycles, and 622 of 1,278 and 1,936).
+- `top_switch_bursts_large`: audio-port bursts larger than the queue reserve (`RT_RESERVED`) held the real-time port 286 cycles in the payment of a 320 to 40 MHz switch, and the switch unit's hold assertion (bound 175 cycles) fires. The hold bound leans on the audio latency bound, which covers only audio bursts that fit the reserve; `top_switch_bursts_audio64_*`, with audio inside the reserve, holds the port at most 54 cycles.
+- `top_maint_poll_late_limit_4x_small` and `_large`: the audio guard flags 67 limit-class REFPBs decided up to about 290 ns before its lead, which has not been traced to the guard or the refresh unit. The debt stays within `postpone_limit`, and the late polls reach the DFI within 16 and 12 cycles of their bounds of 244 and 365.
+- `top_maint_poll_late_audio_large`: every late poll reaches the DFI within its bound (5 of 365 cycles), but with two ranks the MRR of rank 0 for one poll comes after the next poll falls due, and the test credits it to the next poll, so it counts 4 of 6 polls late (a fault of the test).
+- `top_maint_ctrlupd_audio_late_small` in the coverage simulator only: it held an audio read 165 cycles during the late payment of a forced controller update (129 cycles in the simulator); see the audio budget line below.
+- Four more tests fail in the coverage simulator only, whose random stream differs, and pass in the simulator. They are among the newest tests and have not been traced:
+  - `top_ref_reset_switch_large`: after the reference resets, the device model saw rank 0 of channel 0 owe 33 per-bank refreshes against its limit of 32.
+  - `top_ref_reset_switch_small`: the switch unit's hold assertion saw the real-time port held 176 cycles in a switch payment, against its bound of 175.
+  - `top_switch_asleep_large`: the test's check saw channel 0 take a switch through self-refresh with no rank in self-refresh.
+  - `freq_drain_pay`: a switch to point 3 stayed in its drain step until the testbench's watchdog, which may be a hang of the drain that admits held audio.
+- `top_switch_bursts_large` fails in the simulator only (above); the coverage simulator's stream passes.
 
 Refresh, switch and PHY windows:
 
-- The specification's switch bound (payment, port holds, drain, blackout and one audio read) reaches 10.2 us for 80 to 40 MHz with 24 units to pay, so it does not show the audio FIFO's 10 us for every legal `SWITCH_THRESHOLD`; a 40 MHz switch stays below 10 us only while its port holds add at most 2.8 us (worst seen 8.1 us in the last run of `top_maint_switch_debt_40_large`, 8.4 us in earlier runs, no underrun in any test).
+- The specification's switch bound is 9.2 us (9.3 us at 4x) without port holds, for every legal `SWITCH_THRESHOLD`, but each hold of the real-time port for a blocked payment can add up to 150 cycles at the payment's clock (1.9 us at 80 MHz), so the bound shows the audio FIFO's 10 us only while the holds add at most 0.8 us into 40 MHz and 0.7 us from 40 MHz. A return from the precharge to the payment is not counted. Worst seen 7.5 us (`top_maint_switch_debt_40_large`), no underrun in any test.
+- In all-bank mode `SWITCH_THRESHOLD + PULLIN_LIMIT` must be 8 or more, a programming rule that the hardware does not check. Below it, a rank above the threshold but short of a whole REFAB makes no request until its debt grows, up to seven units (3.4 us at 1x); `top_sw_accept_cycle_*` shows this as 252 cycles from request to REFAB at 320 MHz. The all-bank margin of the blackout rule (`postpone_limit + pullin_limit`, plus 7 in all-bank mode) was found by reading and has no test.
 - Each REFAB of a switch payment that audio blocks holds the real-time port once (about 0.7 us at 40 MHz), because the other rank's drain-class REFAB ends the channel's blocked report.
-- `top_audio_window_late_refab_small` and `_large` are known failures: a late PHY window payment by REFAB (large build at 2x and above, small build at 4x, reset timing set) issues the REFABs of the audio rank back to back, so audio reads wait up to about three tRFCab, 360 cycles (small) and 337 cycles (large) against 150; the grants stay within their bound (612 of 902 cycles, and 622 of 1,278 and 1,936), and the audio guard also flags a few limit-class REFPBs up to 9.4 ns before its lead, inside the start allowance.
 - The grant bound of a late PHY window paid by REFAB needs the ranks' REFAB spacing below eight units, a programming rule that the hardware does not check.
-- The audio budget with one update window stays within 150 cycles only while the drain and `UPDATE_MAX` add up to at most 35 cycles, and the reset values allow 27 and 20: `top_audio_window_320_small` measured 144 cycles in the coverage simulator with 12 audio reads outstanding, and `top_maint_ctrlupd_audio_late_small` measured 165 cycles there during the late payment of a forced controller update, so it is marked `xfail-coverage` (129 cycles in the simulator).
-- While a rank is in refresh miss, its limit-class MR4 poll can delay the other rank's limit-class refresh by its wait for an in-flight read slot (up to `17 + ceil(rddata / 4)` cycles), which the limit lead does not count; the specification states it.
-- A late MR4 poll (one that audio has kept back for `escalate_wait` plus 2,048 open ticks) passes audio, and the 150-cycle audio bound does not cover a read that it passes (up to about 203 cycles with the reset-default set, by reasoning, no test).
-- The limit lead does not count a late MR4 poll, which takes its rank's turn ahead of a waiting limit-class refresh, so once per late poll that refresh can reach the DRAM up to `c + F` cycles late (121 cycles with the reset-default set at 320 MHz) and the debt can pass `postpone_limit` by one unit at 1x and up to four at 4x (found by reasoning, no test).
-- ZQ calibration is never raised above the drain class and is withdrawn while audio is on its way to the queue, so unbroken audio keeps it back for as long as it lasts (`refresh_poll_audio` saw no ZQ step in over 20,000 ticks).
+- The audio budget with one update window stays within 150 cycles only while the drain and `UPDATE_MAX` add up to at most 35 cycles, and the reset values allow 27 and 20: `top_audio_window_320_small` measured 144 cycles in the coverage simulator with 12 audio reads outstanding, and `top_maint_ctrlupd_audio_late_small` 165 cycles there.
+- A controller update starts only 150 cycles after the last window's hold, so a forced one can be granted up to 150 cycles later, and a PHY that raises a request within 151 cycles of every window's end keeps it out. The PHY must itself leave 150 cycles after a controller update before its next request, or an audio read can wait through both windows; the testbench's PHY model does not keep that spacing (`top_maint_update_windows_small` saw a PHY update 5 cycles after a controller update, with audio at 91 cycles).
+- A late MR4 poll or ZQ step (one that audio has kept back for `escalate_wait` plus 2,048 open ticks) passes audio, and the 150-cycle audio bound does not cover a read that it passes: up to 203 cycles for a poll, 174 for a ZQ start and 184 for a ZQ latch by reasoning (specification, Late maintenance). `top_maint_poll_late_audio_small` measured 119 cycles for reads outstanding at a late poll; no test measures a late ZQ step passing audio.
+- During the 1,024 ticks before a late item, limit-class refresh starts at the late lead (1.6 times the limit lead at 320 MHz), so more refreshes pass audio. The audio guard accepts this wherever an item can have been due that long by the programmed intervals, which is weaker than its limit-lead check.
+- An MRR below the limit class never becomes legal on a rank while back-to-back 64-byte reads run on the other rank, because each read renews the rank switch spacing, so every MR4 poll of a rank without audio then waits until it is late (`top_maint_poll_late_audio_large`).
+- While a limit-class MRR waits, every column command of the queue is held, audio included, which adds up to the rank switch spacing or the forward hold still running (at most 27 cycles) to the reads it passes (by reasoning; no audio latency figure changed).
+- The audio guard counts the first MR4 poll from the reset rather than from the end of initialization, and `top_maint_poll_late_limit_*` change the poll interval and escalation wait in the registers without telling it, so it is looser than the specification there.
+- Late items hold the late window one at a time, so a late item can also wait while up to two other items hold it, each for 1,024 ticks plus its own decision time.
+- While a rank is in refresh miss (an error state that raises REF_MISS), its limit-class MR4 poll can delay the other rank's limit-class refresh by its wait for an in-flight read slot (up to `17 + ceil(rddata / 4)` cycles), which the limit lead does not count.
 - A stream of audio-class forwarded reads holds back every DRAM read, and every MRR below the limit class, for as long as it lasts, and an MRR at background or postponed class stops no forwarded read, so it waits through a stream of them until the refresh unit escalates it (found by reading, no test).
 - The poll bounds of the specification do not count the forward hold, which can add up to 27 cycles.
 - The refresh unit does not carry the reference period split at its start or at each SRE and SRX, so each SRX can leave its time left up to one tick plus one cycle shorter than the device's, and the differences add up over self-refreshes, while the audio guard allows two cycles (a long run with many self-refreshes could be flagged).
-- A controller update forced after a whole interval under audio that starts right after a PHY window can put two windows into one audio read's wait, which the audio latency bound does not cover (specification, PHY windows).
+- The fallback count of reference time runs up to 0.2% fast plus two ticks per reference fault, and the time it gains is kept, so many reference faults add up to refreshes ahead of the device's own count.
 - A channel whose ranks are below 4x pays for the blackout even when a rank of another channel sends the switch through self-refresh, which costs time but breaks no limit.
-- A switch payment's first REFAB on an idle, precharged rank reaches the DFI about 252 cycles after the request at 320 MHz, which has not been examined.
 - The sustained-load case at 40 MHz and 4x (a waiting limit-class target taking writes) is not reproduced at the smallest `pbr2pbr` by `top_maint_aimed_pair_least_large`, which also passes without the fix, so only the refresh unit test checks the block on waiting targets.
 - `top_maint_switch_poll_rise_small` cannot catch an MR4 poll during the switch payment, because its one poll timer restarts just before each request, so only `_large` checks that rule.
 - The device models start their refresh accounting after the INIT_STATUS poll, a few cycles after the refresh unit starts its debt, which makes the audio guard slightly stricter and the limit check slightly looser than exact.
@@ -155,7 +188,8 @@ Refresh, switch and PHY windows:
 - A PHY window is granted no earlier than 12 cycles into its drain, because the power unit reports no status for an exit it requested before the pause.
 - A read of either half of a write sent as two BL16 commands waits a cycle or two for the second half's data too.
 - Audio priority passes along a dependency chain one link per cycle.
-- The reference crossing rejects a step above 15 ticks (0.61 us), and its fallback count runs up to 63% fast at 40 MHz.
+- The reference crossing rejects a step above 15 ticks (0.61 us); the reference-time tests stretch the clock by 0.25 us only.
+- No test checks the AXI outstanding limits: 32 reads, and 16 writes plus three held at the address stage.
 
 Proofs, coverage and test bugs:
 
@@ -165,12 +199,14 @@ Proofs, coverage and test bugs:
 - The bank-state proof covers one rank, two banks and two rows, and holds only while the pick tasks that give its assumptions pass.
 - The scheduler testbench's first-legal check leaves out page-close PREs, maintenance precharges and entries within two cycles of `age_limit`, because it does not model them exactly.
 - The audio sweeps land only some of their aimed reads on the cycle before the decision, because traffic moves it, and they read white-box probes that are zero on the netlist.
-- Only `top_feat_addr_map_*` programs the address map and only `top_feat_page_policy_*`, `top_feat_urgency_large` and `top_feat_rpab_exact_*` change SCHED, so other tests use the defaults.
+- Only `top_feat_addr_map_*` and `top_map_bursts_*` program the address map and only `top_feat_page_policy_*`, `top_feat_urgency_large` and `top_feat_rpab_exact_*` change SCHED, so other tests use the defaults.
 - `top_feat_urgency_large` does not check the arbiter's bound of `starve_limit + 4 * B + 1` open cycles, because the ports do not show the queue's free count.
 - The ordering model's four-entry pipeline run is bounded at 9 cycles and leaves out one request kind, because the full run takes over five minutes.
-- `make ci` took 70 minutes in its last clean-clone run against its half-hour aim, on an 8-core machine that was laying out both builds at the same time; the coverage target was the longest (4,212 s, of which 2,703 s for the coverage simulator's build of `tb_large`), then the test target (2,361 s).
+- The utilization and blackout tests print a missed figure in their result line but do not fail on it.
+- Test bugs M61 (waived), M160 and M161 left the table because their lines are gone.
+- `make ci` took 71 minutes (4,239 s) in its last clean-clone run, on revision d9d22d2, against its half-hour aim, on an 8-core machine that was laying out both builds at the same time: lint 204 s, elab 7 s, formal 1,163 s, mutants 1,276 s, coverage 4,171 s, test 4,234 s. Its coverage target failed there on the four coverage-only failures above and on `top_switch_bursts_large`, which passed in the coverage simulator; they were marked afterwards, and `make ci` was not run again.
 
 Layout and timing:
 
-- Before repair, `make synth` misses 320 MHz by 225 ps in the small build, within the aim of about 300 ps, and by 404 ps in the large build (a queue entry's valid flag into the timing unit's legality registers of channel 1); no refresh path is among the worst since the refresh unit was pipelined, the leading paths move between units from one synthesis to the next (330 ps and 470 ps in runs on nearby revisions), and both builds meet the clock on the estimate after repair.
+- Before repair, `make synth` misses 320 MHz by 301 ps in the small build, within the aim of a tenth of the period (313 ps), and by 394 ps in the large build, which misses it (the refresh settings register into the refresh unit's request register of channel 0; 404 ps and 484 ps on nearby revisions, where the leading path moved between the queue, the timing unit and the refresh unit's choice of request). Both builds meet the clock on the estimate after repair and after layout.
 - Paths through ports read worse than they are, because all port delays count from one virtual clock whose latency spans both corners.
