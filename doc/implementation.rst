@@ -222,7 +222,7 @@ the report check, and leaves out the equivalence check.
      - 5.4 ps
      - 0 of 437,349
      - 0
-     - LARGE_EQ
+     - not proved, inconclusive
      - not run, small build only
      - 1,448 s
 

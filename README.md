@@ -89,7 +89,7 @@ release; later commits change only documents.
 | hold slack after layout, BC | no negative slack | 5.5 ps | 5.4 ps | `make pnr` |
 | unrouted nets and router DRC violations | none | none | none | `make pnr` |
 | cells after layout, with clock tree and hold buffers | | 175,789, 15 macros, 25,827 um2 | 430,872, 38 macros, 62,283 um2 | `make pnr` |
-| routed netlist equal to the RTL | proved | proved | proved | `make pnr` |
+| routed netlist equal to the RTL | proved | proved | not proved: the check ended inconclusive, finding no relation between the registers (missed) | `make pnr` |
 | synthesized netlist runs `top_smoke_small`, control outputs known after reset | both pass | both pass | not required | `make pnr`, `make netlist-sim` |
 
 The latency and blackout figures are the worst of the named tests. The
@@ -209,4 +209,5 @@ Proofs, coverage and test bugs:
 Layout and timing:
 
 - Before repair, `make synth` misses 320 MHz by 301 ps in the small build, within the aim of a tenth of the period (313 ps), and by 394 ps in the large build, which misses it (the refresh settings register into the refresh unit's request register of channel 0; 404 ps and 484 ps on nearby revisions, where the leading path moved between the queue, the timing unit and the refresh unit's choice of request). Both builds meet the clock on the estimate after repair and after layout.
+- The equivalence check of the large build's routed netlist on revision d9d22d2 ended inconclusive after its share of time, with no relation found between the registers, so that netlist is not proved equal to the RTL; the same check proved the large build on an earlier revision (1,600 s), and the small build's netlist is proved on this one. The check's own hint is to name the resets (`i_rst_n` and `i_ref_rst_n` low) in its configuration.
 - Paths through ports read worse than they are, because all port delays count from one virtual clock whose latency spans both corners.
