@@ -463,8 +463,10 @@ bank that audio accepted by the real-time port still needs, that port holds
 AWREADY and ARREADY low until the refresh has been decided, so that the
 audio it has accepted can issue and free the bank. Each hold ends with a
 refresh paid and lasts at most the audio latency bound plus the bank's
-precharge and a few cycles, so the audio DMA sees short stalls during the
-payment, never one as long as the payment. Once the payment has lasted
+precharge, the time by which tRFCab exceeds tRFCpb and a few cycles, so the
+audio DMA sees short stalls during the payment, never one as long as the
+payment. A hold that starts once admission has stopped for the drain lasts
+until the drain ends. Once the payment has lasted
 ``escalate_wait``, the best-effort ports are held too. A switch stops
 admission once refresh has been paid, drains every queue and
 holds the queues until the target point's MRW table has been sent. Admission

@@ -827,9 +827,14 @@ already holds reaches the queue and issues, the refresh is decided on the
 freed bank, and the port accepts again two cycles later. Each such pulse
 ends with a payment refresh decided, so the payment finishes under unbroken
 audio. A pulse lasts no longer than the audio latency bound (150 cycles)
-plus the bank's precharge, the refresh decision and three register cycles.
-Pulses can follow one another, at most one for each refresh of the payment,
-and the port accepts for at least two cycles between two of them. Audio
+plus the bank's precharge, the refresh decision, three register cycles and
+the time by which ``rfcab`` exceeds ``rfcpb``. The last term is needed
+because the latency bound counts one per-bank refresh ahead of the audio,
+while audio that the port takes just after the payment REFAB that ended
+the pulse before waits for that REFAB, which started before the audio
+arrived. Pulses can follow one another, at most one for each refresh of the
+payment, and in the payment step the port accepts for at least two cycles
+between two of them. Audio
 that arrives during a pulse waits at the port, and the latency bound does
 not cover that wait. Once the payment has lasted ``escalate_wait``,
 the best-effort ports are held (``o_hold_best_effort``), so that saturating
@@ -842,7 +847,13 @@ on audio that the real-time port holds, the port stops accepting and is the
 only port admitted, and the drain does not end, until the refresh is
 decided. The admission hold would otherwise keep that audio, and the
 refresh behind it, waiting until the precharge sent the switch back to its
-payment. The unit then holds the queues,
+payment. From the first such report to the end of the drain the port
+accepts no address, so that only audio that it already holds can block a
+later refresh of the drain, and the drain ends once that audio has issued.
+Audio taken after each pulse would otherwise block the next refresh of the
+drain, and where that refresh falls due before the admitted audio has
+drained, a steady audio stream would hold the drain forever. The hold
+delays no audio, because admission stays held until the MRW table. The unit then holds the queues,
 precharges every rank and, if the target point's table entry says so,
 puts every rank into self-refresh through ``bsl_power``. From then until
 traffic resumes, refresh and power requests are paused (``i_maint_enable``
@@ -972,8 +983,9 @@ precharge, the sum therefore stays below the audio FIFO's 10 us for every
 legal switch threshold. With pulses it does so only while they add at most
 0.8 us to a switch from 80 MHz to 40 MHz and 0.7 us to a switch from 40 MHz
 (1.6 us below 4x). A pulse is bounded only by the
-audio latency bound of 150 cycles at the point of the payment (1.9 us at
-80 MHz, 3.75 us at 40 MHz), so the sum does not show the 10 us for a
+audio latency bound of 150 cycles at the point of the payment and the
+140 ns by which ``rfcab`` exceeds ``rfcpb`` in the nominal set (2.0 us at
+80 MHz, 3.9 us at 40 MHz), so the sum does not show the 10 us for a
 payment that audio blocks, and the switch tests check the FIFO directly.
 
 ``bsl_init`` runs after every controller reset. It asks ``bsl_freq`` to take

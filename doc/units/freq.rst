@@ -38,7 +38,8 @@ the step code.
      - ``DRAIN``
      - ``o_hold_admit`` and ``o_hold_best_effort`` as well, and
        ``o_hold_accept`` in place of ``o_hold_admit`` while a channel
-       reports ``i_pay_blocked``
+       reports ``i_pay_blocked``. ``o_hold_accept`` then stays set until
+       the step ends.
      - every channel has an empty queue, no read in flight and an empty
        write data buffer, no channel reports ``i_pay_blocked``, and
        admission has been held for three cycles
@@ -128,6 +129,15 @@ wait for ``i_refresh_ready``. In all-bank mode a rank can be above the
 threshold without a REFAB's worth of debt, and a wait for it after the last
 traffic command would lengthen the blackout.
 
+``o_hold_accept`` stays set from the first report of the drain until the
+drain ends, so that only audio that the port already holds can block a
+later refresh of the drain. Audio taken after each pulse would otherwise
+block the next refresh of the drain. Where that refresh falls due before
+the admitted audio has drained (a REFAB's eight units last about 40 cycles
+at 4x and 40 MHz), a steady audio stream would then keep the drain going
+pulse after pulse, and the switch would never end. The longer hold delays no audio, because admission
+stays held from the drain until the MRW table in any case.
+
 ``i_refresh_ready`` is checked again at the end of ``PRECHARGE``. A channel
 that is not ready then, because debt grew in the drain or a poll's readout
 raised the multiplier, sends the switch back to ``PAY`` rather than making
@@ -145,10 +155,17 @@ not end it, because near the limit at 40 MHz a unit falls due faster than
 the held audio drains, and a report that ended on each such REFPB would
 leave the payment without progress. ``o_hold_accept`` is set in the
 cycle after any channel reports, in ``PAY`` and in ``DRAIN``, and the
-real-time port accepts no address while it is set. The port is held until
+real-time port accepts no address while it is set. A pulse is a run of
+cycles in which the port is held and admitted, which in ``PAY`` is the
+whole hold. The port is held until
 the decision and not only until the bank is free, because a new audio
 address on that bank would otherwise block the refresh again before its
-precharge and ``rppb`` have passed. The specification bounds each pulse.
+precharge and ``rppb`` have passed. The specification bounds each pulse by
+the audio latency bound (``AUDIO_LATENCY_CYCLES``), the close of a bank, the
+difference between ``rfcab`` and ``rfcpb``, the decision and the
+``ACCEPT_HOLD_REGS`` register cycles. The ``rfcab`` term is there because
+audio that the port takes just after a payment REFAB waits for that REFAB,
+and the latency bound counts only a per-bank refresh.
 
 Once ``PAY`` has lasted ``i_pay_wait`` reference ticks (the refresh setting
 ``escalate_wait``, 83 us by default), ``o_hold_best_effort`` stops admission
@@ -480,10 +497,15 @@ Every assertion is disabled during reset.
        admission opens only in the payment, in a drain hold of the
        real-time port, with the second-to-last entry's request, ahead of a
        one-entry table's request, or at the release
-   * - ``a_accept_in_payment``, ``a_drain_admit``
+   * - ``a_accept_in_payment``, ``a_drain_admit``,
+       ``a_accept_drain_kept``
      - the real-time port is held only in ``PAY`` or ``DRAIN`` after a
-       channel's report, and in ``DRAIN`` admission is open only for that
-       port while it is held
+       channel's report, in ``DRAIN`` admission is open only for that
+       port while it is held, and a hold in ``DRAIN`` lasts until the step
+       ends
+   * - ``a_accept_hold_bound``
+     - every pulse stays within the bound above, from the timing set in
+       force
    * - ``a_sr_exclusive``
      - self-refresh entry and exit are never requested together
 
