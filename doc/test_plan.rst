@@ -2804,7 +2804,10 @@ The checks are written from the switch unit's sequence. A test fails on:
   has ended, or ``o_hold_admit`` without ``o_hold_best_effort``,
 * the best-effort ports held in ``PAY`` before ``i_pay_wait`` ticks, or
   ``o_hold_accept`` outside ``PAY`` and ``DRAIN``, with admission held, or
-  without a channel's report in the cycle before,
+  without a channel's report in the cycle before, except where it goes on
+  in ``DRAIN`` after a report, ``o_hold_accept`` dropped in ``DRAIN``
+  before the step ends, and a pulse (the real-time port held and admitted)
+  longer than the specification's bound for the timing set in force,
 * admission opened in ``DRAIN`` with the real-time port accepting or the
   best-effort ports running, and the queue held while a channel reports a
   payment waiting on held audio,
@@ -2886,6 +2889,17 @@ The checks are written from the switch unit's sequence. A test fails on:
        nothing while that audio waits at the port. The drain must admit that
        audio through a hold of the real-time port and must not end while the
        report stands. The test fails without at least one such hold.
+   * - ``freq_drain_stream``
+     - 24 switches as in ``freq_drain_pay`` with a unit every 6 cycles and
+       audio at the real-time port in every cycle in which it accepts while
+       admission is held, so that each refresh of the drain would wait on
+       new audio. Every switch must end within the 40 us watchdog, and the
+       test fails without at least one hold in the drain.
+   * - ``freq_drain_pulse``
+     - eight switches, in each of which channel 0 reports a blocked payment
+       from the first cycle of the drain for exactly the specification's
+       longest pulse in the timing set in force. The test fails unless the
+       longest pulse seen equals the longest one raised.
 
 The stand-ins have no ``xsr`` or ``mrw``, so the blackouts of these tests
 stay below the switch unit's budget. The blackout of the whole controller

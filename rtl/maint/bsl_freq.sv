@@ -337,7 +337,9 @@ module bsl_freq
       // that grows meanwhile off its rank. While a channel reports one, admit
       // that port alone and stop it accepting, and do not end the drain, so
       // that the refresh is decided here. Trust the queue status again only
-      // three cycles after admission is held once more.
+      // three cycles after admission is held once more. The port then takes
+      // no new address until the drain ends, because audio taken after each
+      // hold would block the next unit of debt and the drain would not end.
       STEP_DRAIN: begin
         if (i_pay_blocked != '0) begin
           hold_admit_nxt = 1'b0;
@@ -665,9 +667,13 @@ module bsl_freq
   // audio. A channel reports the wait until that refresh is decided, so the
   // hold lasts as long as the audio already accepted needs to issue, and
   // audio that keeps a bank busy for good cannot stall the payment. In the
-  // drain, hold it only while that port alone is admitted.
-  assign hold_accept_nxt = (i_pay_blocked != '0)
-      && ((step_nxt == STEP_PAY) || ((step_nxt == STEP_DRAIN) && !hold_admit_nxt));
+  // drain, start the hold only while that port alone is admitted, and keep
+  // it until the drain ends.
+  logic drain_accept_kept;
+  assign drain_accept_kept = hold_accept_r && (step_r == STEP_DRAIN) && (step_nxt == STEP_DRAIN);
+  assign hold_accept_nxt = ((i_pay_blocked != '0)
+      && ((step_nxt == STEP_PAY) || ((step_nxt == STEP_DRAIN) && !hold_admit_nxt)))
+      || drain_accept_kept;
 
   // Outputs
   assign o_boot_done = boot_done_r;
@@ -716,7 +722,7 @@ module bsl_freq
       req_held_d <= '0;
       accept_held <= '0;
     end else begin
-      accept_held <= o_hold_accept ? accept_held + 1'b1 : '0;
+      accept_held <= (o_hold_accept && !o_hold_admit) ? accept_held + 1'b1 : '0;
       window_busy_d <= i_window_busy;
       sr_enter_d <= o_sr_enter;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -847,8 +853,14 @@ module bsl_freq
 
   a_accept_in_payment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_hold_accept |-> (step_r inside {STEP_PAY, STEP_DRAIN}) && $past(i_pay_blocked != '0))
+    o_hold_accept |-> (step_r inside {STEP_PAY, STEP_DRAIN}) && ($past(i_pay_blocked != '0)
+      || ((step_r == STEP_DRAIN) && $past(o_hold_accept))))
   else $error("real-time port held outside a blocked payment");
+
+  a_accept_drain_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hold_accept && (step_r == STEP_DRAIN) && (step_nxt == STEP_DRAIN) |=> o_hold_accept)
+  else $error("real-time port accepting again before the drain ended");
 
   a_admit_lead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -873,9 +885,11 @@ module bsl_freq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_sr_enter && o_sr_exit))
   else $error("self-refresh entry and exit requested together");
 
-  // Bound each hold of the real-time port by the audio latency, the close of
-  // the refresh's bank in the timing set in force, the refresh decision and
-  // the report and hold registers
+  // Bound each pulse, in which the real-time port is held and admitted, by
+  // the audio latency, the close of the refresh's bank in the timing set in
+  // force, the refresh decision and the report and hold registers. The
+  // latency bound counts a per-bank refresh ahead of the audio, and audio
+  // taken just after a payment REFAB waits for that REFAB instead.
   always_comb begin
     close_tck = 16'(timing_next_r.ras);
     if (16'(timing_next_r.wr) + 16'd8 > close_tck) begin
@@ -886,13 +900,16 @@ module bsl_freq
     end
     close_tck = close_tck + ((timing_next_r.rpab > timing_next_r.rppb) ? 16'(timing_next_r.rpab)
                                                                        : 16'(timing_next_r.rppb));
+    if (16'(timing_next_r.rfcab) > 16'(timing_next_r.rfcpb)) begin
+      close_tck = close_tck + 16'(timing_next_r.rfcab) - 16'(timing_next_r.rfcpb);
+    end
     accept_limit = 16'(AUDIO_LATENCY_CYCLES) + (close_tck + 16'(NUM_PHASES - 1)) / 16'(NUM_PHASES)
         + 16'd1 + 16'(ACCEPT_HOLD_REGS);
   end
 
   a_accept_hold_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_hold_accept |-> accept_held < accept_limit)
+    o_hold_accept && !o_hold_admit |-> accept_held < accept_limit)
   else $error("real-time port held %0d cycles for a switch payment, over %0d", accept_held + 1,
               accept_limit);
 `endif

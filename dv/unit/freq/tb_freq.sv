@@ -149,6 +149,8 @@ module tb_freq
   int                                     threshold = 2;
   logic                                   audio_block = 1'b0;
   logic                                   port_audio = 1'b0;
+  logic                                   audio_stream = 1'b0;
+  logic                                   forced_report = 1'b0;
   logic                                   late_report = 1'b0;
   int                                     pay_ticks = 0;
   int                                     max_ack_delay = 3;
@@ -183,6 +185,7 @@ module tb_freq
         .i_wake_pct      (wake_pct),
         .i_audio_block   (audio_block),
         .i_port_audio    (port_audio),
+        .i_audio_stream  (audio_stream),
         .i_hold_admit    (hold_admit),
         .i_hold_accept   (hold_accept),
         .i_hold_queue    (hold_queue),
@@ -228,8 +231,23 @@ module tb_freq
   end
 
   // Hold a late report back until the best-effort ports are held, so that
-  // the escalation comes first
-  assign pay_blocked = chan_pay_blocked & {NUM_CHANNELS{!late_report || hold_best_effort}};
+  // the escalation comes first. A test can also raise channel 0's report.
+  assign pay_blocked = (chan_pay_blocked | NUM_CHANNELS'(forced_report))
+      & {NUM_CHANNELS{!late_report || hold_best_effort}};
+
+  // Longest pulse of the specification, in which the real-time port is held
+  // and admitted: the audio latency bound, the close of a bank and the rest
+  // of a REFAB beyond a REFPB in the set in force, the decision and three
+  // register cycles
+  function automatic int pulse_bound(timing_t t);
+    int close;
+    close = int'(t.ras);
+    if (int'(t.wr) + 8 > close) close = int'(t.wr) + 8;
+    if (int'(t.rtp) + 8 > close) close = int'(t.rtp) + 8;
+    close += (t.rpab > t.rppb) ? int'(t.rpab) : int'(t.rppb);
+    if (t.rfcab > t.rfcpb) close += int'(t.rfcab) - int'(t.rfcpb);
+    return AUDIO_LATENCY_CYCLES + (close + NUM_PHASES - 1) / NUM_PHASES + 1 + 3;
+  endfunction
 
   // PHY master window stand-in: granted after a number of quiet cycles
   bit   in_switch = 1'b0;
@@ -339,6 +357,8 @@ module tb_freq
   int                            accept_holds = 0;
   int                            accept_cycles = 0;
   int                            accept_longest = 0;
+  int                            pulse_cycles = 0;
+  int                            pulse_longest = 0;
   int                            escalations = 0;
   logic                          hold_queue_d = 1'b0;
   logic       [NUM_CHANNELS-1:0] refresh_ready_d = '0;
@@ -417,15 +437,27 @@ module tb_freq
       end
       pay_ticks = (pay_refresh && !hold_best_effort) ? pay_ticks + int'(ref_ticks) : 0;
 
-      // The real-time port is held only while a reported payment waits
+      // The real-time port is held only while a reported payment waits, and
+      // in the drain from a report to the end of the step
       if (hold_accept) begin
-        if (!pay_refresh || hold_admit) fail("real-time port held outside the payment");
-        if (pay_blocked_d == '0) fail("real-time port held with no payment reported blocked");
+        bit kept;
+        kept = hold_accept_d && status.step == STEP_DRAIN && step_seen_d == STEP_DRAIN;
+        if (!pay_refresh || (hold_admit && !kept)) fail("real-time port held outside the payment");
+        if (pay_blocked_d == '0 && !kept) fail("real-time port held with no payment reported blocked");
         if (!hold_accept_d) accept_holds++;
         accept_cycles++;
         if (accept_cycles > accept_longest) accept_longest = accept_cycles;
       end else begin
         accept_cycles = 0;
+        if (hold_accept_d && status.step == STEP_DRAIN && step_seen_d == STEP_DRAIN) begin
+          fail("real-time port accepting again before the drain ended");
+        end
+      end
+      pulse_cycles = (hold_accept && !hold_admit) ? pulse_cycles + 1 : 0;
+      if (pulse_cycles > pulse_longest) pulse_longest = pulse_cycles;
+      if (pulse_cycles > pulse_bound(timing_next)) begin
+        fail($sformatf("real-time port held and admitted %0d cycles, bound %0d", pulse_cycles,
+                       pulse_bound(timing_next)));
       end
 
       // The queue is held only once every channel is drained and no payment
@@ -1111,6 +1143,48 @@ module tb_freq
         if (drain_pulses == 0) fail("no payment waited on held audio in the drain");
       end
 
+      // A steady audio stream at the real-time port and a unit every six
+      // cycles, so that each unit of debt in the drain would wait on new audio
+      "freq_drain_stream": begin
+        port_audio = 1'b1;
+        audio_stream = 1'b1;
+        refresh_period = 6;
+        for (int i = 0; i < count; i++) begin
+          threshold = $urandom_range(3);
+          max_ack_delay = $urandom_range(3);
+          if (i % 8 == 0) random_tables(4);
+          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+          settle($urandom_range(40, 2));
+        end
+        if (drain_pulses == 0) fail("no payment waited on held audio in the drain");
+      end
+
+      // A report raised in the drain and held for the longest pulse that the
+      // specification allows in the set in force
+      "freq_drain_pulse": begin
+        int expected;
+        expected = 0;
+        for (int i = 0; i < count; i++) begin
+          int cycles;
+          fork
+            switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+            begin
+              wait (status.step == STEP_DRAIN);
+              cycles = pulse_bound(timing_next);
+              forced_report <= 1'b1;
+              repeat (cycles) @(posedge clk);
+              forced_report <= 1'b0;
+            end
+          join
+          $display("%0t: report held %0d cycles in the drain", $realtime, cycles);
+          if (cycles > expected) expected = cycles;
+          settle($urandom_range(40, 2));
+        end
+        if (pulse_longest != expected) begin
+          fail($sformatf("longest pulse %0d cycles, expected %0d", pulse_longest, expected));
+        end
+      end
+
       // Blackout of the longest switches
       "freq_blackout": begin
         max_ack_delay = 2;
@@ -1144,6 +1218,8 @@ module tb_freq
              test_name, accept_holds, accept_longest, escalations);
     $display("%s: %0d holds of the real-time port in the drain, %0d returns to the payment",
              test_name, drain_pulses, pay_returns);
+    $display("%s: longest pulse of the real-time port held and admitted %0d cycles", test_name,
+             pulse_longest);
     if (test_name == "freq_pay_wait" && (accept_holds == 0 || escalations == 0)) begin
       fail("payment ran without a real-time port hold or an escalation");
     end

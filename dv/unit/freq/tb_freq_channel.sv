@@ -18,6 +18,7 @@ module tb_freq_channel
     input int   i_wake_pct,
     input logic i_audio_block,
     input logic i_port_audio,
+    input logic i_audio_stream,
 
     // Switch unit
     input  logic         i_hold_admit,
@@ -206,9 +207,10 @@ module tb_freq_channel
         end
       end
       // Audio accepted at the real-time port while admission is held keeps
-      // the payment off its rank until the port is admitted again
+      // the payment off its rank until the port is admitted again. A steady
+      // stream puts audio there in every cycle in which the port accepts.
       if (i_port_audio && i_traffic && i_pay_refresh && i_hold_admit && !i_hold_accept && !port_held
-          && $urandom_range(3) == 0) begin
+          && (i_audio_stream || $urandom_range(3) == 0)) begin
         port_held = 1'b1;
       end
 
