@@ -853,9 +853,10 @@ later refresh of the drain, and the drain ends once that audio has issued.
 Audio taken after each pulse would otherwise block the next refresh of the
 drain, and where that refresh falls due before the admitted audio has
 drained, a steady audio stream would hold the drain forever. The hold
-delays no audio, because admission stays held until the MRW table. The unit then holds the queues,
-precharges every rank and, if the target point's table entry says so,
-puts every rank into self-refresh through ``bsl_power``. From then until
+delays no audio, because admission stays held until the MRW table. The unit
+then holds the queues, precharges every rank and, if the target point's
+table entry says so, puts every rank into self-refresh through
+``bsl_power``. From then until
 traffic resumes, refresh and power requests are paused (``i_maint_enable``
 low), and debt keeps growing for ranks that are not in self-refresh. The
 unit then runs the clock-generator and PHY
