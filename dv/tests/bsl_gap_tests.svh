@@ -557,8 +557,21 @@ class bsl_gap_tests extends bsl_release_tests;
       end
     end
 
-    // Back to point 0 and read the region back
-    if (point_now != 0) run_switch(0, 0, 30000.0);
+    // Back to point 0 and read the region back. Ranks that sleep in
+    // self-refresh count as entered, as in the rounds.
+    if (point_now != 0) begin
+      logic [MAX_RANKS-1:0] asleep[MAX_CHANNELS];
+      for (int c = 0; c < MAX_CHANNELS; c++) asleep[c] = rank_in_sr[c];
+      if (point_sr[0]) begin
+        fork
+          begin
+            repeat (2) @(posedge tb.clk);
+            for (int c = 0; c < num_channels; c++) sre_seen[c] |= asleep[c];
+          end
+        join_none
+      end
+      run_switch(0, 0, 30000.0);
+    end
     note("read the region back");
     for (int a = 0; a < 16384; a += 1024) void'(read_block(1, base + AXI_ADDR_W'(a), 1024, 1));
     drain(100000);
