@@ -423,6 +423,7 @@ module bsl_refresh
         .i_started    (started_r),
         .i_enable     (i_enable),
         .i_ref_ticks  (i_ref_ticks),
+        .i_point      (i_point),
         .i_in_sr      (i_rank_sr[r]),
         .i_bank_queued(bank_busy[r]),
         .i_bank_ready (i_bank_ready[r]),

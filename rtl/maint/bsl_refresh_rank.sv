@@ -14,6 +14,7 @@ module bsl_refresh_rank
   input  logic                        i_started,
   input  logic                        i_enable,
   input  logic        [3:0]           i_ref_ticks,
+  input  logic        [POINT_W-1:0]   i_point,
 
   // Rank state
   input  logic                        i_in_sr,
@@ -95,6 +96,16 @@ module bsl_refresh_rank
   localparam int SHIFT_HIGH = 2;
   localparam int PLACE_W = $clog2(NUM_SHIFTS);
 
+  // Parts of a reference period are timed in 1/48 of a 320 MHz cycle, in
+  // which a tick of 24.576 MHz is exactly 625 and a cycle at point p is
+  // 48 * 2 ** p.
+  localparam int PART_W = 11;
+  localparam int CARRY_W = 13;
+  localparam int TICK_TIME = 625;
+  localparam int CYCLE_TIME = 48;
+  localparam logic [PART_W-1:0] PART_MAX = '1;
+  localparam logic signed [CARRY_W-1:0] CARRY_MAX = {1'b0, {(CARRY_W - 1) {1'b1}}};
+
   logic        [ACC_W-1:0]     acc_r;
   logic        [ACC_W-1:0]     acc_nxt;
   logic signed [DEBT_W-1:0]    debt_r;
@@ -145,10 +156,27 @@ module bsl_refresh_rank
   logic        [SR_DELAY-1:0]  sr_delay_nxt;
   logic        [START_DELAY-1:0] start_delay_r;
   logic        [START_DELAY-1:0] start_delay_nxt;
+  logic        [PART_W-1:0]    part_r;
+  logic        [PART_W-1:0]    part_nxt;
+  logic signed [CARRY_W-1:0]   carry_r;
+  logic signed [CARRY_W-1:0]   carry_nxt;
+  logic                        resumed_r;
+  logic                        resumed_nxt;
+  logic                        whole_r;
+  logic                        whole_nxt;
 
   logic        [PLACE_W-1:0]   shift_place_nxt;
   logic        [NUM_SHIFTS-1:0] shift_hot_nxt;
+  logic                        active;
+  logic                        active_next;
+  logic                        paused;
+  logic                        paused_next;
+  logic                        accrue;
+  logic                        accrue_next;
+  logic                        arrival;
+  logic                        single;
   logic                        counting;
+  logic signed [CARRY_W+1:0]   worth;
   logic        [INC_W-1:0]     increment;
   logic        [ACC_W:0]       acc_sum;
   logic                        unit_due;
@@ -235,10 +263,90 @@ module bsl_refresh_rank
   assign sr_delay_nxt = {sr_delay_r[SR_DELAY-2:0], i_in_sr};
   assign start_delay_nxt = {start_delay_r[START_DELAY-2:0], i_started};
 
+  // Tell which ticks the device accrues, now and in the next cycle
+  assign active = start_delay_r[START_DELAY-1] && i_cfg.enable;
+  assign active_next = start_delay_r[START_DELAY-2] && i_cfg.enable;
+  assign paused = sr_delay_r[SR_DELAY-1];
+  assign paused_next = sr_delay_r[SR_DELAY-2];
+  assign accrue = active && !paused;
+  assign accrue_next = active_next && !paused_next;
+  assign arrival = i_ref_ticks != '0;
+  assign single = i_ref_ticks == 4'd1;
+
+  // Time the normal-mode part of the period since the last tick. An edge is
+  // seen up to a cycle late, so take half a cycle off where accrual stops and
+  // add it where accrual starts, which leaves the sampling unbiased.
+  always_comb begin
+    logic [PART_W:0] sum;
+    logic [PART_W:0] cycle_time;
+    cycle_time = (PART_W + 1)'(CYCLE_TIME) << i_point;
+    sum = arrival ? '0 : {1'b0, part_r};
+    if (accrue) begin
+      sum = sum + cycle_time;
+    end
+    if (accrue_next && !accrue) begin
+      sum = sum + (cycle_time >> 1);
+    end else if (accrue && !accrue_next) begin
+      sum = sum - (cycle_time >> 1);
+    end
+    part_nxt = sum[PART_W] ? PART_MAX : sum[PART_W-1:0];
+    if (!i_cfg.enable) begin
+      part_nxt = '0;
+    end
+  end
+
+  // Carry the normal-mode time that the count has not taken. A period split
+  // by the start, an SRE or an SRX is worth its timed part, any other period
+  // of normal mode a whole tick, and a period in self-refresh nothing. A
+  // single tick counts only where the carry plus its worth is above zero, so
+  // the count only ever skips ticks, and a carry above zero is taken by a
+  // tick in self-refresh. Several ticks in one cycle come only from a
+  // stretched cycle. They always count in normal mode and never in
+  // self-refresh.
+  always_comb begin
+    logic signed [CARRY_W+1:0] sum;
+    logic signed [CARRY_W+1:0] worth_next;
+    logic signed [CARRY_W+1:0] ahead;
+    worth = (resumed_r || paused) ? (CARRY_W + 2)'(part_r) : (CARRY_W + 2)'(TICK_TIME);
+    sum = (CARRY_W + 2)'(carry_r);
+    if (active && arrival) begin
+      sum = sum + worth - (counting ? (CARRY_W + 2)'(TICK_TIME) : '0);
+    end
+    if (sum > (CARRY_W + 2)'(CARRY_MAX)) begin
+      carry_nxt = CARRY_MAX;
+    end else if (sum < -(CARRY_W + 2)'(CARRY_MAX)) begin
+      carry_nxt = -CARRY_MAX;
+    end else begin
+      carry_nxt = CARRY_W'(sum);
+    end
+    if (!i_cfg.enable) begin
+      carry_nxt = '0;
+    end
+
+    // Decide the next single tick a cycle ahead, off the count's own path
+    resumed_nxt = resumed_r && !arrival;
+    if (accrue_next && !accrue) begin
+      resumed_nxt = 1'b1;
+    end
+    if (!i_cfg.enable) begin
+      resumed_nxt = 1'b0;
+    end
+    worth_next = (resumed_nxt || paused_next) ? (CARRY_W + 2)'(part_nxt)
+        : (CARRY_W + 2)'(TICK_TIME);
+    ahead = (CARRY_W + 2)'(carry_nxt) + worth_next;
+    whole_nxt = ahead > 0;
+  end
+
   // Add reference time and take out at most one unit per cycle. The remainder
   // stays in the accumulator, so no time is lost, and a unit that is owed
   // after a long stretched cycle comes out in the cycles that follow.
-  assign counting = start_delay_r[START_DELAY-1] && i_cfg.enable && !sr_delay_r[SR_DELAY-1];
+  always_comb begin
+    if (paused) begin
+      counting = active && single && whole_r;
+    end else begin
+      counting = active && !(single && !whole_r);
+    end
+  end
 
   always_comb begin
     acc_sum = {1'b0, acc_r} + (ACC_W + 1)'(increment);
@@ -644,6 +752,10 @@ module bsl_refresh_rank
       late_pace_at_r <= '1;
       sr_delay_r <= '0;
       start_delay_r <= '0;
+      part_r <= '0;
+      carry_r <= '0;
+      resumed_r <= 1'b0;
+      whole_r <= 1'b1;
     end else begin
       acc_r <= acc_nxt;
       debt_r <= debt_nxt;
@@ -670,6 +782,10 @@ module bsl_refresh_rank
       late_pace_at_r <= late_pace_at_nxt;
       sr_delay_r <= sr_delay_nxt;
       start_delay_r <= start_delay_nxt;
+      part_r <= part_nxt;
+      carry_r <= carry_nxt;
+      resumed_r <= resumed_nxt;
+      whole_r <= whole_nxt;
     end
   end
 
@@ -700,6 +816,10 @@ module bsl_refresh_rank
       |-> ((debt_wide + pullin) < WIDE_W'(NUM_BANKS)));
   a_shift_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_shift_load |-> ((i_shift >= -3'sd2) && (i_shift <= 3'sd2)));
+  a_carry_floor: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (active && single && (carry_r > -CARRY_W'(TICK_TIME))) |=> (carry_r > -CARRY_W'(TICK_TIME)));
+  a_whole_in_time: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      whole_r == (((CARRY_W + 2)'(carry_r) + worth) > 0));
 `endif
 
 endmodule

@@ -125,6 +125,12 @@ module tb_refresh
   bit          checked_ack;
   bit          held;
   bit          built_pay_switch;
+  // A switch payment built in the last cycle of the payment, or held when
+  // it ends, is still decided
+  maint_req_t  switch_seen_req;
+  bit          switch_seen_ack;
+  bit          switch_held;
+  bit          pay_switch_q;
   int          prior_debt [MAX_RANKS];
   bit          built_sr [MAX_RANKS];
   bit          built_enable;
@@ -133,6 +139,11 @@ module tb_refresh
   bit          enable_seen;
   int          enable_age;
   logic [4:0]  sr_history [MAX_RANKS];
+  // Split periods of each rank, timed in 1/48 of a 320 MHz cycle
+  int          part [MAX_RANKS];
+  int          carry [MAX_RANKS];
+  bit          resumed [MAX_RANKS];
+  bit          whole [MAX_RANKS];
   int          quiet_ticks;
   int          stretch_ticks;
   logic [NUM_BANKS-1:0] round_banks [MAX_RANKS];
@@ -229,6 +240,59 @@ module tb_refresh
   // Accumulator step per reference tick, 16 * 2 ** shift
   function automatic int tick_step(int rank);
     return shift[rank] >= 0 ? 16 << shift[rank] : 16 >> -shift[rank];
+  endfunction
+
+  // Tell whether the ticks of this cycle count for a rank, and carry the
+  // normal-mode time of the periods split by the start, an SRE or an SRX.
+  // A split period is worth its part, timed from the cycles with half a
+  // cycle taken off where accrual stops and added where it starts, and
+  // every other period of normal mode a whole tick (625). A single tick
+  // counts only while the carry plus its worth is above zero, as decided in
+  // the cycle before. Several ticks in one cycle always count in normal mode
+  // and never in self-refresh.
+  function automatic bit carry_step(int r);
+    bit active;
+    bit active_next;
+    bit paused;
+    bit paused_next;
+    bit accrue;
+    bit accrue_next;
+    bit arrive;
+    bit single;
+    bit count;
+    int cycle_time;
+    int worth;
+    int worth_next;
+    active = enable_seen && enable_age >= 5 && cfg.enable;
+    active_next = enable_seen && enable_age >= 4 && cfg.enable;
+    paused = sr_history[r][4];
+    paused_next = sr_history[r][3];
+    accrue = active && !paused;
+    accrue_next = active_next && !paused_next;
+    arrive = ref_ticks != 0;
+    single = ref_ticks == 1;
+    if (paused) count = active && single && whole[r];
+    else count = active && !(single && !whole[r]);
+    worth = (resumed[r] || paused) ? part[r] : 625;
+    if (active && arrive) carry[r] += worth - (count ? 625 : 0);
+    if (carry[r] > 4095) carry[r] = 4095;
+    if (carry[r] < -4095) carry[r] = -4095;
+    cycle_time = 48 << point;
+    if (arrive) part[r] = 0;
+    if (accrue) part[r] += cycle_time;
+    if (accrue_next && !accrue) part[r] += cycle_time / 2;
+    else if (accrue && !accrue_next) part[r] -= cycle_time / 2;
+    if (part[r] > 2047) part[r] = 2047;
+    if (arrive) resumed[r] = 1'b0;
+    if (accrue_next && !accrue) resumed[r] = 1'b1;
+    if (!cfg.enable) begin
+      carry[r] = 0;
+      part[r] = 0;
+      resumed[r] = 1'b0;
+    end
+    worth_next = (resumed[r] || paused_next) ? part[r] : 625;
+    whole[r] = carry[r] + worth_next > 0;
+    return count;
   endfunction
 
   function automatic int most(int a, int b);
@@ -524,7 +588,7 @@ module tb_refresh
           fail($sformatf("REFPB rank %0d in all-bank mode", rank));
         end
         if (cfg.per_bank && cmd.cmd == CMD_REFAB) begin
-          if (!built_pay_switch || cmd.prio != MPRI_DRAIN) begin
+          if (!(built_pay_switch || switch_held) || cmd.prio != MPRI_DRAIN) begin
             fail($sformatf("REFAB rank %0d at class %s in per-bank mode outside a switch payment",
                            rank, cmd.prio.name()));
           end
@@ -916,6 +980,10 @@ module tb_refresh
         built_debt[r] = 0;
         prior_debt[r] = 0;
         built_sr[r] = 1'b0;
+        part[r] = 0;
+        carry[r] = 0;
+        resumed[r] = 1'b0;
+        whole[r] = 1'b1;
       end
     end else begin
       if (model_on) check_request();
@@ -951,11 +1019,12 @@ module tb_refresh
       // multiplier counts from the next cycle's ticks, with nothing made up.
       // Counting starts with the ticks of the fifth cycle after the first
       // enable, and a self-refresh holds the ticks of the fifth cycle after
-      // the rank state rises up to those of the fifth cycle after it falls.
+      // the rank state rises up to those of the fifth cycle after it falls,
+      // except those that the carry of the split periods takes or leaves.
       if (enable_seen) begin
         ticks_total += longint'(ref_ticks);
         for (int r = 0; r < NUM_RANKS; r++) begin
-          if (enable_age < 5 || sr_history[r][4]) continue;
+          if (!carry_step(r)) continue;
           accumulator[r] += int'(ref_ticks) * tick_step(r);
           if (accumulator[r] >= int'(cfg.refi_unit)) begin
             accumulator[r] -= int'(cfg.refi_unit);
@@ -1005,6 +1074,11 @@ module tb_refresh
       for (int r = 0; r < MAX_RANKS; r++) sr_history[r] = {sr_history[r][3:0], rank_sr[r]};
 
       // Pay what the scheduler decides, and owe a round from each SRX
+      if (!req.valid || switch_seen_ack || req != switch_seen_req) switch_held = 1'b0;
+      if (req.valid && (pay_switch || pay_switch_q)) switch_held = 1'b1;
+      switch_seen_req = req;
+      switch_seen_ack = ack;
+      pay_switch_q = pay_switch;
       if (ack) take_command(req);
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (srx[r]) begin
