@@ -528,29 +528,65 @@ crossing already needs, one tick and four cycles. While the reference is
 invalid the unit counts fallback ticks, and this rule does not place them.
 
 The refresh unit counts a tick of a rank only when its reference edge falls
-in a cycle in which the device accrues refresh for that rank. It counts from
-the edges of the cycle after the first rise of ``i_enable``. An SRE or SRX
-decided in cycle ``D`` reaches the DFI in cycle ``D + 2``, and the unit stops
-or resumes counting with the edges of that cycle. It therefore delays the
-start by the crossing depth (4 cycles), and the rank's self-refresh state,
-which changes in cycle ``D + 1``, by the crossing depth plus the two cycles
-from decision to DFI, less the one cycle it already lags (5 cycles). Both
-delays are registers.
+in a cycle in which the device accrues refresh for that rank, apart from
+the ticks that the carry of split periods skips or takes (below). It counts
+from the edges of the cycle after the first rise of ``i_enable``. An SRE or
+SRX decided in cycle ``D`` reaches the DFI in cycle ``D + 2``, and the unit
+stops or resumes counting with the edges of that cycle. It therefore delays
+the start by the crossing depth (4 cycles), and the rank's self-refresh
+state, which changes in cycle ``D + 1``, by the crossing depth plus the two
+cycles from decision to DFI, less the one cycle it already lags (5 cycles).
+Both delays are registers.
 
 A tick stands for a whole reference period, while the device starts, pauses
-and resumes its accounting at an instant. The period that contains each of
-these instants is split, and the unit does not carry the split part:
+and resumes its accounting at an instant. The unit takes each instant as
+the start of its cycle: the cycle after the first rise of ``i_enable``, and
+the DFI cycle of each SRE and SRX. The period that contains an instant is
+split, and the unit times its normal-mode part in controller cycles and
+carries what its count has not taken (refresh unit's page, Split periods),
+so these parts do not add up over successive self-refreshes.
 
-* At the start it counts the first period whole, up to one tick more than
-  the device.
-* At an SRE it stops up to one tick and one cycle, of the point in force,
-  before the device.
-* At an SRX it resumes up to one tick and one cycle, of the point in force,
-  before the device.
+Let ``E`` be the device's normal-mode time since the start (the time
+outside self-refresh) less the time that a rank's debt and accumulator
+hold, at the start of a cycle. For every rank, at every operating point,
+and across switches through self-refresh:
 
-A self-refresh therefore moves the unit's count against the device's by
-less than one tick and one cycle, in either direction. These differences
-are not taken back, so they add up over the self-refreshes since the start.
+.. list-table::
+   :header-rows: 1
+
+   * - bound
+     - 320 MHz
+     - 40 MHz
+   * - ``E`` above minus one tick (the count runs ahead)
+     - 40.7 ns
+     - 40.7 ns
+   * - ``E`` at most one tick and six cycles (the count lags)
+     - 59.4 ns
+     - 190.7 ns
+
+plus the sampling term ``S`` below, and the cycles are those of the point in
+force. The lag is the period in progress, the five cycles from an edge to
+the registers, and one cycle of carry that the sampling can leave above
+zero. The count runs ahead by less than a tick because a split period is
+counted whole where its part, with the carry, is above zero.
+
+``S`` is the part that the unit cannot carry, and it is not bounded by a
+fixed figure:
+
+* Sampling. An edge is seen at the start of its controller cycle, so each
+  SRE and each SRX adds an error of up to half a cycle of the point in
+  force at that moment, less than one cycle per self-refresh (3.1 ns at
+  320 MHz, 25 ns at 40 MHz). Its mean is zero where the SRE and SRX fall at
+  any phase of the reference edges within the controller cycle, and its
+  standard deviation is 0.41 cycles per self-refresh, so after ``N``
+  self-refreshes it is typically within ``0.41 * sqrt(N)`` cycles (102 ns
+  after 100 self-refreshes at 40 MHz). Where the instants keep a fixed
+  phase to the reference edges it can reach ``N`` cycles.
+* Command phase. A command at phase ``p`` of its DFI cycle moves the
+  device's instant ``p`` tCK past the start of the cycle, which the unit
+  does not see. Each self-refresh adds ``p_SRE - p_SRX`` tCK, which is zero
+  when the SRE and SRX take the same phase and at most three tCK (0.75
+  cycles) either way.
 
 Refresh mode and pace
 ~~~~~~~~~~~~~~~~~~~~~

@@ -1084,7 +1084,10 @@ around the first enable, so its start is exact. The model counts from the
 ticks of the fifth cycle after the first enable, and holds a rank's debt for
 the ticks from the fifth cycle after its self-refresh state rises to the
 fifth cycle after it falls, so a self-refresh hold off by a cycle shows as a
-debt mismatch in the self-refresh phases. A scheduler model
+debt mismatch in the self-refresh phases. It carries the split periods of
+the start, each SRE and each SRX by the rule of the refresh unit's page
+(Split periods), from the cycles of the point and the ticks it drives, so a
+tick skipped or taken in the wrong cycle shows in the same way. A scheduler model
 acknowledges after a random wait, at once at the limit, never for a rank in
 self-refresh, and holds postponable and background requests on a target
 with queued work. Audio pieces on their way to the queue
@@ -1120,7 +1123,8 @@ check:
   behind the other rank's request, one bank in per-bank mode and the whole
   rank in all-bank mode, and none for the rank whose request is presented,
 * the payment of a switch in per-bank mode with REFAB below the limit
-  class, and no MR4 poll decided while ``i_pay_switch`` is set,
+  class, built or held while ``i_pay_switch`` was set, and no MR4 poll
+  decided while ``i_pay_switch`` is set,
 * rounds that cover every bank before a repeat and prefer idle banks, polls
   within their interval and escalation wait, the shift that each MR4
   readout selects and the count of range and miss events, ZQ start and
@@ -1128,6 +1132,34 @@ check:
   the round owed after SRX, the payment before a switch, a stretched
   cycle of 15 ticks at 4x while disabled, whose units come out one per
   cycle, and no round owed and no refresh after an SRX with refresh off.
+
+``refresh_carry_320``, ``refresh_carry_40``, ``refresh_carry_40_behind``
+and ``refresh_carry_switch`` check the count of time against real time over
+many self-refreshes, with two ranks. The testbench runs the reference clock
+at exactly 24.576 MHz and the controller clock at the point's period in
+whole picoseconds, and presents the edges of each cycle on ``i_ref_ticks``
+four cycles later. Each rank enters and leaves self-refresh 120 times
+(``i_rank_sr``, with ``i_srx``) after random waits of up to 30 ticks and
+for up to 40 ticks, one in eight times for a few cycles only. Each SRE and
+SRX is placed in the cycle that holds, or the cycle before, the first
+reference edge after a random time, so that the edge takes any phase in its
+cycle, and so that counting whole ticks makes the count fall behind by up
+to a tick per self-refresh (``refresh_carry_320`` at 320 MHz and
+``refresh_carry_40_behind`` at 40 MHz) or run ahead (``refresh_carry_40``).
+``refresh_carry_switch`` runs 100 rounds in which both ranks enter
+self-refresh, the clock stops for a stretched cycle of up to 0.25 us and
+comes back at a random other point, both ranks leave, and each then takes
+one more self-refresh at that point. An independent device count adds up the
+normal-mode time of each rank from the start of the cycle after the first
+enable and of the DFI cycle of each SRE and SRX (one cycle after
+``i_rank_sr`` changes), and in every cycle the tests check that the time
+held in the debt and accumulator (1,000 ticks a unit) is at most one tick
+ahead of it and at most one tick and seven cycles behind (the bound of the
+specification, Maintenance, Reference time, and the cycle in which the
+testbench reads the registers), each widened by ``2 * sqrt(N + 1)``
+cycles after ``N`` self-refreshes for the sampling, at the slowest point
+used so far. All four fail on an RTL that counts the split periods as
+whole ticks or not at all, where the count drifts by 45 to 146 ticks.
 
 ``refresh_poll_no_pace`` (two ranks) and ``refresh_poll_no_pace_one_rank``
 run in all-bank mode at 40 MHz with ``rfcab`` of 300 tCK, which no mode

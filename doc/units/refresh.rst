@@ -79,7 +79,8 @@ Debt is counted per rank in per-bank units. It starts at zero on the first
 rise of ``i_enable`` after reset and then grows with reference time, also
 while ``i_enable`` is low, except while the rank is in self-refresh
 (``i_rank_sr``). An acknowledged REFPB pays one unit and a REFAB pays eight.
-Clearing ``enable`` in the settings clears the debt and its remainder.
+Clearing ``enable`` in the settings clears the debt, its remainder and the
+carry of split periods (see Split periods).
 
 A unit falls due every ``refi_unit / 2 ** shift`` sixteenths of a reference
 tick, where ``shift`` runs from -2 (0.25x) to +2 (4x). To avoid a divider
@@ -106,6 +107,63 @@ counts the accumulator as well as the debt, so it sees them at once.
 The debt is a signed 8-bit count (``DEBT_W``) that saturates at +127. It
 never falls below ``-pullin_limit``, because a refresh is requested only
 where paying it keeps the debt above that.
+
+Split periods
+~~~~~~~~~~~~~
+
+The device starts, pauses and resumes its accounting at an instant, while
+the unit counts whole reference ticks. The period that holds the start, an
+SRE or an SRX is therefore split, and each rank carries the part that the
+count has not taken.
+
+Each rank times the part of the current reference period that falls in
+normal mode, in 1/48 of a 320 MHz cycle. In these units a tick of
+24.576 MHz is exactly 625 and a cycle at point ``p`` is ``48 * 2 ** p``,
+so the timing needs no divide, and a part timed before a switch through
+self-refresh adds to one timed after it as it is. A reference edge is seen
+at the start of the cycle that holds it, up to a cycle late, so the rank
+takes half a cycle off where accrual stops and adds half a cycle where it
+starts, which leaves the sampling without bias.
+
+Every tick has a worth. The first tick after the start, an SRE or an SRX is
+worth the timed part, any other tick in normal mode a whole tick (625), and
+a later tick in self-refresh nothing. The rank keeps a signed carry of
+normal-mode time less counted time and adds the worth of every tick to it.
+A single tick is counted only where the carry plus its worth is above zero,
+and a counted tick takes 625 off the carry. The count thus only ever skips
+a tick, and the carry stays above minus one tick. A carry above zero, which
+only the sampling can leave, is taken by the next tick in self-refresh,
+where counting does not move the device's time. A self-refresh shorter than
+one reference period books the parts of its SRE and SRX at the same tick.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - meaning
+   * - ``part_r``
+     - normal-mode time since the last tick, 11 bits, saturating at 2047
+   * - ``carry_r``
+     - normal-mode time less counted time, signed, 13 bits, saturating at
+       +-4095
+   * - ``resumed_r``
+     - the next tick closes a period split by the start or an SRX
+   * - ``whole_r``
+     - the next single tick counts
+
+``whole_r`` is decided a cycle ahead from the next values of the carry, the
+part and the self-refresh delay, so the count takes only the tick input's
+compare with one and this register. The adders of the carry and the part
+stay off the request and limit compare paths. Several ticks in one cycle
+come only from a stretched cycle, and they are always counted in normal
+mode and never in self-refresh.
+
+The ratio of the clocks is taken from the fixed frequencies (320 MHz
+divided by ``2 ** p``, and 24.576 MHz) and not from the fallback count's
+cycles per tick (``REF_FALLBACK``). That value is rounded down by design
+(by 0.16% with the reset values), and timing the parts with it would bias
+every self-refresh by that fraction of its parts, so the count would drift
+over many of them.
 
 Requests and priorities
 -----------------------
@@ -245,18 +303,15 @@ exactly ``refi_unit / 2`` reference ticks (3.886 us for 191), the tREFI
 that the unit counts. With a longer tREFI in the model, its debt falls
 behind the unit's over a long run.
 
-The debt holds for the ticks whose edges fall from the cycle of the SRE on
-the DFI up to the cycle of the SRX on the DFI, as the device's accounting
-does (Maintenance, Reference time, in the specification). The unit delays
-``i_rank_sr`` by five cycles and its start by four to place them. The
-reference period that contains each SRE and each SRX is still split
-between the two counts. An SRX can leave the unit's time left shorter than
-the device's by up to one tick and one cycle of the point in force (44 ns at
-320 MHz, 66 ns at 40 MHz), and an SRE can leave it longer by as much. The
-start can leave it shorter by up to one tick. These differences add up over
-successive self-refreshes, so a check against the device model must allow
-the lead plus one tick and one cycle for each SRX since the start, and one
-tick for the start.
+The debt holds in self-refresh, as the device's accounting does
+(Maintenance, Reference time, in the specification). The unit delays
+``i_rank_sr`` by five cycles and its start by four, so that they fall on
+the ticks whose edges lie in the cycle of the SRE or SRX on the DFI, and it
+carries the parts of the reference periods that the start, each SRE and
+each SRX split (see Split periods). The count therefore stays within a
+fixed bound of the device's normal-mode time over any number of
+self-refreshes and switches. The specification gives the bound, which a
+check against the device model must allow on top of the lead.
 
 The terms cover the worst case, which is a large-build channel in which both
 ranks reach the lead in the same cycle:
@@ -721,6 +776,11 @@ Every assertion is disabled during reset. The first eleven are in
        pull-in limit leaves no room for a REFAB
    * - ``a_shift_range``
      - a shift from the table is within -2 to +2
+   * - ``a_carry_floor``
+     - a single tick keeps the carry above minus one tick
+   * - ``a_whole_in_time``
+     - the decision made a cycle ahead matches the carry and the worth of
+       the cycle
 
 Limitations
 -----------
@@ -750,3 +810,10 @@ Limitations
   bound does not count.
 * While a late item holds the late window, limit-class refresh starts at the
   late lead, so more refreshes pass audio in those 1,024 ticks.
+* The split parts are timed in whole controller cycles, and the SRE and SRX
+  are taken at the start of their DFI cycle. Each self-refresh therefore
+  leaves a sampling error of less than one cycle, and the phase of the SRE
+  and SRX in their cycles, uncarried. The sampling error has no bias where
+  the SRE and SRX fall at any phase of the reference edges, but it adds up
+  like a random walk, so at 40 MHz many self-refreshes can leave the count
+  several ticks off the device (specification, Maintenance, Reference time).
