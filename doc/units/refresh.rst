@@ -156,7 +156,9 @@ part and the self-refresh delay, so the count takes only the tick input's
 compare with one and this register. The adders of the carry and the part
 stay off the request and limit compare paths. Several ticks in one cycle
 come only from a stretched cycle, and they are always counted in normal
-mode and never in self-refresh.
+mode and never in self-refresh. No switch stretches a cycle in the first
+reference period after the start or an SRX, so several ticks never close a
+split period in normal mode.
 
 The ratio of the clocks is taken from the fixed frequencies (320 MHz
 divided by ``2 ** p``, and 24.576 MHz) and not from the fallback count's
