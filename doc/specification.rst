@@ -588,6 +588,9 @@ fixed figure:
   when the SRE and SRX take the same phase and at most three tCK (0.75
   cycles) either way.
 
+While the reference is invalid the count takes fallback ticks, whose own
+error (the reference time unit's page, Fallback) adds to ``E``.
+
 Refresh mode and pace
 ~~~~~~~~~~~~~~~~~~~~~
 
