@@ -112,6 +112,10 @@ module bsl_reftime
   logic [     SUM_W-1:0] fallback_sum;
   logic [     SUM_W-1:0] fallback_rest;
   logic                  fallback_tick;
+  logic [       SUM_W:0] twice_sum;
+  logic [       SUM_W:0] three_periods;
+  logic                  recover_tick;
+  logic                  recover_wait;
 
   assign elapsed = sample_count_r - last_count_r;
   assign elapsed_ok = sample_valid_r && (elapsed <= COUNT_W'(MAX_TICKS));
@@ -122,6 +126,13 @@ module bsl_reftime
   assign fallback_sum = {1'b0, fallback_count_r} + SUM_W'(ONE_CYCLE);
   assign fallback_tick = (fallback_sum >= {1'b0, fallback_period});
   assign fallback_rest = fallback_sum - {1'b0, fallback_period};
+
+  // Round the fallback time at the recovery to the nearest whole tick. Where that would be
+  // two ticks, recover a cycle later, because a fallback cycle counts one tick at most.
+  assign twice_sum = {fallback_sum, 1'b0};
+  assign three_periods = {1'b0, fallback_period, 1'b0} + (SUM_W + 1)'(fallback_period);
+  assign recover_tick = (twice_sum >= (SUM_W + 1)'(fallback_period));
+  assign recover_wait = (twice_sum >= three_periods);
 
   always_comb begin
     synced_nxt = synced_r;
@@ -153,13 +164,15 @@ module bsl_reftime
       end
       ticks_nxt = TICKS_W'(fallback_tick);
 
-      if (sample_valid_r) begin
-        // Take the restarted counter as the new base, and round the part tick up
+      if (sample_valid_r && !recover_wait) begin
+        // Take the restarted counter as the new base. The fault was seen, and the sample is
+        // taken, the same number of cycles after their reference edges, so the time counted
+        // here is the reference time between them to within a cycle and rounds to it.
         synced_nxt = 1'b1;
         fault_nxt = 1'b0;
         last_count_nxt = sample_count_r;
         fallback_count_nxt = '0;
-        ticks_nxt = TICKS_W'(fallback_tick || fallback_count_r != '0);
+        ticks_nxt = TICKS_W'(recover_tick);
       end else if (fallback_tick && boot_ticks_r != BOOT_W'(BOOT_TICKS)) begin
         boot_ticks_nxt = boot_ticks_r + 1'b1;
       end else if (boot_ticks_r == BOOT_W'(BOOT_TICKS)) begin
