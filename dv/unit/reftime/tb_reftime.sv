@@ -19,6 +19,7 @@ module tb_reftime;
   int      fallback;
   bit      late_reference;
   bit      fallback_points;
+  int      many_faults;
 
   logic ref_clk = 1'b0;
   logic ref_rst_n = 1'b0;
@@ -141,6 +142,7 @@ module tb_reftime;
     if (!$value$plusargs("name=%s", name)) name = "reftime";
     late_reference = $test$plusargs("late_reference");
     fallback_points = $test$plusargs("fallback_points");
+    if (!$value$plusargs("many_faults=%d", many_faults)) many_faults = 0;
     if (!$value$plusargs("clk_ps=%d", fallback)) fallback = 3125;
     clk_period = real'(fallback) / 1000.0;
     fallback = int'($floor(16.0 * REF_PERIOD / clk_period));
@@ -212,6 +214,61 @@ module tb_reftime;
                  high_slack);
         check_window(counted_start, edges_start, $sformatf("long fallback at point %0d", p), 1,
                      high_slack);
+      end
+      $display("tb_reftime: %0d cycles, %0d windows, largest step %0d, %0d errors", cycles,
+               windows_checked, max_ticks, errors);
+      if (errors != 0) begin
+        $fatal(1, "tb_reftime: %0d errors", errors);
+      end
+      $display("PASS %s", name);
+      $finish;
+    end
+
+    // Many short reference resets, each of its own length and phase
+    if (many_faults != 0) begin
+      longint drift_start;
+      longint drift;
+      longint worst_low = 0;
+      longint worst_high = 0;
+      real    excess = 0.0;
+      real    tick_period;
+      longint high_bound;
+      tick_period = real'(fallback) * clk_period / 16.0;
+      #3000.0;
+      @(posedge clk);
+      #(clk_period / 4.0);
+      drift_start = counted - ref_edges;
+      for (int f = 0; f < many_faults; f++) begin
+        realtime hold;
+        fault_cycles = 0;
+        fault_seen = 1'b0;
+        in_ref_fault_window = 1'b1;
+        #(real'($urandom_range(40_000)) / 1000.0);
+        @(posedge ref_clk) ref_rst_n <= 1'b0;
+        hold = 100.0 + real'($urandom_range(8_000_000)) / 1000.0;
+        #(hold) @(posedge ref_clk) ref_rst_n <= 1'b1;
+        #(1500.0 + real'($urandom_range(1_500_000)) / 1000.0);
+        if (!fault_seen || fault) begin
+          fail($sformatf("fault %0d: fault seen %0b, still raised %0b", f, fault_seen, fault));
+        end
+        in_ref_fault_window = 1'b0;
+        excess += real'(fault_cycles) * clk_period * (1.0 / tick_period - 1.0 / REF_PERIOD);
+        @(posedge clk);
+        #(clk_period / 4.0);
+        drift = counted - ref_edges - drift_start;
+        if (drift < worst_low) worst_low = drift;
+        if (drift > worst_high) worst_high = drift;
+        if (f % 10 == 9) begin
+          $display("tb_reftime: after %0d faults the count is %0d ticks off real time, %0.2f from the fallback rate",
+                   f + 1, drift, excess);
+        end
+      end
+      high_bound = longint'($ceil(excess)) + 2;
+      $display("tb_reftime: %0d faults, count %0d to %0d ticks off real time, allowed -2 to %0d",
+               many_faults, worst_low, worst_high, high_bound);
+      if (worst_low < -2 || worst_high > high_bound) begin
+        fail($sformatf("count drifted %0d to %0d ticks from real time over %0d faults", worst_low,
+                       worst_high, many_faults));
       end
       $display("tb_reftime: %0d cycles, %0d windows, largest step %0d, %0d errors", cycles,
                windows_checked, max_ticks, errors);
