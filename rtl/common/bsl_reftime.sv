@@ -2,12 +2,15 @@
 
 module bsl_reftime
   import bsl_pkg::*;
-(
+#(
+    parameter int STRETCH_SIXTEENTHS = 99
+) (
     input  logic       i_ref_clk,
     input  logic       i_ref_rst_n,
     input  logic       i_clk,
     input  logic       i_rst_n,
     input  logic [7:0] i_fallback_cycles,
+    input  logic       i_stretch_done,
     output logic [3:0] o_ticks,
     output logic       o_fault
 );
@@ -21,7 +24,11 @@ module bsl_reftime
   localparam int BOOT_TICKS = 16;
   localparam int BOOT_W = $clog2(BOOT_TICKS + 1);
   localparam int FALLBACK_W = 8;
-  localparam int SUM_W = FALLBACK_W + 1;
+  localparam int ACC_W = 13;
+  localparam int ACC_MAX = 2 ** ACC_W - 1;
+  localparam int SUM_W = ACC_W + 1;
+  localparam int WIDE_W = ACC_W + 4;
+  localparam int SHIFT_W = $clog2(FALLBACK_W);
   localparam int ONE_CYCLE = 16;
 
   typedef struct packed {
@@ -94,14 +101,19 @@ module bsl_reftime
   // Controller domain
   logic                  synced_r;
   logic [   COUNT_W-1:0] last_count_r;
-  logic [FALLBACK_W-1:0] fallback_count_r;
+  logic [     ACC_W-1:0] fallback_count_r;
+  logic [FALLBACK_W-1:0] period_r;
+  logic                  swap_r;
+  logic                  scale_up_r;
+  logic [   SHIFT_W-1:0] scale_by_r;
+  logic [    WIDE_W-1:0] stretch_time_r;
   logic [    BOOT_W-1:0] boot_ticks_r;
   logic                  fault_r;
   logic [   TICKS_W-1:0] ticks_r;
 
   logic                  synced_nxt;
   logic [   COUNT_W-1:0] last_count_nxt;
-  logic [FALLBACK_W-1:0] fallback_count_nxt;
+  logic [     ACC_W-1:0] fallback_count_nxt;
   logic [    BOOT_W-1:0] boot_ticks_nxt;
   logic                  fault_nxt;
   logic [   TICKS_W-1:0] ticks_nxt;
@@ -112,10 +124,29 @@ module bsl_reftime
   logic [     SUM_W-1:0] fallback_sum;
   logic [     SUM_W-1:0] fallback_rest;
   logic                  fallback_tick;
+  logic                  count_tick;
+  logic [   SHIFT_W-1:0] top_new;
+  logic [   SHIFT_W-1:0] top_old;
+  logic                  scale_up;
+  logic [   SHIFT_W-1:0] scale_by;
+  logic [    WIDE_W-1:0] scaled_count;
+  logic [    WIDE_W-1:0] scaled_cycle;
+  logic [    WIDE_W-1:0] stretch_time;
+  logic [    WIDE_W-1:0] swap_total;
+  logic [     ACC_W-1:0] swap_count;
   logic [       SUM_W:0] twice_sum;
   logic [       SUM_W:0] three_periods;
   logic                  recover_tick;
   logic                  recover_wait;
+
+  function automatic logic [SHIFT_W-1:0] top_bit(input logic [FALLBACK_W-1:0] value);
+    top_bit = '0;
+    for (int i = 0; i < FALLBACK_W; i++) begin
+      if (value[i]) begin
+        top_bit = SHIFT_W'(i);
+      end
+    end
+  endfunction
 
   assign elapsed = sample_count_r - last_count_r;
   assign elapsed_ok = sample_valid_r && (elapsed <= COUNT_W'(MAX_TICKS));
@@ -124,15 +155,37 @@ module bsl_reftime
   assign fallback_period = (i_fallback_cycles < FALLBACK_W'(ONE_CYCLE)) ?
       FALLBACK_W'(ONE_CYCLE) : i_fallback_cycles;
   assign fallback_sum = {1'b0, fallback_count_r} + SUM_W'(ONE_CYCLE);
-  assign fallback_tick = (fallback_sum >= {1'b0, fallback_period});
-  assign fallback_rest = fallback_sum - {1'b0, fallback_period};
+  assign fallback_tick = (fallback_sum >= SUM_W'(fallback_period));
+  assign fallback_rest = fallback_sum - SUM_W'(fallback_period);
+  assign count_tick = fallback_tick && !i_stretch_done && !swap_r;
+
+  // Carry the part tick over a switch at the power of two nearest the ratio of the periods,
+  // and put the stretched cycle back at its length, the stretch and a low half cycle at the
+  // new point. The fallback count sees no time while the clock is held, and it counted the
+  // stretched cycle as one cycle at the old point. The swap cycle holds the count and the
+  // cycle after it loads the result, so that the sum starts from registers.
+  assign top_new = top_bit(fallback_period);
+  assign top_old = top_bit(period_r);
+  assign scale_up = (top_new >= top_old);
+  assign scale_by = scale_up ? top_new - top_old : top_old - top_new;
+  assign stretch_time = (WIDE_W'(STRETCH_SIXTEENTHS) * WIDE_W'(fallback_period)) >> 4;
+
+  assign scaled_count = scale_up_r ? WIDE_W'(fallback_count_r) << scale_by_r :
+      WIDE_W'(fallback_count_r) >> scale_by_r;
+  assign scaled_cycle = scale_up_r ? WIDE_W'(ONE_CYCLE) << scale_by_r :
+      WIDE_W'(ONE_CYCLE) >> scale_by_r;
+  assign swap_total = scaled_count + stretch_time_r + WIDE_W'(2 * ONE_CYCLE + ONE_CYCLE / 2);
+  assign swap_count = (swap_total <= scaled_cycle) ? '0 :
+      (swap_total - scaled_cycle >= WIDE_W'(ACC_MAX)) ? ACC_W'(ACC_MAX) :
+      ACC_W'(swap_total - scaled_cycle);
 
   // Round the fallback time at the recovery to the nearest whole tick. Where that would be
-  // two ticks, recover a cycle later, because a fallback cycle counts one tick at most.
+  // two ticks or more, or in the cycle after a stretch, recover later, because a fallback
+  // cycle counts one tick at most.
   assign twice_sum = {fallback_sum, 1'b0};
-  assign three_periods = {1'b0, fallback_period, 1'b0} + (SUM_W + 1)'(fallback_period);
+  assign three_periods = (SUM_W + 1)'({fallback_period, 1'b0}) + (SUM_W + 1)'(fallback_period);
   assign recover_tick = (twice_sum >= (SUM_W + 1)'(fallback_period));
-  assign recover_wait = (twice_sum >= three_periods);
+  assign recover_wait = (twice_sum >= three_periods) || i_stretch_done || swap_r;
 
   always_comb begin
     synced_nxt = synced_r;
@@ -153,16 +206,15 @@ module bsl_reftime
         ticks_nxt  = TICKS_W'(1);
       end
     end else begin
-      // Count on the controller clock. Keep less than a cycle after a tick, so that a smaller
-      // period after a switch adds one tick at most.
-      if (!fallback_tick) begin
-        fallback_count_nxt = FALLBACK_W'(fallback_sum);
-      end else if (fallback_rest < SUM_W'(ONE_CYCLE)) begin
-        fallback_count_nxt = FALLBACK_W'(fallback_rest);
+      // Count on the controller clock, one tick a cycle at most
+      if (i_stretch_done) begin
+        fallback_count_nxt = fallback_count_r;
+      end else if (swap_r) begin
+        fallback_count_nxt = swap_count;
       end else begin
-        fallback_count_nxt = FALLBACK_W'(ONE_CYCLE - 1);
+        fallback_count_nxt = ACC_W'(fallback_tick ? fallback_rest : fallback_sum);
       end
-      ticks_nxt = TICKS_W'(fallback_tick);
+      ticks_nxt = TICKS_W'(count_tick);
 
       if (sample_valid_r && !recover_wait) begin
         // Take the restarted counter as the new base. The fault was seen, and the sample is
@@ -173,7 +225,7 @@ module bsl_reftime
         last_count_nxt = sample_count_r;
         fallback_count_nxt = '0;
         ticks_nxt = TICKS_W'(recover_tick);
-      end else if (fallback_tick && boot_ticks_r != BOOT_W'(BOOT_TICKS)) begin
+      end else if (count_tick && boot_ticks_r != BOOT_W'(BOOT_TICKS)) begin
         boot_ticks_nxt = boot_ticks_r + 1'b1;
       end else if (boot_ticks_r == BOOT_W'(BOOT_TICKS)) begin
         fault_nxt = 1'b1;
@@ -188,6 +240,11 @@ module bsl_reftime
       synced_r <= 1'b0;
       last_count_r <= '0;
       fallback_count_r <= '0;
+      period_r <= FALLBACK_W'(ONE_CYCLE);
+      swap_r <= 1'b0;
+      scale_up_r <= 1'b1;
+      scale_by_r <= '0;
+      stretch_time_r <= '0;
       boot_ticks_r <= '0;
       fault_r <= 1'b0;
       ticks_r <= '0;
@@ -197,6 +254,11 @@ module bsl_reftime
       synced_r <= synced_nxt;
       last_count_r <= last_count_nxt;
       fallback_count_r <= fallback_count_nxt;
+      period_r <= fallback_period;
+      swap_r <= i_stretch_done;
+      scale_up_r <= scale_up;
+      scale_by_r <= scale_by;
+      stretch_time_r <= stretch_time;
       boot_ticks_r <= boot_ticks_nxt;
       fault_r <= fault_nxt;
       ticks_r <= ticks_nxt;
@@ -207,6 +269,12 @@ module bsl_reftime
   assign o_fault = fault_r;
 
 `ifndef SYNTHESIS
+  // Stretch setting
+  initial begin
+    assert (STRETCH_SIXTEENTHS >= 0 && STRETCH_SIXTEENTHS < 2 ** FALLBACK_W)
+    else $error("STRETCH_SIXTEENTHS out of range");
+  end
+
   // Reference word, from the second cycle out of reset
   assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n)
     $past(i_ref_rst_n) |-> $countones(ref_word_r ^ $past(ref_word_r)) <= 1)

@@ -231,6 +231,7 @@ module bsl_top
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_fallback_cycles(ref_fallback_cycles),
+    .i_stretch_done   (timing_swap),
     .o_ticks          (ref_ticks),
     .o_fault          (ref_fault)
   );
