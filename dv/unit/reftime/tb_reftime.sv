@@ -20,12 +20,14 @@ module tb_reftime;
   bit      late_reference;
   bit      fallback_points;
   int      many_faults;
+  bit      fault_switches;
 
   logic ref_clk = 1'b0;
   logic ref_rst_n = 1'b0;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic [7:0] fallback_cycles;
+  logic stretch_done = 1'b0;
   logic [3:0] ticks;
   logic fault;
 
@@ -35,6 +37,7 @@ module tb_reftime;
     .i_clk            (clk),
     .i_rst_n          (rst_n),
     .i_fallback_cycles(fallback_cycles),
+    .i_stretch_done   (stretch_done),
     .o_ticks          (ticks),
     .o_fault          (fault)
   );
@@ -42,9 +45,13 @@ module tb_reftime;
   // Reference clock, free-running
   always #(REF_PERIOD / 2.0) ref_clk = ~ref_clk;
 
-  // Controller clock, held high on request
+  // Controller clock, held high on request, and its period changed at the end of a stretch
+  // when a switch is asked for
   bit      stretch_request = 1'b0;
+  bit      stretch_ended = 1'b0;
   realtime last_stretch_end = -1.0e9;
+  realtime next_period = 0.0;
+  int      next_fallback = 0;
 
   initial begin
     #1.7;
@@ -54,11 +61,28 @@ module tb_reftime;
         #(STRETCH);
         last_stretch_end = $realtime;
         stretch_request = 1'b0;
+        stretch_ended = 1'b1;
+        if (next_period != 0.0) begin
+          clk_period = next_period;
+          next_period = 0.0;
+        end
       end else begin
         #(clk_period / 2.0);
       end
       clk = 1'b0;
     end
+  end
+
+  // Mark the cycle after a stretched one, with the new point's fallback value, as the
+  // switch unit and the register file do
+  always @(posedge clk) begin
+    stretch_done <= stretch_ended;
+    if (stretch_ended && next_fallback != 0) begin
+      fallback = next_fallback;
+      fallback_cycles <= 8'(next_fallback);
+      next_fallback = 0;
+    end
+    stretch_ended = 1'b0;
   end
 
   // Real reference edges
@@ -78,6 +102,8 @@ module tb_reftime;
   longint  fault_ticks = 0;
   int      windows_checked = 0;
   int      max_ticks = 0;
+  real     excess = 0.0;
+  realtime last_edge = 0.0;
 
   task automatic fail(string message);
     errors++;
@@ -104,10 +130,15 @@ module tb_reftime;
         fault_seen = 1'b1;
         fault_cycles++;
         fault_ticks += ticks;
+        // Add what the fallback rate gains in a plain cycle
+        if (last_stretch_end < last_edge) begin
+          excess += 16.0 / real'(fallback) - clk_period / REF_PERIOD;
+        end
         if (!in_ref_fault_window) begin
           fail("fault with a healthy reference");
         end
       end
+      last_edge = $realtime;
     end
   end
 
@@ -143,6 +174,7 @@ module tb_reftime;
     late_reference = $test$plusargs("late_reference");
     fallback_points = $test$plusargs("fallback_points");
     if (!$value$plusargs("many_faults=%d", many_faults)) many_faults = 0;
+    fault_switches = $test$plusargs("fault_switches");
     if (!$value$plusargs("clk_ps=%d", fallback)) fallback = 3125;
     clk_period = real'(fallback) / 1000.0;
     fallback = int'($floor(16.0 * REF_PERIOD / clk_period));
@@ -230,10 +262,11 @@ module tb_reftime;
       longint drift;
       longint worst_low = 0;
       longint worst_high = 0;
-      real    excess = 0.0;
-      real    tick_period;
       longint high_bound;
-      tick_period = real'(fallback) * clk_period / 16.0;
+      realtime base_period;
+      int     base_fallback;
+      base_period = clk_period;
+      base_fallback = fallback;
       #3000.0;
       @(posedge clk);
       #(clk_period / 4.0);
@@ -246,13 +279,36 @@ module tb_reftime;
         #(real'($urandom_range(40_000)) / 1000.0);
         @(posedge ref_clk) ref_rst_n <= 1'b0;
         hold = 100.0 + real'($urandom_range(8_000_000)) / 1000.0;
-        #(hold) @(posedge ref_clk) ref_rst_n <= 1'b1;
+        if (fault_switches) begin
+          // Switch to 40 MHz and back inside the reset, or from 40 MHz to 320 and back
+          realtime first;
+          realtime second;
+          hold = hold + 1500.0;
+          first = 300.0 + real'($urandom_range(int'((hold - 1200.0) * 1000.0))) / 1000.0;
+          second = first + 450.0 + real'($urandom_range(int'((hold - first - 450.0) * 1000.0))) /
+              1000.0;
+          fork
+            begin
+              #(first);
+              next_period = (base_period == 25.0) ? 3.125 : 25.0;
+              next_fallback = (base_fallback == 26) ? 208 : 26;
+              stretch_request = 1'b1;
+              #(second - first);
+              next_period = base_period;
+              next_fallback = base_fallback;
+              stretch_request = 1'b1;
+            end
+            #(hold);
+          join
+          @(posedge ref_clk) ref_rst_n <= 1'b1;
+        end else begin
+          #(hold) @(posedge ref_clk) ref_rst_n <= 1'b1;
+        end
         #(1500.0 + real'($urandom_range(1_500_000)) / 1000.0);
         if (!fault_seen || fault) begin
           fail($sformatf("fault %0d: fault seen %0b, still raised %0b", f, fault_seen, fault));
         end
         in_ref_fault_window = 1'b0;
-        excess += real'(fault_cycles) * clk_period * (1.0 / tick_period - 1.0 / REF_PERIOD);
         @(posedge clk);
         #(clk_period / 4.0);
         drift = counted - ref_edges - drift_start;
