@@ -474,6 +474,18 @@ power-down idle timer, the switch's MRW waits and the PHY window lengths,
 which count controller cycles. Reference ticks keep coming from the fallback
 count while the reference domain is in reset, so no interval stops.
 
+During a reference fault the fallback count is as accurate as REF_FALLBACK.
+Rounded down, as the reset values are, it runs fast by the rounding (0.16%
+at every point with the reset values, 1.6 us of reference time for each
+millisecond of fault), so refresh is paid early by that much and never late.
+The REF_FAULT interrupt tells firmware that a fault has started. At the
+recovery the unit rounds the fallback time to the nearest tick, and a switch
+during a fault counts its clock stretch at the length that ``bsl_reftime``
+is built for (250 ns by default), so the count keeps no error from the fault
+beyond the rate and one tick at 40 MHz. Repeated faults therefore add up
+only the rate's surplus. The reference-time page in ``doc/units`` gives the
+bounds.
+
 Temperature multiplier
 ~~~~~~~~~~~~~~~~~~~~~~
 

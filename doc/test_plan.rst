@@ -2743,6 +2743,19 @@ never fall behind real time by more than one tick.
      - a 200 us reference reset at each clock, after which the counted ticks
        must be within one tick behind and 0.2% of the fault time plus two
        ticks ahead of the real count, with one tick a cycle at most
+   * - ``reftime_faults_320``, ``reftime_faults_160``, ``reftime_faults_40``
+     - 320, 160 and 40 MHz, at the REF_FALLBACK reset value
+     - 60 reference resets of 0.1 to 8.1 us, each started at a random phase
+       of both clocks. After every one the counted ticks, less the count
+       before the first, must be within two ticks behind and two ticks plus
+       the fallback rate's surplus over all the faults so far ahead of the
+       real count
+   * - ``reftime_fault_switches_320``, ``reftime_fault_switches_40``
+     - 320 or 40 MHz, and the other clock for a part of each fault
+     - the same 60 resets, each 1.5 us longer and holding two 0.25 us
+       stretches at random times, the first to the other clock and its
+       REF_FALLBACK value, with the stretch-done mark, and the second back,
+       with the same bound
 
 Register file
 ~~~~~~~~~~~~~
