@@ -200,7 +200,7 @@ module bsl_reftime
         ticks_nxt = TICKS_W'(elapsed);
         last_count_nxt = sample_count_r;
       end else begin
-        // Count the tick in progress at once, so the switch to fallback never loses time
+        // Count the tick whose edge cleared the word, which the reference count no longer gives
         synced_nxt = 1'b0;
         fault_nxt  = 1'b1;
         ticks_nxt  = TICKS_W'(1);
