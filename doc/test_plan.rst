@@ -2751,11 +2751,11 @@ never fall behind real time by more than one tick.
        the fallback rate's surplus over all the faults so far ahead of the
        real count
    * - ``reftime_fault_switches_320``, ``reftime_fault_switches_40``
-     - 320 or 40 MHz, and the other clock for a part of each fault
+     - 320 or 40 MHz, and another point for a part of each fault
      - the same 60 resets, each 1.5 us longer and holding two 0.25 us
-       stretches at random times, the first to the other clock and its
-       REF_FALLBACK value, with the stretch-done mark, and the second back,
-       with the same bound
+       stretches at random times, the first to a random other point with its
+       clock, its REF_FALLBACK reset value and the stretch-done mark, and the
+       second back, with the same bound
 
 Register file
 ~~~~~~~~~~~~~

@@ -280,9 +280,10 @@ module tb_reftime;
         @(posedge ref_clk) ref_rst_n <= 1'b0;
         hold = 100.0 + real'($urandom_range(8_000_000)) / 1000.0;
         if (fault_switches) begin
-          // Switch to 40 MHz and back inside the reset, or from 40 MHz to 320 and back
+          // Switch to another operating point and back inside the reset
           realtime first;
           realtime second;
+          int other;
           hold = hold + 1500.0;
           first = 300.0 + real'($urandom_range(int'((hold - 1200.0) * 1000.0))) / 1000.0;
           second = first + 450.0 + real'($urandom_range(int'((hold - first - 450.0) * 1000.0))) /
@@ -290,8 +291,10 @@ module tb_reftime;
           fork
             begin
               #(first);
-              next_period = (base_period == 25.0) ? 3.125 : 25.0;
-              next_fallback = (base_fallback == 26) ? 208 : 26;
+              do other = $urandom_range(NUM_POINTS - 1);
+              while (POINT_FALLBACK[other] == base_fallback);
+              next_period = real'(POINT_PS[other]) / 1000.0;
+              next_fallback = POINT_FALLBACK[other];
               stretch_request = 1'b1;
               #(second - first);
               next_period = base_period;
