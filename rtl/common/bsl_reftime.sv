@@ -125,6 +125,7 @@ module bsl_reftime
   logic [     SUM_W-1:0] fallback_rest;
   logic                  fallback_tick;
   logic                  count_tick;
+  logic                  stretch_mark;
   logic [   SHIFT_W-1:0] top_new;
   logic [   SHIFT_W-1:0] top_old;
   logic                  scale_up;
@@ -157,13 +158,15 @@ module bsl_reftime
   assign fallback_sum = {1'b0, fallback_count_r} + SUM_W'(ONE_CYCLE);
   assign fallback_tick = (fallback_sum >= SUM_W'(fallback_period));
   assign fallback_rest = fallback_sum - SUM_W'(fallback_period);
-  assign count_tick = fallback_tick && !i_stretch_done && !swap_r;
+  assign count_tick = fallback_tick && !stretch_mark && !swap_r;
 
   // Carry the part tick over a switch at the power of two nearest the ratio of the periods,
   // and put the stretched cycle back at its length, the stretch and a low half cycle at the
   // new point. The fallback count sees no time while the clock is held, and it counted the
   // stretched cycle as one cycle at the old point. The swap cycle holds the count and the
-  // cycle after it loads the result, so that the sum starts from registers.
+  // cycle after it loads the result, so that the sum starts from registers. A stretch in the
+  // boot grace after a controller reset is left out, because nothing is owed against it.
+  assign stretch_mark = i_stretch_done && (synced_r || fault_r);
   assign top_new = top_bit(fallback_period);
   assign top_old = top_bit(period_r);
   assign scale_up = (top_new >= top_old);
@@ -185,7 +188,7 @@ module bsl_reftime
   assign twice_sum = {fallback_sum, 1'b0};
   assign three_periods = (SUM_W + 1)'({fallback_period, 1'b0}) + (SUM_W + 1)'(fallback_period);
   assign recover_tick = (twice_sum >= (SUM_W + 1)'(fallback_period));
-  assign recover_wait = (twice_sum >= three_periods) || i_stretch_done || swap_r;
+  assign recover_wait = (twice_sum >= three_periods) || stretch_mark || swap_r;
 
   always_comb begin
     synced_nxt = synced_r;
@@ -207,7 +210,7 @@ module bsl_reftime
       end
     end else begin
       // Count on the controller clock, one tick a cycle at most
-      if (i_stretch_done) begin
+      if (stretch_mark) begin
         fallback_count_nxt = fallback_count_r;
       end else if (swap_r) begin
         fallback_count_nxt = swap_count;
@@ -255,7 +258,7 @@ module bsl_reftime
       last_count_r <= last_count_nxt;
       fallback_count_r <= fallback_count_nxt;
       period_r <= fallback_period;
-      swap_r <= i_stretch_done;
+      swap_r <= stretch_mark;
       scale_up_r <= scale_up;
       scale_by_r <= scale_by;
       stretch_time_r <= stretch_time;
