@@ -98,7 +98,10 @@ tick that the accumulator carries from the old value to the new one, by the
 power of two nearest their ratio, which is exact for the reset values. The
 marked cycle holds the accumulator, and the cycle after it loads the result
 from registers. Neither cycle counts a tick. The default of 99 is 250 ns
-rounded up, so that a switch leaves the count ahead rather than behind.
+rounded up, so that a switch leaves the count ahead rather than behind. A
+stretch in the boot grace after a controller reset, before the first valid
+sample and before ``o_fault`` rises, is left out, because nothing is owed
+against that time.
 
 When the flag is set again, the first valid sample becomes the new base and
 its jump is not counted. The fault was seen, and this sample is taken, the
