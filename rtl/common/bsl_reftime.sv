@@ -107,6 +107,7 @@ module bsl_reftime
   logic                  scale_up_r;
   logic [   SHIFT_W-1:0] scale_by_r;
   logic [    WIDE_W-1:0] stretch_time_r;
+  logic [       SUM_W:0] three_periods_r;
   logic [    BOOT_W-1:0] boot_ticks_r;
   logic                  fault_r;
   logic [   TICKS_W-1:0] ticks_r;
@@ -183,12 +184,14 @@ module bsl_reftime
       ACC_W'(swap_total - scaled_cycle);
 
   // Round the fallback time at the recovery to the nearest whole tick. Where that would be
-  // two ticks or more, or in the cycle after a stretch, recover later, because a fallback
-  // cycle counts one tick at most.
+  // two ticks or more, or in the cycles of a switch, recover later, because a fallback cycle
+  // counts one tick at most. The threshold of two ticks is registered, so also wait for a
+  // cycle after the period changes.
   assign twice_sum = {fallback_sum, 1'b0};
   assign three_periods = (SUM_W + 1)'({fallback_period, 1'b0}) + (SUM_W + 1)'(fallback_period);
   assign recover_tick = (twice_sum >= (SUM_W + 1)'(fallback_period));
-  assign recover_wait = (twice_sum >= three_periods) || stretch_mark || swap_r;
+  assign recover_wait = (twice_sum >= three_periods_r) || (fallback_period != period_r) ||
+      stretch_mark || swap_r;
 
   always_comb begin
     synced_nxt = synced_r;
@@ -248,6 +251,7 @@ module bsl_reftime
       scale_up_r <= 1'b1;
       scale_by_r <= '0;
       stretch_time_r <= '0;
+      three_periods_r <= (SUM_W + 1)'(3 * ONE_CYCLE);
       boot_ticks_r <= '0;
       fault_r <= 1'b0;
       ticks_r <= '0;
@@ -262,6 +266,7 @@ module bsl_reftime
       scale_up_r <= scale_up;
       scale_by_r <= scale_by;
       stretch_time_r <= stretch_time;
+      three_periods_r <= three_periods;
       boot_ticks_r <= boot_ticks_nxt;
       fault_r <= fault_nxt;
       ticks_r <= ticks_nxt;
