@@ -19,12 +19,15 @@ module tb_reftime;
   int      fallback;
   bit      late_reference;
   bit      fallback_points;
+  int      many_faults;
+  bit      fault_switches;
 
   logic ref_clk = 1'b0;
   logic ref_rst_n = 1'b0;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic [7:0] fallback_cycles;
+  logic stretch_done = 1'b0;
   logic [3:0] ticks;
   logic fault;
 
@@ -34,6 +37,7 @@ module tb_reftime;
     .i_clk            (clk),
     .i_rst_n          (rst_n),
     .i_fallback_cycles(fallback_cycles),
+    .i_stretch_done   (stretch_done),
     .o_ticks          (ticks),
     .o_fault          (fault)
   );
@@ -41,9 +45,13 @@ module tb_reftime;
   // Reference clock, free-running
   always #(REF_PERIOD / 2.0) ref_clk = ~ref_clk;
 
-  // Controller clock, held high on request
+  // Controller clock, held high on request, and its period changed at the end of a stretch
+  // when a switch is asked for
   bit      stretch_request = 1'b0;
+  bit      stretch_ended = 1'b0;
   realtime last_stretch_end = -1.0e9;
+  realtime next_period = 0.0;
+  int      next_fallback = 0;
 
   initial begin
     #1.7;
@@ -53,11 +61,28 @@ module tb_reftime;
         #(STRETCH);
         last_stretch_end = $realtime;
         stretch_request = 1'b0;
+        stretch_ended = 1'b1;
+        if (next_period != 0.0) begin
+          clk_period = next_period;
+          next_period = 0.0;
+        end
       end else begin
         #(clk_period / 2.0);
       end
       clk = 1'b0;
     end
+  end
+
+  // Mark the cycle after a stretched one, with the new point's fallback value, as the
+  // switch unit and the register file do
+  always @(posedge clk) begin
+    stretch_done <= stretch_ended;
+    if (stretch_ended && next_fallback != 0) begin
+      fallback = next_fallback;
+      fallback_cycles <= 8'(next_fallback);
+      next_fallback = 0;
+    end
+    stretch_ended = 1'b0;
   end
 
   // Real reference edges
@@ -77,6 +102,8 @@ module tb_reftime;
   longint  fault_ticks = 0;
   int      windows_checked = 0;
   int      max_ticks = 0;
+  real     excess = 0.0;
+  realtime last_edge = 0.0;
 
   task automatic fail(string message);
     errors++;
@@ -103,10 +130,15 @@ module tb_reftime;
         fault_seen = 1'b1;
         fault_cycles++;
         fault_ticks += ticks;
+        // Add what the fallback rate gains in a plain cycle
+        if (last_stretch_end < last_edge) begin
+          excess += 16.0 / real'(fallback) - clk_period / REF_PERIOD;
+        end
         if (!in_ref_fault_window) begin
           fail("fault with a healthy reference");
         end
       end
+      last_edge = $realtime;
     end
   end
 
@@ -141,6 +173,8 @@ module tb_reftime;
     if (!$value$plusargs("name=%s", name)) name = "reftime";
     late_reference = $test$plusargs("late_reference");
     fallback_points = $test$plusargs("fallback_points");
+    if (!$value$plusargs("many_faults=%d", many_faults)) many_faults = 0;
+    fault_switches = $test$plusargs("fault_switches");
     if (!$value$plusargs("clk_ps=%d", fallback)) fallback = 3125;
     clk_period = real'(fallback) / 1000.0;
     fallback = int'($floor(16.0 * REF_PERIOD / clk_period));
@@ -212,6 +246,88 @@ module tb_reftime;
                  high_slack);
         check_window(counted_start, edges_start, $sformatf("long fallback at point %0d", p), 1,
                      high_slack);
+      end
+      $display("tb_reftime: %0d cycles, %0d windows, largest step %0d, %0d errors", cycles,
+               windows_checked, max_ticks, errors);
+      if (errors != 0) begin
+        $fatal(1, "tb_reftime: %0d errors", errors);
+      end
+      $display("PASS %s", name);
+      $finish;
+    end
+
+    // Many short reference resets, each of its own length and phase
+    if (many_faults != 0) begin
+      longint drift_start;
+      longint drift;
+      longint worst_low = 0;
+      longint worst_high = 0;
+      longint high_bound;
+      realtime base_period;
+      int     base_fallback;
+      base_period = clk_period;
+      base_fallback = fallback;
+      #3000.0;
+      @(posedge clk);
+      #(clk_period / 4.0);
+      drift_start = counted - ref_edges;
+      for (int f = 0; f < many_faults; f++) begin
+        realtime hold;
+        fault_cycles = 0;
+        fault_seen = 1'b0;
+        in_ref_fault_window = 1'b1;
+        #(real'($urandom_range(40_000)) / 1000.0);
+        @(posedge ref_clk) ref_rst_n <= 1'b0;
+        hold = 100.0 + real'($urandom_range(8_000_000)) / 1000.0;
+        if (fault_switches) begin
+          // Switch to another operating point and back inside the reset
+          realtime first;
+          realtime second;
+          int other;
+          hold = hold + 1500.0;
+          first = 300.0 + real'($urandom_range(int'((hold - 1200.0) * 1000.0))) / 1000.0;
+          second = first + 450.0 + real'($urandom_range(int'((hold - first - 450.0) * 1000.0))) /
+              1000.0;
+          fork
+            begin
+              #(first);
+              do other = $urandom_range(NUM_POINTS - 1);
+              while (POINT_FALLBACK[other] == base_fallback);
+              next_period = real'(POINT_PS[other]) / 1000.0;
+              next_fallback = POINT_FALLBACK[other];
+              stretch_request = 1'b1;
+              #(second - first);
+              next_period = base_period;
+              next_fallback = base_fallback;
+              stretch_request = 1'b1;
+            end
+            #(hold);
+          join
+          @(posedge ref_clk) ref_rst_n <= 1'b1;
+        end else begin
+          #(hold) @(posedge ref_clk) ref_rst_n <= 1'b1;
+        end
+        #(1500.0 + real'($urandom_range(1_500_000)) / 1000.0);
+        if (!fault_seen || fault) begin
+          fail($sformatf("fault %0d: fault seen %0b, still raised %0b", f, fault_seen, fault));
+        end
+        in_ref_fault_window = 1'b0;
+        @(posedge clk);
+        #(clk_period / 4.0);
+        drift = counted - ref_edges - drift_start;
+        if (drift < worst_low) worst_low = drift;
+        if (drift > worst_high) worst_high = drift;
+        if (f % 10 == 9) begin
+          $display("tb_reftime: after %0d faults the count is %0d ticks off real time, %0.2f from the fallback rate",
+                   f + 1, drift, excess);
+        end
+      end
+      high_bound = longint'($ceil(excess)) + 2;
+      $display("tb_reftime: %0d faults, count %0d to %0d ticks off real time, allowed -2 to %0d",
+               many_faults, worst_low, worst_high, high_bound);
+      if (worst_low < -2 || worst_high > high_bound) begin
+        fail($sformatf("count drifted %0d to %0d ticks from real time over %0d faults", worst_low,
+                       worst_high, many_faults));
       end
       $display("tb_reftime: %0d cycles, %0d windows, largest step %0d, %0d errors", cycles,
                windows_checked, max_ticks, errors);
