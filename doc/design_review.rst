@@ -868,3 +868,18 @@ faults.
        drain does not end until the report clears.
      - ``freq_drain_pay``, ``freq_drain_pay_small``,
        ``top_maint_switch_debt_40_large``
+   * - A19
+     - The poll of a rank in refresh miss took its rank's turn at the limit
+       class as soon as it fell due, and the limit lead does not count an
+       MRR's wait for an in-flight read slot, so once per poll a
+       limit-class refresh of the other rank could reach the DRAM up to
+       ``F`` cycles late and the device could see it owe one unit more than
+       ``postpone_limit``. With a late item of the channel pending as well,
+       such a refresh waited for both.
+     - high
+     - The poll of a rank in refresh miss is a late item whose count starts
+       at the late window. It goes to the limit class only after it has
+       held the window, and with it the late lead, for 1,024 open ticks,
+       one late item at a time.
+     - ``refresh_miss_lead``, ``refresh_poll_no_pace``,
+       ``top_maint_poll_no_pace_*``

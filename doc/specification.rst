@@ -433,8 +433,8 @@ candidates. From the lowest:
      - refresh whose time left before its postponement limit is below the
        lead of the refresh unit's page (or below the late lead, see Late
        maintenance), the payment of a PHY window that is
-       late (see PHY windows), the MR4 poll of a rank in refresh miss,
-       and an MR4 poll or ZQ step that is late (see Late maintenance)
+       late (see PHY windows), and an MR4 poll or ZQ step that is late
+       (see Late maintenance), the poll of a rank in refresh miss included
      - above audio
    * - ``MPRI_WINDOW``, ``MPRI_HOLD``
      - initialization, switch and PHY window commands
@@ -597,20 +597,36 @@ on REFAB, which pays eight units per ``rfcab``.
 Poll in refresh miss
 ~~~~~~~~~~~~~~~~~~~~
 
-A rank in refresh miss requests its MR4 poll at ``MPRI_LIMIT`` as soon as
-the poll falls due, without waiting for ``escalate_wait``. In the refresh
-unit the poll takes the place of the rank's own refresh and wins every tie
-with it. The ranks of the channel take turns at the limit class as usual,
-and the turn passes to the other rank once the poll is decided. A held
-request is replaced only by one of a higher class, so the poll first waits
-for the request held when it falls due. The poll is neither held back nor
-withdrawn for audio on its way to the queue, and the scheduler closes the
-rank for it and places it above audio, like a limit-class REFAB.
+Only a readout that lowers the multiplier ends a refresh miss, and the
+limit-class REFABs of the rank would keep an ordinary poll out for good. The
+MR4 poll of a rank in refresh miss is therefore a late item (see Late
+maintenance) whose count starts at the late window. As soon as the poll
+falls due it asks for the window, and it is late once it has held the window
+for 1,024 open ticks. It is then requested at ``MPRI_LIMIT``, is neither
+held back nor withdrawn for audio, and takes the place of its rank's
+refresh in the turn of the ranks. The scheduler closes the rank for it and
+places it above audio, like a limit-class REFAB. The turn passes to the
+other rank once the poll is decided, so a limit-class refresh of the other
+rank waits behind the poll instead of behind a refresh of the rank in miss.
+Until it is late the poll is requested like any other poll. A rank that
+leaves refresh miss before its poll is decided keeps the count.
 
-Let ``t0`` be the first cycle in which the poll of a rank in refresh miss is
-due while ``i_enable`` is set, ``i_pay_switch`` is low, the rank is out of
-self-refresh and no earlier readout of the rank is awaited. Its MRR is on
-the DFI command outputs no later than cycle::
+The poll waits for the window, rather than going to the limit class as soon
+as it falls due, because its MRR may wait for an in-flight read slot, which
+the limit lead does not count. While the poll holds the window the limit
+class takes the late lead, which counts that wait and the poll as one more
+request, so a limit-class refresh of the other rank still reaches the DRAM
+within its lead. A poll in refresh miss and a late item of the other rank
+pending at once would each add a request ahead of such a refresh, which one
+late term does not cover, and the window serves them one at a time. The
+poll asks for the window when it falls due and not ahead of it, so that the
+poll timer of the rank needs no look-ahead. The 1,024 ticks (42 us) are
+about 1% of the reset poll interval.
+
+Let ``t0`` be the first cycle in which the poll of a rank in refresh miss
+is late and open, that is due while ``i_enable`` is set, ``i_pay_switch``
+is low, the rank is out of self-refresh and no earlier readout of the rank
+is awaited. Its MRR is on the DFI command outputs no later than cycle::
 
    t0 + (R + 1) * (c + F) + DECISION_TO_DFI
    c = ceil((w + 16) / 4)
@@ -628,14 +644,22 @@ at 40 MHz, a rank is in refresh miss at 2x and 4x. With ``w`` of 511 tCK
 and ``rddata`` of 5 tCK, ``c`` is 132 and ``F`` is 19, so the bound is 455
 cycles (11.4 us) in the large build and 304 cycles in the small build.
 
+From the cycle in which the poll falls due, its whole wait is the sum that
+Late maintenance gives for a late item, with 1,024 open ticks in place of
+``escalate_wait + 2048``. In that setting the poll is decided within 1,024
+open ticks and 455 cycles of falling due (53 us) when no other item holds
+the window, and within about 3,100 open ticks and three times 455 cycles
+(160 us) when both other items of the channel hold it first.
+
 A FWD holds every RD and MRR decision (Scheduler to datapath), and the
 bound does not count that hold. Under a chain of forwarded reads the poll
 can therefore wait up to 27 cycles more, from the cycle in which it waits
 for nothing but the hold. From that cycle it stops every FWD, so the hold
 is not renewed.
 
-Four other conditions keep the poll back, and the bound counts again from
-the cycle in which the last of them ends:
+Four conditions close the poll, as they close every late item. The poll
+then gives up the window, asks for it again when it reopens, and counts its
+1,024 ticks again:
 
 * A switch, from the request to the release (Switch and initialization).
   It ends within the switch's own bounds, and a rank in refresh miss counts
@@ -648,10 +672,6 @@ the cycle in which the last of them ends:
 * A readout of the rank still awaited. It arrives at the fixed read latency
   of its MRR (Temperature multiplier).
 
-A poll in refresh miss takes the turn of its rank, so a limit-class refresh
-of the other rank waits behind it instead of behind a refresh of the rank
-in miss. The limit lead does not count ``F``, so once per poll such a
-refresh can reach the DRAM up to ``F`` cycles later than the lead allows.
 The audio latency bound does not cover a channel with a rank in refresh
 miss.
 
@@ -676,11 +696,12 @@ A poll counts from the cycle in which it falls due. The first ZQSTART of a
 sequence counts from the start of the sequence, and every later step from
 the acknowledge of the step before it. An item is late from the cycle after
 the one in which its count reaches ``escalate_wait + 2048`` (65,535 ticks
-when that is larger). A late item is requested at ``MPRI_LIMIT``, is neither
+when that is larger). The poll of a rank in refresh miss is a late item
+too, whose count is set to the start of the late window once it falls due
+(see Poll in refresh miss). A late item is requested at ``MPRI_LIMIT``, is neither
 held back nor withdrawn for audio, and takes the place of its rank's
-refresh in the turn of the ranks, as the poll of a rank in refresh miss does.
-A late ZQ step leaves that place to a poll of the same rank that holds it.
-The scheduler closes the rank for the item and places it above audio.
+refresh in the turn of the ranks. The scheduler closes the rank for the
+item and places it above audio.
 
 A late item is one more request at ``MPRI_LIMIT``, which the limit lead of
 the refresh unit's page does not count. The unit therefore raises refresh
@@ -708,18 +729,21 @@ becomes late. This is longer than the longest late lead that the field
 ranges give (284 ticks), so every refresh raised at the limit lead before
 the window, or at the late lead for an earlier holder, has reached the DRAM
 before the item is late. Once the late item is decided its rank keeps the
-turn for its own refresh, and the turn passes on after that refresh. A
+turn for its own refresh, and the turn passes on after that refresh. After
+the poll of a rank in refresh miss the turn passes on at once. A
 limit-class refresh therefore waits for at most one late item and one
 request more than the limit lead counts, and the late term covers both.
 
 The items are served one at a time rather than each adding a late term
 while it is near, because a late poll and a late ZQ step of the same rank
 would each let a refresh of the other rank in once more, which one late
-term per item does not cover. With the reset-default timing set at 320 MHz
-the late lead is 293 sixteenths of a tick (0.75 us, 1.53 units at 1x) in
-the large build and 215 in the small build, against 181 and 104, in
-per-bank mode, and 412 and 295 in all-bank mode. With the nominal set at
-40 MHz (``rddata`` of 5 tCK) it is 631 and 516 sixteenths in per-bank mode.
+term per item does not cover. A late item and the poll of the other rank
+in refresh miss would likewise both go ahead of a refresh of the first
+rank. With the reset-default timing set at 320 MHz the late lead is 293
+sixteenths of a tick (0.75 us, 1.53 units at 1x) in the large build and 215
+in the small build, against 181 and 104, in per-bank mode, and 412 and 295
+in all-bank mode. With the nominal set at 40 MHz (``rddata`` of 5 tCK) it is
+631 and 516 sixteenths in per-bank mode.
 
 Let ``t1`` be the first cycle in which an item is late and open. Its command
 is on the DFI command outputs no later than cycle::
@@ -733,14 +757,13 @@ in the small build. With the nominal set at 40 MHz, ``c`` is 16 cycles and
 ``F`` 19, so the bound is 107 cycles (2.7 us) and 72 cycles (1.8 us). The
 conditions that close an item keep it back as they keep back a poll in
 refresh miss, and the bound then counts again from the cycle in which the
-item is late and open again. A late ZQ step whose rank is in refresh miss
-leaves its place to the rank's poll, and its bound counts from the decision
-of that poll.
+item is late and open again.
 
 From the cycle in which an item falls due, its whole wait is at most the
 sum of:
 
-* ``escalate_wait + 2048`` open ticks,
+* ``escalate_wait + 2048`` open ticks (1,024 for the poll of a rank in
+  refresh miss),
 * the time in which it asks for the window while other items hold it. Each
   of the at most two other items of the channel holds it once, for at most
   1,024 ticks and its own bound,

@@ -1135,12 +1135,37 @@ keeps pace with at 4x, and a scheduler model that also holds every command
 to a rank for ``rfcab`` after its REFAB. Every rank goes to 4x and past its
 postponement limit, where the limit-class REFABs follow one another. The
 temperature then falls, once without audio and once with audio pending in
-almost every cycle. The tests time each poll of a rank in refresh miss from
-the cycle in which its interval, counted from the settings, makes it due,
-and check that it is at ``MPRI_LIMIT``, that it is decided within ``(R + 1)
-* (ceil(rfcab / 4) + 2) + 4`` cycles, and that every rank is back at 1x
-within three poll intervals. They leave out the debt, class and readiness
-checks of the other tests, because a rank in refresh miss passes its limit.
+almost every cycle. The tests time each poll of a rank in refresh miss in
+ticks from the cycle in which its interval, counted from the settings, makes
+it due, and check that it is at ``MPRI_LIMIT``, not before it has been due
+for 1,024 ticks, that it is decided within 1,024 ticks plus ``d``, plus
+1,024 ticks and ``d`` for each other late item that can hold the late window
+first, where ``d`` is ``(R + 1) * (ceil(rfcab / 4) + 2) + 4`` cycles of the
+most ticks per cycle, and that every rank is back at 1x within four times
+the poll interval and that bound. They leave out the debt, class and
+readiness checks of the other tests, because a rank in refresh miss passes
+its limit.
+
+``refresh_miss_lead`` runs two ranks in all-bank mode at 40 MHz with
+``rfcab`` of 160 tCK and reference ticks at the real rate of the point.
+Rank 0 reads 4x, where ``rfcab`` is more than eight units, so it is in
+refresh miss and its limit-class REFABs follow one another, and rank 1
+reads 1x. The scheduler model holds every command to a rank for ``rfcab``
+after its REFAB. Every bank is then queued and audio is pending as in
+``refresh_poll_audio``, with a poll every 200 ticks and a ZQ sequence every
+9,000 ticks, so that rank 1 pays at the limit class between the REFABs of
+rank 0 while its own polls and the ZQ steps go late beside the polls in
+refresh miss. The scheduler model decides a limit-class MRR ``c + F``
+cycles after it is presented and the next limit-class refresh of each rank
+``c`` cycles after it, as in ``refresh_late_lead``. With every check of the
+other tests on for rank 1, and the class allowed to rise at the late lead
+while a late item or a poll in refresh miss can hold the late window, the
+test checks that every limit-class refresh of rank 1 is decided at least
+``DECISION_TO_DFI`` cycles before its debt would pass ``postpone_limit``,
+that its debt never passes it, that no poll in refresh miss is at the limit
+class before it has been due for 1,024 ticks, and that rank 0 takes at least
+four polls in refresh miss. It fails on an RTL whose poll in refresh miss
+goes to the limit class without the late lead.
 
 ``refresh_poll_audio`` (two ranks) and ``refresh_poll_audio_one_rank`` run
 per-bank at 40 MHz and 1x, where every rank keeps pace, with
@@ -1691,15 +1716,18 @@ the number of ranks and the refresh settings that the test programs.
      - 40 MHz and an MR4 readout of 4x, then a set with ``rfcab`` of ten
        units (195 tCK), ``pbr2pbr`` 127 and ``rfcpb`` 255 committed and put
        in force by a switch to 320 MHz and back, so that neither refresh
-       mode keeps pace on any rank. Polls every 200 ticks, longer than the
-       poll bound. Best-effort traffic on every port and audio reads on
-       port 0 (one every 40 cycles, at most two outstanding). The device
-       accounting and the audio guard are off, because the DRAM cannot be
-       refreshed in time. After REF_MISS, 30 us at 4x, then a code for 1x
+       mode keeps pace on any rank. Polls every 200 ticks. Best-effort
+       traffic on every port and audio reads on port 0 (one every 40
+       cycles, at most two outstanding). The device accounting and the
+       audio guard are off, because the DRAM cannot be refreshed in time.
+       After REF_MISS, 30 us and one poll wait at 4x, then a code for 1x
      - IRQ_STATUS.REF_MISS within 40 us, at most one poll interval plus the
-       bound of the specification's Poll in refresh miss between two MR4
+       poll wait between two MR4
        polls of a rank from one interval after the miss was seen, and from
-       the fall to the next poll of every rank, every rank at shift 0 in
+       the fall to the next poll of every rank, where the poll wait is
+       1,024 ticks and the bound of the specification's Poll in refresh
+       miss for the poll and for each other late item of the channel, plus
+       5 cycles, every rank at shift 0 in
        REF_STATUS within 20 us, then every request completes and a switch
        to 320 MHz ends, no device violation
    * - ``maint_ctrlupd_audio``

@@ -278,7 +278,9 @@ ranks reach the lead in the same cycle:
   only after the first is decided, and its bank may take new commands until
   then. The choice after a limit refresh starts with the other rank (see
   Choice among requests), so a rank at the limit class waits behind at most
-  one refresh of the other rank.
+  one refresh of the other rank. A late MR4 poll or ZQ step, the poll of a
+  rank in refresh miss included, is one request more, which only the late
+  lead counts (see Late lead).
 * 32 tCK are eight cycles: four of the reference crossing, one of the
   accumulator, one because the class is raised in the first cycle in which
   the time left is below the lead, and the two from decision to DFI.
@@ -333,8 +335,10 @@ at the limit class would break the pull-in limit and is not requested.
 Late lead
 ~~~~~~~~~
 
-A late MR4 poll or ZQ step (see Escalation) is one more limit-class request,
-and it takes its rank's place in the turn. While a late item holds the late
+A late MR4 poll or ZQ step (see Escalation), the poll of a rank in refresh
+miss included, is one more limit-class request, and it takes its rank's
+place in the turn. Its MRR may also wait for an in-flight read slot, which
+the lead does not count. While a late item holds the late
 window the limit compare takes the late lead instead of the lead, for each
 mode::
 
@@ -361,7 +365,9 @@ item and gives the bounds.
 The late window goes to one item of the channel at a time:
 
 * An item asks for it while it is open and its count has come within 1,024
-  ticks of its late threshold.
+  ticks of its late threshold. The count of the poll of a rank in refresh
+  miss is set there in the cycle after the poll falls due, so that poll
+  asks at once.
 * The holder keeps it until it closes, or until the cycle after its
   acknowledge, when its count restarts. The window then goes to the first
   item that asks in the order poll of rank 0, poll of rank 1, ZQ step,
@@ -446,17 +452,18 @@ highest class, the first in this order on a tie: the refresh of each rank,
 starting with the rank after the one refreshed last, then the MRR of rank 0,
 the MRR of rank 1 and the ZQ sequence.
 
-The MR4 poll of a rank in refresh miss, a late poll or a late ZQ step (see
-Escalation) takes the place of its rank's refresh in this order, so it wins
-the tie with that refresh and the ranks still take turns. A poll holds the
-place before a late ZQ step of the same rank.
+A late poll, the poll of a rank in refresh miss included, or a late ZQ step
+(see Escalation) takes the place of its rank's refresh in this order, so it
+wins the tie with that refresh and the ranks still take turns. A late item
+needs the late window, which one item holds at a time, so no two late items
+compete for a place.
 
 A request is held until it is acknowledged. In the acknowledge cycle the
 next request is chosen from the sources as they will be after the
 acknowledge, and it is presented in the next cycle, so back-to-back
 refreshes of one rank can meet ``pbr2pbr`` or ``rfcab`` at their smallest
-value. After a refresh at the drain or limit class, or the poll of a rank in
-refresh miss, the order starts with the rank after the acknowledged one, so
+value. After a refresh at the drain or limit class, or the late poll of a
+rank in refresh miss, the order starts with the rank after the acknowledged one, so
 two ranks at the same class take turns. After a late poll or ZQ step the
 order is kept, so the rank's own refresh follows the late item, which is
 what the late lead counts. After any other acknowledge one rank can pay
@@ -490,16 +497,7 @@ pull-in or self-refresh round refresh counts the ticks it has been held and
 is raised in place. A postponed refresh does not escalate by time, because
 time takes it to the limit class.
 
-The MR4 poll of a rank that no refresh mode keeps pace with (refresh miss)
-is requested at ``MPRI_LIMIT`` as soon as it falls due, because only a
-readout that lowers the multiplier ends the miss and the rank's limit-class
-REFABs follow one another. Audio on its way does not hold it back. It waits
-for the request held when it falls due and for one request of each other
-rank, and ``a_poll_in_turn`` checks that no more are acknowledged ahead of
-it. The specification (Maintenance, Poll in refresh miss) gives the bound
-to the DFI and the conditions that keep the poll back.
-
-Any other MR4 poll, and every ZQ step, is late once it has been open for
+An MR4 poll or a ZQ step is late once it has been open for
 ``escalate_wait + 2048`` ticks (65,535 when that is larger, where the count
 saturates), the last 1,024 of them in the late window (see Late lead). A
 poll is open while it is due, the unit is enabled, no switch is paying, the
@@ -508,15 +506,24 @@ it is due, the unit is enabled, no switch is paying and its rank is awake.
 A long self-refresh therefore does not make the next item late at the wake.
 A ZQSTART counts from the start of its sequence or the acknowledge of the
 latch before it, and a ZQLATCH from the acknowledge of its start. A late
-item is requested at ``MPRI_LIMIT``, is not held back by audio and is
-decided like the poll of a rank in refresh miss, so that audio with no gap
-of three cycles can keep neither the temperature unread nor the calibration
-back. ``a_poll_late_first`` and ``a_zq_late_first`` check that a late open
-item takes its rank's place, ``a_zq_in_turn`` that no more than one request
-of each rank goes ahead of a late ZQ step, and ``a_late_one_window`` that one
-item at a time holds the late window. The specification (Maintenance, Late
+item is requested at ``MPRI_LIMIT`` and is not held back by audio, so that
+audio with no gap of three cycles can keep neither the temperature unread
+nor the calibration back. It waits for the request held when it is late and
+for one request of each other rank. ``a_poll_late_first`` and
+``a_zq_late_first`` check that a late open item takes its rank's place,
+``a_poll_in_turn`` and ``a_zq_in_turn`` that no more than one request of
+each rank goes ahead of it, and ``a_late_one_window`` that one item at a
+time holds the late window. The specification (Maintenance, Late
 maintenance) gives the bounds and what a late item costs the audio
 latency.
+
+The MR4 poll of a rank that no refresh mode keeps pace with (refresh miss)
+must go ahead of the rank's limit-class REFABs, which follow one another,
+because only a readout that lowers the multiplier ends the miss. Its count
+is set to the start of the late window as soon as it falls due, so it is
+late once it has held the window for 1,024 open ticks. Before that it is
+requested like any other poll. The specification (Maintenance, Poll in
+refresh miss) gives its bound.
 
 Temperature polling
 -------------------
@@ -698,13 +705,13 @@ Every assertion is disabled during reset. The first eleven are in
    * - ``a_refi_unit_range``
      - ``refi_unit`` is at least 64 while refresh is on
    * - ``a_poll_in_turn``
-     - no more than ``NUM_RANKS`` requests are acknowledged while the poll
-       of a rank in refresh miss, or a late poll, waits
+     - no more than ``NUM_RANKS`` requests are acknowledged while a late
+       poll waits
    * - ``a_poll_late_first``
      - a late open poll takes its rank's place at the limit class
    * - ``a_zq_late_first``
-     - a late open ZQ step takes its rank's place at the limit class, unless
-       a poll of that rank holds it
+     - a late open ZQ step takes its rank's place at the limit class, and no
+       poll takes a place at the same time
    * - ``a_zq_in_turn``
      - no more than ``NUM_RANKS`` requests are acknowledged while a late ZQ
        step holds its rank's place
@@ -741,9 +748,9 @@ Limitations
   of another channel sends the switch through self-refresh.
 * A late PHY window payment by REFAB holds audio on its rank for ``rfcab``,
   which the audio latency bound does not cover.
-* A poll in refresh miss takes its rank's turn at the limit class, so a
-  limit-class refresh of the other rank can wait behind an MRR, which may
-  wait for an in-flight slot that the limit lead does not count.
+* The poll of a rank in refresh miss waits 1,024 open ticks in the late
+  window after it falls due, and longer while other late items hold the
+  window, so the miss lasts that much longer.
 * An MR4 poll or ZQ step below the limit class is withdrawn while audio is
   on its way, so an audio stream with no gap of three cycles keeps it back
   until it is late. A late item then passes audio, which the audio latency

@@ -29,8 +29,8 @@ class bsl_release_tests extends bsl_feature_tests;
         refresh_cfg.escalate_wait = 16'd8;
         window_response = 400;
       end
-      // Poll less often than the poll bound, so that every poll that falls
-      // due is on the DFI before the next one falls due
+      // Poll at a short interval, so that each poll of a rank in refresh miss
+      // falls due as soon as the one before it is decided
       "maint_poll_no_pace": begin
         refresh_cfg.temp_interval = 24'd200;
         refresh_grace_ns = crossing_grace(3);
@@ -282,7 +282,7 @@ class bsl_release_tests extends bsl_feature_tests;
     int rfcab_tck;
     int refab_before;
     int interval_cycles;
-    int poll_bound;
+    int poll_wait;
     bit seen_bit;
     bit dropped;
     longint unsigned miss_cycle;
@@ -307,10 +307,10 @@ class bsl_release_tests extends bsl_feature_tests;
 
     // A poll falls due every interval, and each must reach the DFI within the bound
     interval_cycles = int'($ceil(real'(refresh_cfg.temp_interval) * REF_TICK_NS / 25.0)) + 1;
-    poll_bound = poll_miss_bound(t);
+    poll_wait = poll_miss_wait(t);
     note($sformatf("rfcab %0d, pbr2pbr %0d and rfcpb %0d tCK at 40 MHz and 4x, a unit is %0.1f ns, MR4 polled every %0d ticks (%0d cycles), poll bound %0d cycles",
                    rfcab_tck, t.pbr2pbr, t.rfcpb, programmed_trefi_ns() / 32.0, refresh_cfg.temp_interval,
-                   interval_cycles, poll_bound));
+                   interval_cycles, poll_wait));
 
     // Traffic on every port
     traffic_begin(4);
@@ -322,9 +322,9 @@ class bsl_release_tests extends bsl_feature_tests;
 
     // Polls at 4x in the miss, counted from one interval after it was seen
     refab_before = refab_seen(0);
-    wait_ns(30000.0);
+    wait_ns(30000.0 + 25.0 * real'(poll_wait));
     gap_most = longest_poll_gap(miss_cycle + interval_cycles, tb.cycle);
-    note($sformatf("%0d REFAB on channel 0 in 30 us of the miss at 4x, longest time between MR4 polls of a rank %0d cycles",
+    note($sformatf("%0d REFAB on channel 0 in the miss at 4x, longest time between MR4 polls of a rank %0d cycles",
                    refab_seen(0) - refab_before, gap_most));
 
     // Let the temperature fall and time the next poll of every rank
@@ -335,7 +335,7 @@ class bsl_release_tests extends bsl_feature_tests;
       for (int r = 0; r < num_ranks; r++) begin
         longint unsigned stop_at;
         longint unsigned polled;
-        stop_at = fall_cycle + 4 * (interval_cycles + poll_bound);
+        stop_at = fall_cycle + 4 * (interval_cycles + poll_wait);
         while (first_poll(c, r, fall_cycle) == 0 && tb.cycle < stop_at) @(posedge tb.clk);
         polled = first_poll(c, r, fall_cycle);
         if (polled == 0) begin
@@ -347,12 +347,12 @@ class bsl_release_tests extends bsl_feature_tests;
         end
       end
     end
-    check(late_most <= longint'(interval_cycles + poll_bound),
+    check(late_most <= longint'(interval_cycles + poll_wait),
           $sformatf("an MR4 poll came %0d cycles after the fall, one interval and the bound are %0d cycles", late_most,
-                    interval_cycles + poll_bound));
-    check(gap_most <= longint'(interval_cycles + poll_bound),
+                    interval_cycles + poll_wait));
+    check(gap_most <= longint'(interval_cycles + poll_wait),
           $sformatf("%0d cycles between MR4 polls of a rank in the miss, one interval and the bound are %0d cycles",
-                    gap_most, interval_cycles + poll_bound));
+                    gap_most, interval_cycles + poll_wait));
 
     // The readout lowers the multiplier of every rank
     wait_rate_shift(0, 20000.0);
@@ -365,9 +365,9 @@ class bsl_release_tests extends bsl_feature_tests;
       end
     note($sformatf("multiplier %s after the fall", dropped ? "back at 1x on every rank" : "still raised"));
     measure("longest time between MR4 polls of a rank in a refresh miss", real'(gap_most), "cycles", "<=",
-            real'(interval_cycles + poll_bound));
+            real'(interval_cycles + poll_wait));
     measure("MR4 poll after the temperature fell in a refresh miss", real'(late_most), "cycles", "<=",
-            real'(interval_cycles + poll_bound));
+            real'(interval_cycles + poll_wait));
 
     // Traffic completes once every rank keeps pace again
     trickle_stop();
@@ -383,7 +383,17 @@ class bsl_release_tests extends bsl_feature_tests;
   endtask
 
   // Cycles from a poll of a rank in refresh miss falling due to its MRR on
-  // the DFI, from the specification's Poll in refresh miss
+  // the DFI at 40 MHz, from the specification's Poll in refresh miss: 1,024
+  // ticks in the late window and the bound below, after each other item of
+  // the channel has held the window once
+  function int poll_miss_wait(timing_t t);
+    int window;
+    window = int'($ceil(1024.0 * REF_TICK_NS / 25.0));
+    return (num_ranks + 1) * (window + poll_miss_bound(t)) + 5;
+  endfunction
+
+  // Cycles from a late item, or a poll in refresh miss, being late and open
+  // to its command on the DFI, from the specification's Poll in refresh miss
   function int poll_miss_bound(timing_t t);
     int w;
     int c;

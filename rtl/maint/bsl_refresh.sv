@@ -509,17 +509,17 @@ module bsl_refresh
                                                                  : level[WAIT_W-1:0];
   end
 
-  // Build the MR4 poll of each rank. A rank that no mode keeps pace with
-  // polls at the limit class as soon as the poll falls due, and audio does
-  // not hold it back. Only a readout that lowers its multiplier ends the
-  // miss, and its limit REFABs would otherwise keep the poll out for good.
-  // Any other poll goes the same way once it could have been requested for
+  // Build the MR4 poll of each rank. A poll goes at the limit class, and
+  // audio does not hold it back, once it could have been requested for
   // escalate_wait and 2,048 more ticks, because audio with no three-cycle gap
   // would keep it back for good. Ticks in self-refresh, a switch or a pause
   // do not count, or every poll would pass audio at the wake that ends them.
   // The last 1,024 of them count only while the poll holds the late window,
   // and a close takes the count back to the start of the window, so that
   // the limit lead has taken the late term for 1,024 ticks when it is late.
+  // A rank that no mode keeps pace with starts the count of its poll at the
+  // window. Its limit REFABs would keep the poll out for good, and only a
+  // readout that lowers the multiplier ends the miss.
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
       poll[r] = '0;
@@ -530,6 +530,8 @@ module bsl_refresh
       poll_near[r] = late_age_r[r] >= late_near_level;
       if (!temp_due[r] || temp_taken[r]) begin
         late_age_nxt[r] = '0;
+      end else if (rank_no_pace[r] && !poll_near[r]) begin
+        late_age_nxt[r] = late_near_level;
       end else if (!poll_open[r]) begin
         late_age_nxt[r] = poll_near[r] ? late_near_level : late_age_r[r];
       end else if (poll_near[r] && !late_token_r[r]) begin
@@ -542,24 +544,25 @@ module bsl_refresh
           || (&late_age_r[r]));
 
       // Poll no rank from a switch request to the release
-      poll[r].valid = poll_open[r] && (!audio_hold || rank_no_pace[r] || poll_late[r]);
+      poll[r].valid = poll_open[r] && (!audio_hold || poll_late[r]);
       poll[r].cmd = CMD_MRR;
       poll[r].cs = MAX_RANKS'(1) << r;
       poll[r].mr_addr = MR_TEMPERATURE;
-      if (rank_no_pace[r] || poll_late[r]) begin
+      if (poll_late[r]) begin
         poll[r].prio = MPRI_LIMIT;
       end else if (mrr_age_r[r] >= i_cfg.escalate_wait) begin
         poll[r].prio = MPRI_DRAIN;
       end else begin
         poll[r].prio = MPRI_BACKGROUND;
       end
-      poll_first[r] = poll[r].valid && (rank_no_pace[r] || poll_late[r]);
+      poll_first[r] = poll[r].valid && poll_late[r];
     end
   end
 
   // Build the ZQ step. A late step is requested at the limit class, is not
-  // held back by audio and takes the place of its rank's refresh, unless
-  // the poll of a rank in refresh miss or a late poll holds that place.
+  // held back by audio and takes the place of its rank's refresh. A late
+  // poll never holds that place at the same time, because both need the
+  // late window.
   always_comb begin
     zq_req = '0;
     zq_req.valid = i_enable && i_cfg.zq_enable && zq_busy_r && !i_rank_sr[zq_rank_r]
@@ -573,7 +576,7 @@ module bsl_refresh
     end else begin
       zq_req.prio = (zq_age_r >= i_cfg.escalate_wait) ? MPRI_DRAIN : MPRI_BACKGROUND;
     end
-    zq_first = zq_req.valid && zq_late && !poll_first[zq_rank_r];
+    zq_first = zq_req.valid && zq_late;
   end
 
   // List the requests of every source. The refresh of the rank served
@@ -1081,7 +1084,7 @@ module bsl_refresh
         (poll_late[r] && poll_open[r]) |-> poll_first[r]);
   end
   a_zq_late_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      zq_late |-> (zq_first || poll_first[zq_rank_r]));
+      zq_late |-> (zq_first && (poll_first == '0)));
   a_zq_in_turn: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       zq_passed_r <= 2'(NUM_RANKS));
   a_late_one_window: assert property (@(posedge i_clk) disable iff (!i_rst_n)

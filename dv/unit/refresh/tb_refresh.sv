@@ -112,6 +112,10 @@ module tb_refresh
   int          late_refreshes;
   longint      least_left_q;
   logic [7:0]  code [MAX_RANKS];
+  // Ranks left in refresh miss on purpose, whose debt may pass the limit and
+  // which count as ready for a switch, a window and self-refresh entry
+  logic [MAX_RANKS-1:0] miss_ranks;
+  int          limit_rank_count [MAX_RANKS];
 
   // Independent model
   int          accumulator [MAX_RANKS];
@@ -166,12 +170,12 @@ module tb_refresh
   longint      srx_cycle;
   longint      enabled_cycle;
 
-  // Poll timer of each rank and the waits of the polls of ranks in refresh miss
+  // Poll timer of each rank and the waits in ticks of the polls of ranks in
+  // refresh miss
   bit          poll_started;
   longint      poll_clock;
   int          poll_count [MAX_RANKS];
   bit          poll_due [MAX_RANKS];
-  longint      poll_due_cycle [MAX_RANKS];
   int          miss_polls [MAX_RANKS];
   longint      longest_miss_wait [MAX_RANKS];
 
@@ -537,7 +541,7 @@ module tb_refresh
           fail($sformatf("pull-in %s on rank %0d with queued work, debt %0d", cmd.cmd.name(), rank,
                          debt[rank]));
         end
-        if (cmd.prio == MPRI_LIMIT && real_ticks) begin
+        if (cmd.prio == MPRI_LIMIT && real_ticks && !miss_ranks[rank]) begin
           real left;
           left = cycles_left(debt[rank], accumulator[rank], shift[rank]);
           if (left < real'(least_left_q)) least_left_q = longint'(left);
@@ -548,6 +552,7 @@ module tb_refresh
         end
         if (cmd.prio == MPRI_LIMIT) begin
           limit_count++;
+          limit_rank_count[rank]++;
           if (limit_count <= 3) begin
             $display("cycle %0d: %s rank %0d at limit priority, model debt %0d", cycle,
                      cmd.cmd.name(), rank, debt[rank]);
@@ -751,8 +756,13 @@ module tb_refresh
                 fail($sformatf("poll of rank %0d in refresh miss at class %s", r,
                                req.prio.name()));
               end
-              if (poll_clock - poll_due_cycle[r] > longest_miss_wait[r]) begin
-                longest_miss_wait[r] = poll_clock - poll_due_cycle[r];
+              // It passes audio only after 1,024 ticks in the late window
+              if (req.prio == MPRI_LIMIT && poll_due_ticks[r] + 4 * (tick_max + 1) < 1024) begin
+                fail($sformatf("poll of rank %0d in refresh miss at the limit class after %0d ticks",
+                               r, poll_due_ticks[r]));
+              end
+              if (poll_due_ticks[r] > longest_miss_wait[r]) begin
+                longest_miss_wait[r] = poll_due_ticks[r];
               end
             end
           end
@@ -765,7 +775,6 @@ module tb_refresh
           if (!was_due && next >= int'(cfg.temp_interval)) begin
             poll_count[r] = 0;
             poll_due[r] = 1'b1;
-            poll_due_cycle[r] = poll_clock + 1;
             poll_due_ticks[r] = 0;
             poll_late_cycle[r] = -1;
           end else begin
@@ -987,14 +996,16 @@ module tb_refresh
       end
 
       // A late item may hold the late window from 1,024 ticks before it is
-      // late, and the unit takes a few cycles to drop the late lead after it
+      // late, and the poll of a rank in refresh miss from the time it falls
+      // due. The unit takes a few cycles to drop the late lead after it.
       begin
         bit near;
         int spread;
         spread = 4 * (tick_max + 1);
         near = cfg.zq_enable && zq_busy && near_late(zq_step_ticks + spread);
         for (int r = 0; r < NUM_RANKS; r++) begin
-          near |= cfg.temp_enable && poll_due[r] && near_late(poll_due_ticks[r] + spread);
+          near |= cfg.temp_enable && poll_due[r]
+              && (in_miss(r) || near_late(poll_due_ticks[r] + spread));
         end
         if (near) late_window_left = 6;
         else if (late_window_left > 0) late_window_left--;
@@ -1086,12 +1097,13 @@ module tb_refresh
           fail($sformatf("rank %0d debt %0d under the pull-in limit %0d", r, debt[r],
                          cfg.pullin_limit));
         end
-        if (debt[r] > int'(cfg.postpone_limit) && enable && cycle > enabled_cycle + 400) begin
+        if (debt[r] > int'(cfg.postpone_limit) && enable && cycle > enabled_cycle + 400
+            && !miss_ranks[r]) begin
           fail($sformatf("rank %0d debt %0d over the postponement limit %0d", r, debt[r],
                          cfg.postpone_limit));
         end
         if (cfg.enable && cycle > 20 && !rank_sr[r] && !built_sr[r] && round_done[r]
-            && exit_short(debt[r], accumulator[r], shift[r])) begin
+            && exit_short(debt[r], accumulator[r], shift[r]) && !miss_ranks[r]) begin
           fail($sformatf("rank %0d reports its round done at debt %0d, accumulator %0d, inside the lead plus tXSR",
                          r, debt[r], accumulator[r]));
         end
@@ -1108,12 +1120,13 @@ module tb_refresh
       end
 
       // Readiness is registered from the debt of the cycle before, and is
-      // low while an MR4 poll waits for its readout
+      // low while an MR4 poll waits for its readout. A rank in refresh miss
+      // counts as ready, which this model does not follow.
       if (prior_poll) switch_expected = 1'b0;
-      if (switch_ready != switch_expected) begin
+      if (switch_ready != switch_expected && miss_ranks == '0) begin
         fail($sformatf("switch ready %0b, model %0b", switch_ready, switch_expected));
       end
-      if (window_ready != window_expected) begin
+      if (window_ready != window_expected && miss_ranks == '0) begin
         fail($sformatf("window ready %0b, model %0b", window_ready, window_expected));
       end
 
@@ -1161,6 +1174,7 @@ module tb_refresh
       late_polls[r] = 0;
       longest_late_wait[r] = 0;
       longest_poll_ticks[r] = 0;
+      limit_rank_count[r] = 0;
     end
     zq_steps = 0;
     longest_zq_step = 0;
@@ -1526,16 +1540,21 @@ module tb_refresh
   endtask
 
   // Ranks in refresh miss at 4x whose limit REFABs follow one another: once
-  // the temperature falls, the next poll of each rank must go out within the
-  // wait for the held request, one request of every other rank and its own
-  // rank's tRFCab, and bring the rank back to 1x. The second round runs the
-  // same with audio on its way in almost every cycle.
+  // the temperature falls, the next poll of each rank must go out and bring
+  // the rank back to 1x. A poll in refresh miss is a late item that is late
+  // after 1,024 ticks in the late window. It may first wait while each other
+  // item holds the window once, for 1,024 ticks and its decision, and each
+  // decision waits for the held request, one request of every other rank
+  // and its own rank's tRFCab. The second round runs the same with audio on
+  // its way in almost every cycle.
   task automatic phase_poll_no_pace(bit with_audio);
+    int decide;
     int bound;
     int waited;
     bit back;
-    bound = (NUM_RANKS + 1) * ((int'(timing.rfcab) + 3) / 4 + 2) + 4;
-    $display("phase poll in refresh miss%s: tRFCab %0d tCK, poll bound %0d cycles",
+    decide = ((NUM_RANKS + 1) * ((int'(timing.rfcab) + 3) / 4 + 2) + 4) * tick_max;
+    bound = 1024 + decide + NUM_RANKS * (1024 + decide);
+    $display("phase poll in refresh miss%s: tRFCab %0d tCK, poll bound %0d ticks",
              with_audio ? " under audio" : "", timing.rfcab, bound);
     for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h05;
     set_queued('0);
@@ -1561,7 +1580,7 @@ module tb_refresh
     for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h03;
     waited = 0;
     back = 1'b0;
-    while (!back && waited < 3 * int'(cfg.temp_interval) * 2) begin
+    while (!back && waited < 4 * (int'(cfg.temp_interval) + bound) / tick_max) begin
       run_cycles(100);
       waited += 100;
       back = 1'b1;
@@ -1570,7 +1589,7 @@ module tb_refresh
     audio_per_mille = 0;
     report(with_audio ? "poll in refresh miss under audio" : "poll in refresh miss");
     for (int r = 0; r < NUM_RANKS; r++) begin
-      $display("rank %0d: %0d polls in refresh miss, longest wait from due to decision %0d cycles",
+      $display("rank %0d: %0d polls in refresh miss, longest wait from due to decision %0d ticks",
                r, miss_polls[r], longest_miss_wait[r]);
       if (shift[r] != 0) begin
         fail($sformatf("rank %0d still at shift %0d %0d cycles after the temperature fell", r,
@@ -1578,7 +1597,7 @@ module tb_refresh
       end
       if (miss_polls[r] == 0) fail($sformatf("rank %0d not polled in refresh miss", r));
       if (longest_miss_wait[r] > bound) begin
-        fail($sformatf("poll of rank %0d in refresh miss waited %0d cycles, bound %0d", r,
+        fail($sformatf("poll of rank %0d in refresh miss waited %0d ticks, bound %0d", r,
                        longest_miss_wait[r], bound));
       end
     end
@@ -1712,6 +1731,63 @@ module tb_refresh
     run_cycles(4000);
   endtask
 
+  // Rank 0 in refresh miss at 4x, rank 1 at 1x with every bank busy under
+  // audio, so that its refreshes go out at the limit class between the limit
+  // REFABs of rank 0. The stand-in scheduler decides each limit-class poll
+  // only after the wait for an in-flight read slot, F, and the next limit
+  // refresh of each rank after it as late as the specification allows.
+  // Every limit refresh of rank 1 must still reach the DRAM before its debt
+  // passes the limit.
+  task automatic phase_miss_lead();
+    int waited;
+    bit ready;
+    $display("phase poll in refresh miss against the limit lead: c %0d cycles, F %0d cycles, lead %0d and late lead %0d sixteenths",
+             limit_cycles(), slot_cycles(), lead_sixteenths(), late_lead_sixteenths());
+
+    // Take the multiplier of each rank from its first poll, with no audio
+    miss_ranks[0] = 1'b1;
+    code[0] = 8'h05;
+    code[1] = 8'h03;
+    set_queued('0);
+    audio_per_mille = 0;
+    waited = 0;
+    ready = 1'b0;
+    while (!ready && waited < 200000) begin
+      run_cycles(100);
+      waited += 100;
+      ready = in_miss(0);
+      for (int r = 0; r < NUM_RANKS; r++) ready &= (mrr_count[r] > 0) && !poll_wait[r];
+    end
+    $display("shifts %0d and %0d after %0d cycles", shift[0], shift[1], waited);
+    if (!in_miss(0)) fail("rank 0 did not reach refresh miss");
+    if (in_miss(1)) fail("rank 1 in refresh miss at 1x");
+
+    // Keep every bank busy under audio, so that rank 1 pays at the limit
+    set_queued('1);
+    audio_per_mille = 1000;
+    slow_late = 1'b1;
+    clear_stats();
+    run_cycles(int'(real'(30000) / (0.0768 * (2.0 ** point))));
+    slow_late = 1'b0;
+    audio_per_mille = 0;
+    set_queued('0);
+    report("poll in refresh miss against the limit lead");
+    $display("%0d limit refreshes of rank 1, the least time left at a limit decision %0d cycles",
+             limit_rank_count[1], least_left_q);
+    $display("rank 0: %0d polls in refresh miss; rank 1: %0d late polls, debt up to %0d, limit %0d",
+             miss_polls[0], late_polls[1], debt_high[1], cfg.postpone_limit);
+    if (!in_miss(0)) fail("rank 0 left refresh miss");
+    if (miss_polls[0] < 4) fail($sformatf("rank 0 polled %0d times in refresh miss, 4 expected at least",
+                                          miss_polls[0]));
+    if (limit_rank_count[1] < 20) begin
+      fail($sformatf("%0d limit refreshes of rank 1, 20 expected at least", limit_rank_count[1]));
+    end
+    if (debt_high[1] > int'(cfg.postpone_limit)) begin
+      fail($sformatf("rank 1 debt reached %0d, over the limit %0d", debt_high[1], cfg.postpone_limit));
+    end
+    run_cycles(4000);
+  endtask
+
   // Refresh off: a self-refresh exit owes no round, and nothing is requested
   task automatic phase_refresh_off();
     refresh_cfg_t saved;
@@ -1761,6 +1837,7 @@ module tb_refresh
     real_ticks = 1'b0;
     slow_late = 1'b0;
     least_left_q = 1 << 30;
+    miss_ranks = '0;
     poll_clock = 0;
     tick_max = 1;
     audio_per_mille = 20;
@@ -1856,6 +1933,29 @@ module tb_refresh
       model_on = 1'b1;
       phase_late_lead(code_value);
       model_on = 1'b0;
+      real_ticks = 1'b0;
+    end
+
+    // One rank in refresh miss beside one at the limit class, all-bank at
+    // 40 MHz with tRFCab of eight units at 4x, at the real tick rate
+    if ($test$plusargs("miss_lead")) begin
+      limits.delete();
+      real_ticks = 1'b1;
+      hold_rfcab = 1'b1;
+      value = REFRESH_CFG_DEFAULT;
+      value.per_bank = 1'b0;
+      value.refi_unit = 16'd191;
+      value.temp_interval = 24'd200;
+      value.zq_interval = 28'd9000;
+      value.escalate_wait = 16'd400;
+      timing.rfcab = 9'd160;
+      $display("refresh unit test: rank 0 in refresh miss beside rank 1 at the limit class, point %0d",
+               point_value);
+      reset_dut(value);
+      model_on = 1'b1;
+      phase_miss_lead();
+      model_on = 1'b0;
+      miss_ranks = '0;
       real_ticks = 1'b0;
     end
 
