@@ -221,6 +221,7 @@ module bsl_refresh
   logic                                zq_first;
   maint_req_t                          zq_req;
   logic        [WAIT_W-1:0]            late_near_level;
+  logic        [WAIT_W:0]              late_level;
   logic        [NUM_ITEMS-1:0]         item_open;
   logic        [NUM_ITEMS-1:0]         item_near;
   logic                                table_hit;
@@ -244,6 +245,30 @@ module bsl_refresh
     logic [WAIT_W:0] sum;
     sum = {1'b0, age} + (WAIT_W + 1)'(ticks);
     return sum[WAIT_W] ? '1 : sum[WAIT_W-1:0];
+  endfunction
+
+  // Step the tick count of a late item. It restarts when the item ends,
+  // starts at the window where asked, falls back to the start of the window
+  // on a close, holds while the item asks for the window without it, and
+  // otherwise adds the ticks of this cycle.
+  function automatic logic [WAIT_W-1:0] late_age_step(logic [WAIT_W-1:0] age,
+                                                      logic              restart,
+                                                      logic              to_window,
+                                                      logic              open,
+                                                      logic              near,
+                                                      logic              holder,
+                                                      logic [WAIT_W-1:0] window_start,
+                                                      logic [3:0]        ticks);
+    if (restart) return '0;
+    if (to_window && !near) return window_start;
+    if (!open) return near ? window_start : age;
+    if (near && !holder) return age;
+    return age_add(age, ticks);
+  endfunction
+
+  // Tell whether a late count has reached its threshold or saturated
+  function automatic logic late_reached(logic [WAIT_W-1:0] age, logic [WAIT_W:0] threshold);
+    return ({1'b0, age} >= threshold) || (&age);
   endfunction
 
   // Start counting when initialization completes
@@ -507,6 +532,7 @@ module bsl_refresh
     level = (WAIT_W + 1)'(i_cfg.escalate_wait) + (WAIT_W + 1)'(POLL_LATE_TICKS - LATE_WINDOW_TICKS);
     late_near_level = (level > (WAIT_W + 1)'(LATE_WINDOW_TOP)) ? LATE_WINDOW_TOP
                                                                  : level[WAIT_W-1:0];
+    late_level = (WAIT_W + 1)'(i_cfg.escalate_wait) + (WAIT_W + 1)'(POLL_LATE_TICKS);
   end
 
   // Build the MR4 poll of each rank. A poll goes at the limit class, and
@@ -528,20 +554,10 @@ module bsl_refresh
       poll_open[r] = i_enable && i_cfg.temp_enable && temp_due[r] && !mrr_wait_r[r]
           && !i_rank_sr[r] && RANK_MASK[r] && !i_pay_switch;
       poll_near[r] = late_age_r[r] >= late_near_level;
-      if (!temp_due[r] || temp_taken[r]) begin
-        late_age_nxt[r] = '0;
-      end else if (rank_no_pace[r] && !poll_near[r]) begin
-        late_age_nxt[r] = late_near_level;
-      end else if (!poll_open[r]) begin
-        late_age_nxt[r] = poll_near[r] ? late_near_level : late_age_r[r];
-      end else if (poll_near[r] && !late_token_r[r]) begin
-        late_age_nxt[r] = late_age_r[r];
-      end else begin
-        late_age_nxt[r] = age_add(late_age_r[r], i_ref_ticks);
-      end
-      poll_late[r] = late_token_r[r] && (({1'b0, late_age_r[r]}
-          >= ((WAIT_W + 1)'(i_cfg.escalate_wait) + (WAIT_W + 1)'(POLL_LATE_TICKS)))
-          || (&late_age_r[r]));
+      late_age_nxt[r] = late_age_step(late_age_r[r], !temp_due[r] || temp_taken[r],
+          rank_no_pace[r], poll_open[r], poll_near[r], late_token_r[r], late_near_level,
+          i_ref_ticks);
+      poll_late[r] = late_token_r[r] && late_reached(late_age_r[r], late_level);
 
       // Poll no rank from a switch request to the release
       poll[r].valid = poll_open[r] && (!audio_hold || poll_late[r]);
@@ -691,18 +707,9 @@ module bsl_refresh
   always_comb begin
     zq_open = i_enable && i_cfg.zq_enable && zq_busy_r && !i_rank_sr[zq_rank_r] && !i_pay_switch;
     zq_near = zq_late_age_r >= late_near_level;
-    if (!zq_busy_r || ack_zq || zq_skip) begin
-      zq_late_age_nxt = '0;
-    end else if (!zq_open) begin
-      zq_late_age_nxt = zq_near ? late_near_level : zq_late_age_r;
-    end else if (zq_near && !late_token_r[ZQ_ITEM]) begin
-      zq_late_age_nxt = zq_late_age_r;
-    end else begin
-      zq_late_age_nxt = age_add(zq_late_age_r, i_ref_ticks);
-    end
-    zq_late = zq_open && late_token_r[ZQ_ITEM] && (({1'b0, zq_late_age_r}
-        >= ((WAIT_W + 1)'(i_cfg.escalate_wait) + (WAIT_W + 1)'(POLL_LATE_TICKS)))
-        || (&zq_late_age_r));
+    zq_late_age_nxt = late_age_step(zq_late_age_r, !zq_busy_r || ack_zq || zq_skip, 1'b0, zq_open,
+        zq_near, late_token_r[ZQ_ITEM], late_near_level, i_ref_ticks);
+    zq_late = zq_open && late_token_r[ZQ_ITEM] && late_reached(zq_late_age_r, late_level);
   end
 
   // Hand the late window to one item at a time, in turn after the last
