@@ -215,6 +215,7 @@ module bsl_refresh
   logic                                ack_mrr;
   logic                                ack_zq;
   logic                                zq_skip;
+  logic                                zq_pending;
   logic                                zq_open;
   logic                                zq_near;
   logic                                zq_late;
@@ -575,14 +576,18 @@ module bsl_refresh
     end
   end
 
+  // Note a ZQ step that its rank can take. A switch payment closes the step
+  // for its late count but does not stop its request.
+  assign zq_pending = i_enable && i_cfg.zq_enable && zq_busy_r && !i_rank_sr[zq_rank_r];
+  assign zq_open = zq_pending && !i_pay_switch;
+
   // Build the ZQ step. A late step is requested at the limit class, is not
   // held back by audio and takes the place of its rank's refresh. A late
   // poll never holds that place at the same time, because both need the
   // late window.
   always_comb begin
     zq_req = '0;
-    zq_req.valid = i_enable && i_cfg.zq_enable && zq_busy_r && !i_rank_sr[zq_rank_r]
-        && (!audio_hold || zq_late);
+    zq_req.valid = zq_pending && (!audio_hold || zq_late);
     zq_req.cmd = zq_latch_r ? CMD_ZQLATCH : CMD_ZQSTART;
     zq_req.cs = MAX_RANKS'(1) << zq_rank_r;
     if (zq_late) begin
@@ -705,7 +710,6 @@ module bsl_refresh
   // a poll. A step is late after escalate_wait and 2,048 more of them, the
   // last 1,024 in the late window.
   always_comb begin
-    zq_open = i_enable && i_cfg.zq_enable && zq_busy_r && !i_rank_sr[zq_rank_r] && !i_pay_switch;
     zq_near = zq_late_age_r >= late_near_level;
     zq_late_age_nxt = late_age_step(zq_late_age_r, !zq_busy_r || ack_zq || zq_skip, 1'b0, zq_open,
         zq_near, late_token_r[ZQ_ITEM], late_near_level, i_ref_ticks);
