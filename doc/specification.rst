@@ -584,6 +584,17 @@ and its limit-class REFABs go on back to back. Only a readout that lowers
 the multiplier ends the miss, so the rank's MR4 poll goes ahead of those
 REFABs (see Poll in refresh miss).
 
+The refreshes of a rank in refresh miss give way to a limit-class refresh
+of a rank of the channel that keeps pace. While such a refresh is a
+candidate, the refresh of the rank in miss is not chosen, and a held one is
+withdrawn. Otherwise a REFAB of the rank in miss would hold the request
+register through its own ``rfcab``, the other rank would get one refresh
+per REFAB, and with ``rfcab`` near its largest value at 40 MHz it would fall
+far behind its pace. The rank in miss has already passed its limit, so
+nothing is lost by letting it wait, and the other rank keeps its limit
+lead. The poll of the rank in miss keeps its place (see Poll in refresh
+miss).
+
 The late payment of a PHY window is paid with REFAB also where per-bank
 refresh keeps pace for one rank, if the ranks of the channel taking turns
 would not gain a unit per turn (see PHY windows).

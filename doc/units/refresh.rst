@@ -478,7 +478,10 @@ withdrawn, and replaced by the best remaining candidate, in these cases:
 * it is a refresh below ``MPRI_DRAIN``, a yielding window payment, or an MRR
   or ZQ step below ``MPRI_LIMIT``, and an audio request is on its way,
 * it is an MRR and ``i_pay_switch`` is set,
-* it is a drain REFPB whose bank has taken queued work or waiting audio.
+* it is a drain REFPB whose bank has taken queued work or waiting audio,
+* it is a refresh of a rank in refresh miss, and a rank that keeps pace has
+  a limit-class refresh candidate (the rank in miss is then also left out of
+  the choice, see Refresh modes in the specification).
 
 A poll held when ``i_enable`` falls is also masked on ``o_req`` in that
 cycle, so that no MRR is decided in the first cycle of a PHY window's hold.

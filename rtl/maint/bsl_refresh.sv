@@ -190,8 +190,8 @@ module bsl_refresh
   logic        [MAX_RANKS-1:0]         poll_open;
   logic        [MAX_RANKS-1:0]         poll_near;
   logic        [MAX_RANKS-1:0]         miss_taken;
-  logic        [MAX_RANKS-1:0]         miss_behind_r;
-  logic        [MAX_RANKS-1:0]         miss_behind_nxt;
+  logic        [MAX_RANKS-1:0]         miss_behind;
+  logic        [MAX_RANKS-1:0]         miss_behind_next;
   logic        [MAX_RANKS-1:0]         temp_taken;
   logic        [MAX_RANKS-1:0]         paid;
   logic        [MAX_RANKS-1:0]         shift_load;
@@ -653,11 +653,11 @@ module bsl_refresh
         source_next[r] = rank_cand[rank_next];
         source_next_yield[r] = rank_yield[rank_next];
       end
-      if (!poll_first[rank] && !zq_here && miss_behind_r[rank]) begin
+      if (!poll_first[rank] && !zq_here && miss_behind[rank]) begin
         source[r].valid = 1'b0;
       end
       if (!(poll_first[rank_next] && !temp_taken[rank_next]) && !zq_here_next
-          && miss_behind_r[rank_next]) begin
+          && miss_behind_next[rank_next]) begin
         source_next[r].valid = 1'b0;
       end
       if (audio_hold && ((source[r].prio < MPRI_DRAIN) || source_yield[r])) begin
@@ -681,15 +681,23 @@ module bsl_refresh
   // of a rank that keeps pace. A REFAB of the rank in miss would otherwise
   // hold the request through its own rfcab, and the other rank would get one
   // refresh per REFAB, far below its pace. The rank in miss has passed its
-  // limit already, so it gives way. The flag is a cycle late, to keep it off
-  // the choice of request.
+  // limit already, so it gives way. The second set is for the list after an
+  // acknowledge, in which the paid rank shows its next candidate.
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
-      miss_behind_nxt[r] = 1'b0;
+      miss_behind[r] = 1'b0;
+      miss_behind_next[r] = 1'b0;
       for (int other = 0; other < MAX_RANKS; other++) begin
-        if ((other != r) && rank_no_pace[r] && !rank_no_pace[other] && rank_cand[other].valid
-            && (rank_cand[other].prio == MPRI_LIMIT)) begin
-          miss_behind_nxt[r] = 1'b1;
+        maint_req_t cand_next;
+        cand_next = (is_refresh(req_r.cmd) && req_r.cs[other]) ? rank_cand_paid[other]
+            : rank_cand[other];
+        if ((other != r) && no_pace_r[r] && !no_pace_r[other]) begin
+          if (rank_cand[other].valid && (rank_cand[other].prio == MPRI_LIMIT)) begin
+            miss_behind[r] = 1'b1;
+          end
+          if (cand_next.valid && (cand_next.prio == MPRI_LIMIT)) begin
+            miss_behind_next[r] = 1'b1;
+          end
         end
       end
     end
@@ -798,7 +806,7 @@ module bsl_refresh
         || (audio_hold && (is_refresh(req_r.cmd) ? ((req_r.prio < MPRI_DRAIN) || req_yield_r)
                                                  : (req_r.prio < MPRI_LIMIT)))
         || ((req_r.cmd == CMD_MRR) && i_pay_switch)
-        || (is_refresh(req_r.cmd) && ((req_r.cs & miss_behind_r) != '0))
+        || (is_refresh(req_r.cmd) && ((req_r.cs & miss_behind) != '0))
         || repick);
     escalate = held && is_refresh(req_r.cmd) && (wait_r >= i_cfg.escalate_wait)
         && (req_r.prio == MPRI_BACKGROUND);
@@ -958,7 +966,6 @@ module bsl_refresh
       req_yield_r <= 1'b0;
       limit_banks_r <= '0;
       no_pace_r <= '0;
-      miss_behind_r <= '0;
       err_refresh_miss_r <= '0;
       multiple_r <= '0;
       blackout_r <= '0;
@@ -1003,7 +1010,6 @@ module bsl_refresh
       req_yield_r <= req_yield_nxt;
       limit_banks_r <= limit_banks_nxt;
       no_pace_r <= rank_no_pace;
-      miss_behind_r <= miss_behind_nxt;
       err_refresh_miss_r <= err_refresh_miss_nxt;
       multiple_r <= multiple_nxt;
       blackout_r <= blackout_nxt;
