@@ -1141,10 +1141,11 @@ it due, and check that it is at ``MPRI_LIMIT``, not before it has been due
 for 1,024 ticks, that it is decided within 1,024 ticks plus ``d``, plus
 1,024 ticks and ``d`` for each other late item that can hold the late window
 first, where ``d`` is ``(R + 1) * (ceil(rfcab / 4) + 2) + 4`` cycles of the
-most ticks per cycle, and that every rank is back at 1x within four times
-the poll interval and that bound. They leave out the debt, class and
-readiness checks of the other tests, because a rank in refresh miss passes
-its limit.
+most ticks per cycle, and that every rank is back at 1x within as many
+cycles as four times the poll interval and that bound in ticks, divided by
+the most ticks per cycle. They leave out the debt, class and readiness
+checks of the other tests, because a rank in refresh miss passes its
+limit.
 
 ``refresh_miss_lead`` runs two ranks in all-bank mode at 40 MHz with
 ``rfcab`` of 160 tCK and reference ticks at the real rate of the point.
