@@ -366,10 +366,12 @@ module bsl_refresh
     lead_late_all_nxt = late_sixteenths(path_late_all, i_point) + LATE_W'(TICK_SIXTEENTHS);
   end
 
-  // Give the limit compare the late lead while a late item holds the window
+  // Give the limit compare the late lead while a late item holds the window.
+  // Beside a rank in refresh miss, take the all-bank late lead, because the
+  // poll of that rank waits out the rfcab of its last REFAB.
   always_comb begin
     if (late_token_r != '0) begin
-      lead_limit_nxt = lead_late_r;
+      lead_limit_nxt = (no_pace_r != '0) ? lead_late_all_r : lead_late_r;
       lead_limit_all_nxt = lead_late_all_r;
     end else begin
       lead_limit_nxt = LATE_W'(lead_r);
