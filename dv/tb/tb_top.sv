@@ -475,7 +475,7 @@ module tb_top
 
   // Select and run the test
   initial begin
-    bsl_late_tests tests;
+    bsl_soak_tests tests;
     string name;
     longint unsigned limit;
     tb_if.num_channels = NUM_CHANNELS;

@@ -23,5 +23,6 @@ package bsl_top_test_pkg;
   `include "bsl_release_tests.svh"
   `include "bsl_gap_tests.svh"
   `include "bsl_late_tests.svh"
+  `include "bsl_soak_tests.svh"
 
 endpackage
