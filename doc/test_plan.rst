@@ -1834,6 +1834,73 @@ guard and the reference model judge every one of them.
        reference model predicts, the device models' refresh accounting and
        the audio guard hold
 
+Refresh soak tests
+------------------
+
+These tests are the lines of ``dv/lists/top_soak.list``. Each runs the
+power-up sequence and the device models' refresh accounting with a grace of
+one reference tick and four cycles at 40 MHz (140.7 ns), and prints the
+device debt of every rank, owed in real time less issued, with its lowest
+and highest value since the last print. The device debt is taken from the
+time that the model gives before the postponement limit. The self-refresh
+and reference-fault tests program per-bank refresh, ``refi_unit`` 64 (a unit
+of 163 ns at 1x), a pull-in limit of 1 and the smallest postponement limit at
+which a refresh raised at a debt of one still has the limit lead of 40 MHz
+at 1x (4 in the small build, 6 in the large one), so that a drift of the
+refresh unit's count against real time reaches a limit soonest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked
+   * - ``soak_sr``
+     - self-refresh after 8 idle ticks, power-down off. 100 rounds: every
+       rank enters self-refresh by its idle timer, each rank is woken by one
+       read in turn, and one random 64-byte read or write per rank follows.
+       Two legs of rounds at 320 MHz and two at 40 MHz alternate, with
+       switches through self-refresh between them and back to 320 MHz at
+       the end. The small build runs 40 rounds of each 50 at 320 MHz and the
+       large build, which simulates several times slower, 15. Before a
+       switch, idle entry is turned off and every sleeping rank is woken, so
+       that the switch makes the entries. The testbench measures the cycles
+       from a wake read to its SRX and launches the next wake read of the
+       rank so that the SRX lands in the DFI cycle that holds a reference
+       edge. For every SRE and SRX it takes the split that the
+       specification (Maintenance, Temperature multiplier) gives, from the
+       last reference edge before the SRE's DFI cycle to the SRE, and from
+       the period start of the first edge in or after the SRX's DFI cycle to
+       the SRX, and prints the sum per rank every five rounds
+     - no device violation, every rank at least 100 SRE, no SRX of a rank
+       that no read, wake or switch asked for
+   * - ``soak_ref_fault``
+     - 32 resets of the reference domain alone, 16 at 320 MHz and 16 at
+       40 MHz after a switch through self-refresh, of 1 to 200 ticks, each
+       asserted 0.5 to 2 us into random traffic and followed by 2.5 us idle
+     - IRQ_STATUS.REF_FAULT after every reset, no device violation, the
+       debt printed after every reset
+   * - ``soak_ref_miss``
+     - large build. At 40 MHz, ``rfcab`` 511 tCK, ``pbr2pbr`` 20 tCK,
+       ``refi_unit`` 160, limits +16 and -8, MR4 polled every 300 ticks and
+       escalated after 50. Random 64-byte reads from every best-effort port
+       to rank 1 of channel 0 (and from port 1 to channel 1), until a
+       refresh of rank 1 reaches the limit class. Then every MR4 poll of
+       rank 0 reads a 4x code and every poll of rank 1 a 1x code: the
+       testbench follows the refresh unit's MRR request and its decision,
+       and changes the device model's code after each MRR reaches it. At 4x
+       ``rfcab`` is over eight units and rank 0 is in refresh miss, while
+       rank 1 keeps pace by either mode at 1x. Six polls of rank 0 follow.
+       The device models run with ``+expect_violations=0`` and the test
+       judges their crossings per rank
+     - IRQ_STATUS.REF_MISS set once, the interrupt output high, the capture
+       of source REF_MISS with channel 0 in ADDR, rank 0 in PORT and shift
+       +2 in INFO, rank 0 at shift +2 and rank 1 at 0 after the polls, at
+       least six polls of rank 0 on the DFI, a limit-class refresh of rank 1
+       during the polls, no device rank past its pull-in limit, no device
+       rank other than rank 0 of channel 0 past its postponement limit, and
+       no other device violation
+
 Measurements
 ------------
 
@@ -1953,7 +2020,8 @@ still stands against it.
    * - interrupt status, enable, output and error captures
      - ``top_irq_errors``, ``top_ref_reset``, ``top_maint_training_*``,
        ``top_maint_phy_error``, ``top_sw_timeout``, ``top_feat_err_channel``,
-       ``top_maint_phy_stuck_*``, ``top_maint_poll_no_pace``
+       ``top_maint_phy_stuck_*``, ``top_maint_poll_no_pace``,
+       ``top_soak_ref_miss_large``
      - ``regs_*``
      - top level
    * - per-port latency and bandwidth counters
@@ -2012,10 +2080,14 @@ still stands against it.
      - the device models' refresh accounting in every test,
        ``top_maint_refresh_*``, ``top_maint_limit_*``,
        ``top_maint_temp_drift*``, the refresh rule tests,
-       ``top_sw_blackout_4x``
+       ``top_sw_blackout_4x``, ``top_soak_sr_*``, ``top_soak_ref_fault_*``,
+       ``top_soak_ref_miss_large``
      - ``refresh_*``, ``reftime_*``
      - top level, a late MR4 poll can pass the limit (no test), the pull-in
-       limit passed after reference resets at 80 and 40 MHz
+       limit passed after reference resets at 80 and 40 MHz, the pull-in
+       limit passed after many self-refreshes (``top_soak_sr_*``), the
+       other rank of a rank in refresh miss past its postponement limit
+       (``top_soak_ref_miss_large``)
    * - no best-effort request passes waiting audio, and audio never waits
        behind a refresh that could be postponed
      - the audio guard in every test, ``top_r1_audio_masked``,

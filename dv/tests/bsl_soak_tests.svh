@@ -316,12 +316,12 @@ class bsl_soak_tests extends bsl_late_tests;
   // reference edge. The refresh unit then counts the tick of that edge, the
   // whole period before it, from the exit on, so the split of every exit goes
   // the same way.
-  task soak_wake(int c, int r, int tag);
+  task soak_wake(int c, int r, int tag, output bsl_axi_txn t);
     int k;
     int srx_before;
     real launch_ns;
     real period_ns;
-    bsl_axi_txn t;
+    t = null;
     k = soak_wake_cycles[point_now][c][r];
     period_ns = 3.125 * real'(1 << point_now);
     if (k >= 0) begin
@@ -359,7 +359,6 @@ class bsl_soak_tests extends bsl_late_tests;
                        c, r, measured, point_now, k));
       soak_wake_cycles[point_now][c][r] = measured;
     end
-    wait_done(t, 20000);
   endtask
 
   // Random 64-byte reads and writes to every rank, then a drain
@@ -390,6 +389,15 @@ class bsl_soak_tests extends bsl_late_tests;
   // makes the entries itself
   task soak_switch(int target);
     reg_write(REG_POWER_CTRL, {30'h0, 1'b0, power_cfg.pd_enable});
+    for (int c = 0; c < num_channels; c++) begin
+      for (int r = 0; r < num_ranks; r++) begin
+        if (soak_in_sr[c][r]) begin
+          bsl_axi_txn t;
+          t = read_block(be_port(c * num_ranks + r), dram_addr(c, r, 0, 500, 0), 64, 0);
+          wait_done(t, 20000);
+        end
+      end
+    end
     run_switch(target, 0, 60000.0);
     reg_write(REG_POWER_CTRL, {30'h0, power_cfg.sr_enable, power_cfg.pd_enable});
   endtask
@@ -404,10 +412,11 @@ class bsl_soak_tests extends bsl_late_tests;
     int rounds_40;
     int round;
     bit reached;
+    bsl_axi_txn wakes[$];
     rounds_320 = (num_channels == 1) ? 40 : 15;
     rounds_40 = SOAK_SR_ROUNDS / 2 - rounds_320;
-    switch_setup(1, 2, 2);
     soak_watch();
+    switch_setup(1, 2, 2);
     note($sformatf("per-bank refresh, refi_unit %0d (a unit is %0.1f ns at 1x), limits +%0d -%0d, self-refresh after %0d idle ticks, device grace %0.1f ns, %0d and %0d rounds at 320 and 40 MHz, twice",
                    refresh_cfg.refi_unit, programmed_trefi_ns() / 8.0, refresh_cfg.postpone_limit,
                    refresh_cfg.pullin_limit, power_cfg.sr_idle, refresh_grace_ns, rounds_320, rounds_40));
@@ -421,8 +430,15 @@ class bsl_soak_tests extends bsl_late_tests;
         check(reached, $sformatf("round %0d: not every rank in self-refresh within 30 us", round));
         if (!reached) return;
         repeat ($urandom_range(16, 1)) @(posedge tb.clk);
-        for (int c = 0; c < num_channels; c++)
-          for (int r = 0; r < num_ranks; r++) soak_wake(c, r, round * 8 + c * 2 + r);
+        wakes.delete();
+        for (int c = 0; c < num_channels; c++) begin
+          for (int r = 0; r < num_ranks; r++) begin
+            bsl_axi_txn t;
+            soak_wake(c, r, round * 8 + c * 2 + r, t);
+            if (t != null) wakes.push_back(t);
+          end
+        end
+        foreach (wakes[k]) wait_done(wakes[k], 20000);
         if (round % SOAK_SR_PRINT == 0) print_debts($sformatf("round %0d at point %0d", round, point_now));
         require_clean($sformatf("round %0d", round));
         soak_burst(1);
