@@ -1877,15 +1877,16 @@ refresh unit's count against real time reaches a limit soonest.
    * - ``soak_ref_fault``
      - 32 resets of the reference domain alone, 16 at 320 MHz and 16 at
        40 MHz after a switch through self-refresh, of 1 to 200 ticks, each
-       asserted 0.5 to 2 us into random traffic and followed by 2.5 us idle
+       asserted 0.3 to 1.3 us into random traffic and followed by 1.5 us
+       idle, in which refresh pulls in to its limit
      - IRQ_STATUS.REF_FAULT after every reset, no device violation, the
        debt printed after every reset
    * - ``soak_ref_miss``
      - large build. At 40 MHz, ``rfcab`` 511 tCK, ``pbr2pbr`` 20 tCK,
        ``refi_unit`` 160, limits +16 and -8, MR4 polled every 300 ticks and
-       escalated after 50. Random 64-byte reads from every best-effort port
-       to rank 1 of channel 0 (and from port 1 to channel 1), until a
-       refresh of rank 1 reaches the limit class. Then every MR4 poll of
+       escalated after 50. Random 64-byte reads, six queued per port, from
+       ports 2 and 3 to rank 1 of channel 0 and from port 1 to channel 1,
+       until a refresh of rank 1 reaches the limit class. Then every MR4 poll of
        rank 0 reads a 4x code and every poll of rank 1 a 1x code: the
        testbench follows the refresh unit's MRR request and its decision,
        and changes the device model's code after each MRR reaches it. At 4x

@@ -482,7 +482,7 @@ class bsl_soak_tests extends bsl_late_tests;
       ticks = lengths[k % 16];
       clear_irq(32'h1);
       traffic_begin(4);
-      wait_ns(500.0 + real'($urandom_range(1500, 0)));
+      wait_ns(300.0 + real'($urandom_range(1000, 0)));
       reference_reset(1);
       wait_ns(REF_TICK_NS * real'(ticks) - 20.0);
       reference_reset(0);
@@ -492,7 +492,7 @@ class bsl_soak_tests extends bsl_late_tests;
       read_irq_status(status);
       check(status[0], $sformatf("reset %0d: IRQ_STATUS.REF_FAULT not set after a reference reset of %0d ticks",
                                  k, ticks));
-      wait_ns(2500.0);
+      wait_ns(1500.0);
       print_debts($sformatf("after reference reset %0d of %0d ticks at point %0d", k, ticks, point_now));
       require_clean($sformatf("after reference reset %0d", k));
     end
