@@ -2085,9 +2085,9 @@ still stands against it.
        ``top_soak_ref_miss_large``
      - ``refresh_*``, ``reftime_*``
      - top level, a late MR4 poll can pass the limit (no test), the pull-in
-       limit passed after reference resets at 80 and 40 MHz, the pull-in
-       limit passed after many self-refreshes (``top_soak_sr_*``), the
-       other rank of a rank in refresh miss past its postponement limit
+       limit passed after reference resets at 80 and 40 MHz, a limit
+       passed after many self-refreshes (``top_soak_sr_*``), the other rank
+       of a rank in refresh miss past its postponement limit
        (``top_soak_ref_miss_large``)
    * - no best-effort request passes waiting audio, and audio never waits
        behind a refresh that could be postponed
@@ -2131,9 +2131,12 @@ still stands against it.
    * - power-down and self-refresh on idle timers, wake for audio
      - ``top_maint_refresh_power``, ``top_maint_pd_rank_large``,
        ``top_maint_sr_audio_entry``, ``top_maint_sr_phase*``,
-       ``top_maint_refresh_off_power``, ``top_switch_asleep``
+       ``top_maint_refresh_off_power``, ``top_switch_asleep``,
+       ``top_soak_sr_*``
      - ``power_*``
-     - top level
+     - top level, an SRE against the power unit's round assertion at
+       40 MHz, followed by an SRX that nothing asked for
+       (``top_soak_sr_*``)
    * - operating-point switch: drain, precharge, self-refresh or idle,
        handshakes, timing swap, MRW table
      - ``top_sw_*``, ``top_maint_switch_debt_40``,
@@ -2160,10 +2163,11 @@ still stands against it.
      - ``top_reset``, ``top_edge_first_cycle``, ``top_ref_reset``,
        ``top_maint_power_up*``, ``top_maint_refresh_ref_reset``,
        ``top_edge_reset_handshake``, ``top_random_start``,
-       ``top_ref_reset_switch``
+       ``top_ref_reset_switch``, ``top_soak_ref_fault_*``
      - the reset tests of each unit list
      - top level, refresh and audio rules broken after reference resets at
-       80 and 40 MHz
+       80 and 40 MHz, a reference reset of one tick fails an assertion of
+       the reference time unit (``top_soak_ref_fault_*``)
    * - audio read latency at most 150 cycles
      - ``top_r6_audio_latency``, ``top_maint_audio_latency``,
        ``top_maint_update_windows``, ``top_audio_window_*``,
