@@ -2,7 +2,7 @@
 
 class bsl_soak_tests extends bsl_late_tests;
 
-  // Self-refresh entries and exits per rank, and the points they run at
+  // Self-refresh rounds, and the rounds between two prints of the debt
   localparam int SOAK_SR_ROUNDS = 100;
   localparam int SOAK_SR_PRINT = 5;
 
@@ -677,7 +677,8 @@ class bsl_soak_tests extends bsl_late_tests;
     end
     soak_reads_end();
     drain(100000);
-    note($sformatf("%0d hot readouts of rank 0 and %0d nominal readouts of rank 1", soak_hot_reads, soak_cool_reads));
+    note($sformatf("%0d hot readouts of rank 0 and %0d nominal readouts of rank 1, %0d MRRs out of decision order",
+                   soak_hot_reads, soak_cool_reads, soak_code_slips));
     check(seen_mrr[0][0].size() - mrr_before >= SOAK_MISS_POLLS,
           $sformatf("%0d MR4 polls of rank 0 on the DFI in the miss", seen_mrr[0][0].size() - mrr_before));
     check(limit_raised[1].size() - limit_before > 0, "no limit-class refresh of rank 1 during the polls");
