@@ -657,9 +657,14 @@ class bsl_soak_tests extends bsl_late_tests;
     for (int i = 0; i < SOAK_MISS_POLLS; i++) begin
       int polled;
       polled = seen_mrr[0][0].size();
-      stop_at = tb.now_ns + real'(2 * interval_cycles) * 25.0;
+      // A poll in refresh miss is decided within about 3,100 open ticks and
+      // three times 11.4 us of falling due when both other items of the
+      // channel hold the late window first (specification, Poll in refresh
+      // miss)
+      stop_at = tb.now_ns + real'(2 * interval_cycles) * 25.0 + 3100.0 * 40.69 + 3.0 * 11400.0;
       while (seen_mrr[0][0].size() == polled && tb.now_ns < stop_at) @(posedge tb.clk);
-      check(seen_mrr[0][0].size() != polled, $sformatf("poll %0d: no MR4 poll of rank 0 within two intervals", i));
+      check(seen_mrr[0][0].size() != polled,
+            $sformatf("poll %0d: no MR4 poll of rank 0 within two intervals, the late window and the bound", i));
       note($sformatf("poll %0d: rank 1 device debt %0.2f, least time left %0.1f ns, highest debt %0.2f, %0d limit-class refreshes of rank 1, %0d REFAB of rank 0",
                      i, device_debt(0, 1), soak_left_least, soak_debt_most, limit_raised[1].size() - limit_before,
                      seen_refab[0][0] - refab_before));
