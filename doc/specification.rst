@@ -627,7 +627,10 @@ as it falls due, because its MRR may wait for an in-flight read slot, which
 the limit lead does not count. While the poll holds the window the limit
 class takes the late lead, which counts that wait and the poll as one more
 request, so a limit-class refresh of the other rank still reaches the DRAM
-within its lead. A poll in refresh miss and a late item of the other rank
+within its lead. Because the MRR of a rank in refresh miss can also
+wait out the ``rfcab`` of that rank's last REFAB, the late lead is then the
+all-bank late lead for every rank of the channel, as long as a rank of the
+channel is in refresh miss and an item holds the window. A poll in refresh miss and a late item of the other rank
 pending at once would each add a request ahead of such a refresh, which one
 late term does not cover, and the window serves them one at a time. The
 poll asks for the window when it falls due and not ahead of it, so that the
