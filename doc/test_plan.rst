@@ -1167,12 +1167,38 @@ keeps pace with at 4x, and a scheduler model that also holds every command
 to a rank for ``rfcab`` after its REFAB. Every rank goes to 4x and past its
 postponement limit, where the limit-class REFABs follow one another. The
 temperature then falls, once without audio and once with audio pending in
-almost every cycle. The tests time each poll of a rank in refresh miss from
-the cycle in which its interval, counted from the settings, makes it due,
-and check that it is at ``MPRI_LIMIT``, that it is decided within ``(R + 1)
-* (ceil(rfcab / 4) + 2) + 4`` cycles, and that every rank is back at 1x
-within three poll intervals. They leave out the debt, class and readiness
-checks of the other tests, because a rank in refresh miss passes its limit.
+almost every cycle. The tests time each poll of a rank in refresh miss in
+ticks from the cycle in which its interval, counted from the settings, makes
+it due, and check that it is at ``MPRI_LIMIT``, not before it has been due
+for 1,024 ticks, that it is decided within 1,024 ticks plus ``d``, plus
+1,024 ticks and ``d`` for each other late item that can hold the late window
+first, where ``d`` is ``(R + 1) * (ceil(rfcab / 4) + 2) + 4`` cycles of the
+most ticks per cycle, and that every rank is back at 1x within as many
+cycles as four times the poll interval and that bound in ticks, divided by
+the most ticks per cycle. They leave out the debt, class and readiness
+checks of the other tests, because a rank in refresh miss passes its
+limit.
+
+``refresh_miss_lead`` runs two ranks in all-bank mode at 40 MHz with
+``rfcab`` of 160 tCK and reference ticks at the real rate of the point.
+Rank 0 reads 4x, where ``rfcab`` is more than eight units, so it is in
+refresh miss and its limit-class REFABs follow one another, and rank 1
+reads 1x. The scheduler model holds every command to a rank for ``rfcab``
+after its REFAB. Every bank is then queued and audio is pending as in
+``refresh_poll_audio``, with a poll every 200 ticks and a ZQ sequence every
+9,000 ticks, so that rank 1 pays at the limit class between the REFABs of
+rank 0 while its own polls and the ZQ steps go late beside the polls in
+refresh miss. The scheduler model decides a limit-class MRR ``c + F``
+cycles after it is presented and the next limit-class refresh of each rank
+``c`` cycles after it, as in ``refresh_late_lead``. With every check of the
+other tests on for rank 1, and the class allowed to rise at the late lead
+while a late item or a poll in refresh miss can hold the late window, the
+test checks that every limit-class refresh of rank 1 is decided at least
+``DECISION_TO_DFI`` cycles before its debt would pass ``postpone_limit``,
+that its debt never passes it, that no poll in refresh miss is at the limit
+class before it has been due for 1,024 ticks, and that rank 0 takes at least
+four polls in refresh miss. It fails on an RTL whose poll in refresh miss
+goes to the limit class without the late lead.
 
 ``refresh_poll_audio`` (two ranks) and ``refresh_poll_audio_one_rank`` run
 per-bank at 40 MHz and 1x, where every rank keeps pace, with
@@ -1723,15 +1749,18 @@ the number of ranks and the refresh settings that the test programs.
      - 40 MHz and an MR4 readout of 4x, then a set with ``rfcab`` of ten
        units (195 tCK), ``pbr2pbr`` 127 and ``rfcpb`` 255 committed and put
        in force by a switch to 320 MHz and back, so that neither refresh
-       mode keeps pace on any rank. Polls every 200 ticks, longer than the
-       poll bound. Best-effort traffic on every port and audio reads on
-       port 0 (one every 40 cycles, at most two outstanding). The device
-       accounting and the audio guard are off, because the DRAM cannot be
-       refreshed in time. After REF_MISS, 30 us at 4x, then a code for 1x
+       mode keeps pace on any rank. Polls every 200 ticks. Best-effort
+       traffic on every port and audio reads on port 0 (one every 40
+       cycles, at most two outstanding). The device accounting and the
+       audio guard are off, because the DRAM cannot be refreshed in time.
+       After REF_MISS, 30 us and one poll wait at 4x, then a code for 1x
      - IRQ_STATUS.REF_MISS within 40 us, at most one poll interval plus the
-       bound of the specification's Poll in refresh miss between two MR4
+       poll wait between two MR4
        polls of a rank from one interval after the miss was seen, and from
-       the fall to the next poll of every rank, every rank at shift 0 in
+       the fall to the next poll of every rank, where the poll wait is
+       1,024 ticks and the bound of the specification's Poll in refresh
+       miss for the poll and for each other late item of the channel, plus
+       5 cycles, every rank at shift 0 in
        REF_STATUS within 20 us, then every request completes and a switch
        to 320 MHz ends, no device violation
    * - ``maint_ctrlupd_audio``
@@ -1866,6 +1895,74 @@ guard and the reference model judge every one of them.
        reference model predicts, the device models' refresh accounting and
        the audio guard hold
 
+Refresh soak tests
+------------------
+
+These tests are the lines of ``dv/lists/top_soak.list``. Each runs the
+power-up sequence and the device models' refresh accounting with a grace of
+one reference tick and four cycles at 40 MHz (140.7 ns), and prints the
+device debt of every rank, owed in real time less issued, with its lowest
+and highest value since the last print. The device debt is taken from the
+time that the model gives before the postponement limit. The self-refresh
+and reference-fault tests program per-bank refresh, ``refi_unit`` 64 (a unit
+of 163 ns at 1x), a pull-in limit of 1 and the smallest postponement limit at
+which a refresh raised at a debt of one still has the limit lead of 40 MHz
+at 1x (4 in the small build, 6 in the large one), so that a drift of the
+refresh unit's count against real time reaches a limit soonest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked
+   * - ``soak_sr``
+     - self-refresh after 8 idle ticks, power-down off. 100 rounds: every
+       rank enters self-refresh by its idle timer, each rank is woken by one
+       read in turn, and one random 64-byte read or write per rank follows.
+       Two legs of rounds at 320 MHz and two at 40 MHz alternate, with
+       switches through self-refresh between them and back to 320 MHz at
+       the end. The small build runs 40 rounds of each 50 at 320 MHz and the
+       large build, which simulates several times slower, 15. Before a
+       switch, idle entry is turned off and every sleeping rank is woken, so
+       that the switch makes the entries. The testbench measures the cycles
+       from a wake read to its SRX and launches the next wake read of the
+       rank so that the SRX lands in the DFI cycle that holds a reference
+       edge. For every SRE and SRX it takes the split that the
+       specification (Maintenance, Temperature multiplier) gives, from the
+       last reference edge before the SRE's DFI cycle to the SRE, and from
+       the period start of the first edge in or after the SRX's DFI cycle to
+       the SRX, and prints the sum per rank every five rounds
+     - no device violation, every rank at least 100 SRE, no SRX of a rank
+       that no read, wake or switch asked for
+   * - ``soak_ref_fault``
+     - 32 resets of the reference domain alone, 16 at 320 MHz and 16 at
+       40 MHz after a switch through self-refresh, of 1 to 200 ticks, each
+       asserted 0.3 to 1.3 us into random traffic and followed by 1.5 us
+       idle, in which refresh pulls in to its limit
+     - IRQ_STATUS.REF_FAULT after every reset, no device violation, the
+       debt printed after every reset
+   * - ``soak_ref_miss``
+     - large build. At 40 MHz, ``rfcab`` 511 tCK, ``pbr2pbr`` 20 tCK,
+       ``refi_unit`` 160, limits +16 and -8, MR4 polled every 300 ticks and
+       escalated after 50. Random 64-byte reads, six queued per port, from
+       ports 2 and 3 to rank 1 of channel 0 and from port 1 to channel 1,
+       until a refresh of rank 1 reaches the limit class. Then every MR4 poll of
+       rank 0 reads a 4x code and every poll of rank 1 a 1x code: the
+       testbench follows the refresh unit's MRR request and its decision,
+       and changes the device model's code after each MRR reaches it. At 4x
+       ``rfcab`` is over eight units and rank 0 is in refresh miss, while
+       rank 1 keeps pace by either mode at 1x. Six polls of rank 0 follow.
+       The device models run with ``+expect_violations=0`` and the test
+       judges their crossings per rank
+     - IRQ_STATUS.REF_MISS set once, the interrupt output high, the capture
+       of source REF_MISS with channel 0 in ADDR, rank 0 in PORT and shift
+       +2 in INFO, rank 0 at shift +2 and rank 1 at 0 after the polls, at
+       least six polls of rank 0 on the DFI, a limit-class refresh of rank 1
+       during the polls, no device rank past its pull-in limit, no device
+       rank other than rank 0 of channel 0 past its postponement limit, and
+       no other device violation
+
 Measurements
 ------------
 
@@ -1985,7 +2082,8 @@ still stands against it.
    * - interrupt status, enable, output and error captures
      - ``top_irq_errors``, ``top_ref_reset``, ``top_maint_training_*``,
        ``top_maint_phy_error``, ``top_sw_timeout``, ``top_feat_err_channel``,
-       ``top_maint_phy_stuck_*``, ``top_maint_poll_no_pace``
+       ``top_maint_phy_stuck_*``, ``top_maint_poll_no_pace``,
+       ``top_soak_ref_miss_large``
      - ``regs_*``
      - top level
    * - per-port latency and bandwidth counters
@@ -2044,10 +2142,14 @@ still stands against it.
      - the device models' refresh accounting in every test,
        ``top_maint_refresh_*``, ``top_maint_limit_*``,
        ``top_maint_temp_drift*``, the refresh rule tests,
-       ``top_sw_blackout_4x``
+       ``top_sw_blackout_4x``, ``top_soak_sr_*``, ``top_soak_ref_fault_*``,
+       ``top_soak_ref_miss_large``
      - ``refresh_*``, ``reftime_*``
      - top level, a late MR4 poll can pass the limit (no test), the pull-in
-       limit passed after reference resets at 80 and 40 MHz
+       limit passed after reference resets at 80 and 40 MHz, a limit
+       passed after many self-refreshes (``top_soak_sr_*``), the other rank
+       of a rank in refresh miss past its postponement limit
+       (``top_soak_ref_miss_large``)
    * - no best-effort request passes waiting audio, and audio never waits
        behind a refresh that could be postponed
      - the audio guard in every test, ``top_r1_audio_masked``,
@@ -2090,9 +2192,12 @@ still stands against it.
    * - power-down and self-refresh on idle timers, wake for audio
      - ``top_maint_refresh_power``, ``top_maint_pd_rank_large``,
        ``top_maint_sr_audio_entry``, ``top_maint_sr_phase*``,
-       ``top_maint_refresh_off_power``, ``top_switch_asleep``
+       ``top_maint_refresh_off_power``, ``top_switch_asleep``,
+       ``top_soak_sr_*``
      - ``power_*``
-     - top level
+     - top level, an SRE against the power unit's round assertion at
+       40 MHz, followed by an SRX that nothing asked for
+       (``top_soak_sr_*``)
    * - operating-point switch: drain, precharge, self-refresh or idle,
        handshakes, timing swap, MRW table
      - ``top_sw_*``, ``top_maint_switch_debt_40``,
@@ -2119,10 +2224,11 @@ still stands against it.
      - ``top_reset``, ``top_edge_first_cycle``, ``top_ref_reset``,
        ``top_maint_power_up*``, ``top_maint_refresh_ref_reset``,
        ``top_edge_reset_handshake``, ``top_random_start``,
-       ``top_ref_reset_switch``
+       ``top_ref_reset_switch``, ``top_soak_ref_fault_*``
      - the reset tests of each unit list
      - top level, refresh and audio rules broken after reference resets at
-       80 and 40 MHz
+       80 and 40 MHz, a reference reset of one tick fails an assertion of
+       the reference time unit (``top_soak_ref_fault_*``)
    * - audio read latency at most 150 cycles
      - ``top_r6_audio_latency``, ``top_maint_audio_latency``,
        ``top_maint_update_windows``, ``top_audio_window_*``,

@@ -190,6 +190,8 @@ module bsl_refresh
   logic        [MAX_RANKS-1:0]         poll_open;
   logic        [MAX_RANKS-1:0]         poll_near;
   logic        [MAX_RANKS-1:0]         miss_taken;
+  logic        [MAX_RANKS-1:0]         miss_behind;
+  logic        [MAX_RANKS-1:0]         miss_behind_next;
   logic        [MAX_RANKS-1:0]         temp_taken;
   logic        [MAX_RANKS-1:0]         paid;
   logic        [MAX_RANKS-1:0]         shift_load;
@@ -215,12 +217,14 @@ module bsl_refresh
   logic                                ack_mrr;
   logic                                ack_zq;
   logic                                zq_skip;
+  logic                                zq_pending;
   logic                                zq_open;
   logic                                zq_near;
   logic                                zq_late;
   logic                                zq_first;
   maint_req_t                          zq_req;
   logic        [WAIT_W-1:0]            late_near_level;
+  logic        [WAIT_W:0]              late_level;
   logic        [NUM_ITEMS-1:0]         item_open;
   logic        [NUM_ITEMS-1:0]         item_near;
   logic                                table_hit;
@@ -244,6 +248,30 @@ module bsl_refresh
     logic [WAIT_W:0] sum;
     sum = {1'b0, age} + (WAIT_W + 1)'(ticks);
     return sum[WAIT_W] ? '1 : sum[WAIT_W-1:0];
+  endfunction
+
+  // Step the tick count of a late item. It restarts when the item ends,
+  // starts at the window where asked, falls back to the start of the window
+  // on a close, holds while the item asks for the window without it, and
+  // otherwise adds the ticks of this cycle.
+  function automatic logic [WAIT_W-1:0] late_age_step(logic [WAIT_W-1:0] age,
+                                                      logic              restart,
+                                                      logic              to_window,
+                                                      logic              open,
+                                                      logic              near,
+                                                      logic              holder,
+                                                      logic [WAIT_W-1:0] window_start,
+                                                      logic [3:0]        ticks);
+    if (restart) return '0;
+    if (to_window && !near) return window_start;
+    if (!open) return near ? window_start : age;
+    if (near && !holder) return age;
+    return age_add(age, ticks);
+  endfunction
+
+  // Tell whether a late count has reached its threshold or saturated
+  function automatic logic late_reached(logic [WAIT_W-1:0] age, logic [WAIT_W:0] threshold);
+    return ({1'b0, age} >= threshold) || (&age);
   endfunction
 
   // Start counting when initialization completes
@@ -338,10 +366,12 @@ module bsl_refresh
     lead_late_all_nxt = late_sixteenths(path_late_all, i_point) + LATE_W'(TICK_SIXTEENTHS);
   end
 
-  // Give the limit compare the late lead while a late item holds the window
+  // Give the limit compare the late lead while a late item holds the window.
+  // Beside a rank in refresh miss, take the all-bank late lead, because the
+  // poll of that rank waits out the rfcab of its last REFAB.
   always_comb begin
     if (late_token_r != '0) begin
-      lead_limit_nxt = lead_late_r;
+      lead_limit_nxt = (no_pace_r != '0) ? lead_late_all_r : lead_late_r;
       lead_limit_all_nxt = lead_late_all_r;
     end else begin
       lead_limit_nxt = LATE_W'(lead_r);
@@ -508,19 +538,20 @@ module bsl_refresh
     level = (WAIT_W + 1)'(i_cfg.escalate_wait) + (WAIT_W + 1)'(POLL_LATE_TICKS - LATE_WINDOW_TICKS);
     late_near_level = (level > (WAIT_W + 1)'(LATE_WINDOW_TOP)) ? LATE_WINDOW_TOP
                                                                  : level[WAIT_W-1:0];
+    late_level = (WAIT_W + 1)'(i_cfg.escalate_wait) + (WAIT_W + 1)'(POLL_LATE_TICKS);
   end
 
-  // Build the MR4 poll of each rank. A rank that no mode keeps pace with
-  // polls at the limit class as soon as the poll falls due, and audio does
-  // not hold it back. Only a readout that lowers its multiplier ends the
-  // miss, and its limit REFABs would otherwise keep the poll out for good.
-  // Any other poll goes the same way once it could have been requested for
+  // Build the MR4 poll of each rank. A poll goes at the limit class, and
+  // audio does not hold it back, once it could have been requested for
   // escalate_wait and 2,048 more ticks, because audio with no three-cycle gap
   // would keep it back for good. Ticks in self-refresh, a switch or a pause
   // do not count, or every poll would pass audio at the wake that ends them.
   // The last 1,024 of them count only while the poll holds the late window,
   // and a close takes the count back to the start of the window, so that
   // the limit lead has taken the late term for 1,024 ticks when it is late.
+  // A rank that no mode keeps pace with starts the count of its poll at the
+  // window. Its limit REFABs would keep the poll out for good, and only a
+  // readout that lowers the multiplier ends the miss.
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
       poll[r] = '0;
@@ -529,42 +560,39 @@ module bsl_refresh
       poll_open[r] = i_enable && i_cfg.temp_enable && temp_due[r] && !mrr_wait_r[r]
           && !i_rank_sr[r] && RANK_MASK[r] && !i_pay_switch;
       poll_near[r] = late_age_r[r] >= late_near_level;
-      if (!temp_due[r] || temp_taken[r]) begin
-        late_age_nxt[r] = '0;
-      end else if (!poll_open[r]) begin
-        late_age_nxt[r] = poll_near[r] ? late_near_level : late_age_r[r];
-      end else if (poll_near[r] && !late_token_r[r]) begin
-        late_age_nxt[r] = late_age_r[r];
-      end else begin
-        late_age_nxt[r] = age_add(late_age_r[r], i_ref_ticks);
-      end
-      poll_late[r] = late_token_r[r] && (({1'b0, late_age_r[r]}
-          >= ((WAIT_W + 1)'(i_cfg.escalate_wait) + (WAIT_W + 1)'(POLL_LATE_TICKS)))
-          || (&late_age_r[r]));
+      late_age_nxt[r] = late_age_step(late_age_r[r], !temp_due[r] || temp_taken[r],
+          rank_no_pace[r], poll_open[r], poll_near[r], late_token_r[r], late_near_level,
+          i_ref_ticks);
+      poll_late[r] = late_token_r[r] && late_reached(late_age_r[r], late_level);
 
       // Poll no rank from a switch request to the release
-      poll[r].valid = poll_open[r] && (!audio_hold || rank_no_pace[r] || poll_late[r]);
+      poll[r].valid = poll_open[r] && (!audio_hold || poll_late[r]);
       poll[r].cmd = CMD_MRR;
       poll[r].cs = MAX_RANKS'(1) << r;
       poll[r].mr_addr = MR_TEMPERATURE;
-      if (rank_no_pace[r] || poll_late[r]) begin
+      if (poll_late[r]) begin
         poll[r].prio = MPRI_LIMIT;
       end else if (mrr_age_r[r] >= i_cfg.escalate_wait) begin
         poll[r].prio = MPRI_DRAIN;
       end else begin
         poll[r].prio = MPRI_BACKGROUND;
       end
-      poll_first[r] = poll[r].valid && (rank_no_pace[r] || poll_late[r]);
+      poll_first[r] = poll[r].valid && poll_late[r];
     end
   end
 
+  // Note a ZQ step that its rank can take. A switch payment closes the step
+  // for its late count but does not stop its request.
+  assign zq_pending = i_enable && i_cfg.zq_enable && zq_busy_r && !i_rank_sr[zq_rank_r];
+  assign zq_open = zq_pending && !i_pay_switch;
+
   // Build the ZQ step. A late step is requested at the limit class, is not
-  // held back by audio and takes the place of its rank's refresh, unless
-  // the poll of a rank in refresh miss or a late poll holds that place.
+  // held back by audio and takes the place of its rank's refresh. A late
+  // poll never holds that place at the same time, because both need the
+  // late window.
   always_comb begin
     zq_req = '0;
-    zq_req.valid = i_enable && i_cfg.zq_enable && zq_busy_r && !i_rank_sr[zq_rank_r]
-        && (!audio_hold || zq_late);
+    zq_req.valid = zq_pending && (!audio_hold || zq_late);
     zq_req.cmd = zq_latch_r ? CMD_ZQLATCH : CMD_ZQSTART;
     zq_req.cs = MAX_RANKS'(1) << zq_rank_r;
     if (zq_late) begin
@@ -574,7 +602,7 @@ module bsl_refresh
     end else begin
       zq_req.prio = (zq_age_r >= i_cfg.escalate_wait) ? MPRI_DRAIN : MPRI_BACKGROUND;
     end
-    zq_first = zq_req.valid && zq_late && !poll_first[zq_rank_r];
+    zq_first = zq_req.valid && zq_late;
   end
 
   // List the requests of every source. The refresh of the rank served
@@ -628,6 +656,13 @@ module bsl_refresh
         source_next[r] = rank_cand[rank_next];
         source_next_yield[r] = rank_yield[rank_next];
       end
+      if (!poll_first[rank] && !zq_here && miss_behind[rank]) begin
+        source[r].valid = 1'b0;
+      end
+      if (!(poll_first[rank_next] && !temp_taken[rank_next]) && !zq_here_next
+          && miss_behind_next[rank_next]) begin
+        source_next[r].valid = 1'b0;
+      end
       if (audio_hold && ((source[r].prio < MPRI_DRAIN) || source_yield[r])) begin
         source[r].valid = 1'b0;
       end
@@ -642,6 +677,32 @@ module bsl_refresh
     for (int s = MAX_RANKS; s < NUM_SOURCES; s++) begin
       source_next[s] = source[s];
       source_next_yield[s] = 1'b0;
+    end
+  end
+
+  // Put the refreshes of a rank in refresh miss behind a limit-class refresh
+  // of a rank that keeps pace. A REFAB of the rank in miss would otherwise
+  // hold the request through its own rfcab, and the other rank would get one
+  // refresh per REFAB, far below its pace. The rank in miss has passed its
+  // limit already, so it gives way. The second set is for the list after an
+  // acknowledge, in which the paid rank shows its next candidate.
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      miss_behind[r] = 1'b0;
+      miss_behind_next[r] = 1'b0;
+      for (int other = 0; other < MAX_RANKS; other++) begin
+        maint_req_t cand_next;
+        cand_next = (is_refresh(req_r.cmd) && req_r.cs[other]) ? rank_cand_paid[other]
+            : rank_cand[other];
+        if ((other != r) && no_pace_r[r] && !no_pace_r[other]) begin
+          if (rank_cand[other].valid && (rank_cand[other].prio == MPRI_LIMIT)) begin
+            miss_behind[r] = 1'b1;
+          end
+          if (cand_next.valid && (cand_next.prio == MPRI_LIMIT)) begin
+            miss_behind_next[r] = 1'b1;
+          end
+        end
+      end
     end
   end
 
@@ -687,20 +748,10 @@ module bsl_refresh
   // a poll. A step is late after escalate_wait and 2,048 more of them, the
   // last 1,024 in the late window.
   always_comb begin
-    zq_open = i_enable && i_cfg.zq_enable && zq_busy_r && !i_rank_sr[zq_rank_r] && !i_pay_switch;
     zq_near = zq_late_age_r >= late_near_level;
-    if (!zq_busy_r || ack_zq || zq_skip) begin
-      zq_late_age_nxt = '0;
-    end else if (!zq_open) begin
-      zq_late_age_nxt = zq_near ? late_near_level : zq_late_age_r;
-    end else if (zq_near && !late_token_r[ZQ_ITEM]) begin
-      zq_late_age_nxt = zq_late_age_r;
-    end else begin
-      zq_late_age_nxt = age_add(zq_late_age_r, i_ref_ticks);
-    end
-    zq_late = zq_open && late_token_r[ZQ_ITEM] && (({1'b0, zq_late_age_r}
-        >= ((WAIT_W + 1)'(i_cfg.escalate_wait) + (WAIT_W + 1)'(POLL_LATE_TICKS)))
-        || (&zq_late_age_r));
+    zq_late_age_nxt = late_age_step(zq_late_age_r, !zq_busy_r || ack_zq || zq_skip, 1'b0, zq_open,
+        zq_near, late_token_r[ZQ_ITEM], late_near_level, i_ref_ticks);
+    zq_late = zq_open && late_token_r[ZQ_ITEM] && late_reached(zq_late_age_r, late_level);
   end
 
   // Hand the late window to one item at a time, in turn after the last
@@ -758,6 +809,7 @@ module bsl_refresh
         || (audio_hold && (is_refresh(req_r.cmd) ? ((req_r.prio < MPRI_DRAIN) || req_yield_r)
                                                  : (req_r.prio < MPRI_LIMIT)))
         || ((req_r.cmd == CMD_MRR) && i_pay_switch)
+        || (is_refresh(req_r.cmd) && ((req_r.cs & miss_behind) != '0))
         || repick);
     escalate = held && is_refresh(req_r.cmd) && (wait_r >= i_cfg.escalate_wait)
         && (req_r.prio == MPRI_BACKGROUND);
@@ -1082,7 +1134,7 @@ module bsl_refresh
         (poll_late[r] && poll_open[r]) |-> poll_first[r]);
   end
   a_zq_late_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      zq_late |-> (zq_first || poll_first[zq_rank_r]));
+      zq_late |-> (zq_first && (poll_first == '0)));
   a_zq_in_turn: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       zq_passed_r <= 2'(NUM_RANKS));
   a_late_one_window: assert property (@(posedge i_clk) disable iff (!i_rst_n)
