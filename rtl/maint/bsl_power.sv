@@ -72,6 +72,7 @@ module bsl_power
   logic        [MAX_RANKS-1:0]                 in_off;
   logic                                        switch_entry;
   logic                                        idle_ok;
+  logic                                        sre_ok;
   logic        [MAX_RANKS-1:0]                 offer_valid;
   cmd_e        [MAX_RANKS-1:0]                 offer_cmd;
   maint_prio_e [MAX_RANKS-1:0]                 offer_prio;
@@ -135,7 +136,12 @@ module bsl_power
   end
 
   // Offer one command per rank
+  //
+  // An SRE is offered only in a cycle without a reference tick. The refresh
+  // unit can drop i_round_done in the cycle after a tick, and the request
+  // formed now is decided in that cycle.
   always_comb begin
+    sre_ok = (i_ref_ticks == '0);
     for (int r = 0; r < MAX_RANKS; r++) begin
       offer_valid[r] = 1'b0;
       offer_cmd[r] = CMD_NOP;
@@ -160,11 +166,11 @@ module bsl_power
           end
           RANK_AWAKE: begin
             if (switch_entry) begin
-              offer_valid[r] = i_round_done[r];
+              offer_valid[r] = i_round_done[r] && sre_ok;
               offer_cmd[r] = CMD_SRE;
               offer_prio[r] = MPRI_HOLD;
             end else if (idle_ok && quiet[r] && sr_due[r]) begin
-              offer_valid[r] = i_round_done[r];
+              offer_valid[r] = i_round_done[r] && sre_ok;
               offer_cmd[r] = CMD_SRE;
             end else if (idle_ok && quiet[r] && pd_due[r]) begin
               offer_valid[r] = 1'b1;
@@ -211,8 +217,9 @@ module bsl_power
 
   // Hold the request register
   //
-  // Exits and switch commands wait for their acknowledge. An entry is offered
-  // again every cycle, so it is withdrawn as soon as the rank has work. A
+  // Exits and the switch's PDX wait for their acknowledge. An entry, the
+  // switch's SRE included, is offered again every cycle, so it is withdrawn
+  // as soon as the rank has work or its round is no longer done. A
   // wake in the cycle in which an entry is decided is too late to withdraw
   // it, so the exit of that rank is requested straight away. A switch
   // withdraws a wake exit from self-refresh, because the rank must stay in
@@ -228,7 +235,7 @@ module bsl_power
         req_nxt.cs = req_r.cs;
         req_nxt.prio = MPRI_EXIT;
       end
-    end else if (req_r.valid && (req_r.prio >= MPRI_EXIT)
+    end else if (req_r.valid && (req_r.prio >= MPRI_EXIT) && (req_r.cmd != CMD_SRE)
         && !(switch_entry && (req_r.cmd == CMD_SRX) && (req_r.prio == MPRI_EXIT))) begin
       req_nxt = req_r;
     end else begin
@@ -340,7 +347,7 @@ module bsl_power
   a_ack_has_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ack |-> o_req.valid);
   a_exit_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_req.valid && !i_ack && (o_req.prio >= MPRI_EXIT)
+      (o_req.valid && !i_ack && (o_req.prio >= MPRI_EXIT) && (o_req.cmd != CMD_SRE)
       && !(switch_entry && (o_req.cmd == CMD_SRX) && (o_req.prio == MPRI_EXIT)))
       |=> (o_req == $past(o_req)));
   a_request_ranks: assert property (@(posedge i_clk) disable iff (!i_rst_n)
