@@ -38,6 +38,7 @@ module tb_power
   logic                                   audio_wake;
   logic        [MAX_RANKS-1:0]            wake;
   logic        [MAX_RANKS-1:0]            refresh_wake;
+  logic        [MAX_RANKS-1:0]            round_wake;
   logic                                   sr_enter;
   logic                                   sr_exit;
   logic                                   all_sr;
@@ -63,7 +64,7 @@ module tb_power
     .i_bank_queued(bank_queued),
     .i_rank_busy  (busy),
     .i_audio_wake (audio_wake),
-    .i_wake       (wake | refresh_wake),
+    .i_wake       (wake | refresh_wake | round_wake),
     .i_sr_enter   (sr_enter),
     .i_sr_exit    (sr_exit),
     .o_all_sr     (all_sr),
@@ -151,6 +152,12 @@ module tb_power
   int           round_cycles = 24;
   int           round_left [MAX_RANKS];
   bit           auto_round = 1'b1;
+  bit           drop_armed = 1'b0;
+  bit           wake_at_once = 1'b0;
+
+  // Wake for the round in the same cycle, as the refresh unit does for a
+  // rank that is short of its exit lead
+  assign round_wake = wake_at_once ? (sr_want & ~round_done) : '0;
 
   always @(posedge clk) begin
     for (int k = 0; k < MAX_RANKS; k++) begin
@@ -162,6 +169,10 @@ module tb_power
         round_done[k] <= 1'b0;
         round_left[k] = round_cycles;
         refresh_wake[k] <= 1'b0;
+      end else if (round_done[k] && drop_armed && (k == 0) && (ref_ticks != '0)) begin
+        round_done[k] <= 1'b0;
+        round_left[k] = round_cycles;
+        drop_armed = 1'b0;
       end else if (round_done[k]) begin
         round_left[k] = round_cycles;
       end else if (sr_want[k] && auto_round) begin
@@ -214,6 +225,10 @@ module tb_power
       if (all_sr && req.valid && (req.cmd == CMD_SRX)) fail("all ranks reported with an exit pending");
       if (switch_active && all_sr && !sr_exit && req.valid) begin
         fail($sformatf("%s requested in the switch's self-refresh", req.cmd.name()));
+      end
+
+      if (req.valid && (req.cmd == CMD_SRE) && ((req.cs & ~round_done) != '0)) begin
+        fail($sformatf("SRE requested for chip select %b with round done %b", req.cs, round_done));
       end
 
       if (req.valid) begin
@@ -697,6 +712,59 @@ module tb_power
     $display("tb_power: %s: one SRX to every rank ends the switch", test);
   endtask
 
+  // A round that is no longer done one cycle after a reference tick, while
+  // an SRE waits for its decision
+  task automatic test_round_race();
+    longint drop_at;
+    longint at;
+    cfg.pd_enable <= 1'b0;
+    cfg.sr_enable <= 1'b1;
+    cfg.sr_idle <= 20'd2;
+    enable <= 1'b1;
+    wake_all();
+    stall_pct = 100;
+    bank_queued <= '0;
+    wake_at_once = 1'b1;
+
+    // Hold the SRE back until a tick falls in a cycle in which it is up,
+    // then drop the round at the end of that cycle and let the next
+    // request be decided
+    drop_at = -1;
+    for (int n = 0; n < 4000; n++) begin
+      @(negedge clk);
+      #(CLK_PERIOD / 8.0);
+      if (req.valid && (req.cmd == CMD_SRE) && req.cs[0] && (ref_ticks != '0)) begin
+        drop_armed = 1'b1;
+        stall_pct = 0;
+        drop_at = cycle + 1;
+        break;
+      end
+    end
+    if (drop_at < 0) fail("no SRE up in a cycle with a reference tick");
+    @(negedge clk);
+    if (round_done[0]) fail("round not dropped after the tick");
+    $display("tb_power: %s: round of rank 0 dropped at cycle %0d with an SRE up", test, drop_at);
+
+    // The entry follows the round, and nothing takes the rank out again
+    wait_for_ack(CMD_SRE, MAX_RANKS'(1), round_cycles + 40, "entry after the dropped round", at);
+    if (at <= drop_at + 1) fail($sformatf("SRE at cycle %0d, in the cycle of the drop", at));
+    for (int n = 0; n < 200; n++) begin
+      @(negedge clk);
+      if ((last_ack_cycle == cycle) && (last_ack.cmd == CMD_SRX)) begin
+        fail($sformatf("SRX at cycle %0d with no wake, %0d cycles after the SRE", cycle, cycle - at));
+      end
+    end
+    if (model[0] != MODEL_SR) fail("rank 0 not in self-refresh after the race");
+    $display("tb_power: %s: SRE at cycle %0d, %0d cycles after the drop, and no SRX after it", test, at,
+             at - drop_at);
+
+    // Wake every rank and leave self-refresh off
+    wake_at_once = 1'b0;
+    cfg.sr_enable <= 1'b0;
+    wake_all();
+    bank_queued <= '0;
+  endtask
+
   // Random wakes, traffic, settings and switches, checked by the rules alone
   task automatic test_random(int cycles_total);
     longint at;
@@ -802,6 +870,9 @@ module tb_power
     end
     if (test inside {"all", "rank_busy"}) begin
       test_rank_busy();
+    end
+    if (test inside {"all", "round_race"}) begin
+      test_round_race();
     end
     if (test inside {"all", "random"}) begin
       test_random(60000);
