@@ -800,7 +800,10 @@ source of PDE, PDX, SRE and SRX. The two exchange:
 * ``o_srx``, a pulse for each rank whose SRX was decided, after which the
   rank owes one REFAB, or eight REFPB that cover every bank, before it may
   enter self-refresh again (``o_round_done``, ``o_sr_want``). While refresh
-  is off in its settings no round is owed and ``o_round_done`` stays set,
+  is off in its settings no round is owed and ``o_round_done`` stays set.
+  Because ``o_round_done`` can fall in the cycle after a reference tick,
+  ``bsl_power`` forms an SRE only in a cycle without a tick and never holds
+  one, so that no SRE is requested while ``o_round_done`` is low,
 * ``o_wake``, the ranks that a due command needs out of power-down.
 
 Any maintenance request of the switch or initialization unit that names a

@@ -2740,7 +2740,8 @@ cycle:
 * every decided command against the rank's state, the power-up order and
   the chip selects,
 * no PDE before ``pd_idle + 1`` quiet cycles, no entry-class SRE before
-  ``sr_idle`` ticks without traffic, and no SRE before the refresh round,
+  ``sr_idle`` ticks without traffic, and no SRE decided or even requested
+  while the refresh round is not done,
 * that a woken rank is out within its exit time and a margin for stalls.
 
 Directed phases check the exact power-down entry time, each wake source,
@@ -2749,10 +2750,11 @@ enters power-down and self-refresh at its exact idle time), the disabled
 unit (work and audio do not wake a rank, ``i_wake`` does), self-refresh
 through power-down, the refresh round after an exit, an audio wake in the
 SRE decision cycle (SRX exactly at the first cycle that tSR allows) and one
-cycle before it (the entry is withdrawn), and a switch that starts from
-power-down with one rank waiting for its round. A random phase then mixes
-traffic, wakes, settings, stalls and switches, and a reset under traffic is
-followed by a second power-up.
+cycle before it (the entry is withdrawn), a switch that starts from
+power-down with one rank waiting for its round, and a round that the
+stand-in refresh drops one cycle after a reference tick while an SRE is up.
+A random phase then mixes traffic, wakes, settings, stalls and switches, and
+a reset under traffic is followed by a second power-up.
 
 .. list-table::
    :header-rows: 1
@@ -2782,6 +2784,13 @@ followed by a second power-up.
      - two ranks
      - the per-rank phase alone: each rank idle beside the other with data
        in flight, self-refresh beside a busy rank, both busy
+   * - ``power_round_race``
+     - two ranks
+     - the round-race phase alone: the stand-in refresh drops rank 0's round
+       one cycle after a reference tick in which an SRE is up, and wakes the
+       rank in the same cycle, as the refresh unit does. No SRE may be up or
+       decided while the round is low, the SRE must follow the round, and no
+       SRX may follow it
 
 Reference time
 ~~~~~~~~~~~~~~

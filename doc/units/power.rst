@@ -135,8 +135,9 @@ leaves power-down for a refresh keeps its progress toward self-refresh. Once the
 
 When both timers have expired, self-refresh takes precedence. One request is
 made at a time, so with two ranks the second entry follows the first
-acknowledge by one cycle. An entry request is formed again in every cycle and
-is withdrawn as soon as its rank is no longer quiet or ``i_enable`` falls.
+acknowledge by one cycle, or later if a reference tick falls in between. An
+entry request is formed again in every cycle and is withdrawn as soon as its
+rank is no longer quiet or ``i_enable`` falls.
 
 Wake and exit
 -------------
@@ -185,6 +186,22 @@ reference time left before its postponement limit than the limit lead plus
 tXSR, because a refresh could not reach the rank in time after its exit.
 The same ``o_sr_want`` then has the debt paid down first.
 
+This second condition can drop ``i_round_done`` in the cycle after a
+reference tick, when a unit of debt falls due. The request register is loaded
+one cycle before the scheduler can decide it, so an SRE formed in a tick
+cycle could be decided after the drop, and the refresh wake that follows the
+drop would then take the rank straight out again. To avoid this, an SRE is
+formed only in a cycle in which ``i_ref_ticks`` is zero, and it is formed
+again in every cycle, for a switch too. An SRE is therefore never up while
+``i_round_done`` is low for its rank.
+
+This relies on the refresh unit changing a rank's time left only after a
+reference tick or a refresh. The units of a stretched cycle, which can carry
+up to 15 ticks, come due over the next 15 cycles without a tick, and an SRE
+formed in one of those cycles is not covered. Such a cycle comes only in a
+switch that does not use self-refresh, while idle entry is off, so an idle
+SRE can meet these units only if ``sr_idle`` is a tick or two.
+
 While ``o_rank_sr`` is set, the refresh unit holds the rank's debt.
 
 Switch
@@ -193,7 +210,7 @@ Switch
 ``i_sr_enter`` puts every rank into self-refresh. A rank in power-down is
 taken out first, a rank still waiting for its refresh round raises
 ``o_sr_want``, and each rank then gets SRE. These requests carry
-``MPRI_HOLD``. From the first cycle of ``i_sr_enter`` until the switch's SRX
+``MPRI_HOLD``, and the SRE follows the tick rule of idle entry. From the first cycle of ``i_sr_enter`` until the switch's SRX
 is decided, no wake takes a rank out of self-refresh, and a pending wake exit
 from self-refresh is withdrawn. ``o_all_sr`` is set while every rank is in
 self-refresh and no SRX is pending.
@@ -248,7 +265,8 @@ Requests
      - ``MPRI_ENTRY``
      - idle power-down
 
-Requests of class ``MPRI_EXIT`` and above are held until they are decided.
+Requests of class ``MPRI_EXIT`` and above are held until they are decided,
+except the switch's SRE, which is formed again in every cycle.
 The unit picks the highest class, then the lowest rank. After each
 acknowledge the request register is empty for one cycle, except for the exit
 that follows a late wake.
@@ -306,8 +324,9 @@ The assertions sit at the end of ``bsl_power`` inside ``ifndef SYNTHESIS``.
    * - ``a_ack_has_request``
      - an acknowledge only for a valid request
    * - ``a_exit_held``
-     - an exit or switch request stays unchanged until its acknowledge,
-       except a wake exit from self-refresh that a switch withdraws
+     - an exit or a switch PDX or SRX stays unchanged until its
+       acknowledge, except a wake exit from self-refresh that a switch
+       withdraws
    * - ``a_request_ranks``
      - a request names at least one rank and no rank above the build's count
    * - ``a_entry_one_rank``, ``a_entry_awake``
