@@ -109,8 +109,9 @@ same number of cycles after their reference edges, so the fallback time
 between them is the reference time between those edges to within a cycle. The
 unit rounds it to the nearest tick. It counts one tick in that cycle when the
 accumulator with the cycle's 16 added holds at least half the value, and
-none otherwise. Where the rounding would give a second tick, and in the two
-cycles of a switch, it recovers a cycle later. ``o_fault`` drops in the cycle
+none otherwise. Where the rounding would give a second tick, in the two
+cycles of a switch, and in the cycle after the value changes, it recovers a
+cycle later. ``o_fault`` drops in the cycle
 in which the base is taken. The interrupt status in the register file keeps
 the event.
 
