@@ -289,7 +289,7 @@ module bsl_reftime
   else $error("reference word changed more than one bit in a tick");
 
   assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n)
-    $past(i_ref_rst_n) && ref_word_r.valid |=> ref_word_r.valid)
+    i_ref_rst_n && $past(i_ref_rst_n) && ref_word_r.valid |=> ref_word_r.valid)
   else $error("reference valid dropped without a reset");
 
   // Elapsed ticks
