@@ -748,6 +748,7 @@ class bsl_top_env;
   // Final checks and the PASS line
   task finish();
     int errors;
+    string shown_name;
     quiesce();
     errors = model.errors + checks_failed + spacing.stretched_commands + guard.flagged;
     foreach (masters[p]) errors += masters[p].errors;
@@ -761,7 +762,9 @@ class bsl_top_env;
     guard.report(test_name);
     note($sformatf("%0d stretched clock cycles, %0d commands in them", spacing.stretched_cycles,
                    spacing.stretched_commands));
-    if (errors == 0) $display("PASS %s", test_name);
+    // Print the list line's own name where a kept seed gives one
+    if (!$value$plusargs("NAME=%s", shown_name)) shown_name = test_name;
+    if (errors == 0) $display("PASS %s", shown_name);
     else $fatal(1, "%s: %0d errors", test_name, errors);
   endtask
 endclass
