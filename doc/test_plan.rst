@@ -1834,6 +1834,31 @@ guard and the reference model judge every one of them.
        reference model predicts, the device models' refresh accounting and
        the audio guard hold
 
+Kept seeds
+----------
+
+The random top-level tests also run on seeds other than those of their own
+lines. A seed that shows a fault is kept as a line of
+``dv/lists/top_seeds.list``, which runs the test named by ``+TEST`` on that
+seed and prints the line's own name, given by ``+NAME``, in its PASS line.
+Each kept test checks what its test checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - runs
+     - shows
+   * - ``top_switch_bursts_audio_hold_small``
+     - ``top_switch_bursts_small``, seed 7002
+     - random audio bursts beyond the queue reserve holding the real-time
+       port longer than the switch unit's hold bound in a switch payment
+   * - ``top_ref_reset_switch_audio_hold_small``,
+       ``top_ref_reset_switch_audio_hold_large``
+     - ``top_ref_reset_switch_small`` and ``_large``, seed 7002
+     - the same, in a switch with the reference domain held in reset
+       through it
+
 Measurements
 ------------
 
