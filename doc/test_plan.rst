@@ -1858,11 +1858,13 @@ Each kept test checks what its test checks.
      - ``top_ref_reset_switch_small`` and ``_large``, seed 7002
      - the same, in a switch with the reference domain held in reset
        through it
-   * - ``top_ref_reset_switch_refresh_limit_small``
-     - ``top_ref_reset_switch_small``, seed 7003
+   * - ``top_ref_reset_switch_refresh_limit_small``,
+       ``top_ref_reset_switch_refresh_limit_large``
+     - ``top_ref_reset_switch_small``, seed 7003, and
+       ``top_ref_reset_switch_large``, seed 7004
      - a rank owing one per-bank refresh over its postponement limit, by
-       the device model's count, under traffic at 80 MHz after a reference
-       reset held through a switch into that point
+       the device model's count, after switches whose clock stretch falls
+       inside a reference reset
 
 Measurements
 ------------
