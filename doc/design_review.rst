@@ -883,3 +883,63 @@ faults.
        one late item at a time.
      - ``refresh_miss_lead``, ``refresh_poll_no_pace``,
        ``top_maint_poll_no_pace_*``
+   * - A20
+     - Under a steady audio stream with a unit of debt every few cycles,
+       each hold of the real-time port in the switch drain admitted the held
+       audio and then took new audio, which blocked the next unit, so the
+       drain never ended and the switch hung until the watchdog.
+     - high
+     - From the first blocked report in a drain until the drain ends, the
+       real-time port accepts nothing new, so only audio it already holds
+       can block a refresh.
+     - ``freq_drain_stream``, ``freq_drain_pay``
+   * - A21
+     - The bound of each hold of the real-time port in a switch payment
+       counted one REFPB ahead of the audio, but audio taken just after the
+       payment REFAB that ended the previous hold waits that REFAB's
+       ``rfcab``, so the hold assertion fired at 176 cycles against 175.
+     - medium
+     - The bound adds ``rfcab - rfcpb`` (219 cycles with the reset set).
+     - ``freq_drain_pulse``, ``top_ref_reset_switch_small``
+   * - A22
+     - A switch made while the reference is missing holds the controller
+       clock for about 250 ns, which the fallback count took as one cycle,
+       so each such switch left refresh about half a unit late and the
+       device model saw a rank owe 33 of 32.
+     - high
+     - The reference-time unit adds the stretch (``STRETCH_SIXTEENTHS``)
+       and carries the part tick across the change of point. A recovery
+       rounds the fallback time to the nearest tick.
+     - ``reftime_fault_switches_320``, ``reftime_fault_switches_40``,
+       ``reftime_faults_*``, ``top_ref_reset_switch_large``
+   * - A23
+     - The refresh unit counted the reference periods split by its start,
+       each SRE and each SRX as a whole tick or none, so its count drifted
+       from the device's by up to a tick and a cycle per self-refresh,
+       without bound.
+     - high
+     - Each rank times the split parts in 1/48 of a 320 MHz cycle and
+       carries them, so the count stays within a fixed bound apart from
+       the sampling of each SRE and SRX.
+     - ``refresh_carry_320``, ``refresh_carry_40``,
+       ``refresh_carry_40_behind``, ``refresh_carry_switch``,
+       ``top_soak_sr_small``
+   * - A24
+     - The power unit could form an SRE in the cycle in which a reference
+       tick ended the refresh round owed since the last SRX, so it asked
+       for self-refresh before the round was done, and an SRX that nothing
+       asked for followed.
+     - high
+     - The power unit forms an SRE only in a cycle without a reference
+       tick.
+     - ``power_round_race``, ``top_soak_sr_small``
+   * - A25
+     - Beside a rank in refresh miss, each REFAB of that rank held the
+       request register through its own ``rfcab``, so the other rank got
+       one refresh per REFAB and passed its postponement limit by over 150
+       units at 40 MHz with ``rfcab`` 511 tCK.
+     - high
+     - The refreshes of a rank in refresh miss give way to a limit-class
+       refresh of a rank that keeps pace, and while a rank of the channel
+       is in refresh miss a late item holds the all-bank late lead.
+     - ``top_soak_ref_miss_large``
