@@ -23,27 +23,27 @@ endclass
 // grant is the window's late payment, which may pass audio. So is a refresh
 // decided once a controller update can have been forced and has waited its
 // response time since, that is two intervals less a tick after the last
-// controller update request. An MRR that follows the rank's last MRR, or the reset, by at least escalate_wait and
-// 2,048 reference ticks may be a late temperature poll, which may pass audio
-// too. That gap is necessary for a late poll, because a poll cannot fall due
-// before the previous one is decided. A ZQ step passes audio where it may have
-// been due for escalate_wait and 2,048 ticks. A refresh may pass audio up to
-// the late lead while a late poll or ZQ step of its channel may hold the late
-// window, that is may have been due for escalate_wait and 1,024 ticks, and for
-// a few cycles after such an item is decided. A poll falls due no earlier than
-// the previous MRR of its rank and one interval after the previous due time,
-// and a ZQ step no earlier than the ZQ command before it, the first of a
-// sequence also one interval after the start of the previous sequence. The
-// ZQ steps of initialization are not a sequence of the refresh unit, whose first
-// sequence falls due one interval after initialization completes, so no
-// earlier than one interval after the last of them.
+// controller update request.
+//
+// Late MR4 polls and ZQ steps are followed as the refresh unit counts them.
+// Each item ages by the reference ticks in which it is open, the poll timers
+// and the ZQ sequence timer start at the end of initialization and take the
+// interval registers as the test programs them, and the items of a channel
+// hold the late window one at a time from 1,024 ticks before their late
+// threshold until the cycle after their acknowledge. A late item may pass
+// audio, and a limit-class refresh raised while the window is held may pass
+// audio up to the late lead.
 class bsl_audio_guard;
   localparam int     WINDOW_RESPONSE_RESET = 4096;
   localparam real    REF_TICK_NS = 40.69;
   localparam int     POLL_LATE_TICKS = 2048;
+  localparam int     LATE_COUNT_MAX = 65535;
   localparam int     LATE_WINDOW_TICKS = 1024;
-  localparam int     TICK_SLACK = 8;
-  localparam int     RELEASE_CYCLES = 10;
+  localparam int     LATE_ITEMS = MAX_RANKS + 1;
+  localparam int     CROSSING_CYCLES = 4;
+  localparam int     LEAD_SWAP_CYCLES = 3;
+  localparam int     SWAP_SLACK_CYCLES = 2;
+  localparam int     INIT_POLL_CYCLES = 8;
 
   virtual bsl_tb_if  tb;
   virtual bsl_axi_if audio;
@@ -76,28 +76,59 @@ class bsl_audio_guard;
   int                ctrlupd_ticks;
   real               ctrlupd_last_ns[MAX_CHANNELS];
   bit                ctrlupd_seen[MAX_CHANNELS];
-  // Escalation wait in force and the time of each rank's last MRR on the DFI
-  int                escalate_wait = 2048;
-  real               last_mrr_ns[MAX_CHANNELS][MAX_RANKS];
-  int                late_polls;
 
-  // Intervals in force, the earliest due time of each rank's poll and of the
-  // channel's ZQ step, the earliest start of the ZQ sequence in progress, and
-  // the last MRR or ZQ command of each channel
+  // Maintenance settings as programmed
+  bit                temp_enable = 1;
+  bit                zq_enable = 1;
+  int                escalate_wait = 2048;
   int                temp_interval = 98304;
   int                zq_interval = 2457600;
-  real               poll_due_ns[MAX_CHANNELS][MAX_RANKS];
-  real               zq_step_ns[MAX_CHANNELS];
-  real               zq_sequence_ns[MAX_CHANNELS];
-  real               zq_init_ns[MAX_CHANNELS];
-  real               late_item_ns[MAX_CHANNELS];
-  real               cleared_ns;
+
+  // Reference edges not yet counted, as the cycle of each, and the first
+  // cycle whose edges count
+  longint unsigned   edges[$];
+  bit                counting;
+  longint unsigned   counting_from;
+
+  // Late items per channel: the MR4 poll of each rank, then the ZQ step.
+  // A poll that falls due again while it waits is owed once more.
+  int                poll_timer[MAX_CHANNELS][MAX_RANKS];
+  bit                poll_owed[MAX_CHANNELS][MAX_RANKS];
+  int                zq_timer[MAX_CHANNELS];
+  int                zq_rank[MAX_CHANNELS];
+  bit                zq_latch[MAX_CHANNELS];
+  bit                item_due[MAX_CHANNELS][LATE_ITEMS];
+  int                item_age[MAX_CHANNELS][LATE_ITEMS];
+  bit                rank_asleep[MAX_CHANNELS][MAX_RANKS];
+
+  // Holder of the late window, or -1, the last one, the cycle it was handed
+  // out, the last cycle in which it was held, and a release due next cycle
+  int                holder[MAX_CHANNELS];
+  int                last_holder[MAX_CHANNELS];
+  longint unsigned   handed_cycle[MAX_CHANNELS];
+  longint unsigned   held_last[MAX_CHANNELS];
+  bit                held_ever[MAX_CHANNELS];
+  bit                release_next[MAX_CHANNELS];
+
+  // Limit-class refresh request of each channel: the cycle it was raised and
+  // whether the late lead was in force then
+  bit                limit_on[MAX_CHANNELS];
+  longint unsigned   limit_raised[MAX_CHANNELS];
+  bit                limit_late_lead[MAX_CHANNELS];
+
   real               late_lead;
+  int                late_polls;
   int                late_window_passed;
   int                late_zq;
+  int                miss_polls;
 
   int                flagged;
   int                judged;
+
+  // Most time left beyond the lead of a refresh judged at the limit lead,
+  // and its cycle
+  real               most_over_ns = -1.0e9;
+  longint unsigned   most_over_cycle;
   int                shown_max = 20;
   bit                verbose;
 
@@ -124,9 +155,13 @@ class bsl_audio_guard;
   real               left_ns[4][MAX_CHANNELS][MAX_RANKS];
   real               unit_ns[4][MAX_CHANNELS][MAX_RANKS];
 
-  // Class of the refresh unit's request acknowledged in each of the last cycles
+  // Class of the refresh unit's request acknowledged in each of the last
+  // cycles, whether the late lead was in force when a limit-class refresh
+  // was raised, and whether an MRR or ZQ step was late
   bit                refresh_taken[4][MAX_CHANNELS];
   maint_req_t        refresh_taken_req[4][MAX_CHANNELS];
+  bit                refresh_late_lead[4][MAX_CHANNELS];
+  bit                refresh_item_late[4][MAX_CHANNELS];
 
   function new(virtual bsl_tb_if tb, virtual bsl_axi_if audio, int num_channels, int num_ranks,
                addr_map_t amap, bsl_ref_model model);
@@ -137,6 +172,7 @@ class bsl_audio_guard;
     this.amap = amap;
     this.model = model;
     verbose = $test$plusargs("GUARD_VERBOSE");
+    void'($value$plusargs("GUARD_SHOWN=%d", shown_max));
     timing = TIMING_DEFAULT;
     point = 0;
     per_bank = 1;
@@ -195,16 +231,34 @@ class bsl_audio_guard;
       window_granted[c] = 0;
       window_request_seen[c] = 0;
       window_ack_seen[c] = 0;
-      for (int r = 0; r < MAX_RANKS; r++) begin
-        last_mrr_ns[c][r] = $realtime / 1ns;
-        poll_due_ns[c][r] = -1.0;
-      end
-      zq_step_ns[c] = -1.0;
-      zq_sequence_ns[c] = -1.0;
-      zq_init_ns[c] = -1.0;
-      late_item_ns[c] = -1.0e9;
+      clear_items(c);
     end
-    cleared_ns = $realtime / 1ns;
+    edges.delete();
+    counting = 0;
+  endfunction
+
+  function void clear_items(int channel);
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      poll_timer[channel][r] = 0;
+      poll_owed[channel][r] = 0;
+      rank_asleep[channel][r] = 0;
+    end
+    for (int i = 0; i < LATE_ITEMS; i++) begin
+      item_due[channel][i] = 0;
+      item_age[channel][i] = 0;
+    end
+    zq_timer[channel] = 0;
+    zq_rank[channel] = 0;
+    zq_latch[channel] = 0;
+    holder[channel] = -1;
+    last_holder[channel] = LATE_ITEMS - 1;
+    handed_cycle[channel] = 0;
+    held_last[channel] = 0;
+    held_ever[channel] = 0;
+    release_next[channel] = 0;
+    limit_on[channel] = 0;
+    limit_raised[channel] = 0;
+    limit_late_lead[channel] = 0;
   endfunction
 
   task run();
@@ -212,6 +266,10 @@ class bsl_audio_guard;
       forever begin
         @(posedge tb.clk);
         sample();
+      end
+      forever begin
+        @(posedge tb.ref_clk);
+        if (tb.rst_n) edges.push_back(tb.cycle);
       end
     join_none
   endtask
@@ -229,67 +287,185 @@ class bsl_audio_guard;
     return ((late_lead < cap) ? late_lead : cap) + exit_margin;
   endfunction
 
-  // Whether an item due no earlier than due_ns may have waited the ticks
-  function bit waited(real due_ns, int ticks);
-    return $realtime / 1ns - due_ns >= real'(ticks - TICK_SLACK) * REF_TICK_NS;
+  // Late threshold and the start of the late window, in open ticks
+  function int late_ticks();
+    return (escalate_wait + POLL_LATE_TICKS > LATE_COUNT_MAX) ? LATE_COUNT_MAX : escalate_wait + POLL_LATE_TICKS;
   endfunction
 
-  // Earliest due times, one interval after the reset before the first item
-  function real poll_due(int channel, int rank);
-    if (poll_due_ns[channel][rank] < 0.0) return cleared_ns + real'(temp_interval) * REF_TICK_NS;
-    return poll_due_ns[channel][rank];
+  function int window_ticks();
+    return late_ticks() - LATE_WINDOW_TICKS;
   endfunction
 
-  function real zq_due(int channel);
-    real start;
-    if (zq_step_ns[channel] >= 0.0) return zq_step_ns[channel];
-    start = (zq_init_ns[channel] > cleared_ns) ? zq_init_ns[channel] : cleared_ns;
-    return start + real'(zq_interval) * REF_TICK_NS;
+  // Rank of a late item, the ZQ step's being the rank it calibrates
+  function int item_rank(int channel, int item);
+    return (item < MAX_RANKS) ? item : zq_rank[channel];
   endfunction
 
-  // Whether a late item of the channel may hold the late window, or held it
-  // in the last few cycles
-  function bit late_window(int channel);
-    int near;
-    near = escalate_wait + POLL_LATE_TICKS - LATE_WINDOW_TICKS;
-    if ($realtime / 1ns - late_item_ns[channel] <= 3.125 * real'((1 << point) * RELEASE_CYCLES)) begin
+  // Whether an item is open. A PHY window holds the unit from its grant, and
+  // a controller update from its request.
+  function bit item_open(int channel, int item);
+    if (!item_due[channel][item] || in_switch || tb.pay_switch) return 0;
+    if (tb.phyupd_ack[channel] || tb.phymstr_ack[channel] || tb.ctrlupd_req[channel]) return 0;
+    return !rank_asleep[channel][item_rank(channel, item)];
+  endfunction
+
+  function bit item_late(int channel, int item);
+    return holder[channel] == item && item_age[channel][item] >= late_ticks();
+  endfunction
+
+  // Cycles of one reference tick at the point in force, rounded up
+  function int tick_cycles();
+    return int'($ceil(REF_TICK_NS / (3.125 * real'(1 << point))));
+  endfunction
+
+  // Whether the limit compare takes the late lead in this cycle. It follows
+  // the window three cycles late. A tick of slack before the hand-out covers
+  // the reference edges around the end of initialization, which the guard
+  // counts from the earliest cycle in which it can have come.
+  function bit late_lead_in_force(int channel);
+    longint unsigned now;
+    now = tb.cycle;
+    if (holder[channel] >= 0 &&
+        now + longint'(tick_cycles() + SWAP_SLACK_CYCLES) >= handed_cycle[channel] + LEAD_SWAP_CYCLES) begin
       return 1;
     end
-    if (waited(zq_due(channel), near)) return 1;
-    for (int r = 0; r < num_ranks; r++) if (waited(poll_due(channel, r), near)) return 1;
-    return 0;
+    return held_ever[channel] && now <= held_last[channel] + LEAD_SWAP_CYCLES + SWAP_SLACK_CYCLES;
   endfunction
 
-  // Move the earliest due times on with an MRR or ZQ command on the DFI
-  function void note_item(int channel, dfi_cmd_t cmd, int slot);
-    real now;
-    now = $realtime / 1ns;
-    if (!(cmd.cmd inside {CMD_MRR, CMD_ZQSTART, CMD_ZQLATCH})) return;
-
-    // Keep the ZQ steps of initialization apart from the periodic sequences
-    if (cmd.cmd != CMD_MRR && !from_refresh(channel, cmd, slot)) begin
-      zq_init_ns[channel] = now;
-      if (verbose) $display("guard: cycle %0d: %s of initialization, the first ZQ sequence is due from %0.1f ns",
-                            tb.cycle, cmd.cmd.name(), zq_due(channel));
-      return;
+  // Count the reference ticks of this cycle for every late item. The unit
+  // counts an edge four cycles after the cycle it came in.
+  function void count_ticks();
+    int ticks;
+    ticks = 0;
+    while (edges.size() > 0 && edges[0] + CROSSING_CYCLES <= tb.cycle) begin
+      if (edges[0] > counting_from) ticks++;
+      void'(edges.pop_front());
     end
-    late_item_ns[channel] = now;
+    for (int c = 0; c < num_channels; c++) begin
+      if (release_next[c]) begin
+        release_next[c] = 0;
+        holder[c] = -1;
+      end
+      repeat (ticks) tick(c);
+      update_window(c);
+    end
+  endfunction
+
+  // One reference tick of a channel
+  function void tick(int channel);
     for (int r = 0; r < num_ranks; r++) begin
-      if (!cmd.cs[r]) continue;
-      if (cmd.cmd == CMD_MRR) begin
-        last_mrr_ns[channel][r] = now;
-        poll_due_ns[channel][r] = poll_due(channel, r) + real'(temp_interval) * REF_TICK_NS;
-        if (poll_due_ns[channel][r] < now) poll_due_ns[channel][r] = now;
-      end else if (cmd.cmd == CMD_ZQSTART && r == 0) begin
-        zq_sequence_ns[channel] = zq_due(channel);
-        zq_step_ns[channel] = now;
-      end else if (cmd.cmd == CMD_ZQLATCH && r == num_ranks - 1 && zq_sequence_ns[channel] >= 0.0) begin
-        zq_step_ns[channel] = zq_sequence_ns[channel] + real'(zq_interval) * REF_TICK_NS;
-        if (zq_step_ns[channel] < now) zq_step_ns[channel] = now;
+      if (!temp_enable) continue;
+      poll_timer[channel][r]++;
+      if (poll_timer[channel][r] < temp_interval) continue;
+      poll_timer[channel][r] = 0;
+      if (item_due[channel][r]) begin
+        poll_owed[channel][r] = 1;
       end else begin
-        zq_step_ns[channel] = now;
+        item_due[channel][r] = 1;
+        item_age[channel][r] = 0;
       end
     end
+    if (zq_enable) begin
+      zq_timer[channel]++;
+      if (zq_timer[channel] >= zq_interval) begin
+        zq_timer[channel] = 0;
+        zq_rank[channel] = 0;
+        zq_latch[channel] = 0;
+        item_due[channel][MAX_RANKS] = 1;
+        item_age[channel][MAX_RANKS] = 0;
+      end
+    end
+
+    // Age every open item, counting the last ticks only with the window
+    for (int i = 0; i < LATE_ITEMS; i++) begin
+      if (i < MAX_RANKS && i >= num_ranks) continue;
+      if (!item_open(channel, i)) continue;
+      if (item_age[channel][i] < window_ticks() || holder[channel] == i) begin
+        if (item_age[channel][i] < LATE_COUNT_MAX) item_age[channel][i]++;
+      end
+    end
+  endfunction
+
+  // Release the window from an item that closed, set back every item that
+  // closed after it asked, and hand the window to the next item that asks
+  function void update_window(int channel);
+    for (int i = 0; i < LATE_ITEMS; i++) begin
+      if (i < MAX_RANKS && i >= num_ranks) continue;
+      if (!item_due[channel][i] || item_open(channel, i)) continue;
+      if (item_age[channel][i] > window_ticks()) item_age[channel][i] = window_ticks();
+      if (holder[channel] == i) holder[channel] = -1;
+    end
+    if (holder[channel] < 0) begin
+      for (int k = 1; k <= LATE_ITEMS; k++) begin
+        int i;
+        i = (last_holder[channel] + k) % LATE_ITEMS;
+        if (i < MAX_RANKS && i >= num_ranks) continue;
+        if (!item_open(channel, i) || item_age[channel][i] < window_ticks()) continue;
+        holder[channel] = i;
+        last_holder[channel] = i;
+        handed_cycle[channel] = tb.cycle;
+        if (verbose) $display("guard: cycle %0d: late window of channel %0d to item %0d at %0d open ticks",
+                              tb.cycle, channel, i, item_age[channel][i]);
+        break;
+      end
+    end
+    if (holder[channel] >= 0) begin
+      held_last[channel] = tb.cycle;
+      held_ever[channel] = 1;
+    end
+  endfunction
+
+  // Follow the refresh unit's request: the raise of a limit-class refresh,
+  // and the acknowledge of an MRR or ZQ step, which ends its item and
+  // releases the window in the next cycle
+  function void follow_request(int channel, int slot);
+    maint_req_t req;
+    bit limit;
+    int rank;
+    req = tb.refresh_req[channel];
+    limit = req.valid && req.prio == MPRI_LIMIT && req.cmd inside {CMD_REFPB, CMD_REFAB};
+    if (limit && !limit_on[channel]) begin
+      limit_raised[channel] = tb.cycle;
+      limit_late_lead[channel] = late_lead_in_force(channel);
+    end
+    limit_on[channel] = limit;
+    refresh_late_lead[slot][channel] = limit && limit_late_lead[channel];
+    refresh_item_late[slot][channel] = 0;
+    if (!tb.refresh_ack[channel] || !req.valid) return;
+    limit_on[channel] = 0;
+    rank = 0;
+    for (int r = num_ranks - 1; r >= 0; r--) if (req.cs[r]) rank = r;
+    if (req.cmd == CMD_MRR) begin
+      refresh_item_late[slot][channel] = item_late(channel, rank);
+      if (holder[channel] == rank) release_next[channel] = 1;
+      item_due[channel][rank] = poll_owed[channel][rank];
+      item_age[channel][rank] = 0;
+      poll_owed[channel][rank] = 0;
+    end else if (req.cmd inside {CMD_ZQSTART, CMD_ZQLATCH}) begin
+      refresh_item_late[slot][channel] = item_late(channel, MAX_RANKS);
+      if (holder[channel] == MAX_RANKS) release_next[channel] = 1;
+      item_age[channel][MAX_RANKS] = 0;
+      if (req.cmd == CMD_ZQSTART) begin
+        zq_rank[channel] = rank;
+        zq_latch[channel] = 1;
+      end else if (rank + 1 < num_ranks) begin
+        zq_rank[channel] = rank + 1;
+        zq_latch[channel] = 0;
+      end else begin
+        item_due[channel][MAX_RANKS] = 0;
+      end
+    end
+  endfunction
+
+  // Follow self-refresh from the DFI
+  function void note_power(int channel, dfi_cmd_t cmd);
+    if (!(cmd.cmd inside {CMD_SRE, CMD_SRX})) return;
+    for (int r = 0; r < num_ranks; r++) if (cmd.cs[r]) rank_asleep[channel][r] = (cmd.cmd == CMD_SRE);
+  endfunction
+
+  // A rank that no refresh mode keeps pace with polls at the limit class
+  function bit in_refresh_miss(int slot, int channel, int rank);
+    return real'(timing.rfcab) * 0.78125 * real'(1 << point) >= 8.0 * unit_ns[slot][channel][rank];
   endfunction
 
   function piece_t make_piece(int burst, bit write, longint unsigned block, longint unsigned cycle);
@@ -519,6 +695,11 @@ class bsl_audio_guard;
       if (cmd.cmd == CMD_REFPB && int'(cmd.bank) != p.bank) continue;
       if (!counted) judged++;
       counted = 1;
+      if ((cmd.cmd inside {CMD_REFPB, CMD_REFAB}) && !refresh_late_lead[slot][channel] &&
+          left_ns[slot][channel][p.rank] - lead_ns(slot, channel, p.rank) > most_over_ns) begin
+        most_over_ns = left_ns[slot][channel][p.rank] - lead_ns(slot, channel, p.rank);
+        most_over_cycle = decided;
+      end
       if (left_ns[slot][channel][p.rank] > lead_ns(slot, channel, p.rank)) begin
         if (window_late(channel, cmd.cmd, decided) ||
             ctrlupd_late(channel, cmd.cmd, tb.now_ns - 3.125 * real'((1 << point) * DECISION_TO_DFI))) begin
@@ -527,21 +708,29 @@ class bsl_audio_guard;
                                 tb.cycle, cmd.cmd.name(), decided);
           return;
         end
-        if (poll_late(channel, cmd, p.rank)) begin
+        if (cmd.cmd == CMD_MRR && from_refresh(channel, cmd, slot) && refresh_item_late[slot][channel]) begin
           late_polls++;
           if (verbose) $display("guard: cycle %0d: MRR decided in cycle %0d passes audio as a late poll",
                                 tb.cycle, decided);
           return;
         end
-        if ((cmd.cmd inside {CMD_ZQSTART, CMD_ZQLATCH})
-            && waited(zq_due(channel), escalate_wait + POLL_LATE_TICKS)) begin
+        if (cmd.cmd == CMD_MRR && from_refresh(channel, cmd, slot) &&
+            refresh_taken_req[slot][channel].prio == MPRI_LIMIT && in_refresh_miss(slot, channel, p.rank)) begin
+          miss_polls++;
+          if (verbose) $display("guard: cycle %0d: MRR decided in cycle %0d passes audio as the poll of a rank in refresh miss",
+                                tb.cycle, decided);
+          return;
+        end
+        if ((cmd.cmd inside {CMD_ZQSTART, CMD_ZQLATCH}) && from_refresh(channel, cmd, slot) &&
+            refresh_item_late[slot][channel]) begin
           late_zq++;
           if (verbose) $display("guard: cycle %0d: %s decided in cycle %0d passes audio as a late ZQ step",
                                 tb.cycle, cmd.cmd.name(), decided);
           return;
         end
-        if ((cmd.cmd inside {CMD_REFPB, CMD_REFAB}) && late_window(channel)
-            && left_ns[slot][channel][p.rank] <= late_lead_ns(slot, channel, p.rank)) begin
+        if ((cmd.cmd inside {CMD_REFPB, CMD_REFAB}) && from_refresh(channel, cmd, slot) &&
+            refresh_late_lead[slot][channel] &&
+            left_ns[slot][channel][p.rank] <= late_lead_ns(slot, channel, p.rank)) begin
           late_window_passed++;
           if (verbose) $display("guard: cycle %0d: %s decided in cycle %0d passes audio at the late lead",
                                 tb.cycle, cmd.cmd.name(), decided);
@@ -557,14 +746,6 @@ class bsl_audio_guard;
         return;
       end
     end
-  endfunction
-
-  // An MRR far enough from the rank's last one to be a late poll
-  function bit poll_late(int channel, dfi_cmd_t cmd, int rank);
-    real gap_ns;
-    if (cmd.cmd != CMD_MRR) return 0;
-    gap_ns = $realtime / 1ns - last_mrr_ns[channel][rank];
-    return gap_ns >= real'(escalate_wait + POLL_LATE_TICKS) * REF_TICK_NS;
   endfunction
 
   function void sample();
@@ -587,6 +768,15 @@ class bsl_audio_guard;
     end
     sample_port();
     sample_windows();
+
+    // Count the late items from the end of initialization
+    if (enabled && !counting) begin
+      counting = 1;
+      counting_from = (tb.cycle > INIT_POLL_CYCLES) ? tb.cycle - INIT_POLL_CYCLES : 0;
+    end
+    if (counting) count_ticks();
+    else while (edges.size() > 0 && edges[0] + INIT_POLL_CYCLES + CROSSING_CYCLES < tb.cycle) void'(edges.pop_front());
+    for (int c = 0; c < num_channels; c++) follow_request(c, slot);
     if (tb.cycle < DECISION_TO_DFI) return;
     decided = tb.cycle - DECISION_TO_DFI;
     for (int c = 0; c < num_channels; c++) begin
@@ -595,14 +785,18 @@ class bsl_audio_guard;
         cmd = tb.cmd[c][phase];
         if (cmd.cmd inside {CMD_RD, CMD_WR, CMD_MWR}) retire(c, cmd, decided);
         else if (enabled && judged_kind(cmd.cmd)) judge(c, cmd, decided, decided_slot);
-        note_item(c, cmd, decided_slot);
+        note_power(c, cmd);
       end
     end
   endfunction
 
   function void report(string test_name);
-    $display("[%0d] %s: audio guard judged %0d maintenance commands beside waiting audio, %0d flagged, %0d late window payments, %0d late polls, %0d late ZQ steps, %0d refreshes at the late lead",
-             tb.cycle, test_name, judged, flagged, late_passed, late_polls, late_zq,
+    $display("[%0d] %s: audio guard judged %0d maintenance commands beside waiting audio, %0d flagged, %0d late window payments, %0d late polls, %0d polls in refresh miss, %0d late ZQ steps, %0d refreshes at the late lead",
+             tb.cycle, test_name, judged, flagged, late_passed, late_polls, miss_polls, late_zq,
              late_window_passed);
+    if (judged > 0) begin
+      $display("[%0d] %s: audio guard: most time left beyond the lead at a refresh judged at the limit lead %0.1f ns, decided in cycle %0d",
+               tb.cycle, test_name, most_over_ns, most_over_cycle);
+    end
   endfunction
 endclass

@@ -64,6 +64,9 @@ class bsl_late_tests extends bsl_gap_tests;
   // wait for beyond their bound
   longint unsigned passed_at[$];
 
+  // Last MR4 poll of each rank of channel 0 that a poll round took
+  longint unsigned round_mrr[MAX_RANKS];
+
   function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
     super.new(tb, apb_vif, axi_vifs);
   endfunction
@@ -85,6 +88,10 @@ class bsl_late_tests extends bsl_gap_tests;
     super.configure_maintenance();
     if (!late_test(base)) return;
     refresh_cfg.escalate_wait = 16'd8;
+
+    // Tell the audio guard which late items run
+    guard.temp_enable = (base != "maint_zq_audio");
+    guard.zq_enable = (base == "maint_zq_audio");
     case (base)
       "maint_zq_audio": begin
         refresh_cfg.temp_enable = 1'b0;
@@ -469,29 +476,48 @@ class bsl_late_tests extends bsl_gap_tests;
   // MR4 poll under unbroken audio
 
   // Wait for the polls of every rank of channel 0 that fell due in one
-  // cycle and went late by their own count in another, and judge each from
-  // the latest cycle in which it can be late. The first one decided held
-  // the late window first. Each later one counts its last 1,024 ticks only
-  // once the one before it is decided, so it is late no earlier than that.
-  task late_round(longint unsigned due, longint unsigned late, int bound, output longint unsigned seen[MAX_RANKS],
-                  output longint unsigned judged[MAX_RANKS]);
+  // cycle, and judge each from the latest cycle in which it can be late. A
+  // rank whose poll of the round before was still waiting when this one fell
+  // due owes it once more, and its count starts again in the cycle after
+  // that MRR was decided, so its MRR is searched after that one and its own
+  // late cycle counts from there. The first one decided held the late window
+  // first. Each later one counts its last 1,024 ticks only once the one
+  // before it is decided, so it is late no earlier than that.
+  task late_round(longint unsigned due, longint unsigned late, int late_wait, int bound,
+                  output longint unsigned seen[MAX_RANKS], output longint unsigned judged[MAX_RANKS],
+                  output longint unsigned own_late[MAX_RANKS]);
     longint unsigned deadline;
     longint unsigned freed;
+    longint unsigned from[MAX_RANKS];
     bit done[MAX_RANKS];
     bit all;
-    deadline = late + bound + 2000 + (num_ranks - 1) * (LATE_WINDOW_TICKS * TICK_CYCLES + bound);
+    deadline = late;
+    freed = 0;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      from[r] = due;
+      own_late[r] = late;
+      if (r >= num_ranks) continue;
+      if (round_mrr[r] >= due) begin
+        from[r] = round_mrr[r] + 1;
+        late_cycle(round_mrr[r] - DECISION_TO_DFI, late_wait, own_late[r]);
+        note($sformatf("rank %0d still owed its poll of the round before when this one fell due, so its count starts in cycle %0d",
+                       r, round_mrr[r] - DECISION_TO_DFI + 1));
+      end
+      if (own_late[r] > deadline) deadline = own_late[r];
+      if (round_mrr[r] >= due && round_mrr[r] - DECISION_TO_DFI > freed) freed = round_mrr[r] - DECISION_TO_DFI;
+    end
+    deadline += bound + 2000 + (num_ranks - 1) * (LATE_WINDOW_TICKS * TICK_CYCLES + bound);
     do begin
       all = 1;
       for (int r = 0; r < num_ranks; r++) begin
-        seen[r] = first_from(late_mrr[0][r], due);
+        seen[r] = first_from(late_mrr[0][r], from[r]);
         if (seen[r] == 0) all = 0;
       end
       if (!all) @(posedge tb.clk);
     end while (!all && tb.cycle < deadline);
-    freed = 0;
     for (int r = 0; r < MAX_RANKS; r++) begin
       done[r] = 0;
-      judged[r] = late;
+      judged[r] = own_late[r];
     end
     for (int k = 0; k < num_ranks; k++) begin
       int next;
@@ -500,6 +526,7 @@ class bsl_late_tests extends bsl_gap_tests;
         if (!done[r] && seen[r] != 0 && (next < 0 || seen[r] < seen[next])) next = r;
       if (next < 0) break;
       done[next] = 1;
+      round_mrr[next] = seen[next];
       if (freed != 0) begin
         longint unsigned handed;
 
@@ -533,6 +560,7 @@ class bsl_late_tests extends bsl_gap_tests;
     late_wait = int'(refresh_cfg.escalate_wait) + LATE_EXTRA_TICKS;
     enabled = init_done_cycle + 2;
     polls = 3;
+    foreach (round_mrr[r]) round_mrr[r] = 0;
     watch_dfi();
     note($sformatf("MR4 polled every %0d ticks, escalation after %0d ticks, a poll is late after %0d open ticks, bound %0d cycles (c %0d, F %0d, %0d rank(s))",
                    refresh_cfg.temp_interval, refresh_cfg.escalate_wait, late_wait, bound, late_c(t), late_f(t),
@@ -545,9 +573,10 @@ class bsl_late_tests extends bsl_gap_tests;
       longint unsigned due;
       longint unsigned seen[MAX_RANKS];
       longint unsigned judged[MAX_RANKS];
+      longint unsigned own_late[MAX_RANKS];
       late_cycle(enabled, k * int'(refresh_cfg.temp_interval) + late_wait, late);
       due = edge_after(enabled, k * int'(refresh_cfg.temp_interval));
-      late_round(due, late, bound, seen, judged);
+      late_round(due, late, late_wait, bound, seen, judged, own_late);
       for (int r = 0; r < num_ranks; r++) begin
         longint waited;
         if (seen[r] == 0) begin
@@ -561,7 +590,7 @@ class bsl_late_tests extends bsl_gap_tests;
         check(waited <= longint'(bound), $sformatf("poll %0d of rank %0d reached the DFI %0d cycles after it was late, bound %0d",
                                                    k, r, waited, bound));
         if (waited > worst) worst = waited;
-        if (seen[r] + TICK_CYCLES >= late) late_count++;
+        if (seen[r] + TICK_CYCLES >= own_late[r]) late_count++;
         passed_at.push_back(seen[r] - DECISION_TO_DFI);
       end
     end
@@ -629,6 +658,7 @@ class bsl_late_tests extends bsl_gap_tests;
     bound = poll_miss_bound(t);
     enabled = init_done_cycle + 2;
     period = real'(refresh_cfg.refi_unit) / (16.0 * (2.0 ** shift));
+    foreach (round_mrr[r]) round_mrr[r] = 0;
     watch_dfi();
     watch_limit();
     watch_left();
@@ -641,6 +671,7 @@ class bsl_late_tests extends bsl_gap_tests;
     while (edges_between(enabled, tb.cycle) % EARLY_POLL_INTERVAL != EARLY_POLL_INTERVAL / 2) @(posedge tb.clk);
     base = edges_between(enabled, tb.cycle) - EARLY_POLL_INTERVAL / 2;
     reg_write(REG_REF_TEMP_INTERVAL, APB_DATA_W'(LATE_POLL_INTERVAL));
+    guard.temp_interval = LATE_POLL_INTERVAL;
     early_polls = tb.cycle;
     while (edges_between(enabled, tb.cycle) < base + EARLY_POLL_INTERVAL + 40) @(posedge tb.clk);
     if (first_from(late_mrr[0][0], early_polls) != 0) base += EARLY_POLL_INTERVAL;
@@ -664,6 +695,7 @@ class bsl_late_tests extends bsl_gap_tests;
       longint unsigned held;
       longint unsigned seen[MAX_RANKS];
       longint unsigned judged[MAX_RANKS];
+      longint unsigned own_late[MAX_RANKS];
       longint unsigned last_seen;
       due_index = base + (k + 1) * LATE_POLL_INTERVAL;
 
@@ -679,9 +711,10 @@ class bsl_late_tests extends bsl_gap_tests;
         escalate = int'($floor(predicted + 0.5)) + offsets[k] - due_index - LATE_EXTRA_TICKS;
       end
       reg_write(REG_REF_ESCALATE, APB_DATA_W'(escalate));
+      guard.escalate_wait = escalate;
       late_cycle(enabled, due_index + escalate + LATE_EXTRA_TICKS, late);
       due = edge_after(enabled, due_index);
-      late_round(due, late, bound, seen, judged);
+      late_round(due, late, escalate + LATE_EXTRA_TICKS, bound, seen, judged, own_late);
       seen_at = seen[0];
       late = judged[0];
       if (seen_at == 0) begin
@@ -722,6 +755,7 @@ class bsl_late_tests extends bsl_gap_tests;
       end
     end
     reg_write(REG_REF_ESCALATE, APB_DATA_W'(refresh_cfg.escalate_wait));
+    guard.escalate_wait = int'(refresh_cfg.escalate_wait);
     audio_end();
     audio_split(worst_passed, worst_other, passed, others);
     note($sformatf("%0d limit-class refreshes of rank 0 raised under audio, longest wait %0d cycles, %0d of %0d late polls met one, longest wait of one beside a late poll %0d cycles, %0d audio reads outstanding at a late poll, %0d others",
