@@ -136,36 +136,48 @@ tick, and then the response time, after the channel's last controller
 update request (or after power-up). That is the earliest that a forced
 update can be late, so the guard may pass a refresh up to one tick early.
 
-A temperature poll that has been open for ``escalate_wait`` and 2,048
-reference ticks more is late and goes ahead of audio. The guard does not
-follow the poll timer, so it passes an MRR that reaches the DFI at least
-that long (at 40.69 ns a tick) after the rank's last MRR, or after the
-reset for the first. A late poll always meets this, because a poll falls
-due only after the previous one is decided. The guard takes the escalation
-wait that the test programs, and counts the MRRs that it passes in its
-report as late polls.
+The guard follows the late MR4 polls and ZQ steps of every channel as the
+refresh unit counts them (specification, Late maintenance). It counts the
+reference edges from the end of initialization, each four cycles after the
+cycle of its edge. The poll timer of each rank and the ZQ sequence timer
+start there, so the first poll falls due ``temp_interval`` ticks and the
+first ZQ sequence ``zq_interval`` ticks after initialization. A poll that
+falls due again while its rank still waits is owed once more, and counts
+from the cycle after the acknowledge of the MRR before it. Each ZQ step
+after the first of a sequence counts from the acknowledge of the step before
+it, a step of a rank in self-refresh is skipped, and the next sequence
+starts ``zq_interval`` ticks after the start of the last one, once that one
+has ended. An item ages by the ticks in which it is open, that is while it is due,
+no switch is paying or running, no PHY window of its channel is granted, no
+controller update is requested, and its rank is out of self-refresh. The
+late window goes to one item at a time, in the order poll of rank 0, poll of
+rank 1, ZQ step, starting after the last holder, once the item has come
+within 1,024 ticks of ``escalate_wait + 2048`` (65,535 where that is
+larger). An item without the window stops its count there, and an item that
+closes after it has asked falls back to that point and loses the window.
+The holder keeps it until the cycle after its acknowledge.
 
-A ZQ step that has been open for as long is late too, and while a late poll
-or ZQ step holds the late window the refresh unit raises refresh at its late
-lead (specification, Late maintenance). The guard keeps the earliest time at
-which each item can be due: a poll one interval after the earlier due time
-of its rank and no earlier than the rank's last MRR, the first ZQ start of a
-sequence one interval after the earliest start of the sequence before and
-no earlier than its last latch, and any other ZQ step no earlier than the ZQ
-command before it. The first poll is counted from the reset. The refresh
-unit starts counting when initialization completes, so its first ZQ sequence
-falls due one interval after that, and the ZQ steps of initialization are
-not one of its sequences. The guard tells those steps apart by the missing
-acknowledge of the refresh unit and counts the first sequence from the last
-of them, or from the reset where there is none. It passes a ZQ start or
-latch that reaches the DFI at least ``escalate_wait`` and 2,048 ticks
-after the earliest due time of its step. It passes a REFPB or REFAB while
-the time left is within the late lead, capped and with two cycles added like
-the lead, where any item of the channel can have been due for
-``escalate_wait`` and 1,024 ticks, or an MRR or ZQ command of the channel
-reached the DFI in the last ten cycles. Eight ticks of slack are taken off
-each of these waits. The guard takes the intervals that the test programs,
-and counts the ZQ steps and refreshes that it passes in its report.
+The guard passes an MRR or ZQ step of the refresh unit that is late by this
+count when it is acknowledged, and an MRR at ``MPRI_LIMIT`` of a rank whose
+``rfcab`` is eight units or more at its rate (refresh miss). It passes a
+limit-class REFPB or REFAB within the late lead, capped and with two cycles
+added like the lead, only if the late window was held when the refresh unit
+raised the request to the limit class, three cycles late as the unit takes
+it. It takes the intervals, the enables and the escalation wait that the
+test programs, and counts the polls, ZQ steps and refreshes that it passes
+in its report. Each of these is looser than the refresh unit's rule where
+the guard cannot see the unit:
+
+* Initialization is taken to have completed up to eight cycles before
+  INIT_STATUS.DONE was read, so an item can age one tick early.
+* The late lead is taken from one tick and two cycles before the guard
+  hands out the window, and for two cycles more after it is released.
+* An item stays open while its rank waits for the readout of an MRR.
+* Only the late tests tell the guard that polling or ZQ calibration is off,
+  so in other tests it follows items that the unit does not run.
+
+The report also gives the most time left beyond the lead of any refresh
+judged at the limit lead, and its decision cycle.
 
 Each report names the class of the refresh unit's request when the
 refresh unit acknowledged the command in its decision cycle, so that a
@@ -1610,7 +1622,11 @@ counting is taken as late in the fifth cycle after the ``n + escalate_wait
 the step before it. Where the polls of two ranks fall due together, the
 one decided second is taken as late no earlier than 1,024 ticks after the
 decision of the first, because it counts its last 1,024 ticks only while
-it holds the refresh unit's late window. This is the latest cycle in which
+it holds the refresh unit's late window. A rank whose poll of the round
+before was still waiting when the next one fell due owes that poll once
+more, so its MRR is searched after the one that the round before took, and
+it is taken as late ``escalate_wait + 2048`` ticks after the decision of that
+MRR. This is the latest cycle in which
 an item can go late, so a measured time from lateness to the DFI can be
 short by up to a tick, and is negative for an item decided before it. Audio
 reads that are outstanding at the decision of a late MRR or ZQ step are

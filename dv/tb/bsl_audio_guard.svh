@@ -91,7 +91,8 @@ class bsl_audio_guard;
   longint unsigned   counting_from;
 
   // Late items per channel: the MR4 poll of each rank, then the ZQ step.
-  // A poll that falls due again while it waits is owed once more.
+  // A poll that falls due again while it waits is owed once more, and the
+  // ZQ sequence timer counts from the start of the last sequence.
   int                poll_timer[MAX_CHANNELS][MAX_RANKS];
   bit                poll_owed[MAX_CHANNELS][MAX_RANKS];
   int                zq_timer[MAX_CHANNELS];
@@ -365,9 +366,11 @@ class bsl_audio_guard;
         item_age[channel][r] = 0;
       end
     end
+    // Start a ZQ sequence an interval after the start of the last one, once
+    // that one has ended
     if (zq_enable) begin
       zq_timer[channel]++;
-      if (zq_timer[channel] >= zq_interval) begin
+      if (zq_timer[channel] >= zq_interval && !item_due[channel][MAX_RANKS]) begin
         zq_timer[channel] = 0;
         zq_rank[channel] = 0;
         zq_latch[channel] = 0;
@@ -389,6 +392,18 @@ class bsl_audio_guard;
   // Release the window from an item that closed, set back every item that
   // closed after it asked, and hand the window to the next item that asks
   function void update_window(int channel);
+
+    // Skip the ZQ steps of a rank in self-refresh, a latch included
+    while (item_due[channel][MAX_RANKS] && rank_asleep[channel][zq_rank[channel]]) begin
+      if (holder[channel] == MAX_RANKS) holder[channel] = -1;
+      item_age[channel][MAX_RANKS] = 0;
+      if (zq_rank[channel] + 1 < num_ranks) begin
+        zq_rank[channel]++;
+        zq_latch[channel] = 0;
+      end else begin
+        item_due[channel][MAX_RANKS] = 0;
+      end
+    end
     for (int i = 0; i < LATE_ITEMS; i++) begin
       if (i < MAX_RANKS && i >= num_ranks) continue;
       if (!item_due[channel][i] || item_open(channel, i)) continue;
