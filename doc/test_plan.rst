@@ -177,7 +177,8 @@ the guard cannot see the unit:
   so in other tests it follows items that the unit does not run.
 
 The report also gives the most time left beyond the lead of any refresh
-judged at the limit lead, and its decision cycle.
+judged at the limit lead, and beyond the late lead of any judged at the late
+lead, with the decision cycle of each.
 
 Each report names the class of the refresh unit's request when the
 refresh unit acknowledged the command in its decision cycle, so that a

@@ -130,6 +130,8 @@ class bsl_audio_guard;
   // and its cycle
   real               most_over_ns = -1.0e9;
   longint unsigned   most_over_cycle;
+  real               most_late_over_ns = -1.0e9;
+  longint unsigned   most_late_over_cycle;
   int                shown_max = 20;
   bit                verbose;
 
@@ -715,6 +717,11 @@ class bsl_audio_guard;
         most_over_ns = left_ns[slot][channel][p.rank] - lead_ns(slot, channel, p.rank);
         most_over_cycle = decided;
       end
+      if ((cmd.cmd inside {CMD_REFPB, CMD_REFAB}) && refresh_late_lead[slot][channel] &&
+          left_ns[slot][channel][p.rank] - late_lead_ns(slot, channel, p.rank) > most_late_over_ns) begin
+        most_late_over_ns = left_ns[slot][channel][p.rank] - late_lead_ns(slot, channel, p.rank);
+        most_late_over_cycle = decided;
+      end
       if (left_ns[slot][channel][p.rank] > lead_ns(slot, channel, p.rank)) begin
         if (window_late(channel, cmd.cmd, decided) ||
             ctrlupd_late(channel, cmd.cmd, tb.now_ns - 3.125 * real'((1 << point) * DECISION_TO_DFI))) begin
@@ -812,6 +819,10 @@ class bsl_audio_guard;
     if (judged > 0) begin
       $display("[%0d] %s: audio guard: most time left beyond the lead at a refresh judged at the limit lead %0.1f ns, decided in cycle %0d",
                tb.cycle, test_name, most_over_ns, most_over_cycle);
+    end
+    if (late_window_passed > 0) begin
+      $display("[%0d] %s: audio guard: most time left beyond the late lead at a refresh judged at the late lead %0.1f ns, decided in cycle %0d",
+               tb.cycle, test_name, most_late_over_ns, most_late_over_cycle);
     end
   endfunction
 endclass
