@@ -1664,11 +1664,14 @@ other audio read must complete within 150 cycles.
        escalation wait chosen so that the poll goes late 0, -1, +1, -2, +2
        and -3 ticks from the reference edge of a limit-class refresh of
        channel 0 that the testbench predicts from the last ones, which it
-       reads from the refresh unit's request
+       reads from the refresh unit's request. The escalation wait aims the
+       poll that goes late first in its round, which in the large build is
+       the poll of rank 1 while rank 0 still owes its poll of the round
+       before
      - the device model never sees the postponement limit passed, the MRR
-       within the late poll bound, at least one late poll that goes late
-       while a limit-class refresh of channel 0 waits or reaches the limit
-       class, the worst audio read that no late poll passed within 150
+       of every rank within the late poll bound, at least one aimed poll
+       that goes late while a limit-class refresh of channel 0 waits or
+       reaches the limit class, the worst audio read that no late poll passed within 150
        cycles, the guard. The test prints the least time left before the
        limit and the highest debt per rank
 

@@ -633,6 +633,48 @@ class bsl_late_tests extends bsl_gap_tests;
     return (last == 0) ? 0 : edges_between(enabled, last - 6);
   endfunction
 
+  // Read a new multiplier on every rank, and note for rank 0 of channel 0
+  // the cycle in which the device model takes it and the cycles between
+  // which REF_STATUS first shows it. The refresh unit counts at the new
+  // multiplier from the first reference edge at or after the start of the
+  // cycle three before the one in which it loads the value.
+  task take_rate_noted(logic [7:0] code, int shift);
+    real             unit_before;
+    longint unsigned device_cycle;
+    longint unsigned read_from;
+    longint unsigned read_to;
+    logic [APB_DATA_W-1:0] value;
+    unit_before = tb.dev_refresh_unit_ns[0][0];
+    device_cycle = 0;
+    fork
+      begin
+        while (tb.dev_refresh_unit_ns[0][0] == unit_before) @(posedge tb.clk);
+        device_cycle = tb.cycle;
+      end
+    join_none
+    device_temperature(code);
+    read_from = tb.cycle;
+    read_to = tb.cycle;
+    do begin
+      read_from = read_to;
+      read_to = tb.cycle;
+      reg_read(REG_REF_STATUS, value);
+    end while (int'($signed(value[10:8])) != shift && tb.cycle < read_to + 100000);
+    if (shift != 0) begin
+      longint unsigned first_edge;
+      longint unsigned last_edge;
+      longint unsigned shown;
+      shown = tb.cycle;
+      while (device_cycle == 0 && tb.cycle < shown + 100000) @(posedge tb.clk);
+      first_edge = edge_after(read_from - 4, 1);
+      last_edge = edge_after(shown - 4, 1);
+      note($sformatf("rank 0 of channel 0 at rate shift %0d: REF_STATUS showed it in the read of cycles %0d to %0d and not in the one from cycle %0d, so the unit counts at it from a reference edge in cycles %0d to %0d, and the device model took it in cycle %0d (unit %0.2f ns, before %0.2f ns)",
+                     shift, read_to, shown, read_from, first_edge, last_edge, device_cycle, tb.dev_refresh_unit_ns[0][0],
+                     unit_before));
+    end
+    wait_rate_shift(shift);
+  endtask
+
   // The poll is read at the multiplier of the test with no audio, the
   // interval is then lengthened and the audio started. Each poll's
   // escalation wait is chosen so that it goes late at a chosen offset from
@@ -664,7 +706,7 @@ class bsl_late_tests extends bsl_gap_tests;
     watch_left();
 
     // Read the multiplier of the test
-    take_temperature((shift == 2) ? 8'h05 : 8'h03, shift);
+    take_rate_noted((shift == 2) ? 8'h05 : 8'h03, shift);
 
     // Lengthen the interval half-way between two grid points, and find the
     // grid point from which the next poll counts
@@ -697,6 +739,7 @@ class bsl_late_tests extends bsl_gap_tests;
       longint unsigned judged[MAX_RANKS];
       longint unsigned own_late[MAX_RANKS];
       longint unsigned last_seen;
+      int aimed;
       due_index = base + (k + 1) * LATE_POLL_INTERVAL;
 
       // Aim the late edge at a predicted limit-class raise. The escalation
@@ -715,14 +758,31 @@ class bsl_late_tests extends bsl_gap_tests;
       late_cycle(enabled, due_index + escalate + LATE_EXTRA_TICKS, late);
       due = edge_after(enabled, due_index);
       late_round(due, late, escalate + LATE_EXTRA_TICKS, bound, seen, judged, own_late);
-      seen_at = seen[0];
-      late = judged[0];
+
+      // Judge the poll that went late first, which the escalation wait aimed.
+      // With two ranks the other one waits for the late window, and a rank
+      // that still owed its poll of the round before counts from that MRR.
+      aimed = 0;
+      for (int r = 1; r < num_ranks; r++) if (judged[r] < judged[aimed]) aimed = r;
+      seen_at = seen[aimed];
+      late = judged[aimed];
       if (seen_at == 0) begin
-        check(0, $sformatf("poll %0d of rank 0 not on the DFI %0d cycles after it was late, bound %0d", k,
+        check(0, $sformatf("poll %0d of rank %0d not on the DFI %0d cycles after it was late, bound %0d", k, aimed,
                            tb.cycle - late, bound));
         continue;
       end
-      for (int r = 0; r < num_ranks; r++) if (seen[r] != 0) passed_at.push_back(seen[r] - DECISION_TO_DFI);
+      for (int r = 0; r < num_ranks; r++) begin
+        if (seen[r] == 0) begin
+          check(0, $sformatf("poll %0d of rank %0d not on the DFI %0d cycles after it was late, bound %0d", k, r,
+                             tb.cycle - judged[r], bound));
+          continue;
+        end
+        passed_at.push_back(seen[r] - DECISION_TO_DFI);
+        if (r == aimed || seen[r] < judged[r]) continue;
+        if (seen[r] - judged[r] > worst) worst = seen[r] - judged[r];
+        check(seen[r] - judged[r] <= longint'(bound), $sformatf("poll %0d of rank %0d reached the DFI %0d cycles after it was late, bound %0d",
+                                                              k, r, seen[r] - judged[r], bound));
+      end
 
       // The poll can be late up to one tick before the estimate, and a
       // refresh that reaches the limit class behind the polls of the round
@@ -744,8 +804,8 @@ class bsl_late_tests extends bsl_gap_tests;
         if (longest_limit_wait(r, late - TICK_CYCLES, seen_at + 2 * late_c(t)) > held)
           held = longest_limit_wait(r, late - TICK_CYCLES, seen_at + 2 * late_c(t));
       if (held > held_most) held_most = held;
-      note($sformatf("poll %0d: aimed %0d ticks from a limit-class raise, escalation %0d ticks, late in cycle %0d, MRR of rank 0 on the DFI %0d cycles later (bound %0d), limit-class refresh of channel 0 %s at lateness and %s while the poll waited, longest limit-class wait around the poll %0d cycles, least time left on rank 0 so far %0.1f ns, debt %0d",
-                     k, offsets[k], escalate, late, longint'(seen_at) - longint'(late), bound,
+      note($sformatf("poll %0d: aimed %0d ticks from a limit-class raise, escalation %0d ticks, late in cycle %0d, MRR of rank %0d on the DFI %0d cycles later (bound %0d), limit-class refresh of channel 0 %s at lateness and %s while the poll waited, longest limit-class wait around the poll %0d cycles, least time left on rank 0 so far %0.1f ns, debt %0d",
+                     k, offsets[k], escalate, late, aimed, longint'(seen_at) - longint'(late), bound,
                      waiting ? "waiting" : "not waiting", raised ? "raised" : "not raised", held, left_least[0][0],
                      tb.dev_refresh_debt[0][0]));
       if (seen_at >= late) begin
