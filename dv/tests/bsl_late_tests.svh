@@ -648,7 +648,8 @@ class bsl_late_tests extends bsl_gap_tests;
     device_cycle = 0;
     fork
       begin
-        while (tb.dev_refresh_unit_ns[0][0] == unit_before) @(posedge tb.clk);
+        while (tb.dev_refresh_unit_ns[0][0] > 1.01 * tb.dev_refresh_trefi_ns / (8.0 * (2.0 ** shift)))
+          @(posedge tb.clk);
         device_cycle = tb.cycle;
       end
     join_none
@@ -665,7 +666,7 @@ class bsl_late_tests extends bsl_gap_tests;
       longint unsigned last_edge;
       longint unsigned shown;
       shown = tb.cycle;
-      while (device_cycle == 0 && tb.cycle < shown + 100000) @(posedge tb.clk);
+      while ((device_cycle == 0 || edge_after(shown - 4, 1) == 0) && tb.cycle < shown + 100000) @(posedge tb.clk);
       first_edge = edge_after(read_from - 4, 1);
       last_edge = edge_after(shown - 4, 1);
       note($sformatf("rank 0 of channel 0 at rate shift %0d: REF_STATUS showed it in the read of cycles %0d to %0d and not in the one from cycle %0d, so the unit counts at it from a reference edge in cycles %0d to %0d, and the device model took it in cycle %0d (unit %0.2f ns, before %0.2f ns)",
