@@ -702,6 +702,29 @@ class bsl_audio_guard;
     return $sformatf("refresh unit class %s", refresh_taken_req[slot][channel].prio.name());
   endfunction
 
+  // Keep the most time left beyond the lead, or the late lead, of a refresh
+  // judged at it, late window payments left out
+  function void note_margins(int channel, dfi_cmd_t cmd, longint unsigned decided, int slot, int rank);
+    real over;
+    if (!(cmd.cmd inside {CMD_REFPB, CMD_REFAB}) || window_late(channel, cmd.cmd, decided) ||
+        ctrlupd_late(channel, cmd.cmd, tb.now_ns - 3.125 * real'((1 << point) * DECISION_TO_DFI))) begin
+      return;
+    end
+    if (refresh_late_lead[slot][channel]) begin
+      over = left_ns[slot][channel][rank] - late_lead_ns(slot, channel, rank);
+      if (over > most_late_over_ns) begin
+        most_late_over_ns = over;
+        most_late_over_cycle = decided;
+      end
+    end else begin
+      over = left_ns[slot][channel][rank] - lead_ns(slot, channel, rank);
+      if (over > most_over_ns) begin
+        most_over_ns = over;
+        most_over_cycle = decided;
+      end
+    end
+  endfunction
+
   function void judge(int channel, dfi_cmd_t cmd, longint unsigned decided, int slot);
     bit counted;
     counted = 0;
@@ -712,16 +735,7 @@ class bsl_audio_guard;
       if (cmd.cmd == CMD_REFPB && int'(cmd.bank) != p.bank) continue;
       if (!counted) judged++;
       counted = 1;
-      if ((cmd.cmd inside {CMD_REFPB, CMD_REFAB}) && !refresh_late_lead[slot][channel] &&
-          left_ns[slot][channel][p.rank] - lead_ns(slot, channel, p.rank) > most_over_ns) begin
-        most_over_ns = left_ns[slot][channel][p.rank] - lead_ns(slot, channel, p.rank);
-        most_over_cycle = decided;
-      end
-      if ((cmd.cmd inside {CMD_REFPB, CMD_REFAB}) && refresh_late_lead[slot][channel] &&
-          left_ns[slot][channel][p.rank] - late_lead_ns(slot, channel, p.rank) > most_late_over_ns) begin
-        most_late_over_ns = left_ns[slot][channel][p.rank] - late_lead_ns(slot, channel, p.rank);
-        most_late_over_cycle = decided;
-      end
+      note_margins(channel, cmd, decided, slot, p.rank);
       if (left_ns[slot][channel][p.rank] > lead_ns(slot, channel, p.rank)) begin
         if (window_late(channel, cmd.cmd, decided) ||
             ctrlupd_late(channel, cmd.cmd, tb.now_ns - 3.125 * real'((1 << point) * DECISION_TO_DFI))) begin
