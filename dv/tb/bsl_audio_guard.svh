@@ -264,15 +264,23 @@ class bsl_audio_guard;
     limit_late_lead[channel] = 0;
   endfunction
 
+  // Follow both clocks from one process. A second process would take a seed
+  // from the caller's random generator and change every later random draw
+  // of the test.
   task run();
     fork
-      forever begin
-        @(posedge tb.clk);
-        sample();
-      end
-      forever begin
-        @(posedge tb.ref_clk);
-        if (tb.rst_n) edges.push_back(tb.cycle);
+      begin
+        bit clk_was;
+        bit ref_was;
+        clk_was = tb.clk;
+        ref_was = tb.ref_clk;
+        forever begin
+          @(tb.clk or tb.ref_clk);
+          if (tb.ref_clk && !ref_was && tb.rst_n) edges.push_back(tb.cycle);
+          if (tb.clk && !clk_was) sample();
+          clk_was = tb.clk;
+          ref_was = tb.ref_clk;
+        end
       end
     join_none
   endtask
@@ -830,11 +838,11 @@ class bsl_audio_guard;
     $display("[%0d] %s: audio guard judged %0d maintenance commands beside waiting audio, %0d flagged, %0d late window payments, %0d late polls, %0d polls in refresh miss, %0d late ZQ steps, %0d refreshes at the late lead",
              tb.cycle, test_name, judged, flagged, late_passed, late_polls, miss_polls, late_zq,
              late_window_passed);
-    if (judged > 0) begin
+    if (most_over_ns > -1.0e8) begin
       $display("[%0d] %s: audio guard: most time left beyond the lead at a refresh judged at the limit lead %0.1f ns, decided in cycle %0d",
                tb.cycle, test_name, most_over_ns, most_over_cycle);
     end
-    if (late_window_passed > 0) begin
+    if (most_late_over_ns > -1.0e8) begin
       $display("[%0d] %s: audio guard: most time left beyond the late lead at a refresh judged at the late lead %0.1f ns, decided in cycle %0d",
                tb.cycle, test_name, most_late_over_ns, most_late_over_cycle);
     end
