@@ -151,7 +151,8 @@ has ended. An item ages by the ticks in which it is open, that is while it is du
 no switch is paying or running, no PHY window of its channel is granted, no
 controller update is requested, and its rank is out of self-refresh. The
 late window goes to one item at a time, in the order poll of rank 0, poll of
-rank 1, ZQ step, starting after the last holder, once the item has come
+rank 1, ZQ step, starting after the last item acknowledged while it held
+it, once the item has come
 within 1,024 ticks of ``escalate_wait + 2048`` (65,535 where that is
 larger). An item without the window stops its count there, and an item that
 closes after it has asked falls back to that point and loses the window.

@@ -102,8 +102,10 @@ class bsl_audio_guard;
   int                item_age[MAX_CHANNELS][LATE_ITEMS];
   bit                rank_asleep[MAX_CHANNELS][MAX_RANKS];
 
-  // Holder of the late window, or -1, the last one, the cycle it was handed
-  // out, the last cycle in which it was held, and a release due next cycle
+  // Holder of the late window, or -1, the last one acknowledged while it
+  // held it, the cycle it was handed out, the last cycle in which it was
+  // held, and a release due next cycle. An item that closes does not move
+  // the turn on, so it gets the window back first when it reopens.
   int                holder[MAX_CHANNELS];
   int                last_holder[MAX_CHANNELS];
   longint unsigned   handed_cycle[MAX_CHANNELS];
@@ -427,7 +429,6 @@ class bsl_audio_guard;
         if (i < MAX_RANKS && i >= num_ranks) continue;
         if (!item_open(channel, i) || item_age[channel][i] < window_ticks()) continue;
         holder[channel] = i;
-        last_holder[channel] = i;
         handed_cycle[channel] = tb.cycle;
         if (verbose) $display("guard: cycle %0d: late window of channel %0d to item %0d at %0d open ticks",
                               tb.cycle, channel, i, item_age[channel][i]);
@@ -462,13 +463,19 @@ class bsl_audio_guard;
     for (int r = num_ranks - 1; r >= 0; r--) if (req.cs[r]) rank = r;
     if (req.cmd == CMD_MRR) begin
       refresh_item_late[slot][channel] = item_late(channel, rank);
-      if (holder[channel] == rank) release_next[channel] = 1;
+      if (holder[channel] == rank) begin
+        release_next[channel] = 1;
+        last_holder[channel] = rank;
+      end
       item_due[channel][rank] = poll_owed[channel][rank];
       item_age[channel][rank] = 0;
       poll_owed[channel][rank] = 0;
     end else if (req.cmd inside {CMD_ZQSTART, CMD_ZQLATCH}) begin
       refresh_item_late[slot][channel] = item_late(channel, MAX_RANKS);
-      if (holder[channel] == MAX_RANKS) release_next[channel] = 1;
+      if (holder[channel] == MAX_RANKS) begin
+        release_next[channel] = 1;
+        last_holder[channel] = MAX_RANKS;
+      end
       item_age[channel][MAX_RANKS] = 0;
       if (req.cmd == CMD_ZQSTART) begin
         zq_rank[channel] = rank;
