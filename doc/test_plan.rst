@@ -147,16 +147,18 @@ from the cycle after the acknowledge of the MRR before it. Each ZQ step
 after the first of a sequence counts from the acknowledge of the step before
 it, a step of a rank in self-refresh is skipped, and the next sequence
 starts ``zq_interval`` ticks after the start of the last one, once that one
-has ended. An item ages by the ticks in which it is open, that is while it is due,
-no switch is paying or running, no PHY window of its channel is granted, no
-controller update is requested, and its rank is out of self-refresh. The
-late window goes to one item at a time, in the order poll of rank 0, poll of
-rank 1, ZQ step, starting after the last item acknowledged while it held
-it, once the item has come
-within 1,024 ticks of ``escalate_wait + 2048`` (65,535 where that is
-larger). An item without the window stops its count there, and an item that
-closes after it has asked falls back to that point and loses the window.
-The holder keeps it until the cycle after its acknowledge.
+has ended. An item ages by the ticks in which it is open, that is while it
+is due, no switch is paying or running, no PHY window of its channel is
+granted, no controller update is requested, and its rank is out of
+self-refresh. An item asks for the late window once it has come within
+1,024 ticks of ``escalate_wait + 2048`` (65,535 where that is larger), and
+without the window its count stops there. The window goes to one item at a
+time, in the order poll of rank 0, poll of rank 1, ZQ step, starting after
+the last item that was acknowledged while it held the window. The holder
+keeps it until the cycle after its acknowledge. An item that closes after
+it has asked falls back to the start of the window and loses it, but does
+not move the turn on, so it gets the window back first when it reopens, as
+the refresh unit was seen to do after a PHY update window.
 
 The guard passes an MRR or ZQ step of the refresh unit that is late by this
 count when it is acknowledged, and an MRR at ``MPRI_LIMIT`` of a rank whose
@@ -1627,11 +1629,11 @@ decision of the first, because it counts its last 1,024 ticks only while
 it holds the refresh unit's late window. A rank whose poll of the round
 before was still waiting when the next one fell due owes that poll once
 more, so its MRR is searched after the one that the round before took, and
-it is taken as late ``escalate_wait + 2048`` ticks after the decision of that
-MRR. This is the latest cycle in which
-an item can go late, so a measured time from lateness to the DFI can be
-short by up to a tick, and is negative for an item decided before it. Audio
-reads that are outstanding at the decision of a late MRR or ZQ step are
+it is taken as late ``escalate_wait + 2048`` ticks after the decision of
+that MRR. This is the latest cycle in which an item can go late, so a
+measured time from lateness to the DFI can be short by up to a tick, and is
+negative for an item decided before it. Audio reads that are outstanding at
+the decision of a late MRR or ZQ step are
 counted apart, because the audio latency bound does not cover them. Every
 other audio read must complete within 150 cycles.
 
@@ -1672,9 +1674,11 @@ other audio read must complete within 150 cycles.
      - the device model never sees the postponement limit passed, the MRR
        of every rank within the late poll bound, at least one aimed poll
        that goes late while a limit-class refresh of channel 0 waits or
-       reaches the limit class, the worst audio read that no late poll passed within 150
-       cycles, the guard. The test prints the least time left before the
-       limit and the highest debt per rank
+       reaches the limit class, the worst audio read that no late poll
+       passed within 150 cycles, the guard. The test prints the least time
+       left before the limit, the highest debt per rank, and at 4x the
+       cycle in which the device model takes the new rate and the cycles
+       between which REF_STATUS first shows it
 
 Late window, poll and controller update tests
 ---------------------------------------------
