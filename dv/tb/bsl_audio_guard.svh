@@ -160,6 +160,12 @@ class bsl_audio_guard;
   real               left_ns[4][MAX_CHANNELS][MAX_RANKS];
   real               unit_ns[4][MAX_CHANNELS][MAX_RANKS];
 
+  // Units that the refresh unit has counted beyond the device model over
+  // the rate changes since the model started counting, and the model's
+  // unit period of the cycle before
+  real               rate_units[MAX_CHANNELS][MAX_RANKS];
+  real               unit_before[MAX_CHANNELS][MAX_RANKS];
+
   // Class of the refresh unit's request acknowledged in each of the last
   // cycles, whether the late lead was in force when a limit-class refresh
   // was raised, and whether an MRR or ZQ step was late
@@ -244,6 +250,8 @@ class bsl_audio_guard;
 
   function void clear_items(int channel);
     for (int r = 0; r < MAX_RANKS; r++) begin
+      rate_units[channel][r] = 0.0;
+      unit_before[channel][r] = 0.0;
       poll_timer[channel][r] = 0;
       poll_owed[channel][r] = 0;
       rank_asleep[channel][r] = 0;
@@ -291,13 +299,41 @@ class bsl_audio_guard;
   function real lead_ns(int slot, int channel, int rank);
     real cap;
     cap = 16.0 * unit_ns[slot][channel][rank];
-    return ((lead < cap) ? lead : cap) + exit_margin;
+    return ((lead < cap) ? lead : cap) + exit_margin + rate_margin(slot, channel, rank);
   endfunction
 
   function real late_lead_ns(int slot, int channel, int rank);
     real cap;
     cap = 16.0 * unit_ns[slot][channel][rank];
-    return ((late_lead < cap) ? late_lead : cap) + exit_margin;
+    return ((late_lead < cap) ? late_lead : cap) + exit_margin + rate_margin(slot, channel, rank);
+  endfunction
+
+  // The refresh unit counts the tick of a rate change's reference edge at
+  // the new rate, and the device model changes its rate at that edge, so a
+  // rise leaves the unit ahead of the model by that tick's difference
+  // between the rates, and a fall behind it
+  function real rate_margin(int slot, int channel, int rank);
+    return (rate_units[channel][rank] > 0.0) ? rate_units[channel][rank] * unit_ns[slot][channel][rank] : 0.0;
+  endfunction
+
+  function void follow_rates(int channel, int rank);
+    real now_unit;
+    real steps;
+    now_unit = tb.dev_refresh_unit_ns[channel][rank];
+    if (now_unit <= 0.0 || unit_before[channel][rank] <= 0.0) begin
+      rate_units[channel][rank] = 0.0;
+    end else if (now_unit != unit_before[channel][rank]) begin
+
+      // Take a change by a power of two as a rate change, and any other as
+      // a new start of the model's accounting
+      steps = $ln(unit_before[channel][rank] / now_unit) / $ln(2.0);
+      if ($floor(steps + 0.5) != 0.0 && steps - $floor(steps + 0.5) < 0.001 && $floor(steps + 0.5) - steps < 0.001) begin
+        rate_units[channel][rank] += REF_TICK_NS * (1.0 / now_unit - 1.0 / unit_before[channel][rank]);
+      end else begin
+        rate_units[channel][rank] = 0.0;
+      end
+    end
+    unit_before[channel][rank] = now_unit;
   endfunction
 
   // Late threshold and the start of the late window, in open ticks
@@ -813,6 +849,7 @@ class bsl_audio_guard;
       for (int r = 0; r < num_ranks; r++) begin
         left_ns[slot][c][r] = tb.dev_refresh_left_ns[c][r];
         unit_ns[slot][c][r] = tb.dev_refresh_unit_ns[c][r];
+        follow_rates(c, r);
       end
       refresh_taken[slot][c] = tb.refresh_ack[c];
       refresh_taken_req[slot][c] = tb.refresh_req[c];
