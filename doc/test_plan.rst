@@ -100,6 +100,15 @@ each SRX and one tick for the start, because the unit does not carry the
 split reference period at either. The SRE of a switch is left out, because
 a switch drains audio first.
 
+The refresh unit counts the tick of a rate change's reference edge at the
+new rate, and the device model changes its rate at that edge (specification,
+Temperature multiplier), so a rise leaves the unit ahead of the model by
+that tick's difference between the two rates, and a fall leaves it behind.
+The guard sums these differences for each rank from the start of the
+model's accounting and adds the sum, where it is positive, to the lead and
+the late lead. After a rise from 1x to 4x it is three quarters of a tick
+(30.5 ns).
+
 An audio request waits on each 64-byte block that it addresses, from the
 cycle of its address handshake until a RD (for a read) or a WR or MWR (for
 a write) of that block, decided after the handshake, reaches the DFI. Such
