@@ -97,7 +97,6 @@ class bsl_audio_guard;
   bit                poll_owed[MAX_CHANNELS][MAX_RANKS];
   int                zq_timer[MAX_CHANNELS];
   int                zq_rank[MAX_CHANNELS];
-  bit                zq_latch[MAX_CHANNELS];
   bit                item_due[MAX_CHANNELS][LATE_ITEMS];
   int                item_age[MAX_CHANNELS][LATE_ITEMS];
   bit                rank_asleep[MAX_CHANNELS][MAX_RANKS];
@@ -113,10 +112,9 @@ class bsl_audio_guard;
   bit                held_ever[MAX_CHANNELS];
   bit                release_next[MAX_CHANNELS];
 
-  // Limit-class refresh request of each channel: the cycle it was raised and
-  // whether the late lead was in force then
+  // Whether each channel's refresh request is at the limit class, and
+  // whether the late lead was in force when it was raised to it
   bit                limit_on[MAX_CHANNELS];
-  longint unsigned   limit_raised[MAX_CHANNELS];
   bit                limit_late_lead[MAX_CHANNELS];
 
   real               late_lead;
@@ -262,7 +260,6 @@ class bsl_audio_guard;
     end
     zq_timer[channel] = 0;
     zq_rank[channel] = 0;
-    zq_latch[channel] = 0;
     holder[channel] = -1;
     last_holder[channel] = LATE_ITEMS - 1;
     handed_cycle[channel] = 0;
@@ -270,7 +267,6 @@ class bsl_audio_guard;
     held_ever[channel] = 0;
     release_next[channel] = 0;
     limit_on[channel] = 0;
-    limit_raised[channel] = 0;
     limit_late_lead[channel] = 0;
   endfunction
 
@@ -421,7 +417,6 @@ class bsl_audio_guard;
       if (zq_timer[channel] >= zq_interval && !item_due[channel][MAX_RANKS]) begin
         zq_timer[channel] = 0;
         zq_rank[channel] = 0;
-        zq_latch[channel] = 0;
         item_due[channel][MAX_RANKS] = 1;
         item_age[channel][MAX_RANKS] = 0;
       end
@@ -445,12 +440,8 @@ class bsl_audio_guard;
     while (item_due[channel][MAX_RANKS] && rank_asleep[channel][zq_rank[channel]]) begin
       if (holder[channel] == MAX_RANKS) holder[channel] = -1;
       item_age[channel][MAX_RANKS] = 0;
-      if (zq_rank[channel] + 1 < num_ranks) begin
-        zq_rank[channel]++;
-        zq_latch[channel] = 0;
-      end else begin
-        item_due[channel][MAX_RANKS] = 0;
-      end
+      if (zq_rank[channel] + 1 < num_ranks) zq_rank[channel]++;
+      else item_due[channel][MAX_RANKS] = 0;
     end
     for (int i = 0; i < LATE_ITEMS; i++) begin
       if (i < MAX_RANKS && i >= num_ranks) continue;
@@ -486,10 +477,7 @@ class bsl_audio_guard;
     int rank;
     req = tb.refresh_req[channel];
     limit = req.valid && req.prio == MPRI_LIMIT && req.cmd inside {CMD_REFPB, CMD_REFAB};
-    if (limit && !limit_on[channel]) begin
-      limit_raised[channel] = tb.cycle;
-      limit_late_lead[channel] = late_lead_in_force(channel);
-    end
+    if (limit && !limit_on[channel]) limit_late_lead[channel] = late_lead_in_force(channel);
     limit_on[channel] = limit;
     refresh_late_lead[slot][channel] = limit && limit_late_lead[channel];
     refresh_item_late[slot][channel] = 0;
@@ -513,15 +501,9 @@ class bsl_audio_guard;
         last_holder[channel] = MAX_RANKS;
       end
       item_age[channel][MAX_RANKS] = 0;
-      if (req.cmd == CMD_ZQSTART) begin
-        zq_rank[channel] = rank;
-        zq_latch[channel] = 1;
-      end else if (rank + 1 < num_ranks) begin
-        zq_rank[channel] = rank + 1;
-        zq_latch[channel] = 0;
-      end else begin
-        item_due[channel][MAX_RANKS] = 0;
-      end
+      if (req.cmd == CMD_ZQSTART) zq_rank[channel] = rank;
+      else if (rank + 1 < num_ranks) zq_rank[channel] = rank + 1;
+      else item_due[channel][MAX_RANKS] = 0;
     end
   endfunction
 
