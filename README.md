@@ -120,25 +120,34 @@ The layout flow, its constraints and its results are described in `doc/implement
 Release 1.0 is not named yet. Every feature of the requirements is built
 and tested at the top level (the test plan maps each requirement to its
 tests), and every target is met or listed below as a miss with its figure.
-Four coverage-simulator failures of the newest tests are not traced, one
-of them a switch that stayed in its drain (`freq_drain_pay`) and one a
-refresh limit passed after reference resets (`top_ref_reset_switch_large`).
-Three known issues can also break a refresh limit of the device. A release
-needs none of these:
+This revision fixes the refresh and switch faults that stood in the way
+before (design review A19 to A25), and the soak and seed tests found more.
+These still stand in the way of a release:
 
-- The reference period split at each SRE and SRX is not carried, so the
-  refresh unit's count drifts from the device's by up to one tick and one
-  cycle per self-refresh, in either direction, without bound over many
-  self-refreshes (found by reasoning, no test).
-- A rank in refresh miss, an error state that raises REF_MISS, can make
-  the other rank's limit-class refresh up to `17 + ceil(rddata / 4)`
-  cycles late, which the limit lead does not count.
-- The fallback count of reference time keeps up to two ticks and 0.2% of
-  each reference fault, which adds up over many faults.
-
-`top_maint_poll_late_limit_4x_*` also shows refreshes passing waiting audio
-up to about 290 ns before the audio guard's lead, which has not been traced
-to the guard or the design.
+- `top_soak_sr_large`: in self-refresh rounds at 40 MHz with a pull-in limit
+  of 1, the device model sees a rank two per-bank refreshes ahead, so the
+  refresh count ran more than a unit ahead of real time, beyond the bound
+  that the specification gives for split reference periods (not traced).
+- The split parts of each self-refresh are timed in whole controller cycles,
+  so a sampling error under one cycle per self-refresh stays uncarried. It
+  has no bias, but nothing bounds its sum over self-refreshes whose phase to
+  the reference repeats.
+- The fallback count of a reference fault runs fast by the rounding of
+  `REF_FALLBACK` (0.16% with the reset values), and the gain is kept, so many
+  long faults add up to refreshes ahead of the device.
+- A reference clock that stops while its reset is released is not detected.
+  The tick count then freezes and refresh stops falling due (found by
+  reading, no test).
+- A switch can go back from its precharge to its payment more than once when
+  audio taken during the precharge blocks a refresh of the debt that grew
+  there, and nothing bounds the number of returns (by reasoning;
+  `freq_drain_stream` saw about seven returns per switch, and every switch
+  ended).
+- Beside a rank that pays its limit class with REFAB because per-bank
+  refresh cannot keep pace, the per-bank lead of the other rank does not
+  count `rfcab`, so its limit-class refresh can wait longer than its lead
+  allows (by reasoning, no test).
+- The large build's routed netlist is not proved equal to its RTL.
 
 ## Known issues
 
@@ -148,36 +157,36 @@ Tests marked as known failures are listed in the first lines.
 Known failures:
 
 - `top_audio_window_late_refab_small` and `_large`: a late PHY window payment by REFAB (large build at 2x and above, small build at 4x, reset timing set) issues the REFABs of the audio rank back to back, so audio reads wait up to about three tRFCab, 360 cycles (small) and 337 cycles (large) against 150. The grants stay within their bound (612 of 902 cycles, and 622 of 1,278 and 1,936).
-- `top_switch_bursts_large`: audio-port bursts larger than the queue reserve (`RT_RESERVED`) held the real-time port 286 cycles in the payment of a 320 to 40 MHz switch, and the switch unit's hold assertion (bound 175 cycles) fires. The hold bound leans on the audio latency bound, which covers only audio bursts that fit the reserve; `top_switch_bursts_audio64_*`, with audio inside the reserve, holds the port at most 54 cycles.
-- `top_maint_poll_late_limit_4x_small` and `_large`: the audio guard flags 67 limit-class REFPBs decided up to about 290 ns before its lead, which has not been traced to the guard or the refresh unit. The debt stays within `postpone_limit`, and the late polls reach the DFI within 16 and 12 cycles of their bounds of 244 and 365.
-- `top_maint_poll_late_audio_large`: every late poll reaches the DFI within its bound (5 of 365 cycles), but with two ranks the MRR of rank 0 for one poll comes after the next poll falls due, and the test credits it to the next poll, so it counts 4 of 6 polls late (a fault of the test).
+- `top_switch_bursts_large` and the kept seed `top_switch_bursts_audio_hold_small`: audio-port bursts larger than the queue reserve (`RT_RESERVED`) held the real-time port up to 286 and 259 cycles in a switch payment, and the switch unit's hold assertion (bound 219 cycles with the reset set) fires. The hold bound leans on the audio latency bound, which covers only audio bursts that fit the reserve; `top_switch_bursts_audio64_*`, with audio inside the reserve, holds the port at most 72 cycles.
+- `top_soak_sr_large`: see Release. In the rounds at 40 MHz the device model sees rank 1 of channel 0 two per-bank refreshes ahead, over its pull-in limit of 1.
+- The kept seed `top_ref_reset_switch_refresh_limit_small`: after reference resets held through switches, no device limit is passed, but the audio guard flags four limit-class REFPBs decided up to 56 ns before its lead, because the fallback count runs ahead by its stated rate during a fault and keeps the gain, which the guard does not allow.
 - `top_maint_ctrlupd_audio_late_small` in the coverage simulator only: it held an audio read 165 cycles during the late payment of a forced controller update (129 cycles in the simulator); see the audio budget line below.
-- Four more tests fail in the coverage simulator only, whose random stream differs, and pass in the simulator. They are among the newest tests and have not been traced:
-  - `top_ref_reset_switch_large`: after the reference resets, the device model saw rank 0 of channel 0 owe 33 per-bank refreshes against its limit of 32.
-  - `top_ref_reset_switch_small`: the switch unit's hold assertion saw the real-time port held 176 cycles in a switch payment, against its bound of 175.
-  - `top_switch_asleep_large`: the test's check saw channel 0 take a switch through self-refresh with no rank in self-refresh.
-  - `freq_drain_pay`: a switch to point 3 stayed in its drain step until the testbench's watchdog, which may be a hang of the drain that admits held audio.
-- `top_switch_bursts_large` fails in the simulator only (above); the coverage simulator's stream passes.
+- `top_switch_bursts_large` and the kept seeds of `dv/lists/top_seeds.list` are marked as failing in the simulator only, because the coverage simulator runs another stream from the same seed.
 
 Refresh, switch and PHY windows:
 
-- The specification's switch bound is 9.2 us (9.3 us at 4x) without port holds, for every legal `SWITCH_THRESHOLD`, but each hold of the real-time port for a blocked payment can add up to 150 cycles at the payment's clock (1.9 us at 80 MHz), so the bound shows the audio FIFO's 10 us only while the holds add at most 0.8 us into 40 MHz and 0.7 us from 40 MHz. A return from the precharge to the payment is not counted. Worst seen 7.5 us (`top_maint_switch_debt_40_large`), no underrun in any test.
+- The specification's switch bound is 9.2 us (9.3 us at 4x) without port holds, for every legal `SWITCH_THRESHOLD`, but each hold of the real-time port for a blocked payment can add up to its bound (219 cycles with the reset set, 2.7 us at 80 MHz), so the bound shows the audio FIFO's 10 us only while the holds add at most 0.8 us into 40 MHz and 0.7 us from 40 MHz. A return from the precharge to the payment is not counted (see Release). Worst seen 7.5 us (`top_maint_switch_debt_40_large`), no underrun in any test.
 - In all-bank mode `SWITCH_THRESHOLD + PULLIN_LIMIT` must be 8 or more, a programming rule that the hardware does not check. Below it, a rank above the threshold but short of a whole REFAB makes no request until its debt grows, up to seven units (3.4 us at 1x); `top_sw_accept_cycle_*` shows this as 252 cycles from request to REFAB at 320 MHz. The all-bank margin of the blackout rule (`postpone_limit + pullin_limit`, plus 7 in all-bank mode) was found by reading and has no test.
 - Each REFAB of a switch payment that audio blocks holds the real-time port once (about 0.7 us at 40 MHz), because the other rank's drain-class REFAB ends the channel's blocked report.
 - The grant bound of a late PHY window paid by REFAB needs the ranks' REFAB spacing below eight units, a programming rule that the hardware does not check.
 - The audio budget with one update window stays within 150 cycles only while the drain and `UPDATE_MAX` add up to at most 35 cycles, and the reset values allow 27 and 20: `top_audio_window_320_small` measured 144 cycles in the coverage simulator with 12 audio reads outstanding, and `top_maint_ctrlupd_audio_late_small` 165 cycles there.
 - A controller update starts only 150 cycles after the last window's hold, so a forced one can be granted up to 150 cycles later, and a PHY that raises a request within 151 cycles of every window's end keeps it out. The PHY must itself leave 150 cycles after a controller update before its next request, or an audio read can wait through both windows; the testbench's PHY model does not keep that spacing (`top_maint_update_windows_small` saw a PHY update 5 cycles after a controller update, with audio at 91 cycles).
 - A late MR4 poll or ZQ step (one that audio has kept back for `escalate_wait` plus 2,048 open ticks) passes audio, and the 150-cycle audio bound does not cover a read that it passes: up to 203 cycles for a poll, 174 for a ZQ start and 184 for a ZQ latch by reasoning (specification, Late maintenance). `top_maint_poll_late_audio_small` measured 119 cycles for reads outstanding at a late poll; no test measures a late ZQ step passing audio.
-- During the 1,024 ticks before a late item, limit-class refresh starts at the late lead (1.6 times the limit lead at 320 MHz), so more refreshes pass audio. The audio guard accepts this wherever an item can have been due that long by the programmed intervals, which is weaker than its limit-lead check.
+- During the 1,024 ticks before a late item, limit-class refresh starts at the late lead (1.6 times the limit lead at 320 MHz), so more refreshes pass audio. The audio guard follows the late window item by item and accepts this only for a limit-class refresh raised while the window is held. It is looser than the refresh unit by one tick and two cycles before its own hand-out and two cycles after the release, by counting initialization up to eight cycles early, and by keeping an item open while its readout is awaited. It follows polling and ZQ calibration as enabled only in the late tests, which tell it.
+- The specification hands the late window out starting after the last holder, but the refresh unit gives it back first to an item that closed while holding it (a PHY update grant closed the poll of rank 0 in `top_audio_window_40_4x_large`). The audio guard follows the unit. The specification does not say which is meant.
+- After a multiplier rise the refresh unit is ahead of the device model by one reference tick at the difference of the two rates (30.5 ns from 1x to 4x), because the unit counts the tick of the change's edge at the new rate and the model changes at the edge. The audio guard adds this to its lead, summed over the changes.
+- A poll that falls due while its rank's previous poll still waits is owed once more and counts from that MRR, which the specification does not state.
 - An MRR below the limit class never becomes legal on a rank while back-to-back 64-byte reads run on the other rank, because each read renews the rank switch spacing, so every MR4 poll of a rank without audio then waits until it is late (`top_maint_poll_late_audio_large`).
 - While a limit-class MRR waits, every column command of the queue is held, audio included, which adds up to the rank switch spacing or the forward hold still running (at most 27 cycles) to the reads it passes (by reasoning; no audio latency figure changed).
-- The audio guard counts the first MR4 poll from the reset rather than from the end of initialization, and `top_maint_poll_late_limit_*` change the poll interval and escalation wait in the registers without telling it, so it is looser than the specification there.
 - Late items hold the late window one at a time, so a late item can also wait while up to two other items hold it, each for 1,024 ticks plus its own decision time.
-- While a rank is in refresh miss (an error state that raises REF_MISS), its limit-class MR4 poll can delay the other rank's limit-class refresh by its wait for an in-flight read slot (up to `17 + ceil(rddata / 4)` cycles), which the limit lead does not count.
+- The MR4 poll of a rank in refresh miss reaches the limit class only after 1,024 open ticks (42 us) in the late window, and later while other late items hold the window, so a refresh miss lasts that much longer. While a rank is in refresh miss, its refreshes give way to a limit-class refresh of the other rank, and a late item holds the all-bank late lead.
+- The self-refresh entry hold keeps the limit lead, so a rank that leaves self-refresh while a late item holds the late window can be short of time for its first refresh by up to the late lead less the limit lead (by reasoning, no test).
 - A stream of audio-class forwarded reads holds back every DRAM read, and every MRR below the limit class, for as long as it lasts, and an MRR at background or postponed class stops no forwarded read, so it waits through a stream of them until the refresh unit escalates it (found by reading, no test).
 - The poll bounds of the specification do not count the forward hold, which can add up to 27 cycles.
-- The refresh unit does not carry the reference period split at its start or at each SRE and SRX, so each SRX can leave its time left up to one tick plus one cycle shorter than the device's, and the differences add up over self-refreshes, while the audio guard allows two cycles (a long run with many self-refreshes could be flagged).
-- The fallback count of reference time runs up to 0.2% fast plus two ticks per reference fault, and the time it gains is kept, so many reference faults add up to refreshes ahead of the device's own count.
+- The refresh unit carries the reference periods split by its start, each SRE and each SRX, but times the parts in whole controller cycles from the start of their DFI cycle. Each self-refresh leaves an uncarried error of under one cycle (zero mean, standard deviation 0.41 cycle) plus the difference of the SRE and SRX command phases (up to 3 tCK). The carry takes the clock ratio from the fixed frequencies (320 MHz divided by a power of two, and 24.576 MHz), not from `REF_FALLBACK`.
+- The power unit forms an SRE only in a cycle without a reference tick. This does not cover an SRE formed within 15 cycles after a stretched switch cycle, where leftover units of debt fall due without a tick (possible only with `sr_idle` of one or two ticks).
+- During a reference fault the fallback count runs fast by the rounding of REF_FALLBACK (0.16% with the reset values, 1.6 us per millisecond of fault), and the surplus is kept after the fault (see Release). At 40 MHz each fault can also leave one tick either way.
+- A switch during a reference fault counts its clock stretch at `STRETCH_SIXTEENTHS` (250 ns by default), so a clock generator with another hold leaves the difference at every such switch, and a reference reset that starts while the clock is held loses the stretch (about 6 ticks). If the REF_FALLBACK values of two points are not in a power-of-two ratio, a switch during a fault can leave up to one tick.
 - A channel whose ranks are below 4x pays for the blackout even when a rank of another channel sends the switch through self-refresh, which costs time but breaks no limit.
 - The sustained-load case at 40 MHz and 4x (a waiting limit-class target taking writes) is not reproduced at the smallest `pbr2pbr` by `top_maint_aimed_pair_least_large`, which also passes without the fix, so only the refresh unit test checks the block on waiting targets.
 - `top_maint_switch_poll_rise_small` cannot catch an MR4 poll during the switch payment, because its one poll timer restarts just before each request, so only `_large` checks that rule.
@@ -190,6 +199,8 @@ Refresh, switch and PHY windows:
 - Audio priority passes along a dependency chain one link per cycle.
 - The reference crossing rejects a step above 15 ticks (0.61 us); the reference-time tests stretch the clock by 0.25 us only.
 - No test checks the AXI outstanding limits: 32 reads, and 16 writes plus three held at the address stage.
+- `top_sw_hold_run` checks each hold of the real-time port against 150 cycles plus the close and four cycles, stricter than the specification's bound, and counts a drain hold that now lasts to the end of the drain, so another seed could fail it.
+- A top-level test prints its PASS line even when an RTL assertion has fired; the runner still fails the run on its exit code.
 
 Proofs, coverage and test bugs:
 
@@ -203,7 +214,7 @@ Proofs, coverage and test bugs:
 - `top_feat_urgency_large` does not check the arbiter's bound of `starve_limit + 4 * B + 1` open cycles, because the ports do not show the queue's free count.
 - The ordering model's four-entry pipeline run is bounded at 9 cycles and leaves out one request kind, because the full run takes over five minutes.
 - The utilization and blackout tests print a missed figure in their result line but do not fail on it.
-- Test bugs M61 (waived), M160 and M161 left the table because their lines are gone.
+- Test bugs M61 (waived), M160, M161, M200 and M201 left the table because their lines are gone.
 - `make ci` took 71 minutes (4,239 s) in its last clean-clone run, on revision d9d22d2, against its half-hour aim, on an 8-core machine that was laying out both builds at the same time: lint 204 s, elab 7 s, formal 1,163 s, mutants 1,276 s, coverage 4,171 s, test 4,234 s. Its coverage target failed there on the four coverage-only failures above and on `top_switch_bursts_large`, which passed in the coverage simulator; they were marked afterwards, and `make ci` was not run again.
 
 Layout and timing:
