@@ -84,11 +84,11 @@ release; later commits change only documents.
 | test bugs caught | every one, at most two waived | 90 of 96 caught, 5 proved equivalent, 1 waived | | `make mutants` |
 | ordering models | every shipped configuration passes, every rejected rule fails | 3 pass, 7 fail as expected | | `make model` |
 | line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.3% of lines, 98.4% of branches (97.6% of expressions, reported only) over both builds, all 217 cover points hit | | `make coverage` |
-| full-size synthesis, slow corner | no negative slack | 41 ps on the layout estimate, 301 ps short before repair (134,673 cells) | 12 ps on the layout estimate, 394 ps short before repair (341,033 cells) | `make synth` |
-| setup slack after layout, WC | no negative slack | 244.3 ps | 246.9 ps | `make pnr` |
-| hold slack after layout, BC | no negative slack | 5.5 ps | 5.4 ps | `make pnr` |
+| full-size synthesis, slow corner | no negative slack | 39 ps on the layout estimate, 394 ps short before repair (134,747 cells) | 6 ps on the layout estimate, 551 ps short before repair (338,807 cells) | `make synth` |
+| setup slack after layout, WC | no negative slack | 142.2 ps | 305.6 ps | `make pnr` |
+| hold slack after layout, BC | no negative slack | 4.8 ps | 2.2 ps | `make pnr` |
 | unrouted nets and router DRC violations | none | none | none | `make pnr` |
-| cells after layout, with clock tree and hold buffers | | 175,789, 15 macros, 25,827 um2 | 430,872, 38 macros, 62,283 um2 | `make pnr` |
+| cells after layout, with clock tree and hold buffers | | 175,888, 15 macros, 25,752 um2 | 442,665, 38 macros, 63,295 um2 | `make pnr` |
 | routed netlist equal to the RTL | proved | proved | not proved: the check ended inconclusive, finding no relation between the registers (missed) | `make pnr` |
 | synthesized netlist runs `top_smoke_small`, control outputs known after reset | both pass | both pass | not required | `make pnr`, `make netlist-sim` |
 
@@ -219,6 +219,6 @@ Proofs, coverage and test bugs:
 
 Layout and timing:
 
-- Before repair, `make synth` misses 320 MHz by 301 ps in the small build, within the aim of a tenth of the period (313 ps), and by 394 ps in the large build, which misses it (the refresh settings register into the refresh unit's request register of channel 0; 404 ps and 484 ps on nearby revisions, where the leading path moved between the queue, the timing unit and the refresh unit's choice of request). Both builds meet the clock on the estimate after repair and after layout.
+- Before repair, `make synth` misses 320 MHz by 394 ps in the small build (the refresh settings register into the refresh unit's request register) and by 551 ps in the large build (the reference-time unit's carry of the fallback count across a switch, which is new in this revision and was timed only in a synthesis of the unit alone), both over the aim of a tenth of the period (313 ps). On earlier revisions the figures were 301 and 394 ps, and the leading path moved between the queue, the timing unit and the refresh unit's choice of request. Both builds meet the clock on the estimate after repair and after layout.
 - The equivalence check of the large build's routed netlist on revision d9d22d2 ended inconclusive after its share of time, with no relation found between the registers, so that netlist is not proved equal to the RTL; the same check proved the large build on an earlier revision (1,600 s), and the small build's netlist is proved on this one. The check's own hint is to name the resets (`i_rst_n` and `i_ref_rst_n` low) in its configuration.
 - Paths through ports read worse than they are, because all port delays count from one virtual clock whose latency spans both corners.
