@@ -89,7 +89,7 @@ release; later commits change only documents.
 | hold slack after layout, BC | no negative slack | 4.8 ps | 2.2 ps | `make pnr` |
 | unrouted nets and router DRC violations | none | none | none | `make pnr` |
 | cells after layout, with clock tree and hold buffers | | 175,888, 15 macros, 25,752 um2 | 442,665, 38 macros, 63,295 um2 | `make pnr` |
-| routed netlist equal to the RTL | proved | proved | not proved: the check ended inconclusive, finding no relation between the registers (missed) | `make pnr` |
+| routed netlist equal to the RTL | proved | proved | not proved (missed, see Known issues) | `make pnr` |
 | synthesized netlist runs `top_smoke_small`, control outputs known after reset | both pass | both pass | not required | `make pnr`, `make netlist-sim` |
 
 The latency and blackout figures are the worst of the named tests. The
@@ -220,5 +220,5 @@ Proofs, coverage and test bugs:
 Layout and timing:
 
 - Before repair, `make synth` misses 320 MHz by 394 ps in the small build (the refresh settings register into the refresh unit's request register) and by 551 ps in the large build (the reference-time unit's carry of the fallback count across a switch, which is new in this revision and was timed only in a synthesis of the unit alone), both over the aim of a tenth of the period (313 ps). On earlier revisions the figures were 301 and 394 ps, and the leading path moved between the queue, the timing unit and the refresh unit's choice of request. Both builds meet the clock on the estimate after repair and after layout.
-- The equivalence check of the large build's routed netlist on revision d9d22d2 ended inconclusive after its share of time, with no relation found between the registers, so that netlist is not proved equal to the RTL; the same check proved the large build on an earlier revision (1,600 s), and the small build's netlist is proved on this one. The check's own hint is to name the resets (`i_rst_n` and `i_ref_rst_n` low) in its configuration.
+- The large build's routed netlist is not proved equal to its RTL. On the previous revision the check ended undecided within its 3,600 s, once with no relation found between the registers and three times with the resets named (`i_rst_n` and `i_ref_rst_n` low from the start, which kept the small build proved in 2,716 s), the best of them with 55,788 compare points open when its budget ran out and a peak of 10.4 GB. On this revision's large netlist the check was stopped after 15 minutes, so that the machine could finish CI. The checker leaves out its stage-by-stage pairing when it runs short of memory, which may be why the same check proved an earlier revision in 1,600 s. The small build's routed netlist is proved on this revision (`make pnr`).
 - Paths through ports read worse than they are, because all port delays count from one virtual clock whose latency spans both corners.
