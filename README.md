@@ -64,9 +64,10 @@ the CI shares, coverage rules and proofs are described in
 
 The figures are measured at 320 MHz with the reset-default timing set and
 per-bank refresh on, with the device models checking every constraint and
-refresh in real time. Every figure is from a run on revision d9d22d2,
-whose RTL, tests, constraints and layout scripts are those of this
-release; later commits change only documents.
+refresh in real time. The test, test-bug and coverage figures are from the
+clean-clone CI run of revision dc7bd63, and the synthesis and layout figures
+from revision b0324d3, which has the same RTL. Later commits change only
+documents.
 
 | figure | target | small build | large build | make target |
 |---|---|---|---|---|
@@ -81,8 +82,8 @@ release; later commits change only documents.
 | audio FIFO underruns over 100 random switches | none | none | none | `make test` (`top_sw_underrun_*`) |
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
 | constraints met at exactly their minimum in a directed test | every one | every one | every one | `make test` (`top_min_spacing_4tck_*`, `top_max_spacing_*`, `top_maint_min_spacing_low_*`, `top_maint_min_spacing_high_*`, `top_feat_rpab_exact_*`) |
-| test bugs caught | every one, at most two waived | 90 of 96 caught, 5 proved equivalent, 1 waived | | `make mutants` |
-| ordering models | every shipped configuration passes, every rejected rule fails | 3 pass, 7 fail as expected | | `make model` |
+| test bugs caught | every one, at most two waived | 96 of 102 caught, 5 proved equivalent, 1 waived | | `make mutants` |
+| ordering models | every shipped configuration passes, every rejected rule fails | 3 pass, 7 fail as expected (run on revision d9d22d2; the models are unchanged since) | | `make model` |
 | line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.3% of lines, 98.4% of branches (97.6% of expressions, reported only) over both builds, all 217 cover points hit | | `make coverage` |
 | full-size synthesis, slow corner | no negative slack | 39 ps on the layout estimate, 394 ps short before repair (134,747 cells) | 6 ps on the layout estimate, 551 ps short before repair (338,807 cells) | `make synth` |
 | setup slack after layout, WC | no negative slack | 142.2 ps | 305.6 ps | `make pnr` |
