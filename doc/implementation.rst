@@ -204,30 +204,31 @@ the report check, and leaves out the equivalence check.
      - netlist simulation
      - flow time
    * - small build, whole (``make pnr``)
-     - d9d22d2
-     - 175,789 (15 macros)
-     - 25,827 um2
-     - 244.3 ps
-     - 5.5 ps
-     - 0 of 178,449
+     - b0324d3
+     - 175,888 (15 macros)
+     - 25,752 um2
+     - 142.2 ps
+     - 4.8 ps
+     - 0 of 178,655
      - 0
      - proved
      - ``top_smoke_small`` and the reset check pass
-     - 594 s
+     - 788 s
    * - large build, whole (``make pnr``)
-     - d9d22d2
-     - 430,872 (38 macros)
-     - 62,283 um2
-     - 246.9 ps
-     - 5.4 ps
-     - 0 of 437,349
+     - b0324d3
+     - 442,665 (38 macros)
+     - 63,295 um2
+     - 305.6 ps
+     - 2.2 ps
+     - 0 of 449,286
      - 0
-     - not proved, inconclusive
+     - not proved, check stopped after 15 minutes
      - not run, small build only
-     - 1,448 s
+     - 1,536 s
 
-Synthesis in ``make pnr`` gave 141,665 cells with 25,206 registers for the
-small build and 347,525 cells with 53,745 registers for the large one. The
+Synthesis in ``make pnr`` gave 143,235 cells with 25,417 registers for the
+small build and 353,193 cells with 54,184 registers for the large one on
+b0324d3. The
 flow needs at most 2.9 GB of memory for the small build and 6.9 GB for the
 large one, and the equivalence check 5.2 GB and 10.3 GB, as measured on
 revision 4f43648.
@@ -267,7 +268,7 @@ fan-out alone. The estimate after repair adds wires, the clock tree and the
 port buffers. The synthesis trades spare time for area, so a change in one
 unit can move the paths that lead before repair into another.
 
-The figures below are from revision d9d22d2 on a shared 8-core machine.
+The figures below are from revision b0324d3 on a shared 8-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -279,16 +280,16 @@ The figures below are from revision d9d22d2 on a shared 8-core machine.
      - estimate after repair
      - worst paths before repair
    * - small
-     - 134,673
-     - 25,354
-     - -301.5 ps
-     - met, 41 ps to spare
-     - the MR4 readout through the temperature table into the refresh
-       unit's limit compare
-   * - large
-     - 341,033
-     - 54,048
-     - -394.1 ps
-     - met, 12 ps to spare
+     - 134,747
+     - 25,418
+     - -393.6 ps
+     - met, 39 ps to spare
      - the refresh settings register into the refresh unit's request
        register
+   * - large
+     - 338,807
+     - 54,179
+     - -550.7 ps
+     - met, 6 ps to spare
+     - the reference-time unit's carry of the fallback count across a
+       switch into its fallback count
