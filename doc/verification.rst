@@ -58,8 +58,8 @@ runtime files that every coverage build needs are compiled only by the
 first builds in a clone.
 
 The figures below are the times of each step in one clean-clone ``make
-ci`` on revision d9d22d2, on an 8-core machine that was also laying out
-both builds. That run took 71 minutes in all, against the half-hour aim. The longest path is the
+ci`` on revision dc7bd63, on an 8-core machine that was also laying out
+the large build. That run took 75 minutes in all, against the half-hour aim. The longest path is the
 coverage simulator's builds of the top-level testbenches followed by their
 longest tests.
 
@@ -69,15 +69,15 @@ longest tests.
    * - step
      - time in that run
    * - ``make lint``
-     - 204 s
+     - 140 s
    * - ``make formal``
-     - 1,163 s
+     - 896 s
    * - ``make mutants``
-     - 1,276 s
+     - 989 s
    * - ``make test``
-     - 4,234 s
+     - 3,446 s
    * - ``make coverage``
-     - 4,171 s
+     - 4,518 s
 
 The coverage run joins the generated files of each top-level testbench into
 as many groups as the build has jobs, so that the per-cycle code is

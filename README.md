@@ -84,7 +84,7 @@ documents.
 | constraints met at exactly their minimum in a directed test | every one | every one | every one | `make test` (`top_min_spacing_4tck_*`, `top_max_spacing_*`, `top_maint_min_spacing_low_*`, `top_maint_min_spacing_high_*`, `top_feat_rpab_exact_*`) |
 | test bugs caught | every one, at most two waived | 96 of 102 caught, 5 proved equivalent, 1 waived | | `make mutants` |
 | ordering models | every shipped configuration passes, every rejected rule fails | 3 pass, 7 fail as expected (run on revision d9d22d2; the models are unchanged since) | | `make model` |
-| line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.3% of lines, 98.4% of branches (97.6% of expressions, reported only) over both builds, all 217 cover points hit | | `make coverage` |
+| line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.2% of lines, 98.1% of branches (97.6% of expressions, reported only) over both builds, all 217 cover points hit | | `make coverage` |
 | full-size synthesis, slow corner | no negative slack | 39 ps on the layout estimate, 394 ps short before repair (134,747 cells) | 6 ps on the layout estimate, 551 ps short before repair (338,807 cells) | `make synth` |
 | setup slack after layout, WC | no negative slack | 142.2 ps | 305.6 ps | `make pnr` |
 | hold slack after layout, BC | no negative slack | 4.8 ps | 2.2 ps | `make pnr` |
@@ -216,7 +216,7 @@ Proofs, coverage and test bugs:
 - The ordering model's four-entry pipeline run is bounded at 9 cycles and leaves out one request kind, because the full run takes over five minutes.
 - The utilization and blackout tests print a missed figure in their result line but do not fail on it.
 - Test bugs M61 (waived), M160, M161, M200 and M201 left the table because their lines are gone.
-- `make ci` took 71 minutes (4,239 s) in its last clean-clone run, on revision d9d22d2, against its half-hour aim, on an 8-core machine that was laying out both builds at the same time: lint 204 s, elab 7 s, formal 1,163 s, mutants 1,276 s, coverage 4,171 s, test 4,234 s. Its coverage target failed there on the four coverage-only failures above and on `top_switch_bursts_large`, which passed in the coverage simulator; they were marked afterwards, and `make ci` was not run again.
+- `make ci` took 75 minutes (4,518 s) in its clean-clone run on revision dc7bd63, against its half-hour aim, on an 8-core machine that was laying out the large build at the same time: lint 140 s, elab 9 s, formal 896 s, mutants 989 s, test 3,446 s (456 pass, 6 known failures), coverage 4,518 s. Its coverage target failed there on one test, `top_ref_reset_switch_audio_hold_large`, a kept seed that passes in the simulator and in the coverage simulator's stream had the audio guard flag a refresh 5 ns early after reference resets (the fallback count's gain above). That test was then marked as failing in the coverage simulator, and `make ci` was not run again; only the list reader's plan of both runs was checked.
 
 Layout and timing:
 
