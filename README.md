@@ -162,6 +162,7 @@ Known failures:
 - `top_soak_sr_large`: see Release. In the rounds at 40 MHz the device model sees rank 1 of channel 0 two per-bank refreshes ahead, over its pull-in limit of 1.
 - The kept seed `top_ref_reset_switch_refresh_limit_small`: after reference resets held through switches, no device limit is passed, but the audio guard flags four limit-class REFPBs decided up to 56 ns before its lead, because the fallback count runs ahead by its stated rate during a fault and keeps the gain, which the guard does not allow.
 - `top_maint_ctrlupd_audio_late_small` in the coverage simulator only: it held an audio read 165 cycles during the late payment of a forced controller update (129 cycles in the simulator); see the audio budget line below.
+- The kept seed `top_ref_reset_switch_audio_hold_large` in the coverage simulator only: after reference resets the audio guard flags a limit-class REFPB decided 5 ns before its lead, for the same reason as `top_ref_reset_switch_refresh_limit_small`.
 - `top_switch_bursts_large` and the kept seeds of `dv/lists/top_seeds.list` are marked as failing in the simulator only, because the coverage simulator runs another stream from the same seed.
 
 Refresh, switch and PHY windows:
