@@ -21,9 +21,10 @@ every step, and ``PNR_EQ_WALL`` (3,600 s) the wall budget of each
 equivalence check. Results go to ``build/pnr/BUILD-TOP``.
 
 A block passes when every signal net is routed, the router reports no DRC
-violation, setup slack at the slow corner (WC) and hold slack at the fast
-corner (BC) are not negative, and the routed netlist is proved equal to the
-RTL within its budget. A missing report, a line that the check cannot read
+violation, neither setup nor hold slack is negative at the slow corner (WC)
+or the fast corner (BC), and the routed netlist is proved equal to the RTL
+within its budget. The report lists the failing paths of each of the four
+checks. A missing report, a line that the check cannot read
 and an undecided proof each fail the block.
 
 .. list-table::
@@ -54,8 +55,8 @@ Constraints
 -----------
 
 The controller clock (``i_clk``) is timed at 320 MHz (3,125 ps) and the
-reference clock (``i_ref_clk``) at 24.576 MHz (40,690 ps). Setup is checked
-at WC and hold at BC.
+reference clock (``i_ref_clk``) at 24.576 MHz (40,690 ps). Setup and hold
+are both checked at WC and at BC.
 
 .. list-table::
    :header-rows: 1
@@ -82,6 +83,14 @@ at WC and hold at BC.
    * - input and output delay, minimum
      - 20 ps
      - hold at the neighbour
+   * - driving cell of every input but the clocks
+     - ``BUFx2_ASAP7_75t_R``
+     - a small buffer of the neighbouring block, so port paths see a real
+       input edge
+   * - load on every output
+     - 4 fF
+     - wire and pins outside the block, so the last driver of each output
+       is sized for a load
    * - reference reset input delay
      - a fifth of the reference period, against ``i_ref_clk``
      - the reset is driven in the reference domain

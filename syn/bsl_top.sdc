@@ -57,6 +57,23 @@ set_input_delay -min 20 -clock clk_io $data_inputs
 set_output_delay -max [expr {$clock_period * 0.2}] -clock clk_io [all_outputs]
 set_output_delay -min 20 -clock clk_io [all_outputs]
 
+# Port drive and load
+# Each input is driven by a small buffer of the neighbouring block, so its
+# paths see a real input edge and the first cell behind the port is sized
+# for it. Every output drives a few fF of wire and pins outside the block,
+# so the last driver of each DFI, AXI and interrupt output is sized for a
+# load rather than left unloaded.
+set port_driver BUFx2_ASAP7_75t_R
+set port_load 4
+set driven_inputs {}
+foreach port [all_inputs] {
+  if {[lsearch -exact {i_clk i_ref_clk} [get_name $port]] < 0} {
+    lappend driven_inputs $port
+  }
+}
+set_driving_cell -lib_cell $port_driver -pin Y $driven_inputs
+set_load $port_load [all_outputs]
+
 # Reference reset, a fifth of the reference period outside the block
 set ref_reset [get_ports -quiet i_ref_rst_n]
 if {[llength $ref_reset] > 0} {

@@ -127,10 +127,10 @@ def main():
             print(f"check: {name}: failing {kind} at {corner}: {value:.1f} ps from {start} to {end}")
         if nets[1] != 0:
             failures.append(f"{nets[1]} nets not routed")
-        if slack[("WC", "max")][0] < 0:
-            failures.append("negative setup slack at WC")
-        if slack[("BC", "min")][0] < 0:
-            failures.append("negative hold slack at BC")
+        for corner in ("WC", "BC"):
+            for check, kind in (("max", "setup"), ("min", "hold")):
+                if slack[(corner, check)][0] < 0:
+                    failures.append(f"negative {kind} slack at {corner}")
     if args.seconds >= 0:
         print(f"check: {name}: run time {args.seconds} s")
 
@@ -139,7 +139,7 @@ def main():
             print(f"check: {name}: FAIL: {failure}")
         return 1
     print(f"check: {name}: PASS (every net routed, no DRC violation, "
-          "setup met at WC, hold met at BC)")
+          "setup and hold met at WC and BC)")
     return 0
 
 

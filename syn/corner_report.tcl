@@ -14,14 +14,16 @@ foreach corner {WC BC} {
 }
 
 # Worst failing paths, one per endpoint
-foreach {corner check} {WC max BC min} {
-  set paths [find_timing_paths -corner $corner -path_delay $check \
-    -group_path_count $path_limit -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
-  foreach path $paths {
-    puts $out [format "path %s %s %.1f %s %s" $corner $check \
-      [get_property $path slack] \
-      [get_full_name [get_property $path startpoint]] \
-      [get_full_name [get_property $path endpoint]]]
+foreach corner {WC BC} {
+  foreach check {max min} {
+    set paths [find_timing_paths -corner $corner -path_delay $check \
+      -group_path_count $path_limit -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
+    foreach path $paths {
+      puts $out [format "path %s %s %.1f %s %s" $corner $check \
+        [get_property $path slack] \
+        [get_full_name [get_property $path startpoint]] \
+        [get_full_name [get_property $path endpoint]]]
+    }
   }
 }
 
