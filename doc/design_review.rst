@@ -83,11 +83,14 @@ First review
      - A reset of the reference domain alone stops refresh time, and the
        jump of its counter can be taken as elapsed time.
      - high
-     - The valid flag travels inside the synchronized word, an implausible
-       difference is rejected, and the controller counts time from its own
-       clock while the reference is invalid.
+     - The valid flag travels inside the synchronized word and drops an
+       edge before the reset clears the count, an implausible difference is
+       rejected, and the controller counts time from its own clock while the
+       reference is invalid.
      - ``reftime_320``, ``reftime_160``, ``reftime_40``,
-       ``reftime_late_320``, ``reftime_late_40``, ``top_ref_reset_*``,
+       ``reftime_late_320``, ``reftime_late_40``,
+       ``reftime_torn_reset_320``, ``reftime_torn_reset_40``,
+       ``top_ref_reset_*``,
        ``top_maint_refresh_ref_reset_small`` and ``_large`` with the device
        model's refresh accounting
    * - R8

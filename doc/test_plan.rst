@@ -2969,6 +2969,16 @@ never fall behind real time by more than one tick.
        stretches at random times, the first to a random other point with its
        clock, its REF_FALLBACK reset value and the stretch-done mark, and the
        second back, with the same bound
+   * - ``reftime_torn_reset_320``, ``reftime_torn_reset_40``
+     - 320 or 40 MHz, at the REF_FALLBACK reset value
+     - reference resets of one tick, two ticks and 5 us, each starting at
+       the edge after the count reaches 48. Where Gray bit 3 and other bits
+       of the word change in one edge, bit 3 reaches the synchronizer one
+       controller edge before the others, so that edge samples a torn word.
+       Each reset must cross at least one torn word, raise and clear the
+       fault, count one tick a cycle at most, and leave the counted ticks
+       within one tick behind and the fallback surplus plus three ticks
+       ahead of the real count
 
 Register file
 ~~~~~~~~~~~~~

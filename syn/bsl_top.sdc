@@ -14,12 +14,14 @@ set ref_ports [get_ports -quiet i_ref_clk]
 if {[llength $ref_ports] > 0} {
   create_clock -name ref_clk -period $ref_period $ref_ports
 
-  # Only the Gray-coded reference word crosses, and one bit of it changes per
-  # reference tick. Bound its path into the synchronizer to one controller
-  # period, so that the bits of a sampled word are never more than one cycle
-  # apart and a word is never taken from two different ticks. A clock group
-  # would leave this path untimed, so the other direction and the hold check
-  # are cut instead.
+  # Only the Gray-coded reference word crosses. One bit of it changes per
+  # reference tick while its valid flag is set, and a reference reset clears
+  # the Gray code an edge after the flag. Bound its path into the
+  # synchronizer to one controller period, so that the bits of a sampled
+  # word are never more than one cycle apart, a word is never taken from two
+  # different ticks, and the flag is seen low before the code clears. A clock
+  # group would leave this path untimed, so the other direction and the hold
+  # check are cut instead.
   set_max_delay $clock_period -ignore_clock_latency -from [get_clocks ref_clk] -to [get_clocks clk]
   set_false_path -hold -from [get_clocks ref_clk] -to [get_clocks clk]
   set_false_path -from [get_clocks clk] -to [get_clocks ref_clk]

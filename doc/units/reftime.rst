@@ -55,9 +55,14 @@ Normal operation
 
 The reference domain holds a 6-bit binary counter and its Gray code, and a
 valid flag. The word that crosses is the flag and the Gray code, 7 bits, taken
-straight from flops. After a reference reset the count stays at zero for 4
-ticks, then the flag rises, then the count starts, so every tick changes
-exactly one bit of the word and the synchronizer never sees a torn value.
+straight from flops. While the flag is set, every tick changes one bit of the
+word, so the synchronizer never sees a torn value. A reference reset drops
+the flag in its first edge with the Gray code held, and the Gray code is
+cleared an edge later, or in the first edge after a reset of one edge. The
+bits of the word can reach the controller up to a cycle apart, so a sample
+taken while the code is cleared can mix two words, but it always shows the
+flag low and is never counted. After the reset the count stays at zero for 4
+ticks, then the flag rises, then the count starts.
 
 In the controller domain the word passes two synchronizer stages and is
 converted back to binary into a register. The difference from the last

@@ -51,6 +51,7 @@ module bsl_reftime
     ref_startup_nxt = ref_startup_r;
     ref_word_nxt = ref_word_r;
     if (!ref_word_r.valid) begin
+      ref_word_nxt.gray = '0;
       if (ref_startup_r == STARTUP_W'(STARTUP_TICKS - 1)) begin
         ref_word_nxt.valid = 1'b1;
       end else begin
@@ -66,7 +67,11 @@ module bsl_reftime
     if (!i_ref_rst_n) begin
       ref_count_r <= '0;
       ref_startup_r <= '0;
-      ref_word_r <= '0;
+      // Clear the Gray count an edge after valid, or in the first edge after a one-edge reset.
+      // Cleared together, the bits can reach the controller a cycle apart and show valid with
+      // part of the count cleared, which would pass as elapsed time.
+      ref_word_r.valid <= 1'b0;
+      ref_word_r.gray <= ref_word_r.valid ? ref_word_r.gray : '0;
     end else begin
       ref_count_r <= ref_count_nxt;
       ref_startup_r <= ref_startup_nxt;
@@ -283,10 +288,16 @@ module bsl_reftime
     else $error("STRETCH_SIXTEENTHS out of range");
   end
 
-  // Reference word, from the second cycle out of reset
+  // Reference word, from the second cycle out of reset and while valid
   assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n)
-    $past(i_ref_rst_n) |-> $countones(ref_word_r ^ $past(ref_word_r)) <= 1)
+    $past(i_ref_rst_n) && (ref_word_r.valid || $past(ref_word_r.valid)) |->
+      $countones(ref_word_r ^ $past(ref_word_r)) <= 1)
   else $error("reference word changed more than one bit in a tick");
+
+  // Gray count held in the edge that drops valid, reset edges included
+  assert property (@(posedge i_ref_clk)
+    $past(ref_word_r.valid) && !ref_word_r.valid |-> ref_word_r.gray == $past(ref_word_r.gray))
+  else $error("reference count changed as valid dropped");
 
   assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n)
     i_ref_rst_n && $past(i_ref_rst_n) && ref_word_r.valid |=> ref_word_r.valid)

@@ -13,6 +13,11 @@ module tb_reftime;
   localparam int NUM_POINTS = 4;
   localparam int POINT_PS[NUM_POINTS] = '{3125, 6250, 12500, 25000};
   localparam int POINT_FALLBACK[NUM_POINTS] = '{208, 104, 52, 26};
+  localparam int WORD_W = 7;
+  localparam logic [WORD_W-1:0] FAST_BITS = 7'b000_1000;
+  localparam logic [5:0] TORN_COUNT = 6'd48;
+  localparam int NUM_TORN_RESETS = 3;
+  localparam int TORN_RESET_TICKS[NUM_TORN_RESETS] = '{1, 2, 123};
 
   string   name;
   realtime clk_period;
@@ -21,6 +26,7 @@ module tb_reftime;
   bit      fallback_points;
   int      many_faults;
   bit      fault_switches;
+  bit      torn_reset;
 
   logic ref_clk = 1'b0;
   logic ref_rst_n = 1'b0;
@@ -90,6 +96,32 @@ module tb_reftime;
 
   always @(posedge ref_clk) begin
     ref_edges++;
+  end
+
+  // Tear the crossing word when asked. Where Gray bit 3 and other bits change in one edge,
+  // bit 3 reaches the synchronizer at once and the others just after the next controller
+  // edge, so that edge samples a mix of the two words, as the spread of the crossing and
+  // metastable settling allow. A change of one bit crosses unskewed.
+  bit [WORD_W-1:0] skewed_word;
+  bit              skew_crossing = 1'b0;
+  int              torn_words = 0;
+
+  initial begin
+    wait (skew_crossing);
+    skewed_word = u_dut.ref_word_r;
+    force u_dut.u_sync.i_data = skewed_word;
+    forever begin
+      bit [WORD_W-1:0] changed;
+      @(u_dut.ref_word_r);
+      changed = skewed_word ^ u_dut.ref_word_r;
+      if ((changed & FAST_BITS) != '0 && (changed & ~FAST_BITS) != '0) begin
+        torn_words++;
+        skewed_word = (skewed_word & ~FAST_BITS) | (u_dut.ref_word_r & FAST_BITS);
+        @(posedge clk);
+        #0.01;
+      end
+      skewed_word = u_dut.ref_word_r;
+    end
   end
 
   // Counted reference time
@@ -175,6 +207,7 @@ module tb_reftime;
     fallback_points = $test$plusargs("fallback_points");
     if (!$value$plusargs("many_faults=%d", many_faults)) many_faults = 0;
     fault_switches = $test$plusargs("fault_switches");
+    torn_reset = $test$plusargs("torn_reset");
     if (!$value$plusargs("clk_ps=%d", fallback)) fallback = 3125;
     clk_period = real'(fallback) / 1000.0;
     fallback = int'($floor(16.0 * REF_PERIOD / clk_period));
@@ -246,6 +279,51 @@ module tb_reftime;
                  high_slack);
         check_window(counted_start, edges_start, $sformatf("long fallback at point %0d", p), 1,
                      high_slack);
+      end
+      $display("tb_reftime: %0d cycles, %0d windows, largest step %0d, %0d errors", cycles,
+               windows_checked, max_ticks, errors);
+      if (errors != 0) begin
+        $fatal(1, "tb_reftime: %0d errors", errors);
+      end
+      $display("PASS %s", name);
+      $finish;
+    end
+
+    // Reference resets of several lengths, each from the count 48 and with its word torn
+    if (torn_reset) begin
+      skew_crossing = 1'b1;
+      #3000.0;
+      for (int r = 0; r < NUM_TORN_RESETS; r++) begin
+        int torn_start;
+        @(posedge clk);
+        counted_start = counted;
+        edges_start = ref_edges;
+        fault_cycles = 0;
+        fault_seen = 1'b0;
+        torn_start = torn_words;
+        in_ref_fault_window = 1'b1;
+
+        // Start the reset at the edge after the count reaches 48
+        wait (u_dut.ref_count_r == TORN_COUNT);
+        @(negedge ref_clk) ref_rst_n = 1'b0;
+        repeat (TORN_RESET_TICKS[r]) @(posedge ref_clk);
+        ref_rst_n <= 1'b1;
+        #3000.0;
+
+        // Check the fault, the torn sample and the counted time
+        if (!fault_seen || fault) begin
+          fail($sformatf("reset %0d: fault seen %0b, still raised %0b", r, fault_seen, fault));
+        end
+        if (torn_words == torn_start) begin
+          fail($sformatf("reset %0d: no torn word crossed", r));
+        end
+        in_ref_fault_window = 1'b0;
+        @(posedge clk);
+        $display("tb_reftime: reset of %0d ticks from count %0d: %0d torn words, %0d fault cycles, %0d counted, %0d real",
+                 TORN_RESET_TICKS[r], TORN_COUNT, torn_words - torn_start, fault_cycles,
+                 counted - counted_start, ref_edges - edges_start);
+        check_window(counted_start, edges_start, $sformatf("torn reset %0d", r), 1,
+                     fallback_excess(fault_cycles) + 3);
       end
       $display("tb_reftime: %0d cycles, %0d windows, largest step %0d, %0d errors", cycles,
                windows_checked, max_ticks, errors);
