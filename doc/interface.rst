@@ -766,9 +766,10 @@ Requests that meet
 
 Each burst is cut into pieces at 64-byte boundaries: an aligned 64-byte block
 that the burst covers completely is one piece, and anything smaller is one
-or two 32-byte pieces. The controller performs each piece atomically, in one
-order per channel, the queue order. The outcome of requests that meet on one
-address is as follows.
+or two 32-byte pieces. Every beat of a FIXED write is a 32-byte piece of its
+own, performed in beat order. The controller performs each piece atomically,
+in one order per channel, the queue order. The outcome of requests that meet
+on one address is as follows.
 
 .. list-table::
    :header-rows: 1
@@ -783,7 +784,8 @@ address is as follows.
    * - two writes from one port to the same bytes
      - the later AW wins
    * - beats of one FIXED write
-     - each byte takes the last beat that strobes it
+     - each byte takes the last beat that strobes it, and a read outstanding
+       at the same time can return the row as it stands after any one beat
    * - two reads and writes from one port, outstanding at once
      - writes are ordered among themselves and reads among themselves, in
        AW and AR order. A read and a write that are outstanding at once are
