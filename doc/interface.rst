@@ -388,8 +388,10 @@ Handshakes
 
 Every handshake below is level-based: a request stays high until its
 acknowledge rises, falls after it, and the acknowledge then falls. Outside a
-controller reset, a request is never withdrawn before its acknowledge. A
-controller reset drops every request at once (see Resets).
+controller reset, and a fatal error that stops initialization and withdraws
+every request of the power-up sequence (``o_phy_train_req`` included), a
+request is never withdrawn before its acknowledge. A controller reset drops
+every request at once (see Resets).
 
 .. list-table::
    :header-rows: 1
