@@ -703,7 +703,9 @@ that it touches on its own, so a half can be read twice.
 A FIXED read reads its 16-byte row once and returns it on every beat. A
 WRAP burst with an unaligned address is served as if its address were
 aligned to its size. A port holds up to 32 read bursts outstanding, and
-keeps AR ready low while 32 reads have not had their last R beat. It works on
+keeps AR ready low while 32 reads have not had their last R beat. A
+best-effort port can also hold AR ready low with fewer outstanding, while
+the reads it holds fill its read buffer of 16 pieces per channel. It works on
 up to 16 write bursts that have not had their B, and holds up to three more
 at its address stage (a two-entry AW buffer and the checked burst). It takes
 no W beat of such a held write until an earlier write has had its B, and
