@@ -930,15 +930,18 @@ MWR is always BL16. ``col`` is the column of the first 16-bit word of the
 burst. ``mr_addr`` and ``mr_data`` are valid for MRW and MRR.
 
 Every command meets the minimum spacings of the timing set in force, given
-in tCK in the design specification's constraint table. Each phase of
-``o_dfi_wrdata`` carries 32 bits (bits ``32p`` to ``32p + 31`` for phase
-``p``), two 16-bit DRAM beats with the lower half first, and
-``o_dfi_wrdata_mask[4p +: 4]`` masks its bytes (1 means not written). The
-burst of a WR or MWR starting at tCK index ``n`` is sent in the 8 (BL16) or
-16 (BL32) phases that start at tCK index ``n + wrdata``, with
-``o_dfi_wrdata_en`` set in each, and phase ``k`` of the burst carries bytes
-``4k`` to ``4k + 3`` of the 32- or 64-byte block. A tCK index counts DRAM
-clocks, so phase ``p`` of controller cycle ``t`` has index ``4t + p``.
+in tCK in the design specification's constraint table. A spacing from a
+command before a switch to one after it is met in real time at the earlier
+command's value and tCK.
+
+Each phase of ``o_dfi_wrdata`` carries 32 bits (bits ``32p`` to
+``32p + 31`` for phase ``p``), two 16-bit DRAM beats with the lower half
+first, and ``o_dfi_wrdata_mask[4p +: 4]`` masks its bytes (1 means not
+written). The burst of a WR or MWR starting at tCK index ``n`` is sent in
+the 8 (BL16) or 16 (BL32) phases that start at tCK index ``n + wrdata``,
+with ``o_dfi_wrdata_en`` set in each, and phase ``k`` of the burst carries
+bytes ``4k`` to ``4k + 3`` of the 32- or 64-byte block. A tCK index counts
+DRAM clocks, so phase ``p`` of controller cycle ``t`` has index ``4t + p``.
 
 The PHY returns the burst of each RD and MRR in issue order, in consecutive
 phases with ``i_dfi_rddata_valid`` set, starting ``rddata`` tCK after the
