@@ -491,6 +491,11 @@ port keeps working during a switch, except that no transfer advances while
 the clock generator holds ``i_clk`` high, and a second switch start is
 refused (see the register reference).
 
+The blackout and audio FIFO figures of a switch in the design specification
+(Switch and initialization) hold when every point's timing set gives each
+constraint at most its nanoseconds in the nominal 8 Gb set (the reset values
+at 320 MHz).
+
 PHY windows
 ~~~~~~~~~~~
 
