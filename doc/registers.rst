@@ -2171,15 +2171,17 @@ Per-port counters
 -----------------
 
 The controller counts the completed read and write bursts of every port,
-with their bytes and their latency. The latency of a read burst runs from
-the cycle in which its address is accepted to its last data beat, and that
-of a write burst from the address to its response. Counters run only inside
-a window that you open with CNT_CTRL.START, which also clears them, and
-close with CNT_CTRL.STOP. You read a snapshot, which CNT_CTRL.SNAPSHOT
-copies from every counter in one cycle, so the values you read belong
-together. The snapshot is taken at the end of the write, while the window is
-open or after it is closed. Every counter saturates at its largest value and
-sets its bit in CNT_STATUS.SATURATED, which the snapshot also copies.
+with their bytes and their latency. A latency is the count of cycles from
+the address handshake to the handshake of the last R beat or of the B, so a
+read answered in the next cycle counts 1. A burst counts
+``(AxLEN + 1) * 2 ** AxSIZE`` bytes whatever its address and strobes.
+Counters run only inside a window that you open with CNT_CTRL.START, which
+also clears them, and close with CNT_CTRL.STOP. You read a snapshot, which
+CNT_CTRL.SNAPSHOT copies from every counter in one cycle, so the values you
+read belong together. The snapshot is taken at the end of the write, while
+the window is open or after it is closed. Every counter saturates at its
+largest value and sets its bit in CNT_STATUS.SATURATED, which the snapshot
+also copies.
 
 .. list-table::
    :header-rows: 1
