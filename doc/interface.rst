@@ -587,13 +587,13 @@ Every rank has its own idle timers (PD_IDLE in controller cycles, SR_IDLE in
 reference ticks). A rank counts as idle in a cycle when the queue holds no
 entry for it, no RD or MRR to it is waiting for its data, no WR or MWR to it
 has data left to send, the real-time port shows no address for the channel,
-and no refresh or other maintenance command is due on it. A refresh counts
-as due only once it reaches its limit, is paid for a switch or a PHY window,
-or is the round that a self-refresh entry waits for, and a refresh issued
-before then does not restart the idle timers. Data in flight to the other
-rank of the channel does not count, so in the large build one rank can enter
-power-down or self-refresh while the other rank works. A forwarded read
-touches no rank and counts for none.
+and, for the power-down timer, no refresh or other maintenance command is
+due on it. A refresh counts as due only once it reaches its limit, is paid
+for a switch or a PHY window, or is the round that a self-refresh entry
+waits for, and a refresh issued before then does not restart the idle
+timers. Data in flight to the other rank of the channel does not count, so
+in the large build one rank can enter power-down or self-refresh while the
+other rank works. A forwarded read touches no rank and counts for none.
 
 A request for a rank in power-down or self-refresh is accepted as usual and
 wakes the rank, and its commands start once PDX and tXP, or SRX and tXSR,
