@@ -388,8 +388,10 @@ Handshakes
 
 Every handshake below is level-based: a request stays high until its
 acknowledge rises, falls after it, and the acknowledge then falls. Outside a
-controller reset, a request is never withdrawn before its acknowledge. A
-controller reset drops every request at once (see Resets).
+controller reset, and a fatal error that stops initialization and withdraws
+every request of the power-up sequence (``o_phy_train_req`` included), a
+request is never withdrawn before its acknowledge. A controller reset drops
+every request at once (see Resets).
 
 .. list-table::
    :header-rows: 1
@@ -489,6 +491,11 @@ port keeps working during a switch, except that no transfer advances while
 the clock generator holds ``i_clk`` high, and a second switch start is
 refused (see the register reference).
 
+The blackout and audio FIFO figures of a switch in the design specification
+(Switch and initialization) hold when every point's timing set gives each
+constraint at most its nanoseconds in the nominal 8 Gb set (the reset values
+at 320 MHz).
+
 PHY windows
 ~~~~~~~~~~~
 
@@ -580,10 +587,13 @@ Every rank has its own idle timers (PD_IDLE in controller cycles, SR_IDLE in
 reference ticks). A rank counts as idle in a cycle when the queue holds no
 entry for it, no RD or MRR to it is waiting for its data, no WR or MWR to it
 has data left to send, the real-time port shows no address for the channel,
-and no refresh or other maintenance command is due on it. Data in flight to
-the other rank of the channel does not count, so in the large build one rank
-can enter power-down or self-refresh while the other rank works. A forwarded
-read touches no rank and counts for none.
+and, for the power-down timer, no refresh or other maintenance command is
+due on it. A refresh counts as due only once it reaches its limit, is paid
+for a switch or a PHY window, or is the round that a self-refresh entry
+waits for, and a refresh issued before then does not restart the idle
+timers. Data in flight to the other rank of the channel does not count, so
+in the large build one rank can enter power-down or self-refresh while the
+other rank works. A forwarded read touches no rank and counts for none.
 
 A request for a rank in power-down or self-refresh is accepted as usual and
 wakes the rank, and its commands start once PDX and tXP, or SRX and tXSR,
@@ -701,7 +711,9 @@ that it touches on its own, so a half can be read twice.
 A FIXED read reads its 16-byte row once and returns it on every beat. A
 WRAP burst with an unaligned address is served as if its address were
 aligned to its size. A port holds up to 32 read bursts outstanding, and
-keeps AR ready low while 32 reads have not had their last R beat. It works on
+keeps AR ready low while 32 reads have not had their last R beat. A
+best-effort port can also hold AR ready low with fewer outstanding, while
+the reads it holds fill its read buffer of 16 pieces per channel. It works on
 up to 16 write bursts that have not had their B, and holds up to three more
 at its address stage (a two-entry AW buffer and the checked burst). It takes
 no W beat of such a held write until an earlier write has had its B, and
@@ -766,9 +778,10 @@ Requests that meet
 
 Each burst is cut into pieces at 64-byte boundaries: an aligned 64-byte block
 that the burst covers completely is one piece, and anything smaller is one
-or two 32-byte pieces. The controller performs each piece atomically, in one
-order per channel, the queue order. The outcome of requests that meet on one
-address is as follows.
+or two 32-byte pieces. Every beat of a FIXED write is a 32-byte piece of its
+own, performed in beat order. The controller performs each piece atomically,
+in one order per channel, the queue order. The outcome of requests that meet
+on one address is as follows.
 
 .. list-table::
    :header-rows: 1
@@ -783,7 +796,8 @@ address is as follows.
    * - two writes from one port to the same bytes
      - the later AW wins
    * - beats of one FIXED write
-     - each byte takes the last beat that strobes it
+     - each byte takes the last beat that strobes it, and a read outstanding
+       at the same time can return the row as it stands after any one beat
    * - two reads and writes from one port, outstanding at once
      - writes are ordered among themselves and reads among themselves, in
        AW and AR order. A read and a write that are outstanding at once are
@@ -924,15 +938,18 @@ MWR is always BL16. ``col`` is the column of the first 16-bit word of the
 burst. ``mr_addr`` and ``mr_data`` are valid for MRW and MRR.
 
 Every command meets the minimum spacings of the timing set in force, given
-in tCK in the design specification's constraint table. Each phase of
-``o_dfi_wrdata`` carries 32 bits (bits ``32p`` to ``32p + 31`` for phase
-``p``), two 16-bit DRAM beats with the lower half first, and
-``o_dfi_wrdata_mask[4p +: 4]`` masks its bytes (1 means not written). The
-burst of a WR or MWR starting at tCK index ``n`` is sent in the 8 (BL16) or
-16 (BL32) phases that start at tCK index ``n + wrdata``, with
-``o_dfi_wrdata_en`` set in each, and phase ``k`` of the burst carries bytes
-``4k`` to ``4k + 3`` of the 32- or 64-byte block. A tCK index counts DRAM
-clocks, so phase ``p`` of controller cycle ``t`` has index ``4t + p``.
+in tCK in the design specification's constraint table. A spacing from a
+command before a switch to one after it is met in real time at the earlier
+command's value and tCK.
+
+Each phase of ``o_dfi_wrdata`` carries 32 bits (bits ``32p`` to
+``32p + 31`` for phase ``p``), two 16-bit DRAM beats with the lower half
+first, and ``o_dfi_wrdata_mask[4p +: 4]`` masks its bytes (1 means not
+written). The burst of a WR or MWR starting at tCK index ``n`` is sent in
+the 8 (BL16) or 16 (BL32) phases that start at tCK index ``n + wrdata``,
+with ``o_dfi_wrdata_en`` set in each, and phase ``k`` of the burst carries
+bytes ``4k`` to ``4k + 3`` of the 32- or 64-byte block. A tCK index counts
+DRAM clocks, so phase ``p`` of controller cycle ``t`` has index ``4t + p``.
 
 The PHY returns the burst of each RD and MRR in issue order, in consecutive
 phases with ``i_dfi_rddata_valid`` set, starting ``rddata`` tCK after the
