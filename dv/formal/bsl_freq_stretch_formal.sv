@@ -146,6 +146,7 @@ module bsl_freq_stretch_formal
     .i_refresh_sr       (refresh_sr),
     .o_pay_self_refresh (),
     .i_pay_blocked      ('0),
+    .i_audio_held       ('0),
     .o_sr_enter         (sr_enter),
     .o_sr_exit          (sr_exit),
     .i_all_sr           (all_sr),

@@ -54,6 +54,7 @@ module bsl_freq
     output logic                            o_pay_self_refresh,
     input  logic         [            15:0] i_pay_wait,
     input  logic         [NUM_CHANNELS-1:0] i_pay_blocked,
+    input  logic         [NUM_CHANNELS-1:0] i_audio_held,
     output logic                            o_sr_enter,
     output logic                            o_sr_exit,
     input  logic         [NUM_CHANNELS-1:0] i_all_sr,
@@ -705,13 +706,15 @@ module bsl_freq
   assign o_quiet = quiet_r;
 
 `ifndef SYNTHESIS
-  logic                    any_req;
-  logic                    window_busy_d;
-  logic                    sr_enter_d;
-  logic [NUM_CHANNELS-1:0] req_held_d;
-  logic [             15:0] accept_held;
-  logic [             15:0] accept_limit;
-  logic [             15:0] close_tck;
+  logic                          any_req;
+  logic                          window_busy_d;
+  logic                          sr_enter_d;
+  logic [NUM_CHANNELS-1:0]       req_held_d;
+  logic [NUM_CHANNELS-1:0]       pay_blocked_d;
+  logic [NUM_CHANNELS-1:0][15:0] held_after_audio;
+  logic [            15:0]       accept_limit;
+  logic [            15:0]       close_tck;
+  logic [            15:0]       refresh_tck;
 
   assign any_req = (req_r != '0);
 
@@ -720,9 +723,14 @@ module bsl_freq
       window_busy_d <= 1'b0;
       sr_enter_d <= 1'b0;
       req_held_d <= '0;
-      accept_held <= '0;
+      pay_blocked_d <= '0;
+      held_after_audio <= '0;
     end else begin
-      accept_held <= (o_hold_accept && !o_hold_admit) ? accept_held + 1'b1 : '0;
+      pay_blocked_d <= i_pay_blocked;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        held_after_audio[c] <= (o_hold_accept && !o_hold_admit && pay_blocked_d[c]
+            && !i_audio_held[c]) ? held_after_audio[c] + 1'b1 : '0;
+      end
       window_busy_d <= i_window_busy;
       sr_enter_d <= o_sr_enter;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -885,11 +893,10 @@ module bsl_freq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_sr_enter && o_sr_exit))
   else $error("self-refresh entry and exit requested together");
 
-  // Bound each pulse, in which the real-time port is held and admitted, by
-  // the audio latency, the close of the refresh's bank in the timing set in
-  // force, the refresh decision and the report and hold registers. The
-  // latency bound counts a per-bank refresh ahead of the audio, and audio
-  // taken just after a payment REFAB waits for that REFAB instead.
+  // Bound each pulse, in which the real-time port is held and admitted, from
+  // the cycle in which the blocked channel has no accepted audio left. The
+  // bank still closes, one refresh of the rank may go first at the limit
+  // class, and then come the decision and the report and hold registers.
   always_comb begin
     close_tck = 16'(timing_next_r.ras);
     if (16'(timing_next_r.wr) + 16'd8 > close_tck) begin
@@ -900,18 +907,30 @@ module bsl_freq
     end
     close_tck = close_tck + ((timing_next_r.rpab > timing_next_r.rppb) ? 16'(timing_next_r.rpab)
                                                                        : 16'(timing_next_r.rppb));
-    if (16'(timing_next_r.rfcab) > 16'(timing_next_r.rfcpb)) begin
-      close_tck = close_tck + 16'(timing_next_r.rfcab) - 16'(timing_next_r.rfcpb);
+    refresh_tck = 16'(timing_next_r.rfcab);
+    if (16'(timing_next_r.rfcpb) > refresh_tck) begin
+      refresh_tck = 16'(timing_next_r.rfcpb);
     end
-    accept_limit = 16'(AUDIO_LATENCY_CYCLES) + (close_tck + 16'(NUM_PHASES - 1)) / 16'(NUM_PHASES)
-        + 16'd1 + 16'(ACCEPT_HOLD_REGS);
+    if (16'(timing_next_r.pbr2pbr) > refresh_tck) begin
+      refresh_tck = 16'(timing_next_r.pbr2pbr);
+    end
+    accept_limit = (close_tck + refresh_tck + 16'(NUM_PHASES - 1)) / 16'(NUM_PHASES) + 16'd1
+        + 16'(ACCEPT_HOLD_REGS);
   end
 
-  a_accept_hold_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_hold_accept && !o_hold_admit |-> accept_held < accept_limit)
-  else $error("real-time port held %0d cycles for a switch payment, over %0d", accept_held + 1,
-              accept_limit);
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_hold
+    a_accept_hold_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hold_accept && !o_hold_admit && pay_blocked_d[c] && !i_audio_held[c]
+      |-> held_after_audio[c] < accept_limit)
+    else
+      $error(
+          "real-time port held %0d cycles for channel %0d after its audio, over %0d",
+          held_after_audio[c] + 1,
+          c,
+          accept_limit
+      );
+  end
 `endif
 
 endmodule

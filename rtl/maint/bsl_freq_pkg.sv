@@ -45,9 +45,6 @@ package bsl_freq_pkg;
 
   localparam int DWELL_W = 4;
 
-  // Audio read latency bound of the specification, in controller cycles
-  localparam int AUDIO_LATENCY_CYCLES = 150;
-
   // Cycles of the channel's report and the port's hold registers
   localparam int ACCEPT_HOLD_REGS = 3;
 

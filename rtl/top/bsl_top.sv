@@ -145,6 +145,7 @@ module bsl_top
   logic                                          freq_quiet;
   maint_req_t      [NUM_CHANNELS-1:0]            freq_req;
   logic            [NUM_CHANNELS-1:0]            pay_blocked;
+  logic            [NUM_CHANNELS-1:0]            audio_held;
   logic            [NUM_CHANNELS-1:0]            freq_ack;
   logic            [NUM_CHANNELS-1:0]            freq_phy_init_start;
   logic                                          boot_done;
@@ -277,6 +278,7 @@ module bsl_top
     .o_pay_self_refresh (freq_pay_self_refresh),
     .i_pay_wait         (refresh_cfg.escalate_wait),
     .i_pay_blocked      (pay_blocked),
+    .i_audio_held       (audio_held),
     .o_sr_enter         (freq_sr_enter),
     .o_sr_exit          (freq_sr_exit),
     .i_all_sr           (all_sr),
@@ -394,6 +396,11 @@ module bsl_top
   assign audio_pending = port_audio_pending[RT_PORT];
   assign audio_wake = port_audio_wake[RT_PORT];
   assign audio_banks = port_audio_banks[RT_PORT];
+
+  // Mark channels with accepted audio not yet issued, for the switch unit's checks
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_audio_held
+    assign audio_held[c] = (audio_banks[c] != '0) || chan_status[c].audio_queued;
+  end
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan_wire
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_wire

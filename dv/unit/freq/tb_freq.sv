@@ -78,10 +78,13 @@ module tb_freq
   chan_status_t [NUM_CHANNELS-1:0]                  chan_status;
   logic                                             pay_refresh;
   logic         [NUM_CHANNELS-1:0]                  refresh_ready;
+  logic         [NUM_CHANNELS-1:0]                  chan_refresh_ready;
   logic         [NUM_CHANNELS-1:0]                  refresh_sr = '0;
   logic                                             pay_self_refresh;
   logic         [NUM_CHANNELS-1:0]                  pay_blocked;
   logic         [NUM_CHANNELS-1:0]                  chan_pay_blocked;
+  logic         [NUM_CHANNELS-1:0]                  audio_held;
+  logic         [NUM_CHANNELS-1:0]                  chan_audio_held;
   logic                                             sr_enter;
   logic                                             sr_exit;
   logic         [NUM_CHANNELS-1:0]                  all_sr;
@@ -132,6 +135,7 @@ module tb_freq
       .o_pay_self_refresh (pay_self_refresh),
       .i_pay_wait         (16'(pay_wait)),
       .i_pay_blocked      (pay_blocked),
+      .i_audio_held       (audio_held),
       .o_sr_enter         (sr_enter),
       .o_sr_exit          (sr_exit),
       .i_all_sr           (all_sr),
@@ -151,6 +155,7 @@ module tb_freq
   logic                                   port_audio = 1'b0;
   logic                                   audio_stream = 1'b0;
   logic                                   forced_report = 1'b0;
+  logic                                   forced_audio = 1'b0;
   logic                                   late_report = 1'b0;
   int                                     pay_ticks = 0;
   int                                     max_ack_delay = 3;
@@ -196,8 +201,9 @@ module tb_freq
         .i_req           (req[c]),
         .o_ack           (ack[c]),
         .o_status        (chan_status[c]),
-        .o_refresh_ready (refresh_ready[c]),
+        .o_refresh_ready (chan_refresh_ready[c]),
         .o_pay_blocked   (chan_pay_blocked[c]),
+        .o_audio_held    (chan_audio_held[c]),
         .o_all_sr        (all_sr[c]),
         .o_cmd_valid     (cmd_valid[c]),
         .o_cmd           (cmd[c]),
@@ -231,22 +237,29 @@ module tb_freq
   end
 
   // Hold a late report back until the best-effort ports are held, so that
-  // the escalation comes first. A test can also raise channel 0's report.
+  // the escalation comes first. A test can also raise channel 0's report,
+  // which keeps that channel from being ready, and the audio that its port
+  // holds.
   assign pay_blocked = (chan_pay_blocked | NUM_CHANNELS'(forced_report))
       & {NUM_CHANNELS{!late_report || hold_best_effort}};
+  assign audio_held = chan_audio_held | NUM_CHANNELS'(forced_audio);
+  assign refresh_ready = chan_refresh_ready & ~NUM_CHANNELS'(forced_report);
 
-  // Longest pulse of the specification, in which the real-time port is held
-  // and admitted: the audio latency bound, the close of a bank and the rest
-  // of a REFAB beyond a REFPB in the set in force, the decision and three
-  // register cycles
+  // Longest pulse of the specification after the blocked channel's audio
+  // has issued, in which the real-time port is held and admitted: the close
+  // of a bank, the longest refresh of the rank in the set in force, the
+  // decision and three register cycles
   function automatic int pulse_bound(timing_t t);
     int close;
+    int refresh;
     close = int'(t.ras);
     if (int'(t.wr) + 8 > close) close = int'(t.wr) + 8;
     if (int'(t.rtp) + 8 > close) close = int'(t.rtp) + 8;
     close += (t.rpab > t.rppb) ? int'(t.rpab) : int'(t.rppb);
-    if (t.rfcab > t.rfcpb) close += int'(t.rfcab) - int'(t.rfcpb);
-    return AUDIO_LATENCY_CYCLES + (close + NUM_PHASES - 1) / NUM_PHASES + 1 + 3;
+    refresh = int'(t.rfcab);
+    if (int'(t.rfcpb) > refresh) refresh = int'(t.rfcpb);
+    if (int'(t.pbr2pbr) > refresh) refresh = int'(t.pbr2pbr);
+    return (close + refresh + NUM_PHASES - 1) / NUM_PHASES + 1 + 3;
   endfunction
 
   // PHY master window stand-in: granted after a number of quiet cycles
@@ -359,6 +372,8 @@ module tb_freq
   int                            accept_longest = 0;
   int                            pulse_cycles = 0;
   int                            pulse_longest = 0;
+  int                            after_audio           [NUM_CHANNELS];
+  int                            after_audio_longest = 0;
   int                            escalations = 0;
   logic                          hold_queue_d = 1'b0;
   logic       [NUM_CHANNELS-1:0] refresh_ready_d = '0;
@@ -455,9 +470,14 @@ module tb_freq
       end
       pulse_cycles = (hold_accept && !hold_admit) ? pulse_cycles + 1 : 0;
       if (pulse_cycles > pulse_longest) pulse_longest = pulse_cycles;
-      if (pulse_cycles > pulse_bound(timing_next)) begin
-        fail($sformatf("real-time port held and admitted %0d cycles, bound %0d", pulse_cycles,
-                       pulse_bound(timing_next)));
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        after_audio[c] = (hold_accept && !hold_admit && pay_blocked_d[c] && !audio_held[c]) ?
+            after_audio[c] + 1 : 0;
+        if (after_audio[c] > after_audio_longest) after_audio_longest = after_audio[c];
+        if (after_audio[c] > pulse_bound(timing_next)) begin
+          fail($sformatf("real-time port held and admitted %0d cycles after channel %0d's audio, bound %0d",
+                         after_audio[c], c, pulse_bound(timing_next)));
+        end
       end
 
       // The queue is held only once every channel is drained and no payment
@@ -1180,8 +1200,56 @@ module tb_freq
           if (cycles > expected) expected = cycles;
           settle($urandom_range(40, 2));
         end
-        if (pulse_longest != expected) begin
-          fail($sformatf("longest pulse %0d cycles, expected %0d", pulse_longest, expected));
+        if (after_audio_longest != expected) begin
+          fail($sformatf("longest pulse %0d cycles, expected %0d", after_audio_longest, expected));
+        end
+      end
+
+      // Audio that the port accepted before the hold keeps the payment
+      // blocked for far longer than the audio latency bound (a 256-beat
+      // read behind a limit-class REFAB), and the report then stays for the
+      // longest time that the specification allows after that audio, in the
+      // reset set and in random sets
+      "freq_hold_audio": begin
+        int expected;
+        int longest;
+        expected = 0;
+        longest  = 0;
+        commit_pct = 0;
+        for (int p = 0; p < NUM_POINTS; p++) timing_set[p] = TIMING_DEFAULT;
+        for (int i = 0; i < count; i++) begin
+          int audio_cycles;
+          int cycles;
+
+          // Take the reset set for the first half, then random commits
+          if (i == count / 2) commit_pct = 5;
+          fork
+            switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+            begin
+              wait (status.step == STEP_PAY);
+              cycles = pulse_bound(timing_next);
+              audio_cycles = 64 * 4 + (int'(timing_next.rfcab) + NUM_PHASES - 1) / NUM_PHASES
+                  + $urandom_range(40);
+              forced_audio  <= 1'b1;
+              forced_report <= 1'b1;
+              repeat (audio_cycles) @(posedge clk);
+              forced_audio <= 1'b0;
+              repeat (cycles - 1) @(posedge clk);
+              forced_report <= 1'b0;
+            end
+          join
+          $display("%0t: report held %0d cycles with audio held, then %0d cycles", $realtime,
+                   audio_cycles, cycles - 1);
+          if (cycles > expected) expected = cycles;
+          if (audio_cycles + cycles - 1 > longest) longest = audio_cycles + cycles - 1;
+          settle($urandom_range(40, 2));
+        end
+        if (after_audio_longest != expected) begin
+          fail($sformatf("longest pulse after the audio %0d cycles, expected %0d",
+                         after_audio_longest, expected));
+        end
+        if (pulse_longest != longest) begin
+          fail($sformatf("longest pulse %0d cycles, expected %0d", pulse_longest, longest));
         end
       end
 
@@ -1218,8 +1286,8 @@ module tb_freq
              test_name, accept_holds, accept_longest, escalations);
     $display("%s: %0d holds of the real-time port in the drain, %0d returns to the payment",
              test_name, drain_pulses, pay_returns);
-    $display("%s: longest pulse of the real-time port held and admitted %0d cycles", test_name,
-             pulse_longest);
+    $display("%s: longest pulse of the real-time port held and admitted %0d cycles, %0d after the audio",
+             test_name, pulse_longest, after_audio_longest);
     if (test_name == "freq_pay_wait" && (accept_holds == 0 || escalations == 0)) begin
       fail("payment ran without a real-time port hold or an escalation");
     end

@@ -33,6 +33,7 @@ module tb_freq_channel
     output chan_status_t o_status,
     output logic         o_refresh_ready,
     output logic         o_pay_blocked,
+    output logic         o_audio_held,
     output logic         o_all_sr,
 
     // Decisions of the previous cycle, for the checkers
@@ -325,6 +326,7 @@ module tb_freq_channel
     o_refresh_ready <= (debt <= i_threshold);
     o_pay_blocked <= i_traffic && i_pay_refresh && (debt > i_threshold)
         && ((i_audio_block && (queue_count != 0)) || port_held);
+    o_audio_held <= (i_audio_block && (queue_count != 0)) || port_held;
     o_all_sr <= ((rank_sr & ALL_RANKS) == ALL_RANKS);
     o_cmd_valid <= decided;
     o_cmd <= cmd;
