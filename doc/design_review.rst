@@ -899,7 +899,8 @@ faults.
        payment REFAB that ended the previous hold waits that REFAB's
        ``rfcab``, so the hold assertion fired at 176 cycles against 175.
      - medium
-     - The bound adds ``rfcab - rfcpb`` (219 cycles with the reset set).
+     - That wait is part of the held audio's own time, which the bound no
+       longer counts (A26).
      - ``freq_drain_pulse``, ``top_ref_reset_switch_small``
    * - A22
      - A switch made while the reference is missing holds the controller
@@ -943,3 +944,19 @@ faults.
        refresh of a rank that keeps pace, and while a rank of the channel
        is in refresh miss a late item holds the all-bank late lead.
      - ``top_soak_ref_miss_large``
+   * - A26
+     - The bound of each hold of the real-time port in a switch payment
+       counted the audio latency bound for the audio that the port held,
+       but that bound does not cover audio bursts larger than the queue
+       reserve or audio behind an all-bank refresh at its limit (per-bank
+       refresh that cannot keep pace at 40 MHz), so the hold assertion
+       fired on legal input at 220 cycles against 219.
+     - medium
+     - The hold still lasts until the payment refresh is decided, because
+       an earlier end would let new audio block the bank again (A20), and
+       the refresh still waits for the audio. The bound counts from the
+       cycle in which the channel has no accepted audio left and covers
+       the close of the bank, one refresh of the rank at its limit, the
+       decision and the registers (114 cycles with the reset set).
+     - ``freq_hold_audio``, ``freq_hold_audio_small``,
+       ``top_switch_bursts_large``, ``top_switch_bursts_audio_hold_small``

@@ -462,11 +462,22 @@ A switch pays refresh while traffic runs. When a payment refresh waits on a
 bank that audio accepted by the real-time port still needs, that port holds
 AWREADY and ARREADY low until the refresh has been decided, so that the
 audio it has accepted can issue and free the bank. Each hold ends with a
-refresh paid and lasts at most the audio latency bound plus the bank's
-precharge, the time by which tRFCab exceeds tRFCpb and a few cycles, so the
-audio DMA sees short stalls during the payment, never one as long as the
-payment. A hold that starts once admission has stopped for the drain lasts
-until the drain ends. Once the payment has lasted
+refresh paid. Because the port accepts nothing while it is held, the hold
+lasts until the audio that the port had accepted for the channel when the
+hold began has issued its last column command, and then at most
+
+``ceil((close + max(RFCAB, RFCPB, PBR2PBR)) / 4) + 4`` controller cycles,
+
+where ``close`` is ``max(RAS, WR + 8, RTP + 8) + max(RPAB, RPPB)``, from the
+timing fields of the point in force, in tCK. This covers the close of the
+bank, one refresh of the rank that may go first at its postponement limit,
+the decision and the register stages, and comes to 114 cycles with the reset
+timing set. The time that the held audio takes depends on that audio, and no
+bound on it is given inside a switch. It grows with bursts larger than the
+queue reserve, with an all-bank refresh at its limit ahead of the audio, and
+while the master holds RREADY low or sends write data late. A hold that
+starts once admission has stopped for the drain lasts until the
+drain ends. Once the payment has lasted
 ``escalate_wait``, the best-effort ports are held too. A switch stops
 admission once refresh has been paid, drains every queue and
 holds the queues until the target point's MRW table has been sent. Admission

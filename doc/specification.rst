@@ -917,13 +917,16 @@ port stops accepting addresses (``o_hold_accept``). The audio that the port
 already holds reaches the queue and issues, the refresh is decided on the
 freed bank, and the port accepts again two cycles later. Each such pulse
 ends with a payment refresh decided, so the payment finishes under unbroken
-audio. A pulse lasts no longer than the audio latency bound (150 cycles)
-plus the bank's precharge, the refresh decision, three register cycles and
-the time by which ``rfcab`` exceeds ``rfcpb``. The last term is needed
-because the latency bound counts one per-bank refresh ahead of the audio,
-while audio that the port takes just after the payment REFAB that ended
-the pulse before waits for that REFAB, which started before the audio
-arrived. Pulses can follow one another, at most one for each refresh of the
+audio. A pulse lasts until the audio that the port held for the channel
+when it began has issued its last column command, and then at most
+``ceil((close + max(rfcab, rfcpb, pbr2pbr)) / 4) + 4`` cycles, where
+``close`` is ``max(ras, wr + 8, rtp + 8) + max(rpab, rppb)`` of the set in
+force (114 cycles with the reset set). This covers the close of the bank,
+one refresh of the rank at ``MPRI_LIMIT`` that may go first, the decision
+and three register cycles. The audio's own part has no bound in cycles,
+because the audio latency bound does not hold in a switch, and bursts
+larger than ``rt_reserved``, all-bank refresh at its limit and a slow
+master lengthen it. Pulses can follow one another, at most one for each refresh of the
 payment, and in the payment step the port accepts for at least two cycles
 between two of them. Audio
 that arrives during a pulse waits at the port, and the latency bound does
@@ -1074,11 +1077,10 @@ limit (3.45 us into 40 MHz, 3.65 us out of it) the three sums are 8.6 us,
 precharge, the sum therefore stays below the audio FIFO's 10 us for every
 legal switch threshold. With pulses it does so only while they add at most
 0.8 us to a switch from 80 MHz to 40 MHz and 0.7 us to a switch from 40 MHz
-(1.6 us below 4x). A pulse is bounded only by the
-audio latency bound of 150 cycles at the point of the payment and the
-140 ns by which ``rfcab`` exceeds ``rfcpb`` in the nominal set (2.0 us at
-80 MHz, 3.9 us at 40 MHz), so the sum does not show the 10 us for a
-payment that audio blocks, and the switch tests check the FIFO directly.
+(1.6 us below 4x). A pulse lasts as long as the audio that the port held
+takes to issue, plus the time given above, so
+the sum does not show the 10 us for a payment that audio blocks, and the
+switch tests check the FIFO directly.
 
 ``bsl_init`` runs after every controller reset. It asks ``bsl_freq`` to take
 the clock generator and the PHY to the boot point (``o_boot_req``), waits

@@ -1907,10 +1907,8 @@ guard and the reference model judge every one of them.
      - every switch ends within 30 us with the checks of the switch tests,
        every window is granted within 20,000 cycles, every read returns what
        the reference model predicts, no device violation, and the switch
-       unit's assertions, among them its bound on a real-time port hold.
-       The large build fails that bound (a known failure), because audio
-       bursts beyond the queue reserve fall outside the audio latency bound
-       that the hold bound is built on
+       unit's assertions, among them its bound on a real-time port hold
+       after the held audio has issued
    * - ``top_switch_bursts_audio64``
      - as ``top_switch_bursts``, with the audio port kept to 64-byte reads
        and writes, at most two outstanding each way, so that its bursts fit
@@ -2015,7 +2013,9 @@ Each kept test checks what its test checks.
    * - ``top_switch_bursts_audio_hold_small``
      - ``top_switch_bursts_small``, seed 7002
      - random audio bursts beyond the queue reserve holding the real-time
-       port longer than the switch unit's hold bound in a switch payment
+       port in a switch payment for far longer than the audio latency bound
+       while that audio issues, with the part after it within the switch
+       unit's hold bound
    * - ``top_ref_reset_switch_audio_hold_small``,
        ``top_ref_reset_switch_audio_hold_large``
      - ``top_ref_reset_switch_small`` and ``_large``, seed 7002
@@ -3123,9 +3123,19 @@ The checks are written from the switch unit's sequence. A test fails on:
        test fails without at least one hold in the drain.
    * - ``freq_drain_pulse``
      - eight switches, in each of which channel 0 reports a blocked payment
-       from the first cycle of the drain for exactly the specification's
-       longest pulse in the timing set in force. The test fails unless the
-       longest pulse seen equals the longest one raised.
+       from the first cycle of the drain, with no audio held, for exactly
+       the specification's longest pulse after the held audio in the timing
+       set in force. The test fails unless the longest pulse seen equals the
+       longest one raised.
+   * - ``freq_hold_audio``, ``freq_hold_audio_small``
+     - eight switches, four in the reset timing set and four with random
+       commits, in each of which channel 0 reports a blocked payment from
+       the first cycle of ``PAY`` while its real-time port holds audio for
+       the time of a 256-beat read behind an all-bank refresh (256 cycles
+       plus ``rfcab`` plus up to 40 cycles), and then for exactly the
+       specification's longest pulse after that audio. The test fails
+       unless the longest part after the audio equals that bound and the
+       longest pulse equals the longest one raised.
 
 The stand-ins have no ``xsr`` or ``mrw``, so the blackouts of these tests
 stay below the switch unit's budget. The blackout of the whole controller

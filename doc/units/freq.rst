@@ -160,12 +160,16 @@ cycles in which the port is held and admitted, which in ``PAY`` is the
 whole hold. The port is held until
 the decision and not only until the bank is free, because a new audio
 address on that bank would otherwise block the refresh again before its
-precharge and ``rppb`` have passed. The specification bounds each pulse by
-the audio latency bound (``AUDIO_LATENCY_CYCLES``), the close of a bank, the
-difference between ``rfcab`` and ``rfcpb``, the decision and the
-``ACCEPT_HOLD_REGS`` register cycles. The ``rfcab`` term is there because
-audio that the port takes just after a payment REFAB waits for that REFAB,
-and the latency bound counts only a per-bank refresh.
+precharge and ``rppb`` have passed. The port accepts nothing during a
+pulse, so the audio that it holds was accepted before the pulse began. The
+specification bounds the part of each pulse after that audio has issued by
+the close of a bank, the longest of ``rfcab``, ``rfcpb`` and ``pbr2pbr`` for
+a refresh of the rank that goes first at the limit class, the decision and
+the ``ACCEPT_HOLD_REGS`` register cycles. The audio's own part depends on
+the bursts and the master, and is not bounded. The top level forms
+``i_audio_held`` from the real-time port's ``o_audio_banks`` and the queue's
+``audio_queued``, so it covers the audio from its address handshake to its
+last column command.
 
 Once ``PAY`` has lasted ``i_pay_wait`` reference ticks (the refresh setting
 ``escalate_wait``, 83 us by default), ``o_hold_best_effort`` stops admission
@@ -289,6 +293,10 @@ Ports
    * - ``i_chan_status``
      - in
      - queue, in-flight reads, write data and open banks, per channel
+   * - ``i_audio_held``
+     - in
+     - per channel, audio accepted by the real-time port whose last column
+       command has not been decided, for the hold assertion only
    * - ``o_sr_enter``, ``o_sr_exit``, ``i_all_sr``
      - out, in
      - self-refresh of every rank through the power units
@@ -504,8 +512,9 @@ Every assertion is disabled during reset.
        port while it is held, and a hold in ``DRAIN`` lasts until the step
        ends
    * - ``a_accept_hold_bound``
-     - every pulse stays within the bound above, from the timing set in
-       force
+     - per channel, every pulse that the channel's report keeps ends within
+       the bound above once ``i_audio_held`` of the channel is low, from the
+       timing set in force
    * - ``a_sr_exclusive``
      - self-refresh entry and exit are never requested together
 

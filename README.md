@@ -158,16 +158,16 @@ Tests marked as known failures are listed in the first lines.
 Known failures:
 
 - `top_audio_window_late_refab_small` and `_large`: a late PHY window payment by REFAB (large build at 2x and above, small build at 4x, reset timing set) issues the REFABs of the audio rank back to back, so audio reads wait up to about three tRFCab, 360 cycles (small) and 337 cycles (large) against 150. The grants stay within their bound (612 of 902 cycles, and 622 of 1,278 and 1,936).
-- `top_switch_bursts_large` and the kept seed `top_switch_bursts_audio_hold_small`: audio-port bursts larger than the queue reserve (`RT_RESERVED`) held the real-time port up to 286 and 259 cycles in a switch payment, and the switch unit's hold assertion (bound 219 cycles with the reset set) fires. The hold bound leans on the audio latency bound, which covers only audio bursts that fit the reserve; `top_switch_bursts_audio64_*`, with audio inside the reserve, holds the port at most 72 cycles.
 - `top_soak_sr_large`: see Release. In the rounds at 40 MHz the device model sees rank 1 of channel 0 two per-bank refreshes ahead, over its pull-in limit of 1.
 - The kept seed `top_ref_reset_switch_refresh_limit_small`: after reference resets held through switches, no device limit is passed, but the audio guard flags four limit-class REFPBs decided up to 56 ns before its lead, because the fallback count runs ahead by its stated rate during a fault and keeps the gain, which the guard does not allow.
 - `top_maint_ctrlupd_audio_late_small` in the coverage simulator only: it held an audio read 165 cycles during the late payment of a forced controller update (129 cycles in the simulator); see the audio budget line below.
 - The kept seed `top_ref_reset_switch_audio_hold_large` in the coverage simulator only: after reference resets the audio guard flags a limit-class REFPB decided 5 ns before its lead, for the same reason as `top_ref_reset_switch_refresh_limit_small`.
-- `top_switch_bursts_large` and the kept seeds of `dv/lists/top_seeds.list` are marked as failing in the simulator only, because the coverage simulator runs another stream from the same seed.
+- The kept seed `top_ref_reset_switch_refresh_limit_small` is marked as failing in the simulator only, because the coverage simulator runs another stream from the same seed.
 
 Refresh, switch and PHY windows:
 
-- The specification's switch bound is 9.2 us (9.3 us at 4x) without port holds, for every legal `SWITCH_THRESHOLD`, but each hold of the real-time port for a blocked payment can add up to its bound (219 cycles with the reset set, 2.7 us at 80 MHz), so the bound shows the audio FIFO's 10 us only while the holds add at most 0.8 us into 40 MHz and 0.7 us from 40 MHz. A return from the precharge to the payment is not counted (see Release). Worst seen 7.5 us (`top_maint_switch_debt_40_large`), no underrun in any test.
+- The specification's switch bound is 9.2 us (9.3 us at 4x) without port holds, for every legal `SWITCH_THRESHOLD`, but each hold of the real-time port for a blocked payment can add the time that the audio it holds takes to issue, which has no bound inside a switch, and then up to 114 cycles with the reset set (1.4 us at 80 MHz), so the bound shows the audio FIFO's 10 us only while the holds add at most 0.8 us into 40 MHz and 0.7 us from 40 MHz. A return from the precharge to the payment is not counted (see Release). Worst seen 7.5 us (`top_maint_switch_debt_40_large`), no underrun in any test.
+- A hold of the real-time port in a switch payment has no bound in cycles of its own, because it lasts until the audio that the port already holds has issued. Audio bursts larger than the queue reserve and an all-bank refresh at its limit ahead of that audio make it long (258 cycles in `top_switch_bursts_audio_hold_small`, 246 in `top_switch_bursts_large`), and an audio master that holds RREADY low or sends write data late keeps it for as long as it does so. The switch unit asserts only the part after that audio, 114 cycles with the reset set.
 - In all-bank mode `SWITCH_THRESHOLD + PULLIN_LIMIT` must be 8 or more, a programming rule that the hardware does not check. Below it, a rank above the threshold but short of a whole REFAB makes no request until its debt grows, up to seven units (3.4 us at 1x); `top_sw_accept_cycle_*` shows this as 252 cycles from request to REFAB at 320 MHz. The all-bank margin of the blackout rule (`postpone_limit + pullin_limit`, plus 7 in all-bank mode) was found by reading and has no test.
 - Each REFAB of a switch payment that audio blocks holds the real-time port once (about 0.7 us at 40 MHz), because the other rank's drain-class REFAB ends the channel's blocked report.
 - The grant bound of a late PHY window paid by REFAB needs the ranks' REFAB spacing below eight units, a programming rule that the hardware does not check.
