@@ -926,9 +926,9 @@ one refresh of the rank at ``MPRI_LIMIT`` that may go first, the decision
 and three register cycles. The audio's own part has no bound in cycles,
 because the audio latency bound does not hold in a switch, and bursts
 larger than ``rt_reserved``, all-bank refresh at its limit and a slow
-master lengthen it. Pulses can follow one another, at most one for each refresh of the
-payment, and in the payment step the port accepts for at least two cycles
-between two of them. Audio
+master lengthen it. Pulses can follow one another, at most one for each
+refresh of the payment, and in the payment step the port accepts for at
+least two cycles between two of them. Audio
 that arrives during a pulse waits at the port, and the latency bound does
 not cover that wait. Once the payment has lasted ``escalate_wait``,
 the best-effort ports are held (``o_hold_best_effort``), so that saturating
@@ -1078,9 +1078,9 @@ precharge, the sum therefore stays below the audio FIFO's 10 us for every
 legal switch threshold. With pulses it does so only while they add at most
 0.8 us to a switch from 80 MHz to 40 MHz and 0.7 us to a switch from 40 MHz
 (1.6 us below 4x). A pulse lasts as long as the audio that the port held
-takes to issue, plus the time given above, so
-the sum does not show the 10 us for a payment that audio blocks, and the
-switch tests check the FIFO directly.
+takes to issue, plus the time given above, so the sum does not show the
+10 us for a payment that audio blocks, and the switch tests check the FIFO
+directly.
 
 ``bsl_init`` runs after every controller reset. It asks ``bsl_freq`` to take
 the clock generator and the PHY to the boot point (``o_boot_req``), waits
