@@ -737,21 +737,29 @@ module tb_refresh
     else slow_block = slow_late && req.valid && slow_left > 0;
   end
 
+  // Update the hold with nonblocking assignments, because the acknowledge
+  // follows it combinationally and the unit samples that on the same edge
   always @(posedge clk) begin
+    int                   left;
+    logic [MAX_RANKS-1:0] ranks;
+    left = slow_left;
+    ranks = slow_ranks;
     if (!rst_n) begin
-      slow_left = 0;
-      slow_ranks = '0;
+      left = 0;
+      ranks = '0;
     end else begin
       if (newly_presented()) begin
-        slow_left = slow_cycles(req);
+        left = slow_cycles(req);
         if (slow_late && req.prio == MPRI_LIMIT && !is_refresh(req)) begin
-          slow_ranks = MAX_RANKS'((1 << NUM_RANKS) - 1);
-        end else if (slow_left > 0) begin
-          slow_ranks[lowest_rank(req.cs)] = 1'b0;
+          ranks = MAX_RANKS'((1 << NUM_RANKS) - 1);
+        end else if (left > 0) begin
+          ranks[lowest_rank(req.cs)] = 1'b0;
         end
       end
-      if (slow_left > 0) slow_left--;
+      if (left > 0) left--;
     end
+    slow_left <= left;
+    slow_ranks <= ranks;
     prev_req_q <= req;
     prev_ack_q <= ack;
   end
@@ -1781,9 +1789,14 @@ module tb_refresh
     // Keep every bank busy under audio, so that refresh goes out at the limit
     set_queued('1);
     audio_per_mille = 1000;
+
+    // Switch the slow decisions between edges, since the acknowledge follows
+    // them combinationally
+    @(negedge clk);
     slow_late = 1'b1;
     clear_stats();
     run_cycles(int'(real'(14000) / (0.0768 * (2.0 ** point))));
+    @(negedge clk);
     slow_late = 1'b0;
     audio_per_mille = 0;
     set_queued('0);
@@ -1839,9 +1852,11 @@ module tb_refresh
     // Keep every bank busy under audio, so that rank 1 pays at the limit
     set_queued('1);
     audio_per_mille = 1000;
+    @(negedge clk);
     slow_late = 1'b1;
     clear_stats();
     run_cycles(int'(real'(30000) / (0.0768 * (2.0 ** point))));
+    @(negedge clk);
     slow_late = 1'b0;
     audio_per_mille = 0;
     set_queued('0);
