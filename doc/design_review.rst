@@ -943,3 +943,14 @@ faults.
        refresh of a rank that keeps pace, and while a rank of the channel
        is in refresh miss a late item holds the all-bank late lead.
      - ``top_soak_ref_miss_large``
+   * - A26
+     - A rank in refresh miss requested its REFABs at the limit class back
+       to back, above every queue entry, so no request to the rank
+       completed until a readout or a switch ended the miss. The reset
+       timing set at 40 MHz with ``refi_unit`` of 64 at 1x gives it.
+     - high
+     - After each REFAB of a rank in refresh miss, its refresh stays at
+       ``MPRI_POSTPONED`` at most for ``2 * ceil(rfcab / 4)`` cycles, so
+       queue work has the rank for at least one ``rfcab`` in each period.
+     - ``refresh_miss_share``, ``refresh_miss_share_per_bank``,
+       ``refresh_miss_share_one_rank``

@@ -630,10 +630,32 @@ the rank starts to lack a mode (error source ``REF_MISS``, its rank in
 ``port`` and its multiplier shift in ``info``, rank 0 when both ranks start
 in the same cycle). The rank is then in refresh miss until a readout gives
 it a mode again, and it counts as ready for a switch, for a PHY window and
-for self-refresh entry, so that nothing waits for a payment that cannot end,
-and its limit-class REFABs go on back to back. Only a readout that lowers
-the multiplier ends the miss, so the rank's MR4 poll goes ahead of those
-REFABs (see Poll in refresh miss).
+for self-refresh entry, so that nothing waits for a payment that cannot end.
+Only a readout that lowers the multiplier ends the miss, so the rank's MR4
+poll goes ahead of its REFABs (see Poll in refresh miss).
+
+A rank in refresh miss has passed its limit already, so its refresh is best
+effort and shares the rank with queue work. After each REFAB of the rank it
+rests for ``2 * ceil(rfcab / 4)`` controller cycles, counted from the cycle
+after the decision. In the rest its refresh is requested at
+``MPRI_POSTPONED`` at most, below best-effort work, and after it at the
+class that the debt gives, which is ``MPRI_LIMIT`` again. Every REFAB of the
+rank starts a new rest, a postponed one included. The rest does not hold
+back the poll in refresh miss, and a REFAB in the rest still yields to audio
+like any postponed refresh.
+
+The first half of the rest is the REFAB's own ``rfcab``, so queue work has
+the rank for at least the second half, ``ceil(rfcab / 4)`` cycles after
+every REFAB. A postponed REFAB takes part of that time only in cycles in
+which the scheduler has no queue command for the rank. The rank in turn
+gets at least one REFAB per ``2 * ceil(rfcab / 4) + c`` cycles, where ``c``
+is the decision time of a limit-class request (see Poll in refresh miss),
+apart from the requests that go ahead of it: its own poll and the
+limit-class refreshes of a rank that keeps pace. With the reset timing set
+at 40 MHz (``rfcab`` of 359 tCK) the rest is 180 cycles (4.5 us), so queue
+work has the rank for about half the time, and the rank gets about 8 units
+per 4.5 us against the 8 units per 2.24 us that back-to-back REFABs would
+give.
 
 The refreshes of a rank in refresh miss give way to a limit-class refresh
 of a rank of the channel that keeps pace. While such a refresh is a
@@ -660,7 +682,7 @@ Poll in refresh miss
 ~~~~~~~~~~~~~~~~~~~~
 
 Only a readout that lowers the multiplier ends a refresh miss, and the
-limit-class REFABs of the rank would keep an ordinary poll out for good. The
+REFABs of the rank, with audio, could keep an ordinary poll out for good. The
 MR4 poll of a rank in refresh miss is therefore a late item (see Late
 maintenance) whose count starts at the late window. As soon as the poll
 falls due it asks for the window, and it is late once it has held the window

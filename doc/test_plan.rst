@@ -1131,7 +1131,9 @@ check:
   exactly when the time left before the limit, from the debt less any
   payment just decided and the accumulator, is below the lead that the
   model derives from the timing set and point, a limit request whenever a
-  rank is past its lead, no refresh past the spare unit of pull-in, a
+  rank is past its lead, except in the rest of a rank in refresh miss,
+  where its refresh is at ``MPRI_POSTPONED`` at most, no refresh past the
+  spare unit of pull-in, a
   plain pull-in that stops eight units inside the limit, a postponed
   refresh only with debt, an MRR or ZQ step no higher than drain class
   except the poll of a rank in refresh miss or one that has been due for
@@ -1148,7 +1150,9 @@ check:
   behind the other rank's request, one bank in per-bank mode and the whole
   rank in all-bank mode, and none for the rank whose request is presented,
 * the payment of a switch in per-bank mode with REFAB below the limit
-  class, built or held while ``i_pay_switch`` was set, and no MR4 poll
+  class, built or held while ``i_pay_switch`` was set, REFAB at other
+  classes only for a rank whose per-bank refresh cannot keep pace, and no
+  MR4 poll
   decided while ``i_pay_switch`` is set,
 * rounds that cover every bank before a repeat and prefer idle banks, polls
   within their interval and escalation wait, the shift that each MR4
@@ -1190,12 +1194,13 @@ whole ticks or not at all, where the count drifts by 45 to 146 ticks.
 run in all-bank mode at 40 MHz with ``rfcab`` of 300 tCK, which no mode
 keeps pace with at 4x, and a scheduler model that also holds every command
 to a rank for ``rfcab`` after its REFAB. Every rank goes to 4x and past its
-postponement limit, where the limit-class REFABs follow one another. The
+postponement limit, where a limit-class REFAB follows each rest. The
 temperature then falls, once without audio and once with audio pending in
 almost every cycle. The tests time each poll of a rank in refresh miss in
 ticks from the cycle in which its interval, counted from the settings, makes
-it due, and check that it is at ``MPRI_LIMIT``, not before it has been due
-for 1,024 ticks, that it is decided within 1,024 ticks plus ``d``, plus
+it due, and check that it is not at ``MPRI_DRAIN`` before it has been due
+for ``escalate_wait`` ticks nor at ``MPRI_LIMIT`` before 1,024 ticks, that
+it is decided within 1,024 ticks plus ``d``, plus
 1,024 ticks and ``d`` for each other late item that can hold the late window
 first, where ``d`` is ``(R + 1) * (ceil(rfcab / 4) + 2) + 4`` cycles of the
 most ticks per cycle, and that every rank is back at 1x within as many
@@ -1207,7 +1212,7 @@ limit.
 ``refresh_miss_lead`` runs two ranks in all-bank mode at 40 MHz with
 ``rfcab`` of 160 tCK and reference ticks at the real rate of the point.
 Rank 0 reads 4x, where ``rfcab`` is more than eight units, so it is in
-refresh miss and its limit-class REFABs follow one another, and rank 1
+refresh miss and a limit-class REFAB follows each of its rests, and rank 1
 reads 1x. The scheduler model holds every command to a rank for ``rfcab``
 after its REFAB. Every bank is then queued and audio is pending as in
 ``refresh_poll_audio``, with a poll every 200 ticks and a ZQ sequence every
@@ -1224,6 +1229,24 @@ that its debt never passes it, that no poll in refresh miss is at the limit
 class before it has been due for 1,024 ticks, and that rank 0 takes at least
 four polls in refresh miss. It fails on an RTL whose poll in refresh miss
 goes to the limit class without the late lead.
+
+``refresh_miss_share`` (two ranks, all-bank), ``refresh_miss_share_per_bank``
+(two ranks, per-bank) and ``refresh_miss_share_one_rank`` take the reset
+timing set at 40 MHz with ``refi_unit`` of 64 and every readout at 1x, so
+every rank is in refresh miss (``rfcab`` of 359 tCK against eight units of
+163 ns). Reference ticks come at the real rate of the point, every bank is
+queued, the scheduler model holds every command to a rank for ``rfcab``
+after its REFAB, and a poll falls due every 2,000 ticks. With every check of
+the other tests on, including the class in the rest, the tests run 40,000
+cycles and count the cycles in which queue work could reach each rank: the
+rank is not within ``rfcab`` of a REFAB, no refresh of it at ``MPRI_DRAIN``
+or above is presented, and none of its targets is kept free. They check
+that every rank is free in at least a third of the cycles, that it is never
+closed for longer than ``ceil(rfcab / 4) + c`` cycles, that it gets at
+least half of ``40000 / (2 * ceil(rfcab / 4) + c)`` REFABs, and that it takes
+at least two polls in refresh miss. All three fail on an RTL that requests
+the REFABs of a rank in refresh miss back to back, where no rank is free in
+any cycle.
 
 ``refresh_poll_audio`` (two ranks) and ``refresh_poll_audio_one_rank`` run
 per-bank at 40 MHz and 1x, where every rank keeps pace, with

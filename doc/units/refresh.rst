@@ -460,6 +460,17 @@ below a unit pays a late PHY window with REFAB. Every REFAB of this section
 is used only where the pull-in limit leaves room for eight units. A rank for
 which ``rfcab`` reaches eight units raises ``o_err_refresh_miss`` once.
 
+A rank in refresh miss rests after each of its REFABs, so that queue work
+reaches the rank between them (specification, Refresh mode and pace). The
+unit registers ``2 * ceil(rfcab / 4) - 1`` from the timing set, and the
+rank loads it into its rest count when a REFAB of the rank is acknowledged
+while it is in refresh miss. The count steps down every cycle. The view
+after payment rests in the acknowledge cycle and the current view while
+the count is not zero, so the rank presents no refresh above
+``MPRI_POSTPONED`` for ``2 * ceil(rfcab / 4)`` cycles after the decision.
+Both views take the rest from registers, so it adds one gate to the class
+of the candidate and nothing to the limit compare.
+
 Per-bank rounds
 ---------------
 
@@ -578,8 +589,8 @@ maintenance) gives the bounds and what a late item costs the audio
 latency.
 
 The MR4 poll of a rank that no refresh mode keeps pace with (refresh miss)
-must go ahead of the rank's limit-class REFABs, which follow one another,
-because only a readout that lowers the multiplier ends the miss. Its count
+must go ahead of the rank's limit-class REFABs, because only a readout that
+lowers the multiplier ends the miss. Its count
 is set to the start of the late window as soon as it falls due, so it is
 late once it has held the window for 1,024 open ticks. Before that it is
 requested like any other poll. The specification (Maintenance, Poll in
@@ -793,6 +804,9 @@ Every assertion is disabled during reset. The first eleven are in
    * - ``a_whole_in_time``
      - the decision made a cycle ahead matches the carry and the worth of
        the cycle
+   * - ``a_miss_rest``
+     - a rank in refresh miss presents no refresh above ``MPRI_POSTPONED``
+       in its rest
 
 Limitations
 -----------

@@ -159,6 +159,8 @@ module bsl_refresh
   logic        [LEAD_W-1:0]            rfcab_nxt;
   logic        [LEAD_W-1:0]            turn_r;
   logic        [LEAD_W-1:0]            turn_nxt;
+  logic        [REST_W-1:0]            rest_r;
+  logic        [REST_W-1:0]            rest_nxt;
   logic                                req_yield_r;
   logic                                req_yield_nxt;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0] limit_banks_r;
@@ -390,6 +392,15 @@ module bsl_refresh
     turn_nxt = (turn > SCALED_W'({LEAD_W{1'b1}})) ? '1 : LEAD_W'(turn);
   end
 
+  // Take twice tRFCab, rounded up to whole cycles, for the rest of a rank
+  // in refresh miss. The rank counts one less, because its view after
+  // payment already rests in the decision cycle.
+  always_comb begin
+    logic [REST_W:0] cycles;
+    cycles = ((REST_W + 1)'(i_timing.rfcab) + (REST_W + 1)'(NUM_PHASES - 1)) >> PHASE_W;
+    rest_nxt = (cycles == '0) ? '0 : REST_W'({cycles - 1'b1, 1'b1});
+  end
+
   // Add tXSR for a rank that enters self-refresh, saturating
   always_comb begin
     logic [LEAD_W:0] xsr;
@@ -475,6 +486,7 @@ module bsl_refresh
         .i_rfcpb      (rfcpb_r),
         .i_rfcab      (rfcab_r),
         .i_turn       (turn_r),
+        .i_rest       (rest_r),
         .i_blackout   (blackout_r),
         .i_window_late(i_window_late),
         .i_paid       (paid[r]),
@@ -966,6 +978,7 @@ module bsl_refresh
       rfcpb_r <= '0;
       rfcab_r <= '0;
       turn_r <= '0;
+      rest_r <= '0;
       req_yield_r <= 1'b0;
       limit_banks_r <= '0;
       no_pace_r <= '0;
@@ -1010,6 +1023,7 @@ module bsl_refresh
       rfcpb_r <= rfcpb_nxt;
       rfcab_r <= rfcab_nxt;
       turn_r <= turn_nxt;
+      rest_r <= rest_nxt;
       req_yield_r <= req_yield_nxt;
       limit_banks_r <= limit_banks_nxt;
       no_pace_r <= rank_no_pace;

@@ -45,6 +45,9 @@ module bsl_refresh_rank
   input  logic        [LEAD_W-1:0]    i_rfcab,
   input  logic        [LEAD_W-1:0]    i_turn,
 
+  // Cycles after a REFAB in refresh miss in which the rank's refresh stays low
+  input  logic        [REST_W-1:0]    i_rest,
+
   // Units that accrue over the longest switch blackout at 1x
   input  logic        [BLACKOUT_W-1:0] i_blackout,
 
@@ -164,6 +167,12 @@ module bsl_refresh_rank
   logic                        resumed_nxt;
   logic                        whole_r;
   logic                        whole_nxt;
+  logic        [REST_W-1:0]    rest_r;
+  logic        [REST_W-1:0]    rest_nxt;
+  logic                        resting_r;
+  logic                        resting_nxt;
+  logic                        rest_long_r;
+  logic                        rest_long_nxt;
 
   logic        [PLACE_W-1:0]   shift_place_nxt;
   logic        [NUM_SHIFTS-1:0] shift_hot_nxt;
@@ -210,6 +219,7 @@ module bsl_refresh_rank
   logic        [1:0]                view_round_want;
   logic        [1:0]                view_round_due;
   logic        [1:0]                view_yield;
+  logic        [1:0]                view_resting;
   maint_req_t  [1:0]                view_cand;
 
   // Tell whether the time left before a debt passes the limit is below the
@@ -549,6 +559,22 @@ module bsl_refresh_rank
     switch_limit_nxt = limit_nxt - blackout_units;
   end
 
+  // Rest a rank in refresh miss for twice tRFCab after each of its REFABs.
+  // Its limit-class REFABs would otherwise follow one another and keep every
+  // queue command off the rank for good. The rank has passed its limit
+  // already, so its refresh gives way to the queue for the second tRFCab.
+  always_comb begin
+    if (i_paid && i_paid_all && no_pace_r) begin
+      rest_nxt = i_rest;
+    end else if (rest_r != '0) begin
+      rest_nxt = rest_r - 1'b1;
+    end else begin
+      rest_nxt = '0;
+    end
+    resting_nxt = rest_nxt != '0;
+    rest_long_nxt = rest_nxt > REST_W'(1);
+  end
+
   // Set up the view after payment. The scheduler acknowledges the held
   // request in its decision cycle, and the next refresh of this rank is
   // chosen from this view in that cycle, so that back-to-back refreshes can
@@ -561,6 +587,8 @@ module bsl_refresh_rank
     view_debt[1] = debt_wide - paid_units;
     view_round[1] = (i_paid_all || (round_paid == '1)) ? '0 : round_paid;
     view_round_done[1] = round_done_r || i_paid_all || (round_paid == '1);
+    view_resting[0] = no_pace_r && resting_r;
+    view_resting[1] = no_pace_r && (i_paid_all || rest_long_r);
   end
 
   // Hold self-refresh entry while the rank would leave it inside its lead
@@ -649,9 +677,9 @@ module bsl_refresh_rank
       view_cand[v].cmd = all_bank ? CMD_REFAB : CMD_REFPB;
       view_cand[v].cs = MAX_RANKS'(1) << RANK;
       view_cand[v].bank = all_bank ? '0 : pick;
-      if (view_at_limit[v] || (view_window_pay[v] && i_window_late)) begin
+      if (!view_resting[v] && (view_at_limit[v] || (view_window_pay[v] && i_window_late))) begin
         view_cand[v].prio = MPRI_LIMIT;
-      end else if (view_drain[v]) begin
+      end else if (!view_resting[v] && view_drain[v]) begin
         view_cand[v].prio = MPRI_DRAIN;
       end else if (owed) begin
         view_cand[v].prio = MPRI_POSTPONED;
@@ -756,6 +784,9 @@ module bsl_refresh_rank
       carry_r <= '0;
       resumed_r <= 1'b0;
       whole_r <= 1'b1;
+      rest_r <= '0;
+      resting_r <= 1'b0;
+      rest_long_r <= 1'b0;
     end else begin
       acc_r <= acc_nxt;
       debt_r <= debt_nxt;
@@ -786,6 +817,9 @@ module bsl_refresh_rank
       carry_r <= carry_nxt;
       resumed_r <= resumed_nxt;
       whole_r <= whole_nxt;
+      rest_r <= rest_nxt;
+      resting_r <= resting_nxt;
+      rest_long_r <= rest_long_nxt;
     end
   end
 
@@ -820,6 +854,8 @@ module bsl_refresh_rank
       (active && single && (carry_r > -CARRY_W'(TICK_TIME))) |=> (carry_r > -CARRY_W'(TICK_TIME)));
   a_whole_in_time: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       whole_r == (((CARRY_W + 2)'(carry_r) + worth) > 0));
+  a_miss_rest: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (view_resting[0] && o_cand.valid) |-> (o_cand.prio <= MPRI_POSTPONED));
 `endif
 
 endmodule

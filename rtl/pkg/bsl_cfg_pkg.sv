@@ -27,6 +27,9 @@ package bsl_cfg_pkg;
   // Units that accrue over the longest switch blackout (4 us) at 1x
   localparam int BLACKOUT_W = 5;
 
+  // Rest of a rank in refresh miss after its REFAB, twice tRFCab in cycles
+  localparam int REST_W = T_RFCAB_W;
+
   // Refresh rate as a shift of the debt rate, from -2 (0.25x) to +2 (4x)
   typedef logic signed [2:0] refresh_shift_t;
 

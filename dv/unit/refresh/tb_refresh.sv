@@ -116,6 +116,10 @@ module tb_refresh
   // which count as ready for a switch, a window and self-refresh entry
   logic [MAX_RANKS-1:0] miss_ranks;
   int          limit_rank_count [MAX_RANKS];
+  // Cycles left in the rest of a rank in refresh miss after its REFAB, and
+  // whether the request of the next cycle is built inside it
+  int          rest_left [MAX_RANKS];
+  bit          built_rest [MAX_RANKS];
 
   // Independent model
   int          accumulator [MAX_RANKS];
@@ -507,6 +511,22 @@ module tb_refresh
     return cfg.enable && ((rfcab16 << (shift[rank] + 2)) >= 32 * longint'(cfg.refi_unit));
   endfunction
 
+  // Rest after a REFAB of a rank in refresh miss: twice tRFCab in cycles
+  function automatic int rest_cycles();
+    return 2 * ((int'(timing.rfcab) + 3) / 4);
+  endfunction
+
+  // Per-bank refresh keeps pace while pbr2pbr is below one unit and tRFCpb
+  // below eight, both taken to sixteenths of a tick
+  function automatic bit per_bank_pace(int rank);
+    longint pbr2pbr16;
+    longint rfcpb16;
+    pbr2pbr16 = (5 * longint'(timing.pbr2pbr) * (1 << point) + 15) / 16;
+    rfcpb16 = (5 * longint'(timing.rfcpb) * (1 << point) + 15) / 16;
+    return ((pbr2pbr16 << (shift[rank] + 2)) < 4 * longint'(cfg.refi_unit))
+        && ((rfcpb16 << (shift[rank] + 2)) < 32 * longint'(cfg.refi_unit));
+  endfunction
+
   function automatic int refresh_pay();
     return cfg.per_bank ? 1 : NUM_BANKS;
   endfunction
@@ -591,7 +611,7 @@ module tb_refresh
         if (!cfg.per_bank && cmd.cmd == CMD_REFPB) begin
           fail($sformatf("REFPB rank %0d in all-bank mode", rank));
         end
-        if (cfg.per_bank && cmd.cmd == CMD_REFAB) begin
+        if (cfg.per_bank && cmd.cmd == CMD_REFAB && per_bank_pace(rank)) begin
           if (!(built_pay_switch || switch_held) || cmd.prio != MPRI_DRAIN) begin
             fail($sformatf("REFAB rank %0d at class %s in per-bank mode outside a switch payment",
                            rank, cmd.prio.name()));
@@ -824,9 +844,11 @@ module tb_refresh
             poll_late_cycle[r] = -1;
             if (was_due && in_miss(r)) begin
               miss_polls[r]++;
-              if (req.prio != MPRI_LIMIT) begin
-                fail($sformatf("poll of rank %0d in refresh miss at class %s", r,
-                               req.prio.name()));
+              // Before it is late it is an ordinary poll
+              if (req.prio == MPRI_DRAIN
+                  && poll_due_ticks[r] + 4 * (tick_max + 1) < int'(cfg.escalate_wait)) begin
+                fail($sformatf("poll of rank %0d in refresh miss at class %s after %0d ticks", r,
+                               req.prio.name(), poll_due_ticks[r]));
               end
               // It passes audio only after 1,024 ticks in the late window
               if (req.prio == MPRI_LIMIT && poll_due_ticks[r] + 4 * (tick_max + 1) < 1024) begin
@@ -908,9 +930,15 @@ module tb_refresh
         fail($sformatf("%s rank %0d requested at debt %0d, pull-in limit %0d", req.cmd.name(),
                        rank, built_debt[rank], cfg.pullin_limit));
       end
-      // While a late item may hold the late window, the limit class may
-      // start at the late lead
-      if (!(held && req.prio == MPRI_LIMIT)
+      // A rank in refresh miss stays at or below the postponed class in its
+      // rest after a REFAB
+      if (built_rest[rank]) begin
+        if (req.prio > MPRI_POSTPONED) begin
+          fail($sformatf("%s rank %0d at class %s %0d cycles after its REFAB in refresh miss",
+                         req.cmd.name(), rank, req.prio.name(),
+                         rest_cycles() - rest_left[rank]));
+        end
+      end else if (!(held && req.prio == MPRI_LIMIT)
           && ((req.prio != MPRI_LIMIT && past_lead(built_debt[rank], built_acc[rank], built_shift[rank]))
               || (req.prio == MPRI_LIMIT
                   && !past_lead(built_debt[rank], built_acc[rank], built_shift[rank])
@@ -951,11 +979,12 @@ module tb_refresh
         fail($sformatf("rank %0d targets %b kept free while its own request is presented", r,
                        limit_banks[r]));
       end
-      if (cfg.enable && !built_sr[r] && !req.cs[r]
+      if (cfg.enable && !built_sr[r] && !req.cs[r] && !built_rest[r]
           && past_lead(prior_debt[r], built_acc[r], built_shift[r])
           && prior_debt[r] - refresh_pay() >= 1 - int'(cfg.pullin_limit)) begin
         limit_waits++;
-        if (cfg.per_bank ? !$onehot(limit_banks[r]) : (limit_banks[r] != '1)) begin
+        if ((cfg.per_bank && per_bank_pace(r)) ? !$onehot(limit_banks[r])
+                                               : (limit_banks[r] != '1)) begin
           fail($sformatf("rank %0d at the limit class behind the request, targets kept free %b",
                          r, limit_banks[r]));
         end
@@ -964,7 +993,8 @@ module tb_refresh
 
     // A rank past its lead must be asking at limit class
     for (int r = 0; r < NUM_RANKS; r++) begin
-      if (cfg.enable && !built_sr[r] && past_lead(built_debt[r], built_acc[r], built_shift[r])
+      if (cfg.enable && !built_sr[r] && !built_rest[r]
+          && past_lead(built_debt[r], built_acc[r], built_shift[r])
           && built_debt[r] - refresh_pay() >= 1 - int'(cfg.pullin_limit)
           && !(req.valid && req.prio == MPRI_LIMIT)) begin
         fail($sformatf("rank %0d at debt %0d, accumulator %0d, past its lead, but the request is %s %s",
@@ -1001,6 +1031,8 @@ module tb_refresh
         carry[r] = 0;
         resumed[r] = 1'b0;
         whole[r] = 1'b1;
+        rest_left[r] = 0;
+        built_rest[r] = 1'b0;
       end
     end else begin
       if (model_on) check_request();
@@ -1099,6 +1131,13 @@ module tb_refresh
       switch_seen_ack = ack;
       pay_switch_q = pay_switch;
       if (ack) take_command(req);
+
+      // Start the rest of a rank in refresh miss at its REFAB
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (ack && req.cmd == CMD_REFAB && req.cs[r] && in_miss(r)) rest_left[r] = rest_cycles();
+        else if (rest_left[r] > 0) rest_left[r]--;
+        built_rest[r] = in_miss(r) && rest_left[r] > 0;
+      end
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (srx[r]) begin
           round_owed[r] = 1'b1;
@@ -1877,6 +1916,86 @@ module tb_refresh
     run_cycles(4000);
   endtask
 
+  // Every rank in refresh miss at 1x under queued work on every bank. Queue
+  // work can reach a rank in any cycle in which the rank is not in tRFCab
+  // after a REFAB, no refresh of it at the drain class or above is
+  // presented, and no limit-class target of it is kept free. After each
+  // REFAB the rank must be free again within tRFCab and the decision of one
+  // limit request, and it must still get about one REFAB per rest.
+  int  free_cycles [MAX_RANKS];
+  int  blocked_run [MAX_RANKS];
+  int  longest_blocked [MAX_RANKS];
+  bit  share_on;
+
+  always @(negedge clk) begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      bit blocked;
+      if (!share_on) begin
+        free_cycles[r] = 0;
+        blocked_run[r] = 0;
+        longest_blocked[r] = 0;
+      end else begin
+        blocked = rank_refreshing[r] || limit_banks[r] != '0
+            || (req.valid && req.cs[r] && req.prio >= MPRI_DRAIN);
+        if (blocked) begin
+          blocked_run[r]++;
+          if (blocked_run[r] > longest_blocked[r]) longest_blocked[r] = blocked_run[r];
+        end else begin
+          blocked_run[r] = 0;
+          free_cycles[r]++;
+        end
+      end
+    end
+  end
+
+  task automatic phase_miss_share();
+    int run_length;
+    int blocked_bound;
+    int refab_least;
+    $display("phase refresh miss under queued work: tRFCab %0d tCK, rest %0d cycles after each REFAB",
+             timing.rfcab, rest_cycles());
+    for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h03;
+    miss_ranks = MAX_RANKS'((1 << NUM_RANKS) - 1);
+    set_queued('1);
+    run_cycles(2000);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (!in_miss(r)) fail($sformatf("rank %0d not in refresh miss at shift %0d", r, shift[r]));
+    end
+
+    // Measure the share of each rank that the queue gets
+    clear_stats();
+    run_length = 40000;
+    share_on = 1'b1;
+    run_cycles(run_length);
+    share_on = 1'b0;
+    set_queued('0);
+    report("refresh miss under queued work");
+    blocked_bound = (int'(timing.rfcab) + 3) / 4 + limit_cycles();
+    refab_least = run_length / (rest_cycles() + limit_cycles()) / 2;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      $display("rank %0d: free for queue work in %0d of %0d cycles, longest closed stretch %0d cycles (bound %0d), %0d REFAB (at least %0d), %0d polls in refresh miss",
+               r, free_cycles[r], run_length, longest_blocked[r], blocked_bound, refab_count[r],
+               refab_least, miss_polls[r]);
+      if (free_cycles[r] < run_length / 3) begin
+        fail($sformatf("rank %0d free for queue work in only %0d of %0d cycles", r,
+                       free_cycles[r], run_length));
+      end
+      if (longest_blocked[r] > blocked_bound) begin
+        fail($sformatf("rank %0d closed to queue work for %0d cycles, bound %0d", r,
+                       longest_blocked[r], blocked_bound));
+      end
+      if (refab_count[r] < refab_least) begin
+        fail($sformatf("rank %0d got %0d REFAB in refresh miss, %0d expected at least", r,
+                       refab_count[r], refab_least));
+      end
+      if (miss_polls[r] < 2) begin
+        fail($sformatf("rank %0d polled %0d times in refresh miss, 2 expected at least", r,
+                       miss_polls[r]));
+      end
+    end
+    run_cycles(4000);
+  endtask
+
   // Refresh off: a self-refresh exit owes no round, and nothing is requested
   task automatic phase_refresh_off();
     refresh_cfg_t saved;
@@ -1927,6 +2046,7 @@ module tb_refresh
     slow_late = 1'b0;
     least_left_q = 1 << 30;
     miss_ranks = '0;
+    share_on = 1'b0;
     poll_clock = 0;
     tick_max = 1;
     audio_per_mille = 20;
@@ -2043,6 +2163,29 @@ module tb_refresh
       reset_dut(value);
       model_on = 1'b1;
       phase_miss_lead();
+      model_on = 1'b0;
+      miss_ranks = '0;
+      real_ticks = 1'b0;
+    end
+
+    // Every rank in refresh miss at 1x, with the reset timing set at 40 MHz
+    // and the smallest refi_unit, at the real tick rate
+    if ($test$plusargs("miss_share")) begin
+      limits.delete();
+      real_ticks = 1'b1;
+      hold_rfcab = 1'b1;
+      value = REFRESH_CFG_DEFAULT;
+      value.per_bank = $test$plusargs("per_bank");
+      value.refi_unit = 16'd64;
+      value.temp_interval = 24'd2000;
+      value.zq_interval = 28'd9000;
+      value.escalate_wait = 16'd400;
+      timing = TIMING_DEFAULT;
+      $display("refresh unit test: %0d ranks in refresh miss under queued work, %s, point %0d",
+               NUM_RANKS, value.per_bank ? "per-bank" : "all-bank", point_value);
+      reset_dut(value);
+      model_on = 1'b1;
+      phase_miss_share();
       model_on = 1'b0;
       miss_ranks = '0;
       real_ticks = 1'b0;
