@@ -198,6 +198,7 @@ module bsl_freq_stretch_formal
     .o_wake             (init_wake),
     .o_req              (init_req),
     .i_ack              (init_ack),
+    .i_point            (point),
     .i_switch_busy      (status.busy),
     .i_switch_quiet     (quiet),
     .o_window_busy      (window_busy)

@@ -58,9 +58,10 @@ module bsl_init
     input  logic         [NUM_CHANNELS-1:0]                i_ack,
 
     // Switch coordination
-    input  logic i_switch_busy,
-    input  logic i_switch_quiet,
-    output logic o_window_busy
+    input  logic [POINT_W-1:0] i_point,
+    input  logic               i_switch_busy,
+    input  logic               i_switch_quiet,
+    output logic               o_window_busy
 );
 
   localparam int WAIT_W = 17;
@@ -476,6 +477,7 @@ module bsl_init
         .i_rst_n        (i_rst_n),
         .i_cfg          (i_cfg),
         .i_ref_ticks    (i_ref_ticks),
+        .i_point        (i_point),
         .i_enable       (done_r),
         .i_switch_busy  (i_switch_busy),
         .i_switch_quiet (i_switch_quiet),

@@ -11,11 +11,12 @@ module bsl_init_window
     input logic i_rst_n,
 
     // Settings and state
-    input init_cfg_t       i_cfg,
-    input logic      [3:0] i_ref_ticks,
-    input logic            i_enable,
-    input logic            i_switch_busy,
-    input logic            i_switch_quiet,
+    input init_cfg_t               i_cfg,
+    input logic      [        3:0] i_ref_ticks,
+    input logic      [POINT_W-1:0] i_point,
+    input logic                    i_enable,
+    input logic                    i_switch_busy,
+    input logic                    i_switch_quiet,
 
     // PHY
     input  logic i_phyupd_req,
@@ -90,6 +91,8 @@ module bsl_init_window
   logic          [     GAP_W-1:0] gap_nxt;
 
   logic                           defer_done;
+  logic          [  LENGTH_W-1:0] length_step;
+  logic          [    LENGTH_W:0] length_sum;
   logic          [  LENGTH_W-1:0] alone_max;
   logic          [  LENGTH_W-1:0] limit;
   logic                           phy_holds;
@@ -109,6 +112,12 @@ module bsl_init_window
   function automatic logic [RESPONSE_W-1:0] count_wait(logic [RESPONSE_W-1:0] count);
     return (count == '1) ? count : count + 1'b1;
   endfunction
+
+  // Count a window inside a switch in 320 MHz cycles, adding the clock
+  // divider of the point in force each cycle. It lies in the blackout, which
+  // is bounded in real time.
+  assign length_step = in_switch_r ? (LENGTH_W'(1) << i_point) : LENGTH_W'(1);
+  assign length_sum = {1'b0, length_r} + {1'b0, length_step};
 
   // Window limits
   assign alone_max = (LENGTH_W'(i_cfg.update_max) < i_cfg.master_max) ?
@@ -337,16 +346,14 @@ module bsl_init_window
 
       // Hand the channel over
       WSTATE_GRANT: begin
-        if (length_r != '1) begin
-          length_nxt = length_r + 1'b1;
-        end
+        length_nxt = length_sum[LENGTH_W] ? '1 : length_sum[LENGTH_W-1:0];
         if (kind_r == WINDOW_CTRLUPD) begin
           if (length_r + 1'b1 >= limit) begin
             state_nxt = WSTATE_END;
           end
         end else if (!phy_holds) begin
           state_nxt = WSTATE_END;
-        end else if (length_r == limit) begin
+        end else if (length_r >= limit) begin
           // Take the channel back from a PHY that holds on past its limit
           overrun_nxt = 1'b1;
           state_nxt = WSTATE_END;
@@ -481,9 +488,17 @@ module bsl_init_window
   // A window never outlasts its limit while the PHY holds on
   a_taken_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == WSTATE_GRANT) && (kind_r != WINDOW_CTRLUPD) && (length_r == limit)
+    (state_r == WSTATE_GRANT) && (kind_r != WINDOW_CTRLUPD) && (length_r >= limit)
     |=> (state_r != WSTATE_GRANT))
   else $error("PHY window kept past its limit");
+
+  // A window inside a switch counts the divider of its point each cycle
+  a_switch_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == WSTATE_GRANT) && in_switch_r && (state_nxt == WSTATE_GRANT)
+    |=> (length_r == ($past(length_r) + (LENGTH_W'(1) << $past(i_point))))
+      || (length_r == '1))
+  else $error("PHY master window inside a switch counted at the wrong rate");
 
   // An ignored request starts no window
   a_ignored :

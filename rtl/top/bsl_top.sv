@@ -331,6 +331,7 @@ module bsl_top
     .o_wake             (init_wake),
     .o_req              (init_req),
     .i_ack              (init_ack),
+    .i_point            (point),
     .i_switch_busy      (freq_status.busy),
     .i_switch_quiet     (freq_quiet),
     .o_window_busy      (window_busy)

@@ -90,6 +90,7 @@ module tb_init;
   logic         [    NUM_CHANNELS-1:0][   MAX_RANKS-1:0] wake;
   maint_req_t   [    NUM_CHANNELS-1:0]                   req;
   logic         [    NUM_CHANNELS-1:0]                   ack = '0;
+  logic         [         POINT_W-1:0]                   point = '0;
   logic                                                  switch_busy = 1'b0;
   logic                                                  switch_quiet = 1'b0;
   logic                                                  window_busy;
@@ -140,6 +141,7 @@ module tb_init;
       .o_wake             (wake),
       .o_req              (req),
       .i_ack              (ack),
+      .i_point            (point),
       .i_switch_busy      (switch_busy),
       .i_switch_quiet     (switch_quiet),
       .o_window_busy      (window_busy)
@@ -1602,6 +1604,82 @@ module tb_init;
     check(!fail && ready, "a take-back stopped traffic");
   endtask
 
+  // A PHY master inside a switch at each point, with the reset maximum. The
+  // PHY raises its request as the switch starts and drops it in cycle 94 of
+  // the window. The maximum is counted in 320 MHz cycles, so the channel is
+  // taken back in cycle ceil(MAX / divider) of the window if that comes first.
+  task automatic test_master_points();
+    int     events;
+    int     divider;
+    int     limit;
+    int     expected;
+    int     ack_cycles;
+    int     hold_cycles;
+    longint grant_cycle;
+    realtime window_ns;
+    realtime bound_ns;
+    short_settings();
+    cfg.master_max = INIT_CFG_DEFAULT.master_max;
+    cfg.master_defer = 16'd2000;
+    hold_cycles = 94;
+    power_up();
+    traffic_on = 1'b1;
+    for (int p = NUM_POINTS - 1; p >= 0; p--) begin
+      point = POINT_W'(p);
+      divider = 1 << p;
+      limit = (int'(cfg.master_max) + divider - 1) / divider;
+      events = window_events;
+      wait_cycles(100);
+      fork
+        run_switch(25);
+        begin
+          phymstr_req[0] <= 1'b1;
+          @(posedge clk);
+          while (!phymstr_ack[0]) @(posedge clk);
+          grant_cycle = cycle;
+          ack_cycles  = 0;
+          while (phymstr_ack[0]) begin
+            ack_cycles++;
+            if (cycle - grant_cycle == longint'(hold_cycles - 1)) phymstr_req[0] <= 1'b0;
+            @(posedge clk);
+          end
+          while (cycle - grant_cycle < longint'(hold_cycles)) @(posedge clk);
+          phymstr_req[0] <= 1'b0;
+        end
+      join
+      wait_cycles(3);
+
+      // Compare the acknowledge with the maximum in real time
+      window_ns = realtime'(ack_cycles * divider) * CLK_PERIOD;
+      bound_ns = realtime'(int'(cfg.master_max) + 2 * divider) * CLK_PERIOD;
+      expected = (limit < hold_cycles) ? limit + 1 : hold_cycles + 1;
+      $display("tb_init: cycle %0d: point %0d, PHY master in a switch acknowledged %0d cycles, %0.1f ns",
+               cycle, p, ack_cycles, window_ns);
+      check(ack_cycles == expected, $sformatf(
+            "point %0d: PHY master in a switch acknowledged %0d cycles, expected %0d", p,
+            ack_cycles, expected));
+      check(window_ns <= bound_ns, $sformatf(
+            "point %0d: PHY master in a switch lasted %0.1f ns, above %0.1f ns", p, window_ns,
+            bound_ns));
+      if (limit < hold_cycles) begin
+        check(window_events == events + 1 && last_window.info == 8'(WINDOW_MASTER), $sformatf(
+              "point %0d: PHY master taken back without one window error", p));
+      end else begin
+        check(window_events == events, $sformatf(
+              "point %0d: window error for a PHY master within its maximum", p));
+      end
+      check(!switch_busy, "switch stuck behind a PHY master");
+    end
+
+    // A PHY master alone still counts controller cycles
+    point = POINT_W'(NUM_POINTS - 1);
+    wait_cycles(100);
+    stuck_window(0, 1'b1, int'(cfg.update_max), 1'b0);
+    phymstr_req[0] <= 1'b0;
+    wait_cycles(5);
+    check(!fail && ready, "a take-back stopped traffic");
+  endtask
+
   // Drains against the write data status, with writes queued behind them
   task automatic test_drain();
     short_settings();
@@ -1745,6 +1823,7 @@ module tb_init;
     else if (has_prefix(test_name, "init_ctrlupd_gap")) test_ctrlupd_gap();
     else if (has_prefix(test_name, "init_ctrlupd")) test_ctrlupd();
     else if (has_prefix(test_name, "init_master_switch")) test_master_switch();
+    else if (has_prefix(test_name, "init_master_points")) test_master_points();
     else if (has_prefix(test_name, "init_master_alone")) test_master_alone();
     else if (has_prefix(test_name, "init_overrun")) test_overrun();
     else if (has_prefix(test_name, "init_stuck")) test_stuck();
