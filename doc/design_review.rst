@@ -166,10 +166,12 @@ Second reading
      - A PHY master window deferred into a switch has no length limit, so
        the blackout passes 4 us and the audio FIFO can underrun.
      - high
-     - A master window has an enforced maximum, counted in the blackout
-       inside a switch and held to the update-window length elsewhere.
-     - ``init_master_switch``, ``init_master_alone``, ``init_overrun``,
-       ``freq_window``
+     - A master window has an enforced maximum. Inside a switch it is
+       counted in the blackout and in 320 MHz cycles, so it is the same
+       time at every point. Elsewhere it is held to the update-window
+       length.
+     - ``init_master_switch``, ``init_master_points_*``,
+       ``init_master_alone``, ``init_overrun``, ``freq_window``
    * - S5
      - A controller reset while another point is in force restarts the
        DRAM with the boot point's timing while the clock generator and PHY

@@ -527,13 +527,22 @@ requests for the channel and hold them until the window ends.
 The status is also readable in the STATUS register (``CHn_INFLIGHT_EMPTY``,
 ``CHn_WDATA_EMPTY``, ``CHn_WDB_EMPTY``).
 
-A window counts from its first granted cycle, cycle 0. Its maximum is
-PHY_UPDATE.UPDATE_MAX for a PHY update, PHY_MASTER.MAX for a PHY master
-inside a switch, and the smaller of the two for a PHY master alone. If the
-PHY still holds its request in the cycle whose number equals the maximum,
-the controller raises the WINDOW error once and takes the channel back. The
-acknowledge falls in the next cycle, and the queue, admission, refresh and
-power run again one cycle after that, as after a window that ends normally.
+A window counts from its first granted cycle, cycle 0. A PHY update and a
+PHY master alone count controller cycles, so the count in cycle ``n`` is
+``n``. Their maximum is PHY_UPDATE.UPDATE_MAX for a PHY update and the
+smaller of UPDATE_MAX and PHY_MASTER.MAX for a PHY master alone. A PHY
+master window inside a switch lies in the blackout, which is bounded in
+real time, so it counts 320 MHz cycles (3.125 ns) instead. Each of its
+cycles adds the clock divider ``d`` of the point in force (1, 2, 4 or 8 at
+320, 160, 80 or 40 MHz), the count in cycle ``n`` is ``n * d``, and its
+maximum is PHY_MASTER.MAX. If the PHY still holds its request in the first
+cycle whose count reaches the maximum, the controller raises the WINDOW
+error once and takes the channel back. The acknowledge falls in the next
+cycle, and the queue, admission, refresh and power run again one cycle after
+that, as after a window that ends normally. A PHY master window inside a
+switch is therefore acknowledged for at most ``ceil(MAX / d) + 1`` cycles,
+less than ``(MAX + 2 * d) * 3.125`` ns. With the reset MAX of 96 that is 97
+cycles (0.30 us) at 320 MHz and 13 cycles (0.33 us) at 40 MHz.
 The controller then ignores that request until the PHY has dropped it for at
 least one cycle, and a request that rises after that starts a new window. The
 PHY must stop driving the DRAM bus when the acknowledge falls. A PHY master

@@ -1869,7 +1869,11 @@ PHY master windows (PHY_MASTER)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A PHY master request waits up to DEFER for a switch to run it in, and
-otherwise runs alone. A window longer than MAX raises the WINDOW error.
+otherwise runs alone. Inside a switch MAX is counted in 320 MHz cycles at
+every operating point, because the window lies in the blackout. A PHY master
+alone is limited to the smaller of MAX and PHY_UPDATE.UPDATE_MAX, in
+controller cycles. A window longer than its limit raises the WINDOW error
+(interface specification, PHY windows).
 
 .. list-table::
    :header-rows: 1
@@ -1885,7 +1889,7 @@ otherwise runs alone. A window longer than MAX raises the WINDOW error.
      - 15:0
      - RW
      - 0x60
-     - Longest PHY master window in controller cycles
+     - Longest PHY master window inside a switch, in 320 MHz cycles
    * -
      - DEFER
      - 31:16

@@ -959,7 +959,9 @@ the queues before the release. It releases the queues in the cycle after
 the last MRW is decided (or after its wait), so a queued command can issue
 exactly tMRD after it. A PHY master window that arrives during a switch is
 granted between the drain and the clock request (``o_quiet``,
-``i_window_busy``), so it counts in the blackout.
+``i_window_busy``), so it counts in the blackout. Its length is therefore
+counted in 320 MHz cycles at every point, and PHY_MASTER.MAX bounds it in
+real time (switch unit page, Blackout budget).
 
 No MR4 poll is issued from a switch request to the release. The refresh
 unit requests no MRR of MR4 while ``i_pay_switch`` is set or while it is
@@ -1105,9 +1107,9 @@ The rules that these units keep are:
   limit class (see PHY windows). They may close a bank that has queued hits,
   so a stream of row hits cannot hold a switch off.
 * A PHY master window is granted for at most a programmed length. Inside a
-  switch it is placed after the drain and counted in the blackout. Outside a
-  switch it is deferred for up to a programmed time, waiting for a switch,
-  and then runs alone.
+  switch it is placed after the drain, counted in the blackout, and its
+  length is counted in 320 MHz cycles. Outside a switch it is deferred for
+  up to a programmed time, waiting for a switch, and then runs alone.
 * A PHY update or PHY master window whose request is still high at its
   maximum raises an error and is taken back. The request is then ignored
   until the PHY drops it, so no PHY can hold a channel, or a switch, for

@@ -1308,6 +1308,14 @@ the later of the cycle in which it is forced and the end of the gap.
    * - ``init_overrun``, ``init_stuck``, ``init_stuck_small``
      - windows that reach their limit, and requests held high that are
        ignored until the PHY drops them
+   * - ``init_master_points_large``, ``init_master_points_small``
+     - a PHY master request raised as a switch starts at each of the four
+       points, with the reset PHY_MASTER.MAX, and dropped in cycle 94 of
+       the window. The acknowledge must last ``ceil(96 / d) + 1`` cycles
+       with one WINDOW error where that is shorter, 95 cycles without one
+       at 320 MHz, and less than ``(96 + 2 * d) * 3.125`` ns. A PHY master
+       alone at 40 MHz is still taken back after ``update_max`` controller
+       cycles
    * - ``init_windows_random_*``
      - random windows of every kind, switches and queued audio on every
        channel, with a response time of 24 cycles so that some windows are
@@ -2075,7 +2083,7 @@ are covered by these tests. Each runs under a cycle watchdog.
    * - audio read before an update window (review S3)
      - ``top_maint_update_windows_*``, ``top_maint_update_debt_limit_*``
    * - PHY master window inside a switch (review S4)
-     - ``init_master_switch``, ``freq_window``
+     - ``init_master_switch``, ``init_master_points_*``, ``freq_window``
    * - controller reset away from the boot point (review S5)
      - ``top_maint_power_up_switch_small``, ``top_maint_power_up_switch_large``
    * - short self-refresh periods (review S6)

@@ -429,8 +429,12 @@ A switch without self-refresh saves the SRE, SRX and tXSR (at least 0.3
 us) and adds the eight cycles of its longer pause lead at the old clock
 (0.03 us at 320 MHz, 0.2 us at 40 MHz), plus a PDX and tXP before the first
 MRW when a rank is in power-down. Each MRW wait adds its cycles at the new
-clock (25 ns each at 40 MHz), and a PHY master window inside the switch adds
-its length. Keep both within the 0.35 us that is left of the 4 us limit.
+clock (25 ns each at 40 MHz). A PHY master window inside the switch adds its
+acknowledge, at most ``ceil(MAX / d) + 1`` cycles of the old clock with
+divider ``d``, because its length counts in 320 MHz cycles up to
+PHY_MASTER.MAX. With the reset MAX of 96 that is at most 0.33 us from any
+point. Keep the waits and the window together within the 0.35 us that is
+left of the 4 us limit.
 
 Status
 ------

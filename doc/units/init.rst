@@ -37,6 +37,10 @@ Ports
        ``i_switch_quiet``, ``o_window_busy``
      - out, in
      - boot handshake and coordination with the switch unit
+   * - ``i_point``
+     - in
+     - operating point in force, which sets the count of a PHY master
+       window inside a switch
    * - ``o_cke_req``, ``i_cke_done``
      - out, in
      - CKE handshake with the power unit of each channel
@@ -263,9 +267,13 @@ queue and starts again after the switch.
 
 **Window length.** A window counts from the first cycle of its grant. Its
 limit is ``update_max`` for a PHY update, ``master_max`` for a PHY master
-inside a switch, and the smaller of the two for a PHY master alone. When the
-PHY still holds its request in cycle ``limit`` of the window (counting from
-0), the unit raises one ``o_err_window`` and takes the channel back. The
+inside a switch, and the smaller of the two for a PHY master alone. The
+length count adds 1 in every cycle of a window, except inside a switch,
+where it adds ``1 << i_point``, the clock divider of the point in force.
+``master_max`` is thus a real time of 320 MHz cycles in the blackout. The
+count saturates at 65,535. When the PHY still holds its request in a cycle
+whose count has reached ``limit`` (the first cycle is 0), the unit raises
+one ``o_err_window`` and takes the channel back. The
 acknowledge falls in the next cycle and the queue runs again one cycle
 later. The unit then ignores that kind of request until it has seen it low,
 so a request held high forever costs one window and one error. A PHY master
