@@ -436,6 +436,11 @@ PHY_MASTER.MAX. With the reset MAX of 96 that is at most 0.33 us from any
 point. Keep the waits and the window together within the 0.35 us that is
 left of the 4 us limit.
 
+A PHY update or controller update window that is already granted when the
+switch is requested is not part of the switch. When no queued command
+follows it, what is left of it adds to the blackout, up to UPDATE_MAX + 1
+cycles of the old clock (0.53 us at 40 MHz with the reset value).
+
 Status
 ------
 
