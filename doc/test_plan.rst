@@ -93,7 +93,10 @@ or SRE on the rank, of a waiting audio request is decided while the device
 model's time left before the postponement limit is longer than the refresh
 unit's lead. The lead comes from the refresh unit's specification, computed
 from the timing set and operating point in force, the number of ranks and
-the refresh mode, and is capped at 16 units of the rank's rate. Two cycles
+the refresh mode, and is capped at 16 units of the rank's rate. A rank in
+per-bank mode whose per-bank refresh cannot keep pace at its rate
+(``pbr2pbr`` not below one unit, or ``rfcpb`` not below eight) takes the
+all-bank lead, because its limit class pays by REFAB. Two cycles
 of the point in force are added to it. Note that this is tighter than the
 refresh unit's specification, which also allows one tick and one cycle for
 each SRX and one tick for the start, because the unit does not carry the

@@ -63,6 +63,10 @@ class bsl_audio_guard;
   real               lead;
   real               exit_margin;
 
+  // Leads of all-bank refresh, which a per-bank rank that cannot keep pace takes
+  real               lead_all_bank;
+  real               late_lead_all_bank;
+
   // First cycle of each channel's PHY window request and its last grant
   int                window_response;
   longint unsigned   window_asked[MAX_CHANNELS];
@@ -194,31 +198,45 @@ class bsl_audio_guard;
     return (a > b) ? a : b;
   endfunction
 
-  // The refresh unit's lead, in sixteenths of a reference tick of 2.5431 ns
+  // The refresh unit's leads, in sixteenths of a reference tick of 2.5431 ns
   function void update_lead();
-    int close;
-    int wait_tck;
-    int path;
-    int lead16;
-    close = most(int'(timing.ras), most(int'(timing.wr) + 8, int'(timing.rtp) + 8));
-    close += per_bank ? int'(timing.rppb) : most(int'(timing.rppb), int'(timing.rpab));
-    wait_tck = most(close, most(int'(timing.cke) + int'(timing.xp),
-                    most(int'(timing.zqlat), most(int'(timing.mrd), int'(timing.mrr)))));
-    if (per_bank) wait_tck = most(wait_tck, most(int'(timing.rfcpb), int'(timing.pbr2pbr))) + int'(timing.faw);
-    else wait_tck = most(wait_tck, int'(timing.rfcab));
-    path = num_ranks * (wait_tck + 16) + 32;
-    lead16 = (5 * path * (1 << point) + 15) / 16 + 16;
-    lead = real'(lead16) * 2.5431;
-
-    // One more request and an MRR's wait for an in-flight read slot
-    path += wait_tck + 16 + 4 * (17 + (int'(timing.rddata) + 3) / 4);
-    lead16 = (5 * path * (1 << point) + 15) / 16 + 16;
-    late_lead = real'(lead16) * 2.5431;
+    compute_lead(per_bank, lead, late_lead);
+    compute_lead(1'b0, lead_all_bank, late_lead_all_bank);
 
     // Allow the cycles from decision to DFI at the point in force, because the
     // unit resumes counting at the SRX decision and the device at the SRX. A
     // switch to a slower point leaves the unit up to that much ahead.
     exit_margin = real'(DECISION_TO_DFI) * 3.125 * real'(1 << point);
+  endfunction
+
+  function void compute_lead(bit bank_mode, output real limit_lead, output real limit_late_lead);
+    int close;
+    int wait_tck;
+    int path;
+    int lead16;
+    close = most(int'(timing.ras), most(int'(timing.wr) + 8, int'(timing.rtp) + 8));
+    close += bank_mode ? int'(timing.rppb) : most(int'(timing.rppb), int'(timing.rpab));
+    wait_tck = most(close, most(int'(timing.cke) + int'(timing.xp),
+                    most(int'(timing.zqlat), most(int'(timing.mrd), int'(timing.mrr)))));
+    if (bank_mode) wait_tck = most(wait_tck, most(int'(timing.rfcpb), int'(timing.pbr2pbr))) + int'(timing.faw);
+    else wait_tck = most(wait_tck, int'(timing.rfcab));
+    path = num_ranks * (wait_tck + 16) + 32;
+    lead16 = (5 * path * (1 << point) + 15) / 16 + 16;
+    limit_lead = real'(lead16) * 2.5431;
+
+    // One more request and an MRR's wait for an in-flight read slot
+    path += wait_tck + 16 + 4 * (17 + (int'(timing.rddata) + 3) / 4);
+    lead16 = (5 * path * (1 << point) + 15) / 16 + 16;
+    limit_late_lead = real'(lead16) * 2.5431;
+  endfunction
+
+  // A per-bank rank keeps pace while pbr2pbr is below one unit and rfcpb
+  // below eight. Otherwise its limit class pays by REFAB with the all-bank lead.
+  function bit per_bank_paces(int slot, int channel, int rank);
+    real tck_ns;
+    tck_ns = 0.78125 * real'(1 << point);
+    return real'(timing.pbr2pbr) * tck_ns < unit_ns[slot][channel][rank] &&
+        real'(timing.rfcpb) * tck_ns < 8.0 * unit_ns[slot][channel][rank];
   endfunction
 
   function void set_conditions(timing_t t, int point, bit per_bank);
@@ -294,14 +312,18 @@ class bsl_audio_guard;
   // The unit compares at most 16 units ahead
   function real lead_ns(int slot, int channel, int rank);
     real cap;
+    real base;
     cap = 16.0 * unit_ns[slot][channel][rank];
-    return ((lead < cap) ? lead : cap) + exit_margin + rate_margin(slot, channel, rank);
+    base = (per_bank && !per_bank_paces(slot, channel, rank)) ? lead_all_bank : lead;
+    return ((base < cap) ? base : cap) + exit_margin + rate_margin(slot, channel, rank);
   endfunction
 
   function real late_lead_ns(int slot, int channel, int rank);
     real cap;
+    real base;
     cap = 16.0 * unit_ns[slot][channel][rank];
-    return ((late_lead < cap) ? late_lead : cap) + exit_margin + rate_margin(slot, channel, rank);
+    base = (per_bank && !per_bank_paces(slot, channel, rank)) ? late_lead_all_bank : late_lead;
+    return ((base < cap) ? base : cap) + exit_margin + rate_margin(slot, channel, rank);
   endfunction
 
   // The refresh unit counts the tick of a rate change's reference edge at
