@@ -2000,6 +2000,68 @@ refresh unit's count against real time reaches a limit soonest.
        rank other than rank 0 of channel 0 past its postponement limit, and
        no other device violation
 
+Fault cases
+-----------
+
+These tests are the lines of ``dv/lists/top_faults.list``, each in both
+builds. They run the power-up sequence and the device models' refresh
+accounting, and are written from the ports and the registers alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked
+   * - ``top_fault_ref_miss_traffic``
+     - REF_CTRL with ENABLE and PER_BANK, TEMP_ENABLE off and REFI_UNIT 64,
+       the reset timing set left in every slot, then a switch to point 3,
+       where ``rfcab`` (2.24 us) is above eight units (1.30 us). After
+       REF_MISS, 10 bursts of 64 bytes on every port. The device model's
+       accounting and the audio guard stop before the switch, because the
+       DRAM cannot be refreshed in time there
+     - REF_MISS set within 100 us, every burst complete within 40,000
+       cycles (the time taken is printed), REFABs of a rank no closer than
+       ``rfcab``, no device violation
+   * - ``top_fault_lat_saturated``
+     - CNT_CTRL.START, one single-beat read on every port with RREADY low
+       for 66,000 cycles, then CNT_CTRL.SNAPSHOT
+     - the worst read latency of every port reads 65,535 and
+       CNT_STATUS.SATURATED has bit ``2p`` set for every port ``p``
+   * - ``top_fault_pay_hold``
+     - the reset set in every slot and the reset refresh settings. Random
+       bursts from the best-effort ports and audio reads and writes of one
+       to four 16-byte beats with at most three open, while ten switches to
+       random points with random self-refresh choice and MRW tables of 0 to
+       8 entries come 800 to 3,000 cycles apart
+     - no assertion fails, and every run of cycles in which port 0 holds
+       AWREADY and ARREADY low before the clock step of a switch stays
+       within the hold bound of the interface specification (Operating-point
+       switch), 219 cycles with the reset set. A longer run followed within
+       16 cycles by a PREA, an SRE or the clock step counts as a drain hold
+   * - ``top_fault_pay_hold_audio32``
+     - as ``top_fault_pay_hold``, with audio reads of 1 to 32 beats
+     - as ``top_fault_pay_hold``
+   * - ``top_fault_pullin_write``
+     - all-bank refresh with PULLIN_LIMIT 3, ports idle for 3,000 cycles,
+       then REF_LIMITS written with PULLIN_LIMIT 1 just after a REFAB has
+       left a credit of 2. Idle, traffic and idle again for 21,000 cycles.
+       The device models take the new limit four cycles after the write
+     - the write is taken without an assertion failure, no device
+       violation, and the credit is within the new limit at the end
+   * - ``top_fault_master_switch_40``
+     - the nominal sets and tables, a PHY relock of 2 us and the reset
+       PHY_MASTER. At point 3 under traffic, the PHY raises its master
+       request in the cycle in which the SWITCH_CTRL write starts a switch
+       to point 0, and drops it 94 cycles of point 3 after the acknowledge
+     - the window is granted in the switch without a WINDOW error, and the
+       blackout is at most 4 us
+   * - ``top_fault_master_switch_80``
+     - as ``top_fault_master_switch_40``, in a switch from point 2 to
+       point 3, with the request dropped 94 cycles of point 2 after the
+       acknowledge
+     - as ``top_fault_master_switch_40``
+
 Kept seeds
 ----------
 

@@ -598,6 +598,12 @@ module bsl_lpddr4_model
     if (enable) ->refresh_enabled;
   endtask
 
+  // Limits changed while refresh runs, with the accounting kept
+  task automatic set_refresh_limits(int postpone, int pullin);
+    refresh_postpone = postpone;
+    refresh_pullin = pullin;
+  endtask
+
   // Waits of the power-up sequence that the controller was given, and the MRW
   // commands every rank must see before its first access
   task automatic set_power_up(real reset_ns, real cke_ns, real first_ns, int mrw_count);

@@ -54,6 +54,9 @@ interface bsl_tb_if #(
   real                                               dev_refresh_grace_ns;
   bit                                                dev_round_check;
 
+  // New limits alone, taken on a rising dev_limits_load without a restart
+  logic                                              dev_limits_load;
+
   // MR4 code and the rate shift it brings in at the next MR4 read, loaded on a
   // rising dev_temp_load for the channels in dev_temp_channels
   logic                                              dev_temp_load;

@@ -330,6 +330,10 @@ module tb_top
       u_phy.u_dev.set_round_check(tb_if.dev_round_check);
     end
 
+    always @(posedge tb_if.dev_limits_load) begin
+      u_phy.u_dev.set_refresh_limits(tb_if.dev_refresh_postpone, tb_if.dev_refresh_pullin);
+    end
+
     always @(posedge tb_if.dev_temp_load) begin
       if (tb_if.dev_temp_channels[c]) begin
         u_phy.u_dev.set_temperature(tb_if.dev_temp_code, tb_if.dev_temp_shift[c]);
@@ -475,7 +479,7 @@ module tb_top
 
   // Select and run the test
   initial begin
-    bsl_soak_tests tests;
+    bsl_fault_tests tests;
     string name;
     longint unsigned limit;
     tb_if.num_channels = NUM_CHANNELS;
@@ -485,6 +489,7 @@ module tb_top
     tb_if.ref_rst_n = 1'b0;
     tb_if.dev_timing_load = 1'b0;
     tb_if.dev_refresh_load = 1'b0;
+    tb_if.dev_limits_load = 1'b0;
     tb_if.dev_temp_load = 1'b0;
     tb_if.dev_temp_channels = '1;
     tb_if.dev_power_off = 1'b0;

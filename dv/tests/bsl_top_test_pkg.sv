@@ -24,5 +24,6 @@ package bsl_top_test_pkg;
   `include "bsl_gap_tests.svh"
   `include "bsl_late_tests.svh"
   `include "bsl_soak_tests.svh"
+  `include "bsl_fault_tests.svh"
 
 endpackage

@@ -1,0 +1,498 @@
+// Fault cases seen at the ports
+
+class bsl_fault_tests extends bsl_soak_tests;
+
+  localparam int IRQ_REF_MISS = 10;
+
+  // Short bursts that every port offers in refresh miss, and the cycles they
+  // are given to complete, far above a fair share of a channel at 40 MHz
+  localparam int MISS_BURSTS = 10;
+  localparam int MISS_BOUND_CYCLES = 40000;
+
+  // Cycles that a single-beat read is held at the port, past the 16-bit worst latency
+  localparam int SATURATE_HOLD_CYCLES = 66000;
+  localparam int LATENCY_MAX = 65535;
+
+  // Idle time that lets refresh pull in, and the limits before and after the write
+  localparam int PULLIN_IDLE_CYCLES = 3000;
+  localparam int PULLIN_BEFORE = 3;
+  localparam int PULLIN_AFTER = 1;
+
+  // Random switches of the payment test, and the bursts the audio port keeps open
+  localparam int PAY_SWITCHES = 10;
+  localparam int PAY_AUDIO_OUTSTANDING = 3;
+
+  // Audio latency bound and the cycles of decision and registers that the
+  // interface adds to each hold of the real-time port. The slack is the
+  // part of the bound that the specification gives only as a few cycles,
+  // taken so that the reset set gives the 219 cycles that the design states.
+  localparam int AUDIO_LATENCY_CYCLES = 150;
+  localparam int HOLD_SLACK_CYCLES = 18;
+
+  // Cycles after a hold in which the switch's PREA, SRE or clock step marks a drain hold
+  localparam int HOLD_STEP_CYCLES = 16;
+
+  // PHY master window inside a switch, in cycles of the point being left
+  localparam int MASTER_WINDOW_CYCLES = 94;
+  localparam real BLACKOUT_LIMIT_US = 4.0;
+
+  // Real-time port holds of the current switch, before its clock step
+  bit              hold_watching;
+  int              hold_run;
+  int              hold_longest;
+  int              hold_count;
+  int              hold_over;
+  int              hold_drain_exempt;
+  int              hold_over_longest;
+  longint unsigned hold_step_cycle;
+  longint unsigned hold_refresh_cycle;
+  longint unsigned hold_pending_refresh[$];
+  int              hold_pending_length[$];
+  longint unsigned hold_pending_end[$];
+  int              hold_pending_point[$];
+  int              hold_pending_bound[$];
+  bit              pay_audio_long;
+  bit              pay_traffic_on;
+
+  // REFAB count of every rank of channel 0
+  bit              refab_watching;
+  int              refab_seen[MAX_RANKS];
+
+  // First rise of the PHY master request after a mark
+  bit              master_watching;
+  longint unsigned master_req_rise;
+  longint unsigned switch_write_cycle;
+
+  function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
+    super.new(tb, apb_vif, axi_vifs);
+  endfunction
+
+  function bit fault_test(string base);
+    return starts_with(base, "fault_");
+  endfunction
+
+  // Bound of one hold of the real-time port in a switch payment, from the set in force
+  function int hold_bound(timing_t t);
+    return AUDIO_LATENCY_CYCLES + ceil_div(int'(t.rppb), 4) + ceil_div(int'(t.rfcab) - int'(t.rfcpb), 4) +
+        HOLD_SLACK_CYCLES;
+  endfunction
+
+  virtual function void configure_maintenance();
+    string base;
+    base = base_name(test_name);
+    super.configure_maintenance();
+    if (!fault_test(base)) return;
+    power_up_mode = 1;
+    refresh_check_mode = 1;
+    case (base)
+      "fault_ref_miss_traffic": begin
+        refresh_cfg.enable = 1'b1;
+        refresh_cfg.per_bank = 1'b1;
+        refresh_cfg.temp_enable = 1'b0;
+        refresh_cfg.refi_unit = 16'd64;
+        refresh_grace_ns = crossing_grace(3);
+      end
+      "fault_pullin_write": begin
+        refresh_cfg.per_bank = 1'b0;
+        refresh_cfg.pullin_limit = 7'(PULLIN_BEFORE);
+      end
+      "fault_pay_hold", "fault_pay_hold_audio32": begin
+        refresh_grace_ns = crossing_grace(3);
+        pay_audio_long = base == "fault_pay_hold_audio32";
+      end
+      "fault_master_switch_40", "fault_master_switch_80": begin
+        refresh_grace_ns = crossing_grace(3);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  virtual task run_more(string base, int cycles, output bit found);
+    found = 1;
+    case (base)
+      "fault_ref_miss_traffic": test_ref_miss_traffic();
+      "fault_lat_saturated":    test_lat_saturated();
+      "fault_pay_hold", "fault_pay_hold_audio32": test_pay_hold();
+      "fault_pullin_write":     test_pullin_write();
+      "fault_master_switch_40": test_master_switch(3, 0);
+      "fault_master_switch_80": test_master_switch(2, 3);
+      default: super.run_more(base, cycles, found);
+    endcase
+  endtask
+
+  // Observation
+
+  // Count the REFABs of every rank of channel 0 on the DFI
+  task watch_refab();
+    if (refab_watching) return;
+    refab_watching = 1;
+    fork
+      forever begin
+        @(posedge tb.clk);
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          dfi_cmd_t cmd;
+          cmd = tb.cmd[0][p];
+          if (cmd.cmd == CMD_REFAB)
+            for (int r = 0; r < num_ranks; r++) if (cmd.cs[r]) refab_seen[r]++;
+        end
+      end
+    join_none
+  endtask
+
+  // Time every run of cycles in which port 0 has AWREADY and ARREADY both
+  // low while a switch runs and before its clock step. A hold that starts in
+  // the drain lasts until the drain ends, which the switch's PREA, SRE or
+  // clock step follows at once, so a long run followed by one of them within
+  // HOLD_STEP_CYCLES is taken as a drain hold. Any other run past the bound
+  // is a payment hold past its bound.
+  task watch_holds();
+    if (hold_watching) return;
+    hold_watching = 1;
+    fork
+      forever begin
+        bit held;
+        @(posedge tb.clk);
+        for (int c = 0; c < num_channels; c++)
+          for (int p = 0; p < NUM_PHASES; p++)
+            if (tb.cmd[c][p].cmd inside {CMD_PREA, CMD_SRE}) hold_step_cycle = tb.cycle;
+            else if (tb.cmd[c][p].cmd inside {CMD_REFAB, CMD_REFPB}) hold_refresh_cycle = tb.cycle;
+        if (after_stretch) hold_step_cycle = tb.cycle;
+        held = switch_running && !after_stretch && masters[0].vif.aw_ready === 1'b0 &&
+            masters[0].vif.ar_ready === 1'b0;
+        if (held) begin
+          hold_run++;
+        end else if (hold_run > 0) begin
+          end_hold(tb.cycle - 1);
+        end
+        judge_holds();
+      end
+    join_none
+  endtask
+
+  function void end_hold(longint unsigned last_cycle);
+    hold_count++;
+    if (hold_run > hold_longest) hold_longest = hold_run;
+    if (hold_run > hold_bound(timing)) begin
+      hold_pending_length.push_back(hold_run);
+      hold_pending_end.push_back(last_cycle);
+      hold_pending_point.push_back(point_now);
+      hold_pending_refresh.push_back(hold_refresh_cycle);
+      hold_pending_bound.push_back(hold_bound(timing));
+    end
+    hold_run = 0;
+  endfunction
+
+  function void judge_holds();
+    while (hold_pending_length.size() != 0) begin
+      if (hold_step_cycle + 2 >= hold_pending_end[0]) begin
+        hold_drain_exempt++;
+        note($sformatf("switch %s: port 0 held %0d cycles up to the end of the drain", switch_label,
+                       hold_pending_length[0]));
+      end else if (tb.cycle > hold_pending_end[0] + HOLD_STEP_CYCLES) begin
+        hold_over++;
+        if (hold_pending_length[0] > hold_over_longest) hold_over_longest = hold_pending_length[0];
+        check(0, $sformatf("switch %s: port 0 held %0d cycles in the payment at point %0d, bound %0d, up to cycle %0d, last refresh on the DFI in cycle %0d",
+                           switch_label, hold_pending_length[0], hold_pending_point[0], hold_pending_bound[0],
+                           hold_pending_end[0], hold_pending_refresh[0]));
+      end else begin
+        break;
+      end
+      void'(hold_pending_length.pop_front());
+      void'(hold_pending_end.pop_front());
+      void'(hold_pending_point.pop_front());
+      void'(hold_pending_refresh.pop_front());
+      void'(hold_pending_bound.pop_front());
+    end
+  endfunction
+
+  // Note the first rise of the PHY master request of channel 0 after the mark is cleared
+  task watch_master_request();
+    if (master_watching) return;
+    master_watching = 1;
+    fork
+      begin
+        logic prev;
+        prev = 1'b0;
+        forever begin
+          @(posedge tb.clk);
+          if (tb.phymstr_req[0] && !prev && master_req_rise == 0) master_req_rise = tb.cycle;
+          prev = tb.phymstr_req[0];
+        end
+      end
+    join_none
+  endtask
+
+  // Refresh miss
+
+  // Reset timing set at 40 MHz with REFI_UNIT 64: rfcab is above eight units,
+  // so no mode keeps pace and REF_MISS rises. Every port then offers short
+  // bursts, which must complete while the channel stays in refresh miss. The
+  // device model's accounting is off at 40 MHz, because the DRAM cannot be
+  // refreshed in time there.
+  task test_ref_miss_traffic();
+    bit seen_bit;
+    logic [APB_DATA_W-1:0] status;
+    bsl_axi_txn bursts[$];
+    longint unsigned offered;
+    longint unsigned waited;
+    int refab_before[MAX_RANKS];
+    int done;
+    init_if_needed();
+    watch_refab();
+    set_point(0, 0, 2);
+    set_point(3, 0, 2);
+    reg_write(REG_IRQ_ENABLE, irq_enable | (32'h1 << IRQ_REF_MISS));
+    clear_irq('1);
+
+    // Move to 40 MHz with the reset set in its slot. The audio guard judges
+    // refresh against the device model's accounting, so it stops with it.
+    device_refresh_start(0);
+    guard.enabled = 0;
+    run_switch(3, 0, 60000.0);
+    note($sformatf("rfcab %0d tCK at 40 MHz is %0.1f ns, eight units are %0.1f ns", timing.rfcab,
+                   6.25 * real'(timing.rfcab), programmed_trefi_ns()));
+    wait_irq_bit(IRQ_REF_MISS, 100000.0, seen_bit, status);
+    note($sformatf("IRQ_STATUS 0x%08h", status));
+    check(seen_bit, "REF_MISS not raised in IRQ_STATUS within 100 us");
+
+    // Offer the bursts and wait for them
+    for (int r = 0; r < MAX_RANKS; r++) refab_before[r] = refab_seen[r];
+    offered = tb.cycle;
+    for (int k = 0; k < MISS_BURSTS; k++) begin
+      for (int p = 0; p < num_ports; p++) begin
+        logic [AXI_ADDR_W-1:0] a;
+        a = dram_addr(k % num_channels, (k / 2) % num_ranks, (p + k) % 8, 620 + k, 64 * p);
+        if ((k + p) % 2 == 0) bursts.push_back(write_block(p, a, 64, k % 4));
+        else bursts.push_back(read_block(p, a, 64, k % 4));
+      end
+    end
+    note($sformatf("%0d bursts of 64 bytes offered, %0d on every port", bursts.size(), MISS_BURSTS));
+    waited = 0;
+    do begin
+      @(posedge tb.clk);
+      waited++;
+      done = 0;
+      foreach (bursts[i]) if (bursts[i].done) done++;
+    end while (done < bursts.size() && waited < MISS_BOUND_CYCLES);
+    note($sformatf("%0d of %0d bursts completed in %0d cycles (%0.1f us)", done, bursts.size(), waited,
+                   25.0 * real'(waited) / 1000.0));
+    for (int r = 0; r < num_ranks; r++) begin
+      int refabs;
+      int most;
+      refabs = refab_seen[r] - refab_before[r];
+      most = int'(waited) / ceil_div(int'(timing.rfcab), 4) + 1;
+      note($sformatf("rank %0d of channel 0: %0d REFAB in those cycles, back to back at most %0d", r, refabs,
+                     most));
+      check(refabs <= most, $sformatf("rank %0d: %0d REFAB in %0d cycles, more than rfcab allows", r, refabs,
+                                      waited));
+    end
+    check(done == bursts.size(), $sformatf("%0d of %0d bursts still open after %0d cycles in refresh miss",
+                                           bursts.size() - done, bursts.size(), MISS_BOUND_CYCLES));
+    if (done == bursts.size())
+      measure("cycles for 10 bursts per port in refresh miss", real'(waited), "cycles", "<=",
+              real'(MISS_BOUND_CYCLES));
+  endtask
+
+  // Worst-latency saturation
+
+  // One single-beat read on every port with RREADY low for 66,000 cycles
+  task test_lat_saturated();
+    logic [APB_DATA_W-1:0] status;
+    bsl_axi_txn reads[$];
+    init_if_needed();
+    counter_control(1, 0, 0);
+    for (int p = 0; p < num_ports; p++) begin
+      masters[p].r_hold = 1;
+      reads.push_back(masters[p].read(dram_addr(0, 0, p, 640, 0), 0, 4, BURST_INCR, 1));
+    end
+    note($sformatf("one single-beat read on every port, RREADY low for %0d cycles", SATURATE_HOLD_CYCLES));
+    repeat (SATURATE_HOLD_CYCLES) @(posedge tb.clk);
+    foreach (masters[p]) masters[p].r_hold = 0;
+    foreach (reads[i]) wait_done(reads[i], 5000);
+    counter_control(0, 0, 1);
+
+    // Read the worst latency and the status
+    reg_read(REG_CNT_STATUS, status);
+    note($sformatf("CNT_STATUS 0x%08h", status));
+    for (int p = 0; p < num_ports; p++) begin
+      logic [APB_DATA_W-1:0] worst;
+      reg_read(counter_address(p, 0, 5), worst);
+      note($sformatf("port %0d: CNT_LAT_MAX of reads %0d, SATURATED bit %0d reads %0b", p, worst[15:0], 2 * p,
+                     status[8+2*p]));
+      check(worst[15:0] == 16'(LATENCY_MAX), $sformatf("port %0d: CNT_LAT_MAX reads %0d, expected %0d", p,
+                                                      worst[15:0], LATENCY_MAX));
+      check(status[8+2*p], $sformatf("port %0d: CNT_STATUS.SATURATED bit %0d is 0 with the worst latency at %0d",
+                                     p, 2 * p, LATENCY_MAX));
+    end
+  endtask
+
+  // Switch payments with the reset set
+
+  // Random bursts from the best-effort ports, and audio bursts of 16-byte
+  // beats, up to four (two pieces) or reads up to 32 beats, with at most
+  // three bursts open on the audio port
+  task pay_traffic_start(logic [AXI_ADDR_W-1:0] base, int span);
+    pay_traffic_on = 1;
+    fork
+      while (pay_traffic_on) begin
+        for (int p = 1; p < num_ports; p++) begin
+          if (masters[p].ar_q.size() + masters[p].aw_q.size() < 3)
+            void'(random_burst(p, $urandom_range(1, 0), base, span, 16));
+        end
+        if (masters[0].reads_outstanding() + masters[0].writes_outstanding() < PAY_AUDIO_OUTSTANDING) begin
+          logic [AXI_ADDR_W-1:0] a;
+          bit write;
+          int beats;
+          write = $urandom_range(1, 0);
+          beats = (pay_audio_long && !write) ? $urandom_range(32, 1) : $urandom_range(4, 1);
+          a = base + AXI_ADDR_W'(16 * $urandom_range(span / 16 - 1, 0));
+          if (a / 4096 != (a + 16 * beats - 1) / 4096) a = (a / 4096) * 4096;
+          if (write) void'(write_block(0, a, 16 * beats, 1));
+          else void'(read_block(0, a, 16 * beats, 1));
+        end
+        @(posedge tb.clk);
+      end
+    join_none
+  endtask
+
+  // Reset set in every slot, per-bank refresh at the reset settings, random
+  // traffic and switches among random points with random MRW tables
+  task test_pay_hold();
+    logic [AXI_ADDR_W-1:0] base;
+    base = 33'h0_0060_0000;
+    init_if_needed();
+    watch_holds();
+    foreach (masters[p]) begin
+      masters[p].max_reads = 4;
+      masters[p].max_writes = 4;
+    end
+    note($sformatf("reset set at every point, hold bound %0d cycles, audio %s", hold_bound(TIMING_DEFAULT),
+                   pay_audio_long ? "reads up to 32 beats" : "bursts up to 4 beats"));
+    pay_traffic_start(base, 16384);
+    for (int k = 0; k < PAY_SWITCHES; k++) begin
+      int target;
+      repeat ($urandom_range(3000, 800)) @(posedge tb.clk);
+      target = random_other_point();
+      set_point(target, $urandom_range(1, 0), $urandom_range(8, 0), 2);
+      run_switch(target, 0, 200000.0);
+      note($sformatf("%0d port 0 holds so far, longest %0d cycles", hold_count, hold_longest));
+    end
+    pay_traffic_on = 0;
+    drain(100000);
+    if (point_now != 0) run_switch(0, 0, 200000.0);
+    note($sformatf("%0d holds of port 0 in switches, longest %0d cycles, %0d up to a drain end", hold_count,
+                   hold_longest, hold_drain_exempt));
+    note($sformatf("%0d payment holds past the bound, longest %0d cycles", hold_over, hold_over_longest));
+    measure("payment holds of port 0 past the bound", real'(hold_over), "holds", "<=", 0.0);
+  endtask
+
+  // Pull-in limit lowered while refresh runs
+
+  // Tell the device models new refresh limits without restarting their accounting
+  task device_refresh_limits(int postpone, int pullin);
+    tb.dev_refresh_postpone <= postpone;
+    tb.dev_refresh_pullin <= pullin;
+    tb.dev_limits_load <= 1'b1;
+    @(posedge tb.clk);
+    tb.dev_limits_load <= 1'b0;
+  endtask
+
+  // All-bank refresh with PULLIN_LIMIT 3 takes each REFAB at a debt of 6, so
+  // the credit is 2 just after it. The limit is lowered to 1 at that moment.
+  task test_pullin_write();
+    int credit_most;
+    int debt;
+    real stop_at;
+    init_if_needed();
+    repeat (PULLIN_IDLE_CYCLES) @(posedge tb.clk);
+    stop_at = tb.now_ns + 20000.0;
+    do read_debt(0, 0, debt);
+    while (debt > -2 && tb.now_ns < stop_at);
+    credit_most = -debt;
+    note($sformatf("channel 0 rank 0: credit %0d after %0d idle cycles", credit_most, PULLIN_IDLE_CYCLES));
+    check(credit_most >= 2, $sformatf("credit never reached 2 within 20 us after %0d idle cycles",
+                                      PULLIN_IDLE_CYCLES));
+
+    // Lower the pull-in limit with refresh still enabled
+    note($sformatf("REF_LIMITS written with PULLIN_LIMIT %0d, credit up to %0d", PULLIN_AFTER, credit_most));
+    refresh_cfg.pullin_limit = 7'(PULLIN_AFTER);
+    reg_write(REG_REF_LIMITS, {1'b0, refresh_cfg.window_threshold, 1'b0, refresh_cfg.switch_threshold, 1'b0,
+                               refresh_cfg.pullin_limit, 1'b0, refresh_cfg.postpone_limit});
+
+    // Give the device models the new limit once a refresh decided before the write has reached the DFI
+    repeat (4) @(posedge tb.clk);
+    device_refresh_limits(int'(refresh_cfg.postpone_limit), PULLIN_AFTER);
+
+    // Run idle, then with traffic, then idle again
+    repeat (PULLIN_IDLE_CYCLES) @(posedge tb.clk);
+    traffic_begin(4);
+    repeat (4 * PULLIN_IDLE_CYCLES) @(posedge tb.clk);
+    traffic_end();
+    drain(40000);
+    repeat (PULLIN_IDLE_CYCLES) @(posedge tb.clk);
+    for (int c = 0; c < num_channels; c++) begin
+      for (int r = 0; r < num_ranks; r++) begin
+        read_debt(c, r, debt);
+        note($sformatf("channel %0d rank %0d: debt %0d at the end", c, r, debt));
+        check(-debt <= PULLIN_AFTER, $sformatf("channel %0d rank %0d: credit %0d above the new limit %0d", c, r,
+                                               -debt, PULLIN_AFTER));
+      end
+    end
+  endtask
+
+  // PHY master window inside a switch
+
+  // The PHY raises its master request as a switch from one point to another
+  // starts, and drops it 94 cycles of the point being left after the acknowledge
+  task test_master_switch(int from_point, int to_point);
+    real window_ns;
+    int grants_before;
+    logic [APB_DATA_W-1:0] status;
+    window_ns = real'(MASTER_WINDOW_CYCLES) * 3.125 * real'(1 << from_point);
+    switch_setup(0);
+    phy_setup('1, 1000.0, 8'h00, 8'h00, 2000.0);
+    watch_windows();
+    watch_master_request();
+    traffic_begin(4);
+    run_switch(from_point, 0, 60000.0);
+    repeat (2000) @(posedge tb.clk);
+
+    // Start the switch and raise the request with the SWITCH_CTRL write
+    grants_before = mstr_ack_rises;
+    master_req_rise = 0;
+    note($sformatf("switch %0d->%0d with a PHY master request of %0d cycles (%0.1f ns) raised at its start",
+                   from_point, to_point, MASTER_WINDOW_CYCLES, window_ns));
+    fork
+      run_switch(to_point, 1, 60000.0);
+      begin
+        @(posedge tb.clk iff (apb_vif.psel && !apb_vif.penable && apb_vif.pwrite &&
+                              apb_vif.paddr == REG_SWITCH_CTRL));
+        phy_request_master(1, window_ns);
+      end
+      begin
+        @(posedge tb.clk iff (apb_vif.psel && apb_vif.penable && apb_vif.pready && apb_vif.pwrite &&
+                              apb_vif.paddr == REG_SWITCH_CTRL));
+        switch_write_cycle = tb.cycle;
+      end
+    join
+    traffic_end();
+    drain(40000);
+    if (point_now != 0) run_switch(0, 0, 60000.0);
+
+    // Check the window and the blackout
+    note($sformatf("SWITCH_CTRL write ended in cycle %0d, PHY master request rose in cycle %0d", switch_write_cycle,
+                   master_req_rise));
+    check(mstr_ack_rises > grants_before, "PHY master window not granted in the switch");
+    note($sformatf("PHY master acknowledge from cycle %0d to %0d, %0d cycles", mstr_ack_rise, mstr_ack_fall,
+                   mstr_ack_fall - mstr_ack_rise));
+    reg_read(REG_IRQ_STATUS, status);
+    check(!status[IRQ_WINDOW], "WINDOW error raised by a window within PHY_MASTER.MAX");
+    check(blackout_last_ns >= 0.0, "no blackout measured for the switch");
+    note($sformatf("blackout of the switch %0d->%0d with the window: %0.3f us", from_point, to_point,
+                   blackout_last_ns / 1000.0));
+    check(blackout_last_ns <= 1000.0 * BLACKOUT_LIMIT_US, $sformatf(
+          "blackout %0.3f us, limit %0.1f us", blackout_last_ns / 1000.0, BLACKOUT_LIMIT_US));
+    measure("switch blackout with a PHY master window", blackout_last_ns / 1000.0, "us", "<=", BLACKOUT_LIMIT_US);
+  endtask
+
+endclass
