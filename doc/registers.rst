@@ -2178,8 +2178,11 @@ a window that you open with CNT_CTRL.START, which also clears them, and
 close with CNT_CTRL.STOP. You read a snapshot, which CNT_CTRL.SNAPSHOT
 copies from every counter in one cycle, so the values you read belong
 together. The snapshot is taken at the end of the write, while the window is
-open or after it is closed. Every counter saturates at its largest value and
-sets its bit in CNT_STATUS.SATURATED, which the snapshot also copies.
+open or after it is closed. Every counter stops at its largest value, and a
+counter that reaches it sets its bit in CNT_STATUS.SATURATED, which the
+snapshot also copies. A burst that takes 65,535 cycles or more counts as
+65,535 cycles, so it sets the bit through the worst latency. A refused burst
+of more than 8,191 bytes counts as 8,191 bytes and also sets the bit.
 
 .. list-table::
    :header-rows: 1

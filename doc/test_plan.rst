@@ -2989,6 +2989,9 @@ test. Each test checks, in this order:
 * that every live status field follows its input,
 * the reference-fault interrupt, the error capture, the start commands and
   the per-port counters,
+* CNT_STATUS.SATURATED of every port and direction after one burst of
+  65,534 cycles (clear), one of 65,535 cycles (set) and one clamped to
+  8,191 bytes (set),
 * a reset in the middle of a write, with a setup phase in the cycle that
   releases the reset and the reset values checked again after it.
 

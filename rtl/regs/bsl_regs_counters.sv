@@ -31,7 +31,9 @@ module bsl_regs_counters
   localparam int STOP_BIT = 1;
   localparam int SNAPSHOT_BIT = 2;
 
-  // Add one completed burst, saturating every sum
+  // Add one completed burst, saturating every sum. A counter that reaches its
+  // largest value sets the flag, and so does a burst whose own byte count the
+  // port clamped, because either value can hide lost counts.
   function automatic port_count_t count_burst(port_count_t count, logic [STAT_LAT_W-1:0] latency,
                                               logic [STAT_BYTES_W-1:0] bytes);
     port_count_t result;
@@ -46,8 +48,8 @@ module bsl_regs_counters
     result.latency_sum = latency_sum[CNT_LAT_SUM_W] ? '1 : latency_sum[CNT_LAT_SUM_W-1:0];
     result.latency_max = (CNT_LAT_MAX_W'(latency) > count.latency_max) ?
         CNT_LAT_MAX_W'(latency) : count.latency_max;
-    result.saturated = count.saturated || bursts[CNT_BURSTS_W] || byte_sum[CNT_BYTES_W] ||
-        latency_sum[CNT_LAT_SUM_W];
+    result.saturated = count.saturated || (&result.bursts) || (&result.bytes) ||
+        (&result.latency_sum) || (&result.latency_max) || (&bytes);
     return result;
   endfunction
 

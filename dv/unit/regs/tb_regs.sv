@@ -776,6 +776,7 @@ module tb_regs #(
     check_error_capture();
     check_commands();
     check_counters();
+    check_saturation();
     check_reset_mid_transfer();
 
     if (errors != 0) begin

@@ -281,18 +281,31 @@
     longint bytes;
     longint latency_sum;
     longint latency_max;
+    bit     saturated;
   } count_model_t;
+
+  localparam longint BURSTS_MAX = (64'd1 << 32) - 1;
+  localparam longint SUM_MAX = (64'd1 << 48) - 1;
+  localparam int LATENCY_MAX = 65535;
+  localparam int BURST_BYTES_MAX = 8191;
 
   count_model_t model_live[NUM_PORTS][2];
   count_model_t model_snapshot[NUM_PORTS][2];
   bit           model_running = 1'b0;
   bit           events_on = 1'b0;
 
+  // Add one burst. Every counter stops at its largest value, and reaching it
+  // sets the saturation flag, as does a burst size that the port clamped.
   function automatic void model_add(ref count_model_t count, input int latency, input int bytes);
-    count.bursts++;
-    count.bytes += bytes;
-    count.latency_sum += latency;
+    count.bursts = (count.bursts < BURSTS_MAX) ? count.bursts + 1 : BURSTS_MAX;
+    count.bytes = (count.bytes + bytes < SUM_MAX) ? count.bytes + bytes : SUM_MAX;
+    count.latency_sum = (count.latency_sum + latency < SUM_MAX) ? count.latency_sum + latency :
+        SUM_MAX;
     if (latency > count.latency_max) count.latency_max = latency;
+    if (count.bursts == BURSTS_MAX || count.bytes == SUM_MAX || count.latency_sum == SUM_MAX ||
+        count.latency_max == LATENCY_MAX || bytes == BURST_BYTES_MAX) begin
+      count.saturated = 1'b1;
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -337,13 +350,16 @@
     logic [31:0] low;
     logic [31:0] high;
     logic [31:0] value;
+    logic [ 7:0] saturated;
     longint      expected;
+    saturated = '0;
     for (int p = 0; p < 4; p++) begin
       for (int d = 0; d < 2; d++) begin
         count_model_t model;
         int           copy;
         copy  = 2 * p + d;
-        model = (p < NUM_PORTS) ? model_snapshot[p%NUM_PORTS][d] : '{0, 0, 0, 0};
+        model = (p < NUM_PORTS) ? model_snapshot[p%NUM_PORTS][d] : '{0, 0, 0, 0, 0};
+        saturated[copy] = model.saturated;
         read_field("CNT_BURSTS.COUNT", copy, value);
         if (value !== 32'(model.bursts)) begin
           fail($sformatf("%s: port %0d direction %0d bursts %0d, expected %0d", label, p, d,
@@ -370,12 +386,16 @@
         end
       end
     end
+    read_field("CNT_STATUS.SATURATED", 0, value);
+    if (value !== 32'(saturated)) begin
+      fail($sformatf("%s: saturation bits 0x%02x, expected 0x%02x", label, value, saturated));
+    end
   endtask
 
   task automatic model_clear();
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int d = 0; d < 2; d++) begin
-        model_live[p][d] = '{0, 0, 0, 0};
+        model_live[p][d] = '{0, 0, 0, 0, 0};
       end
     end
   endtask
@@ -417,8 +437,6 @@
     check_snapshot("closed window");
     read_field("CNT_STATUS.RUNNING", 0, value);
     if (value !== 0) fail("counters running after a stop");
-    read_field("CNT_STATUS.SATURATED", 0, value);
-    if (value !== 0) fail("a counter reports saturation");
 
     // START with SNAPSHOT copies the old window and opens a cleared one
     model_running = 1'b1;
@@ -435,4 +453,51 @@
     counter_command("STOP");
     model_running = 1'b0;
     $display("tb_regs: counter windows and snapshots of %0d ports checked", NUM_PORTS);
+  endtask
+
+  // Complete one burst on one port and direction in the next cycle
+  task automatic complete_burst(int port, int direction, int latency, int bytes);
+    @(posedge clk);
+    #1;
+    if (direction == 0) begin
+      port_stat[port].rd_done = 1'b1;
+      port_stat[port].rd_latency = 16'(latency);
+      port_stat[port].rd_bytes = 13'(bytes);
+    end else begin
+      port_stat[port].wr_done = 1'b1;
+      port_stat[port].wr_latency = 16'(latency);
+      port_stat[port].wr_bytes = 13'(bytes);
+    end
+    @(posedge clk);
+  endtask
+
+  // Saturation bits of single bursts at and below the largest values
+  task automatic check_saturation();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int d = 0; d < 2; d++) begin
+        counter_command("START");
+        model_clear();
+        model_running = 1'b1;
+        complete_burst(p, d, LATENCY_MAX - 1, 4096);
+        counter_command("SNAPSHOT");
+        model_snapshot = model_live;
+        check_snapshot($sformatf("latency %0d on port %0d direction %0d", LATENCY_MAX - 1, p,
+                                 d));
+
+        complete_burst(p, d, LATENCY_MAX, 64);
+        counter_command("SNAPSHOT");
+        model_snapshot = model_live;
+        check_snapshot($sformatf("latency %0d on port %0d direction %0d", LATENCY_MAX, p, d));
+
+        counter_command("START");
+        model_clear();
+        complete_burst(p, d, 20, BURST_BYTES_MAX);
+        counter_command("SNAPSHOT");
+        model_snapshot = model_live;
+        check_snapshot($sformatf("clamped burst size on port %0d direction %0d", p, d));
+        $display("tb_regs: saturation of port %0d direction %0d checked", p, d);
+      end
+    end
+    counter_command("STOP");
+    model_running = 1'b0;
   endtask
