@@ -71,6 +71,14 @@ command already decided. The settings that behave otherwise are listed here.
      - A calibration that is waiting is withdrawn, and one whose ZQSTART has
        been decided gets no ZQLATCH. The interval starts from 0 when you set
        the bit again.
+   * - REF_LIMITS
+     - A refresh presented in the first cycle after the write was built
+       under the old limits and can still be decided in that cycle. From
+       the next cycle, a refresh that would leave its rank less than one
+       unit inside the new PULLIN_LIMIT is withdrawn. The limit class takes
+       a new POSTPONE_LIMIT a cycle later than the other settings. A debt
+       or credit that the write leaves outside the new limits returns by
+       time or by refresh at the limit class.
    * - POWER_CTRL enables cleared
      - No rank enters the state from then on. A rank that is already in
        power-down or self-refresh stays there until work wakes it.

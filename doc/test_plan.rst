@@ -1127,6 +1127,10 @@ self-refresh lead phases), each with both limits at 8 and at 127, and
 check:
 
 * the debt shown equals the model's in every cycle,
+* every decided refresh against the pull-in limit of its decision cycle
+  (or, in the first cycle after a write, of the cycle before), and the
+  debt at or below ``postpone_limit`` except where a write lowered it, in
+  which case the debt must be back under the new limit within 400 cycles,
 * each request against the state of the cycle that built it: limit class
   exactly when the time left before the limit, from the debt less any
   payment just decided and the accumulator, is below the lead that the
@@ -1224,6 +1228,26 @@ that its debt never passes it, that no poll in refresh miss is at the limit
 class before it has been due for 1,024 ticks, and that rank 0 takes at least
 four polls in refresh miss. It fails on an RTL whose poll in refresh miss
 goes to the limit class without the late lead.
+
+``refresh_limit_write`` runs two ranks per-bank at 40 MHz with a pull-in
+limit of 3 and a postponement limit of 8. After 3,000 idle cycles each rank
+owes a self-refresh round, which pulls it in to a credit of 2. With no
+refresh presented, PULLIN_LIMIT is written to 1. The test checks that the
+round is still paid, that every debt is back within the new limit after
+20,000 cycles and that no later pull-in passes it. Every bank is then
+queued until each debt is 5, and POSTPONE_LIMIT is written to 2. The test
+checks that every rank is back under the new limit within 400 cycles and
+stays there, and allows the old class only for requests presented in the
+two cycles after the write. It fails on an RTL that asserts the pull-in
+limit against the debt as it stands, because the write leaves a credit of 2
+over a limit of 1.
+
+``refresh_limit_write_held`` first holds a refresh presented at a credit of
+1, writes PULLIN_LIMIT from 3 to 1 in the next cycle and releases the
+scheduler model a cycle after the write. The refresh must be withdrawn, so
+no refresh of that rank is decided until its debt allows it, and the test
+then goes on as ``refresh_limit_write``. It fails on an RTL that keeps a
+held refresh after the pull-in limit is lowered under it.
 
 ``refresh_poll_audio`` (two ranks) and ``refresh_poll_audio_one_rank`` run
 per-bank at 40 MHz and 1x, where every rank keeps pace, with

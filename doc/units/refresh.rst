@@ -106,7 +106,11 @@ counts the accumulator as well as the debt, so it sees them at once.
 
 The debt is a signed 8-bit count (``DEBT_W``) that saturates at +127. It
 never falls below ``-pullin_limit``, because a refresh is requested only
-where paying it keeps the debt above that.
+where paying it keeps the debt above that. A write that lowers
+``pullin_limit`` or ``postpone_limit`` can leave the debt outside the new
+limit. The debt then returns by time or by limit-class refresh, and no
+refresh is decided that would take it further out, except one presented in
+the first cycle after the write, which was built under the old limit.
 
 Split periods
 ~~~~~~~~~~~~~
@@ -538,7 +542,10 @@ withdrawn, and replaced by the best remaining candidate, in these cases:
 * it is a drain REFPB whose bank has taken queued work or waiting audio,
 * it is a refresh of a rank in refresh miss, and a rank that keeps pace has
   a limit-class refresh candidate (the rank in miss is then also left out of
-  the choice, see Refresh modes in the specification).
+  the choice, see Refresh modes in the specification),
+* it is a refresh that would no longer keep its rank one unit inside the
+  pull-in limit in force (``debt - pay >= 1 - pullin_limit``), which a
+  REF_LIMITS write can cause.
 
 A poll held when ``i_enable`` falls is also masked on ``o_req`` in that
 cycle, so that no MRR is decided in the first cycle of a PHY window's hold.
@@ -778,7 +785,16 @@ Every assertion is disabled during reset. The first eleven are in
    * - ``a_late_one_window``
      - at most one item holds the late window, and only an open one
    * - ``a_pullin_limit``
-     - the debt stays at or above ``-pullin_limit``
+     - a decided refresh leaves the debt at or above ``-pullin_limit``, or
+       in the first cycle after a write, the lower of the old and new
+       ``-pullin_limit``
+   * - ``a_pullin_floor``
+     - a debt that falls ends at or above that same bound
+   * - ``a_postpone_limit``
+     - a rank that is not in self-refresh and whose debt is above the
+       postponement limit it has taken in (a cycle after the setting) asks
+       at the limit class, in all-bank mode where the pull-in limit leaves
+       room for a REFAB
    * - ``a_round_never_full``
      - the round mask is cleared when the eighth bank is refreshed
    * - ``a_no_round_off``

@@ -62,6 +62,8 @@ module bsl_refresh
   localparam int WAIT_W = 16;
   localparam int ZQ_COUNT_W = 28;
   localparam int REFI_UNIT_MIN = 64;
+  localparam int PULLIN_LEAD = 1;
+  localparam int ROOM_W = DEBT_W + 2;
   localparam int POLL_LATE_TICKS = 2048;
   localparam int LATE_WINDOW_TICKS = 1024;
   localparam logic [WAIT_W-1:0] LATE_WINDOW_TOP = WAIT_W'((1 << WAIT_W) - 1 - LATE_WINDOW_TICKS);
@@ -207,6 +209,7 @@ module bsl_refresh
   logic                                best_yield;
   logic                                best_other_yield;
   logic                                held;
+  logic                                room;
   logic                                drop;
   logic                                repick;
   logic                                escalate;
@@ -796,6 +799,21 @@ module bsl_refresh
   // can move to an idle bank instead of waiting behind audio on its own.
   always_comb begin
     held = req_r.valid && !i_ack;
+
+    // Keep one unit inside the pull-in limit in force, which a REF_LIMITS
+    // write can lower under a refresh already presented
+    room = 1'b1;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      logic signed [ROOM_W-1:0] pullin;
+      logic signed [ROOM_W-1:0] cost;
+      pullin = (i_cfg.pullin_limit > LIMIT_W'(PULLIN_LEAD))
+          ? ROOM_W'({1'b0, i_cfg.pullin_limit}) - ROOM_W'(PULLIN_LEAD) : '0;
+      cost = (req_r.cmd == CMD_REFAB) ? ROOM_W'(NUM_BANKS) : ROOM_W'(1);
+      if (req_r.cs[r]) begin
+        room = (ROOM_W'($signed(rank_debt[r])) + pullin) >= cost;
+      end
+    end
+
     repick = 1'b0;
     for (int r = 0; r < MAX_RANKS; r++) begin
       if (req_r.cs[r] && bank_busy[r][req_r.bank]) begin
@@ -810,6 +828,7 @@ module bsl_refresh
                                                  : (req_r.prio < MPRI_LIMIT)))
         || ((req_r.cmd == CMD_MRR) && i_pay_switch)
         || (is_refresh(req_r.cmd) && ((req_r.cs & miss_behind) != '0))
+        || (is_refresh(req_r.cmd) && !room)
         || repick);
     escalate = held && is_refresh(req_r.cmd) && (wait_r >= i_cfg.escalate_wait)
         && (req_r.prio == MPRI_BACKGROUND);

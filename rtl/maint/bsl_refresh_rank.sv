@@ -807,8 +807,26 @@ module bsl_refresh_rank
   // Assertions
   a_round_never_full: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       round_r != '1);
+  // A write can lower the limits under a debt or credit already taken, so
+  // each decision and each fall of the debt is checked against the limits,
+  // and not the debt as it stands. A refresh presented in the first cycle
+  // after a write was built under the old pull-in limit and may still be
+  // decided under it.
+  logic signed [WIDE_W-1:0] pullin_floor_r;
+  logic signed [WIDE_W-1:0] decided_floor;
+  always_ff @(posedge i_clk) begin
+    pullin_floor_r <= pullin_floor;
+  end
+  assign decided_floor = (pullin_floor < pullin_floor_r) ? pullin_floor : pullin_floor_r;
+
   a_pullin_limit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cfg.enable |-> (debt_wide >= pullin_floor));
+      (i_cfg.enable && i_paid) |-> (view_debt[1] >= decided_floor));
+  a_pullin_floor: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_cfg.enable && (debt_nxt < debt_r)) |-> (WIDE_W'(debt_nxt) >= decided_floor));
+  a_postpone_limit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_enable && i_cfg.enable && !i_in_sr && (debt_wide >= WIDE_W'(1)) && (debt_wide >= limit_r)
+       && (i_cfg.per_bank || ((debt_wide + pullin) >= WIDE_W'(NUM_BANKS))))
+      |-> (o_cand.valid && (o_cand.prio == MPRI_LIMIT)));
   a_no_round_off: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_cfg.enable |=> round_done_r);
   a_switch_pays_all: assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -116,6 +116,16 @@ module tb_refresh
   // which count as ready for a switch, a window and self-refresh entry
   logic [MAX_RANKS-1:0] miss_ranks;
   int          limit_rank_count [MAX_RANKS];
+  // Hold every decision, and the ranks left over a postponement limit that
+  // a write lowered, with the cycle of that write
+  bit          hold_ack;
+  logic [MAX_RANKS-1:0] over_limit;
+  longint      over_cycle;
+  // Pull-in limit that built the request now presented, and the one that
+  // a decision keeps: a refresh presented in the first cycle after a write
+  // was built under the old limit and may still be decided under it
+  int          built_pullin;
+  int          decided_pullin;
 
   // Independent model
   int          accumulator [MAX_RANKS];
@@ -649,6 +659,12 @@ module tb_refresh
           round_owed[rank] = 1'b0;
           refab_count[rank]++;
         end
+
+        // A decision leaves the debt within the pull-in limit
+        if (prior_debt[rank] - command_pay(cmd) < -decided_pullin) begin
+          fail($sformatf("%s rank %0d decided at debt %0d past the pull-in limit %0d",
+                         cmd.cmd.name(), rank, prior_debt[rank], decided_pullin));
+        end
         debt[rank] -= command_pay(cmd);
       end
       CMD_MRR: begin
@@ -711,7 +727,8 @@ module tb_refresh
   int   ack_wait;
   logic slow_block;
 
-  assign ack = req.valid && !target_asleep(req) && (ack_ready || req.prio >= MPRI_LIMIT)
+  assign ack = req.valid && !hold_ack && !target_asleep(req)
+               && (ack_ready || req.prio >= MPRI_LIMIT)
                && (!target_busy(req) || ack_lucky)
                && !(hold_rfcab && ((req.cs & rank_refreshing) != '0)) && !slow_block;
 
@@ -863,6 +880,13 @@ module tb_refresh
     end
   end
 
+  // The limit class and the self-refresh lead take a new postponement limit
+  // a cycle later than the other settings, so a request presented in the two
+  // cycles after the write keeps the class it was built with
+  function automatic bit limit_settling(int rank);
+    return rank >= 0 && rank < MAX_RANKS && over_limit[rank] && cycle <= over_cycle + 2;
+  endfunction
+
   // Check the request on o_req against the state of the cycle that built it
   task automatic check_request();
     int rank;
@@ -896,13 +920,13 @@ module tb_refresh
 
     // Class of a refresh, from the debt less any payment just decided
     if (is_refresh(req) && rank >= 0 && rank < NUM_RANKS) begin
-      if (built_debt[rank] - command_pay(req) < 1 - int'(cfg.pullin_limit)) begin
+      if (built_debt[rank] - command_pay(req) < 1 - built_pullin) begin
         fail($sformatf("%s rank %0d requested at debt %0d, pull-in limit %0d", req.cmd.name(),
-                       rank, built_debt[rank], cfg.pullin_limit));
+                       rank, built_debt[rank], built_pullin));
       end
       // While a late item may hold the late window, the limit class may
       // start at the late lead
-      if (!(held && req.prio == MPRI_LIMIT)
+      if (!(held && req.prio == MPRI_LIMIT) && !limit_settling(rank)
           && ((req.prio != MPRI_LIMIT && past_lead(built_debt[rank], built_acc[rank], built_shift[rank]))
               || (req.prio == MPRI_LIMIT
                   && !past_lead(built_debt[rank], built_acc[rank], built_shift[rank])
@@ -917,10 +941,9 @@ module tb_refresh
           && !(built_pay_switch
                && switch_short(built_debt[rank], built_acc[rank], built_shift[rank],
                             built_rate[rank]))
-          && built_debt[rank] - command_pay(req) < 8 - int'(cfg.pullin_limit)) begin
+          && built_debt[rank] - command_pay(req) < 8 - built_pullin) begin
         fail($sformatf("%s rank %0d at class %s pulled in at debt %0d, pull-in limit %0d",
-                       req.cmd.name(), rank, req.prio.name(), built_debt[rank],
-                       cfg.pullin_limit));
+                       req.cmd.name(), rank, req.prio.name(), built_debt[rank], built_pullin));
       end
       if (req.prio == MPRI_POSTPONED && built_debt[rank] <= 0 && !held) begin
         fail($sformatf("%s rank %0d postponed with debt %0d", req.cmd.name(), rank,
@@ -943,7 +966,7 @@ module tb_refresh
         fail($sformatf("rank %0d targets %b kept free while its own request is presented", r,
                        limit_banks[r]));
       end
-      if (cfg.enable && !built_sr[r] && !req.cs[r]
+      if (cfg.enable && !built_sr[r] && !req.cs[r] && !limit_settling(r)
           && past_lead(prior_debt[r], built_acc[r], built_shift[r])
           && prior_debt[r] - refresh_pay() >= 1 - int'(cfg.pullin_limit)) begin
         limit_waits++;
@@ -956,7 +979,8 @@ module tb_refresh
 
     // A rank past its lead must be asking at limit class
     for (int r = 0; r < NUM_RANKS; r++) begin
-      if (cfg.enable && !built_sr[r] && past_lead(built_debt[r], built_acc[r], built_shift[r])
+      if (cfg.enable && !built_sr[r] && !limit_settling(r)
+          && past_lead(built_debt[r], built_acc[r], built_shift[r])
           && built_debt[r] - refresh_pay() >= 1 - int'(cfg.pullin_limit)
           && !(req.valid && req.prio == MPRI_LIMIT)) begin
         fail($sformatf("rank %0d at debt %0d, accumulator %0d, past its lead, but the request is %s %s",
@@ -995,6 +1019,7 @@ module tb_refresh
         whole[r] = 1'b1;
       end
     end else begin
+      decided_pullin = most(int'(cfg.pullin_limit), built_pullin);
       if (model_on) check_request();
 
       // Record what builds the next request
@@ -1002,6 +1027,7 @@ module tb_refresh
       built_audio = audio_cycles > 0;
       built_enable = enable;
       built_pay_switch = pay_switch;
+      built_pullin = int'(cfg.pullin_limit);
       for (int r = 0; r < NUM_RANKS; r++) begin
         built_debt[r] = debt[r];
         built_acc[r] = accumulator[r];
@@ -1167,16 +1193,30 @@ module tb_refresh
         if (shown != debt[r]) begin
           fail($sformatf("rank %0d debt shows %0d, model %0d", r, shown, debt[r]));
         end
-        if (debt[r] < -int'(cfg.pullin_limit)) begin
-          fail($sformatf("rank %0d debt %0d under the pull-in limit %0d", r, debt[r],
-                         cfg.pullin_limit));
+        // A write may lower a limit under the debt or credit already taken,
+        // so only a debt that falls past the pull-in limit fails, and a debt
+        // over a lowered postponement limit must come back under it
+        if (debt[r] < -decided_pullin && debt[r] < prior_debt[r]) begin
+          fail($sformatf("rank %0d debt fell to %0d, under the pull-in limit %0d", r, debt[r],
+                         decided_pullin));
+        end
+        if (over_limit[r] && debt[r] <= int'(cfg.postpone_limit)) begin
+          over_limit[r] = 1'b0;
+          $display("cycle %0d: rank %0d back at debt %0d, %0d cycles after the limit write", cycle,
+                   r, debt[r], cycle - over_cycle);
+        end
+        if (over_limit[r] && cycle > over_cycle + 400) begin
+          fail($sformatf("rank %0d debt %0d still over the postponement limit %0d", r, debt[r],
+                         cfg.postpone_limit));
+          over_limit[r] = 1'b0;
         end
         if (debt[r] > int'(cfg.postpone_limit) && enable && cycle > enabled_cycle + 400
-            && !miss_ranks[r]) begin
+            && !miss_ranks[r] && !over_limit[r]) begin
           fail($sformatf("rank %0d debt %0d over the postponement limit %0d", r, debt[r],
                          cfg.postpone_limit));
         end
         if (cfg.enable && cycle > 20 && !rank_sr[r] && !built_sr[r] && round_done[r]
+            && !limit_settling(r)
             && exit_short(debt[r], accumulator[r], shift[r]) && !miss_ranks[r]) begin
           fail($sformatf("rank %0d reports its round done at debt %0d, accumulator %0d, inside the lead plus tXSR",
                          r, debt[r], accumulator[r]));
@@ -1862,6 +1902,167 @@ module tb_refresh
     run_cycles(4000);
   endtask
 
+  // Hold a refresh presented at a credit of 1 across a write of the pull-in
+  // limit from 3 to 1, and decide it from the second cycle after the write
+  task automatic write_under_held();
+    int         waited;
+    bit         ready;
+    int         rank;
+    maint_req_t stale;
+    $display("phase limit write: a refresh held across the write");
+    rank_sr <= '1;
+    repeat (20) @(posedge clk);
+    rank_sr <= '0;
+    srx <= MAX_RANKS'((1 << NUM_RANKS) - 1);
+    srx_cycle = cycle;
+    @(posedge clk);
+    srx <= '0;
+    waited = 0;
+    ready = 1'b0;
+    while (!ready && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+      ready = req.valid && !ack && is_refresh(req) && debt[lowest_rank(req.cs)] == -1;
+    end
+    if (!ready) fail("no refresh presented at a credit of 1");
+    hold_ack = 1'b1;
+    stale = req;
+    rank = lowest_rank(req.cs);
+    $display("cycle %0d: %s rank %0d held at debt %0d", cycle, req.cmd.name(), rank, debt[rank]);
+
+    // Write in the next cycle, and release the decisions a cycle after it
+    @(posedge clk);
+    cfg.pullin_limit <= LIMIT_W'(1);
+    repeat (2) @(posedge clk);
+    hold_ack = 1'b0;
+    #0.1;
+    if (req == stale && debt[rank] < 1) begin
+      fail($sformatf("%s rank %0d still presented at debt %0d after the write", stale.cmd.name(),
+                     rank, debt[rank]));
+    end
+    run_cycles(20000);
+    report("held across the write");
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (round_owed[r]) fail($sformatf("rank %0d round not paid after the write", r));
+    end
+
+    // Owe a round again at the old limit for the write under a credit of 2
+    cfg.pullin_limit <= LIMIT_W'(3);
+    rank_sr <= '1;
+    repeat (20) @(posedge clk);
+    rank_sr <= '0;
+    srx <= MAX_RANKS'((1 << NUM_RANKS) - 1);
+    srx_cycle = cycle;
+    @(posedge clk);
+    srx <= '0;
+    waited = 0;
+    ready = 1'b0;
+    while (!ready && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+      ready = !(req.valid && is_refresh(req));
+      for (int r = 0; r < NUM_RANKS; r++) ready &= debt[r] <= 1 - int'(cfg.pullin_limit);
+    end
+    if (!ready) fail("credit of 2 never reached again on every rank");
+  endtask
+
+  // Lower the pull-in limit under the credit of every rank, then the
+  // postponement limit under the debt. Later decisions keep the new limits.
+  task automatic phase_limit_write(bit held_write);
+    int  waited;
+    bit  ready;
+    int  lowest;
+    int  floor;
+    int  write_debt [MAX_RANKS];
+    $display("phase limit write: pull-in limit %0d, postponement limit %0d", cfg.pullin_limit,
+             cfg.postpone_limit);
+    audio_per_mille = 0;
+    set_queued('0);
+    run_cycles(3000);
+
+    // Owe a round on every rank, which pulls in up to one unit inside the limit
+    rank_sr <= '1;
+    repeat (20) @(posedge clk);
+    rank_sr <= '0;
+    srx <= MAX_RANKS'((1 << NUM_RANKS) - 1);
+    srx_cycle = cycle;
+    @(posedge clk);
+    srx <= '0;
+    sr_want <= MAX_RANKS'((1 << NUM_RANKS) - 1);
+    waited = 0;
+    ready = 1'b0;
+    while (!ready && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+      ready = !(req.valid && is_refresh(req));
+      for (int r = 0; r < NUM_RANKS; r++) ready &= debt[r] <= 1 - int'(cfg.pullin_limit);
+    end
+    if (!ready) fail("credit of 2 never reached on every rank");
+    if (held_write) write_under_held();
+
+    // Lower the pull-in limit from 3 to 1 under a credit of 2
+    @(posedge clk);
+    for (int r = 0; r < NUM_RANKS; r++) write_debt[r] = debt[r];
+    cfg.pullin_limit <= LIMIT_W'(1);
+    @(posedge clk);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      $display("cycle %0d: pull-in limit written to 1 with rank %0d at debt %0d", cycle, r,
+               write_debt[r]);
+    end
+    clear_stats();
+    run_cycles(20000);
+    report("pull-in limit lowered");
+
+    // The round is still paid, and every debt comes back within the new limit
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (write_debt[r] > -2) fail($sformatf("rank %0d had a credit of only %0d at the write", r,
+                                             -write_debt[r]));
+      if (round_owed[r]) fail($sformatf("rank %0d round not paid after the write", r));
+      if (debt[r] < -1) fail($sformatf("rank %0d debt %0d left past the new pull-in limit", r,
+                                       debt[r]));
+    end
+
+    // Pull in again with the new limit, which takes no unit below 0
+    sr_want <= '0;
+    clear_stats();
+    run_cycles(10000);
+    report("pull-in at the new limit");
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (debt_low[r] < -1) fail($sformatf("rank %0d pulled in to %0d past the limit 1", r,
+                                           debt_low[r]));
+    end
+
+    // Postpone every rank over 2, then lower the postponement limit under the debt
+    set_queued('1);
+    waited = 0;
+    ready = 1'b0;
+    while (!ready && waited < 40000) begin
+      @(negedge clk);
+      waited++;
+      ready = 1'b1;
+      for (int r = 0; r < NUM_RANKS; r++) ready &= debt[r] >= 5;
+    end
+    if (!ready) fail("debt of 5 never reached on every rank");
+    @(posedge clk);
+    for (int r = 0; r < NUM_RANKS; r++) write_debt[r] = debt[r];
+    cfg.postpone_limit <= LIMIT_W'(2);
+    over_limit = MAX_RANKS'((1 << NUM_RANKS) - 1);
+    over_cycle = cycle + 1;
+    @(posedge clk);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      $display("cycle %0d: postponement limit written to 2 with rank %0d at debt %0d", cycle, r,
+               write_debt[r]);
+    end
+    clear_stats();
+    run_cycles(20000);
+    report("postponement limit lowered");
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (over_limit[r]) fail($sformatf("rank %0d never came back under the new limit", r));
+    end
+    set_queued('0);
+    run_cycles(2000);
+  endtask
+
   // Refresh off: a self-refresh exit owes no round, and nothing is requested
   task automatic phase_refresh_off();
     refresh_cfg_t saved;
@@ -1912,6 +2113,11 @@ module tb_refresh
     slow_late = 1'b0;
     least_left_q = 1 << 30;
     miss_ranks = '0;
+    hold_ack = 1'b0;
+    over_limit = '0;
+    over_cycle = 0;
+    decided_pullin = 127;
+    built_pullin = 127;
     poll_clock = 0;
     tick_max = 1;
     audio_per_mille = 20;
@@ -2031,6 +2237,24 @@ module tb_refresh
       model_on = 1'b0;
       miss_ranks = '0;
       real_ticks = 1'b0;
+    end
+
+    // Limits lowered under the debt and credit already taken
+    if ($test$plusargs("limit_write")) begin
+      limits.delete();
+      value = REFRESH_CFG_DEFAULT;
+      value.per_bank = !$test$plusargs("all_bank");
+      value.postpone_limit = LIMIT_W'(8);
+      value.pullin_limit = LIMIT_W'(3);
+      value.refi_unit = 16'd192;
+      value.temp_interval = 24'd2000;
+      value.zq_interval = 28'd6000;
+      value.escalate_wait = 16'd400;
+      $display("refresh unit test: %0d ranks, limits written while refresh runs", NUM_RANKS);
+      reset_dut(value);
+      model_on = 1'b1;
+      phase_limit_write($test$plusargs("held"));
+      model_on = 1'b0;
     end
 
     // Polls of ranks that keep pace, per-bank at 1x, under unbroken audio

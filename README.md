@@ -169,6 +169,7 @@ Refresh, switch and PHY windows:
 
 - The specification's switch bound is 9.2 us (9.3 us at 4x) without port holds, for every legal `SWITCH_THRESHOLD`, but each hold of the real-time port for a blocked payment can add up to its bound (219 cycles with the reset set, 2.7 us at 80 MHz), so the bound shows the audio FIFO's 10 us only while the holds add at most 0.8 us into 40 MHz and 0.7 us from 40 MHz. A return from the precharge to the payment is not counted (see Release). Worst seen 7.5 us (`top_maint_switch_debt_40_large`), no underrun in any test.
 - In all-bank mode `SWITCH_THRESHOLD + PULLIN_LIMIT` must be 8 or more, a programming rule that the hardware does not check. Below it, a rank above the threshold but short of a whole REFAB makes no request until its debt grows, up to seven units (3.4 us at 1x); `top_sw_accept_cycle_*` shows this as 252 cycles from request to REFAB at 320 MHz. The all-bank margin of the blackout rule (`postpone_limit + pullin_limit`, plus 7 in all-bank mode) was found by reading and has no test.
+- A refresh presented in the first cycle after a REF_LIMITS write that lowers `PULLIN_LIMIT` was built under the old limit and can still be decided in that cycle, so that one decision can take the credit up to the old limit. Withdrawing it in that cycle would put the limit compare on the scheduler's decision path (`refresh_limit_write_held` covers the withdrawal from the next cycle).
 - Each REFAB of a switch payment that audio blocks holds the real-time port once (about 0.7 us at 40 MHz), because the other rank's drain-class REFAB ends the channel's blocked report.
 - The grant bound of a late PHY window paid by REFAB needs the ranks' REFAB spacing below eight units, a programming rule that the hardware does not check.
 - The audio budget with one update window stays within 150 cycles only while the drain and `UPDATE_MAX` add up to at most 35 cycles, and the reset values allow 27 and 20: `top_audio_window_320_small` measured 144 cycles in the coverage simulator with 12 audio reads outstanding, and `top_maint_ctrlupd_audio_late_small` 165 cycles there.
