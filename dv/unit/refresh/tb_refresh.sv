@@ -1971,8 +1971,6 @@ module tb_refresh
   task automatic phase_limit_write(bit held_write);
     int  waited;
     bit  ready;
-    int  lowest;
-    int  floor;
     int  write_debt [MAX_RANKS];
     $display("phase limit write: pull-in limit %0d, postponement limit %0d", cfg.pullin_limit,
              cfg.postpone_limit);
