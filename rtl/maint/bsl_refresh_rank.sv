@@ -807,11 +807,10 @@ module bsl_refresh_rank
   // Assertions
   a_round_never_full: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       round_r != '1);
-  // A write can lower the limits under a debt or credit already taken, so
-  // each decision and each fall of the debt is checked against the limits,
-  // and not the debt as it stands. A refresh presented in the first cycle
-  // after a write was built under the old pull-in limit and may still be
-  // decided under it.
+  // A write can lower a limit under the debt or credit already taken, so
+  // these check each decision and each fall of the debt. A refresh
+  // presented in the first cycle after a write was built under the old
+  // pull-in limit and may still be decided under it.
   logic signed [WIDE_W-1:0] pullin_floor_r;
   logic signed [WIDE_W-1:0] decided_floor;
   always_ff @(posedge i_clk) begin
