@@ -964,7 +964,8 @@ faults.
        the close of the bank, one refresh of the rank at its limit, the
        decision and the registers (114 cycles with the reset set).
      - ``freq_hold_audio``, ``freq_hold_audio_small``,
-       ``top_switch_bursts_large``, ``top_switch_bursts_audio_hold_small``
+       ``top_switch_bursts_large``, ``top_switch_bursts_audio_hold_small``,
+       ``top_fault_pay_hold_*``
    * - A27
      - A rank in refresh miss requested its REFABs at the limit class back
        to back, above every queue entry, so no request to the rank
@@ -975,5 +976,46 @@ faults.
        ``MPRI_POSTPONED`` at most for ``2 * ceil(rfcab / 4)`` cycles, so
        queue work has the rank for at least one ``rfcab`` in each period.
      - ``refresh_miss_share``, ``refresh_miss_share_per_bank``,
-       ``refresh_miss_share_one_rank``
+       ``refresh_miss_share_one_rank``, ``top_fault_ref_miss_traffic_small``
+       and ``_large``
 
+   * - A28
+     - A read whose latency reached the largest value of the worst-latency
+       counter (65,535 cycles) left CNT_STATUS.SATURATED clear, because
+       only the overflow of the burst, byte and latency sums set it.
+     - low
+     - A counter that reaches its largest value sets the bit, the worst
+       latency included, and so does a refused burst whose byte count the
+       port clamps.
+     - ``regs_small``, ``regs_large``, ``top_fault_lat_saturated_small``
+       and ``_large``
+   * - A29
+     - A REF_LIMITS write that lowered PULLIN_LIMIT under the credit
+       already taken fired the pull-in assertion, which compared the credit
+       with the limit as it stood. A refresh presented before the write
+       was still decided after it and took the credit past the new limit.
+     - medium
+     - A presented refresh that the pull-in limit in force no longer allows
+       is withdrawn, and the assertions check each decision and each fall
+       of the debt against the limits in force.
+     - ``refresh_limit_write``, ``refresh_limit_write_held``,
+       ``top_fault_pullin_write_small`` and ``_large``
+   * - A30
+     - A PHY master window granted inside a switch lasted up to
+       PHY_MASTER.MAX cycles of the point being left, 2.4 us at 40 MHz
+       with the reset value, and the blackout of a switch from 40 MHz
+       reached 5.2 us.
+     - high
+     - Inside a switch the window counts PHY_MASTER.MAX in 320 MHz cycles
+       (row S4).
+     - ``init_master_points_small`` and ``_large``,
+       ``top_fault_master_switch_40_*``, ``top_fault_master_switch_80_*``
+   * - A31
+     - A reference reset cleared the valid flag and the Gray count of the
+       crossing word in one edge. The bits may reach the controller up to a
+       cycle apart, so a sample could show valid with part of the count
+       cleared and count up to 15 ticks that never passed.
+     - high
+     - The reset drops the valid flag an edge before it clears the count
+       (row R7).
+     - ``reftime_torn_reset_320``, ``reftime_torn_reset_40``
