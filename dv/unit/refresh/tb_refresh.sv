@@ -2035,6 +2035,17 @@ module tb_refresh
     run_cycles(4000);
   endtask
 
+  // Owe a refresh round on every rank through a short self-refresh
+  task automatic owe_round();
+    rank_sr <= '1;
+    repeat (20) @(posedge clk);
+    rank_sr <= '0;
+    srx <= MAX_RANKS'((1 << NUM_RANKS) - 1);
+    srx_cycle = cycle;
+    @(posedge clk);
+    srx <= '0;
+  endtask
+
   // Hold a refresh presented at a credit of 1 across a write of the pull-in
   // limit from 3 to 1, and decide it from the second cycle after the write
   task automatic write_under_held();
@@ -2043,13 +2054,7 @@ module tb_refresh
     int         rank;
     maint_req_t stale;
     $display("phase limit write: a refresh held across the write");
-    rank_sr <= '1;
-    repeat (20) @(posedge clk);
-    rank_sr <= '0;
-    srx <= MAX_RANKS'((1 << NUM_RANKS) - 1);
-    srx_cycle = cycle;
-    @(posedge clk);
-    srx <= '0;
+    owe_round();
     waited = 0;
     ready = 1'b0;
     while (!ready && waited < 20000) begin
@@ -2081,13 +2086,7 @@ module tb_refresh
 
     // Owe a round again at the old limit for the write under a credit of 2
     cfg.pullin_limit <= LIMIT_W'(3);
-    rank_sr <= '1;
-    repeat (20) @(posedge clk);
-    rank_sr <= '0;
-    srx <= MAX_RANKS'((1 << NUM_RANKS) - 1);
-    srx_cycle = cycle;
-    @(posedge clk);
-    srx <= '0;
+    owe_round();
     waited = 0;
     ready = 1'b0;
     while (!ready && waited < 20000) begin
@@ -2112,13 +2111,7 @@ module tb_refresh
     run_cycles(3000);
 
     // Owe a round on every rank, which pulls in up to one unit inside the limit
-    rank_sr <= '1;
-    repeat (20) @(posedge clk);
-    rank_sr <= '0;
-    srx <= MAX_RANKS'((1 << NUM_RANKS) - 1);
-    srx_cycle = cycle;
-    @(posedge clk);
-    srx <= '0;
+    owe_round();
     sr_want <= MAX_RANKS'((1 << NUM_RANKS) - 1);
     waited = 0;
     ready = 1'b0;
