@@ -2063,11 +2063,16 @@ accounting, and are written from the ports and the registers alone.
        to four 16-byte beats with at most three open, while ten switches to
        random points with random self-refresh choice and MRW tables of 0 to
        8 entries come 800 to 3,000 cycles apart
-     - no assertion fails, and every run of cycles in which port 0 holds
-       AWREADY and ARREADY low before the clock step of a switch stays
-       within the hold bound of the interface specification (Operating-point
-       switch), 219 cycles with the reset set. A longer run followed within
-       16 cycles by a PREA, an SRE or the clock step counts as a drain hold
+     - no assertion fails and the audio guard flags nothing. Every run of
+       cycles in which port 0 holds AWREADY and ARREADY low before the
+       clock step of a switch ends at most
+       ``ceil((close + max(rfcab, rfcpb, pbr2pbr)) / 4) + 4`` cycles (114
+       with the reset set) after the last DFI column command that can serve
+       the audio bursts that port 0 had accepted when the run began, on
+       either channel. A read piece that needs no column command counts at
+       its last R beat. A run followed by a PREA, an SRE or the clock
+       request within the close of the banks and 8 cycles counts as a drain
+       hold and is not judged
    * - ``top_fault_pay_hold_audio32``
      - as ``top_fault_pay_hold``, with audio reads of 1 to 32 beats
      - as ``top_fault_pay_hold``
@@ -2083,13 +2088,22 @@ accounting, and are written from the ports and the registers alone.
        PHY_MASTER. At point 3 under traffic, the PHY raises its master
        request in the cycle in which the SWITCH_CTRL write starts a switch
        to point 0, and drops it 94 cycles of point 3 after the acknowledge
-     - the window is granted in the switch without a WINDOW error, and the
+     - the window is granted in the switch and taken back with a WINDOW
+       error (channel 0, PHY master) once its count in 320 MHz cycles
+       reaches PHY_MASTER.MAX, so the acknowledge is high for exactly
+       ``ceil(MAX / d) + 1`` cycles (13 at 40 MHz, 25 at 80 MHz), and the
        blackout is at most 4 us
    * - ``top_fault_master_switch_80``
      - as ``top_fault_master_switch_40``, in a switch from point 2 to
        point 3, with the request dropped 94 cycles of point 2 after the
        acknowledge
      - as ``top_fault_master_switch_40``
+   * - ``top_fault_master_switch_40_short``
+     - as ``top_fault_master_switch_40``, with the request dropped 8 cycles
+       of point 3 (64 cycles at 320 MHz) after the acknowledge
+     - the window is granted in the switch, no WINDOW error, the
+       acknowledge is high for at most 13 cycles and the blackout is at
+       most 4 us
 
 Kept seeds
 ----------

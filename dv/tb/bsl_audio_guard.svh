@@ -151,6 +151,9 @@ class bsl_audio_guard;
   } piece_t;
 
   piece_t            waiting[$];
+
+  // Cycle in which the last piece of each burst stopped waiting
+  longint unsigned   gone_cycle[int];
   int                read_bursts[$];
   int                write_bursts[$];
   bsl_audio_guard_write writes_open[$];
@@ -627,7 +630,7 @@ class bsl_audio_guard;
   // Blocks that no beat with a strobe addressed take no column command
   function void write_complete(bsl_audio_guard_write w);
     for (int i = waiting.size() - 1; i >= 0; i--) begin
-      if (waiting[i].burst == w.burst && !waiting[i].strobed) waiting.delete(i);
+      if (waiting[i].burst == w.burst && !waiting[i].strobed) remove_piece(i);
     end
   endfunction
 
@@ -666,7 +669,17 @@ class bsl_audio_guard;
   endfunction
 
   function void drop_burst(int burst);
-    for (int i = waiting.size() - 1; i >= 0; i--) if (waiting[i].burst == burst) waiting.delete(i);
+    for (int i = waiting.size() - 1; i >= 0; i--) if (waiting[i].burst == burst) remove_piece(i);
+  endfunction
+
+  function void remove_piece(int index);
+    gone_cycle[waiting[index].burst] = tb.cycle;
+    waiting.delete(index);
+  endfunction
+
+  function bit burst_waiting(int burst);
+    foreach (waiting[i]) if (waiting[i].burst == burst) return 1;
+    return 0;
   endfunction
 
   // Follow the PHY update and PHY master handshakes of every channel. A
@@ -741,7 +754,7 @@ class bsl_audio_guard;
           int'(cmd.col[9:5]) == waiting[i].block) begin
         if (verbose) $display("guard: cycle %0d: %s retires burst %0d block %0d", tb.cycle, cmd.cmd.name(),
                               waiting[i].burst, waiting[i].block);
-        waiting.delete(i);
+        remove_piece(i);
       end
     end
   endfunction

@@ -22,32 +22,37 @@ class bsl_fault_tests extends bsl_soak_tests;
   localparam int PAY_SWITCHES = 10;
   localparam int PAY_AUDIO_OUTSTANDING = 3;
 
-  // Audio latency bound and the cycles of decision and registers that the
-  // interface adds to each hold of the real-time port. The slack is the
-  // part of the bound that the specification gives only as a few cycles,
-  // taken so that the reset set gives the 219 cycles that the design states.
-  localparam int AUDIO_LATENCY_CYCLES = 150;
-  localparam int HOLD_SLACK_CYCLES = 18;
+  // Register stages of the hold after the refresh is decided
+  localparam int HOLD_STAGE_CYCLES = 4;
 
-  // Cycles after a hold in which the switch's PREA, SRE or clock step marks a drain hold
-  localparam int HOLD_STEP_CYCLES = 16;
+  // Cycles after a hold, beyond the close of the banks, in which the
+  // switch's PREA, SRE or clock request marks a drain hold
+  localparam int HOLD_STEP_CYCLES = 8;
 
-  // PHY master window inside a switch, in cycles of the point being left
+  // PHY master windows inside a switch, in cycles of the point being left.
+  // Eight cycles at 40 MHz count 64 against the reset MAX of 96.
   localparam int MASTER_WINDOW_CYCLES = 94;
+  localparam int MASTER_SHORT_CYCLES = 8;
   localparam real BLACKOUT_LIMIT_US = 4.0;
 
   // Real-time port holds of the current switch, before its clock step
   bit              hold_watching;
   int              hold_run;
+  longint unsigned hold_start;
+  int              hold_bursts[$];
+  bsl_audio_guard::piece_t hold_pieces[$];
+  longint unsigned hold_piece_last[$];
+  int              hold_after_longest;
   int              hold_longest;
   int              hold_count;
   int              hold_over;
   int              hold_drain_exempt;
-  int              hold_over_longest;
   longint unsigned hold_step_cycle;
   longint unsigned hold_refresh_cycle;
   longint unsigned hold_pending_refresh[$];
   int              hold_pending_length[$];
+  int              hold_pending_after[$];
+  longint unsigned hold_pending_issued[$];
   longint unsigned hold_pending_end[$];
   int              hold_pending_point[$];
   int              hold_pending_bound[$];
@@ -71,10 +76,23 @@ class bsl_fault_tests extends bsl_soak_tests;
     return starts_with(base, "fault_");
   endfunction
 
-  // Bound of one hold of the real-time port in a switch payment, from the set in force
+  // Cycles that a hold of the real-time port may last after the held audio
+  // has issued its last column command, from the set in force
   function int hold_bound(timing_t t);
-    return AUDIO_LATENCY_CYCLES + ceil_div(int'(t.rppb), 4) + ceil_div(int'(t.rfcab) - int'(t.rfcpb), 4) +
-        HOLD_SLACK_CYCLES;
+    int close;
+    int refresh;
+    close = most(most(int'(t.ras), int'(t.wr) + 8), int'(t.rtp) + 8) + most(int'(t.rpab), int'(t.rppb));
+    refresh = most(most(int'(t.rfcab), int'(t.rfcpb)), int'(t.pbr2pbr));
+    return ceil_div(close + refresh, 4) + HOLD_STAGE_CYCLES;
+  endfunction
+
+  // Cycles from the end of a drain hold to the clock request, which closes every bank first
+  function int step_window(timing_t t);
+    return ceil_div(most(most(int'(t.ras), int'(t.wr) + 8), int'(t.rtp) + 8) + int'(t.rpab), 4) + HOLD_STEP_CYCLES;
+  endfunction
+
+  function int most(int a, int b);
+    return (a > b) ? a : b;
   endfunction
 
   virtual function void configure_maintenance();
@@ -100,7 +118,7 @@ class bsl_fault_tests extends bsl_soak_tests;
         refresh_grace_ns = crossing_grace(3);
         pay_audio_long = base == "fault_pay_hold_audio32";
       end
-      "fault_master_switch_40", "fault_master_switch_80": begin
+      "fault_master_switch_40", "fault_master_switch_80", "fault_master_switch_40_short": begin
         refresh_grace_ns = crossing_grace(3);
       end
       default: ;
@@ -114,8 +132,9 @@ class bsl_fault_tests extends bsl_soak_tests;
       "fault_lat_saturated":    test_lat_saturated();
       "fault_pay_hold", "fault_pay_hold_audio32": test_pay_hold();
       "fault_pullin_write":     test_pullin_write();
-      "fault_master_switch_40": test_master_switch(3, 0);
-      "fault_master_switch_80": test_master_switch(2, 3);
+      "fault_master_switch_40": test_master_switch(3, 0, MASTER_WINDOW_CYCLES);
+      "fault_master_switch_80": test_master_switch(2, 3, MASTER_WINDOW_CYCLES);
+      "fault_master_switch_40_short": test_master_switch(3, 0, MASTER_SHORT_CYCLES);
       default: super.run_more(base, cycles, found);
     endcase
   endtask
@@ -140,11 +159,13 @@ class bsl_fault_tests extends bsl_soak_tests;
   endtask
 
   // Time every run of cycles in which port 0 has AWREADY and ARREADY both
-  // low while a switch runs and before its clock step. A hold that starts in
+  // low while a switch runs and before its clock step, and keep the audio
+  // bursts that the port had accepted when it began. A hold that starts in
   // the drain lasts until the drain ends, which the switch's PREA, SRE or
-  // clock step follows at once, so a long run followed by one of them within
-  // HOLD_STEP_CYCLES is taken as a drain hold. Any other run past the bound
-  // is a payment hold past its bound.
+  // clock request follows once the banks are closed, so a run followed by
+  // one of them within step_window() is taken as a drain hold. Any other
+  // run that lasts past the bound after its audio has issued is a payment
+  // hold past its bound.
   task watch_holds();
     if (hold_watching) return;
     hold_watching = 1;
@@ -156,11 +177,22 @@ class bsl_fault_tests extends bsl_soak_tests;
           for (int p = 0; p < NUM_PHASES; p++)
             if (tb.cmd[c][p].cmd inside {CMD_PREA, CMD_SRE}) hold_step_cycle = tb.cycle;
             else if (tb.cmd[c][p].cmd inside {CMD_REFAB, CMD_REFPB}) hold_refresh_cycle = tb.cycle;
-        if (after_stretch) hold_step_cycle = tb.cycle;
+        if (after_stretch || tb.clkgen_busy) hold_step_cycle = tb.cycle;
         held = switch_running && !after_stretch && masters[0].vif.aw_ready === 1'b0 &&
             masters[0].vif.ar_ready === 1'b0;
         if (held) begin
+          if (hold_run == 0) begin
+            hold_start = tb.cycle;
+            hold_bursts.delete();
+            hold_pieces = guard.waiting;
+            hold_piece_last.delete();
+            foreach (hold_pieces[i]) begin
+              hold_piece_last.push_back(0);
+              if (!(hold_pieces[i].burst inside {hold_bursts})) hold_bursts.push_back(hold_pieces[i].burst);
+            end
+          end
           hold_run++;
+          note_held_columns();
         end else if (hold_run > 0) begin
           end_hold(tb.cycle - 1);
         end
@@ -169,35 +201,76 @@ class bsl_fault_tests extends bsl_soak_tests;
     join_none
   endtask
 
+  // Keep the last column command on the DFI that can serve each held audio
+  // piece. A best-effort command to the same block moves it later, which
+  // only makes the check more lenient.
+  function void note_held_columns();
+    for (int c = 0; c < num_channels; c++) begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        dfi_cmd_t cmd;
+        cmd = tb.cmd[c][p];
+        if (!(cmd.cmd inside {CMD_RD, CMD_WR, CMD_MWR})) continue;
+        foreach (hold_pieces[i]) begin
+          if (hold_pieces[i].channel == c && hold_pieces[i].write == (cmd.cmd != CMD_RD) &&
+              cmd.cs[hold_pieces[i].rank] && int'(cmd.bank) == hold_pieces[i].bank &&
+              int'(cmd.col[9:5]) == hold_pieces[i].block)
+            hold_piece_last[i] = tb.cycle;
+        end
+      end
+    end
+  endfunction
+
+  // Count the held cycles after the last column command of the audio that
+  // the port held when the hold began. The guard ends the wait of a piece
+  // at its first column command, or at its response where it needs none.
+  // Audio of either channel counts, because the ports do not show which
+  // channel pays.
   function void end_hold(longint unsigned last_cycle);
+    longint unsigned issued;
+    issued = hold_start - 1;
+    foreach (hold_bursts[i]) begin
+      if (guard.burst_waiting(hold_bursts[i])) issued = last_cycle;
+      else if (guard.gone_cycle.exists(hold_bursts[i]) && guard.gone_cycle[hold_bursts[i]] > issued)
+        issued = guard.gone_cycle[hold_bursts[i]];
+    end
+    foreach (hold_piece_last[i])
+      if (hold_piece_last[i] > issued && hold_piece_last[i] <= last_cycle) issued = hold_piece_last[i];
     hold_count++;
     if (hold_run > hold_longest) hold_longest = hold_run;
-    if (hold_run > hold_bound(timing)) begin
-      hold_pending_length.push_back(hold_run);
-      hold_pending_end.push_back(last_cycle);
-      hold_pending_point.push_back(point_now);
-      hold_pending_refresh.push_back(hold_refresh_cycle);
-      hold_pending_bound.push_back(hold_bound(timing));
-    end
+    hold_pending_after.push_back((last_cycle > issued) ? int'(last_cycle - issued) : 0);
+    hold_pending_issued.push_back(issued);
+    hold_pending_length.push_back(hold_run);
+    hold_pending_end.push_back(last_cycle);
+    hold_pending_point.push_back(point_now);
+    hold_pending_refresh.push_back(hold_refresh_cycle);
+    hold_pending_bound.push_back(hold_bound(timing));
     hold_run = 0;
   endfunction
 
+  // Judge each hold once the cycles that mark a drain hold have passed
   function void judge_holds();
     while (hold_pending_length.size() != 0) begin
       if (hold_step_cycle + 2 >= hold_pending_end[0]) begin
-        hold_drain_exempt++;
-        note($sformatf("switch %s: port 0 held %0d cycles up to the end of the drain", switch_label,
-                       hold_pending_length[0]));
-      end else if (tb.cycle > hold_pending_end[0] + HOLD_STEP_CYCLES) begin
-        hold_over++;
-        if (hold_pending_length[0] > hold_over_longest) hold_over_longest = hold_pending_length[0];
-        check(0, $sformatf("switch %s: port 0 held %0d cycles in the payment at point %0d, bound %0d, up to cycle %0d, last refresh on the DFI in cycle %0d",
-                           switch_label, hold_pending_length[0], hold_pending_point[0], hold_pending_bound[0],
-                           hold_pending_end[0], hold_pending_refresh[0]));
+        if (hold_pending_after[0] > hold_pending_bound[0]) begin
+          hold_drain_exempt++;
+          note($sformatf("switch %s: port 0 held %0d cycles up to the end of the drain", switch_label,
+                         hold_pending_length[0]));
+        end
+      end else if (tb.cycle > hold_pending_end[0] + step_window(timing)) begin
+        if (hold_pending_after[0] > hold_after_longest) hold_after_longest = hold_pending_after[0];
+        if (hold_pending_after[0] > hold_pending_bound[0]) begin
+          hold_over++;
+          check(0, $sformatf("switch %s: port 0 held %0d cycles in the payment at point %0d up to cycle %0d, %0d after the last column command of its audio in cycle %0d, bound %0d, last refresh on the DFI in cycle %0d",
+                             switch_label, hold_pending_length[0], hold_pending_point[0], hold_pending_end[0],
+                             hold_pending_after[0], hold_pending_issued[0], hold_pending_bound[0],
+                             hold_pending_refresh[0]));
+        end
       end else begin
         break;
       end
       void'(hold_pending_length.pop_front());
+      void'(hold_pending_after.pop_front());
+      void'(hold_pending_issued.pop_front());
       void'(hold_pending_end.pop_front());
       void'(hold_pending_point.pop_front());
       void'(hold_pending_refresh.pop_front());
@@ -366,7 +439,8 @@ class bsl_fault_tests extends bsl_soak_tests;
       masters[p].max_reads = 4;
       masters[p].max_writes = 4;
     end
-    note($sformatf("reset set at every point, hold bound %0d cycles, audio %s", hold_bound(TIMING_DEFAULT),
+    note($sformatf("reset set at every point, hold bound %0d cycles after the held audio has issued, audio %s",
+                   hold_bound(TIMING_DEFAULT),
                    pay_audio_long ? "reads up to 32 beats" : "bursts up to 4 beats"));
     pay_traffic_start(base, 16384);
     for (int k = 0; k < PAY_SWITCHES; k++) begin
@@ -382,7 +456,8 @@ class bsl_fault_tests extends bsl_soak_tests;
     if (point_now != 0) run_switch(0, 0, 200000.0);
     note($sformatf("%0d holds of port 0 in switches, longest %0d cycles, %0d up to a drain end", hold_count,
                    hold_longest, hold_drain_exempt));
-    note($sformatf("%0d payment holds past the bound, longest %0d cycles", hold_over, hold_over_longest));
+    note($sformatf("%0d payment holds past the bound, longest payment hold %0d cycles after its audio, bound %0d",
+                   hold_over, hold_after_longest, hold_bound(TIMING_DEFAULT)));
     measure("payment holds of port 0 past the bound", real'(hold_over), "holds", "<=", 0.0);
   endtask
 
@@ -443,12 +518,23 @@ class bsl_fault_tests extends bsl_soak_tests;
   // PHY master window inside a switch
 
   // The PHY raises its master request as a switch from one point to another
-  // starts, and drops it 94 cycles of the point being left after the acknowledge
-  task test_master_switch(int from_point, int to_point);
+  // starts, and drops it a number of cycles of the point being left after
+  // the acknowledge. Inside a switch the window counts the divider of the
+  // point in force each cycle, so it is taken back with a WINDOW error in
+  // the first cycle whose count reaches PHY_MASTER.MAX.
+  task test_master_switch(int from_point, int to_point, int window_cycles);
     real window_ns;
     int grants_before;
+    int divider;
+    int ack_most;
+    bit overrun;
     logic [APB_DATA_W-1:0] status;
-    window_ns = real'(MASTER_WINDOW_CYCLES) * 3.125 * real'(1 << from_point);
+    logic [7:0] info;
+    logic [1:0] channel;
+    divider = 1 << from_point;
+    window_ns = real'(window_cycles) * 3.125 * real'(divider);
+    ack_most = ceil_div(int'(init_cfg.master_max), divider) + 1;
+    overrun = window_cycles * divider >= int'(init_cfg.master_max);
     switch_setup(0);
     phy_setup('1, 1000.0, 8'h00, 8'h00, 2000.0);
     watch_windows();
@@ -456,12 +542,13 @@ class bsl_fault_tests extends bsl_soak_tests;
     traffic_begin(4);
     run_switch(from_point, 0, 60000.0);
     repeat (2000) @(posedge tb.clk);
+    clear_irq(32'h1 << IRQ_WINDOW);
 
     // Start the switch and raise the request with the SWITCH_CTRL write
     grants_before = mstr_ack_rises;
     master_req_rise = 0;
-    note($sformatf("switch %0d->%0d with a PHY master request of %0d cycles (%0.1f ns) raised at its start",
-                   from_point, to_point, MASTER_WINDOW_CYCLES, window_ns));
+    note($sformatf("switch %0d->%0d with a PHY master request of %0d cycles (%0.1f ns, %0d at 320 MHz) raised at its start, MAX %0d",
+                   from_point, to_point, window_cycles, window_ns, window_cycles * divider, init_cfg.master_max));
     fork
       run_switch(to_point, 1, 60000.0);
       begin
@@ -479,14 +566,29 @@ class bsl_fault_tests extends bsl_soak_tests;
     drain(40000);
     if (point_now != 0) run_switch(0, 0, 60000.0);
 
-    // Check the window and the blackout
+    // Check the window, its error and the blackout
     note($sformatf("SWITCH_CTRL write ended in cycle %0d, PHY master request rose in cycle %0d", switch_write_cycle,
                    master_req_rise));
     check(mstr_ack_rises > grants_before, "PHY master window not granted in the switch");
-    note($sformatf("PHY master acknowledge from cycle %0d to %0d, %0d cycles", mstr_ack_rise, mstr_ack_fall,
-                   mstr_ack_fall - mstr_ack_rise));
+    note($sformatf("PHY master acknowledge from cycle %0d to %0d, %0d cycles, at most %0d", mstr_ack_rise,
+                   mstr_ack_fall, mstr_ack_fall - mstr_ack_rise, ack_most));
     reg_read(REG_IRQ_STATUS, status);
-    check(!status[IRQ_WINDOW], "WINDOW error raised by a window within PHY_MASTER.MAX");
+    if (overrun) begin
+      check(status[IRQ_WINDOW], $sformatf("no WINDOW error for a window of %0d cycles at 320 MHz, MAX %0d",
+                                          window_cycles * divider, init_cfg.master_max));
+      read_error_info(ERR_SOURCE_WINDOW, info, channel);
+      note($sformatf("WINDOW capture: channel %0d, window %0d", channel, info));
+      check(channel == 2'd0 && info == 8'd2, $sformatf(
+            "WINDOW capture names channel %0d window %0d, expected channel 0 window 2 (PHY master)", channel, info));
+      check(mstr_ack_fall - mstr_ack_rise == longint'(ack_most), $sformatf(
+            "PHY master acknowledge high for %0d cycles, expected %0d", mstr_ack_fall - mstr_ack_rise, ack_most));
+    end else begin
+      check(!status[IRQ_WINDOW], $sformatf("WINDOW error raised by a window of %0d cycles at 320 MHz, MAX %0d",
+                                           window_cycles * divider, init_cfg.master_max));
+      check(mstr_ack_fall - mstr_ack_rise <= longint'(ack_most), $sformatf(
+            "PHY master acknowledge high for %0d cycles, at most %0d", mstr_ack_fall - mstr_ack_rise, ack_most));
+    end
+    clear_irq(32'h1 << IRQ_WINDOW);
     check(blackout_last_ns >= 0.0, "no blackout measured for the switch");
     note($sformatf("blackout of the switch %0d->%0d with the window: %0.3f us", from_point, to_point,
                    blackout_last_ns / 1000.0));
