@@ -163,11 +163,9 @@ Known failures:
 - `top_maint_ctrlupd_audio_late_small` in the coverage simulator only: it held an audio read 165 cycles during the late payment of a forced controller update (129 cycles in the simulator); see the audio budget line below.
 - The kept seed `top_ref_reset_switch_audio_hold_large` in the coverage simulator only: after reference resets the audio guard flags a limit-class REFPB decided 5 ns before its lead, for the same reason as `top_ref_reset_switch_refresh_limit_small`.
 - The kept seed `top_ref_reset_switch_refresh_limit_small` is marked as failing in the simulator only, because the coverage simulator runs another stream from the same seed.
-- `top_fault_ref_miss_traffic_small` and `_large`: a rank in refresh miss takes its REFABs back to back, one per tRFCab, above every queue entry, so only 3 of 20 and 6 of 40 short bursts complete within 40,000 cycles at 40 MHz.
 - `top_fault_lat_saturated_small` and `_large`: the worst read latency saturates at 65,535 cycles but does not set its bit in CNT_STATUS.SATURATED.
-- `top_fault_pay_hold_small` and `_large`, `top_fault_pay_hold_audio32_small` and `_large`: with the reset timing set at 40 MHz a switch payment holds the real-time port past its 219-cycle bound (227, 266 and 240 cycles) and the switch unit's hold assertion fires. In the large build with short audio bursts a payment REFAB is decided while accepted audio waits on its rank, which the audio guard flags.
+- `top_fault_pay_hold_large`: the audio guard keeps an audio read piece that is served from a queued write waiting until its last R beat, so it flags a payment REFAB decided after the read's last column command while that beat waits behind an older read of the same ID. The port holds stay within their bound.
 - `top_fault_pullin_write_small` and `_large`: a REF_LIMITS write that lowers PULLIN_LIMIT below the credit already taken fires the refresh unit's pull-in assertion, although no later refresh passes the new limit.
-- `top_fault_master_switch_40_small` and `_large`, `top_fault_master_switch_80_small` and `_large`: a PHY master window granted in a switch may last PHY_MASTER.MAX cycles of the point being left, and the blackout reaches 5.4 us from 40 MHz and 4.5 us from 80 MHz against 4 us.
 
 Refresh, switch and PHY windows:
 
