@@ -125,7 +125,11 @@ before the audio request arrived is not flagged. A write block counts once a
 beat with a strobe set has arrived for it, and a block that no such beat
 addresses stops waiting at the write's last beat. A read forwarded from a
 queued write takes no RD and stops waiting at its last R beat, and a write
-answered with an error stops at its B. A burst that the reference model
+answered with an error stops at its B. A command that passes waiting blocks
+fails the test once one of those blocks gets its column command. If every
+one of them stops waiting without a column command, the command is not
+flagged, because the request had then stopped waiting at its last column
+command before. A burst that the reference model
 expects the port to refuse (an SLVERR or DECERR burst, such as an INCR
 burst that crosses a 4 KB boundary) makes no DRAM access, so it never
 waits.

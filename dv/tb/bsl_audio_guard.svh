@@ -8,6 +8,13 @@ class bsl_audio_guard_write;
   bit              strobed[$];
 endclass
 
+// A flagged command and the audio pieces that it passed
+class bsl_audio_guard_flag;
+  string           text;
+  int              burst[$];
+  int              block[$];
+endclass
+
 // Flags a refresh, MRR, ZQ step or self-refresh entry that is decided on the
 // bank or rank of a waiting audio request while the device model still has
 // more than the lead left before the postponement limit. An audio request
@@ -18,8 +25,10 @@ endclass
 // completes without a column command (forwarded from a queued write) and a
 // write answered with an error stop waiting at their response. A burst that
 // the port refuses (its expected response is an error) takes no column
-// command and never waits. A refresh decided while a PHY update or PHY
-// master request of its channel has waited its response time without a
+// command and never waits. A command that passes waiting pieces is flagged
+// once one of them gets its column command, and dropped if all of them end
+// without one, because the request then stopped waiting at its last column
+// command before. A refresh decided while a PHY update or PHY master request of its channel has waited its response time without a
 // grant is the window's late payment, which may pass audio. So is a refresh
 // decided once a controller update can have been forced and has waited its
 // response time since, that is two intervals less a tick after the last
@@ -129,6 +138,9 @@ class bsl_audio_guard;
 
   int                flagged;
   int                judged;
+  int                shown;
+  int                unserved_passed;
+  bsl_audio_guard_flag flags_open[$];
 
   // Most time left beyond the lead of a refresh judged at the limit lead,
   // and its cycle
@@ -250,6 +262,8 @@ class bsl_audio_guard;
   endfunction
 
   function void clear();
+    foreach (flags_open[f]) raise_flag(flags_open[f], "and a reset came before its block issued");
+    flags_open.delete();
     waiting.delete();
     read_bursts.delete();
     write_bursts.delete();
@@ -630,7 +644,7 @@ class bsl_audio_guard;
   // Blocks that no beat with a strobe addressed take no column command
   function void write_complete(bsl_audio_guard_write w);
     for (int i = waiting.size() - 1; i >= 0; i--) begin
-      if (waiting[i].burst == w.burst && !waiting[i].strobed) remove_piece(i);
+      if (waiting[i].burst == w.burst && !waiting[i].strobed) remove_piece(i, 0);
     end
   endfunction
 
@@ -669,12 +683,48 @@ class bsl_audio_guard;
   endfunction
 
   function void drop_burst(int burst);
-    for (int i = waiting.size() - 1; i >= 0; i--) if (waiting[i].burst == burst) remove_piece(i);
+    for (int i = waiting.size() - 1; i >= 0; i--) if (waiting[i].burst == burst) remove_piece(i, 0);
   endfunction
 
-  function void remove_piece(int index);
+  function void remove_piece(int index, bit by_command);
+    settle_flags(waiting[index].burst, waiting[index].block, by_command);
     gone_cycle[waiting[index].burst] = tb.cycle;
     waiting.delete(index);
+  endfunction
+
+  function void raise_flag(bsl_audio_guard_flag flag, string why);
+    shown++;
+    if (shown <= shown_max) $error("%s, %s", flag.text, why);
+  endfunction
+
+  // Raise the flags of a piece that gets its column command, and take the
+  // piece off the others
+  function void settle_flags(int burst, int block, bit by_command);
+    for (int f = flags_open.size() - 1; f >= 0; f--) begin
+      bsl_audio_guard_flag flag;
+      bit raised;
+      flag = flags_open[f];
+      raised = 0;
+      for (int k = flag.burst.size() - 1; k >= 0; k--) begin
+        if (flag.burst[k] != burst || flag.block[k] != block) continue;
+        if (by_command) begin
+          raise_flag(flag, $sformatf("and its block issued in cycle %0d", tb.cycle));
+          raised = 1;
+          break;
+        end
+        flag.burst.delete(k);
+        flag.block.delete(k);
+      end
+      if (raised) begin
+        flags_open.delete(f);
+      end else if (flag.burst.size() == 0) begin
+        flagged--;
+        unserved_passed++;
+        if (verbose) $display("guard: cycle %0d: no passed piece took a column command, dropped: %s", tb.cycle,
+                              flag.text);
+        flags_open.delete(f);
+      end
+    end
   endfunction
 
   function bit burst_waiting(int burst);
@@ -754,7 +804,7 @@ class bsl_audio_guard;
           int'(cmd.col[9:5]) == waiting[i].block) begin
         if (verbose) $display("guard: cycle %0d: %s retires burst %0d block %0d", tb.cycle, cmd.cmd.name(),
                               waiting[i].burst, waiting[i].block);
-        remove_piece(i);
+        remove_piece(i, 1);
       end
     end
   endfunction
@@ -795,6 +845,7 @@ class bsl_audio_guard;
 
   function void judge(int channel, dfi_cmd_t cmd, longint unsigned decided, int slot);
     bit counted;
+    bsl_audio_guard_flag flag;
     counted = 0;
     foreach (waiting[i]) begin
       piece_t p;
@@ -805,6 +856,11 @@ class bsl_audio_guard;
       counted = 1;
       note_margins(channel, cmd, decided, slot, p.rank);
       if (left_ns[slot][channel][p.rank] > lead_ns(slot, channel, p.rank)) begin
+        if (flag != null) begin
+          flag.burst.push_back(p.burst);
+          flag.block.push_back(p.block);
+          continue;
+        end
         if (window_late(channel, cmd.cmd, decided) ||
             ctrlupd_late(channel, cmd.cmd, tb.now_ns - 3.125 * real'((1 << point) * DECISION_TO_DFI))) begin
           late_passed++;
@@ -841,15 +897,16 @@ class bsl_audio_guard;
           return;
         end
         flagged++;
-        if (flagged <= shown_max) begin
-          $error("cycle %0d: %s to channel %0d rank %0d bank %0d decided in cycle %0d (%s), while the audio %s accepted in cycle %0d waits on bank %0d, %0.1f ns before the limit, lead time %0.1f ns",
-                 tb.cycle, cmd.cmd.name(), channel, p.rank, cmd.bank, decided, source_of(channel, cmd, slot),
-                 p.write ? "write" : "read", p.arrival, p.bank, left_ns[slot][channel][p.rank],
-                 lead_ns(slot, channel, p.rank));
-        end
-        return;
+        flag = new();
+        flag.text = $sformatf("cycle %0d: %s to channel %0d rank %0d bank %0d decided in cycle %0d (%s), while the audio %s accepted in cycle %0d waits on bank %0d, %0.1f ns before the limit, lead time %0.1f ns",
+                              tb.cycle, cmd.cmd.name(), channel, p.rank, cmd.bank, decided,
+                              source_of(channel, cmd, slot), p.write ? "write" : "read", p.arrival, p.bank,
+                              left_ns[slot][channel][p.rank], lead_ns(slot, channel, p.rank));
+        flag.burst.push_back(p.burst);
+        flag.block.push_back(p.block);
       end
     end
+    if (flag != null) flags_open.push_back(flag);
   endfunction
 
   function void sample();
@@ -896,6 +953,11 @@ class bsl_audio_guard;
   endfunction
 
   function void report(string test_name);
+    foreach (flags_open[f]) raise_flag(flags_open[f], "and its block had not issued at the end");
+    flags_open.delete();
+    if (unserved_passed > 0)
+      $display("[%0d] %s: audio guard: %0d commands passed only audio pieces that then ended without a column command",
+               tb.cycle, test_name, unserved_passed);
     $display("[%0d] %s: audio guard judged %0d maintenance commands beside waiting audio, %0d flagged, %0d late window payments, %0d late polls, %0d polls in refresh miss, %0d late ZQ steps, %0d refreshes at the late lead",
              tb.cycle, test_name, judged, flagged, late_passed, late_polls, miss_polls, late_zq,
              late_window_passed);

@@ -164,7 +164,6 @@ Known failures:
 - The kept seed `top_ref_reset_switch_audio_hold_large` in the coverage simulator only: after reference resets the audio guard flags a limit-class REFPB decided 5 ns before its lead, for the same reason as `top_ref_reset_switch_refresh_limit_small`.
 - The kept seed `top_ref_reset_switch_refresh_limit_small` is marked as failing in the simulator only, because the coverage simulator runs another stream from the same seed.
 - `top_fault_lat_saturated_small` and `_large`: the worst read latency saturates at 65,535 cycles but does not set its bit in CNT_STATUS.SATURATED.
-- `top_fault_pay_hold_large`: the audio guard keeps an audio read piece that is served from a queued write waiting until its last R beat, so it flags a payment REFAB decided after the read's last column command while that beat waits behind an older read of the same ID. The port holds stay within their bound.
 - `top_fault_pullin_write_small` and `_large`: a REF_LIMITS write that lowers PULLIN_LIMIT below the credit already taken fires the refresh unit's pull-in assertion, although no later refresh passes the new limit.
 
 Refresh, switch and PHY windows:
