@@ -2142,6 +2142,10 @@ Each kept test checks what its test checks.
      - a rank owing one per-bank refresh over its postponement limit, by
        the device model's count, after switches whose clock stretch falls
        inside a reference reset
+   * - ``top_fault_pay_hold_overrun_large``
+     - ``top_fault_pay_hold_large``, seed 906
+     - a hold of the real-time port in a switch payment at 80 MHz that
+       lasts past its bound after the audio it held has issued
 
 Measurements
 ------------
