@@ -71,6 +71,14 @@ command already decided. The settings that behave otherwise are listed here.
      - A calibration that is waiting is withdrawn, and one whose ZQSTART has
        been decided gets no ZQLATCH. The interval starts from 0 when you set
        the bit again.
+   * - REF_LIMITS
+     - A refresh presented in the first cycle after the write was built
+       under the old limits and can still be decided in that cycle. From
+       the next cycle, a refresh that would leave its rank less than one
+       unit inside the new PULLIN_LIMIT is withdrawn. The limit class takes
+       a new POSTPONE_LIMIT a cycle later than the other settings. A debt
+       or credit that the write leaves outside the new limits returns by
+       time or by refresh at the limit class.
    * - POWER_CTRL enables cleared
      - No rank enters the state from then on. A rank that is already in
        power-down or self-refresh stays there until work wakes it.
@@ -2184,8 +2192,11 @@ also clears them, and close with CNT_CTRL.STOP. You read a snapshot, which
 CNT_CTRL.SNAPSHOT copies from every counter in one cycle, so the values you
 read belong together. The snapshot is taken at the end of the write, while
 the window is open or after it is closed. Every counter saturates at its
-largest value and sets its bit in CNT_STATUS.SATURATED, which the snapshot
-also copies.
+largest value, and a counter that reaches it sets its bit in
+CNT_STATUS.SATURATED, which the snapshot also copies. A burst that takes
+65,535 cycles or more counts as 65,535 cycles, so it sets the bit through the
+worst latency. A refused burst of more than 8,191 bytes counts as 8,191 bytes
+and also sets the bit.
 
 .. list-table::
    :header-rows: 1
