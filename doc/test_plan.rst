@@ -2098,9 +2098,9 @@ accounting, and are written from the ports and the registers alone.
        with the reset set) after the last DFI column command that can serve
        the audio bursts that port 0 had accepted when the run began, on
        either channel. A read piece that needs no column command counts at
-       its last R beat. A run followed by a PREA, an SRE or the clock
-       request within the close of the banks and 8 cycles counts as a drain
-       hold and is not judged
+       its last R beat. A run that ends within 2 cycles of the switch
+       leaving the drain (STEP 2 in SWITCH_STATUS) counts as a drain hold,
+       and neither it nor a run that the clock step cuts short is judged
    * - ``top_fault_pay_hold_audio32``
      - as ``top_fault_pay_hold``, with audio reads of 1 to 32 beats
      - as ``top_fault_pay_hold``
@@ -2168,8 +2168,10 @@ Each kept test checks what its test checks.
        inside a reference reset
    * - ``top_fault_pay_hold_overrun_large``
      - ``top_fault_pay_hold_large``, seed 906
-     - a hold of the real-time port in a switch payment at 80 MHz that
-       lasts past its bound after the audio it held has issued
+     - a hold of the real-time port that starts in the drain at 80 MHz and
+       lasts to its end, 193 cycles after the audio it held has issued,
+       after which the switch goes from the precharge back to the payment
+       with no PREA, SRE or clock request
 
 Measurements
 ------------

@@ -123,8 +123,9 @@ interface bsl_tb_if #(
   logic            [MAX_CHANNELS-1:0]                ctrlupd_req;
   logic            [MAX_CHANNELS-1:0]                dram_reset_n;
 
-  // Switch payment and a queued write with a read that waits for it
+  // Switch payment and step, and a queued write with a read that waits for it
   logic                                              pay_switch;
+  logic            [3:0]                             switch_step;
   logic            [MAX_CHANNELS-1:0]                raw_queued;
 
   // Maintenance requests of the refresh and power units, and their acknowledges

@@ -197,6 +197,7 @@ module tb_top
 
 `ifdef BSL_RTL_PROBES
   assign tb_if.pay_switch = u_dut.freq_pay_refresh;
+  assign tb_if.switch_step = u_dut.freq_status.step;
   assign tb_if.refresh_cand = u_dut.g_chan[0].u_channel.u_refresh.rank_cand;
 
   for (genvar r = 0; r < MAX_RANKS; r++) begin : g_round_probe
@@ -275,6 +276,7 @@ module tb_top
   end
 `else
   assign tb_if.pay_switch = 1'b0;
+  assign tb_if.switch_step = '0;
   assign raw_queued = '0;
   assign tb_if.refresh_req = '0;
   assign tb_if.refresh_ack = '0;

@@ -25,9 +25,10 @@ class bsl_fault_tests extends bsl_soak_tests;
   // Register stages of the hold after the refresh is decided
   localparam int HOLD_STAGE_CYCLES = 4;
 
-  // Cycles after a hold, beyond the close of the banks, in which the
-  // switch's PREA, SRE or clock request marks a drain hold
-  localparam int HOLD_STEP_CYCLES = 8;
+  // SWITCH_STATUS.STEP of the drain, and the cycles between the end of
+  // the drain and the port's readies
+  localparam logic [3:0] SWITCH_STEP_DRAIN = 4'd2;
+  localparam int HOLD_DRAIN_CYCLES = 2;
 
   // PHY master windows inside a switch, in cycles of the point being left.
   // Eight cycles at 40 MHz count 64 against the reset MAX of 96.
@@ -47,7 +48,9 @@ class bsl_fault_tests extends bsl_soak_tests;
   int              hold_count;
   int              hold_over;
   int              hold_drain_exempt;
-  longint unsigned hold_step_cycle;
+  bit              drain_step;
+  longint unsigned hold_drain_end;
+  longint unsigned hold_clock_step;
   longint unsigned hold_refresh_cycle;
   longint unsigned hold_pending_refresh[$];
   int              hold_pending_length[$];
@@ -84,11 +87,6 @@ class bsl_fault_tests extends bsl_soak_tests;
     close = most(most(int'(t.ras), int'(t.wr) + 8), int'(t.rtp) + 8) + most(int'(t.rpab), int'(t.rppb));
     refresh = most(most(int'(t.rfcab), int'(t.rfcpb)), int'(t.pbr2pbr));
     return ceil_div(close + refresh, 4) + HOLD_STAGE_CYCLES;
-  endfunction
-
-  // Cycles from the end of a drain hold to the clock request, which closes every bank first
-  function int step_window(timing_t t);
-    return ceil_div(most(most(int'(t.ras), int'(t.wr) + 8), int'(t.rtp) + 8) + int'(t.rpab), 4) + HOLD_STEP_CYCLES;
   endfunction
 
   function int most(int a, int b);
@@ -161,11 +159,12 @@ class bsl_fault_tests extends bsl_soak_tests;
   // Time every run of cycles in which port 0 has AWREADY and ARREADY both
   // low while a switch runs and before its clock step, and keep the audio
   // bursts that the port had accepted when it began. A hold that starts in
-  // the drain lasts until the drain ends, which the switch's PREA, SRE or
-  // clock request follows once the banks are closed, so a run followed by
-  // one of them within step_window() is taken as a drain hold. Any other
-  // run that lasts past the bound after its audio has issued is a payment
-  // hold past its bound.
+  // the drain lasts until the drain ends, so a run that ends as STEP leaves
+  // the drain is a drain hold. The end of the drain is taken from STEP,
+  // because the switch can go back to the payment from the precharge with
+  // no PREA, SRE or clock request to mark it. A run that the clock step cuts
+  // short is not judged. Any other run that lasts past the bound after its
+  // audio has issued is a payment hold past its bound.
   task watch_holds();
     if (hold_watching) return;
     hold_watching = 1;
@@ -175,9 +174,10 @@ class bsl_fault_tests extends bsl_soak_tests;
         @(posedge tb.clk);
         for (int c = 0; c < num_channels; c++)
           for (int p = 0; p < NUM_PHASES; p++)
-            if (tb.cmd[c][p].cmd inside {CMD_PREA, CMD_SRE}) hold_step_cycle = tb.cycle;
-            else if (tb.cmd[c][p].cmd inside {CMD_REFAB, CMD_REFPB}) hold_refresh_cycle = tb.cycle;
-        if (after_stretch || tb.clkgen_busy) hold_step_cycle = tb.cycle;
+            if (tb.cmd[c][p].cmd inside {CMD_REFAB, CMD_REFPB}) hold_refresh_cycle = tb.cycle;
+        if (drain_step && tb.switch_step != SWITCH_STEP_DRAIN) hold_drain_end = tb.cycle;
+        drain_step = tb.switch_step == SWITCH_STEP_DRAIN;
+        if (after_stretch || tb.clkgen_busy) hold_clock_step = tb.cycle;
         held = switch_running && !after_stretch && masters[0].vif.aw_ready === 1'b0 &&
             masters[0].vif.ar_ready === 1'b0;
         if (held) begin
@@ -250,13 +250,17 @@ class bsl_fault_tests extends bsl_soak_tests;
   // Judge each hold once the cycles that mark a drain hold have passed
   function void judge_holds();
     while (hold_pending_length.size() != 0) begin
-      if (hold_step_cycle + 2 >= hold_pending_end[0]) begin
+      if (hold_drain_end + HOLD_DRAIN_CYCLES >= hold_pending_end[0]) begin
         if (hold_pending_after[0] > hold_pending_bound[0]) begin
           hold_drain_exempt++;
           note($sformatf("switch %s: port 0 held %0d cycles up to the end of the drain", switch_label,
                          hold_pending_length[0]));
         end
-      end else if (tb.cycle > hold_pending_end[0] + step_window(timing)) begin
+      end else if (hold_clock_step + HOLD_DRAIN_CYCLES >= hold_pending_end[0]) begin
+        if (hold_pending_after[0] > hold_pending_bound[0])
+          note($sformatf("switch %s: port 0 held %0d cycles up to the clock step", switch_label,
+                         hold_pending_length[0]));
+      end else if (tb.cycle > hold_pending_end[0] + HOLD_DRAIN_CYCLES) begin
         if (hold_pending_after[0] > hold_after_longest) hold_after_longest = hold_pending_after[0];
         if (hold_pending_after[0] > hold_pending_bound[0]) begin
           hold_over++;

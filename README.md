@@ -163,7 +163,6 @@ Known failures:
 - `top_maint_ctrlupd_audio_late_small` in the coverage simulator only: it held an audio read 165 cycles during the late payment of a forced controller update (129 cycles in the simulator); see the audio budget line below.
 - The kept seed `top_ref_reset_switch_audio_hold_large` in the coverage simulator only: after reference resets the audio guard flags a limit-class REFPB decided 5 ns before its lead, for the same reason as `top_ref_reset_switch_refresh_limit_small`.
 - The kept seed `top_ref_reset_switch_refresh_limit_small` is marked as failing in the simulator only, because the coverage simulator runs another stream from the same seed.
-- The kept seed `top_fault_pay_hold_overrun_large`: in a switch from 80 MHz through self-refresh the real-time port stays held 193 cycles after the last column command of the audio it held (all on rank 0 of channel 1), against the 114 cycles that the interface states, while REFABs and REFPBs of both channels, most on ranks that no audio addresses, are paid. It is marked as failing in the simulator only, because the coverage simulator can run another stream from the same seed.
 
 Refresh, switch and PHY windows:
 
