@@ -170,6 +170,9 @@ Refresh, switch and PHY windows:
 - A hold of the real-time port in a switch payment has no bound in cycles of its own, because it lasts until the audio that the port already holds has issued. Audio bursts larger than the queue reserve and an all-bank refresh at its limit ahead of that audio make it long (258 cycles in `top_switch_bursts_audio_hold_small`, 246 in `top_switch_bursts_large`), and an audio master that holds RREADY low or sends write data late keeps it for as long as it does so. The switch unit asserts only the part after that audio, 114 cycles with the reset set.
 - In all-bank mode `SWITCH_THRESHOLD + PULLIN_LIMIT` must be 8 or more, a programming rule that the hardware does not check. Below it, a rank above the threshold but short of a whole REFAB makes no request until its debt grows, up to seven units (3.4 us at 1x); `top_sw_accept_cycle_*` shows this as 252 cycles from request to REFAB at 320 MHz. The all-bank margin of the blackout rule (`postpone_limit + pullin_limit`, plus 7 in all-bank mode) was found by reading and has no test.
 - A refresh presented in the first cycle after a REF_LIMITS write that lowers `PULLIN_LIMIT` was built under the old limit and can still be decided in that cycle, so that one decision can take the credit up to the old limit. Withdrawing it in that cycle would put the limit compare on the scheduler's decision path (`refresh_limit_write_held` covers the withdrawal from the next cycle).
+- A hold of the real-time port that starts once admission has stopped for the drain lasts until the drain ends, which has no bound in cycles: such holds reached 458 cycles in `top_fault_pay_hold_audio32_small` and 440 in `top_fault_pay_hold_large`, and the port-level check of those tests does not judge them. Its check of payment holds is also lenient, because the ports do not show which channel pays, so audio and best-effort column commands of either channel can move its reference point later.
+- The switch figures hold only for timing sets that give each constraint at most its nominal nanoseconds (interface specification). With the reset set left in every point's slot (eight times the nominal nanoseconds at 40 MHz) a switch from 40 MHz took up to 88 us from request to release (`top_fault_pay_hold_audio32_small`), far over the audio FIFO's 10 us.
+- A PHY update or controller update window granted just before a switch request counts controller cycles of the point being left, so if no queued command follows it, the rest of it adds up to `UPDATE_MAX + 1` cycles to the blackout, 0.53 us at 40 MHz with the reset value (by reasoning, no test). The switch unit's budget leaves 0.35 us for a PHY master window and MRW waits, of which the reset PHY_MASTER.MAX takes up to 0.33 us, and the switch from 80 MHz to 40 MHz through self-refresh with such a window measured 3.9 us.
 - Each REFAB of a switch payment that audio blocks holds the real-time port once (about 0.7 us at 40 MHz), because the other rank's drain-class REFAB ends the channel's blocked report.
 - The grant bound of a late PHY window paid by REFAB needs the ranks' REFAB spacing below eight units, a programming rule that the hardware does not check.
 - The audio budget with one update window stays within 150 cycles only while the drain and `UPDATE_MAX` add up to at most 35 cycles, and the reset values allow 27 and 20: `top_audio_window_320_small` measured 144 cycles in the coverage simulator with 12 audio reads outstanding, and `top_maint_ctrlupd_audio_late_small` 165 cycles there.
@@ -183,6 +186,7 @@ Refresh, switch and PHY windows:
 - While a limit-class MRR waits, every column command of the queue is held, audio included, which adds up to the rank switch spacing or the forward hold still running (at most 27 cycles) to the reads it passes (by reasoning; no audio latency figure changed).
 - Late items hold the late window one at a time, so a late item can also wait while up to two other items hold it, each for 1,024 ticks plus its own decision time.
 - The MR4 poll of a rank in refresh miss reaches the limit class only after 1,024 open ticks (42 us) in the late window, and later while other late items hold the window, so a refresh miss lasts that much longer. While a rank is in refresh miss, its refreshes give way to a limit-class refresh of the other rank, and a late item holds the all-bank late lead.
+- A rank in refresh miss rests for two tRFCab after each REFAB, so it gets at most about half the REFABs that back-to-back refresh would give (one per `2 * ceil(rfcab / 4)` cycles plus a decision), while queue work gets the rank for at least one tRFCab in each rest. A postponed-class REFAB that finds the rank idle during the rest starts a new rest, so a request that arrives just after it waits up to one tRFCab. During a rest the poll in refresh miss can go at the drain class before it is late.
 - The self-refresh entry hold keeps the limit lead, so a rank that leaves self-refresh while a late item holds the late window can be short of time for its first refresh by up to the late lead less the limit lead (by reasoning, no test).
 - A stream of audio-class forwarded reads holds back every DRAM read, and every MRR below the limit class, for as long as it lasts, and an MRR at background or postponed class stops no forwarded read, so it waits through a stream of them until the refresh unit escalates it (found by reading, no test).
 - The poll bounds of the specification do not count the forward hold, which can add up to 27 cycles.
@@ -200,6 +204,7 @@ Refresh, switch and PHY windows:
 - A PHY window is granted no earlier than 12 cycles into its drain, because the power unit reports no status for an exit it requested before the pause.
 - A read of either half of a write sent as two BL16 commands waits a cycle or two for the second half's data too.
 - Audio priority passes along a dependency chain one link per cycle.
+- The reference-time tests tear the crossing word in one pattern only (Gray bit 3 ahead of the others, from the count 48), and no formal check covers the crossing.
 - The reference crossing rejects a step above 15 ticks (0.61 us); the reference-time tests stretch the clock by 0.25 us only.
 - No test checks the AXI outstanding limits: 32 reads, and 16 writes plus three held at the address stage.
 - `top_sw_hold_run` checks each hold of the real-time port against 150 cycles plus the close and four cycles, stricter than the specification's bound, and counts a drain hold that now lasts to the end of the drain, so another seed could fail it.
