@@ -1206,19 +1206,36 @@ run in all-bank mode at 40 MHz with ``rfcab`` of 300 tCK, which no mode
 keeps pace with at 4x, and a scheduler model that also holds every command
 to a rank for ``rfcab`` after its REFAB. Every rank goes to 4x and past its
 postponement limit, where a limit-class REFAB follows each rest. The
-temperature then falls, once without audio and once with audio pending in
-almost every cycle. The tests time each poll of a rank in refresh miss in
+temperature then falls three times: without audio, with audio pending in
+almost every cycle, and with audio while the scheduler model decides every
+limit-class request in the longest time (``c`` cycles, and ``c + F`` for an
+MRR), so that other requests are decided while a late poll waits. The
+tests time each poll of a rank in refresh miss in
 ticks from the cycle in which its interval, counted from the settings, makes
 it due, and check that it is not at ``MPRI_DRAIN`` before it has been due
 for ``escalate_wait`` ticks nor at ``MPRI_LIMIT`` before 1,024 ticks, that
 it is decided within 1,024 ticks plus ``d``, plus
 1,024 ticks and ``d`` for each other late item that can hold the late window
 first, where ``d`` is ``(R + 1) * (ceil(rfcab / 4) + 2) + 4`` cycles of the
-most ticks per cycle, and that every rank is back at 1x within as many
+most ticks per cycle (``(R + 1) * (c + F)`` cycles more in the third round),
+and that every rank is back at 1x within as many
 cycles as four times the poll interval and that bound in ticks, divided by
 the most ticks per cycle. They leave out the debt, class and readiness
 checks of the other tests, because a rank in refresh miss passes its
 limit.
+
+Two checks of the turn run in every test of this testbench. From the
+cycle after a poll is first late and open until it is decided, a request
+at ``MPRI_LIMIT`` must be presented in every cycle, whatever the audio.
+The testbench takes the lateness from the unit, because its model does not
+follow the late window. After a limit-class refresh, or the poll of a rank
+in refresh miss, a rank that asks at the limit class (past its lead, out
+of self-refresh and out of a rest) must be decided before the next
+limit-class refresh of the same rank if it still asks then, unless the
+waiting rank is in refresh miss and the other keeps pace. The first check
+fails on an RTL that leaves a late poll out of the choice made in an
+acknowledge cycle while audio is on its way, and the second on one that
+never passes the turn on.
 
 ``refresh_miss_lead`` runs two ranks in all-bank mode at 40 MHz with
 ``rfcab`` of 160 tCK and reference ticks at the real rate of the point.

@@ -105,6 +105,8 @@ module tb_refresh
   // Decide a late item, and the next limit refresh of each rank after it,
   // as late as the specification allows
   bit          slow_late;
+  // Decide every limit-class request as late as the specification allows
+  bit          slow_limit;
   logic [MAX_RANKS-1:0] slow_ranks;
   maint_req_t  prev_req_q;
   bit          prev_ack_q;
@@ -758,7 +760,9 @@ module tb_refresh
   function automatic int slow_cycles(maint_req_t r);
     int rank;
     rank = lowest_rank(r.cs);
-    if (!slow_late || !r.valid || r.prio != MPRI_LIMIT) return 0;
+    if (!r.valid || r.prio != MPRI_LIMIT) return 0;
+    if (slow_limit) return (r.cmd == CMD_MRR) ? limit_cycles() + slot_cycles() : limit_cycles();
+    if (!slow_late) return 0;
     if (r.cmd == CMD_MRR) return limit_cycles() + slot_cycles();
     if (r.cmd == CMD_ZQSTART || r.cmd == CMD_ZQLATCH) return limit_cycles();
     if (rank >= 0 && slow_ranks[rank]) return limit_cycles();
@@ -771,7 +775,7 @@ module tb_refresh
 
   always_comb begin
     if (newly_presented()) slow_block = slow_cycles(req) > 0;
-    else slow_block = slow_late && req.valid && slow_left > 0;
+    else slow_block = (slow_late || slow_limit) && req.valid && slow_left > 0;
   end
 
   // Update the hold with nonblocking assignments, because the acknowledge
@@ -917,6 +921,46 @@ module tb_refresh
     return rank >= 0 && rank < MAX_RANKS && over_limit[rank] && cycle <= over_cycle + 2;
   endfunction
 
+  // A rank asks at the limit class in the cycle that builds the next request
+  function automatic bit asks_limit(int rank);
+    return cfg.enable && !built_sr[rank] && !built_rest[rank]
+        && past_lead(built_debt[rank], built_acc[rank], built_shift[rank])
+        && built_debt[rank] - refresh_pay() >= 1 - built_pullin;
+  endfunction
+
+  // Pass the turn on after a limit-class refresh or the poll of a rank in
+  // refresh miss. A rank that asks at the limit class then, and still asks
+  // when the same rank's next limit-class refresh is decided, has been
+  // passed over. A rank in refresh miss gives way to a rank that keeps pace.
+  logic [MAX_RANKS-1:0] turn_owed;
+  int          turn_rank;
+  int          turn_passes;
+
+  task automatic check_turn();
+    int rank;
+    rank = lowest_rank(req.cs);
+    if (rank < 0 || rank >= NUM_RANKS) return;
+    if (is_refresh(req) && req.prio == MPRI_LIMIT && rank == turn_rank) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (turn_owed[r] && asks_limit(r)) begin
+          fail($sformatf("limit %s of rank %0d again while rank %0d waits at the limit class",
+                         req.cmd.name(), rank, r));
+        end
+      end
+    end
+    if (is_refresh(req)) turn_owed[rank] = 1'b0;
+    if (req.prio == MPRI_LIMIT && (is_refresh(req) || (req.cmd == CMD_MRR && in_miss(rank)))) begin
+      turn_rank = rank;
+      turn_owed = '0;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (r != rank && asks_limit(r) && !(in_miss(r) && !in_miss(rank))) begin
+          turn_owed[r] = 1'b1;
+          turn_passes++;
+        end
+      end
+    end
+  endtask
+
   // Check the request on o_req against the state of the cycle that built it
   task automatic check_request();
     int rank;
@@ -1057,6 +1101,8 @@ module tb_refresh
         rest_left[r] = 0;
         built_rest[r] = 1'b0;
       end
+      turn_owed = '0;
+      turn_rank = -1;
     end else begin
       decided_pullin = most(int'(cfg.pullin_limit), built_pullin);
       if (model_on) check_request();
@@ -1155,6 +1201,7 @@ module tb_refresh
       switch_seen_req = req;
       switch_seen_ack = ack;
       pay_switch_q = pay_switch;
+      if (ack) check_turn();
       if (ack) take_command(req);
 
       // Start the rest of a rank in refresh miss at its REFAB
@@ -1223,6 +1270,36 @@ module tb_refresh
       if (err_range.valid) range_seen++;
       if (quiet_ticks > 0) quiet_ticks--;
     end
+  end
+
+  // Keep a late poll presented. From the first cycle in which a poll is late
+  // and open it is requested at the limit class and never held back for
+  // audio, so a limit-class request is presented in every following cycle
+  // until the poll is decided. The lateness is read from the unit, because
+  // the model does not follow the late window.
+  logic [MAX_RANKS-1:0] late_open_q;
+  logic [MAX_RANKS-1:0] late_taken_q;
+  int          late_kept;
+
+  always @(negedge clk) begin
+    logic [MAX_RANKS-1:0] late_open;
+    late_open = u_dut.poll_late & u_dut.poll_open;
+    if (!rst_n) begin
+      late_open = '0;
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (late_open_q[r] && late_open[r] && !late_taken_q[r]) late_kept++;
+        if (late_open_q[r] && late_open[r] && !late_taken_q[r]
+            && !(req.valid && req.prio == MPRI_LIMIT)) begin
+          fail($sformatf("late poll of rank %0d waits, but the request is %s %s", r,
+                         req.valid ? req.cmd.name() : "none", req.valid ? req.prio.name() : ""));
+        end
+      end
+    end
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      late_taken_q[r] = ack && req.cmd == CMD_MRR && req.cs[r];
+    end
+    late_open_q = late_open;
   end
 
   // Checks every cycle
@@ -1320,6 +1397,8 @@ module tb_refresh
   endfunction
 
   task automatic clear_stats();
+    late_kept = 0;
+    turn_passes = 0;
     for (int r = 0; r < MAX_RANKS; r++) begin
       debt_low[r] = debt[r];
       debt_high[r] = debt[r];
@@ -1706,16 +1785,22 @@ module tb_refresh
   // item holds the window once, for 1,024 ticks and its decision, and each
   // decision waits for the held request, one request of every other rank
   // and its own rank's tRFCab. The second round runs the same with audio on
-  // its way in almost every cycle.
-  task automatic phase_poll_no_pace(bit with_audio);
+  // its way in almost every cycle, and the third also decides every
+  // limit-class request in the longest time, c and for an MRR F more, so
+  // that other requests are decided while a late poll waits.
+  task automatic phase_poll_no_pace(bit with_audio, bit slow);
     int decide;
     int bound;
     int waited;
     bit back;
     decide = ((NUM_RANKS + 1) * ((int'(timing.rfcab) + 3) / 4 + 2) + 4) * tick_max;
+    if (slow) begin
+      decide += (NUM_RANKS + 1) * (limit_cycles() + slot_cycles()) * tick_max;
+    end
     bound = 1024 + decide + NUM_RANKS * (1024 + decide);
-    $display("phase poll in refresh miss%s: tRFCab %0d tCK, poll bound %0d ticks",
-             with_audio ? " under audio" : "", timing.rfcab, bound);
+    $display("phase poll in refresh miss%s%s: tRFCab %0d tCK, poll bound %0d ticks",
+             with_audio ? " under audio" : "", slow ? " with slow limit decisions" : "",
+             timing.rfcab, bound);
     for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h05;
     set_queued('0);
     audio_per_mille = 0;
@@ -1736,6 +1821,8 @@ module tb_refresh
 
     // Let the temperature fall and wait for the next poll of every rank
     if (with_audio) audio_per_mille = 1000;
+    @(negedge clk);
+    slow_limit = slow;
     clear_stats();
     for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h03;
     waited = 0;
@@ -1746,8 +1833,12 @@ module tb_refresh
       back = 1'b1;
       for (int r = 0; r < NUM_RANKS; r++) back &= (shift[r] == 0);
     end
+    @(negedge clk);
+    slow_limit = 1'b0;
     audio_per_mille = 0;
     report(with_audio ? "poll in refresh miss under audio" : "poll in refresh miss");
+    $display("%0d cycles with a late poll waiting, %0d turns passed on at the limit class",
+             late_kept, turn_passes);
     for (int r = 0; r < NUM_RANKS; r++) begin
       $display("rank %0d: %0d polls in refresh miss, longest wait from due to decision %0d ticks",
                r, miss_polls[r], longest_miss_wait[r]);
@@ -2235,6 +2326,7 @@ module tb_refresh
     hold_rfcab = 1'b0;
     real_ticks = 1'b0;
     slow_late = 1'b0;
+    slow_limit = 1'b0;
     least_left_q = 1 << 30;
     miss_ranks = '0;
     share_on = 1'b0;
@@ -2298,8 +2390,9 @@ module tb_refresh
       $display("refresh unit test: %0d ranks in refresh miss at 4x, tREFI/8 of %0d sixteenths",
                NUM_RANKS, value.refi_unit);
       reset_dut(value);
-      phase_poll_no_pace(1'b0);
-      phase_poll_no_pace(1'b1);
+      phase_poll_no_pace(1'b0, 1'b0);
+      phase_poll_no_pace(1'b1, 1'b0);
+      phase_poll_no_pace(1'b1, 1'b1);
     end
 
     // ZQ calibration alone, per-bank at 1x, under unbroken audio
