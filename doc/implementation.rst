@@ -191,53 +191,56 @@ small build.
 Results
 -------
 
-Every figure below comes from one whole run of ``make pnr`` per block, on a
-shared 8-core machine with three or four threads, on the revision that the
-table gives. Cells
-include the clock tree and the hold buffers and leave out fillers and taps.
-The area is that of the cells and macros. Flow time runs from synthesis to
-the report check, and leaves out the equivalence check.
+Every figure below comes from one whole run of ``make pnr`` with both
+blocks, on a shared 8-core machine with four threads, on revision 5d85b4d,
+whose RTL and constraints are those of the delivered revision. Cells include
+the clock tree and the hold buffers and leave out fillers and taps. The area
+is that of the cells and macros. Flow time runs from synthesis to the report
+check, and leaves out the equivalence check.
 
 .. list-table::
    :header-rows: 1
 
-   * - block
-     - revision
-     - cells
-     - area
-     - setup at WC
-     - hold at BC
-     - unrouted nets
-     - DRC violations
-     - equivalence
-     - netlist simulation
-     - flow time
-   * - small build, whole (``make pnr``)
-     - b0324d3
-     - 175,888 (15 macros)
-     - 25,752 um2
-     - 142.2 ps
-     - 4.8 ps
-     - 0 of 178,655
+   * - figure
+     - small build, whole
+     - large build, whole
+   * - cells
+     - 173,917 (15 macros)
+     - 419,439 (38 macros)
+   * - area
+     - 25,547 um2
+     - 61,359 um2
+   * - setup slack at WC
+     - 363.1 ps
+     - 417.2 ps
+   * - hold slack at WC
+     - 23.4 ps
+     - 22.9 ps
+   * - setup slack at BC
+     - 976.2 ps
+     - 1,026.6 ps
+   * - hold slack at BC
+     - 2.5 ps
+     - 2.7 ps
+   * - unrouted signal nets
+     - 0 of 176,660
+     - 0 of 426,114
+   * - router DRC violations
      - 0
-     - proved
-     - ``top_smoke_small`` and the reset check pass
-     - 788 s
-   * - large build, whole (``make pnr``)
-     - b0324d3
-     - 442,665 (38 macros)
-     - 63,295 um2
-     - 305.6 ps
-     - 2.2 ps
-     - 0 of 449,286
      - 0
-     - not proved, check stopped after 15 minutes
+   * - routed netlist equal to the RTL
+     - proved (5 minutes)
+     - proved (15 minutes)
+   * - synthesized netlist runs ``top_smoke_small``, control outputs known
+       after reset
+     - both pass
      - not run, small build only
-     - 1,536 s
+   * - flow time
+     - 711 s
+     - 635 s
 
-Synthesis in ``make pnr`` gave 143,235 cells with 25,417 registers for the
-small build and 353,193 cells with 54,184 registers for the large one on
-b0324d3. The
+Synthesis in ``make pnr`` gave 144,390 cells with 25,436 registers for the
+small build and 352,840 cells with 54,239 registers for the large one. The
 flow needs at most 2.9 GB of memory for the small build and 6.9 GB for the
 large one, and the equivalence check 5.2 GB and 10.3 GB, as measured on
 revision 4f43648.
@@ -277,7 +280,8 @@ fan-out alone. The estimate after repair adds wires, the clock tree and the
 port buffers. The synthesis trades spare time for area, so a change in one
 unit can move the paths that lead before repair into another.
 
-The figures below are from revision b0324d3 on a shared 8-core machine.
+The figures below are from revision 5d85b4d, whose RTL is that of the
+delivered revision, on a shared 8-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -289,16 +293,17 @@ The figures below are from revision b0324d3 on a shared 8-core machine.
      - estimate after repair
      - worst paths before repair
    * - small
-     - 134,747
-     - 25,418
-     - -393.6 ps
-     - met, 39 ps to spare
-     - the refresh settings register into the refresh unit's request
-       register
+     - 135,815
+     - 25,437
+     - -349.3 ps
+     - met, 8 ps to spare
+     - the real-time port's write splitter into its read splitter's
+       address register, and a port's statistics into the per-port
+       counters (-345.0 ps)
    * - large
-     - 338,807
-     - 54,179
-     - -550.7 ps
-     - met, 6 ps to spare
-     - the reference-time unit's carry of the fallback count across a
-       switch into its fallback count
+     - 341,148
+     - 54,243
+     - -593.6 ps
+     - met, 7 ps to spare
+     - the refresh unit's request register through the choice of the next
+       request back into itself

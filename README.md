@@ -65,9 +65,9 @@ the CI shares, coverage rules and proofs are described in
 The figures are measured at 320 MHz with the reset-default timing set and
 per-bank refresh on, with the device models checking every constraint and
 refresh in real time. The test, test-bug and coverage figures are from the
-clean-clone CI run of revision dc7bd63, and the synthesis and layout figures
-from revision b0324d3, which has the same RTL. Later commits change only
-documents.
+clean-clone CI run of revision 2c68378, and the synthesis and layout figures
+from revision 5d85b4d, which has the same RTL and constraints. Later commits
+change only documents.
 
 | figure | target | small build | large build | make target |
 |---|---|---|---|---|
@@ -85,12 +85,14 @@ documents.
 | test bugs caught | every one, at most two waived | 96 of 102 caught, 5 proved equivalent, 1 waived | | `make mutants` |
 | ordering models | every shipped configuration passes, every rejected rule fails | 3 pass, 7 fail as expected (run on revision d9d22d2; the models are unchanged since) | | `make model` |
 | line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.2% of lines, 98.1% of branches (97.6% of expressions, reported only) over both builds, all 217 cover points hit | | `make coverage` |
-| full-size synthesis, slow corner | no negative slack | 39 ps on the layout estimate, 394 ps short before repair (134,747 cells) | 6 ps on the layout estimate, 551 ps short before repair (338,807 cells) | `make synth` |
-| setup slack after layout, WC | no negative slack | 142.2 ps | 305.6 ps | `make pnr` |
-| hold slack after layout, BC | no negative slack | 4.8 ps | 2.2 ps | `make pnr` |
+| full-size synthesis, slow corner | no negative slack | 8 ps on the layout estimate, 349 ps short before repair (135,815 cells) | 7 ps on the layout estimate, 594 ps short before repair (341,148 cells) | `make synth` |
+| setup slack after layout, WC | no negative slack | 363.1 ps | 417.2 ps | `make pnr` |
+| hold slack after layout, WC | no negative slack | 23.4 ps | 22.9 ps | `make pnr` |
+| setup slack after layout, BC | no negative slack | 976.2 ps | 1,026.6 ps | `make pnr` |
+| hold slack after layout, BC | no negative slack | 2.5 ps | 2.7 ps | `make pnr` |
 | unrouted nets and router DRC violations | none | none | none | `make pnr` |
-| cells after layout, with clock tree and hold buffers | | 175,888, 15 macros, 25,752 um2 | 442,665, 38 macros, 63,295 um2 | `make pnr` |
-| routed netlist equal to the RTL | proved | proved | not proved (missed, see Known issues) | `make pnr` |
+| cells after layout, with clock tree and hold buffers | | 173,917, 15 macros, 25,547 um2 | 419,439, 38 macros, 61,359 um2 | `make pnr` |
+| routed netlist equal to the RTL | proved | proved | proved | `make pnr` |
 | synthesized netlist runs `top_smoke_small`, control outputs known after reset | both pass | both pass | not required | `make pnr`, `make netlist-sim` |
 
 The latency and blackout figures are the worst of the named tests. The
@@ -121,9 +123,9 @@ The layout flow, its constraints and its results are described in `doc/implement
 Release 1.0 is not named yet. Every feature of the requirements is built
 and tested at the top level (the test plan maps each requirement to its
 tests), and every target is met or listed below as a miss with its figure.
-This revision fixes the refresh and switch faults that stood in the way
-before (design review A19 to A25), and the soak and seed tests found more.
-These still stand in the way of a release:
+This revision fixes the faults of design review A26 to A31, among them a
+channel stopped by a refresh miss, and the routed netlists of both builds
+are proved equal to their RTL. These still stand in the way of a release:
 
 - `top_soak_sr_large`: in self-refresh rounds at 40 MHz with a pull-in limit
   of 1, the device model sees a rank two per-bank refreshes ahead, so the
@@ -148,7 +150,6 @@ These still stand in the way of a release:
   refresh cannot keep pace, the per-bank lead of the other rank does not
   count `rfcab`, so its limit-class refresh can wait longer than its lead
   allows (by reasoning, no test).
-- The large build's routed netlist is not proved equal to its RTL.
 
 ## Known issues
 
@@ -216,6 +217,7 @@ Proofs, coverage and test bugs:
 - The stretch proof assumes that a PREA carried into a switch is decided within eight paused cycles, because its channel model has no timing, and its cover run no longer reaches a stretch after a late power exit.
 - No proof covers how the audio-bank input keeps maintenance off waiting audio, because the formal harnesses hold that input at zero.
 - The bank-state proof covers one rank, two banks and two rows, and holds only while the pick tasks that give its assumptions pass.
+- The refresh unit testbench's stand-in scheduler decides limit-class requests at once in most phases, so only the slow round of `refresh_poll_no_pace` and the late-lead phases decide other requests while a late item waits. Its check that a late poll stays presented takes lateness from the unit's own poll state, because the testbench does not model the late window.
 - The scheduler testbench's first-legal check leaves out page-close PREs, maintenance precharges and entries within two cycles of `age_limit`, because it does not model them exactly.
 - The audio sweeps land only some of their aimed reads on the cycle before the decision, because traffic moves it, and they read white-box probes that are zero on the netlist.
 - Only `top_feat_addr_map_*` and `top_map_bursts_*` program the address map and only `top_feat_page_policy_*`, `top_feat_urgency_large` and `top_feat_rpab_exact_*` change SCHED, so other tests use the defaults.
@@ -227,6 +229,5 @@ Proofs, coverage and test bugs:
 
 Layout and timing:
 
-- Before repair, `make synth` misses 320 MHz by 394 ps in the small build (the refresh settings register into the refresh unit's request register) and by 551 ps in the large build (the reference-time unit's carry of the fallback count across a switch, which is new in this revision and was timed only in a synthesis of the unit alone), both over the aim of a tenth of the period (313 ps). On earlier revisions the figures were 301 and 394 ps, and the leading path moved between the queue, the timing unit and the refresh unit's choice of request. Both builds meet the clock on the estimate after repair and after layout.
-- The large build's routed netlist is not proved equal to its RTL. On the previous revision the check ended undecided within its 3,600 s, once with no relation found between the registers and three times with the resets named (`i_rst_n` and `i_ref_rst_n` low from the start, which kept the small build proved in 2,716 s), the best of them with 55,788 compare points open when its budget ran out and a peak of 10.4 GB. On this revision's large netlist the check was stopped after 15 minutes, so that the machine could finish CI. The checker leaves out its stage-by-stage pairing when it runs short of memory, which may be why the same check proved an earlier revision in 1,600 s. The small build's routed netlist is proved on this revision (`make pnr`).
+- Before repair, `make synth` misses 320 MHz by 349 ps in the small build (the real-time port's write splitter into its read splitter's address register) and by 594 ps in the large build (the refresh unit's request register through the choice of the next request back into itself), both over the aim of a tenth of the period (313 ps). On earlier revisions the figures were 394 and 551 ps, and the leading path moved between the queue, the timing unit, the reference-time unit and the refresh unit's choice of request. Both builds meet the clock on the estimate after repair and after layout.
 - Paths through ports read worse than they are, because all port delays count from one virtual clock whose latency spans both corners.
