@@ -224,6 +224,7 @@ Proofs, coverage and test bugs:
 - `top_feat_urgency_large` does not check the arbiter's bound of `starve_limit + 4 * B + 1` open cycles, because the ports do not show the queue's free count.
 - The ordering model's four-entry pipeline run is bounded at 9 cycles and leaves out one request kind, because the full run takes over five minutes.
 - The utilization and blackout tests print a missed figure in their result line but do not fail on it.
+- `top_maint_refresh_limits_high_large` drives the device debt only to 101 units under saturating traffic, against its aim of 119 of the postponement limit of 127, and prints the figure as missed without failing, so in the large build no top-level test brings the debt near a postponement limit at its largest value (the small build reaches 127).
 - Test bugs M61 (waived), M160, M161, M200 and M201 left the table because their lines are gone.
 - `make ci` took 75 minutes (4,518 s) in its clean-clone run on revision dc7bd63, against its half-hour aim, on an 8-core machine that was laying out the large build at the same time: lint 140 s, elab 9 s, formal 896 s, mutants 989 s, test 3,446 s (456 pass, 6 known failures), coverage 4,518 s. Its coverage target failed there on one test, `top_ref_reset_switch_audio_hold_large`, a kept seed that passes in the simulator and in the coverage simulator's stream had the audio guard flag a refresh 5 ns early after reference resets (the fallback count's gain above). That test was then marked as failing in the coverage simulator, and `make ci` was not run again; only the list reader's plan of both runs was checked.
 
