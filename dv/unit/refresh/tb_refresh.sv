@@ -152,6 +152,7 @@ module tb_refresh
   bit          switch_held;
   bit          pay_switch_q;
   int          prior_debt [MAX_RANKS];
+  int          prior_pullin;
   bit          built_sr [MAX_RANKS];
   bit          built_enable;
   bit          built_audio;
@@ -417,7 +418,7 @@ module tb_refresh
     longint left;
     int     k;
     k = int'(cfg.postpone_limit) + 1 - debt_value;
-    if (!can_pay(debt_value)) return 1'b0;
+    if (!can_pay(debt_value, int'(cfg.pullin_limit))) return 1'b0;
     if (k <= 0) return 1'b1;
     if (k > 16) k = 16;
     left = 4 * (longint'(k) * longint'(cfg.refi_unit) - longint'(acc_value));
@@ -469,9 +470,9 @@ module tb_refresh
   endfunction
 
   // Lowest debt that one more refresh can reach
-  function automatic bit can_pay(int debt_value);
+  function automatic bit can_pay(int debt_value, int pullin_limit);
     int pullin;
-    pullin = cfg.pullin_limit > 1 ? int'(cfg.pullin_limit) - 1 : 0;
+    pullin = pullin_limit > 1 ? pullin_limit - 1 : 0;
     return debt_value + pullin >= (cfg.per_bank ? 1 : 8);
   endfunction
 
@@ -1103,6 +1104,7 @@ module tb_refresh
       end
       turn_owed = '0;
       turn_rank = -1;
+      prior_pullin = int'(cfg.pullin_limit);
     end else begin
       decided_pullin = most(int'(cfg.pullin_limit), built_pullin);
       if (model_on) check_request();
@@ -1113,6 +1115,7 @@ module tb_refresh
       built_enable = enable;
       built_pay_switch = pay_switch;
       built_pullin = int'(cfg.pullin_limit);
+      prior_pullin = int'(cfg.pullin_limit);
       for (int r = 0; r < NUM_RANKS; r++) begin
         built_debt[r] = debt[r];
         built_acc[r] = accumulator[r];
@@ -1350,15 +1353,15 @@ module tb_refresh
         if (!built_sr[r]
             && (prior_debt[r] > switch_level(built_shift[r]) || prior_round_owed[r]
                 || (switch_short(prior_debt[r], built_acc[r], built_shift[r], built_rate[r])
-                    && can_pay(prior_debt[r])))) begin
+                    && can_pay(prior_debt[r], prior_pullin)))) begin
           switch_expected = 1'b0;
         end
         if (!built_sr[r] && prior_debt[r] > int'(cfg.window_threshold)) window_expected = 1'b0;
       end
 
-      // Readiness is registered from the debt of the cycle before, and is
-      // low while an MR4 poll waits for its readout. A rank in refresh miss
-      // counts as ready, which this model does not follow.
+      // Readiness is registered from the debt and pull-in limit of the cycle
+      // before, and is low while an MR4 poll waits for its readout. A rank in
+      // refresh miss counts as ready, which this model does not follow.
       if (prior_poll) switch_expected = 1'b0;
       if (switch_ready != switch_expected && miss_ranks == '0) begin
         fail($sformatf("switch ready %0b, model %0b", switch_ready, switch_expected));
@@ -1752,7 +1755,7 @@ module tb_refresh
     @(negedge clk);
     for (int r = 0; r < NUM_RANKS; r++) begin
       // A unit can come out between the readiness and the pause
-      short_at_pause[r] = switch_short(debt[r], accumulator[r], shift[r], shift[r]) && !can_pay(debt[r] - 1);
+      short_at_pause[r] = switch_short(debt[r], accumulator[r], shift[r], shift[r]) && !can_pay(debt[r] - 1, int'(cfg.pullin_limit));
       $display("rank %0d paused at debt %0d for %0d blackout units%s", r, debt[r],
                blackout_units(shift[r]), short_at_pause[r] ? ", limits too tight to cover it" : "");
     end
