@@ -1232,10 +1232,11 @@ follow the late window. After a limit-class refresh, or the poll of a rank
 in refresh miss, a rank that asks at the limit class (past its lead, out
 of self-refresh and out of a rest) must be decided before the next
 limit-class refresh of the same rank if it still asks then, unless the
-waiting rank is in refresh miss and the other keeps pace. The first check
-fails on an RTL that leaves a late poll out of the choice made in an
-acknowledge cycle while audio is on its way, and the second on one that
-never passes the turn on.
+waiting rank is in refresh miss and the other keeps pace at either of the
+two refreshes, because a readout between them can end either miss. The
+first check fails on an RTL that leaves a late poll out of the choice made
+in an acknowledge cycle while audio is on its way, and the second on one
+that never passes the turn on.
 
 ``refresh_miss_lead`` runs two ranks in all-bank mode at 40 MHz with
 ``rfcab`` of 160 tCK and reference ticks at the real rate of the point.

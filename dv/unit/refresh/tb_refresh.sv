@@ -928,10 +928,16 @@ module tb_refresh
         && built_debt[rank] - refresh_pay() >= 1 - built_pullin;
   endfunction
 
+  // A rank in refresh miss gives way to a rank that keeps pace
+  function automatic bit gives_way(int rank, int other);
+    return in_miss(rank) && !in_miss(other);
+  endfunction
+
   // Pass the turn on after a limit-class refresh or the poll of a rank in
   // refresh miss. A rank that asks at the limit class then, and still asks
   // when the same rank's next limit-class refresh is decided, has been
-  // passed over. A rank in refresh miss gives way to a rank that keeps pace.
+  // passed over. Giving way is judged at both refreshes, because a readout
+  // in between can end the refresh miss of either rank.
   logic [MAX_RANKS-1:0] turn_owed;
   int          turn_rank;
   int          turn_passes;
@@ -942,7 +948,7 @@ module tb_refresh
     if (rank < 0 || rank >= NUM_RANKS) return;
     if (is_refresh(req) && req.prio == MPRI_LIMIT && rank == turn_rank) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
-        if (turn_owed[r] && asks_limit(r)) begin
+        if (turn_owed[r] && asks_limit(r) && !gives_way(r, rank)) begin
           fail($sformatf("limit %s of rank %0d again while rank %0d waits at the limit class",
                          req.cmd.name(), rank, r));
         end
@@ -953,7 +959,7 @@ module tb_refresh
       turn_rank = rank;
       turn_owed = '0;
       for (int r = 0; r < NUM_RANKS; r++) begin
-        if (r != rank && asks_limit(r) && !(in_miss(r) && !in_miss(rank))) begin
+        if (r != rank && asks_limit(r) && !gives_way(r, rank)) begin
           turn_owed[r] = 1'b1;
           turn_passes++;
         end
