@@ -218,6 +218,7 @@ Proofs, coverage and test bugs:
 - No proof covers how the audio-bank input keeps maintenance off waiting audio, because the formal harnesses hold that input at zero.
 - The bank-state proof covers one rank, two banks and two rows, and holds only while the pick tasks that give its assumptions pass.
 - The refresh unit testbench's stand-in scheduler decides limit-class requests at once in most phases, so only the slow round of `refresh_poll_no_pace` and the late-lead phases decide other requests while a late item waits. Its check that a late poll stays presented takes lateness from the unit's own poll state, because the testbench does not model the late window.
+- The refresh unit testbench's model of switch shortness and of the round owed at a self-refresh exit reads POSTPONE_LIMIT as it stands at the check, while the unit uses the value of the cycle before, so a stream that writes that limit just before a switch check could fail falsely (found by reading; the readiness check had the same fault for PULLIN_LIMIT and now uses the value of the cycle before).
 - The scheduler testbench's first-legal check leaves out page-close PREs, maintenance precharges and entries within two cycles of `age_limit`, because it does not model them exactly.
 - The audio sweeps land only some of their aimed reads on the cycle before the decision, because traffic moves it, and they read white-box probes that are zero on the netlist.
 - Only `top_feat_addr_map_*` and `top_map_bursts_*` program the address map and only `top_feat_page_policy_*`, `top_feat_urgency_large` and `top_feat_rpab_exact_*` change SCHED, so other tests use the defaults.
