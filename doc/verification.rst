@@ -58,10 +58,10 @@ runtime files that every coverage build needs are compiled only by the
 first builds in a clone.
 
 The figures below are the times of each step in one clean-clone ``make
-ci`` on revision dc7bd63, on an 8-core machine that was also laying out
-the large build. That run took 75 minutes in all, against the half-hour aim. The longest path is the
-coverage simulator's builds of the top-level testbenches followed by their
-longest tests.
+ci`` on revision ff2a04d, on an 8-core machine with no layout running. That
+run took 29 minutes in all, within the half-hour aim. The longest path is
+the coverage simulator's builds of the top-level testbenches followed by
+their longest tests.
 
 .. list-table::
    :header-rows: 1
@@ -69,15 +69,17 @@ longest tests.
    * - step
      - time in that run
    * - ``make lint``
-     - 140 s
+     - 36 s
+   * - ``make elab``
+     - 2 s
    * - ``make formal``
-     - 896 s
+     - 197 s
    * - ``make mutants``
-     - 989 s
+     - 244 s
    * - ``make test``
-     - 3,446 s
+     - 947 s
    * - ``make coverage``
-     - 4,518 s
+     - 1,738 s
 
 The coverage run joins the generated files of each top-level testbench into
 as many groups as the build has jobs, so that the per-cycle code is

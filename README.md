@@ -65,7 +65,7 @@ the CI shares, coverage rules and proofs are described in
 The figures are measured at 320 MHz with the reset-default timing set and
 per-bank refresh on, with the device models checking every constraint and
 refresh in real time. The test, test-bug and coverage figures are from the
-clean-clone CI run of revision 2c68378, and the synthesis and layout figures
+clean-clone CI run of revision ff2a04d, and the synthesis and layout figures
 from revision 5d85b4d, which has the same RTL and constraints. Later commits
 change only documents.
 
@@ -84,7 +84,7 @@ change only documents.
 | constraints met at exactly their minimum in a directed test | every one | every one | every one | `make test` (`top_min_spacing_4tck_*`, `top_max_spacing_*`, `top_maint_min_spacing_low_*`, `top_maint_min_spacing_high_*`, `top_feat_rpab_exact_*`) |
 | test bugs caught | every one, at most two waived | 96 of 102 caught, 5 proved equivalent, 1 waived | | `make mutants` |
 | ordering models | every shipped configuration passes, every rejected rule fails | 3 pass, 7 fail as expected (run on revision d9d22d2; the models are unchanged since) | | `make model` |
-| line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.2% of lines, 98.1% of branches (97.6% of expressions, reported only) over both builds, all 217 cover points hit | | `make coverage` |
+| line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.2% of lines, 98.1% of branches (97.7% of expressions, reported only) over both builds, all 217 cover points hit | | `make coverage` |
 | full-size synthesis, slow corner | no negative slack | 8 ps on the layout estimate, 349 ps short before repair (135,815 cells) | 7 ps on the layout estimate, 594 ps short before repair (341,148 cells) | `make synth` |
 | setup slack after layout, WC | no negative slack | 363.1 ps | 417.2 ps | `make pnr` |
 | hold slack after layout, WC | no negative slack | 23.4 ps | 22.9 ps | `make pnr` |
@@ -227,7 +227,7 @@ Proofs, coverage and test bugs:
 - The utilization and blackout tests print a missed figure in their result line but do not fail on it.
 - `top_maint_refresh_limits_high_large` drives the device debt only to 101 units under saturating traffic, against its aim of 119 of the postponement limit of 127, and prints the figure as missed without failing, so in the large build no top-level test brings the debt near a postponement limit at its largest value (the small build reaches 127).
 - Test bugs M61 (waived), M160, M161, M200 and M201 left the table because their lines are gone.
-- `make ci` took 75 minutes (4,518 s) in its clean-clone run on revision dc7bd63, against its half-hour aim, on an 8-core machine that was laying out the large build at the same time: lint 140 s, elab 9 s, formal 896 s, mutants 989 s, test 3,446 s (456 pass, 6 known failures), coverage 4,518 s. Its coverage target failed there on one test, `top_ref_reset_switch_audio_hold_large`, a kept seed that passes in the simulator and in the coverage simulator's stream had the audio guard flag a refresh 5 ns early after reference resets (the fallback count's gain above). That test was then marked as failing in the coverage simulator, and `make ci` was not run again; only the list reader's plan of both runs was checked.
+- `make ci` took 29 minutes (1,738 s) in its clean-clone run on revision ff2a04d, within its half-hour aim, on an 8-core machine with no layout running: lint 36 s, elab 2 s, formal 197 s, mutants 244 s, test 947 s (486 pass, 4 known failures), coverage 1,738 s (485 tests merged, 5 known failures).
 
 Layout and timing:
 
