@@ -173,6 +173,10 @@ module bsl_freq
   logic timeout_hit;
   assign timeout_hit = (i_cfg.timeout != '0) && (timeout_r >= TIMEOUT_W'(i_cfg.timeout));
 
+  // Payment wait spent, counted over every payment step of the switch
+  logic pay_escalated;
+  assign pay_escalated = timeout_r >= TIMEOUT_W'(i_pay_wait);
+
   // Entry of the MRW table in play
   mrw_entry_t mrw_entry;
   assign mrw_entry = i_mrw_table[target_r][mrw_index_r[MRW_IDX_W-1:0]];
@@ -313,12 +317,14 @@ module bsl_freq
         end
       end
 
-      // Pay refresh down while traffic runs. Once the payment has waited
-      // i_pay_wait ticks the best-effort ports are held, so that saturating
-      // best-effort work cannot keep it off its banks. The real-time port is
-      // held apart from this, by o_hold_accept.
+      // Pay refresh down while traffic runs. Once the payment steps of the
+      // switch have lasted i_pay_wait ticks in sum, every port stops taking
+      // new work until the payment ends. Saturating best-effort work could
+      // otherwise keep the payment off its banks, and audio taken after each
+      // acceptance pulse can take as long to issue as the pulse's refresh
+      // pays, so that the debt never falls.
       STEP_PAY: begin
-        if (timeout_r < TIMEOUT_W'(i_pay_wait)) begin
+        if (!pay_escalated) begin
           timeout_nxt = timeout_r + TIMEOUT_W'(i_ref_ticks);
         end else begin
           hold_best_effort_nxt = 1'b1;
@@ -326,7 +332,6 @@ module bsl_freq
         if (dwelt(dwell_r, SETTLE_CYCLES) && refresh_ready) begin
           step_nxt = STEP_DRAIN;
           dwell_nxt = '0;
-          timeout_nxt = '0;
           hold_admit_nxt = 1'b1;
           hold_best_effort_nxt = 1'b1;
         end
@@ -380,7 +385,7 @@ module bsl_freq
             step_nxt = STEP_PAY;
             dwell_nxt = '0;
             hold_admit_nxt = 1'b0;
-            hold_best_effort_nxt = 1'b0;
+            hold_best_effort_nxt = pay_escalated;
             hold_queue_nxt = 1'b0;
           end else if (!sr_used_r && (i_refresh_sr == '0)) begin
             step_nxt = STEP_QUIET;
@@ -667,13 +672,16 @@ module bsl_freq
   // Stop the real-time port accepting while a payment refresh waits on its
   // audio. A channel reports the wait until that refresh is decided, so the
   // hold lasts as long as the audio already accepted needs to issue, and
-  // audio that keeps a bank busy for good cannot stall the payment. In the
-  // drain, start the hold only while that port alone is admitted, and keep
-  // it until the drain ends.
+  // audio that keeps a bank busy for good cannot stall the payment. Once the
+  // payment has escalated, hold the port with the best-effort ports until
+  // the payment ends. In the drain, start the hold only while that port
+  // alone is admitted, and keep it until the drain ends.
   logic drain_accept_kept;
+  logic pay_accept_held;
   assign drain_accept_kept = hold_accept_r && (step_r == STEP_DRAIN) && (step_nxt == STEP_DRAIN);
-  assign hold_accept_nxt = ((i_pay_blocked != '0)
-      && ((step_nxt == STEP_PAY) || ((step_nxt == STEP_DRAIN) && !hold_admit_nxt)))
+  assign pay_accept_held = (step_nxt == STEP_PAY) && ((i_pay_blocked != '0) || hold_best_effort_nxt);
+  assign hold_accept_nxt = pay_accept_held
+      || ((i_pay_blocked != '0) && (step_nxt == STEP_DRAIN) && !hold_admit_nxt)
       || drain_accept_kept;
 
   // Outputs
@@ -862,8 +870,19 @@ module bsl_freq
   a_accept_in_payment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_hold_accept |-> (step_r inside {STEP_PAY, STEP_DRAIN}) && ($past(i_pay_blocked != '0)
-      || ((step_r == STEP_DRAIN) && $past(o_hold_accept))))
-  else $error("real-time port held outside a blocked payment");
+      || ((step_r == STEP_DRAIN) && $past(o_hold_accept))
+      || ((step_r == STEP_PAY) && o_hold_best_effort)))
+  else $error("real-time port held outside a blocked or escalated payment");
+
+  a_accept_escalated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (step_r == STEP_PAY) && o_hold_best_effort |-> o_hold_accept)
+  else $error("real-time port accepting in an escalated payment");
+
+  a_escalation_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (step_r == STEP_PAY) && pay_escalated && (step_nxt == STEP_PAY) |=> o_hold_best_effort)
+  else $error("payment escalated but the ports not held");
 
   a_accept_drain_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
