@@ -450,15 +450,28 @@ module tb_freq
         if (pay_ticks < pay_wait) fail($sformatf("best-effort ports held after %0d ticks", pay_ticks));
         escalations++;
       end
-      pay_ticks = (pay_refresh && !hold_best_effort) ? pay_ticks + int'(ref_ticks) : 0;
+      // Count the wait over every payment step of the switch
+      if (!pay_refresh) begin
+        pay_ticks = 0;
+      end else if (status.step == STEP_PAY && !hold_best_effort) begin
+        pay_ticks += int'(ref_ticks);
+      end
 
-      // The real-time port is held only while a reported payment waits, and
-      // in the drain from a report to the end of the step
+      // The real-time port is held only while a reported payment waits, in
+      // an escalated payment, and in the drain from a report to the end of
+      // the step
+      if (status.step == STEP_PAY && hold_best_effort && !hold_accept) begin
+        fail("real-time port accepting in an escalated payment");
+      end
       if (hold_accept) begin
         bit kept;
+        bit escalated;
         kept = hold_accept_d && status.step == STEP_DRAIN && step_seen_d == STEP_DRAIN;
+        escalated = status.step == STEP_PAY && hold_best_effort;
         if (!pay_refresh || (hold_admit && !kept)) fail("real-time port held outside the payment");
-        if (pay_blocked_d == '0 && !kept) fail("real-time port held with no payment reported blocked");
+        if (pay_blocked_d == '0 && !kept && !escalated) begin
+          fail("real-time port held with no payment reported blocked");
+        end
         if (!hold_accept_d) accept_holds++;
         accept_cycles++;
         if (accept_cycles > accept_longest) accept_longest = accept_cycles;
@@ -1146,6 +1159,20 @@ module tb_freq
           settle(400);
           switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
         end
+      end
+
+      // Audio that refills the queue after each pulse takes longer to issue
+      // than the pulse's refresh pays, so only the escalation ends the payment
+      "freq_pay_stream": begin
+        audio_block = 1'b1;
+        refresh_period = 6;
+        pay_wait = 100;
+        for (int i = 0; i < count; i++) begin
+          threshold = $urandom_range(3);
+          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+          settle($urandom_range(40, 2));
+        end
+        if (escalations == 0) fail("no payment escalated");
       end
 
       // Audio held at the real-time port during the drain and the precharge
