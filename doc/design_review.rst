@@ -1019,3 +1019,18 @@ faults.
      - The reset drops the valid flag an edge before it clears the count
        (row R7).
      - ``reftime_torn_reset_320``, ``reftime_torn_reset_40``
+   * - A32
+     - Each acceptance pulse of a switch payment ended with one payment
+       refresh, after which the real-time port accepted again. With the
+       reset set left at 40 MHz a REFAB's eight units fell due while the
+       audio taken after a pulse issued, so under a steady audio stream the
+       debt stayed near 28 units and the switch never left its payment.
+       Escalation held only the best-effort ports.
+     - high
+     - Once the payment steps of a switch have lasted ``escalate_wait`` in
+       sum, the real-time port accepts no address until the payment step
+       ends, as the best-effort ports are held. The drain no longer restarts
+       the wait, so a return to an escalated payment holds every port at
+       once.
+     - ``freq_pay_stream``, ``freq_pay_stream_small``,
+       ``top_fault_pay_stream_*``

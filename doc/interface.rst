@@ -479,8 +479,11 @@ bound on it is given inside a switch. It grows with bursts larger than the
 queue reserve, with an all-bank refresh at its limit ahead of the audio, and
 while the master holds RREADY low or sends write data late. A hold that
 starts once admission has stopped for the drain lasts until the
-drain ends. Once the payment has lasted
-``escalate_wait``, the best-effort ports are held too. A switch stops
+drain ends. Once the payment steps of a switch have lasted
+``escalate_wait`` (REF_ESCALATE) in sum, the best-effort ports are held too,
+and the real-time port accepts no address until the payment step ends,
+whatever the audio. The specification (Switch and initialization) gives
+the time in which the payment then ends. A switch stops
 admission once refresh has been paid, drains every queue and
 holds the queues until the target point's MRW table has been sent. Admission
 opens again in the cycle in which the second-to-last MRW of the table is

@@ -1284,7 +1284,9 @@ A temperature poll, ZQ calibration or pulled-in refresh that has waited this
 long is raised above best-effort work. It stays below audio, except a
 temperature poll that could have been sent for this long and 2,048 ticks
 more, which goes ahead of audio so that unbroken audio cannot keep the
-temperature unread.
+temperature unread. Once the payment steps of an operating-point switch
+have lasted this long in sum, every port stops taking new work until the
+payment step ends, so that the payment ends under unbroken audio.
 
 .. list-table::
    :header-rows: 1

@@ -949,12 +949,32 @@ and three register cycles. The audio's own part has no bound in cycles,
 because the audio latency bound does not hold in a switch, and bursts
 larger than ``rt_reserved``, all-bank refresh at its limit and a slow
 master lengthen it. Pulses can follow one another, at most one for each
-refresh of the payment, and in the payment step the port accepts for at
-least two cycles between two of them. Audio
+refresh of the payment, and until the escalation below the port accepts for
+at least two cycles between two of them in the payment step. Audio
 that arrives during a pulse waits at the port, and the latency bound does
-not cover that wait. Once the payment has lasted ``escalate_wait``,
-the best-effort ports are held (``o_hold_best_effort``), so that saturating
-best-effort work can no longer keep the payment off its banks.
+not cover that wait.
+
+A pulse gains on the debt only while it lasts less than the time in which
+its refresh's units fall due. With a set far above the nominal nanoseconds
+at 40 MHz, the audio taken between two pulses can take that long to issue,
+and pulses alone would never end the payment. Once the payment steps of a
+switch have lasted ``escalate_wait`` in sum, every port therefore stops
+taking new work until the payment step ends. The best-effort ports are held
+from admission (``o_hold_best_effort``) and the real-time port accepts no
+address (``o_hold_accept``), so neither saturating best-effort work nor a
+steady audio stream can keep the payment off its banks. The wait counts the
+payment steps alone and is not restarted by the drain, so after a return
+from the precharge an escalated payment holds every port at once. After the
+escalation the payment ends once the audio that the ports already hold has
+issued and ``ceil(U / n)`` more payment steps have passed, with ``U`` the
+debt at the escalation less the payment target (at most ``postpone_limit``
+less the target) and the step ``s`` and ``n`` as in the switch-time table
+below. This holds for every setting in which a step is shorter than eight
+units. With the reset set left at 40 MHz a step is 2.4 us and ``n`` is 3,
+so the payment ends at most eight steps (19 us) after the held audio has
+issued. Sets of at most the nominal nanoseconds end the payment long before
+``escalate_wait``, so the escalation leaves the switch figures below
+unchanged.
 A refresh still owed when the payment ends is kept off waiting audio as
 usual, because the steps that follow do not wait for it. The unit then
 holds admission and waits until every queue, write data buffer and
@@ -1041,7 +1061,8 @@ is the sum of five terms:
      - one pulse for each payment REFAB that audio blocks, in the payment
        or the drain, at most one per step of a rank that carries audio, each
        as long as the audio that the real-time port holds takes to issue
-       (see above)
+       (see above), and none in the payment once it has lasted
+       ``escalate_wait``
    * - drain
      - 16 tCK of data for each of the eight queue entries and one step
        ``s`` for each REFAB of the debt that grows during the drain, one

@@ -171,12 +171,19 @@ the bursts and the master, and is not bounded. The top level forms
 ``audio_queued``, so it covers the audio from its address handshake to its
 last column command.
 
-Once ``PAY`` has lasted ``i_pay_wait`` reference ticks (the refresh setting
-``escalate_wait``, 83 us by default), ``o_hold_best_effort`` stops admission
-from the best-effort ports, so saturating best-effort work can no longer
-keep the payment off its banks. From ``DRAIN`` on, ``o_hold_admit`` stops
-every port and ``o_hold_best_effort`` stays set with it. The audio latency
-bound does not hold across a switch.
+Once the ``PAY`` steps of a switch have lasted ``i_pay_wait`` reference
+ticks in sum (the refresh setting ``escalate_wait``, 83 us by default), the
+payment is escalated. ``o_hold_best_effort`` stops admission from the
+best-effort ports and ``o_hold_accept`` stays set until ``PAY`` ends, so
+neither saturating best-effort work nor a steady audio stream can keep the
+payment off its banks. Each pulse pays one refresh, and where the audio taken
+after it needs as long to issue as that refresh pays, the debt would not
+fall without this hold. The wait is counted in ``timeout_r``, which only
+``PAY`` advances and which the drain leaves as it is, so a return from
+``PRECHARGE`` to an escalated payment sets both holds again at once. The
+clock handshake reuses the count after the last ``PAY``. From
+``DRAIN`` on, ``o_hold_admit`` stops every port and ``o_hold_best_effort``
+stays set with it. The audio latency bound does not hold across a switch.
 
 Drain, precharge and pause
 --------------------------
@@ -257,8 +264,8 @@ Ports
      - switch settings and MRW table of each point, and the live timing sets
    * - ``i_ref_ticks``, ``i_pay_wait``
      - in
-     - reference ticks of this cycle, and the ticks of payment before the
-       best-effort ports are held
+     - reference ticks of this cycle, and the ticks of payment before every
+       port is held
    * - ``i_start``, ``i_target``
      - in
      - one-cycle switch request and its point
@@ -517,9 +524,12 @@ Every assertion is disabled during reset.
    * - ``a_accept_in_payment``, ``a_drain_admit``,
        ``a_accept_drain_kept``
      - the real-time port is held only in ``PAY`` or ``DRAIN`` after a
-       channel's report, in ``DRAIN`` admission is open only for that
-       port while it is held, and a hold in ``DRAIN`` lasts until the step
-       ends
+       channel's report or in an escalated ``PAY``, in ``DRAIN`` admission
+       is open only for that port while it is held, and a hold in ``DRAIN``
+       lasts until the step ends
+   * - ``a_accept_escalated``, ``a_escalation_kept``
+     - once ``PAY`` has escalated, both holds are set in every later cycle
+       of the step
    * - ``a_accept_hold_bound``
      - per channel, every pulse that the channel's report keeps ends within
        the bound above once ``i_audio_held`` of the channel is low, from the
