@@ -30,6 +30,10 @@ class bsl_late_tests extends bsl_gap_tests;
   // Audio reads kept outstanding by the stream
   localparam int LATE_STREAM_DEPTH = 40;
 
+  // Controller update interval that forces an update about every 200 ticks
+  // under unbroken audio
+  localparam int CLOSING_CTRLUPD_TICKS = 100;
+
   // Rising edges of the reference clock, as the controller cycle of each
   longint unsigned edge_cycles[$];
   bit              edges_watching;
@@ -72,7 +76,8 @@ class bsl_late_tests extends bsl_gap_tests;
   endfunction
 
   function bit late_test(string base);
-    return base == "maint_zq_audio" || base == "maint_poll_late_audio" || starts_with(base, "maint_poll_late_limit");
+    return base == "maint_zq_audio" || base == "maint_poll_late_audio" || starts_with(base, "maint_poll_late_limit")
+        || base == "maint_poll_late_ctrlupd";
   endfunction
 
   // Record the reference edges from time zero, before initialization
@@ -101,6 +106,13 @@ class bsl_late_tests extends bsl_gap_tests;
         refresh_cfg.zq_enable = 1'b0;
         refresh_cfg.temp_interval = 24'(LATE_POLL_INTERVAL);
       end
+      "maint_poll_late_ctrlupd": begin
+        refresh_cfg.zq_enable = 1'b0;
+        refresh_cfg.temp_interval = 24'(LATE_POLL_INTERVAL);
+        init_cfg.ctrlupd_enable = 1'b1;
+        init_cfg.ctrlupd_interval = 24'(CLOSING_CTRLUPD_TICKS);
+        window_response = 400;
+      end
       default: begin
         refresh_cfg.zq_enable = 1'b0;
         refresh_cfg.temp_interval = 24'(EARLY_POLL_INTERVAL);
@@ -113,6 +125,7 @@ class bsl_late_tests extends bsl_gap_tests;
     case (base)
       "maint_zq_audio":           test_zq_audio();
       "maint_poll_late_audio":    test_poll_late_audio();
+      "maint_poll_late_ctrlupd":  test_poll_late_ctrlupd();
       "maint_poll_late_limit_4x": test_poll_late_limit(2);
       "maint_poll_late_limit_1x": test_poll_late_limit(0);
       default: super.run_more(base, cycles, found);
@@ -614,6 +627,66 @@ class bsl_late_tests extends bsl_gap_tests;
     check(worst_passed <= 203, $sformatf("an audio read that a late poll passed took %0d cycles, the specification gives 203",
                                          worst_passed));
     require_clean("after late polls under audio");
+  endtask
+
+  // Late poll between controller updates
+
+  // Unbroken audio keeps every poll back until it is late, and forced
+  // controller updates hold the channel about every 200 ticks, each one
+  // closing the polls. A poll must still reach the DFI once it has been
+  // open for the late wait. The deadline gives the holds as many ticks
+  // again, far more than they take.
+  task test_poll_late_ctrlupd();
+    timing_t t;
+    int bound;
+    int late_wait;
+    int requests;
+    int missed;
+    longint unsigned enabled;
+    longint unsigned due;
+    longint unsigned deadline;
+    longint unsigned longest;
+    real started_ns;
+    t = timing_at_point(TIMING_DEFAULT, 0);
+    bound = poll_miss_bound(t);
+    late_wait = int'(refresh_cfg.escalate_wait) + LATE_EXTRA_TICKS;
+    enabled = init_done_cycle + 2;
+    watch_dfi();
+    watch_ctrlupd();
+    reg_write(REG_WINDOW_RESPONSE, APB_DATA_W'(window_response));
+    guard.window_response = window_response;
+    guard.ctrlupd_ticks = int'(init_cfg.ctrlupd_interval);
+    phy_setup('1, 1000.0, 8'h00, 8'h00, 2000.0, 0, 2, 0, 0.0, 40.0);
+    note($sformatf("MR4 polled every %0d ticks, a poll is late after %0d open ticks, controller updates every %0d ticks, bound %0d cycles after the late point",
+                   refresh_cfg.temp_interval, late_wait, init_cfg.ctrlupd_interval, bound));
+    audio_begin();
+    started_ns = tb.now_ns;
+
+    // Wait for the first poll to fall due, then for twice its late wait
+    wait_edge(enabled, int'(refresh_cfg.temp_interval), due);
+    note($sformatf("first poll due in cycle %0d", due));
+    wait_edge(due, 2 * late_wait, deadline);
+    deadline += longint'(bound);
+    while (tb.cycle < deadline) @(posedge tb.clk);
+    longest = longest_request_gap(started_ns, requests);
+    note($sformatf("%0d controller update requests on channel 0 in %0.1f us of audio, longest %0d cycles apart",
+                   requests, (tb.now_ns - started_ns) / 1000.0, longest));
+    missed = 0;
+    for (int r = 0; r < num_ranks; r++) begin
+      longint unsigned seen;
+      seen = first_from(late_mrr[0][r], due);
+      if (seen == 0) begin
+        note($sformatf("poll of rank %0d: due in cycle %0d, not on the DFI by cycle %0d", r, due, deadline));
+        missed++;
+      end else begin
+        note($sformatf("poll of rank %0d: due in cycle %0d, on the DFI in cycle %0d", r, due, seen));
+      end
+    end
+    audio_end();
+    check(requests > 1, "no controller updates held the channel during the audio");
+    check(missed == 0, $sformatf("%0d of %0d polls of channel 0 not decided %0d ticks after they fell due under unbroken audio with controller updates",
+                                 missed, num_ranks, 2 * late_wait));
+    require_clean("after polls between controller updates");
   endtask
 
   // Late poll beside limit-class refresh
