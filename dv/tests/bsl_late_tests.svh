@@ -91,6 +91,7 @@ class bsl_late_tests extends bsl_gap_tests;
     string base;
     base = base_name(test_name);
     super.configure_maintenance();
+    if (base == "sw_sr_exit_lead_4x") refresh_cfg.temp_interval = 24'd100;
     if (!late_test(base)) return;
     refresh_cfg.escalate_wait = 16'd8;
 
@@ -126,6 +127,7 @@ class bsl_late_tests extends bsl_gap_tests;
       "maint_zq_audio":           test_zq_audio();
       "maint_poll_late_audio":    test_poll_late_audio();
       "maint_poll_late_ctrlupd":  test_poll_late_ctrlupd();
+      "sw_sr_exit_lead_4x":       test_sw_sr_exit_lead_4x();
       "maint_poll_late_limit_4x": test_poll_late_limit(2);
       "maint_poll_late_limit_1x": test_poll_late_limit(0);
       default: super.run_more(base, cycles, found);
@@ -687,6 +689,54 @@ class bsl_late_tests extends bsl_gap_tests;
     check(missed == 0, $sformatf("%0d of %0d polls of channel 0 not decided %0d ticks after they fell due under unbroken audio with controller updates",
                                  missed, num_ranks, 2 * late_wait));
     require_clean("after polls between controller updates");
+  endtask
+
+  // Self-refresh entry of a switch under audio
+
+  // A switch from 40 MHz at 4x goes through self-refresh, and the entry
+  // waits while a rank has less than the limit lead plus tXSR left. With
+  // tXSR at its largest value that lead is longer than the units from the
+  // payment target to the limit, so the rank must refresh further before
+  // the entry. Audio held at the real-time port during the entry must not
+  // keep those refreshes back for good.
+  task test_sw_sr_exit_lead_4x();
+    timing_t slow;
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] debt;
+    real stop_at;
+    int fast;
+    switch_setup(0);
+    slow = timing_at_point(TIMING_DEFAULT, 3);
+    slow.xsr = '1;
+    commit_set(3, slow);
+    note($sformatf("nominal sets, tXSR of %0d tCK at 40 MHz, readout of tREFI x0.25, switches in precharged idle",
+                   slow.xsr));
+    device_temperature(8'h05);
+    stop_at = tb.now_ns + 20000.0;
+    do begin
+      wait_ns(500.0);
+      count_shift(2, fast);
+    end while (fast < num_channels * num_ranks && tb.now_ns < stop_at);
+    check(fast == num_channels * num_ranks, "not every rank took the rate of 4x before the switches");
+    run_switch(3, 0, 60000.0);
+
+    // Keep audio waiting at the port through the next switch
+    stream_start(0, 12);
+    note("12 audio reads kept outstanding over every bank of channel 0 rank 0");
+    repeat (2000) @(posedge tb.clk);
+    run_switch(0, 1, 100000.0);
+    reg_read(REG_SWITCH_STATUS, status);
+    guard.in_switch = status[0];
+    reg_read(REG_REF_STATUS, debt);
+    note($sformatf("SWITCH_STATUS 0x%08h (step %0d), debt of channel 0 rank 0 is %0d", status, status[19:16],
+                   $signed(debt[7:0])));
+
+    // Stop here while the switch still runs, because the stream cannot drain
+    if (status[0]) return;
+    stream_stop();
+    drain(40000);
+    device_temperature(8'h03);
+    wait_ns(10000.0);
   endtask
 
   // Late poll beside limit-class refresh
