@@ -380,6 +380,9 @@ module tb_freq
   freq_step_e                    step_seen_d = STEP_IDLE;
   int                            drain_pulses = 0;
   int                            pay_returns = 0;
+  int                            escalated_returns = 0;
+  int                            pay_ticks_d = 0;
+  bit                            escalation_due = 1'b0;
   logic                          back_to_pay;
   logic                          clkgen_req_d = 1'b0;
   logic                          sr_enter_d = 1'b0;
@@ -450,7 +453,15 @@ module tb_freq
         if (pay_ticks < pay_wait) fail($sformatf("best-effort ports held after %0d ticks", pay_ticks));
         escalations++;
       end
+      // Hold every port in a payment step whose wait was spent before the
+      // cycle, also on a return from the precharge
+      escalation_due = pay_ticks_d >= pay_wait;
+      if (status.step == STEP_PAY && escalation_due && !(hold_best_effort && hold_accept)) begin
+        fail($sformatf("ports not held in a payment escalated after %0d ticks", pay_ticks_d));
+      end
+
       // Count the wait over every payment step of the switch
+      pay_ticks_d = pay_ticks;
       if (!pay_refresh) begin
         pay_ticks = 0;
       end else if (status.step == STEP_PAY && !hold_best_effort) begin
@@ -683,8 +694,10 @@ module tb_freq
           drain_pulses++;
         end else if (back_to_pay) begin
           // A channel not ready at the end of the precharge sends the switch
-          // back to its payment with both holds dropped
+          // back to its payment, with the best-effort ports held only once
+          // the payment has escalated
           pay_returns++;
+          if (escalation_due) escalated_returns++;
           $display("tb_freq: cycle %0d: switch back to its payment", cycle);
         end else if (sw_count != 0) begin
           fail("admission held until the queue was released");
@@ -1175,6 +1188,22 @@ module tb_freq
         if (escalations == 0) fail("no payment escalated");
       end
 
+      // Audio taken at the real-time port in the precharge keeps refresh off
+      // the rank, so escalated payments come back from the precharge
+      "freq_pay_stream_return": begin
+        audio_block = 1'b1;
+        port_audio = 1'b1;
+        pay_wait = 100;
+        for (int i = 0; i < count; i++) begin
+          threshold = $urandom_range(3);
+          refresh_period = $urandom_range(8, 6);
+          max_ack_delay = $urandom_range(3);
+          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+          settle($urandom_range(40, 2));
+        end
+        if (escalated_returns == 0) fail("no escalated payment came back from the precharge");
+      end
+
       // Audio held at the real-time port during the drain and the precharge
       // while the debt passes the threshold
       "freq_drain_pay": begin
@@ -1311,8 +1340,8 @@ module tb_freq
              test_name, releases_timed, admit_leads);
     $display("%s: %0d real-time port holds, longest %0d cycles, %0d best-effort escalations",
              test_name, accept_holds, accept_longest, escalations);
-    $display("%s: %0d holds of the real-time port in the drain, %0d returns to the payment",
-             test_name, drain_pulses, pay_returns);
+    $display("%s: %0d holds of the real-time port in the drain, %0d returns to the payment, %0d escalated",
+             test_name, drain_pulses, pay_returns, escalated_returns);
     $display("%s: longest pulse of the real-time port held and admitted %0d cycles, %0d after the audio",
              test_name, pulse_longest, after_audio_longest);
     if (test_name == "freq_pay_wait" && (accept_holds == 0 || escalations == 0)) begin
