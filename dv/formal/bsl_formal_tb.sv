@@ -73,6 +73,8 @@ module bsl_formal_tb;
   logic                                           f_refresh_ready;
   logic                                           f_all_sr;
   logic                                           f_ack;
+  logic       [2:0]                               f_pay_wait;
+  logic                                           f_pay_blocked;
   init_cfg_t                                      f_init_cfg;
   mrw_entry_t [INIT_MRW_ENTRIES-1:0]              f_init_mrw_table;
   logic                                           f_init_start;
@@ -103,6 +105,8 @@ module bsl_formal_tb;
     .refresh_ready    (f_refresh_ready),
     .all_sr           (f_all_sr),
     .ack              (f_ack),
+    .pay_wait         (f_pay_wait),
+    .pay_blocked      (f_pay_blocked),
     .init_cfg         (f_init_cfg),
     .init_mrw_table   (f_init_mrw_table),
     .init_start       (f_init_start),
@@ -186,6 +190,10 @@ module bsl_formal_tb;
       f_all_sr = 1'b0;
     end
     f_ack = u_freq.request.valid && ($urandom_range(0, 2) == 0);
+
+    // Write a short escalation wait between switches, so that payments escalate
+    if (!u_freq.status.busy) f_pay_wait = 3'($urandom_range(0, 6));
+    f_pay_blocked = ($urandom_range(0, 3) == 0);
 
     // Decide commands only where the channel could
     f_queue_decide = !u_freq.hold_queue && u_freq.boot_done && ($urandom_range(0, 1) == 0);
@@ -320,6 +328,7 @@ module bsl_formal_tb;
   int init_requests;
   int switch_windows;
   int order_retired;
+  int escalated_pays;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -334,6 +343,7 @@ module bsl_formal_tb;
       init_requests += int'(f_init_ack);
       switch_windows += int'(u_freq.phymstr_ack && u_freq.busy_r);
       order_retired += int'(o_retire_valid);
+      escalated_pays += int'(u_freq.escalated_r && (u_freq.status.step == bsl_freq_pkg::STEP_PAY));
     end
   end
 
@@ -357,6 +367,8 @@ module bsl_formal_tb;
     f_phy_init_complete = 1'b1;
     f_all_sr = 1'b0;
     f_ack = 1'b0;
+    f_pay_wait = '0;
+    f_pay_blocked = 1'b0;
     f_init_ack = 1'b0;
     f_chan_status = '0;
     f_chan_status.queue_empty = 1'b1;
@@ -402,11 +414,13 @@ module bsl_formal_tb;
     $display("formal_sva: %0d initialization requests decided, %0d cycles of PHY master windows in a switch",
              init_requests, switch_windows);
     $display("formal_sva: %0d entries retired from the age-order queue", order_retired);
+    $display("formal_sva: %0d cycles of escalated switch payments", escalated_pays);
     foreach (issued[cmd]) begin
       $display("formal_sva: %0d %s issued", issued[cmd], cmd.name());
     end
     if ((switches == 0) || (retired == 0) || !issued.exists(CMD_ACT) || !issued.exists(CMD_PRE)
-        || (init_requests == 0) || !u_freq.init_ready || (order_retired == 0)) begin
+        || (init_requests == 0) || !u_freq.init_ready || (order_retired == 0)
+        || (escalated_pays == 0)) begin
       $error("the run reached too little to check the properties");
     end
     $display("PASS bsl_formal_tb");

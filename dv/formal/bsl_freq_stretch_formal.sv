@@ -28,6 +28,10 @@ module bsl_freq_stretch_formal
   input logic                                      all_sr,
   input logic                                      ack,
 
+  // Payment reports, and the escalation wait narrowed to three bits
+  input logic       [2:0]                          pay_wait,
+  input logic                                      pay_blocked,
+
   // Initialization settings, PHY training and windows
   input init_cfg_t                                 init_cfg,
   input mrw_entry_t [INIT_MRW_ENTRIES-1:0]         init_mrw_table,
@@ -50,6 +54,7 @@ module bsl_freq_stretch_formal
   localparam int PIPE_DEPTH = DECISION_TO_DFI;
   localparam int EXIT_LIMIT = EXIT_PAUSE_CYCLES - PAUSE_CYCLES;
   localparam int PAUSED_W = 5;
+  localparam int PAY_TICKS_W = 17;
 
   logic                     boot_done;
   logic [POINT_W-1:0]       point;
@@ -65,6 +70,8 @@ module bsl_freq_stretch_formal
   logic                     timing_swap;
   logic signed [2:0]        timing_shift;
   logic                     hold_admit;
+  logic                     hold_best_effort;
+  logic                     hold_accept;
   logic                     hold_queue;
   logic                     pause;
   logic                     pay_refresh;
@@ -108,6 +115,9 @@ module bsl_freq_stretch_formal
   logic [PAUSED_W-1:0]      paused_r;
   logic                     init_req_r;
   logic                     carried_r;
+  logic [PAY_TICKS_W-1:0]   pay_ticks_r;
+  logic                     escalated_r;
+  logic [2:0]               pay_wait_r;
 
   bsl_freq #(
     .NUM_CHANNELS(1),
@@ -138,6 +148,8 @@ module bsl_freq_stretch_formal
     .o_timing_swap      (timing_swap),
     .o_timing_shift     (timing_shift),
     .o_hold_admit       (hold_admit),
+    .o_hold_best_effort (hold_best_effort),
+    .o_hold_accept      (hold_accept),
     .o_hold_queue       (hold_queue),
     .o_pause            (pause),
     .i_chan_status      (chan_status),
@@ -145,7 +157,8 @@ module bsl_freq_stretch_formal
     .i_refresh_ready    (refresh_ready),
     .i_refresh_sr       (refresh_sr),
     .o_pay_self_refresh (),
-    .i_pay_blocked      ('0),
+    .i_pay_wait         (16'(pay_wait)),
+    .i_pay_blocked      (pay_blocked),
     .i_audio_held       ('0),
     .o_sr_enter         (sr_enter),
     .o_sr_exit          (sr_exit),
@@ -222,6 +235,9 @@ module bsl_freq_stretch_formal
       paused_r <= '0;
       init_req_r <= 1'b0;
       carried_r <= 1'b0;
+      pay_ticks_r <= '0;
+      escalated_r <= 1'b0;
+      pay_wait_r <= '0;
     end else begin
       pipe_r <= {pipe_r[PIPE_DEPTH-2:0], decide};
       stretch_r <= clkgen_req || clkgen_ack;
@@ -231,6 +247,21 @@ module bsl_freq_stretch_formal
       clkgen_ack_r <= clkgen_ack;
       init_req_r <= init_req.valid && !init_ack;
       carried_r <= init_req.valid && !init_ack && (carried_r || !busy_r);
+      pay_wait_r <= pay_wait;
+
+      // Sum the reference ticks over the payment steps of a switch
+      if (status.step == STEP_IDLE) begin
+        pay_ticks_r <= '0;
+        escalated_r <= 1'b0;
+      end else if (status.step == STEP_PAY) begin
+        if (!pay_ticks_r[PAY_TICKS_W-1]) begin
+          pay_ticks_r <= pay_ticks_r + PAY_TICKS_W'(ref_ticks);
+        end
+        if (pay_ticks_r >= PAY_TICKS_W'(pay_wait)) begin
+          escalated_r <= 1'b1;
+        end
+      end
+
       if (!pause) begin
         paused_r <= '0;
       end else if (paused_r != '1) begin
@@ -259,6 +290,11 @@ module bsl_freq_stretch_formal
 
       // The register file refuses a switch before initialization is done
       assume (!start || init_ready);
+
+      // Keep the escalation wait steady inside a switch. A longer wait
+      // written after the escalation releases the ports at a return from the
+      // precharge until the longer wait is spent.
+      assume ((status.step == STEP_IDLE) || (pay_wait == pay_wait_r));
 
       // The scheduler acknowledges only a request of initialization, which
       // raises none once the switch is busy (checked below). A PHY master
@@ -300,6 +336,7 @@ module bsl_freq_stretch_formal
       assert (!stretch_r || !pipe_r[PIPE_DEPTH-1]);
       assert (!decide || !(timing_freeze || clkgen_req || clkgen_ack));
       assert (!init_req.valid || init_req_r || !busy_r);
+      assert (!((status.step == STEP_PAY) && escalated_r) || hold_accept);
     end
   end
 
@@ -324,6 +361,10 @@ module bsl_freq_stretch_formal
   f_init_quiet_in_switch :
   assert property (@(posedge clk) disable iff (!rst_n)
       (init_req.valid && !init_req_r) |-> !busy_r);
+
+  f_accept_escalated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (status.step == STEP_PAY) && escalated_r |-> hold_accept);
 `endif
 
 endmodule
