@@ -3203,12 +3203,17 @@ The checks are written from the switch unit's sequence. A test fails on:
   window, and a PREA or SRE inside a PHY update window,
 * admission held before refresh is paid, the queue held before the drain
   has ended, or ``o_hold_admit`` without ``o_hold_best_effort``,
-* the best-effort ports held in ``PAY`` before ``i_pay_wait`` ticks, or
-  ``o_hold_accept`` outside ``PAY`` and ``DRAIN``, with admission held, or
-  without a channel's report in the cycle before, except where it goes on
-  in ``DRAIN`` after a report, ``o_hold_accept`` dropped in ``DRAIN``
-  before the step ends, and a pulse (the real-time port held and admitted)
-  longer than the specification's bound for the timing set in force,
+* the best-effort ports held in ``PAY`` before ``i_pay_wait`` ticks,
+  counted over every ``PAY`` step of the switch, and either port hold
+  missing in a ``PAY`` cycle after a cycle in which that count had reached
+  ``i_pay_wait``, which includes the first cycle after a return from
+  ``PRECHARGE``,
+* ``o_hold_accept`` outside ``PAY`` and ``DRAIN``, with admission held, or
+  without a channel's report in the cycle before, except in an escalated
+  ``PAY`` and where it goes on in ``DRAIN`` after a report,
+  ``o_hold_accept`` dropped in ``DRAIN`` before the step ends, and a pulse
+  (the real-time port held and admitted) longer than the specification's
+  bound for the timing set in force,
 * admission opened in ``DRAIN`` with the real-time port accepting or the
   best-effort ports running, and the queue held while a channel reports a
   payment waiting on held audio,
@@ -3283,6 +3288,20 @@ The checks are written from the switch unit's sequence. A test fails on:
        the best-effort ports are held. The test fails without at least one
        real-time port hold and one escalation, and a 40 us watchdog fails a
        switch that never completes.
+   * - ``freq_pay_stream``, ``freq_pay_stream_small``
+     - eight switches with ``i_pay_wait`` of 100 ticks, thresholds of 0 to 3
+       and a unit every 6 cycles, in which the stand-in refills its queue
+       with audio after every hold of the real-time port and pays only once
+       the port is held and the queue is empty. Each hold then pays no
+       faster than the debt grows, so only the escalation ends the payment.
+       The test fails without at least one escalation.
+   * - ``freq_pay_stream_return``, ``freq_pay_stream_return_small``
+     - 16 switches as in ``freq_pay_stream`` with a unit every 6 to 8
+       cycles, in which the stand-in's real-time port also takes audio while
+       admission is held and the port accepts. That audio keeps refresh off
+       the rank in ``PRECHARGE``, so escalated payments come back from it
+       and must hold every port from their first cycle back. The test fails
+       without at least one return of an escalated payment.
    * - ``freq_drain_pay``, ``freq_drain_pay_small``
      - 40 and 30 switches with thresholds of 0 to 3 and a unit every 6 to 24
        cycles, in which the stand-in's real-time port takes audio while
@@ -3437,6 +3456,14 @@ the same expression.
        DFI, and free PHY, training and window requests
      - unbounded
      - pass
+   * - once the payment steps of a switch have lasted ``i_pay_wait``
+       reference ticks in sum, as the wrapper counts them, ``o_hold_accept``
+       is set in every later ``PAY`` cycle of the switch, also after a
+       return from ``PRECHARGE``
+     - the same, with free payment reports and an escalation wait of 0 to
+       7 ticks
+     - unbounded
+     - pass
    * - reachability of the boot stretch, and of the acknowledge of a PREA
        that a PHY master window carried into a switch
      - the same
@@ -3493,6 +3520,11 @@ The ones that carry most weight are these:
   of the switch's own PREA of that rank, and in a switch with self-refresh
   the rank sleeps from its SRE until the exit. No other request of
   initialization is assumed about, because the real unit is in the proof.
+* The stretch proof gives the escalation wait three bits and changes it
+  only while the switch is idle. With the register's 16 bits PDR gives no
+  answer within ten minutes. A longer wait written after the escalation
+  would release the ports at a return from ``PRECHARGE`` until it is spent,
+  which the property does not cover.
 
 The cover run of the stretch proof alone sets the power-up waits, the
 table lengths, the training steps, the timeouts, the PHY master deferral
@@ -3515,7 +3547,7 @@ With the initialization unit in the proof, a switch can start only after
 the whole power-up, which the cover run does not reach within a quarter of
 an hour, so the stretch proof has no cover point for the clock handshake of
 a switch. The switch handshakes with initialization in the loop are reached
-in simulation (``bsl_formal_tb`` runs 58 switches).
+in simulation (``bsl_formal_tb`` runs 69 switches).
 
 The bank-state proof needs the cuts above to finish within the hour that
 CI gives each proof. PDR gives up on a frame after a time limit and starts

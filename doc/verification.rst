@@ -241,7 +241,8 @@ process time is what a task needs on one core.
      - unbounded
      - 96 s (61 s)
    * - ``bsl_freq_stretch:prove``
-     - no command while the clock is stretched, with the switch and
+     - no command while the clock is stretched, and the real-time port held
+       through an escalated switch payment, with the switch and
        initialization units
      - prove
      - unbounded
