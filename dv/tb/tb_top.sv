@@ -481,7 +481,7 @@ module tb_top
 
   // Select and run the test
   initial begin
-    bsl_fault_tests tests;
+    bsl_escalate_tests tests;
     string name;
     longint unsigned limit;
     tb_if.num_channels = NUM_CHANNELS;

@@ -25,5 +25,6 @@ package bsl_top_test_pkg;
   `include "bsl_late_tests.svh"
   `include "bsl_soak_tests.svh"
   `include "bsl_fault_tests.svh"
+  `include "bsl_escalate_tests.svh"
 
 endpackage
