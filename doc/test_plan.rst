@@ -2151,6 +2151,82 @@ accounting, and are written from the ports and the registers alone.
        acknowledge is high for at most 13 cycles and the blackout is at
        most 4 us
 
+Escalated switch payments
+-------------------------
+
+These tests are the lines of ``dv/lists/top_escalate.list``. They run the
+power-up sequence and the device models' refresh accounting, and follow
+SWITCH_STATUS.STEP through every switch. The payment steps of each switch
+are summed, and once the sum is past REF_ESCALATE by one tick for each
+payment step and six cycles, port 0 must hold AWREADY and ARREADY low in
+every later cycle of the payment step, and from the first cycle of a later
+return to the payment. An escalated payment step must then end within
+``ceil(U / n)`` payment steps ``s`` of the moment at which every burst that
+port 0 had accepted at the escalation or the return has completed, with
+``U`` at its largest, ``postpone_limit`` less the payment target, and ``s``
+and ``n`` as in the switch-time table of the specification. A setting in
+which ``s`` is not shorter than eight units has no such bound, and the step
+is only reported.
+
+The stream tests leave the reset set in every slot unless they say
+otherwise, and keep six bursts open on port 0 alone (INCR, WRAP and FIXED,
+1 to 32 beats of any size and alignment, half reads and half writes, three
+banks and two rows of each named rank), offering one in 30% of the cycles
+that have room. The stream runs 20 us at 40 MHz before each switch to
+point 0, 1 or 2, and each switch is followed by one back to point 3. A
+switch that has not ended after REF_ESCALATE, the escalated steps and
+300 us more is a failure, and the test then stops the stream and waits
+400 us more, printing the debt of every rank and the REFABs of channel 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked
+   * - ``top_esc_short_0``, ``top_esc_short_1``, ``top_esc_short_8``,
+       ``top_esc_short_64``
+     - REF_ESCALATE of 0, 1, 8 or 64 ticks and the nominal sets. Twenty
+       switches to random points with random self-refresh choice and MRW
+       tables of 0 to 8 entries, 1 to 5 us apart, with the audio DMA and
+       saturating best-effort traffic, and every switch out of 40 MHz
+       requested once the debt of channel 0 rank 0 reaches
+       ``postpone_limit - 2`` (or after 100 us)
+     - the escalation rules above, every switch from the request to the
+       release seen through SWITCH_STATUS within the audio FIFO of 10 us,
+       every blackout at most 4 us, no playback underrun
+   * - ``top_esc_return``
+     - the stream on rank 0 of channel 0 with the reset refresh settings,
+       switching until two switches have gone back from the precharge to
+       an escalated payment, or 40 switches
+     - the escalation rules above, every switch ends, and at least one
+       return to the payment after its escalation is seen
+   * - ``top_esc_allbank``
+     - as ``top_esc_return`` with all-bank refresh and six switches
+     - the escalation rules above and every switch ends
+   * - ``top_esc_ranks``
+     - as ``top_esc_allbank`` in per-bank mode, with the stream on both
+       ranks of channel 0 (large build only)
+     - as ``top_esc_allbank``
+   * - ``top_esc_channels``
+     - as ``top_esc_ranks``, with the stream on rank 0 of both channels
+       (large build only)
+     - as ``top_esc_allbank``
+   * - ``top_esc_rfcab_most``
+     - as ``top_esc_allbank`` in per-bank mode, with rfcab at its largest
+       value of 511 tCK at point 3 (3.19 us, 6.6 units, a step of 6.9
+       units)
+     - as ``top_esc_allbank``
+   * - ``top_esc_rfcab_edge``
+     - as ``top_esc_rfcab_most`` with REFI_UNIT 160, so that rfcab is
+       1,278 sixteenths of a tick against eight units of 1,280 and a step
+       is 8.24 units
+     - as ``top_esc_allbank``, and REF_MISS stays clear
+   * - ``top_esc_rfcab_step``
+     - as ``top_esc_rfcab_most`` with REFI_UNIT 168, so that a step is
+       7.85 units and the escalated steps take up to 537 us
+     - as ``top_esc_rfcab_edge``
+
 Kept seeds
 ----------
 

@@ -160,6 +160,10 @@ Known failures:
 
 - `top_audio_window_late_refab_small` and `_large`: a late PHY window payment by REFAB (large build at 2x and above, small build at 4x, reset timing set) issues the REFABs of the audio rank back to back, so audio reads wait up to about three tRFCab, 360 cycles (small) and 337 cycles (large) against 150. The grants stay within their bound (612 of 902 cycles, and 622 of 1,278 and 1,936).
 - `top_soak_sr_large`: see Release. In the rounds at 40 MHz the device model sees rank 1 of channel 0 two per-bank refreshes ahead, over its pull-in limit of 1.
+- `top_esc_short_0_large`: with REF_ESCALATE 0 and the nominal sets, a switch from 40 MHz through self-refresh had a blackout of 4.006 us against 4 us. Once the payment escalates, every port is held until it ends, so the payment after the queue has drained falls into the blackout (1.0 us of payment in that switch).
+- `top_esc_rfcab_edge_small` and `_large`: REFI_UNIT 160 with rfcab at 511 tCK at 40 MHz keeps pace by the refresh unit's compare (1,278 against 1,280 sixteenths of a tick, no REF_MISS), but a payment step is 8.24 units, so the escalated payment never gains. The switch stays in STEP 1 for 384 us under the stream and 400 us more after it stops, the debt of the small build moving between 17 and 23 against a threshold of 8. In the large build every rank's debt stays at or below 1 in that time.
+- `top_esc_rfcab_step_small` and `_large`: with REFI_UNIT 168 (a step of 7.85 units) every escalated payment step ends within its bound of 537 us after the held audio, but the held audio alone took up to 500 us, and a switch had not ended after 920 us of the stream (four returns to an escalated payment in the small build). In the small build the switch unit's hold assertion fires in an escalated payment (port 0 held 275 cycles after its audio, over 152), and in the large build the switch stays in STEP 1 with every rank's debt at or below -23.
+- `top_esc_rfcab_most_large`: with rfcab at 511 tCK at 40 MHz and the reset REFI_UNIT, a switch through self-refresh ended its escalated payment but then stayed in STEP 4 (self-refresh entry) for the last 280 us of its 457 us under the stream and 400 us more after it stopped, with the debt of channel 0 rank 0 between 11 and 18.
 - The kept seed `top_ref_reset_switch_refresh_limit_small`: after reference resets held through switches, no device limit is passed, but the audio guard flags four limit-class REFPBs decided up to 56 ns before its lead, because the fallback count runs ahead by its stated rate during a fault and keeps the gain, which the guard does not allow.
 - `top_maint_ctrlupd_audio_late_small` in the coverage simulator only: it held an audio read 165 cycles during the late payment of a forced controller update (129 cycles in the simulator); see the audio budget line below.
 - The kept seed `top_ref_reset_switch_audio_hold_large` in the coverage simulator only: after reference resets the audio guard flags a limit-class REFPB decided 5 ns before its lead, for the same reason as `top_ref_reset_switch_refresh_limit_small`.
