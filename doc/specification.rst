@@ -972,9 +972,12 @@ less the target) and the step ``s`` and ``n`` as in the switch-time table
 below. This holds for every setting in which a step is shorter than eight
 units. With the reset set left at 40 MHz a step is 2.4 us and ``n`` is 3,
 so the payment ends at most eight steps (19 us) after the held audio has
-issued. Sets of at most the nominal nanoseconds end the payment long before
-``escalate_wait``, so the escalation leaves the switch figures below
-unchanged.
+issued. With sets of at most the nominal nanoseconds and the reset
+``escalate_wait``, the payment ends long before the escalation, so the
+switch figures below are unchanged. An ``escalate_wait`` shorter than the
+payment holds every port for the rest of it, so traffic stops once the
+queues have emptied and the blackout, counted from the last traffic
+command, grows by what is left of the payment.
 A refresh still owed when the payment ends is kept off waiting audio as
 usual, because the steps that follow do not wait for it. The unit then
 holds admission and waits until every queue, write data buffer and
