@@ -2150,6 +2150,28 @@ accounting, and are written from the ports and the registers alone.
      - the window is granted in the switch, no WINDOW error, the
        acknowledge is high for at most 13 cycles and the blackout is at
        most 4 us
+   * - ``top_fault_pay_stream``
+     - the reset set in every slot and the reset refresh settings, random
+       self-refresh choice and MRW tables of 0 to 8 entries with waits of up
+       to 6 cycles. At point 3, port 0 alone keeps six audio bursts open on
+       three banks and two rows of rank 0 of channel 0 (INCR, WRAP or FIXED,
+       1 to 32 beats, narrow and unaligned, reads and writes in turn),
+       offering a new one in 30% of the cycles while fewer are open, with
+       RREADY and BREADY high. Under this stream, four switches from point 3,
+       one to each of points 0, 1 and 2 in random order and a fourth to a
+       random one of them, each followed by a switch back to point 3. A
+       switch that misses its bound stops the stream and ends the test once
+       it has ended
+     - every switch ends, with SWITCH_STATUS.BUSY low, within 123.3 us of
+       its request (REF_ESCALATE of 2,048 ticks and 40 us). The time of each
+       switch, the longest run of cycles with AWREADY and ARREADY of port 0
+       both low, REF_STATUS.DEBT of rank 0 of channel 0 at the request and
+       after the switch, and its highest debt by the device model in the
+       switch are printed. No assertion fails, the reference model and the
+       audio guard flag nothing and the device models report no violation
+   * - ``top_fault_pay_stream_one``
+     - as ``top_fault_pay_stream``, with one audio burst open instead of six
+     - as ``top_fault_pay_stream``
 
 Kept seeds
 ----------

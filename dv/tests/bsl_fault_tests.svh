@@ -36,6 +36,21 @@ class bsl_fault_tests extends bsl_soak_tests;
   localparam int MASTER_SHORT_CYCLES = 8;
   localparam real BLACKOUT_LIMIT_US = 4.0;
 
+  // Audio stream of the payment stream tests, on three banks and two rows of
+  // rank 0 of channel 0. A burst is offered in 30% of the cycles in which
+  // fewer than the limit are outstanding.
+  localparam int STREAM_OFFER_PERCENT = 30;
+  localparam int STREAM_BEATS_MAX = 32;
+  localparam int STREAM_ROW = 700;
+  localparam int STREAM_ROW_SPAN = 2048;
+  localparam int STREAM_BANKS[3] = '{1, 4, 6};
+
+  // A switch out of 40 MHz under the stream must end within the escalation
+  // wait and this much more. One that does not stops the stream, and this
+  // much more is given for the switch to end without it.
+  localparam real STREAM_MARGIN_NS = 40000.0;
+  localparam real STREAM_AFTER_NS = 200000.0;
+
   // Real-time port holds of the current switch, before its clock step
   bit              hold_watching;
   int              hold_run;
@@ -70,6 +85,19 @@ class bsl_fault_tests extends bsl_soak_tests;
   bit              master_watching;
   longint unsigned master_req_rise;
   longint unsigned switch_write_cycle;
+
+  // Audio stream and its port holds in each switch
+  bit              stream_on;
+  int              stream_outstanding;
+  int              stream_offered;
+  bit              stream_watching;
+  int              stream_run;
+  real             stream_run_from_ns;
+  int              stream_hold_longest;
+  real             stream_hold_longest_ns;
+  longint unsigned stream_held_cycles;
+  longint unsigned stream_switch_cycles;
+  int              stream_debt_most;
 
   function new(virtual bsl_tb_if tb, virtual bsl_apb_if apb_vif, virtual bsl_axi_if axi_vifs[MAX_PORTS]);
     super.new(tb, apb_vif, axi_vifs);
@@ -119,6 +147,10 @@ class bsl_fault_tests extends bsl_soak_tests;
       "fault_master_switch_40", "fault_master_switch_80", "fault_master_switch_40_short": begin
         refresh_grace_ns = crossing_grace(3);
       end
+      "fault_pay_stream", "fault_pay_stream_one": begin
+        refresh_grace_ns = crossing_grace(3);
+        stream_outstanding = (base == "fault_pay_stream_one") ? 1 : 6;
+      end
       default: ;
     endcase
   endfunction
@@ -133,6 +165,7 @@ class bsl_fault_tests extends bsl_soak_tests;
       "fault_master_switch_40": test_master_switch(3, 0, MASTER_WINDOW_CYCLES);
       "fault_master_switch_80": test_master_switch(2, 3, MASTER_WINDOW_CYCLES);
       "fault_master_switch_40_short": test_master_switch(3, 0, MASTER_SHORT_CYCLES);
+      "fault_pay_stream", "fault_pay_stream_one": test_pay_stream();
       default: super.run_more(base, cycles, found);
     endcase
   endtask
@@ -463,6 +496,141 @@ class bsl_fault_tests extends bsl_soak_tests;
     note($sformatf("%0d payment holds past the bound, longest payment hold %0d cycles after its audio, bound %0d",
                    hold_over, hold_after_longest, hold_bound(TIMING_DEFAULT)));
     measure("payment holds of port 0 past the bound", real'(hold_over), "holds", "<=", 0.0);
+  endtask
+
+  // Switch payments under an audio stream
+
+  // Offer random audio bursts on port 0, reads and writes in turn, to three
+  // banks and two rows of rank 0 of channel 0
+  task stream_start();
+    stream_on = 1;
+    fork
+      while (stream_on) begin
+        if (masters[0].reads_outstanding() + masters[0].writes_outstanding() < stream_outstanding &&
+            $urandom_range(99, 0) < STREAM_OFFER_PERCENT) begin
+          logic [AXI_ADDR_W-1:0] row_base;
+          row_base = dram_addr(0, 0, STREAM_BANKS[$urandom_range(2, 0)], STREAM_ROW + $urandom_range(1, 0), 0);
+          void'(random_burst(0, stream_offered % 2 == 0, row_base, STREAM_ROW_SPAN, STREAM_BEATS_MAX));
+          stream_offered++;
+        end
+        @(posedge tb.clk);
+      end
+    join_none
+  endtask
+
+  // Time the runs of cycles in which port 0 has AWREADY and ARREADY both low
+  // while a switch runs, and keep the highest debt of the stream's rank by
+  // the device model
+  task watch_stream_holds();
+    if (stream_watching) return;
+    stream_watching = 1;
+    fork
+      forever begin
+        @(posedge tb.clk);
+        if (!switch_running) begin
+          stream_run = 0;
+          continue;
+        end
+        stream_switch_cycles++;
+        if (tb.dev_refresh_debt[0][0] > stream_debt_most) stream_debt_most = tb.dev_refresh_debt[0][0];
+        if (masters[0].vif.aw_ready === 1'b0 && masters[0].vif.ar_ready === 1'b0) begin
+          if (stream_run == 0) stream_run_from_ns = tb.now_ns;
+          stream_run++;
+          stream_held_cycles++;
+          if (stream_run > stream_hold_longest) stream_hold_longest = stream_run;
+          if (tb.now_ns - stream_run_from_ns > stream_hold_longest_ns)
+            stream_hold_longest_ns = tb.now_ns - stream_run_from_ns;
+        end else begin
+          stream_run = 0;
+        end
+      end
+    join_none
+  endtask
+
+  // Run one switch under the stream and judge its time from the request to
+  // SWITCH_STATUS idle. Return late when the bound has passed, after the
+  // stream has stopped and the switch has ended without it.
+  task stream_switch(int target, real bound_ns, output real took_ns, output bit late);
+    int debt_before;
+    int debt_after;
+    real started_ns;
+    real released_ns;
+    late = 0;
+    read_debt(0, 0, debt_before);
+    stream_hold_longest = 0;
+    stream_hold_longest_ns = 0.0;
+    stream_held_cycles = 0;
+    stream_switch_cycles = 0;
+    stream_debt_most = -128;
+    started_ns = tb.now_ns;
+    fork
+      run_switch(target, 0, bound_ns + STREAM_AFTER_NS);
+      begin
+        while (!switch_running) @(posedge tb.clk);
+        while (switch_running && tb.now_ns < started_ns + bound_ns) @(posedge tb.clk);
+        released_ns = tb.now_ns;
+        if (switch_running) begin
+          late = 1;
+          stream_on = 0;
+          check(0, $sformatf("switch %s still busy %0.1f us after its request under the audio stream, in step %0d with a debt of %0d on channel 0 rank 0 by the device model",
+                             switch_label, bound_ns / 1000.0, tb.switch_step, tb.dev_refresh_debt[0][0]));
+          note($sformatf("audio stream stopped with %0d bursts open on port 0",
+                         masters[0].reads_outstanding() + masters[0].writes_outstanding()));
+          while (switch_running) @(posedge tb.clk);
+          released_ns = tb.now_ns;
+          note($sformatf("switch ended %0.1f us after the stream stopped", (released_ns - started_ns - bound_ns) / 1000.0));
+        end
+      end
+    join
+    took_ns = released_ns - started_ns;
+    read_debt(0, 0, debt_after);
+    note($sformatf("switch %s took %0.1f us (bound %0.1f us), port 0 held at most %0d cycles (%0.2f us) and in %0d of %0d cycles, debt of channel 0 rank 0 %0d at the request, up to %0d by the device model, %0d after",
+                   switch_label, took_ns / 1000.0, bound_ns / 1000.0, stream_hold_longest,
+                   stream_hold_longest_ns / 1000.0, stream_held_cycles, stream_switch_cycles, debt_before,
+                   stream_debt_most, debt_after));
+  endtask
+
+  // Reset set in every slot and the reset refresh settings. Switches from
+  // point 3 to the other points and back while port 0 keeps a stream of
+  // audio bursts open on one rank.
+  task test_pay_stream();
+    real bound_ns;
+    real took_ns;
+    real worst_ns;
+    bit late;
+    int targets[$] = '{0, 1, 2};
+    bound_ns = REF_TICK_NS * real'(refresh_cfg.escalate_wait) + STREAM_MARGIN_NS;
+    init_if_needed();
+    watch_stream_holds();
+    for (int p = 0; p < NUM_POINTS; p++) set_point(p, $urandom_range(1, 0), $urandom_range(8, 0), 6);
+    run_switch(3, 0, 60000.0);
+
+    // Start the stream and let it settle at 40 MHz
+    note($sformatf("audio stream of %0d open bursts on rank 0 of channel 0, switch bound %0.1f us",
+                   stream_outstanding, bound_ns / 1000.0));
+    stream_start();
+    repeat ($urandom_range(3000, 800)) @(posedge tb.clk);
+
+    // Leave 40 MHz for each other point, then for a random one
+    targets.shuffle();
+    targets.push_back($urandom_range(2, 0));
+    worst_ns = 0.0;
+    foreach (targets[k]) begin
+      stream_switch(targets[k], bound_ns, took_ns, late);
+      if (took_ns > worst_ns) worst_ns = took_ns;
+      if (late) break;
+      repeat ($urandom_range(3000, 800)) @(posedge tb.clk);
+      stream_switch(3, bound_ns, took_ns, late);
+      if (late) break;
+      repeat ($urandom_range(3000, 800)) @(posedge tb.clk);
+    end
+
+    // Stop the stream and report
+    stream_on = 0;
+    drain(100000);
+    note($sformatf("%0d audio bursts offered", stream_offered));
+    measure("longest switch out of 40 MHz under the audio stream", worst_ns / 1000.0, "us", "<=",
+            bound_ns / 1000.0);
   endtask
 
   // Pull-in limit lowered while refresh runs
