@@ -672,17 +672,22 @@ module bsl_freq
   // Stop the real-time port accepting while a payment refresh waits on its
   // audio. A channel reports the wait until that refresh is decided, so the
   // hold lasts as long as the audio already accepted needs to issue, and
-  // audio that keeps a bank busy for good cannot stall the payment. Once the
-  // payment has escalated, hold the port with the best-effort ports until
-  // the payment ends. In the drain, start the hold only while that port
-  // alone is admitted, and keep it until the drain ends.
+  // audio that keeps a bank busy for good cannot stall the payment. In the
+  // drain, start the hold only while that port alone is admitted, and keep
+  // it until the drain ends.
+  //
+  // Once the payment has escalated, hold the port until the precharge ends.
+  // Audio taken in the drain or the precharge would otherwise have to issue
+  // again after a return to the payment.
   logic drain_accept_kept;
-  logic pay_accept_held;
+  logic escalated_accept_held;
   assign drain_accept_kept = hold_accept_r && (step_r == STEP_DRAIN) && (step_nxt == STEP_DRAIN);
-  assign pay_accept_held = (step_nxt == STEP_PAY) && ((i_pay_blocked != '0) || hold_best_effort_nxt);
-  assign hold_accept_nxt = pay_accept_held
+  assign escalated_accept_held = pay_escalated
+      && (step_r inside {STEP_PAY, STEP_DRAIN, STEP_PRECHARGE})
+      && (step_nxt inside {STEP_PAY, STEP_DRAIN, STEP_PRECHARGE});
+  assign hold_accept_nxt = ((i_pay_blocked != '0) && (step_nxt == STEP_PAY))
       || ((i_pay_blocked != '0) && (step_nxt == STEP_DRAIN) && !hold_admit_nxt)
-      || drain_accept_kept;
+      || drain_accept_kept || escalated_accept_held;
 
   // Outputs
   assign o_boot_done = boot_done_r;
@@ -869,15 +874,16 @@ module bsl_freq
 
   a_accept_in_payment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_hold_accept |-> (step_r inside {STEP_PAY, STEP_DRAIN}) && ($past(i_pay_blocked != '0)
-      || ((step_r == STEP_DRAIN) && $past(o_hold_accept))
-      || ((step_r == STEP_PAY) && o_hold_best_effort)))
+    o_hold_accept |-> ((step_r inside {STEP_PAY, STEP_DRAIN}) && ($past(i_pay_blocked != '0)
+      || ((step_r == STEP_DRAIN) && $past(o_hold_accept))))
+      || ((step_r inside {STEP_PAY, STEP_DRAIN, STEP_PRECHARGE}) && $past(pay_escalated)))
   else $error("real-time port held outside a blocked or escalated payment");
 
   a_accept_escalated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (step_r == STEP_PAY) && o_hold_best_effort |-> o_hold_accept)
-  else $error("real-time port accepting in an escalated payment");
+    (step_r inside {STEP_PAY, STEP_DRAIN, STEP_PRECHARGE}) && $past(step_r != STEP_IDLE)
+      && $past(pay_escalated) |-> o_hold_accept)
+  else $error("real-time port accepting after the payment escalated");
 
   a_escalation_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
