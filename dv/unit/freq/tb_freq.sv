@@ -459,6 +459,10 @@ module tb_freq
       if (status.step == STEP_PAY && escalation_due && !(hold_best_effort && hold_accept)) begin
         fail($sformatf("ports not held in a payment escalated after %0d ticks", pay_ticks_d));
       end
+      if (status.step inside {STEP_DRAIN, STEP_PRECHARGE} && escalation_due && !hold_accept) begin
+        fail($sformatf("real-time port accepting in the %s step after an escalated payment",
+                       freq_step_e'(status.step).name()));
+      end
 
       // Count the wait over every payment step of the switch
       pay_ticks_d = pay_ticks;
@@ -468,9 +472,9 @@ module tb_freq
         pay_ticks += int'(ref_ticks);
       end
 
-      // The real-time port is held only while a reported payment waits, in
-      // an escalated payment, and in the drain from a report to the end of
-      // the step
+      // The real-time port is held only while a reported payment waits, from
+      // an escalated payment to the end of the precharge, and in the drain
+      // from a report to the end of the step
       if (status.step == STEP_PAY && hold_best_effort && !hold_accept) begin
         fail("real-time port accepting in an escalated payment");
       end
@@ -478,8 +482,11 @@ module tb_freq
         bit kept;
         bit escalated;
         kept = hold_accept_d && status.step == STEP_DRAIN && step_seen_d == STEP_DRAIN;
-        escalated = status.step == STEP_PAY && hold_best_effort;
-        if (!pay_refresh || (hold_admit && !kept)) fail("real-time port held outside the payment");
+        escalated = (status.step == STEP_PAY && hold_best_effort)
+            || (status.step inside {STEP_DRAIN, STEP_PRECHARGE} && escalation_due);
+        if (!pay_refresh || (hold_admit && !kept && !escalated)) begin
+          fail("real-time port held outside the payment");
+        end
         if (pay_blocked_d == '0 && !kept && !escalated) begin
           fail("real-time port held with no payment reported blocked");
         end
@@ -1188,17 +1195,31 @@ module tb_freq
         if (escalations == 0) fail("no payment escalated");
       end
 
-      // Audio taken at the real-time port in the precharge keeps refresh off
-      // the rank, so escalated payments come back from the precharge
+      // Debt that outruns the payment in the first precharge of each switch
+      // sends the escalated payment back from the precharge
       "freq_pay_stream_return": begin
         audio_block = 1'b1;
         port_audio = 1'b1;
         pay_wait = 100;
         for (int i = 0; i < count; i++) begin
-          threshold = $urandom_range(3);
-          refresh_period = $urandom_range(8, 6);
+          int period;
+          int level;
+          level = $urandom_range(3);
+          period = $urandom_range(8, 6);
+          threshold = level;
+          refresh_period = period;
           max_ack_delay = $urandom_range(3);
-          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+          fork
+            switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+            begin
+              wait (status.step == STEP_PRECHARGE);
+              threshold = -1;
+              refresh_period = 1;
+              wait (status.step == STEP_PAY);
+              threshold = level;
+              refresh_period = period;
+            end
+          join
           settle($urandom_range(40, 2));
         end
         if (escalated_returns == 0) fail("no escalated payment came back from the precharge");
