@@ -1028,9 +1028,10 @@ faults.
        Escalation held only the best-effort ports.
      - high
      - Once the payment steps of a switch have lasted ``escalate_wait`` in
-       sum, the real-time port accepts no address until the payment step
-       ends, as the best-effort ports are held. The drain no longer restarts
-       the wait, so a return to an escalated payment holds every port at
-       once.
-     - ``freq_pay_stream``, ``freq_pay_stream_small``,
-       ``top_fault_pay_stream_*``
+       sum, the best-effort ports are held until the payment step ends and
+       the real-time port accepts no address until the precharge ends, so a
+       return to the payment finds no new audio. The drain no longer
+       restarts the wait, so a return to an escalated payment holds every
+       port at once.
+     - ``freq_pay_stream``, ``freq_pay_stream_return`` and their
+       ``_small`` runs, ``top_fault_pay_stream_*``, ``top_esc_*``

@@ -962,9 +962,12 @@ switch have lasted ``escalate_wait`` in sum, every port therefore stops
 taking new work until the payment step ends. The best-effort ports are held
 from admission (``o_hold_best_effort``) and the real-time port accepts no
 address (``o_hold_accept``), so neither saturating best-effort work nor a
-steady audio stream can keep the payment off its banks. The wait counts the
-payment steps alone and is not restarted by the drain, so after a return
-from the precharge an escalated payment holds every port at once. After the
+steady audio stream can keep the payment off its banks. The real-time port
+stays held through the drain and the precharge, up to the self-refresh entry
+or the pause, so a return from the precharge finds no audio taken since the
+payment. The wait counts the payment steps alone and is not restarted by the
+drain, so an escalated payment that the precharge sends back holds every
+port from its first cycle. After the
 escalation the payment ends once the audio that the ports already hold has
 issued and ``ceil(U / n)`` more payment steps have passed, with ``U`` the
 debt at the escalation less the payment target (at most ``postpone_limit``

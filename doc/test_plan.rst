@@ -3396,10 +3396,12 @@ The checks are written from the switch unit's sequence. A test fails on:
    * - ``freq_pay_stream_return``, ``freq_pay_stream_return_small``
      - 16 switches as in ``freq_pay_stream`` with a unit every 6 to 8
        cycles, in which the stand-in's real-time port also takes audio while
-       admission is held and the port accepts. That audio keeps refresh off
-       the rank in ``PRECHARGE``, so escalated payments come back from it
-       and must hold every port from their first cycle back. The test fails
-       without at least one return of an escalated payment.
+       admission is held and the port accepts. In the first ``PRECHARGE``
+       of each switch a unit falls due every cycle and the threshold is
+       below every debt, so the switch goes back to its payment. Escalated
+       payments must hold every port from their first cycle back, and the
+       real-time port from the escalation to the end of ``PRECHARGE``. The
+       test fails without at least one return of an escalated payment.
    * - ``freq_drain_pay``, ``freq_drain_pay_small``
      - 40 and 30 switches with thresholds of 0 to 3 and a unit every 6 to 24
        cycles, in which the stand-in's real-time port takes audio while
