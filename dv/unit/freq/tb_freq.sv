@@ -921,6 +921,11 @@ module tb_freq
              switches_done, new_point, sw_sr, sw_count);
   endtask
 
+  // Pick a random point other than the one in force
+  function automatic int other_point();
+    return (expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS;
+  endfunction
+
   task automatic settle(int cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -990,7 +995,7 @@ module tb_freq
       "freq_release", "freq_release_small": begin
         for (int i = 0; i < count; i++) begin
           int to;
-          to = (expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS;
+          to = other_point();
           max_ack_delay = $urandom_range(3);
           cfg.point[to].self_refresh = 1'($urandom_range(1));
           cfg.point[to].mrw_count = 4'($urandom_range(1, MRW_ENTRIES));
@@ -1010,7 +1015,7 @@ module tb_freq
       "freq_same_point": begin
         for (int i = 0; i < 8; i++) begin
           switch_to(expected_point);
-          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+          switch_to(other_point());
         end
       end
 
@@ -1034,7 +1039,7 @@ module tb_freq
           window_pending = 1'b1;
           window_delay   = $urandom_range(QUIET_CYCLES - 1);
           window_cycles  = $urandom_range(60, 1);
-          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+          switch_to(other_point());
           if (window_pending) fail("PHY master window not granted inside the switch");
           window_pending = 1'b0;
         end
@@ -1054,7 +1059,7 @@ module tb_freq
           window_delay = $urandom_range(QUIET_CYCLES - 1);
           window_cycles = $urandom_range(40, 1);
           fork
-            switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+            switch_to(other_point());
             begin
               wait (timing_freeze);
               repeat (lead) @(posedge clk);
@@ -1079,7 +1084,7 @@ module tb_freq
         for (int i = 0; i < count; i++) begin
           cfg.point[i%NUM_POINTS].self_refresh = 1'($urandom_range(1));
           update_cycles = $urandom_range(80, 1);
-          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+          switch_to(other_point());
           settle($urandom_range(20, 2));
         end
         $display("%0d update windows, %0d channel cycles of precharge held by one", updates_run,
@@ -1094,7 +1099,7 @@ module tb_freq
         for (int i = 0; i < count; i++) begin
           if (i % 8 == 0) random_tables(4);
           if (i % 4 == 0) cfg.point[i%NUM_POINTS].mrw_count = 4'd0;
-          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+          switch_to(other_point());
           settle($urandom_range(60, 2));
         end
         if (switches_pd == 0) fail("no switch saw a rank in power-down");
@@ -1157,7 +1162,7 @@ module tb_freq
       "freq_reset": begin
         for (int i = 0; i < count; i++) begin
           fork
-            switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+            switch_to(other_point());
           join_none
           settle($urandom_range(1) ? $urandom_range(120, 2) : $urandom_range(1200, 2));
           disable fork;
@@ -1177,7 +1182,7 @@ module tb_freq
         for (int i = 0; i < count; i++) begin
           late_report = (i % 2 == 1);
           settle(400);
-          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+          switch_to(other_point());
         end
       end
 
@@ -1189,7 +1194,7 @@ module tb_freq
         pay_wait = 100;
         for (int i = 0; i < count; i++) begin
           threshold = $urandom_range(3);
-          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+          switch_to(other_point());
           settle($urandom_range(40, 2));
         end
         if (escalations == 0) fail("no payment escalated");
@@ -1210,7 +1215,7 @@ module tb_freq
           refresh_period = period;
           max_ack_delay = $urandom_range(3);
           fork
-            switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+            switch_to(other_point());
             begin
               wait (status.step == STEP_PRECHARGE);
               threshold = -1;
@@ -1234,7 +1239,7 @@ module tb_freq
           refresh_period = $urandom_range(24, 6);
           max_ack_delay = $urandom_range(3);
           if (i % 8 == 0) random_tables(4);
-          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+          switch_to(other_point());
           settle($urandom_range(40, 2));
         end
         if (drain_pulses == 0) fail("no payment waited on held audio in the drain");
@@ -1250,7 +1255,7 @@ module tb_freq
           threshold = $urandom_range(3);
           max_ack_delay = $urandom_range(3);
           if (i % 8 == 0) random_tables(4);
-          switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+          switch_to(other_point());
           settle($urandom_range(40, 2));
         end
         if (drain_pulses == 0) fail("no payment waited on held audio in the drain");
@@ -1264,7 +1269,7 @@ module tb_freq
         for (int i = 0; i < count; i++) begin
           int cycles;
           fork
-            switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+            switch_to(other_point());
             begin
               wait (status.step == STEP_DRAIN);
               cycles = pulse_bound(timing_next);
@@ -1301,7 +1306,7 @@ module tb_freq
           // Take the reset set for the first half, then random commits
           if (i == count / 2) commit_pct = 5;
           fork
-            switch_to((expected_point + 1 + $urandom_range(NUM_POINTS - 2)) % NUM_POINTS);
+            switch_to(other_point());
             begin
               wait (status.step == STEP_PAY);
               cycles = pulse_bound(timing_next);
