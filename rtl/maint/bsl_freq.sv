@@ -6,7 +6,8 @@ module bsl_freq
   import bsl_freq_pkg::*;
 #(
     parameter int NUM_CHANNELS = 1,
-    parameter int NUM_RANKS = 1
+    parameter int NUM_RANKS = 1,
+    parameter int AUDIO_WAIT_TICKS = 2048
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -173,9 +174,14 @@ module bsl_freq
   logic timeout_hit;
   assign timeout_hit = (i_cfg.timeout != '0) && (timeout_r >= TIMEOUT_W'(i_cfg.timeout));
 
-  // Payment wait spent, counted over every payment step of the switch
+  // Payment waits spent, counted over every payment step of the switch.
+  // Audio is held only AUDIO_WAIT_TICKS after the best-effort ports, as a
+  // late poll goes ahead of audio, so that a short wait set for pull-in
+  // does not stop audio in every switch.
   logic pay_escalated;
+  logic audio_escalated;
   assign pay_escalated = timeout_r >= TIMEOUT_W'(i_pay_wait);
+  assign audio_escalated = timeout_r >= TIMEOUT_W'(i_pay_wait) + TIMEOUT_W'(AUDIO_WAIT_TICKS);
 
   // Entry of the MRW table in play
   mrw_entry_t mrw_entry;
@@ -318,15 +324,15 @@ module bsl_freq
       end
 
       // Pay refresh down while traffic runs. Once the payment steps of the
-      // switch have lasted i_pay_wait ticks in sum, every port stops taking
-      // new work until the payment ends. Saturating best-effort work could
-      // otherwise keep the payment off its banks, and audio taken after each
-      // acceptance pulse can take as long to issue as the pulse's refresh
-      // pays, so that the debt never falls.
+      // switch have lasted i_pay_wait ticks in sum, the best-effort ports are
+      // held until the payment ends, so that saturating best-effort work
+      // cannot keep it off its banks. The real-time port is held apart from
+      // this, by o_hold_accept.
       STEP_PAY: begin
-        if (!pay_escalated) begin
+        if (!audio_escalated) begin
           timeout_nxt = timeout_r + TIMEOUT_W'(i_ref_ticks);
-        end else begin
+        end
+        if (pay_escalated) begin
           hold_best_effort_nxt = 1'b1;
         end
         if (dwelt(dwell_r, SETTLE_CYCLES) && refresh_ready) begin
@@ -676,13 +682,15 @@ module bsl_freq
   // drain, start the hold only while that port alone is admitted, and keep
   // it until the drain ends.
   //
-  // Once the payment has escalated, hold the port until the precharge ends.
-  // Audio taken in the drain or the precharge would otherwise have to issue
-  // again after a return to the payment.
+  // Audio taken after each pulse can take as long to issue as the pulse's
+  // refresh pays, so that the debt never falls. Once the payment has lasted
+  // AUDIO_WAIT_TICKS past the best-effort hold, hold the port until the
+  // precharge ends, since audio taken in the drain or the precharge would
+  // have to issue again after a return to the payment.
   logic drain_accept_kept;
   logic escalated_accept_held;
   assign drain_accept_kept = hold_accept_r && (step_r == STEP_DRAIN) && (step_nxt == STEP_DRAIN);
-  assign escalated_accept_held = pay_escalated
+  assign escalated_accept_held = audio_escalated
       && (step_r inside {STEP_PAY, STEP_DRAIN, STEP_PRECHARGE})
       && (step_nxt inside {STEP_PAY, STEP_DRAIN, STEP_PRECHARGE});
   assign hold_accept_nxt = ((i_pay_blocked != '0) && (step_nxt == STEP_PAY))
@@ -876,14 +884,14 @@ module bsl_freq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_hold_accept |-> ((step_r inside {STEP_PAY, STEP_DRAIN}) && ($past(i_pay_blocked != '0)
       || ((step_r == STEP_DRAIN) && $past(o_hold_accept))))
-      || ((step_r inside {STEP_PAY, STEP_DRAIN, STEP_PRECHARGE}) && $past(pay_escalated)))
+      || ((step_r inside {STEP_PAY, STEP_DRAIN, STEP_PRECHARGE}) && $past(audio_escalated)))
   else $error("real-time port held outside a blocked or escalated payment");
 
   a_accept_escalated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (step_r inside {STEP_PAY, STEP_DRAIN, STEP_PRECHARGE}) && $past(step_r != STEP_IDLE)
-      && $past(pay_escalated) |-> o_hold_accept)
-  else $error("real-time port accepting after the payment escalated");
+      && $past(audio_escalated) |-> o_hold_accept)
+  else $error("real-time port accepting after the payment escalated for audio");
 
   a_escalation_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
