@@ -55,6 +55,9 @@ module bsl_freq_stretch_formal
   localparam int EXIT_LIMIT = EXIT_PAUSE_CYCLES - PAUSE_CYCLES;
   localparam int PAUSED_W = 5;
   localparam int PAY_TICKS_W = 17;
+  // Wait of the real-time port past the best-effort hold, narrowed like the
+  // escalation wait
+  localparam int AUDIO_WAIT = 2;
 
   logic                     boot_done;
   logic [POINT_W-1:0]       point;
@@ -120,8 +123,9 @@ module bsl_freq_stretch_formal
   logic [2:0]               pay_wait_r;
 
   bsl_freq #(
-    .NUM_CHANNELS(1),
-    .NUM_RANKS   (1)
+    .NUM_CHANNELS    (1),
+    .NUM_RANKS       (1),
+    .AUDIO_WAIT_TICKS(AUDIO_WAIT)
   ) u_freq (
     .i_clk              (clk),
     .i_rst_n            (rst_n),
@@ -257,7 +261,7 @@ module bsl_freq_stretch_formal
         if (!pay_ticks_r[PAY_TICKS_W-1]) begin
           pay_ticks_r <= pay_ticks_r + PAY_TICKS_W'(ref_ticks);
         end
-        if (pay_ticks_r >= PAY_TICKS_W'(pay_wait)) begin
+        if (pay_ticks_r >= PAY_TICKS_W'(pay_wait) + PAY_TICKS_W'(AUDIO_WAIT)) begin
           escalated_r <= 1'b1;
         end
       end
@@ -336,7 +340,8 @@ module bsl_freq_stretch_formal
       assert (!stretch_r || !pipe_r[PIPE_DEPTH-1]);
       assert (!decide || !(timing_freeze || clkgen_req || clkgen_ack));
       assert (!init_req.valid || init_req_r || !busy_r);
-      assert (!((status.step == STEP_PAY) && escalated_r) || hold_accept);
+      assert (!((status.step inside {STEP_PAY, STEP_DRAIN, STEP_PRECHARGE}) && escalated_r)
+          || hold_accept);
     end
   end
 
@@ -364,7 +369,7 @@ module bsl_freq_stretch_formal
 
   f_accept_escalated :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (status.step == STEP_PAY) && escalated_r |-> hold_accept);
+      (status.step inside {STEP_PAY, STEP_DRAIN, STEP_PRECHARGE}) && escalated_r |-> hold_accept);
 `endif
 
 endmodule

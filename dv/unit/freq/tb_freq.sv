@@ -14,6 +14,7 @@ module tb_freq
   localparam realtime REF_HALF = 1000.0 / 24.576 / 2.0;
   localparam logic [MAX_RANKS-1:0] ALL_RANKS = MAX_RANKS'((1 << NUM_RANKS) - 1);
   localparam realtime SWITCH_WATCHDOG = 40_000.0;
+  localparam int AUDIO_WAIT_TICKS = 2048;
   localparam realtime BLACKOUT_LIMIT = 4_000.0;
 
   // Clock from the clock-generator model, with an acknowledge that a test can mute
@@ -94,6 +95,7 @@ module tb_freq
   logic                                             window_busy;
 
   int pay_wait = 2048;
+  realtime switch_watchdog = SWITCH_WATCHDOG;
 
   bsl_freq #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -383,6 +385,8 @@ module tb_freq
   int                            escalated_returns = 0;
   int                            pay_ticks_d = 0;
   bit                            escalation_due = 1'b0;
+  bit                            audio_due = 1'b0;
+  int                            audio_escalations = 0;
   logic                          back_to_pay;
   logic                          clkgen_req_d = 1'b0;
   logic                          sr_enter_d = 1'b0;
@@ -453,37 +457,39 @@ module tb_freq
         if (pay_ticks < pay_wait) fail($sformatf("best-effort ports held after %0d ticks", pay_ticks));
         escalations++;
       end
-      // Hold every port in a payment step whose wait was spent before the
-      // cycle, also on a return from the precharge
+      // Hold the best-effort ports in a payment step whose wait was spent
+      // before the cycle, and the real-time port from 2,048 ticks later to
+      // the end of the precharge, also on a return from the precharge
       escalation_due = pay_ticks_d >= pay_wait;
-      if (status.step == STEP_PAY && escalation_due && !(hold_best_effort && hold_accept)) begin
-        fail($sformatf("ports not held in a payment escalated after %0d ticks", pay_ticks_d));
+      if (status.step == STEP_PAY && !audio_due && pay_ticks_d >= pay_wait + AUDIO_WAIT_TICKS) begin
+        audio_escalations++;
       end
-      if (status.step inside {STEP_DRAIN, STEP_PRECHARGE} && escalation_due && !hold_accept) begin
-        fail($sformatf("real-time port accepting in the %s step after an escalated payment",
-                       freq_step_e'(status.step).name()));
+      audio_due = pay_ticks_d >= pay_wait + AUDIO_WAIT_TICKS;
+      if (status.step == STEP_PAY && escalation_due && !hold_best_effort) begin
+        fail($sformatf("best-effort ports not held in a payment escalated after %0d ticks",
+                       pay_ticks_d));
+      end
+      if (status.step inside {STEP_PAY, STEP_DRAIN, STEP_PRECHARGE} && audio_due && !hold_accept) begin
+        fail($sformatf("real-time port accepting in the %s step after %0d ticks of payment",
+                       freq_step_e'(status.step).name(), pay_ticks_d));
       end
 
       // Count the wait over every payment step of the switch
       pay_ticks_d = pay_ticks;
       if (!pay_refresh) begin
         pay_ticks = 0;
-      end else if (status.step == STEP_PAY && !hold_best_effort) begin
+      end else if (status.step == STEP_PAY) begin
         pay_ticks += int'(ref_ticks);
       end
 
       // The real-time port is held only while a reported payment waits, from
-      // an escalated payment to the end of the precharge, and in the drain
-      // from a report to the end of the step
-      if (status.step == STEP_PAY && hold_best_effort && !hold_accept) begin
-        fail("real-time port accepting in an escalated payment");
-      end
+      // a payment escalated for audio to the end of the precharge, and in the
+      // drain from a report to the end of the step
       if (hold_accept) begin
         bit kept;
         bit escalated;
         kept = hold_accept_d && status.step == STEP_DRAIN && step_seen_d == STEP_DRAIN;
-        escalated = (status.step == STEP_PAY && hold_best_effort)
-            || (status.step inside {STEP_DRAIN, STEP_PRECHARGE} && escalation_due);
+        escalated = status.step inside {STEP_PAY, STEP_DRAIN, STEP_PRECHARGE} && audio_due;
         if (!pay_refresh || (hold_admit && !kept && !escalated)) begin
           fail("real-time port held outside the payment");
         end
@@ -704,7 +710,7 @@ module tb_freq
           // back to its payment, with the best-effort ports held only once
           // the payment has escalated
           pay_returns++;
-          if (escalation_due) escalated_returns++;
+          if (audio_due) escalated_returns++;
           $display("tb_freq: cycle %0d: switch back to its payment", cycle);
         end else if (sw_count != 0) begin
           fail("admission held until the queue was released");
@@ -845,7 +851,7 @@ module tb_freq
     sw_clock = 1'b0;
     sw_swap  = 1'b0;
     boot_req <= 1'b1;
-    limit = $realtime + SWITCH_WATCHDOG;
+    limit = $realtime + switch_watchdog;
     while (!boot_done && $realtime < limit) begin
       @(posedge clk);
       if (req != '0 || hold_admit || cmd_valid != '0) fail("DRAM command or hold during boot");
@@ -904,7 +910,7 @@ module tb_freq
     end
     @(posedge clk);
     if (!status.busy) fail("switch did not start");
-    limit = $realtime + SWITCH_WATCHDOG;
+    limit = $realtime + switch_watchdog;
     while (status.busy && $realtime < limit) @(posedge clk);
     if (status.busy) begin
       fail($sformatf("switch to %0d stuck in step %0d", new_point, status.step));
@@ -1192,12 +1198,13 @@ module tb_freq
         audio_block = 1'b1;
         refresh_period = 6;
         pay_wait = 100;
+        switch_watchdog = 200_000.0;
         for (int i = 0; i < count; i++) begin
           threshold = $urandom_range(3);
           switch_to(other_point());
           settle($urandom_range(40, 2));
         end
-        if (escalations == 0) fail("no payment escalated");
+        if (audio_escalations == 0) fail("no payment escalated for audio");
       end
 
       // Debt that outruns the payment in the first precharge of each switch
@@ -1206,6 +1213,7 @@ module tb_freq
         audio_block = 1'b1;
         port_audio = 1'b1;
         pay_wait = 100;
+        switch_watchdog = 200_000.0;
         for (int i = 0; i < count; i++) begin
           int period;
           int level;
