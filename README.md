@@ -177,6 +177,7 @@ Known failures:
 - `top_esc_rfcab_most_large`: with rfcab at 511 tCK at 40 MHz and the reset REFI_UNIT, a switch through self-refresh ended its escalated payment but then stayed in STEP 4 (self-refresh entry) for the last 280 us of its 457 us under the stream and 400 us more after it stopped, with the debt of channel 0 rank 0 between 11 and 18.
 - `top_sw_sr_exit_lead_4x_small` and `_large`: with the nominal sets but tXSR of point 3 at its largest value (511 tCK), a rank at 4x and 12 audio reads waiting at the real-time port, a switch from 40 MHz stays in STEP 4 (self-refresh entry) for the whole 100 us. Entry waits while a rank is within its limit lead plus tXSR of its limit, and the refreshes that would pay this down are requested below the drain class, so audio waiting at the port withdraws them; the 4x payment target of 19 units inside the limit does not cover tXSR at that value. In the large build the device model also sees rank 1 owe 33 refreshes against the limit of 32 from 61 us on, before that switch (not traced).
 - `top_maint_poll_late_ctrlupd_small` and `_large`: with controller updates forced every 100 ticks (a legal CTRLUPD_INTERVAL) and unbroken audio on a rank, no MR4 poll is sent 4,112 ticks after it fell due. A poll below the limit class gives way to audio and becomes late only after 1,024 open ticks, and each window hold closes it and restarts that count, so updates spaced closer than 1,024 ticks keep it from ever becoming late. ZQ steps share the late window and are exposed the same way (not tested).
+- The kept seeds `top_fault_pay_stream_late_small` and `_large`: under the steady audio stream with the reset set in every slot, every switch out of 40 MHz escalates its payment, and 9 of 120 runs on seeds 900 to 959 (6 small, 3 large) miss the test's bound of 123.3 us. Over their 466 switches out of 40 MHz the median is 102.5 us, the 90th percentile 113.7 us and the worst 135.8 us. The audio that the real-time port held at the escalation took up to 41.8 us to complete, the payment after it up to 16.8 us, and 45 switches went back once from the precharge to the escalated payment. In the nine switches that missed it the held audio took 26 to 42 us, and one of them went back.
 - The kept seed `top_ref_reset_switch_refresh_limit_small`: after reference resets held through switches, no device limit is passed, but the audio guard flags four limit-class REFPBs decided up to 56 ns before its lead, because the fallback count runs ahead by its stated rate during a fault and keeps the gain, which the guard does not allow.
 - `top_maint_ctrlupd_audio_late_small` in the coverage simulator only: it held an audio read 165 cycles during the late payment of a forced controller update (129 cycles in the simulator); see the audio budget line below.
 - The kept seed `top_ref_reset_switch_audio_hold_large` in the coverage simulator only: after reference resets the audio guard flags a limit-class REFPB decided 5 ns before its lead, for the same reason as `top_ref_reset_switch_refresh_limit_small`.
