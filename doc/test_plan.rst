@@ -2181,14 +2181,17 @@ power-up sequence and the device models' refresh accounting, and follow
 SWITCH_STATUS.STEP through every switch. The payment steps of each switch
 are summed, and once the sum is past REF_ESCALATE by one tick for each
 payment step and six cycles, port 0 must hold AWREADY and ARREADY low in
-every later cycle of the payment step, and from the first cycle of a later
-return to the payment. An escalated payment step must then end within
-``ceil(U / n)`` payment steps ``s`` of the moment at which every burst that
-port 0 had accepted at the escalation or the return has completed, with
-``U`` at its largest, ``postpone_limit`` less the payment target, and ``s``
-and ``n`` as in the switch-time table of the specification. A setting in
-which ``s`` is not shorter than eight units has no such bound, and the step
-is only reported.
+every later cycle of the payment step. They must also stay low in every
+later payment, drain and precharge step of the switch, returns from the
+precharge included, from the cycle after the step begins until it ends, so
+the port takes no address until the switch leaves the precharge for the
+self-refresh entry or the pause. An escalated payment step must then end
+within ``ceil(U / n)`` payment steps ``s`` of the moment at which every
+burst that port 0 had accepted at the escalation or the return has
+completed, with ``U`` at its largest, ``postpone_limit`` less the payment
+target, and ``s`` and ``n`` as in the switch-time table of the
+specification. A setting in which ``s`` is not shorter than eight units has
+no such bound, and the step is only reported.
 
 The stream tests leave the reset set in every slot unless they say
 otherwise, and keep six bursts open on port 0 alone (INCR, WRAP and FIXED,

@@ -30,10 +30,13 @@ class bsl_escalate_tests extends bsl_fault_tests;
   localparam real AUDIO_FIFO_NS = 10000.0;
   localparam real BLACKOUT_NS = 4000.0;
 
-  // SWITCH_STATUS.STEP of the payment
+  // SWITCH_STATUS.STEP of the payment, the drain and the precharge
   localparam logic [3:0] STEP_PAY = 4'd1;
+  localparam logic [3:0] STEP_DRAIN = 4'd2;
+  localparam logic [3:0] STEP_PRECHARGE = 4'd3;
 
-  // Cycles from a return to the payment until the port's readies must be low
+  // Cycles after the first cycle of a later payment, drain or precharge
+  // step in which the port's readies may still be high
   localparam int RETURN_READY_CYCLES = 0;
 
   // The switch unit counts whole reference ticks after the crossing, up to
@@ -72,6 +75,8 @@ class bsl_escalate_tests extends bsl_fault_tests;
   int              escalated_returns;
   int              ready_cycles;
   int              ready_runs;
+  int              drain_ready_cycles;
+  int              drain_ready_runs;
   bit              ready_was_high;
   int              switch_returns;
   real             switch_pay_ns;
@@ -177,10 +182,10 @@ class bsl_escalate_tests extends bsl_fault_tests;
   // Escalation monitor
 
   // Follow SWITCH_STATUS.STEP and sum the payment time of each switch. Once
-  // the escalation is certain, and from two cycles after every later return
-  // to the payment, port 0 must hold AWREADY and ARREADY low until the
-  // payment step ends, and the payment must end within its steps after the
-  // audio that the port held has completed.
+  // the escalation is certain, port 0 must hold AWREADY and ARREADY low for
+  // the rest of the payment step and from the second cycle of every later
+  // payment, drain and precharge step of the switch, and the payment must
+  // end within its steps after the audio that the port held has completed.
   task watch_escalation();
     if (escalation_watching) return;
     escalation_watching = 1;
@@ -197,7 +202,6 @@ class bsl_escalate_tests extends bsl_fault_tests;
   function void escalation_cycle();
     logic [3:0] step;
     real length_ns;
-    bit ready;
     step = tb.switch_step;
     length_ns = tb.now_ns - edge_last_ns;
     edge_last_ns = tb.now_ns;
@@ -238,26 +242,49 @@ class bsl_escalate_tests extends bsl_fault_tests;
         note($sformatf("switch %s: payment escalated after %0.3f us of payment steps", switch_label,
                        pay_ns / 1000.0));
       end
-
-      // Judge the readies of port 0
-      ready = masters[0].vif.aw_ready === 1'b1 || masters[0].vif.ar_ready === 1'b1;
-      if (escalated && tb.cycle > hold_due_cycle && ready) begin
-        ready_cycles++;
-        if (!ready_was_high) begin
-          ready_runs++;
-          if (ready_runs <= 5)
-            check(0, $sformatf("switch %s: port 0 AWREADY %0b ARREADY %0b in an escalated payment, %0.3f us of payment steps",
-                               switch_label, masters[0].vif.aw_ready, masters[0].vif.ar_ready, pay_ns / 1000.0));
-        end
-        ready_was_high = 1;
-      end else begin
-        ready_was_high = 0;
-      end
       note_held_done();
     end else if (step_last == STEP_PAY) begin
       close_bound();
     end
+
+    // Judge the readies of port 0 up to the end of the precharge
+    if (escalated && step inside {STEP_PAY, STEP_DRAIN, STEP_PRECHARGE}) begin
+      if (step != step_last && step != STEP_PAY) hold_due_cycle = tb.cycle + RETURN_READY_CYCLES;
+      judge_ready(step);
+    end else begin
+      ready_was_high = 0;
+    end
     step_last = step;
+  endfunction
+
+  // Count the cycles past the due cycle with a ready of port 0 high, and
+  // fail the first few runs of them
+  function void judge_ready(logic [3:0] step);
+    bit ready;
+    bit pay;
+    ready = masters[0].vif.aw_ready === 1'b1 || masters[0].vif.ar_ready === 1'b1;
+    if (tb.cycle <= hold_due_cycle || !ready) begin
+      ready_was_high = 0;
+      return;
+    end
+    pay = step == STEP_PAY;
+    if (pay) ready_cycles++;
+    else drain_ready_cycles++;
+    if (!ready_was_high) begin
+      if (pay) begin
+        ready_runs++;
+        if (ready_runs <= 5)
+          check(0, $sformatf("switch %s: port 0 AWREADY %0b ARREADY %0b in an escalated payment, %0.3f us of payment steps",
+                             switch_label, masters[0].vif.aw_ready, masters[0].vif.ar_ready, pay_ns / 1000.0));
+      end else begin
+        drain_ready_runs++;
+        if (drain_ready_runs <= 5)
+          check(0, $sformatf("switch %s: port 0 AWREADY %0b ARREADY %0b in the %s step after an escalated payment",
+                             switch_label, masters[0].vif.aw_ready, masters[0].vif.ar_ready,
+                             (step == STEP_DRAIN) ? "drain" : "precharge"));
+      end
+    end
+    ready_was_high = 1;
   endfunction
 
   // Keep the bursts that port 0 has accepted and not completed
@@ -313,7 +340,11 @@ class bsl_escalate_tests extends bsl_fault_tests;
                    bound_checked, bound_over, bound_after_longest_ns / 1000.0, bound_allowed_ns / 1000.0,
                    bound_held_longest_ns / 1000.0, bound_skipped));
     note($sformatf("port 0 ready in an escalated payment in %0d cycles over %0d runs", ready_cycles, ready_runs));
+    note($sformatf("port 0 ready in the drain or precharge after an escalated payment in %0d cycles over %0d runs",
+                   drain_ready_cycles, drain_ready_runs));
     measure("cycles with a port 0 ready high in an escalated payment", real'(ready_cycles), "cycles", "<=", 0.0);
+    measure("cycles with a port 0 ready high in the drain or precharge after an escalated payment",
+            real'(drain_ready_cycles), "cycles", "<=", 0.0);
     measure("escalated payments past their bound", real'(bound_over), "payments", "<=", 0.0);
   endfunction
 
