@@ -1027,11 +1027,11 @@ faults.
        debt stayed near 28 units and the switch never left its payment.
        Escalation held only the best-effort ports.
      - high
-     - Once the payment steps of a switch have lasted ``escalate_wait`` in
-       sum, the best-effort ports are held until the payment step ends and
-       the real-time port accepts no address until the precharge ends, so a
-       return to the payment finds no new audio. The drain no longer
-       restarts the wait, so a return to an escalated payment holds every
-       port at once.
+     - Once the payment steps of a switch have lasted ``escalate_wait +
+       2048`` ticks in sum, 2,048 ticks after the best-effort ports are
+       held, the real-time port accepts no address until the precharge
+       ends, so a return to the payment finds no new audio. The drain no
+       longer restarts the count, so a return to an escalated payment
+       holds the ports at once.
      - ``freq_pay_stream``, ``freq_pay_stream_return`` and their
        ``_small`` runs, ``top_fault_pay_stream_*``, ``top_esc_*``

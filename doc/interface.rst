@@ -481,8 +481,8 @@ while the master holds RREADY low or sends write data late. A hold that
 starts once admission has stopped for the drain lasts until the
 drain ends. Once the payment steps of a switch have lasted
 ``escalate_wait`` (REF_ESCALATE) in sum, the best-effort ports are held too,
-and the real-time port accepts no address until the precharge of the
-switch ends,
+and once they have lasted 2,048 ticks more, the real-time port accepts no
+address until the precharge of the switch ends,
 whatever the audio. The specification (Switch and initialization) gives
 the time in which the payment then ends. A switch stops
 admission once refresh has been paid, drains every queue and

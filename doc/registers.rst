@@ -1285,9 +1285,10 @@ long is raised above best-effort work. It stays below audio, except a
 temperature poll that could have been sent for this long and 2,048 ticks
 more, which goes ahead of audio so that unbroken audio cannot keep the
 temperature unread. Once the payment steps of an operating-point switch
-have lasted this long in sum, every port stops taking new work until the
-payment step ends, and the real-time port until the precharge ends, so that
-the payment ends under unbroken audio. A larger
+have lasted this long in sum, the best-effort ports stop taking new work
+until the payment step ends, and once they have lasted 2,048 ticks more,
+the real-time port stops accepting until the precharge ends, so that the
+payment ends under unbroken audio. A larger
 value written after that point releases the ports at a return from the
 precharge until the larger wait is spent, so write it only while no switch
 runs.

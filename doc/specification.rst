@@ -957,30 +957,31 @@ not cover that wait.
 A pulse gains on the debt only while it lasts less than the time in which
 its refresh's units fall due. With a set far above the nominal nanoseconds
 at 40 MHz, the audio taken between two pulses can take that long to issue,
-and pulses alone would never end the payment. Once the payment steps of a
-switch have lasted ``escalate_wait`` in sum, every port therefore stops
-taking new work until the payment step ends. The best-effort ports are held
-from admission (``o_hold_best_effort``) and the real-time port accepts no
-address (``o_hold_accept``), so neither saturating best-effort work nor a
-steady audio stream can keep the payment off its banks. The real-time port
-stays held through the drain and the precharge, up to the self-refresh entry
-or the pause, so a return from the precharge finds no audio taken since the
-payment. The wait counts the payment steps alone and is not restarted by the
-drain, so an escalated payment that the precharge sends back holds every
-port from its first cycle. After the
-escalation the payment ends once the audio that the ports already hold has
-issued and ``ceil(U / n)`` more payment steps have passed, with ``U`` the
-debt at the escalation less the payment target (at most ``postpone_limit``
-less the target) and the step ``s`` and ``n`` as in the switch-time table
-below. This holds for every setting in which a step is shorter than eight
-units. With the reset set left at 40 MHz a step is 2.4 us and ``n`` is 3,
-so the payment ends at most eight steps (19 us) after the held audio has
-issued. With sets of at most the nominal nanoseconds and the reset
-``escalate_wait``, the payment ends long before the escalation, so the
-switch figures below are unchanged. An ``escalate_wait`` shorter than the
-payment holds every port for the rest of it, so traffic stops once the
-queues have emptied and the blackout, counted from the last traffic
-command, grows by what is left of the payment.
+and pulses alone would never end the payment. The payment therefore
+escalates in two stages, counted over the payment steps of the switch in
+sum. Once they have lasted ``escalate_wait``, the best-effort ports are
+held from admission (``o_hold_best_effort``) until the payment step ends,
+so that saturating best-effort work can no longer keep the payment off its
+banks. Once they have lasted ``escalate_wait + 2048`` ticks, the real-time
+port accepts no address (``o_hold_accept``) until the precharge step ends,
+up to the self-refresh entry or the pause, so that a steady audio stream
+can no longer keep the payment off its banks either, and a return from the
+precharge finds no audio taken since then. The audio waits 2,048 ticks
+longer for the same reason as a late temperature poll, so that an
+``escalate_wait`` set short for pull-in does not stop audio, and lengthen
+the blackout, in every switch. The count is not restarted by the drain, so
+a payment that the precharge sends back holds the ports from its first
+cycle. Once the real-time port is held, the payment ends when the audio
+that the port already holds has issued and ``ceil(U / n)`` more payment
+steps have passed, with ``U`` the debt at that moment less the payment
+target (at most ``postpone_limit`` less the target) and the step ``s`` and
+``n`` as in the switch-time table below. This holds for every setting in
+which a step is shorter than eight units. With the reset set left at
+40 MHz a step is 2.4 us and ``n`` is 3, so the payment ends at most eight
+steps (19 us) after the held audio has issued, and a switch under a steady
+audio stream ends about 170 us plus the held audio after its request. With
+sets of at most the nominal nanoseconds the payment ends long before either
+stage, so the switch figures below are unchanged.
 A refresh still owed when the payment ends is kept off waiting audio as
 usual, because the steps that follow do not wait for it. The unit then
 holds admission and waits until every queue, write data buffer and
@@ -1067,8 +1068,8 @@ is the sum of five terms:
      - one pulse for each payment REFAB that audio blocks, in the payment
        or the drain, at most one per step of a rank that carries audio, each
        as long as the audio that the real-time port holds takes to issue
-       (see above), and none in the payment once it has lasted
-       ``escalate_wait``
+       (see above), and none once the payment has lasted
+       ``escalate_wait + 2048`` ticks
    * - drain
      - 16 tCK of data for each of the eight queue entries and one step
        ``s`` for each REFAB of the debt that grows during the drain, one

@@ -2162,8 +2162,9 @@ accounting, and are written from the ports and the registers alone.
        random one of them, each followed by a switch back to point 3. A
        switch that misses its bound stops the stream and ends the test once
        it has ended
-     - every switch ends, with SWITCH_STATUS.BUSY low, within 123.3 us of
-       its request (REF_ESCALATE of 2,048 ticks and 40 us). The time of each
+     - every switch ends, with SWITCH_STATUS.BUSY low, within 206.6 us of
+       its request (REF_ESCALATE of 2,048 ticks, the audio's 2,048 ticks
+       and 40 us). The time of each
        switch, the longest run of cycles with AWREADY and ARREADY of port 0
        both low, REF_STATUS.DEBT of rank 0 of channel 0 at the request and
        after the switch, and its highest debt by the device model in the
@@ -2179,8 +2180,9 @@ Escalated switch payments
 These tests are the lines of ``dv/lists/top_escalate.list``. They run the
 power-up sequence and the device models' refresh accounting, and follow
 SWITCH_STATUS.STEP through every switch. The payment steps of each switch
-are summed, and once the sum is past REF_ESCALATE by one tick for each
-payment step and six cycles, port 0 must hold AWREADY and ARREADY low in
+are summed, and once the sum is past REF_ESCALATE and 2,048 ticks by one
+tick for each payment step and six cycles, port 0 must hold AWREADY and
+ARREADY low in
 every later cycle of the payment step. They must also stay low in every
 later payment, drain and precharge step of the switch, returns from the
 precharge included, from the cycle after the step begins until it ends, so
@@ -2199,8 +2201,8 @@ otherwise, and keep six bursts open on port 0 alone (INCR, WRAP and FIXED,
 banks and two rows of each named rank), offering one in 30% of the cycles
 that have room. The stream runs 20 us at 40 MHz before each switch to
 point 0, 1 or 2, and each switch is followed by one back to point 3. A
-switch that has not ended after REF_ESCALATE, the escalated steps and
-300 us more is a failure, and the test then stops the stream and waits
+switch that has not ended after REF_ESCALATE, 2,048 ticks, the escalated
+steps and 300 us more is a failure, and the test then stops the stream and waits
 400 us more, printing the debt of every rank and the REFABs of channel 0.
 
 .. list-table::
@@ -3305,13 +3307,16 @@ The checks are written from the switch unit's sequence. A test fails on:
 * admission held before refresh is paid, the queue held before the drain
   has ended, or ``o_hold_admit`` without ``o_hold_best_effort``,
 * the best-effort ports held in ``PAY`` before ``i_pay_wait`` ticks,
-  counted over every ``PAY`` step of the switch, and either port hold
+  counted over every ``PAY`` step of the switch, the best-effort hold
   missing in a ``PAY`` cycle after a cycle in which that count had reached
-  ``i_pay_wait``, which includes the first cycle after a return from
+  ``i_pay_wait``, and ``o_hold_accept`` missing in a ``PAY``, ``DRAIN`` or
+  ``PRECHARGE`` cycle after a cycle in which it had reached ``i_pay_wait``
+  and 2,048 ticks more, both including the first cycle after a return from
   ``PRECHARGE``,
 * ``o_hold_accept`` outside ``PAY`` and ``DRAIN``, with admission held, or
-  without a channel's report in the cycle before, except in an escalated
-  ``PAY`` and where it goes on in ``DRAIN`` after a report,
+  without a channel's report in the cycle before, except from the audio's
+  escalation to the end of ``PRECHARGE`` and where it goes on in ``DRAIN``
+  after a report,
   ``o_hold_accept`` dropped in ``DRAIN`` before the step ends, and a pulse
   (the real-time port held and admitted) longer than the specification's
   bound for the timing set in force,
@@ -3394,8 +3399,10 @@ The checks are written from the switch unit's sequence. A test fails on:
        and a unit every 6 cycles, in which the stand-in refills its queue
        with audio after every hold of the real-time port and pays only once
        the port is held and the queue is empty. Each hold then pays no
-       faster than the debt grows, so only the escalation ends the payment.
-       The test fails without at least one escalation.
+       faster than the debt grows, so only the hold of the real-time port
+       2,048 ticks after the escalation ends the payment, and a 200 us
+       watchdog fails a switch that never completes. The test fails without
+       at least one such hold.
    * - ``freq_pay_stream_return``, ``freq_pay_stream_return_small``
      - 16 switches as in ``freq_pay_stream`` with a unit every 6 to 8
        cycles, in which the stand-in's real-time port also takes audio while
@@ -3560,11 +3567,12 @@ the same expression.
      - unbounded
      - pass
    * - once the payment steps of a switch have lasted ``i_pay_wait``
-       reference ticks in sum, as the wrapper counts them, ``o_hold_accept``
-       is set in every later ``PAY`` cycle of the switch, also after a
-       return from ``PRECHARGE``
-     - the same, with free payment reports and an escalation wait of 0 to
-       7 ticks
+       reference ticks and the audio's wait in sum, as the wrapper counts
+       them, ``o_hold_accept`` is set in every later ``PAY``, ``DRAIN`` and
+       ``PRECHARGE`` cycle of the switch, also after a return from
+       ``PRECHARGE``
+     - the same, with free payment reports, an escalation wait of 0 to 7
+       ticks and the audio's wait narrowed from 2,048 to 2 ticks
      - unbounded
      - pass
    * - reachability of the boot stretch, and of the acknowledge of a PREA

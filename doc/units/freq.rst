@@ -173,19 +173,21 @@ last column command.
 
 Once the ``PAY`` steps of a switch have lasted ``i_pay_wait`` reference
 ticks in sum (the refresh setting ``escalate_wait``, 83 us by default), the
-payment is escalated. ``o_hold_best_effort`` stops admission from the
-best-effort ports and ``o_hold_accept`` stays set until ``PRECHARGE`` ends
-(through any return to ``PAY``), so
-neither saturating best-effort work nor a steady audio stream can keep the
-payment off its banks. Each pulse pays one refresh, and where the audio taken
-after it needs as long to issue as that refresh pays, the debt would not
-fall without this hold. Audio taken in ``DRAIN`` or ``PRECHARGE`` would
-also have to issue again after a return, so the port stays held there too,
-which delays no audio because admission is held. The wait is counted in
-``timeout_r``, which only
-``PAY`` advances and which the drain leaves as it is, so a return from
-``PRECHARGE`` to an escalated payment sets both holds again at once. The
-clock handshake reuses the count after the last ``PAY``. From
+payment is escalated and ``o_hold_best_effort`` stops admission from the
+best-effort ports, so saturating best-effort work can no longer keep the
+payment off its banks. ``AUDIO_WAIT_TICKS`` (2,048) ticks later
+``o_hold_accept`` is set and stays set until ``PRECHARGE`` ends, through
+any return to ``PAY``, so a steady audio stream cannot either. Each pulse
+pays one refresh, and where the audio taken after it needs as long to issue
+as that refresh pays, the debt would not fall without this hold. Audio
+taken in ``DRAIN`` or ``PRECHARGE`` would have to issue again after a
+return, so the port stays held there too, which delays no audio because
+admission is held. The audio waits longer than the best-effort ports so
+that an ``escalate_wait`` set short for pull-in does not stop audio in
+every switch. The wait is counted in ``timeout_r``, which only ``PAY``
+advances (up to the audio's point) and which the drain leaves as it is, so
+a return from ``PRECHARGE`` to an escalated payment sets the holds again at
+once. The clock handshake reuses the count after the last ``PAY``. From
 ``DRAIN`` on, ``o_hold_admit`` stops every port and ``o_hold_best_effort``
 stays set with it. The audio latency bound does not hold across a switch.
 
@@ -528,14 +530,14 @@ Every assertion is disabled during reset.
    * - ``a_accept_in_payment``, ``a_drain_admit``,
        ``a_accept_drain_kept``
      - the real-time port is held only in ``PAY`` or ``DRAIN`` after a
-       channel's report or from an escalated ``PAY`` to the end of
-       ``PRECHARGE``, in ``DRAIN`` admission
+       channel's report or from the audio's escalation in ``PAY`` to the
+       end of ``PRECHARGE``, in ``DRAIN`` admission
        is open only for that port while it is held, and a hold in ``DRAIN``
        lasts until the step ends
    * - ``a_accept_escalated``, ``a_escalation_kept``
      - once ``PAY`` has escalated, ``o_hold_best_effort`` is set in every
-       later cycle of the step and ``o_hold_accept`` in every later cycle of
-       ``PAY``, ``DRAIN`` and ``PRECHARGE``
+       later cycle of the step, and 2,048 ticks later ``o_hold_accept`` in
+       every later cycle of ``PAY``, ``DRAIN`` and ``PRECHARGE``
    * - ``a_accept_hold_bound``
      - per channel, every pulse that the channel's report keeps ends within
        the bound above once ``i_audio_held`` of the channel is low, from the

@@ -24,6 +24,9 @@ class bsl_escalate_tests extends bsl_fault_tests;
   // Time a switch of a stream test is given beyond REF_ESCALATE, and the
   // time it is given to end once the stream has stopped
   localparam real STREAM_SWITCH_NS = 300000.0;
+
+  // Ticks by which the real-time port's hold follows the best-effort hold
+  localparam int AUDIO_WAIT_TICKS = 2048;
   localparam real STOPPED_SWITCH_NS = 400000.0;
 
   // Audio FIFO and blackout of the switch rows of the requirements
@@ -173,9 +176,9 @@ class bsl_escalate_tests extends bsl_fault_tests;
     return real'(int'($ceil(real'(owed) / gain))) * step_ns();
   endfunction
 
-  // Payment time in which the escalation is certain
+  // Payment time in which the real-time port's hold is certain
   function real escalation_ns();
-    return REF_TICK_NS * real'(int'(refresh_cfg.escalate_wait) + pay_runs) +
+    return REF_TICK_NS * real'(int'(refresh_cfg.escalate_wait) + AUDIO_WAIT_TICKS + pay_runs) +
            real'(ESCALATE_LAG_CYCLES) * cycle_ns_now();
   endfunction
 
@@ -520,7 +523,7 @@ class bsl_escalate_tests extends bsl_fault_tests;
       if (num_ranks > 1) guard.enabled = 0;
     end
     for (int p = 0; p < NUM_POINTS; p++) set_point(p, $urandom_range(1, 0), $urandom_range(8, 0), 6);
-    limit_ns = REF_TICK_NS * real'(refresh_cfg.escalate_wait) + STREAM_SWITCH_NS;
+    limit_ns = REF_TICK_NS * real'(int'(refresh_cfg.escalate_wait) + AUDIO_WAIT_TICKS) + STREAM_SWITCH_NS;
     run_switch(3, 0, limit_ns);
     if (escalated_steps_ns() > 0.0) limit_ns += escalated_steps_ns();
     note($sformatf("%s refresh, REFI_UNIT %0d (unit %0.1f ns), REF_ESCALATE %0d ticks, rfcab %0d tCK at 40 MHz (%0.1f ns, %0.2f units)",

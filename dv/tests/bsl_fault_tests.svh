@@ -46,8 +46,10 @@ class bsl_fault_tests extends bsl_soak_tests;
   localparam int STREAM_BANKS[3] = '{1, 4, 6};
 
   // A switch out of 40 MHz under the stream must end within the escalation
-  // wait and this much more. One that does not stops the stream, and this
-  // much more is given for the switch to end without it.
+  // wait, the audio's 2,048 ticks after it and this much more. One that
+  // does not stops the stream, and this much more is given for the switch
+  // to end without it.
+  localparam int STREAM_AUDIO_WAIT_TICKS = 2048;
   localparam real STREAM_MARGIN_NS = 40000.0;
   localparam real STREAM_AFTER_NS = 200000.0;
 
@@ -599,7 +601,8 @@ class bsl_fault_tests extends bsl_soak_tests;
     real worst_ns;
     bit late;
     int targets[$] = '{0, 1, 2};
-    bound_ns = REF_TICK_NS * real'(refresh_cfg.escalate_wait) + STREAM_MARGIN_NS;
+    bound_ns = REF_TICK_NS * real'(int'(refresh_cfg.escalate_wait) + STREAM_AUDIO_WAIT_TICKS)
+        + STREAM_MARGIN_NS;
     init_if_needed();
     watch_stream_holds();
     for (int p = 0; p < NUM_POINTS; p++) set_point(p, $urandom_range(1, 0), $urandom_range(8, 0), 6);
