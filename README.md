@@ -171,13 +171,12 @@ Known failures:
 
 - `top_audio_window_late_refab_small` and `_large`: a late PHY window payment by REFAB (large build at 2x and above, small build at 4x, reset timing set) issues the REFABs of the audio rank back to back, so audio reads wait up to about three tRFCab, 360 cycles (small) and 337 cycles (large) against 150. The grants stay within their bound (612 of 902 cycles, and 622 of 1,278 and 1,936).
 - `top_soak_sr_large`: see Release. In the rounds at 40 MHz the device model sees rank 1 of channel 0 two per-bank refreshes ahead, over its pull-in limit of 1.
-- `top_esc_short_0_large`: with REF_ESCALATE 0 and the nominal sets, a switch from 40 MHz through self-refresh had a blackout of 4.006 us against 4 us. Once the payment escalates, every port is held until it ends, so the payment after the queue has drained falls into the blackout (1.0 us of payment in that switch).
+- `top_esc_return_small` and `_large`: in the 25th switch of each run, a switch from 40 MHz through self-refresh under the audio stream with the reset set in every slot, the refresh unit decides REFABs of rank 0 at the limit class 19 cycles and more after the request, while the audio guard counts them 5.1 us (small) and 8.8 to 15.4 us (large) before the rank's limit, against leads of 2.7 and 5.1 us, with audio waiting on the rank. The escalation, hold and return checks of the tests pass (one and two returns after the escalation). Not traced; the self-refresh entry's wait on a rank near its limit (`top_sw_sr_exit_lead_4x_*`) is a suspect.
 - `top_esc_rfcab_edge_small` and `_large`: REFI_UNIT 160 with rfcab at 511 tCK at 40 MHz keeps pace by the refresh unit's compare (1,278 against 1,280 sixteenths of a tick, no REF_MISS), but a payment step is 8.24 units, so the escalated payment never gains. The switch stays in STEP 1 for 384 us under the stream and 400 us more after it stops, the debt of the small build moving between 17 and 23 against a threshold of 8. In the large build every rank's debt stays at or below 1 in that time.
 - `top_esc_rfcab_step_small` and `_large`: with REFI_UNIT 168 (a step of 7.85 units) every escalated payment step ends within its bound of 537 us after the held audio, but the held audio alone took up to 500 us, and a switch had not ended after 920 us of the stream (four returns to an escalated payment in the small build). In the small build the switch unit's hold assertion fires in an escalated payment (port 0 held 275 cycles after its audio, over 152), and in the large build the switch stays in STEP 1 with every rank's debt at or below -23.
 - `top_esc_rfcab_most_large`: with rfcab at 511 tCK at 40 MHz and the reset REFI_UNIT, a switch through self-refresh ended its escalated payment but then stayed in STEP 4 (self-refresh entry) for the last 280 us of its 457 us under the stream and 400 us more after it stopped, with the debt of channel 0 rank 0 between 11 and 18.
 - `top_sw_sr_exit_lead_4x_small` and `_large`: with the nominal sets but tXSR of point 3 at its largest value (511 tCK), a rank at 4x and 12 audio reads waiting at the real-time port, a switch from 40 MHz stays in STEP 4 (self-refresh entry) for the whole 100 us. Entry waits while a rank is within its limit lead plus tXSR of its limit, and the refreshes that would pay this down are requested below the drain class, so audio waiting at the port withdraws them; the 4x payment target of 19 units inside the limit does not cover tXSR at that value. In the large build the device model also sees rank 1 owe 33 refreshes against the limit of 32 from 61 us on, before that switch (not traced).
 - `top_maint_poll_late_ctrlupd_small` and `_large`: with controller updates forced every 100 ticks (a legal CTRLUPD_INTERVAL) and unbroken audio on a rank, no MR4 poll is sent 4,112 ticks after it fell due. A poll below the limit class gives way to audio and becomes late only after 1,024 open ticks, and each window hold closes it and restarts that count, so updates spaced closer than 1,024 ticks keep it from ever becoming late. ZQ steps share the late window and are exposed the same way (not tested).
-- The kept seeds `top_fault_pay_stream_late_small` and `_large`: under the steady audio stream with the reset set in every slot, every switch out of 40 MHz escalates its payment, and 9 of 120 runs on seeds 900 to 959 (6 small, 3 large) miss the test's bound of 123.3 us. Over their 466 switches out of 40 MHz the median is 102.5 us, the 90th percentile 113.7 us and the worst 135.8 us. The audio that the real-time port held at the escalation took up to 41.8 us to complete, the payment after it up to 16.8 us, and 45 switches went back once from the precharge to the escalated payment. In the nine switches that missed it the held audio took 26 to 42 us, and one of them went back.
 - The kept seed `top_ref_reset_switch_refresh_limit_small`: after reference resets held through switches, no device limit is passed, but the audio guard flags four limit-class REFPBs decided up to 56 ns before its lead, because the fallback count runs ahead by its stated rate during a fault and keeps the gain, which the guard does not allow.
 - `top_maint_ctrlupd_audio_late_small` in the coverage simulator only: it held an audio read 165 cycles during the late payment of a forced controller update (129 cycles in the simulator); see the audio budget line below.
 - The kept seed `top_ref_reset_switch_audio_hold_large` in the coverage simulator only: after reference resets the audio guard flags a limit-class REFPB decided 5 ns before its lead, for the same reason as `top_ref_reset_switch_refresh_limit_small`.
