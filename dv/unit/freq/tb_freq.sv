@@ -1217,18 +1217,25 @@ module tb_freq
         for (int i = 0; i < count; i++) begin
           int period;
           int level;
+          bit ended;
           level = $urandom_range(3);
           period = $urandom_range(8, 6);
           threshold = level;
           refresh_period = period;
           max_ack_delay = $urandom_range(3);
+          ended = 1'b0;
           fork
-            switch_to(other_point());
             begin
-              wait (status.step == STEP_PRECHARGE);
-              threshold = -1;
-              refresh_period = 1;
-              wait (status.step == STEP_PAY);
+              switch_to(other_point());
+              ended = 1'b1;
+            end
+            begin
+              wait (status.step == STEP_PRECHARGE || ended);
+              if (!ended) begin
+                threshold = -1;
+                refresh_period = 1;
+                wait (status.step == STEP_PAY || ended);
+              end
               threshold = level;
               refresh_period = period;
             end
