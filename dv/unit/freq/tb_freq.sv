@@ -470,8 +470,8 @@ module tb_freq
                        pay_ticks_d));
       end
       if (status.step inside {STEP_PAY, STEP_DRAIN, STEP_PRECHARGE} && audio_due && !hold_accept) begin
-        fail($sformatf("real-time port accepting in the %s step after %0d ticks of payment",
-                       freq_step_e'(status.step).name(), pay_ticks_d));
+        fail($sformatf("real-time port accepting in step %0d after %0d ticks of payment",
+                       status.step, pay_ticks_d));
       end
 
       // Count the wait over every payment step of the switch
