@@ -192,7 +192,7 @@ Results
 -------
 
 Every figure below comes from one whole run of ``make pnr`` with both
-blocks, on a shared 8-core machine with four threads, on revision 5d85b4d,
+blocks, on a shared 8-core machine with four threads, on revision 81ab46e,
 whose RTL and constraints are those of the delivered revision. Cells include
 the clock tree and the hold buffers and leave out fillers and taps. The area
 is that of the cells and macros. Flow time runs from synthesis to the report
@@ -205,42 +205,43 @@ check, and leaves out the equivalence check.
      - small build, whole
      - large build, whole
    * - cells
-     - 173,917 (15 macros)
-     - 419,439 (38 macros)
+     - 172,727 (15 macros)
+     - 431,056 (38 macros)
    * - area
-     - 25,547 um2
-     - 61,359 um2
+     - 25,535 um2
+     - 62,272 um2
    * - setup slack at WC
-     - 363.1 ps
-     - 417.2 ps
+     - 336.8 ps
+     - 234.7 ps
    * - hold slack at WC
-     - 23.4 ps
-     - 22.9 ps
+     - 27.7 ps
+     - 8.1 ps
    * - setup slack at BC
-     - 976.2 ps
-     - 1,026.6 ps
+     - 943.4 ps
+     - 879.4 ps
    * - hold slack at BC
-     - 2.5 ps
-     - 2.7 ps
+     - 4.9 ps
+     - 4.7 ps
    * - unrouted signal nets
-     - 0 of 176,660
-     - 0 of 426,114
+     - 0 of 175,471
+     - 0 of 437,714
    * - router DRC violations
      - 0
      - 0
    * - routed netlist equal to the RTL
-     - proved (5 minutes)
-     - proved (15 minutes)
+     - proved (about 4 minutes)
+     - proved (about 10 minutes)
    * - synthesized netlist runs ``top_smoke_small``, control outputs known
        after reset
      - both pass
      - not run, small build only
    * - flow time
-     - 711 s
-     - 635 s
+     - 301 s
+     - 692 s
 
-Synthesis in ``make pnr`` gave 144,390 cells with 25,436 registers for the
-small build and 352,840 cells with 54,239 registers for the large one. The
+Synthesis in ``make pnr`` gave 144,413 cells with 25,436 registers for the
+small build and 353,200 cells with 54,239 registers for the large one, and
+met the clock on its estimate after repair with 17 ps and 8 ps to spare. The
 flow needs at most 2.9 GB of memory for the small build and 6.9 GB for the
 large one, and the equivalence check 5.2 GB and 10.3 GB, as measured on
 revision 4f43648.
@@ -280,8 +281,9 @@ fan-out alone. The estimate after repair adds wires, the clock tree and the
 port buffers. The synthesis trades spare time for area, so a change in one
 unit can move the paths that lead before repair into another.
 
-The figures below are from revision 5d85b4d, whose RTL is that of the
-delivered revision, on a shared 8-core machine.
+The figures below are from revision 5d85b4d, on a shared 8-core machine.
+The delivered revision differs from it only in the switch unit's port holds,
+and ``make synth`` was not run on it.
 
 .. list-table::
    :header-rows: 1

@@ -85,13 +85,13 @@ change only documents.
 | test bugs caught | every one, at most two waived | 96 of 102 caught, 5 proved equivalent, 1 waived | | `make mutants` |
 | ordering models | every shipped configuration passes, every rejected rule fails | 3 pass, 7 fail as expected (run on revision d9d22d2; the models are unchanged since) | | `make model` |
 | line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.2% of lines, 98.1% of branches (97.7% of expressions, reported only) over both builds, all 217 cover points hit | | `make coverage` |
-| full-size synthesis, slow corner | no negative slack | 8 ps on the layout estimate, 349 ps short before repair (135,815 cells) | 7 ps on the layout estimate, 594 ps short before repair (341,148 cells) | `make synth` |
-| setup slack after layout, WC | no negative slack | 363.1 ps | 417.2 ps | `make pnr` |
-| hold slack after layout, WC | no negative slack | 23.4 ps | 22.9 ps | `make pnr` |
-| setup slack after layout, BC | no negative slack | 976.2 ps | 1,026.6 ps | `make pnr` |
-| hold slack after layout, BC | no negative slack | 2.5 ps | 2.7 ps | `make pnr` |
+| full-size synthesis, slow corner | no negative slack | 17 ps on the layout estimate (`make pnr`, 144,413 cells), 349 ps short before repair (`make synth` on revision 5d85b4d) | 8 ps on the layout estimate (`make pnr`, 353,200 cells), 594 ps short before repair (`make synth` on revision 5d85b4d) | `make pnr`, `make synth` |
+| setup slack after layout, WC | no negative slack | 336.8 ps | 234.7 ps | `make pnr` |
+| hold slack after layout, WC | no negative slack | 27.7 ps | 8.1 ps | `make pnr` |
+| setup slack after layout, BC | no negative slack | 943.4 ps | 879.4 ps | `make pnr` |
+| hold slack after layout, BC | no negative slack | 4.9 ps | 4.7 ps | `make pnr` |
 | unrouted nets and router DRC violations | none | none | none | `make pnr` |
-| cells after layout, with clock tree and hold buffers | | 173,917, 15 macros, 25,547 um2 | 419,439, 38 macros, 61,359 um2 | `make pnr` |
+| cells after layout, with clock tree and hold buffers | | 172,727, 15 macros, 25,535 um2 | 431,056, 38 macros, 62,272 um2 | `make pnr` |
 | routed netlist equal to the RTL | proved | proved | proved | `make pnr` |
 | synthesized netlist runs `top_smoke_small`, control outputs known after reset | both pass | both pass | not required | `make pnr`, `make netlist-sim` |
 
@@ -171,7 +171,7 @@ Known failures:
 
 - `top_audio_window_late_refab_small` and `_large`: a late PHY window payment by REFAB (large build at 2x and above, small build at 4x, reset timing set) issues the REFABs of the audio rank back to back, so audio reads wait up to about three tRFCab, 360 cycles (small) and 337 cycles (large) against 150. The grants stay within their bound (612 of 902 cycles, and 622 of 1,278 and 1,936).
 - `top_soak_sr_large`: see Release. In the rounds at 40 MHz the device model sees rank 1 of channel 0 two per-bank refreshes ahead, over its pull-in limit of 1.
-- `top_esc_return_small` and `_large`: in the 25th switch of each run, a switch from 40 MHz through self-refresh under the audio stream with the reset set in every slot, the refresh unit decides REFABs of rank 0 at the limit class 19 cycles and more after the request, while the audio guard counts them 5.1 us (small) and 8.8 to 15.4 us (large) before the rank's limit, against leads of 2.7 and 5.1 us, with audio waiting on the rank. The escalation, hold and return checks of the tests pass (one and two returns after the escalation). Not traced; the self-refresh entry's wait on a rank near its limit (`top_sw_sr_exit_lead_4x_*`) is a suspect.
+- `top_esc_return_small` (in the simulator only; the coverage simulator's stream passes) and `_large`: in the 25th switch of each run, a switch from 40 MHz through self-refresh under the audio stream with the reset set in every slot, the refresh unit decides REFABs of rank 0 at the limit class 19 cycles and more after the request, while the audio guard counts them 5.1 us (small) and 8.8 to 15.4 us (large) before the rank's limit, against leads of 2.7 and 5.1 us, with audio waiting on the rank. The escalation, hold and return checks of the tests pass (one and two returns after the escalation). Not traced; the self-refresh entry's wait on a rank near its limit (`top_sw_sr_exit_lead_4x_*`) is a suspect.
 - `top_esc_rfcab_edge_small` and `_large`: REFI_UNIT 160 with rfcab at 511 tCK at 40 MHz keeps pace by the refresh unit's compare (1,278 against 1,280 sixteenths of a tick, no REF_MISS), but a payment step is 8.24 units, so the escalated payment never gains. The switch stays in STEP 1 for 384 us under the stream and 400 us more after it stops, the debt of the small build moving between 17 and 23 against a threshold of 8. In the large build every rank's debt stays at or below 1 in that time.
 - `top_esc_rfcab_step_small` and `_large`: with REFI_UNIT 168 (a step of 7.85 units) every escalated payment step ends within its bound of 537 us after the held audio, but the held audio alone took up to 500 us, and a switch had not ended after 920 us of the stream (four returns to an escalated payment in the small build). In the small build the switch unit's hold assertion fires in an escalated payment (port 0 held 275 cycles after its audio, over 152), and in the large build the switch stays in STEP 1 with every rank's debt at or below -23.
 - `top_esc_rfcab_most_large`: with rfcab at 511 tCK at 40 MHz and the reset REFI_UNIT, a switch through self-refresh ended its escalated payment but then stayed in STEP 4 (self-refresh entry) for the last 280 us of its 457 us under the stream and 400 us more after it stopped, with the debt of channel 0 rank 0 between 11 and 18.
@@ -189,7 +189,7 @@ Refresh, switch and PHY windows:
 - In all-bank mode `SWITCH_THRESHOLD + PULLIN_LIMIT` must be 8 or more, a programming rule that the hardware does not check. Below it, a rank above the threshold but short of a whole REFAB makes no request until its debt grows, up to seven units (3.4 us at 1x); `top_sw_accept_cycle_*` shows this as 252 cycles from request to REFAB at 320 MHz. The all-bank margin of the blackout rule (`postpone_limit + pullin_limit`, plus 7 in all-bank mode) was found by reading and has no test.
 - A refresh presented in the first cycle after a REF_LIMITS write that lowers `PULLIN_LIMIT` was built under the old limit and can still be decided in that cycle, so that one decision can take the credit up to the old limit. Withdrawing it in that cycle would put the limit compare on the scheduler's decision path (`refresh_limit_write_held` covers the withdrawal from the next cycle).
 - A hold of the real-time port that starts once admission has stopped for the drain lasts until the drain ends, which has no bound in cycles: such holds reached 458 cycles in `top_fault_pay_hold_audio32_small` and 440 in `top_fault_pay_hold_large`, and the port-level check of those tests does not judge them. Its check of payment holds is also lenient, because the ports do not show which channel pays, so audio and best-effort column commands of either channel can move its reference point later.
-- The switch figures hold only for timing sets that give each constraint at most its nominal nanoseconds (interface specification). With the reset set left in every point's slot (eight times the nominal nanoseconds at 40 MHz) a switch from 40 MHz took up to 88 us from request to release (`top_fault_pay_hold_audio32_small`), far over the audio FIFO's 10 us.
+- The switch figures hold only for timing sets that give each constraint at most its nominal nanoseconds (interface specification). With the reset set left in every point's slot (eight times the nominal nanoseconds at 40 MHz) and a steady audio stream, a switch from 40 MHz escalates its payment and took up to 197.1 us from request to release (`top_fault_pay_stream_*` and their kept seeds), far over the audio FIFO's 10 us: 83.3 us to the best-effort hold, 83.3 us more to the real-time port's hold, the audio that the port holds then (no bound in cycles, up to 42 us seen) and the payment steps after it. The 40 us margin of those tests over both waits therefore covers the held audio only as far as seen, and no seed sweep was run with the real-time port's hold at its present point. With one burst open instead of six no switch reached the escalation (56.0 us at most).
 - A PHY update or controller update window granted just before a switch request counts controller cycles of the point being left, so if no queued command follows it, the rest of it adds up to `UPDATE_MAX + 1` cycles to the blackout, 0.53 us at 40 MHz with the reset value (by reasoning, no test). The switch unit's budget leaves 0.35 us for a PHY master window and MRW waits, of which the reset PHY_MASTER.MAX takes up to 0.33 us, and the switch from 80 MHz to 40 MHz through self-refresh with such a window measured 3.9 us.
 - Each REFAB of a switch payment that audio blocks holds the real-time port once (about 0.7 us at 40 MHz), because the other rank's drain-class REFAB ends the channel's blocked report.
 - The grant bound of a late PHY window paid by REFAB needs the ranks' REFAB spacing below eight units, a programming rule that the hardware does not check.
