@@ -58,8 +58,8 @@ runtime files that every coverage build needs are compiled only by the
 first builds in a clone.
 
 The figures below are the times of each step in one clean-clone ``make
-ci`` on revision ff2a04d, on an 8-core machine with no layout running. That
-run took 29 minutes in all, within the half-hour aim. The longest path is
+ci`` on revision 52cb429, on an 8-core machine with no layout running. That
+run took 37 minutes in all, over the half-hour aim. The longest path is
 the coverage simulator's builds of the top-level testbenches followed by
 their longest tests.
 
@@ -69,17 +69,17 @@ their longest tests.
    * - step
      - time in that run
    * - ``make lint``
-     - 36 s
+     - 47 s
    * - ``make elab``
      - 2 s
    * - ``make formal``
-     - 197 s
+     - 220 s
    * - ``make mutants``
-     - 244 s
+     - 278 s
    * - ``make test``
-     - 947 s
+     - 1,245 s
    * - ``make coverage``
-     - 1,738 s
+     - 2,210 s
 
 The coverage run joins the generated files of each top-level testbench into
 as many groups as the build has jobs, so that the per-cycle code is
