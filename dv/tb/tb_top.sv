@@ -481,7 +481,7 @@ module tb_top
 
   // Select and run the test
   initial begin
-    bsl_escalate_tests tests;
+    bsl_lead_tests tests;
     string name;
     longint unsigned limit;
     tb_if.num_channels = NUM_CHANNELS;

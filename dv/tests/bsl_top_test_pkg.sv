@@ -26,5 +26,7 @@ package bsl_top_test_pkg;
   `include "bsl_soak_tests.svh"
   `include "bsl_fault_tests.svh"
   `include "bsl_escalate_tests.svh"
+  `include "bsl_limit_tests.svh"
+  `include "bsl_lead_tests.svh"
 
 endpackage
