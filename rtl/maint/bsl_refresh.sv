@@ -78,7 +78,8 @@ module bsl_refresh
   localparam int CHANNEL_CYCLES_TCK = 32;
   localparam int TICK_SIXTEENTHS = 16;
   localparam int BLACKOUT_SIXTEENTHS = 1573;
-  localparam int BLACKOUT_REFI_MIN = (BLACKOUT_SIXTEENTHS + LEAD_STEPS) / (LEAD_STEPS + 1);
+  localparam int BLACKOUT_STEPS = 16;
+  localparam int BLACKOUT_REFI_MIN = (BLACKOUT_SIXTEENTHS + BLACKOUT_STEPS) / (BLACKOUT_STEPS + 1);
   localparam logic [BLACKOUT_W-1:0] BLACKOUT_UNKNOWN = '1;
 
   // Start and request state
@@ -428,7 +429,7 @@ module bsl_refresh
   // cover.
   always_comb begin
     blackout_nxt = BLACKOUT_W'(1);
-    for (int k = 0; k <= LEAD_STEPS; k++) begin
+    for (int k = 0; k <= BLACKOUT_STEPS; k++) begin
       if (multiple_r[k] < MULTIPLE_W'(BLACKOUT_SIXTEENTHS)) begin
         blackout_nxt = blackout_nxt + BLACKOUT_W'(1);
       end

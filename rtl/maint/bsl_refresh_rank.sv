@@ -173,6 +173,10 @@ module bsl_refresh_rank
   logic                        resting_nxt;
   logic                        rest_long_r;
   logic                        rest_long_nxt;
+  logic                        limit_hold_r;
+  logic                        limit_hold_nxt;
+  logic signed [WIDE_W-1:0]    hold_level_r;
+  logic signed [WIDE_W-1:0]    hold_level_nxt;
 
   logic        [PLACE_W-1:0]   shift_place_nxt;
   logic        [NUM_SHIFTS-1:0] shift_hot_nxt;
@@ -212,6 +216,8 @@ module bsl_refresh_rank
   logic        [1:0][NUM_BANKS-1:0] view_round;
   logic        [1:0]                view_round_done;
   logic        [1:0]                view_at_limit;
+  logic        [1:0]                view_held;
+  logic        [1:0]                view_limit;
   logic        [1:0]                view_switch_short;
   logic        [1:0]                view_switch_pay;
   logic        [1:0]                view_window_pay;
@@ -485,7 +491,7 @@ module bsl_refresh_rank
   // Derive the levels from the settings
   always_comb begin
     debt_wide = WIDE_W'(debt_r);
-    pay = i_cfg.per_bank ? WIDE_W'(1) : WIDE_W'(NUM_BANKS);
+    pay = (i_cfg.per_bank && pace_r) ? WIDE_W'(1) : WIDE_W'(NUM_BANKS);
     paid_units = i_paid_all ? WIDE_W'(NUM_BANKS) : WIDE_W'(1);
     pullin_floor = -$signed(WIDE_W'({1'b0, i_cfg.pullin_limit}));
     if (i_cfg.pullin_limit > LIMIT_W'(PULLIN_LEAD)) begin
@@ -501,6 +507,9 @@ module bsl_refresh_rank
     if ((shift_r == 3'sd2) && (switch_level < switch_floor)) begin
       switch_level = switch_floor;
     end
+    // Count a rank that only REFAB gains for as paid once no REFAB fits in
+    // the pull-in limit. REFPBs that fall behind would never reach a lower
+    // floor.
     can_pay = (debt_wide + pullin) >= pay;
     window_level = WIDE_W'({1'b0, i_cfg.window_threshold});
     limit_nxt = WIDE_W'({1'b0, i_cfg.postpone_limit}) + WIDE_W'(1);
@@ -621,6 +630,9 @@ module bsl_refresh_rank
           || (i_sr_want && ((v == 0) ? exit_short : exit_short_paid));
       view_round_due[v] = i_pay_switch && !view_round_done[v];
       view_at_limit[v] = at_limit(view_debt[v], limit_r, near_limit_r);
+      view_held[v] = limit_hold_r && i_pay_switch && (view_debt[v] > hold_level_r)
+          && (view_debt[v] > switch_level);
+      view_limit[v] = view_at_limit[v] || view_held[v];
       view_switch_short[v] = !i_switch_sr
           && short_of_lead(view_debt[v], switch_limit_r, near_r);
       view_switch_pay[v] = i_pay_switch && ((view_debt[v] > switch_level) || view_round_due[v]
@@ -628,15 +640,16 @@ module bsl_refresh_rank
       view_window_pay[v] = i_pay_window && (view_debt[v] > window_level);
       view_drain[v] = view_switch_pay[v] || view_window_pay[v];
 
-      // Pay a switch with all-bank refresh, and the limit class and every
-      // payment of a rank whose per-bank refresh cannot keep pace, where the
-      // pull-in limit leaves room for eight units. A switch payment at the
-      // limit class stays per-bank, because it passes waiting audio. A late
+      // Pay a switch and the round before its self-refresh entry with
+      // all-bank refresh, and the limit class, every payment and every round
+      // of a rank whose per-bank refresh cannot keep pace, where the pull-in
+      // limit leaves room for eight units. A switch payment at the limit
+      // class stays per-bank, because it passes waiting audio. A late
       // window's payment goes all-bank where the ranks taking turns per-bank
       // would not gain a unit per turn.
       all_bank = !i_cfg.per_bank
-          || (((view_switch_pay[v] && !view_at_limit[v])
-          || (!pace_r && (view_at_limit[v] || view_drain[v]))
+          || ((((view_switch_pay[v] || (i_pay_switch && view_round_want[v])) && !view_limit[v])
+          || (!pace_r && (view_limit[v] || view_drain[v] || view_round_want[v]))
           || (!late_pace_r && view_window_pay[v] && i_window_late))
           && ((view_debt[v] + pullin) >= WIDE_W'(NUM_BANKS)));
       units = all_bank ? WIDE_W'(NUM_BANKS) : WIDE_W'(1);
@@ -672,12 +685,12 @@ module bsl_refresh_rank
 
       view_cand[v] = '0;
       view_cand[v].valid = i_enable && i_cfg.enable && !i_in_sr && allowed
-          && (view_at_limit[v] || view_drain[v] || (owed && (cold_target || warm_ok)) || pull_in
+          && (view_limit[v] || view_drain[v] || (owed && (cold_target || warm_ok)) || pull_in
           || view_round_want[v]);
       view_cand[v].cmd = all_bank ? CMD_REFAB : CMD_REFPB;
       view_cand[v].cs = MAX_RANKS'(1) << RANK;
       view_cand[v].bank = all_bank ? '0 : pick;
-      if (!view_resting[v] && (view_at_limit[v] || (view_window_pay[v] && i_window_late))) begin
+      if (!view_resting[v] && (view_limit[v] || (view_window_pay[v] && i_window_late))) begin
         view_cand[v].prio = MPRI_LIMIT;
       end else if (!view_resting[v] && view_drain[v]) begin
         view_cand[v].prio = MPRI_DRAIN;
@@ -701,6 +714,19 @@ module bsl_refresh_rank
   assign o_cand_paid = view_cand[1];
   assign o_cand_yield = view_yield[0];
   assign o_cand_paid_yield = view_yield[1];
+
+  // Keep the limit class in a switch until the debt is one refresh below
+  // where it was raised, or down to the payment level. Where the debt comes
+  // back into the lead within each tRFCab, a refresh that fell back to drain
+  // class after each REFAB would let the queue open rows that the next raise
+  // closes unused, and neither the queued bursts nor the payment would end.
+  always_comb begin
+    limit_hold_nxt = i_pay_switch && i_cfg.enable && (view_at_limit[0] || view_held[0]);
+    hold_level_nxt = hold_level_r;
+    if (!limit_hold_r) begin
+      hold_level_nxt = debt_wide - ((o_cand.cmd == CMD_REFAB) ? WIDE_W'(NUM_BANKS) : WIDE_W'(1));
+    end
+  end
 
   // Track the round and the round owed after a self-refresh exit
   always_comb begin
@@ -787,6 +813,8 @@ module bsl_refresh_rank
       rest_r <= '0;
       resting_r <= 1'b0;
       rest_long_r <= 1'b0;
+      limit_hold_r <= 1'b0;
+      hold_level_r <= '0;
     end else begin
       acc_r <= acc_nxt;
       debt_r <= debt_nxt;
@@ -820,6 +848,8 @@ module bsl_refresh_rank
       rest_r <= rest_nxt;
       resting_r <= resting_nxt;
       rest_long_r <= rest_long_nxt;
+      limit_hold_r <= limit_hold_nxt;
+      hold_level_r <= hold_level_nxt;
     end
   end
 
@@ -863,7 +893,7 @@ module bsl_refresh_rank
   a_no_round_off: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_cfg.enable |=> round_done_r);
   a_switch_pays_all: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_cand.valid && (o_cand.cmd == CMD_REFPB) && view_switch_pay[0] && !view_at_limit[0])
+      (o_cand.valid && (o_cand.cmd == CMD_REFPB) && view_switch_pay[0] && !view_limit[0])
       |-> ((debt_wide + pullin) < WIDE_W'(NUM_BANKS)));
   a_shift_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_shift_load |-> ((i_shift >= -3'sd2) && (i_shift <= 3'sd2)));
@@ -871,6 +901,9 @@ module bsl_refresh_rank
       (active && single && (carry_r > -CARRY_W'(TICK_TIME))) |=> (carry_r > -CARRY_W'(TICK_TIME)));
   a_whole_in_time: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       whole_r == (((CARRY_W + 2)'(carry_r) + worth) > 0));
+  a_limit_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_cand.valid && i_pay_switch && view_held[0] && !view_resting[0])
+      |-> (o_cand.prio == MPRI_LIMIT));
   a_miss_rest: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (view_resting[0] && o_cand.valid) |-> (o_cand.prio <= MPRI_POSTPONED));
 `endif

@@ -21,8 +21,8 @@ package bsl_cfg_pkg;
   // Limit lead in sixteenths of a reference tick, compared over this many
   // units before the postponement limit
   localparam int LEAD_W = 12;
-  localparam int LEAD_STEPS = 16;
-  localparam int MULTIPLE_W = 21;
+  localparam int LEAD_STEPS = 32;
+  localparam int MULTIPLE_W = 22;
 
   // Units that accrue over the longest switch blackout (4 us) at 1x
   localparam int BLACKOUT_W = 5;
