@@ -42,6 +42,7 @@ module bsl_channel
   input  logic                                  i_hold_admit,
   input  logic                                  i_hold_best_effort,
   input  logic                                  i_hold_queue,
+  input  logic                                  i_switch_hold_queue,
   input  logic                                  i_audio_wake,
   input  logic     [MAX_RANKS-1:0][NUM_BANKS-1:0] i_audio_banks,
   input  logic                                  i_pay_switch,
@@ -79,6 +80,11 @@ module bsl_channel
   input  logic     [NUM_PHASES-1:0]             i_dfi_rddata_valid,
   input  logic     [DFI_DATA_W-1:0]             i_dfi_rddata
 );
+
+  // Audio of the real-time port as maintenance sees it
+  logic                                maint_audio_pending;
+  logic                                maint_audio_wake;
+  logic [MAX_RANKS-1:0][NUM_BANKS-1:0] maint_audio_banks;
 
   // Arbiter to queue and datapath
   logic                              admit_valid;
@@ -255,7 +261,7 @@ module bsl_channel
     .i_fwd_ready    (fwd_ready),
     .o_dp_cmd       (dp_cmd),
     .i_hold_queue   (i_hold_queue),
-    .i_audio_banks  (i_audio_banks),
+    .i_audio_banks  (maint_audio_banks),
     .i_limit_banks  (limit_banks),
     .i_rank_awake   (rank_awake),
     .i_maint_req    (maint_req),
@@ -344,9 +350,9 @@ module bsl_channel
     .o_window_ready(o_window_ready),
     .i_bank_queued (bank_queued),
     .i_bank_ready  (bank_ready),
-    .i_audio_pending(i_audio_pending),
-    .i_audio_wake  (i_audio_wake),
-    .i_audio_banks (i_audio_banks),
+    .i_audio_pending(maint_audio_pending),
+    .i_audio_wake  (maint_audio_wake),
+    .i_audio_banks (maint_audio_banks),
     .i_rank_sr     (rank_sr),
     .i_srx         (srx),
     .i_sr_want     (sr_want),
@@ -406,6 +412,14 @@ module bsl_channel
   assign o_freq_ack = maint_ack[MAINT_FREQ];
   assign o_init_ack = maint_ack[MAINT_INIT];
 
+  // Hide the real-time port's audio from maintenance while a switch holds
+  // the queues. That audio reaches the queue only after the release, so a
+  // refresh or a self-refresh entry that gave way to it would wait for the
+  // switch, which waits for them.
+  assign maint_audio_banks = i_switch_hold_queue ? '0 : i_audio_banks;
+  assign maint_audio_pending = i_audio_pending && !i_switch_hold_queue;
+  assign maint_audio_wake = i_audio_wake && !i_switch_hold_queue;
+
   // Report a switch payment refresh that waits on audio in the port
   //
   // A match must last two cycles, because the refresh unit moves a drain
@@ -419,6 +433,9 @@ module bsl_channel
   logic       pay_audio_nxt;
   logic       pay_blocked_r;
   logic       pay_blocked_nxt;
+  logic       [MAX_RANKS-1:0] pay_ranks_r;
+  logic       [MAX_RANKS-1:0] pay_ranks_nxt;
+  logic       pay_rank_refab;
 
   assign pay_req = maint_req[MAINT_REFRESH];
   assign pay_ack = maint_ack[MAINT_REFRESH];
@@ -429,9 +446,9 @@ module bsl_channel
     for (int r = 0; r < MAX_RANKS; r++) begin
       if (pay_req.cs[r]) begin
         if (pay_req.cmd == CMD_REFPB) begin
-          pay_audio = pay_audio || i_audio_banks[r][pay_req.bank];
+          pay_audio = pay_audio || maint_audio_banks[r][pay_req.bank];
         end else if (pay_req.cmd == CMD_REFAB) begin
-          pay_audio = pay_audio || (i_audio_banks[r] != '0);
+          pay_audio = pay_audio || (maint_audio_banks[r] != '0);
         end
       end
     end
@@ -439,20 +456,27 @@ module bsl_channel
         && !pay_ack;
   end
 
-  // Set the report on a two-cycle match and clear it on the decision.
+  // Set the report on a two-cycle match and clear it on the decision, at
+  // the drain class or as a REFAB of the reported rank at the limit class.
   //
   // A limit-class REFPB that overtakes the blocked refresh keeps the report,
   // because the blocked refresh is built again after it. Near the limit at
   // 40 MHz the next unit falls due before the held audio has drained, so a
-  // report that ended there would never let the payment through.
+  // report that ended there would never let the payment through. A REFAB
+  // raised to the limit class pays what the blocked one would, and the
+  // refresh unit keeps the rank at that class for the next eight units.
+  assign pay_rank_refab = (pay_req.cmd == CMD_REFAB) && ((pay_req.cs & pay_ranks_r) != '0);
+
   always_comb begin
     pay_audio_nxt = pay_audio;
     pay_blocked_nxt = pay_blocked_r;
+    pay_ranks_nxt = pay_ranks_r;
     if (!i_pay_switch || !pay_req.valid || (pay_req.prio < MPRI_DRAIN)
-        || (pay_ack && (pay_req.prio == MPRI_DRAIN))) begin
+        || (pay_ack && ((pay_req.prio == MPRI_DRAIN) || pay_rank_refab))) begin
       pay_blocked_nxt = 1'b0;
-    end else if (pay_audio && pay_audio_r) begin
+    end else if (!pay_blocked_r && pay_audio && pay_audio_r) begin
       pay_blocked_nxt = 1'b1;
+      pay_ranks_nxt = pay_req.cs;
     end
   end
 
@@ -460,9 +484,11 @@ module bsl_channel
     if (!i_rst_n) begin
       pay_audio_r <= 1'b0;
       pay_blocked_r <= 1'b0;
+      pay_ranks_r <= '0;
     end else begin
       pay_audio_r <= pay_audio_nxt;
       pay_blocked_r <= pay_blocked_nxt;
+      pay_ranks_r <= pay_ranks_nxt;
     end
   end
 
@@ -488,6 +514,11 @@ module bsl_channel
       i_pay_switch
   ))
   else $error("payment reported blocked outside a switch payment");
+
+  a_pay_blocked_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pay_ack && o_pay_blocked && pay_rank_refab |=> !o_pay_blocked)
+  else $error("payment still reported blocked after a REFAB of its rank was decided");
 
   a_pay_blocked_cleared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -443,6 +443,7 @@ module bsl_top
       .i_hold_admit      (freq_hold_admit || !init_ready || init_pause[c]),
       .i_hold_best_effort(freq_hold_best_effort),
       .i_hold_queue      (freq_hold_queue || init_hold_queue[c]),
+      .i_switch_hold_queue(freq_hold_queue),
       .i_audio_wake      (audio_wake[c]),
       .i_audio_banks     (audio_banks[c]),
       .i_pay_switch      (freq_pay_refresh),
