@@ -17,3 +17,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/backend/bsl_timing_load.sv" -match "*'i_
 // A new four-activate window entry is never the oldest, so the legality of
 // its load value is not used
 lint_off -rule UNUSEDSIGNAL -file "*rtl/backend/bsl_timing_rank.sv" -match "*'faw_value_legal'*"
+
+// In the large build the first linter inlines the channel and then reports
+// names of the channel's submodules as hiding the channel's own, although
+// a function argument or loop index of a submodule is never in its scope
+lint_off -rule VARHIDDEN -file "*rtl/backend/bsl_timing.sv" -match "*'legal'*"
+lint_off -rule VARHIDDEN -file "*rtl/backend/bsl_sched_cand.sv" -match "*'unnamedblk*.r'*"
+lint_off -rule VARHIDDEN -file "*rtl/frontend/bsl_qos_arb.sv" -match "*'unnamedblk*.p'*"
