@@ -83,6 +83,7 @@ module bsl_refresh_rank
   localparam int WIDE_W = DEBT_W + 2;
   localparam int NEAR_W = MULTIPLE_W + 3;
   localparam int PULLIN_LEAD = 1;
+  localparam int HOLD_UNITS = 2 * NUM_BANKS;
   localparam int SWITCH_SPAN_4X = 19;
   localparam int ROUND_RESERVE = NUM_BANKS - PULLIN_LEAD;
   localparam int IDLE_W = 4;
@@ -175,8 +176,6 @@ module bsl_refresh_rank
   logic                        rest_long_nxt;
   logic                        limit_hold_r;
   logic                        limit_hold_nxt;
-  logic signed [WIDE_W-1:0]    hold_level_r;
-  logic signed [WIDE_W-1:0]    hold_level_nxt;
 
   logic        [PLACE_W-1:0]   shift_place_nxt;
   logic        [NUM_SHIFTS-1:0] shift_hot_nxt;
@@ -630,8 +629,8 @@ module bsl_refresh_rank
           || (i_sr_want && ((v == 0) ? exit_short : exit_short_paid));
       view_round_due[v] = i_pay_switch && !view_round_done[v];
       view_at_limit[v] = at_limit(view_debt[v], limit_r, near_limit_r);
-      view_held[v] = limit_hold_r && i_pay_switch && (view_debt[v] > hold_level_r)
-          && (view_debt[v] > switch_level);
+      view_held[v] = limit_hold_r && i_pay_switch && (view_debt[v] > switch_level)
+          && at_limit(view_debt[v] + WIDE_W'(HOLD_UNITS), limit_r, near_limit_r);
       view_limit[v] = view_at_limit[v] || view_held[v];
       view_switch_short[v] = !i_switch_sr
           && short_of_lead(view_debt[v], switch_limit_r, near_r);
@@ -715,18 +714,15 @@ module bsl_refresh_rank
   assign o_cand_yield = view_yield[0];
   assign o_cand_paid_yield = view_yield[1];
 
-  // Keep the limit class in a switch until the debt is one refresh below
-  // where it was raised, or down to the payment level. Where the debt comes
-  // back into the lead within each tRFCab, a refresh that fell back to drain
-  // class after each REFAB would let the queue open rows that the next raise
-  // closes unused, and neither the queued bursts nor the payment would end.
-  always_comb begin
-    limit_hold_nxt = i_pay_switch && i_cfg.enable && (view_at_limit[0] || view_held[0]);
-    hold_level_nxt = hold_level_r;
-    if (!limit_hold_r) begin
-      hold_level_nxt = debt_wide - ((o_cand.cmd == CMD_REFAB) ? WIDE_W'(NUM_BANKS) : WIDE_W'(1));
-    end
-  end
+  // Keep a REFAB at the limit class in a switch until a debt two REFABs
+  // higher would still be clear of the lead, or the debt is down to the
+  // payment level. Where the debt comes back into the lead within each tRFCab, a
+  // refresh that fell back to drain class after each REFAB would let the
+  // queue open rows that the next raise closes unused, and neither the
+  // queued bursts nor the payment would end. The margin leaves the queue
+  // about eight units of time after the next tRFCab.
+  assign limit_hold_nxt = i_pay_switch && i_cfg.enable
+      && ((view_at_limit[0] && o_cand.valid && (o_cand.cmd == CMD_REFAB)) || view_held[0]);
 
   // Track the round and the round owed after a self-refresh exit
   always_comb begin
@@ -814,7 +810,6 @@ module bsl_refresh_rank
       resting_r <= 1'b0;
       rest_long_r <= 1'b0;
       limit_hold_r <= 1'b0;
-      hold_level_r <= '0;
     end else begin
       acc_r <= acc_nxt;
       debt_r <= debt_nxt;
@@ -849,7 +844,6 @@ module bsl_refresh_rank
       resting_r <= resting_nxt;
       rest_long_r <= rest_long_nxt;
       limit_hold_r <= limit_hold_nxt;
-      hold_level_r <= hold_level_nxt;
     end
   end
 
