@@ -60,6 +60,7 @@ module bsl_sched
   cand_t       [NUM_CAND-1:0]                            cand;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]            open;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]            open_nxt;
+  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]            fresh;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0][ROW_W-1:0] row;
   logic        [MAX_RANKS-1:0]                           awake;
   logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]            page_want;
@@ -130,6 +131,7 @@ module bsl_sched
     .i_new_bank            (i_new_entry.bank),
     .i_new_audio           (i_new_entry.audio),
     .i_open                (open),
+    .i_fresh               (fresh),
     .i_hit                 (hit),
     .i_half_done           (half_done),
     .i_aged                (aged),
@@ -236,6 +238,7 @@ module bsl_sched
     .i_bank_busy (bank_busy),
     .o_open      (open),
     .o_open_nxt  (open_nxt),
+    .o_fresh     (fresh),
     .o_row       (row),
     .o_awake     (awake),
     .o_page_want (page_want)

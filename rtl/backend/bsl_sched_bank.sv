@@ -19,6 +19,7 @@ module bsl_sched_bank
 
   output logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]        o_open,
   output logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]        o_open_nxt,
+  output logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]        o_fresh,
   output logic        [MAX_RANKS-1:0][NUM_BANKS-1:0][ROW_W-1:0] o_row,
   output logic        [MAX_RANKS-1:0]                       o_awake,
   output logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]        o_page_want
@@ -201,6 +202,9 @@ module bsl_sched_bank
       asleep_r <= asleep_nxt;
     end
   end
+
+  // Mark open rows that no column operation has used yet
+  assign o_fresh = open_r & ~used_r;
 
   // Close a used bank with no queued work
   always_comb begin

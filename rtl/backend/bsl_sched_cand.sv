@@ -18,6 +18,7 @@ module bsl_sched_cand
 
   // Scheduler state
   input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     i_open,
+  input  logic        [MAX_RANKS-1:0][NUM_BANKS-1:0]     i_fresh,
   input  logic        [QUEUE_DEPTH-1:0]                  i_hit,
   input  logic        [QUEUE_DEPTH-1:0]                  i_half_done,
   input  logic        [QUEUE_DEPTH-1:0]                  i_aged,
@@ -261,6 +262,8 @@ module bsl_sched_cand
       logic                 younger;
       logic                 older_hit;
       logic                 foreign_bank;
+      logic                 fresh_hit;
+      logic [MAX_RANKS-1:0][NUM_BANKS-1:0] blocked;
       logic                 base_ok;
       logic                 in_group;
       logic                 col_ready;
@@ -300,8 +303,24 @@ module bsl_sched_cand
       end
       older_hit = |(pending_hit & same_bank[e] & i_q_older[e]);
       in_group = ((entry.write == i_write_group) && !i_group_yield) || i_aged[e];
+
+      // Let a best-effort hit use a row opened for the queue and not yet used
+      // while a drain-class request waits to close the bank. That request
+      // may have been raised just after the ACT, and where the debt crosses
+      // the switch threshold within each tRFCab it would otherwise close the
+      // same rows unused each time, so the queue never drained. The bank
+      // cannot close before tRAS anyway.
+      fresh_hit = pending_hit[e] && (|(i_bank_code[e] & i_fresh));
+      if (audio_class || fresh_hit) begin
+        blocked = block_high;
+      end else begin
+        blocked = block_low;
+      end
+      if (!audio_class) begin
+        blocked = blocked | i_limit_banks;
+      end
       base_ok = i_q_valid[e] && !i_hold_queue && i_awake[rank]
-          && !(|(i_bank_code[e] & (audio_class ? block_high : (block_low | i_limit_banks))))
+          && !(|(i_bank_code[e] & blocked))
           && !foreign_bank;
       if (i_q_valid[e] && entry.write && deps_clear) begin
         o_write_count = o_write_count + 1'b1;
