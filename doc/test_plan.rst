@@ -2254,6 +2254,22 @@ steps and 300 us more is a failure, and the test then stops the stream and waits
        7.85 units and the escalated steps take up to 537 us
      - as ``top_esc_rfcab_edge``
 
+The lines of ``dv/lists/top_limit.list`` take point 3 to the largest
+``rfcab`` with random POINT_CFG and MRW tables. ``top_limit_largest`` sets
+every field of point 3 at its largest (``wrdata`` 30, ``rddata`` 60) and runs
+bursts of 1 to 3 beats on every port, two open per port over eight banks and
+three rows, with RREADY high in 90% of the cycles. It then switches three
+times from point 3 to point 0 and back. ``top_limit_edge`` runs the stream
+with REFI_UNIT 160 and switches to random other points. ``top_limit_pulse``
+(small build) runs the stream with REFI_UNIT 168, and then the largest set
+with the light traffic, switching between points 3 and 2. Each switch must
+end within REF_ESCALATE, 2,048 ticks, the escalated steps and 300 us more.
+Where a step is not shorter than eight units, the specification gives no
+bound and 20 ms is used instead. The time of every switch is printed. The
+escalation rules above apply, every burst must complete with correct data,
+and the switch unit's hold assertion must not fire. A switch that does not
+end is handled as in the stream tests.
+
 Kept seeds
 ----------
 
