@@ -176,6 +176,9 @@ Known failures:
 - `top_esc_rfcab_edge_small` and `_large`: REFI_UNIT 160 with rfcab at 511 tCK at 40 MHz keeps pace by the refresh unit's compare (1,278 against 1,280 sixteenths of a tick, no REF_MISS), but a payment step is 8.24 units, so the escalated payment never gains. The switch stays in STEP 1 for 384 us under the stream and 400 us more after it stops, the debt of the small build moving between 17 and 23 against a threshold of 8. In the large build every rank's debt stays at or below 1 in that time.
 - `top_esc_rfcab_step_small` and `_large`: with REFI_UNIT 168 (a step of 7.85 units) every escalated payment step ends within its bound of 537 us after the held audio, but the held audio alone took up to 500 us, and a switch had not ended after 920 us of the stream (four returns to an escalated payment in the small build). In the small build the switch unit's hold assertion fires in an escalated payment (port 0 held 275 cycles after its audio, over 152), and in the large build the switch stays in STEP 1 with every rank's debt at or below -23.
 - `top_esc_rfcab_most_large`: with rfcab at 511 tCK at 40 MHz and the reset REFI_UNIT, a switch through self-refresh ended its escalated payment but then stayed in STEP 4 (self-refresh entry) for the last 280 us of its 457 us under the stream and 400 us more after it stopped, with the debt of channel 0 rank 0 between 11 and 18.
+- `top_limit_largest_small` and `_large`: with every field of point 3 at its largest and light traffic on every port, a switch to point 0 stays past its bound of 540 us, in the drain (small build) or the payment (large build), and has not ended 400 us after the traffic stops. Between REFABs the queue opens rows in the first legal cycle after tRFCab, the rank is closed at tRAS with no column command, and the debt stays at 4 to 11 in the drain (threshold 8) and at 12 to 22 in the payment.
+- `top_limit_edge_small` and `_large`: with REFI_UNIT 160 and rfcab at 511 tCK at 40 MHz (a payment step of 8.24 units, no REF_MISS), the switch under the stream has not ended after 20 ms and 400 us more without traffic, in the payment with the debt between 17 and 23 (small build) or in the drain with every debt between 1 and 18 (large build).
+- `top_limit_pulse_small`: with REFI_UNIT 168 the switches from point 3 to point 2 under the stream end (275 to 573 us) and the switch unit's hold assertion stays quiet, but with every field of point 3 at its largest and light traffic on both ports the payment has not ended after 1,003 us and 400 us more without traffic. Runs of REFABs that gain half a unit each alternate with two ACTs and a PREA at tRAS, with the debt between 17 and 27, and the four accepted bursts never complete. The audio guard also flags a drain-class REFAB decided on the rank of audio held at the port while the switch holds the queues, which the specification now allows and the guard does not yet know.
 - `top_sw_sr_exit_lead_4x_small` and `_large`: with the nominal sets but tXSR of point 3 at its largest value (511 tCK), a rank at 4x and 12 audio reads waiting at the real-time port, a switch from 40 MHz stays in STEP 4 (self-refresh entry) for the whole 100 us. Entry waits while a rank is within its limit lead plus tXSR of its limit, and the refreshes that would pay this down are requested below the drain class, so audio waiting at the port withdraws them; the 4x payment target of 19 units inside the limit does not cover tXSR at that value. In the large build the device model also sees rank 1 owe 33 refreshes against the limit of 32 from 61 us on, before that switch (not traced).
 - `top_maint_poll_late_ctrlupd_small` and `_large`: with controller updates forced every 100 ticks (a legal CTRLUPD_INTERVAL) and unbroken audio on a rank, no MR4 poll is sent 4,112 ticks after it fell due. A poll below the limit class gives way to audio and becomes late only after 1,024 open ticks, and each window hold closes it and restarts that count, so updates spaced closer than 1,024 ticks keep it from ever becoming late. ZQ steps share the late window and are exposed the same way (not tested).
 - The kept seed `top_ref_reset_switch_refresh_limit_small`: after reference resets held through switches, no device limit is passed, but the audio guard flags four limit-class REFPBs decided up to 56 ns before its lead, because the fallback count runs ahead by its stated rate during a fault and keeps the gain, which the guard does not allow.
