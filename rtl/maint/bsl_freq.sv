@@ -323,11 +323,11 @@ module bsl_freq
         end
       end
 
-      // Pay refresh down while traffic runs. Once the payment steps of the
-      // switch have lasted i_pay_wait ticks in sum, the best-effort ports are
-      // held until the payment ends, so that saturating best-effort work
-      // cannot keep it off its banks. The real-time port is held apart from
-      // this, by o_hold_accept.
+      // Pay refresh down while traffic runs. Once the payment, drain and
+      // precharge steps of the switch have lasted i_pay_wait ticks in sum,
+      // the best-effort ports are held until the payment ends, so that
+      // saturating best-effort work cannot keep it off its banks. The
+      // real-time port is held apart from this, by o_hold_accept.
       STEP_PAY: begin
         if (!audio_escalated) begin
           timeout_nxt = timeout_r + TIMEOUT_W'(i_ref_ticks);
@@ -353,6 +353,9 @@ module bsl_freq
       // no new address until the drain ends, because audio taken after each
       // hold would block the next unit of debt and the drain would not end.
       STEP_DRAIN: begin
+        if (!audio_escalated) begin
+          timeout_nxt = timeout_r + TIMEOUT_W'(i_ref_ticks);
+        end
         if (i_pay_blocked != '0) begin
           hold_admit_nxt = 1'b0;
         end else if (!hold_admit_r) begin
@@ -373,6 +376,9 @@ module bsl_freq
       // be open here. Neither a PREA nor the self-refresh entry is asked for
       // while a window is busy, so that no command lands inside it.
       STEP_PRECHARGE: begin
+        if (!audio_escalated) begin
+          timeout_nxt = timeout_r + TIMEOUT_W'(i_ref_ticks);
+        end
         for (int c = 0; c < NUM_CHANNELS; c++) begin
           if (i_ack[c]) begin
             prea_done_nxt[c] = prea_done_r[c] | req_r[c].cs;

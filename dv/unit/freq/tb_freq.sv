@@ -474,11 +474,11 @@ module tb_freq
                        status.step, pay_ticks_d));
       end
 
-      // Count the wait over every payment step of the switch
+      // Count the wait over every payment, drain and precharge step of the switch
       pay_ticks_d = pay_ticks;
       if (!pay_refresh) begin
         pay_ticks = 0;
-      end else if (status.step == STEP_PAY) begin
+      end else if (status.step inside {STEP_PAY, STEP_DRAIN, STEP_PRECHARGE}) begin
         pay_ticks += int'(ref_ticks);
       end
 
