@@ -22,6 +22,8 @@ module bsl_refresh
   // Debt payment before a switch or a PHY window
   input  logic                                   i_pay_switch,
   input  logic                                   i_pay_self_refresh,
+  input  logic        [POINT_W-1:0]              i_switch_point,
+  input  logic        [T_XSR_W-1:0]              i_switch_xsr,
   input  logic                                   i_pay_window,
   input  logic                                   i_window_late,
   output logic                                   o_switch_ready,
@@ -405,12 +407,19 @@ module bsl_refresh
     rest_nxt = (cycles == '0) ? '0 : REST_W'({cycles - 1'b1, 1'b1});
   end
 
-  // Add tXSR for a rank that enters self-refresh, saturating
+  // Add tXSR for a rank that enters self-refresh, saturating. A switch
+  // leaves self-refresh at its target point, so take the longer of the two
+  // tXSR while it pays.
   always_comb begin
     logic [LEAD_W:0] xsr;
+    logic [LEAD_W:0] xsr_target;
     logic [LEAD_W:0] sum;
     logic [LEAD_W:0] sum_all;
     xsr = (LEAD_W + 1)'(sixteenths(PATH_W'(i_timing.xsr), i_point));
+    xsr_target = (LEAD_W + 1)'(sixteenths(PATH_W'(i_switch_xsr), i_switch_point));
+    if (i_pay_switch && (xsr_target > xsr)) begin
+      xsr = xsr_target;
+    end
     sum = (LEAD_W + 1)'(lead_r) + xsr;
     sum_all = (LEAD_W + 1)'(lead_all_r) + xsr;
     lead_exit_nxt = sum[LEAD_W] ? '1 : sum[LEAD_W-1:0];

@@ -80,6 +80,7 @@ module bsl_top
   addr_map_t                                     amap;
   ctrl_cfg_t                                     ctrl_cfg;
   timing_t         [NUM_POINTS-1:0]              timing_set;
+  logic            [T_XSR_W-1:0]                 switch_xsr;
   logic            [7:0]                         ref_fallback_cycles;
   refresh_cfg_t                                  refresh_cfg;
   temp_entry_t     [TEMP_ENTRIES-1:0]            temp_table;
@@ -393,6 +394,10 @@ module bsl_top
     );
   end
 
+  // Take tXSR of the switch's target set, which the exit after a switch
+  // through self-refresh must wait
+  assign switch_xsr = timing_set[freq_status.target].xsr;
+
   // Only the real-time port reports pending audio
   assign audio_pending = port_audio_pending[RT_PORT];
   assign audio_wake = port_audio_wake[RT_PORT];
@@ -448,6 +453,8 @@ module bsl_top
       .i_audio_banks     (audio_banks[c]),
       .i_pay_switch      (freq_pay_refresh),
       .i_pay_self_refresh(freq_pay_self_refresh),
+      .i_switch_point    (freq_status.target),
+      .i_switch_xsr      (switch_xsr),
       .i_pay_window      (init_pay_refresh[c]),
       .i_window_late     (window_late[c]),
       .o_switch_ready    (switch_ready[c]),
