@@ -2254,6 +2254,25 @@ steps and 300 us more is a failure, and the test then stops the stream and waits
        7.85 units and the escalated steps take up to 537 us
      - as ``top_esc_rfcab_edge``
 
+The lines of ``dv/lists/top_lead.list`` give the refresh unit leads of more
+than 16 units. ``top_lead_sr_entry`` commits rfcab of 511 tCK at point 3 and
+self-refresh at point 2, switches to point 3 with no traffic and, 150 us
+later, to point 2. ``top_lead_sr_entry_160`` and ``top_lead_sr_entry_168``
+do the same with REFI_UNIT 160 and 168. ``top_lead_stream_160`` and
+``top_lead_stream_168`` keep that set with self-refresh off at every point
+and switch under the stream from point 3 to each other point and back.
+``top_lead_sr_4x`` commits the nominal sets with tXSR of 511 tCK at
+point 3, maps every MR4 readout to 4x with temperature table entry 0 alone
+and polls every 400 ticks, so every switch goes through self-refresh. It
+switches from point 3 to each other point and back, first with no traffic
+and then under the stream. Every switch must end within 5,000 us, and its
+time is printed. A switch with no traffic that goes through self-refresh
+must also end its payment steps within the payment term of the switch-time
+table plus one step, with ``U`` taken from the highest debt read before the
+request plus one unit, where a step is shorter than eight units. Under the
+stream the escalation rules above apply, and the tests drain every burst
+against the reference model.
+
 Kept seeds
 ----------
 
