@@ -38,8 +38,9 @@ class bsl_lead_tests extends bsl_limit_tests;
     if (ends_with(base, "_160")) refresh_cfg.refi_unit = EDGE_REFI_UNIT;
     if (ends_with(base, "_168")) refresh_cfg.refi_unit = STEP_REFI_UNIT;
 
-    // Map every MR4 readout to 4x with table entry 0 alone, so that the
-    // device models find the same entry whatever order they search in
+    // Map every MR4 readout to 4x with table entry 0 alone. The testbench's
+    // lookup for the device models walks the packed table from its highest
+    // entry, so with other valid entries it would find another shift.
     if (base == "lead_sr_4x") begin
       temp_table = '0;
       temp_table[0].valid = 1'b1;
