@@ -177,6 +177,10 @@ Known failures:
 - `top_esc_rfcab_step_small` and `_large`: with REFI_UNIT 168 (a step of 7.85 units) every escalated payment step ends within its bound of 537 us after the held audio, but the held audio alone took up to 500 us, and a switch had not ended after 920 us of the stream (four returns to an escalated payment in the small build). In the small build the switch unit's hold assertion fires in an escalated payment (port 0 held 275 cycles after its audio, over 152), and in the large build the switch stays in STEP 1 with every rank's debt at or below -23.
 - `top_esc_rfcab_most_large`: with rfcab at 511 tCK at 40 MHz and the reset REFI_UNIT, a switch through self-refresh ended its escalated payment but then stayed in STEP 4 (self-refresh entry) for the last 280 us of its 457 us under the stream and 400 us more after it stopped, with the debt of channel 0 rank 0 between 11 and 18.
 - `top_sw_sr_exit_lead_4x_small` and `_large`: with the nominal sets but tXSR of point 3 at its largest value (511 tCK), a rank at 4x and 12 audio reads waiting at the real-time port, a switch from 40 MHz stays in STEP 4 (self-refresh entry) for the whole 100 us. Entry waits while a rank is within its limit lead plus tXSR of its limit, and the refreshes that would pay this down are requested below the drain class, so audio waiting at the port withdraws them; the 4x payment target of 19 units inside the limit does not cover tXSR at that value. In the large build the device model also sees rank 1 owe 33 refreshes against the limit of 32 from 61 us on, before that switch (not traced).
+- `top_lead_stream_160_small` and `_large`: with REFI_UNIT 160 and rfcab of 511 tCK at 40 MHz the rank keeps pace by the refresh unit's compare (no REF_MISS), but a payment step is 8.24 units by the switch-time table, so a payment above the threshold never gains. The first switch from 40 MHz under the stream stays in STEP 1 for 5,000 us and 400 us more after the stream stops, with the streamed rank's debt between 16 and 24 (small) and the debts of channel 0 between 7 and 16 (large).
+- `top_lead_stream_168_large`: with REFI_UNIT 168 (a step of 7.85 units) and rfcab of 511 tCK at 40 MHz, the switch from 40 MHz to point 0 under the stream stays in STEP 1 for 5,000 us and 400 us more after the stream stops, the debts of channel 0 between 8 and 21 against a threshold of 8, with 11 to 13 REFABs of each rank per 40 us, which only keeps pace.
+- `top_lead_sr_4x_small`: at 4x with tXSR of 511 tCK at point 3 (3.19 us, 26 units), a switch into point 3 under the stream enters self-refresh at point 2 with a debt of 7 by the device model, and the debt passes the limit of 32 in the tXSR after the exit (34 owed before the first refresh after the release). The entry leaves no room for the tXSR of the target point.
+- `top_lead_sr_4x_small` and `_large`: every switch ends (at most 109 us under the stream), but the audio guard flags refreshes of every class decided in the self-refresh entry step beside audio that the real-time port accepted just before the drain and that issues after the release. The queue hold lets maintenance pass audio held at the port, which the guard does not follow.
 - `top_maint_poll_late_ctrlupd_small` and `_large`: with controller updates forced every 100 ticks (a legal CTRLUPD_INTERVAL) and unbroken audio on a rank, no MR4 poll is sent 4,112 ticks after it fell due. A poll below the limit class gives way to audio and becomes late only after 1,024 open ticks, and each window hold closes it and restarts that count, so updates spaced closer than 1,024 ticks keep it from ever becoming late. ZQ steps share the late window and are exposed the same way (not tested).
 - The kept seed `top_ref_reset_switch_refresh_limit_small`: after reference resets held through switches, no device limit is passed, but the audio guard flags four limit-class REFPBs decided up to 56 ns before its lead, because the fallback count runs ahead by its stated rate during a fault and keeps the gain, which the guard does not allow.
 - `top_maint_ctrlupd_audio_late_small` in the coverage simulator only: it held an audio read 165 cycles during the late payment of a forced controller update (129 cycles in the simulator); see the audio budget line below.
