@@ -425,7 +425,9 @@ candidates. From the lowest:
    * - ``MPRI_DRAIN``
      - refresh paid before a switch or a PHY window, and ZQ, MRR or pull-in
        past their programmed wait
-     - above best-effort work, below audio, may close a bank with queued hits
+     - above best-effort work, below audio, may close a bank with queued
+       hits, but lets the first column operation of a row that the queue
+       opened take place
    * - ``MPRI_EXIT``
      - power-down and self-refresh exit
      - above best-effort work, below audio
@@ -454,6 +456,14 @@ while an audio piece is on its way to the queue, and counts the banks in
 round. The port counts its banks from registers, so a bank can stay marked
 for up to two cycles after the last of its audio has reached the queue, but
 a mark never clears early.
+
+While a switch holds the queues, from its precharge step to the release,
+audio that the real-time port holds cannot reach the queue. The scheduler
+and the refresh unit then ignore ``o_audio_banks`` and the port's pending
+audio, so that a refresh that the switch waits for, or its self-refresh
+entry, does not wait for audio that itself waits for the switch. Audio
+already in the queue still keeps refresh below ``MPRI_LIMIT`` off its bank
+or rank.
 
 Among the banks of a round that have no queued work, the refresh unit
 takes a bank that is closed, or whose PRE is legal, before one that would
@@ -620,9 +630,15 @@ to sixteenths of a tick, rounded up as ``ceil(5 * tck * 2 ** p / 16)`` at
 point ``p``, and compares it with the unit at the rank's multiplier. A rank
 in per-bank mode whose per-bank refresh cannot keep pace is paid with REFAB
 for the limit class and for every payment (switch and PHY window), and its
-limit lead is then the all-bank lead. Its other refreshes stay per-bank. A
-REFAB is used only where the pull-in limit leaves room for eight units, and
-otherwise the rank stays per-bank.
+limit lead is then the all-bank lead. It also pays with REFAB the round
+that it owes before a self-refresh entry. Its other refreshes stay
+per-bank. A REFAB is used only where the pull-in limit leaves room for eight
+units, and otherwise the rank stays per-bank. Such a rank therefore counts
+as paid down as far as it can go once a REFAB no longer fits in the pull-in
+limit, for switch readiness, the blackout check of a switch payment and the
+self-refresh entry hold, because the REFPBs that could still follow fall
+behind its debt. A rank whose per-bank refresh keeps pace counts as paid
+down once its next REFPB would pass the pull-in limit.
 
 Where no mode keeps pace, that is ``rfcab`` at or above eight units at the
 multiplier in force, the refresh-miss error is raised in the cycle after
@@ -933,8 +949,9 @@ traffic still runs. The payment waits for audio, and at 40 MHz the audio
 stream can keep one bank busy for good. A channel therefore reports when its
 payment refresh has waited two cycles on a bank (or, for a REFAB, a rank)
 that the real-time port marks in ``o_audio_banks``, and keeps the report
-until a payment refresh at ``MPRI_DRAIN`` is decided. A limit-class refresh
-that overtakes it does not end the report. While any channel reports, the real-time
+until a payment refresh at ``MPRI_DRAIN``, or a REFAB of the reported rank
+at ``MPRI_LIMIT``, is decided. A limit-class REFPB that overtakes it does
+not end the report. While any channel reports, the real-time
 port stops accepting addresses (``o_hold_accept``). The audio that the port
 already holds reaches the queue and issues, the refresh is decided on the
 freed bank, and the port accepts again two cycles later. Each such pulse
@@ -976,7 +993,16 @@ that the port already holds has issued and ``ceil(U / n)`` more payment
 steps have passed, with ``U`` the debt at that moment less the payment
 target (at most ``postpone_limit`` less the target) and the step ``s`` and
 ``n`` as in the switch-time table below. This holds for every setting in
-which a step is shorter than eight units. With the reset set left at
+which a step is shorter than eight units. Where a step is eight units or
+more but ``rfcab`` is still below eight units, so that the rank is not in
+refresh miss, the payment also ends: once the held audio has issued, the
+rank's REFABs follow one another at ``rfcab`` apart, held at the limit class
+where the debt is in the lead, and each gains ``8 - rfcab / unit`` units,
+which is above zero because the refresh unit rounds ``rfcab`` up for the
+miss check. The payment then ends after at most ``ceil(U / m)`` REFABs with
+``m = 8 - rfcab / unit``. With ``rfcab`` of 511 tCK at 40 MHz and
+``refi_unit`` 160, for example, ``m`` is 0.15 and a payment of 16 units
+takes about 107 REFABs (340 us). With the reset set left at
 40 MHz a step is 2.4 us and ``n`` is 3, so the payment ends at most eight
 steps (19 us) after the held audio has issued, and a switch under a steady
 audio stream ends about 170 us plus the held audio after its request. With
@@ -1037,10 +1063,25 @@ port would keep the payment off its rank there. The clock handshake
 therefore never starts with a debt that the threshold check has not seen.
 
 A switch is paid with REFAB, also in per-bank mode, because one REFAB pays
-eight units in one ``rfcab``. A refresh of the payment that has reached the
-limit class stays per-bank, because it passes waiting audio. The two ranks
-of a channel take turns, so their REFABs overlap and the payment of a
-channel lasts as long as that of its busier rank.
+eight units in one ``rfcab``. The round that a rank owes before the
+self-refresh entry of a switch is paid in the same way. A refresh of the
+payment that has reached the limit class stays per-bank, because it passes
+waiting audio. The two ranks of a channel take turns, so their REFABs
+overlap and the payment of a channel lasts as long as that of its busier
+rank.
+
+While ``i_pay_switch`` is set, a rank whose refresh has been requested as a
+REFAB at ``MPRI_LIMIT`` keeps its refresh at ``MPRI_LIMIT`` as long as its
+debt is above the payment target and a debt 16 units (two REFABs) higher
+would be inside the limit lead. Where the debt comes back into the lead
+within each ``rfcab``, a refresh that fell back to ``MPRI_DRAIN`` after each
+REFAB would let the queue open rows in the first legal cycle, and the raise
+a few cycles later would close them unused, so that neither the queued
+bursts nor the payment would end. The held class instead pays the rank down
+with REFABs back to back, and then leaves the queue about eight units of
+time after the next ``rfcab`` before the rank is in the lead again. It holds
+back audio on the rank like any limit-class REFAB, which the audio latency
+bound does not cover in a switch.
 
 A switch goes through self-refresh when the target point's table entry says
 so, and also when any rank of any channel is at 4x at the end of the

@@ -193,7 +193,8 @@ The class of the request follows the first condition that holds:
    * - condition
      - class
    * - debt of 1 or more and time left below the lead (see Limit lead, and
-       Late lead while a late item holds the late window), or
+       Late lead while a late item holds the late window), or the limit
+       hold of a switch (see Switch and PHY windows), or
        ``i_pay_window``, ``i_window_late`` and debt above
        ``window_threshold``
      - ``MPRI_LIMIT``
@@ -285,9 +286,10 @@ change in a switch, while refresh is paused.
 The unit raises the class when ``4 * (k * refi_unit - acc)`` is below
 ``lead16 * 2 ** (s + 2)``, and always once the debt has passed
 ``postpone_limit``. It never raises a refresh with a debt of 0 or less.
-It compares for ``k`` up to 16. For a larger ``k`` it takes the compare of
-``k`` = 16, so a lead longer than 16 units raises every refresh with a debt
-of 1 or more to the limit class, early rather than late.
+It compares for ``k`` up to 32 (``LEAD_STEPS``). For a larger ``k`` it
+takes the compare of ``k`` = 32, so a lead longer than 32 units raises every
+refresh with a debt of 1 or more to the limit class, early rather than
+late.
 
 The compare for the next cycle is made at the multiplier of the next cycle,
 which a readout can change in the cycle in which it is looked up. To keep
@@ -298,7 +300,7 @@ from the cycle after the load, as the count of time does.
 
 A refresh, MRR or ZQ step that reaches the DFI on the bank or rank of an
 audio entry in the queue while the time left exceeds ``lead_ns`` is
-therefore an error, unless the lead is longer than 16 units. The same holds
+therefore an error, unless the lead is longer than 32 units. The same holds
 for an audio request that the port has accepted and the queue has not yet
 taken. The unit counts ticks up to one tick and four cycles
 after their reference edges, so the time left in real time is never longer
@@ -455,8 +457,9 @@ set therefore reaches the pace one cycle after it reaches the multiples of
 ``refi_unit`` that the limit compare uses. Like the lead, the pace follows
 the timing set within a few cycles of the swap, while refresh is paused for
 the PHY relock. A rank that cannot keep pace per-bank requests REFAB
-at the limit class and for every payment, and takes the all-bank lead. Its
-postponed and pull-in refreshes stay per-bank.
+at the limit class, for every payment and for its self-refresh round, and
+takes the all-bank lead. Its other postponed and pull-in refreshes stay
+per-bank.
 
 The unit also takes the turn, ``NUM_RANKS`` times the per-bank wait plus
 16 tCK rounded up to whole cycles, to sixteenths. A rank whose turn is not
@@ -506,15 +509,21 @@ is turned off is dropped.
 than the lead plus ``xsr`` (``lead_exit``), so that a refresh that falls due
 just after the exit still reaches it in time. ``xsr`` is scaled like the lead
 (``ceil(5 * xsr * 2 ** p / 16)`` sixteenths) and compared in the same way,
-with the same 16-unit cap. A rank whose next refresh would pass the pull-in
-limit is never held, so entry cannot wait for good.
+with the same 32-unit cap. A rank that its refresh can no longer pay down
+is never held, so entry cannot wait for good. That is a rank whose next
+REFPB would pass the pull-in limit where per-bank refresh keeps pace, and
+otherwise a rank for which a REFAB no longer fits in the pull-in limit,
+because REFPBs that cannot keep pace never reach a lower debt.
 
 While ``i_sr_want[r]`` or ``i_pay_switch`` is set and the round is not done,
 or ``i_sr_want[r]`` is set and the rank is short of ``lead_exit``, the rank
 requests refresh back to back, down to one unit inside the pull-in limit. The
 class is ``MPRI_BACKGROUND`` (or the class that the debt gives) for
 ``i_sr_want[r]`` alone, and at least ``MPRI_DRAIN`` for ``i_pay_switch``, so
-that a switch pays the round while traffic still runs.
+that a switch pays the round while traffic still runs. The round is paid
+with REFAB, where the pull-in limit leaves room for eight units, while
+``i_pay_switch`` is set and the request is below the limit class, and by a
+rank whose per-bank refresh cannot keep pace.
 
 Choice among requests
 ---------------------
@@ -667,6 +676,14 @@ readout. A switch is paid with REFAB also in per-bank mode, where the pull-in
 limit leaves room for eight units, except for a refresh that has reached the
 limit class.
 
+While ``i_pay_switch`` is set, a rank whose request is a REFAB at the limit
+class sets its limit hold. From the next cycle on, its refresh stays at
+``MPRI_LIMIT`` while the debt of the view is above the payment target and
+the limit compare, made for a debt 16 units higher, finds the time left
+below the lead. The hold ends when either fails or ``i_pay_switch`` falls,
+and a rank in refresh miss still rests. The specification (Switch and
+initialization) explains the livelock that the hold prevents.
+
 A switch counts as one through self-refresh while ``i_pay_self_refresh`` is
 set or any rank of the channel is at 4x. The unit shows the second on
 ``o_switch_sr`` and then pays nothing for the blackout, because the debt
@@ -706,8 +723,9 @@ one unit inside the pull-in limit. With the reset settings, the reset-default ti
      - 37, not paid
      - 13 (``postpone_limit - 19``), through self-refresh
 
-A rank whose next refresh would pass the pull-in limit counts as covering
-the blackout, but its debt must still be at or below ``switch_threshold``.
+A rank that its refresh can no longer pay down (see Self-refresh round)
+counts as covering the blackout, but its debt must still be at or below
+``switch_threshold``.
 To keep the postponement limit through the blackout you must therefore
 program ``postpone_limit + pullin_limit`` of at least ``blackout`` plus the
 lead in units plus 1 at the highest multiplier in use (plus 7 in all-bank
@@ -823,6 +841,9 @@ Every assertion is disabled during reset. The first eleven are in
    * - ``a_miss_rest``
      - a rank in refresh miss presents no refresh above ``MPRI_POSTPONED``
        in its rest
+   * - ``a_limit_held``
+     - a rank in its limit hold presents its refresh at ``MPRI_LIMIT``,
+       outside the rest of a rank in refresh miss
 
 Limitations
 -----------
