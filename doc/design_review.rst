@@ -1035,3 +1035,66 @@ faults.
        holds the ports at once.
      - ``freq_pay_stream``, ``freq_pay_stream_return`` and their
        ``_small`` runs, ``top_fault_pay_stream_*``, ``top_esc_*``
+   * - A33
+     - With every field of point 3 at its largest, or with ``rfcab`` of 511
+       tCK at 40 MHz and REFI_UNIT 160, the debt of a paying rank came back
+       into its limit lead at about the end of each tRFCab. The payment
+       REFAB was still at ``MPRI_DRAIN`` in its first legal cycle, the queue
+       opened rows then, and the raise to the limit class a few cycles
+       later closed them at tRAS with no column command. Neither the queued
+       bursts nor the payment ended.
+     - high
+     - In a switch, a REFAB raised to the limit class stays there until a
+       debt two REFABs higher would clear the lead, or the debt is down to
+       the payment target.
+     - ``top_limit_largest_*``, ``top_limit_edge_*``,
+       ``top_lead_stream_160_*``, ``top_esc_rfcab_edge_*``
+   * - A34
+     - With every field of point 3 at its largest and light traffic, the
+       drain of a switch never ended. Each time the debt crossed the switch
+       threshold the drain-class REFAB closed the rows that the queue had
+       opened in the first legal cycle after the last tRFCab, and every
+       return from the precharge admitted new bursts, because only the
+       payment steps counted toward the escalation.
+     - high
+     - A best-effort hit may use a freshly opened row while a request below
+       the audio class waits to close the bank, one column operation per
+       ACT. The escalation counts the drain and precharge steps as well.
+     - ``top_limit_largest_small``, ``freq_pay_stream_return``
+   * - A35
+     - Where every payment REFAB was raised to the limit class before it
+       was legal, the payment report stayed set through several limit-class
+       refreshes, and a pulse outlasted its bound (``a_accept_hold_bound``
+       at 154 cycles against 152, and 184 against 182 at the largest set).
+     - medium
+     - The report also ends when a REFAB of the reported rank is decided at
+       the limit class.
+     - ``top_limit_pulse_small``, ``top_lead_stream_168_*``,
+       ``top_esc_rfcab_step_*``
+   * - A36
+     - The lead compare covered 16 units and took the compare of the 16th
+       for a larger gap, so a lead plus tXSR of 19 units, or a blackout
+       lead of 17, held a switch's self-refresh entry or its payment at
+       every debt above the pull-in floor. A per-bank rank whose per-bank
+       refresh could not keep pace counted as able to pay down to room for
+       one REFPB, which it never reached, and the switch waited for good.
+     - high
+     - The compare covers 32 units. Such a rank counts as paid down once a
+       REFAB no longer fits in the pull-in limit, and it pays its
+       self-refresh round with REFAB.
+     - ``top_lead_sr_entry_*``, ``top_lead_stream_*``, the refresh unit
+       tests of the lead and the floor
+   * - A37
+     - At 4x with tXSR of 511 tCK at 40 MHz, a switch waited in its
+       self-refresh entry for a refresh that gave way to audio held at the
+       real-time port, which itself waited for the switch. Once that was
+       mended, the entry at the old point left no room for the target
+       point's tXSR, and the device passed its postponement limit after the
+       exit.
+     - high
+     - While the switch holds the queues, audio held at the port keeps no
+       maintenance request off its bank. The round owed before the entry of
+       a switch is paid with REFAB, and the entry hold takes the longer of
+       the tXSR of the point in force and of the target point.
+     - ``top_lead_sr_4x_*``, ``top_sw_sr_exit_lead_4x_*``,
+       ``top_esc_rfcab_most_large``

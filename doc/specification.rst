@@ -1090,7 +1090,12 @@ the debt would grow by 37 units over the blackout, and a payment that covers
 them takes the switch past the audio FIFO from or to 80 MHz and 40 MHz. The
 refresh unit pays for the blackout only where the switch will not use
 self-refresh (``i_pay_self_refresh`` low and no rank of the channel at 4x),
-because the debt holds in self-refresh. At 4x the payment also stops 19
+because the debt holds in self-refresh. The self-refresh entry of a switch waits, like
+any entry, until every rank has the lead plus ``xsr`` left before its
+limit, with the longer ``xsr`` of the point in force and of the target
+point, because the exit comes at the target point. The round that it owes
+is paid with REFAB meanwhile, and audio held at the real-time port does not
+hold that refresh back (see Requests and classes). At 4x the payment also stops 19
 units inside the postponement limit, where ``switch_threshold`` is lower.
 
 The time from the switch request to the first audio data after the release

@@ -40,6 +40,9 @@ Ports
      - in
      - pay the debt down for a switch or a PHY window, the window has waited
        its response time, the switch will use self-refresh
+   * - ``i_switch_point``, ``i_switch_xsr``
+     - in
+     - target point of the switch and ``xsr`` of its timing set
    * - ``o_switch_ready``, ``o_window_ready``, ``o_switch_sr``
      - out
      - every rank is ready for the switch or the window, a rank is at 4x
@@ -51,7 +54,8 @@ Ports
    * - ``i_audio_pending``, ``i_audio_wake``, ``i_audio_banks``
      - in
      - the real-time port holds audio not yet taken (or an audio write not
-       yet split), its address valid, and the banks of its accepted audio
+       yet split), its address valid, and the banks of its accepted audio,
+       all three held low by the channel while a switch holds the queues
    * - ``i_rank_sr``, ``i_srx``, ``i_sr_want``, ``o_round_done``
      - in, out
      - per rank, in self-refresh, SRX decided, self-refresh wanted, and
@@ -508,7 +512,10 @@ is turned off is dropped.
 ``o_round_done[r]`` is also low while the rank, awake, has less time left
 than the lead plus ``xsr`` (``lead_exit``), so that a refresh that falls due
 just after the exit still reaches it in time. ``xsr`` is scaled like the lead
-(``ceil(5 * xsr * 2 ** p / 16)`` sixteenths) and compared in the same way,
+(``ceil(5 * xsr * 2 ** p / 16)`` sixteenths). While ``i_pay_switch`` is set
+the unit takes the longer of that and ``i_switch_xsr`` scaled at
+``i_switch_point``, because a switch leaves self-refresh at its target. The
+sum is compared in the same way as the lead,
 with the same 32-unit cap. A rank that its refresh can no longer pay down
 is never held, so entry cannot wait for good. That is a rank whose next
 REFPB would pass the pull-in limit where per-bank refresh keeps pace, and
