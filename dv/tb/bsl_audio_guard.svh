@@ -229,7 +229,7 @@ class bsl_audio_guard;
     int wait_tck;
     int path;
     int lead16;
-    close = most(int'(timing.ras), most(int'(timing.wr) + 8, int'(timing.rtp) + 8));
+    close = most(int'(timing.ras), int'(timing.rcd) + most(int'(timing.wr) + 8, int'(timing.rtp) + 8));
     close += bank_mode ? int'(timing.rppb) : most(int'(timing.rppb), int'(timing.rpab));
     wait_tck = most(close, most(int'(timing.cke) + int'(timing.xp),
                     most(int'(timing.zqlat), most(int'(timing.mrd), int'(timing.mrr)))));

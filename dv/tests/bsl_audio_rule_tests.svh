@@ -106,7 +106,7 @@ class bsl_audio_rule_tests extends bsl_hazard_tests;
   // Close and wait terms of the refresh unit's limit lead, in tCK
   function int refresh_close_tck(timing_t t, bit per_bank);
     int close;
-    close = larger(int'(t.ras), larger(int'(t.wr) + 8, int'(t.rtp) + 8));
+    close = larger(int'(t.ras), int'(t.rcd) + larger(int'(t.wr) + 8, int'(t.rtp) + 8));
     return close + (per_bank ? int'(t.rppb) : larger(int'(t.rppb), int'(t.rpab)));
   endfunction
 

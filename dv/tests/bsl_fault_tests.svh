@@ -114,7 +114,7 @@ class bsl_fault_tests extends bsl_soak_tests;
   function int hold_bound(timing_t t);
     int close;
     int refresh;
-    close = most(most(int'(t.ras), int'(t.wr) + 8), int'(t.rtp) + 8) + most(int'(t.rpab), int'(t.rppb));
+    close = most(int'(t.ras), int'(t.rcd) + most(int'(t.wr) + 8, int'(t.rtp) + 8)) + most(int'(t.rpab), int'(t.rppb));
     refresh = most(most(int'(t.rfcab), int'(t.rfcpb)), int'(t.pbr2pbr));
     return ceil_div(close + refresh, 4) + HOLD_STAGE_CYCLES;
   endfunction

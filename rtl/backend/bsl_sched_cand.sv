@@ -107,6 +107,7 @@ module bsl_sched_cand
   logic     [MAX_RANKS-1:0]                    rank_busy;
   logic     [MAX_RANKS-1:0]                    audio_rank;
   logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     block_high;
+  logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     block_top;
   logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     block_low;
   logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     audio_bank;
   logic     [MAX_RANKS-1:0][NUM_BANKS-1:0]     audio_wait;
@@ -211,6 +212,7 @@ module bsl_sched_cand
   // off by audio in the port closes nothing, so that queued work on its bank
   // can still drain while a switch holds admission.
   always_comb begin
+    block_top = '0;
     block_high = '0;
     block_low = '0;
     for (int m = 0; m < NUM_MAINT; m++) begin
@@ -225,6 +227,9 @@ module bsl_sched_cand
       endcase
       for (int r = 0; r < MAX_RANKS; r++) begin
         if (i_maint_req[m].valid && i_maint_req[m].cs[r] && !maint_port_block[m]) begin
+          if (cls > CLS_LIMIT) begin
+            block_top[r] = block_top[r] | banks;
+          end
           if (cls > CLS_AUDIO) begin
             block_high[r] = block_high[r] | banks;
           end
@@ -304,14 +309,16 @@ module bsl_sched_cand
       older_hit = |(pending_hit & same_bank[e] & i_q_older[e]);
       in_group = ((entry.write == i_write_group) && !i_group_yield) || i_aged[e];
 
-      // Let a best-effort hit use a row opened for the queue and not yet used
-      // while a drain-class request waits to close the bank. That request
-      // may have been raised just after the ACT, and where the debt crosses
-      // the switch threshold within each tRFCab it would otherwise close the
-      // same rows unused each time, so the queue never drained. The bank
-      // cannot close before tRAS anyway.
+      // Let a hit use a row opened for the queue and not yet used while a
+      // refresh, MRR or ZQ request waits to close the bank. The request may
+      // have been raised just after the ACT, and where the debt crosses a
+      // threshold within each tRFCab it would otherwise close the same rows
+      // unused each time, so that the queued work never issued. The limit
+      // lead counts tRCD before the close for this.
       fresh_hit = pending_hit[e] && (|(i_bank_code[e] & i_fresh));
-      if (audio_class || fresh_hit) begin
+      if (fresh_hit) begin
+        blocked = block_top;
+      end else if (audio_class) begin
         blocked = block_high;
       end else begin
         blocked = block_low;

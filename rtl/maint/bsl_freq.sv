@@ -938,11 +938,11 @@ module bsl_freq
   // class, and then come the decision and the report and hold registers.
   always_comb begin
     close_tck = 16'(timing_next_r.ras);
-    if (16'(timing_next_r.wr) + 16'd8 > close_tck) begin
-      close_tck = 16'(timing_next_r.wr) + 16'd8;
+    if (16'(timing_next_r.rcd) + 16'(timing_next_r.wr) + 16'd8 > close_tck) begin
+      close_tck = 16'(timing_next_r.rcd) + 16'(timing_next_r.wr) + 16'd8;
     end
-    if (16'(timing_next_r.rtp) + 16'd8 > close_tck) begin
-      close_tck = 16'(timing_next_r.rtp) + 16'd8;
+    if (16'(timing_next_r.rcd) + 16'(timing_next_r.rtp) + 16'd8 > close_tck) begin
+      close_tck = 16'(timing_next_r.rcd) + 16'(timing_next_r.rtp) + 16'd8;
     end
     close_tck = close_tck + ((timing_next_r.rpab > timing_next_r.rppb) ? 16'(timing_next_r.rpab)
                                                                        : 16'(timing_next_r.rppb));

@@ -286,7 +286,9 @@ module bsl_refresh
   assign started_nxt = started_r || i_enable;
 
   // Derive the limit lead in sixteenths of a tick from the timing set in
-  // force, over two cycles, for per-bank and for all-bank refresh. The set
+  // force, over two cycles, for per-bank and for all-bank refresh. A row
+  // opened just before the request may still take one column operation, so
+  // tRCD comes before the write and read recovery of the close. The set
   // and the point only change in a switch, while refresh is paused. A tCK at
   // point p is 0.3072 * 2 ** p sixteenths, taken up to 5/16 * 2 ** p so that
   // the scaling is two shifts and an add. Every sum is formed before the
@@ -304,8 +306,8 @@ module bsl_refresh
     logic [SPAN_W-1:0] close_all;
     logic [SPAN_W-1:0] other_all;
     faw = SPAN_W'(i_timing.faw);
-    wr = SPAN_W'(i_timing.wr) + SPAN_W'(8);
-    rtp = SPAN_W'(i_timing.rtp) + SPAN_W'(8);
+    wr = SPAN_W'(i_timing.rcd) + SPAN_W'(i_timing.wr) + SPAN_W'(8);
+    rtp = SPAN_W'(i_timing.rcd) + SPAN_W'(i_timing.rtp) + SPAN_W'(8);
     ras = SPAN_W'(i_timing.ras);
     rppb = SPAN_W'(i_timing.rppb);
     rpab = SPAN_W'(i_timing.rpab);

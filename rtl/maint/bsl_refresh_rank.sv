@@ -83,7 +83,6 @@ module bsl_refresh_rank
   localparam int WIDE_W = DEBT_W + 2;
   localparam int NEAR_W = MULTIPLE_W + 3;
   localparam int PULLIN_LEAD = 1;
-  localparam int HOLD_UNITS = 2 * NUM_BANKS;
   localparam int SWITCH_SPAN_4X = 19;
   localparam int ROUND_RESERVE = NUM_BANKS - PULLIN_LEAD;
   localparam int IDLE_W = 4;
@@ -174,8 +173,6 @@ module bsl_refresh_rank
   logic                        resting_nxt;
   logic                        rest_long_r;
   logic                        rest_long_nxt;
-  logic                        limit_hold_r;
-  logic                        limit_hold_nxt;
 
   logic        [PLACE_W-1:0]   shift_place_nxt;
   logic        [NUM_SHIFTS-1:0] shift_hot_nxt;
@@ -215,8 +212,6 @@ module bsl_refresh_rank
   logic        [1:0][NUM_BANKS-1:0] view_round;
   logic        [1:0]                view_round_done;
   logic        [1:0]                view_at_limit;
-  logic        [1:0]                view_held;
-  logic        [1:0]                view_limit;
   logic        [1:0]                view_switch_short;
   logic        [1:0]                view_switch_pay;
   logic        [1:0]                view_window_pay;
@@ -629,9 +624,6 @@ module bsl_refresh_rank
           || (i_sr_want && ((v == 0) ? exit_short : exit_short_paid));
       view_round_due[v] = i_pay_switch && !view_round_done[v];
       view_at_limit[v] = at_limit(view_debt[v], limit_r, near_limit_r);
-      view_held[v] = limit_hold_r && i_pay_switch && (view_debt[v] > switch_level)
-          && at_limit(view_debt[v] + WIDE_W'(HOLD_UNITS), limit_r, near_limit_r);
-      view_limit[v] = view_at_limit[v] || view_held[v];
       view_switch_short[v] = !i_switch_sr
           && short_of_lead(view_debt[v], switch_limit_r, near_r);
       view_switch_pay[v] = i_pay_switch && ((view_debt[v] > switch_level) || view_round_due[v]
@@ -647,8 +639,8 @@ module bsl_refresh_rank
       // window's payment goes all-bank where the ranks taking turns per-bank
       // would not gain a unit per turn.
       all_bank = !i_cfg.per_bank
-          || ((((view_switch_pay[v] || (i_pay_switch && view_round_want[v])) && !view_limit[v])
-          || (!pace_r && (view_limit[v] || view_drain[v] || view_round_want[v]))
+          || ((((view_switch_pay[v] || (i_pay_switch && view_round_want[v])) && !view_at_limit[v])
+          || (!pace_r && (view_at_limit[v] || view_drain[v] || view_round_want[v]))
           || (!late_pace_r && view_window_pay[v] && i_window_late))
           && ((view_debt[v] + pullin) >= WIDE_W'(NUM_BANKS)));
       units = all_bank ? WIDE_W'(NUM_BANKS) : WIDE_W'(1);
@@ -684,12 +676,12 @@ module bsl_refresh_rank
 
       view_cand[v] = '0;
       view_cand[v].valid = i_enable && i_cfg.enable && !i_in_sr && allowed
-          && (view_limit[v] || view_drain[v] || (owed && (cold_target || warm_ok)) || pull_in
+          && (view_at_limit[v] || view_drain[v] || (owed && (cold_target || warm_ok)) || pull_in
           || view_round_want[v]);
       view_cand[v].cmd = all_bank ? CMD_REFAB : CMD_REFPB;
       view_cand[v].cs = MAX_RANKS'(1) << RANK;
       view_cand[v].bank = all_bank ? '0 : pick;
-      if (!view_resting[v] && (view_limit[v] || (view_window_pay[v] && i_window_late))) begin
+      if (!view_resting[v] && (view_at_limit[v] || (view_window_pay[v] && i_window_late))) begin
         view_cand[v].prio = MPRI_LIMIT;
       end else if (!view_resting[v] && view_drain[v]) begin
         view_cand[v].prio = MPRI_DRAIN;
@@ -713,16 +705,6 @@ module bsl_refresh_rank
   assign o_cand_paid = view_cand[1];
   assign o_cand_yield = view_yield[0];
   assign o_cand_paid_yield = view_yield[1];
-
-  // Keep a REFAB at the limit class in a switch until a debt two REFABs
-  // higher would still be clear of the lead, or the debt is down to the
-  // payment level. Where the debt comes back into the lead within each tRFCab, a
-  // refresh that fell back to drain class after each REFAB would let the
-  // queue open rows that the next raise closes unused, and neither the
-  // queued bursts nor the payment would end. The margin leaves the queue
-  // about eight units of time after the next tRFCab.
-  assign limit_hold_nxt = i_pay_switch && i_cfg.enable
-      && ((view_at_limit[0] && o_cand.valid && (o_cand.cmd == CMD_REFAB)) || view_held[0]);
 
   // Track the round and the round owed after a self-refresh exit
   always_comb begin
@@ -809,7 +791,6 @@ module bsl_refresh_rank
       rest_r <= '0;
       resting_r <= 1'b0;
       rest_long_r <= 1'b0;
-      limit_hold_r <= 1'b0;
     end else begin
       acc_r <= acc_nxt;
       debt_r <= debt_nxt;
@@ -843,7 +824,6 @@ module bsl_refresh_rank
       rest_r <= rest_nxt;
       resting_r <= resting_nxt;
       rest_long_r <= rest_long_nxt;
-      limit_hold_r <= limit_hold_nxt;
     end
   end
 
@@ -887,7 +867,7 @@ module bsl_refresh_rank
   a_no_round_off: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_cfg.enable |=> round_done_r);
   a_switch_pays_all: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_cand.valid && (o_cand.cmd == CMD_REFPB) && view_switch_pay[0] && !view_limit[0])
+      (o_cand.valid && (o_cand.cmd == CMD_REFPB) && view_switch_pay[0] && !view_at_limit[0])
       |-> ((debt_wide + pullin) < WIDE_W'(NUM_BANKS)));
   a_shift_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_shift_load |-> ((i_shift >= -3'sd2) && (i_shift <= 3'sd2)));
@@ -895,9 +875,6 @@ module bsl_refresh_rank
       (active && single && (carry_r > -CARRY_W'(TICK_TIME))) |=> (carry_r > -CARRY_W'(TICK_TIME)));
   a_whole_in_time: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       whole_r == (((CARRY_W + 2)'(carry_r) + worth) > 0));
-  a_limit_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_cand.valid && i_pay_switch && view_held[0] && !view_resting[0])
-      |-> (o_cand.prio == MPRI_LIMIT));
   a_miss_rest: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (view_resting[0] && o_cand.valid) |-> (o_cand.prio <= MPRI_POSTPONED));
 `endif

@@ -440,6 +440,7 @@ module bsl_channel
   logic       [MAX_RANKS-1:0] pay_ranks_r;
   logic       [MAX_RANKS-1:0] pay_ranks_nxt;
   logic       pay_rank_refab;
+  logic       audio_left;
 
   assign pay_req = maint_req[MAINT_REFRESH];
   assign pay_ack = maint_ack[MAINT_REFRESH];
@@ -460,16 +461,21 @@ module bsl_channel
         && !pay_ack;
   end
 
-  // Set the report on a two-cycle match and clear it on the decision, at
-  // the drain class or as a REFAB of the reported rank at the limit class.
+  // Set the report on a two-cycle match and clear it on the decision at the
+  // drain class, or on a REFAB of the reported rank once the channel holds
+  // no audio.
   //
-  // A limit-class REFPB that overtakes the blocked refresh keeps the report,
-  // because the blocked refresh is built again after it. Near the limit at
-  // 40 MHz the next unit falls due before the held audio has drained, so a
-  // report that ended there would never let the payment through. A REFAB
-  // raised to the limit class pays what the blocked one would, and the
-  // refresh unit keeps the rank at that class for the next eight units.
-  assign pay_rank_refab = (pay_req.cmd == CMD_REFAB) && ((pay_req.cs & pay_ranks_r) != '0);
+  // A limit-class refresh that overtakes the blocked one while held audio is
+  // still to issue keeps the report, because the blocked refresh is built
+  // again after it. Near the limit at 40 MHz the next unit falls due before
+  // the held audio has drained, so a report that ended there would let new
+  // audio in and never let the payment through. Once the held audio has
+  // issued, a REFAB of the rank at the limit class pays what the blocked one
+  // would, and where every payment REFAB is raised before it is legal no
+  // drain-class decision would ever end the report.
+  assign audio_left = (i_audio_banks != '0) || sched_status.audio_queued;
+  assign pay_rank_refab = (pay_req.cmd == CMD_REFAB) && ((pay_req.cs & pay_ranks_r) != '0)
+      && !audio_left;
 
   always_comb begin
     pay_audio_nxt = pay_audio;

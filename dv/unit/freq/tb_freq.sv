@@ -255,8 +255,8 @@ module tb_freq
     int close;
     int refresh;
     close = int'(t.ras);
-    if (int'(t.wr) + 8 > close) close = int'(t.wr) + 8;
-    if (int'(t.rtp) + 8 > close) close = int'(t.rtp) + 8;
+    if (int'(t.rcd) + int'(t.wr) + 8 > close) close = int'(t.rcd) + int'(t.wr) + 8;
+    if (int'(t.rcd) + int'(t.rtp) + 8 > close) close = int'(t.rcd) + int'(t.rtp) + 8;
     close += (t.rpab > t.rppb) ? int'(t.rpab) : int'(t.rppb);
     refresh = int'(t.rfcab);
     if (int'(t.rfcpb) > refresh) refresh = int'(t.rfcpb);

@@ -326,7 +326,7 @@ module tb_refresh
     int close;
     int span;
     int path;
-    close = most(int'(timing.ras), most(int'(timing.wr) + 8, int'(timing.rtp) + 8));
+    close = most(int'(timing.ras), int'(timing.rcd) + most(int'(timing.wr) + 8, int'(timing.rtp) + 8));
     if (cfg.per_bank) begin
       close += int'(timing.rppb);
       span = most(close, most(int'(timing.rfcpb), int'(timing.pbr2pbr)));
@@ -345,7 +345,7 @@ module tb_refresh
   function automatic int lead_wait();
     int close;
     int span;
-    close = most(int'(timing.ras), most(int'(timing.wr) + 8, int'(timing.rtp) + 8));
+    close = most(int'(timing.ras), int'(timing.rcd) + most(int'(timing.wr) + 8, int'(timing.rtp) + 8));
     if (cfg.per_bank) begin
       close += int'(timing.rppb);
       span = most(close, most(int'(timing.rfcpb), int'(timing.pbr2pbr)));
