@@ -1042,24 +1042,21 @@ faults.
        REFAB was still at ``MPRI_DRAIN`` in its first legal cycle, the queue
        opened rows then, and the raise to the limit class a few cycles
        later closed them at tRAS with no column command. Neither the queued
-       bursts nor the payment ended.
+       bursts nor the payment ended. The same happened in the drain each
+       time the debt crossed the switch threshold.
      - high
-     - In a switch, a REFAB raised to the limit class stays there until a
-       debt two REFABs higher would clear the lead, or the debt is down to
-       the payment target.
+     - A request below ``MPRI_WINDOW`` no longer stops the first column
+       operation on a row that the queue opened, one per ACT, and the limit
+       lead counts ``rcd`` before the write or read recovery of the close.
      - ``top_limit_largest_*``, ``top_limit_edge_*``,
        ``top_lead_stream_160_*``, ``top_esc_rfcab_edge_*``
    * - A34
-     - With every field of point 3 at its largest and light traffic, the
-       drain of a switch never ended. Each time the debt crossed the switch
-       threshold the drain-class REFAB closed the rows that the queue had
-       opened in the first legal cycle after the last tRFCab, and every
-       return from the precharge admitted new bursts, because only the
+     - With every field of point 3 at its largest and light traffic, every
+       return from the precharge to the payment admitted new bursts, whose
+       drain grew the debt past the threshold again, because only the
        payment steps counted toward the escalation.
      - high
-     - A best-effort hit may use a freshly opened row while a request below
-       the audio class waits to close the bank, one column operation per
-       ACT. The escalation counts the drain and precharge steps as well.
+     - The escalation counts the drain and precharge steps as well.
      - ``top_limit_largest_small``, ``freq_pay_stream_return``
    * - A35
      - Where every payment REFAB was raised to the limit class before it
@@ -1068,7 +1065,8 @@ faults.
        at 154 cycles against 152, and 184 against 182 at the largest set).
      - medium
      - The report also ends when a REFAB of the reported rank is decided at
-       the limit class.
+       the limit class. The bound's close term counts ``rcd`` like the
+       limit lead.
      - ``top_limit_pulse_small``, ``top_lead_stream_168_*``,
        ``top_esc_rfcab_step_*``
    * - A36

@@ -470,11 +470,11 @@ hold began has issued its last column command, and then at most
 
 ``ceil((close + max(RFCAB, RFCPB, PBR2PBR)) / 4) + 4`` controller cycles,
 
-where ``close`` is ``max(RAS, WR + 8, RTP + 8) + max(RPAB, RPPB)``, from the
-timing fields of the point in force, in tCK. This covers the close of the
-bank, one refresh of the rank that may go first at its postponement limit,
-the decision and the register stages, and comes to 114 cycles with the reset
-timing set. The time that the held audio takes depends on that audio, and no
+where ``close`` is ``max(RAS, RCD + WR + 8, RCD + RTP + 8) + max(RPAB,
+RPPB)``, from the timing fields of the point in force, in tCK. This covers
+the close of the bank, one refresh of the rank that may go first at its
+postponement limit, the decision and the register stages, and comes to 120
+cycles with the reset timing set. The time that the held audio takes depends on that audio, and no
 bound on it is given inside a switch. It grows with bursts larger than the
 queue reserve, with an all-bank refresh at its limit ahead of the audio, and
 while the master holds RREADY low or sends write data late. A hold that

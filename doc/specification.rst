@@ -426,8 +426,7 @@ candidates. From the lowest:
      - refresh paid before a switch or a PHY window, and ZQ, MRR or pull-in
        past their programmed wait
      - above best-effort work, below audio, may close a bank with queued
-       hits, but lets the first column operation of a row that the queue
-       opened take place
+       hits
    * - ``MPRI_EXIT``
      - power-down and self-refresh exit
      - above best-effort work, below audio
@@ -441,6 +440,15 @@ candidates. From the lowest:
    * - ``MPRI_WINDOW``, ``MPRI_HOLD``
      - initialization, switch and PHY window commands
      - above everything, issued while the queue is held
+
+A request below ``MPRI_WINDOW`` that must close a bank does not stop the
+first column operation on a row that the queue opened and has not used yet,
+one per ACT. A request can be raised just after the ACT, and where the debt
+crosses a threshold or the limit lead within each ``rfcab``, every such
+raise would otherwise close the same rows unused, so that the queued work
+never issued and a switch never left its payment or its drain. The limit
+lead counts ``rcd`` before the write or read recovery for this (refresh
+unit's page, Limit lead).
 
 A REFPB below ``MPRI_LIMIT`` is never decided on the bank of a waiting
 audio request, and a REFAB, MRR, ZQSTART or ZQLATCH below ``MPRI_LIMIT``
@@ -959,8 +967,8 @@ ends with a payment refresh decided, so the payment finishes under unbroken
 audio. A pulse lasts until the audio that the port held for the channel
 when it began has issued its last column command, and then at most
 ``ceil((close + max(rfcab, rfcpb, pbr2pbr)) / 4) + 4`` cycles, where
-``close`` is ``max(ras, wr + 8, rtp + 8) + max(rpab, rppb)`` of the set in
-force (114 cycles with the reset set). This covers the close of the bank,
+``close`` is ``max(ras, rcd + wr + 8, rcd + rtp + 8) + max(rpab, rppb)`` of
+the set in force (120 cycles with the reset set). This covers the close of the bank,
 one refresh of the rank at ``MPRI_LIMIT`` that may go first, the decision
 and three register cycles. The audio's own part has no bound in cycles,
 because the audio latency bound does not hold in a switch, and bursts
@@ -996,8 +1004,7 @@ target (at most ``postpone_limit`` less the target) and the step ``s`` and
 which a step is shorter than eight units. Where a step is eight units or
 more but ``rfcab`` is still below eight units, so that the rank is not in
 refresh miss, the payment also ends: once the held audio has issued, the
-rank's REFABs follow one another at ``rfcab`` apart, held at the limit class
-where the debt is in the lead, and each gains ``8 - rfcab / unit`` units,
+rank's REFABs follow one another at ``rfcab`` apart, and each gains ``8 - rfcab / unit`` units,
 which is above zero because the refresh unit rounds ``rfcab`` up for the
 miss check. The payment then ends after at most ``ceil(U / m)`` REFABs with
 ``m = 8 - rfcab / unit``. With ``rfcab`` of 511 tCK at 40 MHz and
@@ -1069,19 +1076,6 @@ payment that has reached the limit class stays per-bank, because it passes
 waiting audio. The two ranks of a channel take turns, so their REFABs
 overlap and the payment of a channel lasts as long as that of its busier
 rank.
-
-While ``i_pay_switch`` is set, a rank whose refresh has been requested as a
-REFAB at ``MPRI_LIMIT`` keeps its refresh at ``MPRI_LIMIT`` as long as its
-debt is above the payment target and a debt 16 units (two REFABs) higher
-would be inside the limit lead. Where the debt comes back into the lead
-within each ``rfcab``, a refresh that fell back to ``MPRI_DRAIN`` after each
-REFAB would let the queue open rows in the first legal cycle, and the raise
-a few cycles later would close them unused, so that neither the queued
-bursts nor the payment would end. The held class instead pays the rank down
-with REFABs back to back, and then leaves the queue about eight units of
-time after the next ``rfcab`` before the rank is in the lead again. It holds
-back audio on the rank like any limit-class REFAB, which the audio latency
-bound does not cover in a switch.
 
 A switch goes through self-refresh when the target point's table entry says
 so, and also when any rank of any channel is at 4x at the end of the

@@ -2112,7 +2112,7 @@ accounting, and are written from the ports and the registers alone.
      - no assertion fails and the audio guard flags nothing. Every run of
        cycles in which port 0 holds AWREADY and ARREADY low before the
        clock step of a switch ends at most
-       ``ceil((close + max(rfcab, rfcpb, pbr2pbr)) / 4) + 4`` cycles (114
+       ``ceil((close + max(rfcab, rfcpb, pbr2pbr)) / 4) + 4`` cycles (120
        with the reset set) after the last DFI column command that can serve
        the audio bursts that port 0 had accepted when the run began, on
        either channel. A read piece that needs no column command counts at

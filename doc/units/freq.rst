@@ -154,9 +154,8 @@ withdrawn or falls below ``MPRI_DRAIN``, or the payment ends. A limit-class
 REFPB that overtakes the blocked refresh does not end it, because near the
 limit at 40 MHz a unit falls due faster than the held audio drains, and a
 report that ended on each such REFPB would leave the payment without
-progress. A REFAB raised to the limit class pays what the blocked one would,
-and the refresh unit then holds the rank at that class (refresh unit page,
-Switch and PHY windows). ``o_hold_accept`` is set in the
+progress. A REFAB raised to the limit class pays what the blocked one
+would. ``o_hold_accept`` is set in the
 cycle after any channel reports, in ``PAY`` and in ``DRAIN``, and the
 real-time port accepts no address while it is set. A pulse is a run of
 cycles in which the port is held and admitted, which in ``PAY`` is the

@@ -197,8 +197,7 @@ The class of the request follows the first condition that holds:
    * - condition
      - class
    * - debt of 1 or more and time left below the lead (see Limit lead, and
-       Late lead while a late item holds the late window), or the limit
-       hold of a switch (see Switch and PHY windows), or
+       Late lead while a late item holds the late window), or
        ``i_pay_window``, ``i_window_late`` and debt above
        ``window_threshold``
      - ``MPRI_LIMIT``
@@ -267,8 +266,8 @@ point in force, and from the settings:
      - per-bank mode (tCK)
      - all-bank mode (tCK)
    * - ``close``
-     - ``max(ras, wr + 8, rtp + 8) + rppb``
-     - ``max(ras, wr + 8, rtp + 8) + max(rppb, rpab)``
+     - ``max(ras, rcd + wr + 8, rcd + rtp + 8) + rppb``
+     - ``max(ras, rcd + wr + 8, rcd + rtp + 8) + max(rppb, rpab)``
    * - ``wait``
      - ``max(close, rfcpb, pbr2pbr, cke + xp, zqlat, mrd, mrr) + faw``
      - ``max(close, rfcab, cke + xp, zqlat, mrd, mrr)``
@@ -330,8 +329,10 @@ ranks reach the lead in the same cycle:
 
 * ``close`` is the time to close the target bank (REFPB) or rank (REFAB)
   that took an ACT, a WR of BL32 or a RD of BL32 in the cycle before the
-  request was visible. From then on the scheduler sends no other command to
-  it.
+  request was visible. After an ACT the scheduler still lets the first
+  column operation of that row through, ``rcd`` later (specification,
+  Requests and classes), and from then on it sends no other command to the
+  bank.
 * ``wait`` is the longest spacing that the refresh can still meet: the
   close, the same bank's or another bank's refresh (``rfcpb``,
   ``pbr2pbr``, ``rfcab``), a power-down exit (``cke``, then ``xp``), a ZQ
@@ -683,14 +684,6 @@ readout. A switch is paid with REFAB also in per-bank mode, where the pull-in
 limit leaves room for eight units, except for a refresh that has reached the
 limit class.
 
-While ``i_pay_switch`` is set, a rank whose request is a REFAB at the limit
-class sets its limit hold. From the next cycle on, its refresh stays at
-``MPRI_LIMIT`` while the debt of the view is above the payment target and
-the limit compare, made for a debt 16 units higher, finds the time left
-below the lead. The hold ends when either fails or ``i_pay_switch`` falls,
-and a rank in refresh miss still rests. The specification (Switch and
-initialization) explains the livelock that the hold prevents.
-
 A switch counts as one through self-refresh while ``i_pay_self_refresh`` is
 set or any rank of the channel is at 4x. The unit shows the second on
 ``o_switch_sr`` and then pays nothing for the blackout, because the debt
@@ -848,9 +841,6 @@ Every assertion is disabled during reset. The first eleven are in
    * - ``a_miss_rest``
      - a rank in refresh miss presents no refresh above ``MPRI_POSTPONED``
        in its rest
-   * - ``a_limit_held``
-     - a rank in its limit hold presents its refresh at ``MPRI_LIMIT``,
-       outside the rest of a rank in refresh miss
 
 Limitations
 -----------

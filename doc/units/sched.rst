@@ -201,14 +201,14 @@ legal in this cycle never blocks a younger one that is.
 A maintenance request above the aged class that needs a bank closed stops
 best-effort commands to that bank, and one above the audio class stops audio
 commands there too. Without this, column commands could keep pushing the
-precharge out and a refresh at its limit would wait forever. A best-effort
-hit on a row that the queue opened and that no column operation has used
-yet is not stopped by a request below the audio class. Such a request
-(drain class) may have been raised just after the ACT, and where the debt
-crosses the switch threshold within each tRFCab it would otherwise close
-the same rows unused every time, so that the drain of a switch never ended.
-The bank cannot close before ``ras`` anyway, and only one column operation
-per ACT gets past the request. A request below
+precharge out and a refresh at its limit would wait forever. A hit on a row
+that the queue opened and that no column operation has used yet is stopped
+only by a request above the limit class (``o_fresh`` of ``bsl_sched_bank``
+marks such rows). A refresh may have been raised just after the ACT, and
+where the debt crosses a threshold or the limit lead within each tRFCab it
+would otherwise close the same rows unused every time, so that the queued
+work never issued. Only one column operation per ACT gets past the request,
+and the refresh unit's limit lead counts ``rcd`` for it. A request below
 the other class offers its precharge only when no queued entry uses the bank
 or rank, and a request below the audio class never closes a bank or rank that
 holds a queued audio entry. Both waits are dropped while ``i_hold_queue`` is
