@@ -17,6 +17,9 @@ module tb_refresh
   // Cycles from an MRR's acknowledge to its readout, as the channel's
   // datapath takes them at every point
   localparam int MRR_DELAY = 14;
+  // Units before the postponement limit over which the leads are compared
+  // exactly
+  localparam int LEAD_UNITS = 32;
 
   logic                                  clk;
   logic                                  rst_n;
@@ -154,6 +157,15 @@ module tb_refresh
   int          prior_debt [MAX_RANKS];
   int          prior_pullin;
   bit          built_sr [MAX_RANKS];
+  // Limit class held while a switch pays, from the cycle in which the
+  // rank's refresh reaches it until its debt is at or below the payment
+  // level, and the ranks whose hold ended in the payment
+  bit          built_hold [MAX_RANKS];
+  bit          hold_ended [MAX_RANKS];
+  int          held_limit_taken;
+  int          drain_after_hold;
+  // Cycles for which a rank has been clear of the self-refresh entry hold
+  int          clear_cycles [MAX_RANKS];
   bit          built_enable;
   bit          built_audio;
   int          audio_after;
@@ -320,14 +332,12 @@ module tb_refresh
     return a > b ? a : b;
   endfunction
 
-  // Lead of the limit class in sixteenths of a reference tick, from the
-  // timing set and point in force
-  function automatic int lead_sixteenths();
+  // Wait term of the limit lead in tCK, per-bank or all-bank
+  function automatic int mode_wait(bit all_bank);
     int close;
     int span;
-    int path;
     close = most(int'(timing.ras), most(int'(timing.wr) + 8, int'(timing.rtp) + 8));
-    if (cfg.per_bank) begin
+    if (!all_bank) begin
       close += int'(timing.rppb);
       span = most(close, most(int'(timing.rfcpb), int'(timing.pbr2pbr)));
     end else begin
@@ -336,27 +346,31 @@ module tb_refresh
     end
     span = most(span, int'(timing.cke) + int'(timing.xp));
     span = most(span, most(int'(timing.zqlat), most(int'(timing.mrd), int'(timing.mrr))));
-    if (cfg.per_bank) span += int'(timing.faw);
-    path = NUM_RANKS * (span + 16) + 32;
+    if (!all_bank) span += int'(timing.faw);
+    return span;
+  endfunction
+
+  // Lead of the limit class in sixteenths of a reference tick, from the
+  // timing set and point in force
+  function automatic int mode_lead(bit all_bank);
+    int path;
+    path = NUM_RANKS * (mode_wait(all_bank) + 16) + 32;
     return (5 * path * (1 << point) + 15) / 16 + 16;
+  endfunction
+
+  function automatic int lead_sixteenths();
+    return mode_lead(!cfg.per_bank);
   endfunction
 
   // Wait term of the limit lead in tCK, of the refresh mode in force
   function automatic int lead_wait();
-    int close;
-    int span;
-    close = most(int'(timing.ras), most(int'(timing.wr) + 8, int'(timing.rtp) + 8));
-    if (cfg.per_bank) begin
-      close += int'(timing.rppb);
-      span = most(close, most(int'(timing.rfcpb), int'(timing.pbr2pbr)));
-    end else begin
-      close += most(int'(timing.rppb), int'(timing.rpab));
-      span = most(close, int'(timing.rfcab));
-    end
-    span = most(span, int'(timing.cke) + int'(timing.xp));
-    span = most(span, most(int'(timing.zqlat), most(int'(timing.mrd), int'(timing.mrr))));
-    if (cfg.per_bank) span += int'(timing.faw);
-    return span;
+    return mode_wait(!cfg.per_bank);
+  endfunction
+
+  // A per-bank rank that cannot keep pace at a multiplier takes the
+  // all-bank lead
+  function automatic bit all_bank_at(int shift_value);
+    return !cfg.per_bank || !pace_at(shift_value);
   endfunction
 
   // Cycles in which a limit-class request is decided, and the longest wait
@@ -371,22 +385,26 @@ module tb_refresh
 
   // Lead while a late item holds the late window: one more request of the
   // wait term and the MRR's wait for a read slot
-  function automatic int late_lead_sixteenths();
+  function automatic int mode_late_lead(bit all_bank);
     int path;
-    path = (NUM_RANKS + 1) * (lead_wait() + 16) + 32 + 4 * slot_cycles();
+    path = (NUM_RANKS + 1) * (mode_wait(all_bank) + 16) + 32 + 4 * slot_cycles();
     return (5 * path * (1 << point) + 15) / 16 + 16;
   endfunction
 
+  function automatic int late_lead_sixteenths();
+    return mode_late_lead(!cfg.per_bank);
+  endfunction
+
   // Tell whether the time left before a debt passes the limit, k units less
-  // the accumulator, is below the lead. Beyond 16 units the 16-unit compare
-  // stands in.
+  // the accumulator, is below the lead. Beyond LEAD_UNITS the compare of
+  // LEAD_UNITS stands in.
   function automatic bit short_of(int debt_value, int acc_value, int shift_value, int lead16);
     longint left;
     longint lead;
     int     k;
     k = int'(cfg.postpone_limit) + 1 - debt_value;
     if (k <= 0) return 1'b1;
-    if (k > 16) k = 16;
+    if (k > LEAD_UNITS) k = LEAD_UNITS;
     // Four times both sides, so that 0.25x stays whole
     left = 4 * (longint'(k) * longint'(cfg.refi_unit) - longint'(acc_value));
     lead = longint'(lead16) << (shift_value + 2);
@@ -394,7 +412,7 @@ module tb_refresh
   endfunction
 
   function automatic bit short_of_lead(int debt_value, int acc_value, int shift_value);
-    return short_of(debt_value, acc_value, shift_value, lead_sixteenths());
+    return short_of(debt_value, acc_value, shift_value, mode_lead(all_bank_at(shift_value)));
   endfunction
 
   // Time left before the debt passes the limit, in controller cycles at the
@@ -407,22 +425,23 @@ module tb_refresh
   endfunction
 
   // Lead plus tXSR, for a rank that enters self-refresh
-  function automatic int lead_exit_sixteenths();
+  function automatic int lead_exit_sixteenths(int shift_value);
     int sum;
-    sum = lead_sixteenths() + (5 * int'(timing.xsr) * (1 << point) + 15) / 16;
+    sum = mode_lead(all_bank_at(shift_value)) + (5 * int'(timing.xsr) * (1 << point) + 15) / 16;
     return sum > 4095 ? 4095 : sum;
   endfunction
 
-  // Self-refresh entry waits while the time left is below the lead plus tXSR
+  // Self-refresh entry waits while the time left is below the lead plus
+  // tXSR and the rank can still pay
   function automatic bit exit_short(int debt_value, int acc_value, int shift_value);
     longint left;
     int     k;
     k = int'(cfg.postpone_limit) + 1 - debt_value;
-    if (!can_pay(debt_value, int'(cfg.pullin_limit))) return 1'b0;
+    if (!can_pay(debt_value, int'(cfg.pullin_limit), shift_value)) return 1'b0;
     if (k <= 0) return 1'b1;
-    if (k > 16) k = 16;
+    if (k > LEAD_UNITS) k = LEAD_UNITS;
     left = 4 * (longint'(k) * longint'(cfg.refi_unit) - longint'(acc_value));
-    return left < (longint'(lead_exit_sixteenths()) << (shift_value + 2));
+    return left < (longint'(lead_exit_sixteenths(shift_value)) << (shift_value + 2));
   endfunction
 
   // A refresh is no longer postponable once its time left is below the lead
@@ -435,7 +454,7 @@ module tb_refresh
   // item holds the late window
   function automatic bit past_late_lead(int debt_value, int acc_value, int shift_value);
     if (debt_value < 1) return 1'b0;
-    return short_of(debt_value, acc_value, shift_value, late_lead_sixteenths());
+    return short_of(debt_value, acc_value, shift_value, mode_late_lead(all_bank_at(shift_value)));
   endfunction
 
   // Units of a 4 us blackout (1573 sixteenths) at the multiplier and one
@@ -469,11 +488,18 @@ module tb_refresh
     return int'(cfg.switch_threshold);
   endfunction
 
-  // Lowest debt that one more refresh can reach
-  function automatic bit can_pay(int debt_value, int pullin_limit);
+  // A rank can still gain while its refresh keeps one unit inside the
+  // pull-in limit: by REFPB where per-bank refresh keeps pace, and
+  // otherwise only by REFAB, which needs room for eight units
+  function automatic bit can_pay(int debt_value, int pullin_limit, int shift_value);
     int pullin;
     pullin = pullin_limit > 1 ? pullin_limit - 1 : 0;
-    return debt_value + pullin >= (cfg.per_bank ? 1 : 8);
+    return debt_value + pullin >= (all_bank_at(shift_value) ? NUM_BANKS : 1);
+  endfunction
+
+  // Room for a REFAB within the pull-in limit
+  function automatic bit refab_room(int debt_value, int pullin_limit);
+    return debt_value - NUM_BANKS >= 1 - pullin_limit;
   endfunction
 
   // Nominal set at a point: the reset set, which is for 320 MHz, in longer
@@ -531,13 +557,17 @@ module tb_refresh
 
   // Per-bank refresh keeps pace while pbr2pbr is below one unit and tRFCpb
   // below eight, both taken to sixteenths of a tick
-  function automatic bit per_bank_pace(int rank);
+  function automatic bit pace_at(int shift_value);
     longint pbr2pbr16;
     longint rfcpb16;
     pbr2pbr16 = (5 * longint'(timing.pbr2pbr) * (1 << point) + 15) / 16;
     rfcpb16 = (5 * longint'(timing.rfcpb) * (1 << point) + 15) / 16;
-    return ((pbr2pbr16 << (shift[rank] + 2)) < 4 * longint'(cfg.refi_unit))
-        && ((rfcpb16 << (shift[rank] + 2)) < 32 * longint'(cfg.refi_unit));
+    return ((pbr2pbr16 << (shift_value + 2)) < 4 * longint'(cfg.refi_unit))
+        && ((rfcpb16 << (shift_value + 2)) < 32 * longint'(cfg.refi_unit));
+  endfunction
+
+  function automatic bit per_bank_pace(int rank);
+    return pace_at(shift[rank]);
   endfunction
 
   function automatic int refresh_pay();
@@ -922,10 +952,15 @@ module tb_refresh
     return rank >= 0 && rank < MAX_RANKS && over_limit[rank] && cycle <= over_cycle + 2;
   endfunction
 
+  // Refresh class of a rank in the cycle that builds the next request: past
+  // its lead, or held there while a switch pays
+  function automatic bit at_limit(int rank);
+    return past_lead(built_debt[rank], built_acc[rank], built_shift[rank]) || built_hold[rank];
+  endfunction
+
   // A rank asks at the limit class in the cycle that builds the next request
   function automatic bit asks_limit(int rank);
-    return cfg.enable && !built_sr[rank] && !built_rest[rank]
-        && past_lead(built_debt[rank], built_acc[rank], built_shift[rank])
+    return cfg.enable && !built_sr[rank] && !built_rest[rank] && at_limit(rank)
         && built_debt[rank] - refresh_pay() >= 1 - built_pullin;
   endfunction
 
@@ -1014,20 +1049,42 @@ module tb_refresh
                          rest_cycles() - rest_left[rank]));
         end
       end else if (!(held && req.prio == MPRI_LIMIT) && !limit_settling(rank)
-          && ((req.prio != MPRI_LIMIT && past_lead(built_debt[rank], built_acc[rank], built_shift[rank]))
+          && ((req.prio != MPRI_LIMIT && at_limit(rank))
               || (req.prio == MPRI_LIMIT
-                  && !past_lead(built_debt[rank], built_acc[rank], built_shift[rank])
+                  && !at_limit(rank)
                   && !(late_window_left > 0
                        && past_late_lead(built_debt[rank], built_acc[rank], built_shift[rank]))))) begin
-        fail($sformatf("%s rank %0d at class %s with debt %0d, accumulator %0d, shift %0d, lead %0d, late lead %0d%s",
+        fail($sformatf("%s rank %0d at class %s with debt %0d, accumulator %0d, shift %0d, lead %0d, late lead %0d%s%s",
                        req.cmd.name(), rank, req.prio.name(), built_debt[rank], built_acc[rank],
-                       built_shift[rank], lead_sixteenths(), late_lead_sixteenths(),
-                       late_window_left > 0 ? " in the late window" : ""));
+                       built_shift[rank], mode_lead(all_bank_at(built_shift[rank])),
+                       mode_late_lead(all_bank_at(built_shift[rank])),
+                       late_window_left > 0 ? " in the late window" : "",
+                       built_hold[rank] ? ", limit held for the switch" : ""));
+      end
+
+      // Count the limit-class refreshes that only the switch hold keeps there
+      if (ack && req.prio == MPRI_LIMIT && built_hold[rank] && !held
+          && !past_lead(built_debt[rank], built_acc[rank], built_shift[rank])) begin
+        held_limit_taken++;
+      end
+      if (ack && req.prio == MPRI_DRAIN && built_pay_switch && hold_ended[rank]) drain_after_hold++;
+
+      // A per-bank rank that cannot keep pace pays its limit class, a switch
+      // payment and its self-refresh round by REFAB where the pull-in limit
+      // leaves room for one
+      if (cfg.per_bank && !pace_at(built_shift[rank]) && req.cmd == CMD_REFPB && !held
+          && refab_room(built_debt[rank], built_pullin)
+          && (req.prio == MPRI_LIMIT || built_round[rank]
+              || (built_pay_switch && req.prio == MPRI_DRAIN))) begin
+        fail($sformatf("REFPB rank %0d at class %s and debt %0d without per-bank pace, where a REFAB has room%s",
+                       rank, req.prio.name(), built_debt[rank],
+                       built_round[rank] ? " for the self-refresh round" : ""));
       end
       if (!built_round[rank] && built_debt[rank] <= 0 && !held
           && !(built_pay_switch
                && switch_short(built_debt[rank], built_acc[rank], built_shift[rank],
-                            built_rate[rank]))
+                            built_rate[rank])
+               && can_pay(built_debt[rank], built_pullin, built_shift[rank]))
           && built_debt[rank] - command_pay(req) < 8 - built_pullin) begin
         fail($sformatf("%s rank %0d at class %s pulled in at debt %0d, pull-in limit %0d",
                        req.cmd.name(), rank, req.prio.name(), built_debt[rank], built_pullin));
@@ -1065,14 +1122,16 @@ module tb_refresh
       end
     end
 
-    // A rank past its lead must be asking at limit class
+    // A rank past its lead, or held at the limit class in a switch, must be
+    // asking at limit class
     for (int r = 0; r < NUM_RANKS; r++) begin
-      if (cfg.enable && !built_sr[r] && !built_rest[r] && !limit_settling(r)
-          && past_lead(built_debt[r], built_acc[r], built_shift[r])
+      if (cfg.enable && !built_sr[r] && !built_rest[r] && !limit_settling(r) && at_limit(r)
           && built_debt[r] - refresh_pay() >= 1 - int'(cfg.pullin_limit)
           && !(req.valid && req.prio == MPRI_LIMIT)) begin
-        fail($sformatf("rank %0d at debt %0d, accumulator %0d, past its lead, but the request is %s %s",
-                       r, built_debt[r], built_acc[r], req.valid ? req.cmd.name() : "none",
+        fail($sformatf("rank %0d at debt %0d, accumulator %0d, %s, but the request is %s %s",
+                       r, built_debt[r], built_acc[r],
+                       built_hold[r] ? "held at the limit class for the switch" : "past its lead",
+                       req.valid ? req.cmd.name() : "none",
                        req.valid ? req.prio.name() : ""));
       end
     end
@@ -1107,6 +1166,8 @@ module tb_refresh
         whole[r] = 1'b1;
         rest_left[r] = 0;
         built_rest[r] = 1'b0;
+        built_hold[r] = 1'b0;
+        hold_ended[r] = 1'b0;
       end
       turn_owed = '0;
       turn_rank = -1;
@@ -1278,6 +1339,20 @@ module tb_refresh
       if (err_miss.valid) miss_seen++;
       if (err_range.valid) range_seen++;
       if (quiet_ticks > 0) quiet_ticks--;
+
+      // Hold the limit class of a switch payment until the debt after the
+      // payment just decided is at or below the payment level
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        bit reach;
+        bit keep;
+        reach = !built_sr[r] && !built_rest[r]
+            && past_lead(built_debt[r], built_acc[r], built_shift[r]);
+        keep = built_pay_switch && cfg.enable && built_debt[r] > switch_level(built_shift[r])
+            && (built_hold[r] || reach);
+        if (built_hold[r] && !keep && built_pay_switch) hold_ended[r] = 1'b1;
+        if (!built_pay_switch) hold_ended[r] = 1'b0;
+        built_hold[r] = keep;
+      end
     end
   end
 
@@ -1353,13 +1428,27 @@ module tb_refresh
           fail($sformatf("rank %0d reports its round done at debt %0d, accumulator %0d, inside the lead plus tXSR",
                          r, debt[r], accumulator[r]));
         end
+        // A rank that owes no round and is clear of the lead plus tXSR
+        // must allow the entry within a few cycles
+        if (cfg.enable && cycle > 20 && !rank_sr[r] && !built_sr[r] && !round_owed[r]
+            && !limit_settling(r) && cycle > srx_cycle + 3
+            && !exit_short(debt[r], accumulator[r], shift[r])) begin
+          clear_cycles[r]++;
+        end else begin
+          clear_cycles[r] = 0;
+        end
+        if (clear_cycles[r] > 3 && !round_done[r]) begin
+          fail($sformatf("rank %0d holds self-refresh entry at debt %0d, accumulator %0d, clear of the lead plus tXSR",
+                         r, debt[r], accumulator[r]));
+          clear_cycles[r] = 0;
+        end
         if (round_owed[r] && round_done[r] && cycle > srx_cycle + 3) begin
           fail($sformatf("rank %0d reports its round done after SRX, banks %b", r, round_banks[r]));
         end
         if (!built_sr[r]
             && (prior_debt[r] > switch_level(built_shift[r]) || prior_round_owed[r]
                 || (switch_short(prior_debt[r], built_acc[r], built_shift[r], built_rate[r])
-                    && can_pay(prior_debt[r], prior_pullin)))) begin
+                    && can_pay(prior_debt[r], prior_pullin, built_shift[r])))) begin
           switch_expected = 1'b0;
         end
         if (!built_sr[r] && prior_debt[r] > int'(cfg.window_threshold)) window_expected = 1'b0;
@@ -1596,7 +1685,7 @@ module tb_refresh
     tick_saved = tick_max;
     tick_max = 1;
     $display("phase self-refresh lead: entry held at 4x inside the lead plus tXSR of %0d sixteenths",
-             lead_exit_sixteenths());
+             lead_exit_sixteenths(2));
     for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'h05;
     set_queued(all);
     run_cycles(6000);
@@ -1761,7 +1850,7 @@ module tb_refresh
     @(negedge clk);
     for (int r = 0; r < NUM_RANKS; r++) begin
       // A unit can come out between the readiness and the pause
-      short_at_pause[r] = switch_short(debt[r], accumulator[r], shift[r], shift[r]) && !can_pay(debt[r] - 1, int'(cfg.pullin_limit));
+      short_at_pause[r] = switch_short(debt[r], accumulator[r], shift[r], shift[r]) && !can_pay(debt[r] - 1, int'(cfg.pullin_limit), shift[r]);
       $display("rank %0d paused at debt %0d for %0d blackout units%s", r, debt[r],
                blackout_units(shift[r]), short_at_pause[r] ? ", limits too tight to cover it" : "");
     end
@@ -2287,6 +2376,222 @@ module tb_refresh
     run_cycles(2000);
   endtask
 
+  // Take the multiplier of a readout code from the first poll of every rank
+  task automatic take_code(int code_value);
+    int waited;
+    bit ready;
+    for (int r = 0; r < NUM_RANKS; r++) code[r] = 8'(code_value);
+    waited = 0;
+    ready = 1'b0;
+    while (!ready && waited < 200000) begin
+      run_cycles(100);
+      waited += 100;
+      ready = 1'b1;
+      for (int r = 0; r < NUM_RANKS; r++) ready &= (mrr_count[r] > 0) && !poll_wait[r];
+    end
+    if (!ready) fail($sformatf("no readout of code 0x%02h on every rank", code_value));
+    $display("multiplier shift %0d after %0d cycles", shift[0], waited);
+  endtask
+
+  // Wait for the switch to be ready, at most 20,000 cycles
+  task automatic wait_switch_ready(output int waited);
+    waited = 0;
+    while (!switch_ready && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    @(negedge clk);
+  endtask
+
+  // A lead between 16 and 32 units is compared exactly, so a switch is ready
+  // and a rank allows self-refresh entry as soon as the time left clears it,
+  // long before the pull-in limit
+  task automatic phase_mid_lead(int code_value);
+    logic [MAX_RANKS-1:0][NUM_BANKS-1:0] all;
+    int waited;
+    int unit16;
+    all = '1;
+    set_queued('0);
+    take_code(code_value);
+    unit16 = int'(cfg.refi_unit) >> shift[0];
+    $display("phase lead between 16 and 32 units: lead %0d and lead plus tXSR %0d sixteenths, unit %0d sixteenths at shift %0d",
+             mode_lead(all_bank_at(shift[0])), lead_exit_sixteenths(shift[0]), unit16, shift[0]);
+    if (lead_exit_sixteenths(shift[0]) <= 16 * unit16
+        || lead_exit_sixteenths(shift[0]) >= LEAD_UNITS * unit16) begin
+      fail("lead plus tXSR not between 16 and 32 units");
+    end
+
+    // Pay for a switch from the limit lead with every bank busy
+    set_queued(all);
+    run_cycles(6000);
+    $display("rank 0 at debt %0d before the switch request", debt[0]);
+    pay_switch <= 1'b1;
+    wait_switch_ready(waited);
+    if (!switch_ready) fail("switch never ready");
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      $display("switch ready after %0d cycles with rank %0d at debt %0d, blackout %0d units", waited,
+               r, debt[r], blackout_units(shift[r]));
+      if (debt[r] <= 2 - int'(cfg.pullin_limit)) begin
+        fail($sformatf("switch ready only with rank %0d at debt %0d, the pull-in limit", r, debt[r]));
+      end
+    end
+    pay_switch <= 1'b0;
+    run_cycles(2000);
+
+    // Ask for self-refresh entry from the limit lead, with nothing queued
+    run_cycles(6000);
+    set_queued('0);
+    $display("rank 0 at debt %0d before the entry request", debt[0]);
+    sr_want[0] <= 1'b1;
+    waited = 0;
+    while (!round_done[0] && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!round_done[0]) fail("self-refresh entry still held after 20000 cycles");
+    $display("entry allowed after %0d cycles at debt %0d", waited, debt[0]);
+    if (debt[0] <= 2 - int'(cfg.pullin_limit)) begin
+      fail($sformatf("entry allowed only at debt %0d, the pull-in limit", debt[0]));
+    end
+
+    // Enter, leave and pay the round
+    @(negedge clk);
+    rank_sr[0] <= 1'b1;
+    sr_want[0] <= 1'b0;
+    repeat (200) @(posedge clk);
+    rank_sr[0] <= 1'b0;
+    srx[0] <= 1'b1;
+    srx_cycle = cycle;
+    @(posedge clk);
+    srx[0] <= 1'b0;
+    sr_want[0] <= 1'b1;
+    for (int i = 0; i < 20 && (round_owed[0] || !round_done[0]); i++) run_cycles(1000);
+    if (round_owed[0] || !round_done[0]) fail("round after SRX not paid");
+    @(negedge clk);
+    sr_want[0] <= 1'b0;
+    run_cycles(2000);
+    report("lead between 16 and 32 units");
+  endtask
+
+  // A per-bank rank that cannot keep pace gains only by REFAB, so a switch
+  // payment and the self-refresh entry hold end once the pull-in limit
+  // leaves no room for one, and no payment is made by REFPB
+  int  payment_refpb;
+
+  task automatic phase_no_pace();
+    logic [MAX_RANKS-1:0][NUM_BANKS-1:0] all;
+    int waited;
+    all = '1;
+    $display("phase per-bank without pace: pbr2pbr %0d tCK, tRFCab %0d tCK, all-bank lead %0d and lead plus tXSR %0d sixteenths",
+             timing.pbr2pbr, timing.rfcab, mode_lead(1'b1), lead_exit_sixteenths(shift[0]));
+    if (pace_at(shift[0]) || in_miss(0)) fail("per-bank refresh keeps pace, or the rank is in refresh miss");
+
+    // Pay for a switch from the limit lead with every bank busy. The blackout
+    // is never covered within these limits, so only the room for a REFAB
+    // ends the payment.
+    set_queued(all);
+    run_cycles(3000);
+    $display("rank 0 at debt %0d before the switch request", debt[0]);
+    payment_refpb = 0;
+    pay_switch <= 1'b1;
+    waited = 0;
+    while (!switch_ready && waited < 20000) begin
+      @(negedge clk);
+      if (ack && req.cmd == CMD_REFPB && req.prio >= MPRI_DRAIN) payment_refpb++;
+      waited++;
+    end
+    if (!switch_ready) fail("switch never ready");
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      $display("switch ready after %0d cycles with rank %0d at debt %0d", waited, r, debt[r]);
+    end
+    if (payment_refpb != 0) fail($sformatf("%0d switch payments by REFPB", payment_refpb));
+    pay_switch <= 1'b0;
+    run_cycles(2000);
+
+    // Ask for self-refresh entry from the limit lead, with nothing queued
+    run_cycles(3000);
+    set_queued('0);
+    $display("rank 0 at debt %0d before the entry request", debt[0]);
+    payment_refpb = 0;
+    sr_want[0] <= 1'b1;
+    waited = 0;
+    while (!round_done[0] && waited < 20000) begin
+      @(negedge clk);
+      if (ack && req.cmd == CMD_REFPB && req.cs[0]) payment_refpb++;
+      waited++;
+    end
+    if (!round_done[0]) fail("self-refresh entry still held after 20000 cycles");
+    $display("entry allowed after %0d cycles at debt %0d", waited, debt[0]);
+    if (payment_refpb != 0) fail($sformatf("%0d REFPB of rank 0 while its entry was held", payment_refpb));
+
+    // Enter, leave and pay the round, by REFAB once the debt leaves room
+    @(negedge clk);
+    rank_sr[0] <= 1'b1;
+    sr_want[0] <= 1'b0;
+    repeat (200) @(posedge clk);
+    rank_sr[0] <= 1'b0;
+    srx[0] <= 1'b1;
+    srx_cycle = cycle;
+    @(posedge clk);
+    srx[0] <= 1'b0;
+    sr_want[0] <= 1'b1;
+    for (int i = 0; i < 20 && (round_owed[0] || !round_done[0]); i++) run_cycles(1000);
+    if (round_owed[0] || !round_done[0]) fail("round after SRX not paid");
+    @(negedge clk);
+    sr_want[0] <= 1'b0;
+    run_cycles(2000);
+    report("per-bank without pace");
+  endtask
+
+  // A switch requested while a rank's refresh is at the limit class keeps
+  // that class until the debt is at or below the payment level, and then
+  // pays at the drain class like any other payment
+  task automatic phase_limit_hold(int code_value);
+    logic [MAX_RANKS-1:0][NUM_BANKS-1:0] all;
+    int waited;
+    int rank;
+    all = '1;
+    set_queued('0);
+    take_code(code_value);
+    $display("phase limit hold in a switch: lead %0d sixteenths, payment level %0d at shift %0d",
+             mode_lead(all_bank_at(shift[0])), switch_level(shift[0]), shift[0]);
+
+    // Raise the switch while a limit-class refresh is presented and held
+    set_queued(all);
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!(is_refresh(req) && req.prio == MPRI_LIMIT) && waited < 40000);
+    if (!(is_refresh(req) && req.prio == MPRI_LIMIT)) fail("no limit-class refresh before the switch");
+    rank = lowest_rank(req.cs);
+    hold_ack = 1'b1;
+    pay_switch <= 1'b1;
+    held_limit_taken = 0;
+    drain_after_hold = 0;
+    $display("cycle %0d: switch raised under %s rank %0d at the limit class, debt %0d", cycle,
+             req.cmd.name(), rank, debt[rank]);
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    hold_ack = 1'b0;
+
+    // Pay down with every bank still busy
+    wait_switch_ready(waited);
+    if (!switch_ready) fail("switch never ready");
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      $display("switch ready after %0d cycles with rank %0d at debt %0d", waited, r, debt[r]);
+    end
+    run_cycles(3000);
+    pay_switch <= 1'b0;
+    $display("%0d limit-class refreshes held for the switch, %0d drain payments after the hold ended",
+             held_limit_taken, drain_after_hold);
+    if (held_limit_taken == 0) fail("no refresh decided at the limit class held for the switch");
+    if (drain_after_hold == 0) fail("no drain payment after the hold ended");
+    set_queued('0);
+    run_cycles(2000);
+    report("limit hold in a switch");
+  endtask
+
   // Refresh off: a self-refresh exit owes no round, and nothing is requested
   task automatic phase_refresh_off();
     refresh_cfg_t saved;
@@ -2355,6 +2660,9 @@ module tb_refresh
     pay_window = 1'b0;
     window_late = 1'b0;
     refab_switch_count = 0;
+    held_limit_taken = 0;
+    drain_after_hold = 0;
+    for (int r = 0; r < MAX_RANKS; r++) clear_cycles[r] = 0;
     bank_queued = '0;
     rank_sr = '0;
     srx = '0;
@@ -2504,6 +2812,74 @@ module tb_refresh
       reset_dut(value);
       model_on = 1'b1;
       phase_limit_write($test$plusargs("held"));
+      model_on = 1'b0;
+    end
+
+    // Leads of 16 to 32 units at the multiplier that the code selects
+    if ($test$plusargs("mid_lead")) begin
+      int code_value;
+      limits.delete();
+      code_value = 4;
+      void'($value$plusargs("code=%d", code_value));
+      value = REFRESH_CFG_DEFAULT;
+      value.postpone_limit = LIMIT_W'(32);
+      value.pullin_limit = LIMIT_W'(32);
+      value.refi_unit = 16'd192;
+      value.temp_interval = 24'd2000;
+      value.zq_interval = 28'd6000;
+      value.escalate_wait = 16'd400;
+      timing.ras = '1;
+      timing.wr = '1;
+      timing.rppb = '1;
+      timing.faw = '1;
+      $display("refresh unit test: %0d ranks, lead between 16 and 32 units", NUM_RANKS);
+      reset_dut(value);
+      model_on = 1'b1;
+      phase_mid_lead(code_value);
+      model_on = 1'b0;
+    end
+
+    // Per-bank mode with pbr2pbr over one unit, and limits that leave a
+    // REFAB little room
+    if ($test$plusargs("no_pace")) begin
+      limits.delete();
+      value = REFRESH_CFG_DEFAULT;
+      value.postpone_limit = LIMIT_W'(8);
+      value.pullin_limit = LIMIT_W'(8);
+      value.switch_threshold = LIMIT_W'(0);
+      value.refi_unit = 16'd192;
+      value.temp_interval = 24'd2000;
+      value.zq_interval = 28'd6000;
+      value.escalate_wait = 16'd400;
+      timing.pbr2pbr = 7'd100;
+      timing.rfcab = 9'd200;
+      timing.xsr = 9'd511;
+      $display("refresh unit test: %0d ranks, per-bank refresh without pace", NUM_RANKS);
+      reset_dut(value);
+      model_on = 1'b1;
+      phase_no_pace();
+      model_on = 1'b0;
+    end
+
+    // A switch raised while refresh is at the limit class
+    if ($test$plusargs("limit_hold")) begin
+      int code_value;
+      limits.delete();
+      code_value = 3;
+      void'($value$plusargs("code=%d", code_value));
+      value = REFRESH_CFG_DEFAULT;
+      value.per_bank = !$test$plusargs("all_bank");
+      value.postpone_limit = LIMIT_W'(32);
+      value.pullin_limit = LIMIT_W'(32);
+      value.refi_unit = 16'd192;
+      value.temp_interval = 24'd2000;
+      value.zq_interval = 28'd6000;
+      value.escalate_wait = 16'd400;
+      $display("refresh unit test: %0d ranks, %s, limit class held in a switch", NUM_RANKS,
+               value.per_bank ? "per-bank" : "all-bank");
+      reset_dut(value);
+      model_on = 1'b1;
+      phase_limit_hold(code_value);
       model_on = 1'b0;
     end
 
