@@ -34,6 +34,12 @@ endclass
 // response time since, that is two intervals less a tick after the last
 // controller update request.
 //
+// While a switch pays, a rank whose refresh has reached the limit class
+// keeps it there until its debt is at or below the payment level, and such a
+// refresh may pass audio wherever the time left is. While the switch holds
+// the queues, from the precharge step until the MRW table, audio can only
+// wait at the real-time port, and no maintenance command is judged.
+//
 // Late MR4 polls and ZQ steps are followed as the refresh unit counts them.
 // Each item ages by the reference ticks in which it is open, the poll timers
 // and the ZQ sequence timer start at the end of initialization and take the
@@ -53,6 +59,9 @@ class bsl_audio_guard;
   localparam int     LEAD_SWAP_CYCLES = 3;
   localparam int     SWAP_SLACK_CYCLES = 2;
   localparam int     INIT_POLL_CYCLES = 8;
+  localparam int     LEAD_UNITS = 32;
+  localparam int     STEP_PRECHARGE = 3;
+  localparam int     STEP_MRW = 10;
 
   virtual bsl_tb_if  tb;
   virtual bsl_axi_if audio;
@@ -191,6 +200,15 @@ class bsl_audio_guard;
   bit                refresh_late_lead[4][MAX_CHANNELS];
   bit                refresh_item_late[4][MAX_CHANNELS];
 
+  // Ranks that reached the limit class in the switch payment under way,
+  // whether the refresh presented in each of the last cycles is one of
+  // theirs, and whether the switch held the queues
+  bit                switch_limit[MAX_CHANNELS][MAX_RANKS];
+  bit                refresh_switch_held[4][MAX_CHANNELS];
+  bit                queue_held[4];
+  int                switch_held_passed;
+  int                queue_held_skipped;
+
   function new(virtual bsl_tb_if tb, virtual bsl_axi_if audio, int num_channels, int num_ranks,
                addr_map_t amap, bsl_ref_model model);
     this.tb = tb;
@@ -303,6 +321,7 @@ class bsl_audio_guard;
     release_next[channel] = 0;
     limit_on[channel] = 0;
     limit_late_lead[channel] = 0;
+    for (int r = 0; r < MAX_RANKS; r++) switch_limit[channel][r] = 0;
   endfunction
 
   // Follow both clocks from one process. A second process would take a seed
@@ -326,11 +345,11 @@ class bsl_audio_guard;
     join_none
   endtask
 
-  // The unit compares at most 16 units ahead
+  // The unit compares at most LEAD_UNITS units ahead
   function real lead_ns(int slot, int channel, int rank);
     real cap;
     real base;
-    cap = 16.0 * unit_ns[slot][channel][rank];
+    cap = real'(LEAD_UNITS) * unit_ns[slot][channel][rank];
     base = (per_bank && !per_bank_paces(slot, channel, rank)) ? lead_all_bank : lead;
     return ((base < cap) ? base : cap) + exit_margin + rate_margin(slot, channel, rank);
   endfunction
@@ -338,7 +357,7 @@ class bsl_audio_guard;
   function real late_lead_ns(int slot, int channel, int rank);
     real cap;
     real base;
-    cap = 16.0 * unit_ns[slot][channel][rank];
+    cap = real'(LEAD_UNITS) * unit_ns[slot][channel][rank];
     base = (per_bank && !per_bank_paces(slot, channel, rank)) ? late_lead_all_bank : late_lead;
     return ((base < cap) ? base : cap) + exit_margin + rate_margin(slot, channel, rank);
   endfunction
@@ -520,10 +539,21 @@ class bsl_audio_guard;
     limit_on[channel] = limit;
     refresh_late_lead[slot][channel] = limit && limit_late_lead[channel];
     refresh_item_late[slot][channel] = 0;
-    if (!tb.refresh_ack[channel] || !req.valid) return;
-    limit_on[channel] = 0;
     rank = 0;
     for (int r = num_ranks - 1; r >= 0; r--) if (req.cs[r]) rank = r;
+
+    // Note a rank whose refresh reaches the limit class by its lead while a
+    // switch pays, and keep it until the payment ends
+    if (!tb.pay_switch) begin
+      for (int r = 0; r < MAX_RANKS; r++) switch_limit[channel][r] = 0;
+    end else if (limit && (left_ns[slot][channel][rank] <= lead_ns(slot, channel, rank) ||
+                           (limit_late_lead[channel] &&
+                            left_ns[slot][channel][rank] <= late_lead_ns(slot, channel, rank)))) begin
+      switch_limit[channel][rank] = 1;
+    end
+    refresh_switch_held[slot][channel] = limit && tb.pay_switch && switch_limit[channel][rank];
+    if (!tb.refresh_ack[channel] || !req.valid) return;
+    limit_on[channel] = 0;
     if (req.cmd == CMD_MRR) begin
       refresh_item_late[slot][channel] = item_late(channel, rank);
       if (holder[channel] == rank) begin
@@ -868,6 +898,12 @@ class bsl_audio_guard;
                                 tb.cycle, cmd.cmd.name(), decided);
           return;
         end
+        if (queue_held[slot]) begin
+          queue_held_skipped++;
+          if (verbose) $display("guard: cycle %0d: %s decided in cycle %0d passes audio held at the port while the switch holds the queues",
+                                tb.cycle, cmd.cmd.name(), decided);
+          return;
+        end
         if (cmd.cmd == CMD_MRR && from_refresh(channel, cmd, slot) && refresh_item_late[slot][channel]) begin
           late_polls++;
           if (verbose) $display("guard: cycle %0d: MRR decided in cycle %0d passes audio as a late poll",
@@ -885,6 +921,13 @@ class bsl_audio_guard;
             refresh_item_late[slot][channel]) begin
           late_zq++;
           if (verbose) $display("guard: cycle %0d: %s decided in cycle %0d passes audio as a late ZQ step",
+                                tb.cycle, cmd.cmd.name(), decided);
+          return;
+        end
+        if ((cmd.cmd inside {CMD_REFPB, CMD_REFAB}) && from_refresh(channel, cmd, slot) &&
+            refresh_switch_held[slot][channel]) begin
+          switch_held_passed++;
+          if (verbose) $display("guard: cycle %0d: %s decided in cycle %0d passes audio at the limit class held for a switch",
                                 tb.cycle, cmd.cmd.name(), decided);
           return;
         end
@@ -919,6 +962,7 @@ class bsl_audio_guard;
     end
     slot = int'(tb.cycle % 4);
     decided_slot = int'((tb.cycle + 4 - DECISION_TO_DFI) % 4);
+    queue_held[slot] = int'(tb.switch_step) >= STEP_PRECHARGE && int'(tb.switch_step) < STEP_MRW;
     for (int c = 0; c < num_channels; c++) begin
       for (int r = 0; r < num_ranks; r++) begin
         left_ns[slot][c][r] = tb.dev_refresh_left_ns[c][r];
@@ -958,9 +1002,9 @@ class bsl_audio_guard;
     if (unserved_passed > 0)
       $display("[%0d] %s: audio guard: %0d commands passed only audio pieces that then ended without a column command",
                tb.cycle, test_name, unserved_passed);
-    $display("[%0d] %s: audio guard judged %0d maintenance commands beside waiting audio, %0d flagged, %0d late window payments, %0d late polls, %0d polls in refresh miss, %0d late ZQ steps, %0d refreshes at the late lead",
+    $display("[%0d] %s: audio guard judged %0d maintenance commands beside waiting audio, %0d flagged, %0d late window payments, %0d late polls, %0d polls in refresh miss, %0d late ZQ steps, %0d refreshes at the late lead, %0d held at the limit class in a switch payment, %0d beside audio held at the port while a switch held the queues",
              tb.cycle, test_name, judged, flagged, late_passed, late_polls, miss_polls, late_zq,
-             late_window_passed);
+             late_window_passed, switch_held_passed, queue_held_skipped);
     if (most_over_ns > -1.0e8) begin
       $display("[%0d] %s: audio guard: most time left beyond the lead at a refresh judged at the limit lead %0.1f ns, decided in cycle %0d",
                tb.cycle, test_name, most_over_ns, most_over_cycle);
