@@ -93,7 +93,7 @@ or SRE on the rank, of a waiting audio request is decided while the device
 model's time left before the postponement limit is longer than the refresh
 unit's lead. The lead comes from the refresh unit's specification, computed
 from the timing set and operating point in force, the number of ranks and
-the refresh mode, and is capped at 16 units of the rank's rate. A rank in
+the refresh mode, and is capped at 32 units of the rank's rate. A rank in
 per-bank mode whose per-bank refresh cannot keep pace at its rate
 (``pbr2pbr`` not below one unit, or ``rfcpb`` not below eight) takes the
 all-bank lead, because its limit class pays by REFAB. Two cycles
@@ -151,6 +151,18 @@ passes a REFPB or REFAB decided at least two intervals less one reference
 tick, and then the response time, after the channel's last controller
 update request (or after power-up). That is the earliest that a forced
 update can be late, so the guard may pass a refresh up to one tick early.
+
+While a switch pays, a rank whose refresh has reached the limit class keeps
+it there until its debt is at or below the payment level (specification,
+Refresh mode and pace). The guard notes a rank once the refresh unit
+presents a limit-class REFPB or REFAB of it within the lead, or the late
+lead where that was in force at the raise, while ``i_pay_switch`` is set,
+and passes the limit-class refreshes of that rank until the payment ends.
+The guard does not follow the payment level, which the refresh unit
+testbench checks. While the switch holds the queues, from the precharge
+step until the MRW table (SWITCH_STATUS.STEP 3 to 9), audio can only wait
+at the real-time port, which blocks no maintenance command, so the guard
+passes every command decided then. It counts both kinds in its report.
 
 The guard follows the late MR4 polls and ZQ steps of every channel as the
 refresh unit counts them (specification, Late maintenance). It counts the
@@ -1128,9 +1140,9 @@ set taken to the point's longer tCK, never below 4. The tests run with one
 rank (``refresh_one_rank``) and two ranks (``refresh_two_ranks``) at
 40 MHz, with two ranks at 320 MHz (``refresh_two_ranks_320``), with up to
 two ticks a cycle at 40 MHz (``refresh_fast_ticks``) and with a lead of
-more than 16 units at 2x and 4x, from the largest ``ras``, ``wr``, ``rppb``
-and ``faw`` (``refresh_long_lead``, which leaves out the blackout and
-self-refresh lead phases), each with both limits at 8 and at 127, and
+18.8 units at 2x and 37.5 units at 4x, from the largest ``ras``, ``wr``,
+``rppb`` and ``faw`` (``refresh_long_lead``, which leaves out the blackout
+and self-refresh lead phases), each with both limits at 8 and at 127, and
 check:
 
 * the debt shown equals the model's in every cycle,
@@ -1141,8 +1153,12 @@ check:
 * each request against the state of the cycle that built it: limit class
   exactly when the time left before the limit, from the debt less any
   payment just decided and the accumulator, is below the lead that the
-  model derives from the timing set and point, a limit request whenever a
-  rank is past its lead, except in the rest of a rank in refresh miss,
+  model derives from the timing set and point (the all-bank lead for a
+  per-bank rank that cannot keep pace, compared exactly over 32 units),
+  or while ``i_pay_switch`` holds a rank at the limit class from the cycle
+  in which it reached it until its debt is at or below the payment level,
+  a limit request whenever a rank is past its lead or so held, except in
+  the rest of a rank in refresh miss,
   where its refresh is at ``MPRI_POSTPONED`` at most, no refresh past the
   spare unit of pull-in, a
   plain pull-in that stops eight units inside the limit, a postponed
@@ -1152,7 +1168,9 @@ check:
   no refresh below drain class and no MRR or ZQ step below limit class
   while audio is pending and two cycles after, and no request after a
   cycle with ``i_enable`` low or for a rank in self-refresh,
-* the switch and window readiness, one cycle after the debt, with the
+* the switch and window readiness, one cycle after the debt, with a rank
+  short of the blackout waiting only while it can still gain (one unit of
+  room in the pull-in limit with per-bank pace, eight without), the
   switch readiness low while an MR4 poll waits for its readout, a switch
   payment at 4x that stops at ``postpone_limit - 19`` and covers no
   blackout, and the report of a rank at 4x for a switch through
@@ -1162,9 +1180,13 @@ check:
   rank in all-bank mode, and none for the rank whose request is presented,
 * the payment of a switch in per-bank mode with REFAB below the limit
   class, built or held while ``i_pay_switch`` was set, REFAB at other
-  classes only for a rank whose per-bank refresh cannot keep pace, and no
-  MR4 poll
+  classes only for a rank whose per-bank refresh cannot keep pace, such a
+  rank's limit class, switch payment and self-refresh round by REFAB
+  wherever the pull-in limit leaves room for one, and no MR4 poll
   decided while ``i_pay_switch`` is set,
+* ``o_round_done`` low while a rank that can still gain is inside the lead
+  plus ``xsr``, and high within four cycles once a rank that owes no round
+  is clear of it,
 * rounds that cover every bank before a repeat and prefer idle banks, polls
   within their interval and escalation wait, the shift that each MR4
   readout selects and the count of range and miss events, ZQ start and
@@ -1334,6 +1356,39 @@ tests check that every limit-class refresh is decided at least
 ``DECISION_TO_DFI`` cycles before its debt would pass ``postpone_limit``,
 that the debt never passes it, and that each rank takes at least two late
 polls. They fail on an RTL whose limit lead does not count the late item.
+
+``refresh_mid_lead`` (two ranks at 2x) and ``refresh_mid_lead_one_rank``
+(one rank at 4x) take the timing set of ``refresh_long_lead``, where the
+lead plus ``xsr`` is 20.0 and 22.2 units, with both limits at 32. From the
+limit lead with every bank queued, a switch payment must end when the rank
+clears the blackout and the lead, and a self-refresh entry request with
+nothing queued must be allowed once the rank clears the lead plus ``xsr``,
+both before the debt reaches the pull-in limit. A round after SRX follows.
+Both fail on an RTL that compares over 16 units only, which holds the switch
+and the entry until the pull-in limit.
+
+``refresh_no_pace`` (two ranks) and ``refresh_no_pace_one_rank`` run
+per-bank at 40 MHz with ``pbr2pbr`` of 100 tCK, over one unit at 1x,
+``rfcab`` of 200 tCK, ``xsr`` of 511 tCK, both limits at 8 and the switch
+threshold at 0, so a rank never covers the blackout or the lead plus
+``xsr`` and gains only by REFAB. From the limit lead, a switch payment and
+then a self-refresh entry request must end once the pull-in limit leaves no
+room for a REFAB, with no REFPB at ``MPRI_DRAIN`` or above in the payment
+and none while the entry is held, and the round after SRX must be paid by
+REFAB once the debt leaves room. Both fail on an RTL that counts such a rank
+as able to pay at one unit of room.
+
+``refresh_limit_hold`` (two ranks, per-bank, 1x), ``refresh_limit_hold_all_bank``,
+``refresh_limit_hold_4x`` and ``refresh_limit_hold_one_rank`` queue every
+bank until a limit-class refresh is presented, hold the scheduler model for
+three cycles and raise ``i_pay_switch`` under it. With every bank still
+queued the payment runs until the switch is ready and 3,000 cycles beyond.
+The tests check that the refreshes of the held rank stay at
+``MPRI_LIMIT`` until the debt is at or below ``switch_threshold`` (13,
+``postpone_limit - 19``, at 4x), that at least one refresh is decided at the
+limit class only because of the hold, and that a drain payment follows once
+the hold has ended. All four fail on an RTL that drops the class to
+``MPRI_DRAIN`` after the first limit-class refresh of the payment.
 
 A unit testbench drives ``bsl_init`` with stand-ins for the switch unit, the
 power units, the scheduler with queue traffic and refresh, and the PHY
