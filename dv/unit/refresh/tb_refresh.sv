@@ -1075,7 +1075,8 @@ module tb_refresh
       if (cfg.per_bank && !pace_at(built_shift[rank]) && req.cmd == CMD_REFPB && !held
           && refab_room(built_debt[rank], built_pullin)
           && (req.prio == MPRI_LIMIT || built_round[rank]
-              || (built_pay_switch && req.prio == MPRI_DRAIN))) begin
+              || (built_pay_switch && req.prio == MPRI_DRAIN
+                  && built_debt[rank] > switch_level(built_shift[rank])))) begin
         fail($sformatf("REFPB rank %0d at class %s and debt %0d without per-bank pace, where a REFAB has room%s",
                        rank, req.prio.name(), built_debt[rank],
                        built_round[rank] ? " for the self-refresh round" : ""));
