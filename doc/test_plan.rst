@@ -1191,7 +1191,8 @@ check:
   within their interval and escalation wait, the shift that each MR4
   readout selects and the count of range and miss events, ZQ start and
   latch without overlap between ranks, the debt held in self-refresh and
-  the round owed after SRX, the payment before a switch, a stretched
+  the round owed after SRX, the payment before a switch, raised while a
+  limit-class refresh is presented and held for three cycles, a stretched
   cycle of 15 ticks at 4x while disabled, whose units come out one per
   cycle, and no round owed and no refresh after an SRX with refresh off.
 
@@ -1359,13 +1360,14 @@ polls. They fail on an RTL whose limit lead does not count the late item.
 
 ``refresh_mid_lead`` (two ranks at 2x) and ``refresh_mid_lead_one_rank``
 (one rank at 4x) take the timing set of ``refresh_long_lead``, where the
-lead plus ``xsr`` is 20.0 and 22.2 units, with both limits at 32. From the
-limit lead with every bank queued, a switch payment must end when the rank
-clears the blackout and the lead, and a self-refresh entry request with
-nothing queued must be allowed once the rank clears the lead plus ``xsr``,
-both before the debt reaches the pull-in limit. A round after SRX follows.
-Both fail on an RTL that compares over 16 units only, which holds the switch
-and the entry until the pull-in limit.
+lead plus ``xsr`` is 20.0 and 22.2 units, with both limits at 32. A switch
+payment raised at a debt of ``switch_threshold + 4`` with every bank queued
+must end when the rank clears the blackout and the lead. A self-refresh
+entry request made at the limit lead with nothing queued must be allowed
+once the rank clears the lead plus ``xsr``. Both must happen before the
+debt reaches the pull-in limit, and a round after SRX follows. Both tests
+fail on an RTL that compares over 16 units only, which holds the switch and
+the entry until the pull-in limit.
 
 ``refresh_no_pace`` (two ranks) and ``refresh_no_pace_one_rank`` run
 per-bank at 40 MHz with ``pbr2pbr`` of 100 tCK, over one unit at 1x,

@@ -1357,6 +1357,19 @@ module tb_refresh
     end
   end
 
+  // Print the request, the decision and the model of every cycle in a span
+  longint      trace_from;
+  longint      trace_to;
+
+  always @(negedge clk) begin
+    if (rst_n && cycle >= trace_from && cycle <= trace_to) begin
+      $display("cycle %0d: request %s %s cs %b bank %0d%s, debt %0d/%0d, accumulator %0d/%0d, pay switch %0b, switch ready %0b, round done %b",
+               cycle, req.valid ? req.cmd.name() : "none", req.valid ? req.prio.name() : "", req.cs,
+               req.bank, ack ? " decided" : "", debt[0], debt[1], accumulator[0], accumulator[1],
+               pay_switch, switch_ready, round_done[NUM_RANKS-1:0]);
+    end
+  end
+
   // Keep a late poll presented. From the first cycle in which a poll is late
   // and open it is requested at the limit class and never held back for
   // audio, so a limit-class request is presented in every following cycle
@@ -1457,9 +1470,11 @@ module tb_refresh
 
       // Readiness is registered from the debt and pull-in limit of the cycle
       // before, and is low while an MR4 poll waits for its readout. A rank in
-      // refresh miss counts as ready, which this model does not follow.
+      // refresh miss counts as ready, which this model does not follow. The
+      // pace of each rank is taken in from the settings after the first
+      // enable, so readiness is judged from the cycle in which counting starts.
       if (prior_poll) switch_expected = 1'b0;
-      if (switch_ready != switch_expected && miss_ranks == '0) begin
+      if (switch_ready != switch_expected && miss_ranks == '0 && enable_age >= 5) begin
         fail($sformatf("switch ready %0b, model %0b", switch_ready, switch_expected));
       end
       if (window_ready != window_expected && miss_ranks == '0) begin
@@ -1763,7 +1778,33 @@ module tb_refresh
     report("disabled");
   endtask
 
-  // Payment before a switch
+  // Raise a switch payment while a limit-class refresh is presented, and
+  // hold the decisions for three cycles so that the unit sees the switch
+  // with the rank at the limit class
+  task automatic switch_at_limit();
+    int waited;
+    int rank;
+    waited = 0;
+    while (!(is_refresh(req) && req.prio == MPRI_LIMIT) && waited < 40000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!(is_refresh(req) && req.prio == MPRI_LIMIT)) begin
+      fail("no limit-class refresh before the switch");
+      pay_switch <= 1'b1;
+      return;
+    end
+    rank = lowest_rank(req.cs);
+    hold_ack = 1'b1;
+    pay_switch <= 1'b1;
+    $display("cycle %0d: switch raised under %s rank %0d at the limit class, debt %0d", cycle,
+             req.cmd.name(), rank, debt[rank]);
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    hold_ack = 1'b0;
+  endtask
+
+  // Payment before a switch, raised under a limit-class refresh
   task automatic phase_switch();
     int waited;
     logic [MAX_RANKS-1:0][NUM_BANKS-1:0] all;
@@ -1771,7 +1812,7 @@ module tb_refresh
     $display("phase switch: debt built up, then paid below the switch threshold");
     set_queued(all);
     run_cycles(15000);
-    pay_switch <= 1'b1;
+    switch_at_limit();
     waited = 0;
     while (!switch_ready && waited < 20000) begin
       @(posedge clk);
@@ -2422,9 +2463,14 @@ module tb_refresh
       fail("lead plus tXSR not between 16 and 32 units");
     end
 
-    // Pay for a switch from the limit lead with every bank busy
+    // Pay for a switch with every bank busy, from a debt well above the
+    // threshold but short of the limit lead, so that no limit class is held
     set_queued(all);
-    run_cycles(6000);
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (debt[0] < int'(cfg.switch_threshold) + 4 && waited < 20000);
     $display("rank 0 at debt %0d before the switch request", debt[0]);
     pay_switch <= 1'b1;
     wait_switch_ready(waited);
@@ -2492,6 +2538,11 @@ module tb_refresh
     // ends the payment.
     set_queued(all);
     run_cycles(3000);
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (debt[0] < 2 && waited < 20000);
     $display("rank 0 at debt %0d before the switch request", debt[0]);
     payment_refpb = 0;
     pay_switch <= 1'b1;
@@ -2550,7 +2601,6 @@ module tb_refresh
   task automatic phase_limit_hold(int code_value);
     logic [MAX_RANKS-1:0][NUM_BANKS-1:0] all;
     int waited;
-    int rank;
     all = '1;
     set_queued('0);
     take_code(code_value);
@@ -2559,22 +2609,9 @@ module tb_refresh
 
     // Raise the switch while a limit-class refresh is presented and held
     set_queued(all);
-    waited = 0;
-    do begin
-      @(negedge clk);
-      waited++;
-    end while (!(is_refresh(req) && req.prio == MPRI_LIMIT) && waited < 40000);
-    if (!(is_refresh(req) && req.prio == MPRI_LIMIT)) fail("no limit-class refresh before the switch");
-    rank = lowest_rank(req.cs);
-    hold_ack = 1'b1;
-    pay_switch <= 1'b1;
     held_limit_taken = 0;
     drain_after_hold = 0;
-    $display("cycle %0d: switch raised under %s rank %0d at the limit class, debt %0d", cycle,
-             req.cmd.name(), rank, debt[rank]);
-    repeat (3) @(posedge clk);
-    @(negedge clk);
-    hold_ack = 1'b0;
+    switch_at_limit();
 
     // Pay down with every bank still busy
     wait_switch_ready(waited);
@@ -2635,6 +2672,10 @@ module tb_refresh
     failures = 0;
     failures_shown = 30;
     void'($value$plusargs("failures_shown=%d", failures_shown));
+    trace_from = -1;
+    trace_to = -1;
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
     srx_cycle = 0;
     enabled_cycle = 0;
     model_on = 1'b0;
