@@ -164,6 +164,14 @@ step until the MRW table (SWITCH_STATUS.STEP 3 to 9), audio can only wait
 at the real-time port, which blocks no maintenance command, so the guard
 passes every command decided then. It counts both kinds in its report.
 
+The guard also follows each channel's payment report to the switch unit
+(``o_pay_blocked`` of the channel, through a probe). Because a refresh at
+the limit class passes audio, the report must be low within two cycles once
+the refresh unit presents a REFPB or REFAB at ``MPRI_LIMIT`` or above, and
+it must not stay set for more than two cycles while the switch holds the
+queues (SWITCH_STATUS.STEP 3 to 9). The report counts the reports that met a
+limit-class refresh and every fault.
+
 The guard follows the late MR4 polls and ZQ steps of every channel as the
 refresh unit counts them (specification, Late maintenance). It counts the
 reference edges from the end of initialization, each four cycles after the

@@ -40,6 +40,11 @@ endclass
 // the queues, from the precharge step until the MRW table, audio can only
 // wait at the real-time port, and no maintenance command is judged.
 //
+// The guard also follows each channel's payment report to the switch unit.
+// The report must end within two cycles once a refresh at the limit class
+// is presented, because such a refresh passes audio, and it must not be set
+// while the switch holds the queues, where audio can only wait at the port.
+//
 // Late MR4 polls and ZQ steps are followed as the refresh unit counts them.
 // Each item ages by the reference ticks in which it is open, the poll timers
 // and the ZQ sequence timer start at the end of initialization and take the
@@ -62,6 +67,7 @@ class bsl_audio_guard;
   localparam int     LEAD_UNITS = 32;
   localparam int     STEP_PRECHARGE = 3;
   localparam int     STEP_MRW = 10;
+  localparam int     REPORT_END_CYCLES = 2;
 
   virtual bsl_tb_if  tb;
   virtual bsl_axi_if audio;
@@ -209,6 +215,13 @@ class bsl_audio_guard;
   int                switch_held_passed;
   int                queue_held_skipped;
 
+  // Cycles for which each channel has presented a limit-class refresh and
+  // the switch has held the queues, and the faults of the payment report
+  int                limit_presented[MAX_CHANNELS];
+  int                held_cycles;
+  int                report_faults;
+  int                report_limit_seen;
+
   function new(virtual bsl_tb_if tb, virtual bsl_axi_if audio, int num_channels, int num_ranks,
                addr_map_t amap, bsl_ref_model model);
     this.tb = tb;
@@ -321,6 +334,7 @@ class bsl_audio_guard;
     release_next[channel] = 0;
     limit_on[channel] = 0;
     limit_late_lead[channel] = 0;
+    limit_presented[channel] = 0;
     for (int r = 0; r < MAX_RANKS; r++) switch_limit[channel][r] = 0;
   endfunction
 
@@ -974,6 +988,7 @@ class bsl_audio_guard;
     end
     sample_port();
     sample_windows();
+    sample_report();
 
     // Count the late items from the end of initialization
     if (enabled && !counting) begin
@@ -996,6 +1011,39 @@ class bsl_audio_guard;
     end
   endfunction
 
+  // Judge each channel's payment report against the refresh presented and
+  // the queue hold of the switch
+  function void sample_report();
+    bit held;
+    held = int'(tb.switch_step) >= STEP_PRECHARGE && int'(tb.switch_step) < STEP_MRW;
+    held_cycles = held ? held_cycles + 1 : 0;
+    for (int c = 0; c < num_channels; c++) begin
+      maint_req_t req;
+      req = tb.refresh_req[c];
+      if (req.valid && req.prio >= MPRI_LIMIT && req.cmd inside {CMD_REFPB, CMD_REFAB}) begin
+        limit_presented[c]++;
+      end else begin
+        limit_presented[c] = 0;
+      end
+      if (!enabled || !tb.pay_blocked[c]) continue;
+      if (limit_presented[c] == 1) report_limit_seen++;
+      if (limit_presented[c] == REPORT_END_CYCLES + 1) begin
+        report_faults++;
+        flagged++;
+        shown++;
+        if (shown <= shown_max) $error("cycle %0d: payment report of channel %0d still set %0d cycles after a %s of rank mask %b at %s was presented",
+                                       tb.cycle, c, REPORT_END_CYCLES, req.cmd.name(), req.cs, req.prio.name());
+      end
+      if (held_cycles == REPORT_END_CYCLES + 1) begin
+        report_faults++;
+        flagged++;
+        shown++;
+        if (shown <= shown_max) $error("cycle %0d: payment report of channel %0d set while the switch holds the queues (step %0d)",
+                                       tb.cycle, c, tb.switch_step);
+      end
+    end
+  endfunction
+
   function void report(string test_name);
     foreach (flags_open[f]) raise_flag(flags_open[f], "and its block had not issued at the end");
     flags_open.delete();
@@ -1005,6 +1053,8 @@ class bsl_audio_guard;
     $display("[%0d] %s: audio guard judged %0d maintenance commands beside waiting audio, %0d flagged, %0d late window payments, %0d late polls, %0d polls in refresh miss, %0d late ZQ steps, %0d refreshes at the late lead, %0d held at the limit class in a switch payment, %0d beside audio held at the port while a switch held the queues",
              tb.cycle, test_name, judged, flagged, late_passed, late_polls, miss_polls, late_zq,
              late_window_passed, switch_held_passed, queue_held_skipped);
+    $display("[%0d] %s: audio guard: %0d payment reports met by a limit-class refresh, %0d report faults",
+             tb.cycle, test_name, report_limit_seen, report_faults);
     if (most_over_ns > -1.0e8) begin
       $display("[%0d] %s: audio guard: most time left beyond the lead at a refresh judged at the limit lead %0.1f ns, decided in cycle %0d",
                tb.cycle, test_name, most_over_ns, most_over_cycle);

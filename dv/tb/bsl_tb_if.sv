@@ -128,6 +128,9 @@ interface bsl_tb_if #(
   logic            [3:0]                             switch_step;
   logic            [MAX_CHANNELS-1:0]                raw_queued;
 
+  // Payment report of each channel to the switch unit
+  logic            [MAX_CHANNELS-1:0]                pay_blocked;
+
   // Maintenance requests of the refresh and power units, and their acknowledges
   maint_req_t      [MAX_CHANNELS-1:0]                refresh_req;
   logic            [MAX_CHANNELS-1:0]                refresh_ack;

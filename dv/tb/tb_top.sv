@@ -228,6 +228,7 @@ module tb_top
       end
 
       assign raw_queued[c] = raw;
+      assign tb_if.pay_blocked[c] = u_dut.g_chan[c].u_channel.o_pay_blocked;
       assign tb_if.refresh_req[c] = u_dut.g_chan[c].u_channel.maint_req[MAINT_REFRESH];
       assign tb_if.refresh_ack[c] = u_dut.g_chan[c].u_channel.maint_ack[MAINT_REFRESH];
       assign tb_if.power_req[c] = u_dut.g_chan[c].u_channel.maint_req[MAINT_POWER];
@@ -237,6 +238,7 @@ module tb_top
       assign tb_if.round_banks[c] = u_dut.g_chan[c].u_channel.u_refresh.g_rank[0].g_used.u_rank.round_r;
     end else begin : g_off
       assign raw_queued[c] = 1'b0;
+      assign tb_if.pay_blocked[c] = 1'b0;
       assign tb_if.refresh_req[c] = '0;
       assign tb_if.refresh_ack[c] = 1'b0;
       assign tb_if.power_req[c] = '0;
@@ -278,6 +280,7 @@ module tb_top
   assign tb_if.pay_switch = 1'b0;
   assign tb_if.switch_step = '0;
   assign raw_queued = '0;
+  assign tb_if.pay_blocked = '0;
   assign tb_if.refresh_req = '0;
   assign tb_if.refresh_ack = '0;
   assign tb_if.power_req = '0;
