@@ -1025,6 +1025,10 @@ class bsl_audio_guard;
       end else begin
         limit_presented[c] = 0;
       end
+      if (verbose && tb.pay_blocked[c] && limit_presented[c] > 0)
+        $display("guard: cycle %0d: payment report of channel %0d set, %s cs %b at %s presented for %0d cycles%s",
+                 tb.cycle, c, req.cmd.name(), req.cs, req.prio.name(), limit_presented[c],
+                 tb.refresh_ack[c] ? ", decided" : "");
       if (!enabled || !tb.pay_blocked[c]) continue;
       if (limit_presented[c] == 1) report_limit_seen++;
       if (limit_presented[c] == REPORT_END_CYCLES + 1) begin
