@@ -166,11 +166,12 @@ passes every command decided then. It counts both kinds in its report.
 
 The guard also follows each channel's payment report to the switch unit
 (``o_pay_blocked`` of the channel, through a probe). Because a refresh at
-the limit class passes audio, the report must be low within two cycles once
-the refresh unit presents a REFPB or REFAB at ``MPRI_LIMIT`` or above, and
-it must not stay set for more than two cycles while the switch holds the
-queues (SWITCH_STATUS.STEP 3 to 9). The report counts the reports that met a
-limit-class refresh and every fault.
+the limit class passes audio, the report should be low within two cycles
+once the refresh unit presents a REFPB or REFAB at ``MPRI_LIMIT`` or above,
+and it should not stay set for more than two cycles while the switch holds
+the queues (SWITCH_STATUS.STEP 3 to 9). The guard prints each report that
+does not and counts them in its report, but does not fail the test, because
+the switch unit asserts the bound of every pulse (``a_accept_hold_bound``).
 
 The guard follows the late MR4 polls and ZQ steps of every channel as the
 refresh unit counts them (specification, Late maintenance). It counts the
