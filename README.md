@@ -187,6 +187,8 @@ Known failures:
 
 Refresh, switch and PHY windows:
 
+- The payment report of a channel stays set while the refresh unit presents a limit-class refresh, until that refresh is decided (up to 17 cycles in `top_esc_allbank_small`, 104 of its 107 reports), where the specification (Switch and initialization) ends it on a refresh at the limit class. In `top_sw_underrun_small` a report also stayed set for more than two cycles in the precharge step of a switch from 320 MHz through self-refresh, while the switch held the queues. The audio guard counts both without failing the test.
+
 - The specification's switch bound is 9.2 us (9.3 us at 4x) without port holds, for every legal `SWITCH_THRESHOLD`, but each hold of the real-time port for a blocked payment can add the time that the audio it holds takes to issue, which has no bound inside a switch, and then up to 114 cycles with the reset set (1.4 us at 80 MHz), so the bound shows the audio FIFO's 10 us only while the holds add at most 0.8 us into 40 MHz and 0.7 us from 40 MHz. A return from the precharge to the payment is not counted (see Release). Worst seen 7.5 us (`top_maint_switch_debt_40_large`), no underrun in any test.
 - A hold of the real-time port in a switch payment has no bound in cycles of its own, because it lasts until the audio that the port already holds has issued. Audio bursts larger than the queue reserve and an all-bank refresh at its limit ahead of that audio make it long (258 cycles in `top_switch_bursts_audio_hold_small`, 246 in `top_switch_bursts_large`), and an audio master that holds RREADY low or sends write data late keeps it for as long as it does so. The switch unit asserts only the part after that audio, 114 cycles with the reset set.
 - In all-bank mode `SWITCH_THRESHOLD + PULLIN_LIMIT` must be 8 or more, a programming rule that the hardware does not check. Below it, a rank above the threshold but short of a whole REFAB makes no request until its debt grows, up to seven units (3.4 us at 1x); `top_sw_accept_cycle_*` shows this as 252 cycles from request to REFAB at 320 MHz. The all-bank margin of the blackout rule (`postpone_limit + pullin_limit`, plus 7 in all-bank mode) was found by reading and has no test.
