@@ -1064,8 +1064,8 @@ faults.
        refreshes, and a pulse outlasted its bound (``a_accept_hold_bound``
        at 154 cycles against 152, and 184 against 182 at the largest set).
      - medium
-     - The report also ends when a REFAB of the reported rank is decided at
-       the limit class. The bound's close term counts ``rcd`` like the
+     - Once the channel holds no audio, the report also ends when a REFAB
+       of the reported rank is decided at the limit class. The bound's close term counts ``rcd`` like the
        limit lead.
      - ``top_limit_pulse_small``, ``top_lead_stream_168_*``,
        ``top_esc_rfcab_step_*``

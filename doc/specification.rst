@@ -957,9 +957,10 @@ traffic still runs. The payment waits for audio, and at 40 MHz the audio
 stream can keep one bank busy for good. A channel therefore reports when its
 payment refresh has waited two cycles on a bank (or, for a REFAB, a rank)
 that the real-time port marks in ``o_audio_banks``, and keeps the report
-until a payment refresh at ``MPRI_DRAIN``, or a REFAB of the reported rank
-at ``MPRI_LIMIT``, is decided. A limit-class REFPB that overtakes it does
-not end the report. While any channel reports, the real-time
+until a payment refresh at ``MPRI_DRAIN`` is decided, or, once the channel
+holds no audio, a REFAB of the reported rank at ``MPRI_LIMIT``. A
+limit-class refresh that overtakes it while held audio is still to issue
+does not end the report. While any channel reports, the real-time
 port stops accepting addresses (``o_hold_accept``). The audio that the port
 already holds reaches the queue and issues, the refresh is decided on the
 freed bank, and the port accepts again two cycles later. Each such pulse

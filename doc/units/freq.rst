@@ -148,14 +148,15 @@ A channel reports ``i_pay_blocked`` once its payment refresh request has
 named, for two cycles in a row, a bank (or for a REFAB a rank) that the
 real-time port marks in ``o_audio_banks``. A match of one cycle is ignored,
 because the refresh unit moves a drain REFPB to a free bank of its round in
-the next cycle. The report stays set until a refresh at ``MPRI_DRAIN``, or
-a REFAB of the reported rank at the limit class, is decided, the request is
-withdrawn or falls below ``MPRI_DRAIN``, or the payment ends. A limit-class
-REFPB that overtakes the blocked refresh does not end it, because near the
-limit at 40 MHz a unit falls due faster than the held audio drains, and a
-report that ended on each such REFPB would leave the payment without
-progress. A REFAB raised to the limit class pays what the blocked one
-would. ``o_hold_accept`` is set in the
+the next cycle. The report stays set until a refresh at ``MPRI_DRAIN`` is
+decided, or a REFAB of the reported rank at the limit class once the
+channel holds no audio, the request is withdrawn or falls below
+``MPRI_DRAIN``, or the payment ends. A limit-class refresh that overtakes
+the blocked refresh while held audio is still to issue does not end it,
+because near the limit at 40 MHz a unit falls due faster than the held
+audio drains, and a report that ended on each such refresh would let new
+audio in and leave the payment without progress. Once the held audio has
+issued, a REFAB raised to the limit class pays what the blocked one would. ``o_hold_accept`` is set in the
 cycle after any channel reports, in ``PAY`` and in ``DRAIN``, and the
 real-time port accepts no address while it is set. A pulse is a run of
 cycles in which the port is held and admitted, which in ``PAY`` is the
