@@ -2587,41 +2587,6 @@ module tb_refresh
     report("per-bank without pace");
   endtask
 
-  // A switch requested while a rank's refresh is at the limit class keeps
-  // that class until the debt is at or below the payment level, and then
-  // pays at the drain class like any other payment
-  task automatic phase_limit_hold(int code_value);
-    logic [MAX_RANKS-1:0][NUM_BANKS-1:0] all;
-    int waited;
-    all = '1;
-    set_queued('0);
-    take_code(code_value);
-    $display("phase limit hold in a switch: lead %0d sixteenths, payment level %0d at shift %0d",
-             mode_lead(all_bank_at(shift[0])), switch_level(shift[0]), shift[0]);
-
-    // Raise the switch while a limit-class refresh is presented and held
-    set_queued(all);
-    held_limit_taken = 0;
-    drain_after_hold = 0;
-    switch_at_limit();
-
-    // Pay down with every bank still busy
-    wait_switch_ready(waited);
-    if (!switch_ready) fail("switch never ready");
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      $display("switch ready after %0d cycles with rank %0d at debt %0d", waited, r, debt[r]);
-    end
-    run_cycles(3000);
-    pay_switch <= 1'b0;
-    $display("%0d limit-class refreshes held for the switch, %0d drain payments after the hold ended",
-             held_limit_taken, drain_after_hold);
-    if (held_limit_taken == 0) fail("no refresh decided at the limit class held for the switch");
-    if (drain_after_hold == 0) fail("no drain payment after the hold ended");
-    set_queued('0);
-    run_cycles(2000);
-    report("limit hold in a switch");
-  endtask
-
   // Refresh off: a self-refresh exit owes no round, and nothing is requested
   task automatic phase_refresh_off();
     refresh_cfg_t saved;
@@ -2892,28 +2857,6 @@ module tb_refresh
       reset_dut(value);
       model_on = 1'b1;
       phase_no_pace();
-      model_on = 1'b0;
-    end
-
-    // A switch raised while refresh is at the limit class
-    if ($test$plusargs("limit_hold")) begin
-      int code_value;
-      limits.delete();
-      code_value = 3;
-      void'($value$plusargs("code=%d", code_value));
-      value = REFRESH_CFG_DEFAULT;
-      value.per_bank = !$test$plusargs("all_bank");
-      value.postpone_limit = LIMIT_W'(32);
-      value.pullin_limit = LIMIT_W'(32);
-      value.refi_unit = 16'd192;
-      value.temp_interval = 24'd2000;
-      value.zq_interval = 28'd6000;
-      value.escalate_wait = 16'd400;
-      $display("refresh unit test: %0d ranks, %s, limit class held in a switch", NUM_RANKS,
-               value.per_bank ? "per-bank" : "all-bank");
-      reset_dut(value);
-      model_on = 1'b1;
-      phase_limit_hold(code_value);
       model_on = 1'b0;
     end
 

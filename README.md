@@ -124,9 +124,9 @@ The layout flow, its constraints and its results are described in `doc/implement
 Release 1.0 is not named yet. Every feature of the requirements is built
 and tested at the top level (the test plan maps each requirement to its
 tests), and every target is met or listed below as a miss with its figure.
-This revision fixes the faults of design review A26 to A32, among them a
-channel stopped by a refresh miss and a switch held in its payment by a
-steady audio stream, and the routed netlists of both builds are proved
+This revision fixes the faults of design review A26 to A37, among them a
+switch held in its payment, its drain or its self-refresh entry at the
+largest tRFCab or tXSR, and the routed netlists of both builds are proved
 equal to their RTL. These still stand in the way of a release:
 
 - `top_soak_sr_large`: in self-refresh rounds at 40 MHz with a pull-in limit
@@ -148,14 +148,12 @@ equal to their RTL. These still stand in the way of a release:
   there, and nothing bounds the number of returns (by reasoning;
   `freq_drain_stream` saw about seven returns per switch, and every switch
   ended).
-- Switch hangs at legal settings outside the nominal sets, each a known
-  failure below: a REFAB step of eight units or more where the refresh
-  unit's pace compare still sees the rank keep pace (`top_esc_rfcab_edge_*`),
-  a large build held in its payment with every debt below the threshold at
-  the largest rfcab (`top_esc_rfcab_edge_large`, `top_esc_rfcab_step_large`),
-  and self-refresh entry at 4x held by audio waiting at the port where tXSR
-  or rfcab is at its largest (`top_sw_sr_exit_lead_4x_*`,
-  `top_esc_rfcab_most_large`).
+- With a payment step of eight units or more while `rfcab` stays below eight
+  units (no refresh miss), a switch under a steady audio stream ends only
+  after its held audio and then at most `ceil(U / m)` back-to-back REFABs
+  with `m = 8 - rfcab / unit`, which is 0.15 units with REFI_UNIT 160 and
+  rfcab of 511 tCK at 40 MHz, so such switches take milliseconds
+  (`top_limit_edge_*` allow 20 ms).
 - MR4 polls and ZQ steps never become late under unbroken audio while
   windows come closer than 1,024 ticks apart (`top_maint_poll_late_ctrlupd_*`).
 - Beside a rank that pays its limit class with REFAB because per-bank
