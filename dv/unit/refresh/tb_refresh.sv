@@ -1085,7 +1085,7 @@ module tb_refresh
           && !(built_pay_switch
                && switch_short(built_debt[rank], built_acc[rank], built_shift[rank],
                             built_rate[rank])
-               && can_pay(built_debt[rank], built_pullin, built_shift[rank]))
+               && built_debt[rank] - command_pay(req) >= 1 - built_pullin)
           && built_debt[rank] - command_pay(req) < 8 - built_pullin) begin
         fail($sformatf("%s rank %0d at class %s pulled in at debt %0d, pull-in limit %0d",
                        req.cmd.name(), rank, req.prio.name(), built_debt[rank], built_pullin));

@@ -168,8 +168,6 @@ Tests marked as known failures are listed in the first lines.
 
 Known failures:
 
-- `refresh_limit_hold`, `refresh_limit_hold_all_bank`, `refresh_limit_hold_4x`, `refresh_limit_hold_one_rank`, and the switch phase of `refresh_one_rank`, `refresh_two_ranks`, `refresh_two_ranks_320`, `refresh_fast_ticks` and `refresh_long_lead`, which raises the switch under a limit-class refresh: in a switch payment the refresh unit drops a rank from the limit class after one limit-class refresh, where the specification (Refresh mode and pace) keeps the rank at `MPRI_LIMIT` until its debt is at or below the payment level. In `refresh_limit_hold` rank 1's REFPB at the limit class (debt 31, lead 1.7 units) is decided three cycles after `i_pay_switch` rises, and the next refreshes of the channel are REFABs at `MPRI_DRAIN` at debts of 30 and below.
-- `refresh_no_pace` and `refresh_no_pace_one_rank`: in the cycle after a payment REFAB takes a per-bank rank without per-bank pace from 5 to -3 with a pull-in limit of 8, the refresh unit presents a REFPB at `MPRI_DRAIN` for the blackout, although the rank no longer has room for a REFAB and so cannot gain. The payment floor of the view after a payment is taken from the debt before it. Switch readiness follows the floor one cycle later.
 - `top_audio_window_late_refab_small` and `_large`: a late PHY window payment by REFAB (large build at 2x and above, small build at 4x, reset timing set) issues the REFABs of the audio rank back to back, so audio reads wait up to about three tRFCab, 360 cycles (small) and 337 cycles (large) against 150. The grants stay within their bound (612 of 902 cycles, and 622 of 1,278 and 1,936).
 - `top_soak_sr_large`: see Release. In the rounds at 40 MHz the device model sees rank 1 of channel 0 two per-bank refreshes ahead, over its pull-in limit of 1.
 - `top_esc_return_small` (in the simulator only; the coverage simulator's stream passes) and `_large`: in the 25th switch of each run, a switch from 40 MHz through self-refresh under the audio stream with the reset set in every slot, the refresh unit decides REFABs of rank 0 at the limit class 19 cycles and more after the request, while the audio guard counts them 5.1 us (small) and 8.8 to 15.4 us (large) before the rank's limit, against leads of 2.7 and 5.1 us, with audio waiting on the rank. The escalation, hold and return checks of the tests pass (one and two returns after the escalation). Not traced; the self-refresh entry's wait on a rank near its limit (`top_sw_sr_exit_lead_4x_*`) is a suspect.
