@@ -170,18 +170,9 @@ Known failures:
 
 - `top_audio_window_late_refab_small` and `_large`: a late PHY window payment by REFAB (large build at 2x and above, small build at 4x, reset timing set) issues the REFABs of the audio rank back to back, so audio reads wait up to about three tRFCab, 360 cycles (small) and 337 cycles (large) against 150. The grants stay within their bound (612 of 902 cycles, and 622 of 1,278 and 1,936).
 - `top_soak_sr_large`: see Release. In the rounds at 40 MHz the device model sees rank 1 of channel 0 two per-bank refreshes ahead, over its pull-in limit of 1.
-- `top_esc_return_small` (in the simulator only; the coverage simulator's stream passes) and `_large`: in the 25th switch of each run, a switch from 40 MHz through self-refresh under the audio stream with the reset set in every slot, the refresh unit decides REFABs of rank 0 at the limit class 19 cycles and more after the request, while the audio guard counts them 5.1 us (small) and 8.8 to 15.4 us (large) before the rank's limit, against leads of 2.7 and 5.1 us, with audio waiting on the rank. The escalation, hold and return checks of the tests pass (one and two returns after the escalation). Not traced; the self-refresh entry's wait on a rank near its limit (`top_sw_sr_exit_lead_4x_*`) is a suspect.
-- `top_esc_rfcab_edge_small` and `_large`: REFI_UNIT 160 with rfcab at 511 tCK at 40 MHz keeps pace by the refresh unit's compare (1,278 against 1,280 sixteenths of a tick, no REF_MISS), but a payment step is 8.24 units, so the escalated payment never gains. The switch stays in STEP 1 for 384 us under the stream and 400 us more after it stops, the debt of the small build moving between 17 and 23 against a threshold of 8. In the large build every rank's debt stays at or below 1 in that time.
-- `top_esc_rfcab_step_small` and `_large`: with REFI_UNIT 168 (a step of 7.85 units) every escalated payment step ends within its bound of 537 us after the held audio, but the held audio alone took up to 500 us, and a switch had not ended after 920 us of the stream (four returns to an escalated payment in the small build). In the small build the switch unit's hold assertion fires in an escalated payment (port 0 held 275 cycles after its audio, over 152), and in the large build the switch stays in STEP 1 with every rank's debt at or below -23.
-- `top_esc_rfcab_most_large`: with rfcab at 511 tCK at 40 MHz and the reset REFI_UNIT, a switch through self-refresh ended its escalated payment but then stayed in STEP 4 (self-refresh entry) for the last 280 us of its 457 us under the stream and 400 us more after it stopped, with the debt of channel 0 rank 0 between 11 and 18.
-- `top_limit_largest_small` and `_large`: with every field of point 3 at its largest and light traffic on every port, a switch to point 0 stays past its bound of 540 us, in the drain (small build) or the payment (large build), and has not ended 400 us after the traffic stops. Between REFABs the queue opens rows in the first legal cycle after tRFCab, the rank is closed at tRAS with no column command, and the debt stays at 4 to 11 in the drain (threshold 8) and at 12 to 22 in the payment.
-- `top_limit_edge_small` and `_large`: with REFI_UNIT 160 and rfcab at 511 tCK at 40 MHz (a payment step of 8.24 units, no REF_MISS), the switch under the stream has not ended after 20 ms and 400 us more without traffic, in the payment with the debt between 17 and 23 (small build) or in the drain with every debt between 1 and 18 (large build).
-- `top_limit_pulse_small`: with REFI_UNIT 168 the switches from point 3 to point 2 under the stream end (275 to 573 us) and the switch unit's hold assertion stays quiet, but with every field of point 3 at its largest and light traffic on both ports the payment has not ended after 1,003 us and 400 us more without traffic. Runs of REFABs that gain half a unit each alternate with two ACTs and a PREA at tRAS, with the debt between 17 and 27, and the four accepted bursts never complete. The audio guard also flags a drain-class REFAB decided on the rank of audio held at the port while the switch holds the queues, which the specification now allows and the guard does not yet know.
-- `top_sw_sr_exit_lead_4x_small` and `_large`: with the nominal sets but tXSR of point 3 at its largest value (511 tCK), a rank at 4x and 12 audio reads waiting at the real-time port, a switch from 40 MHz stays in STEP 4 (self-refresh entry) for the whole 100 us. Entry waits while a rank is within its limit lead plus tXSR of its limit, and the refreshes that would pay this down are requested below the drain class, so audio waiting at the port withdraws them; the 4x payment target of 19 units inside the limit does not cover tXSR at that value. In the large build the device model also sees rank 1 owe 33 refreshes against the limit of 32 from 61 us on, before that switch (not traced).
-- `top_lead_stream_160_small` and `_large`: with REFI_UNIT 160 and rfcab of 511 tCK at 40 MHz the rank keeps pace by the refresh unit's compare (no REF_MISS), but a payment step is 8.24 units by the switch-time table, so a payment above the threshold never gains. The first switch from 40 MHz under the stream stays in STEP 1 for 5,000 us and 400 us more after the stream stops, with the streamed rank's debt between 16 and 24 (small) and the debts of channel 0 between 7 and 16 (large).
-- `top_lead_stream_168_large`: with REFI_UNIT 168 (a step of 7.85 units) and rfcab of 511 tCK at 40 MHz, the switch from 40 MHz to point 0 under the stream stays in STEP 1 for 5,000 us and 400 us more after the stream stops, the debts of channel 0 between 8 and 21 against a threshold of 8, with 11 to 13 REFABs of each rank per 40 us, which only keeps pace.
-- `top_lead_sr_4x_small`: at 4x with tXSR of 511 tCK at point 3 (3.19 us, 26 units), a switch into point 3 under the stream enters self-refresh at point 2 with a debt of 7 by the device model, and the debt passes the limit of 32 in the tXSR after the exit (34 owed before the first refresh after the release). The entry leaves no room for the tXSR of the target point.
-- `top_lead_sr_4x_small` and `_large`: every switch ends (at most 109 us under the stream), but the audio guard flags refreshes of every class decided in the self-refresh entry step beside audio that the real-time port accepted just before the drain and that issues after the release. The queue hold lets maintenance pass audio held at the port, which the guard does not follow.
+- `top_esc_return_small` in the simulator only (the large run and the coverage simulator's stream pass): in the 25th switch, from 40 MHz through self-refresh under the audio stream with the reset set in every slot, the audio guard counts REFABs of rank 0 that the refresh unit decides at the limit class 5.1 us before the rank's limit, against a lead of 2.7 us, with audio waiting on the rank. Not traced.
+- `top_esc_rfcab_edge_small` and `_large`: with REFI_UNIT 160 and rfcab of 511 tCK at 40 MHz a payment step is 8.24 units, and the test gives each switch 467 us under the stream and 400 us after it stops, bounds taken from the escalation term for a step shorter than eight units. The specification gives such a payment `ceil(U / m)` back-to-back REFABs after the held audio, with `m` of 0.15 units (about 340 us for 16 units), which these bounds do not cover; `top_limit_edge_*` and `top_lead_stream_160_*` run the same setting with a 20 ms or 5 ms limit and pass.
+- `top_sw_sr_exit_lead_4x_large`: every switch now ends, but from 61 us on, before the switch from 40 MHz, the device model sees rank 1 of channel 0 owe 33 refreshes against the limit of 32 (not traced).
 - `top_maint_poll_late_ctrlupd_small` and `_large`: with controller updates forced every 100 ticks (a legal CTRLUPD_INTERVAL) and unbroken audio on a rank, no MR4 poll is sent 4,112 ticks after it fell due. A poll below the limit class gives way to audio and becomes late only after 1,024 open ticks, and each window hold closes it and restarts that count, so updates spaced closer than 1,024 ticks keep it from ever becoming late. ZQ steps share the late window and are exposed the same way (not tested).
 - The kept seed `top_ref_reset_switch_refresh_limit_small`: after reference resets held through switches, no device limit is passed, but the audio guard flags four limit-class REFPBs decided up to 56 ns before its lead, because the fallback count runs ahead by its stated rate during a fault and keeps the gain, which the guard does not allow.
 - `top_maint_ctrlupd_audio_late_small` in the coverage simulator only: it held an audio read 165 cycles during the late payment of a forced controller update (129 cycles in the simulator); see the audio budget line below.
@@ -190,12 +181,14 @@ Known failures:
 
 Refresh, switch and PHY windows:
 
+- The audio guard lets any command decided while a switch holds the queues (SWITCH_STATUS.STEP 3 to 9) pass beside audio held at the real-time port, which the specification allows, and it only counts, rather than fails on, a payment report that stays set while a limit-class refresh is presented, because the report now ends on such a REFAB only once the channel's audio has issued.
+- Test bug M275 (the REFAB of a switch's self-refresh round for a rank whose per-bank refresh keeps pace) is waived, the second waiver: no test bounds the entry wait that it shortens.
 - The specification's switch bound is 9.2 us (9.3 us at 4x) without port holds, for every legal `SWITCH_THRESHOLD`, but each hold of the real-time port for a blocked payment can add the time that the audio it holds takes to issue, which has no bound inside a switch, and then up to 120 cycles with the reset set (1.5 us at 80 MHz), so the bound shows the audio FIFO's 10 us only while the holds add at most 0.8 us into 40 MHz and 0.7 us from 40 MHz. A return from the precharge to the payment is not counted (see Release). Worst seen 7.5 us (`top_maint_switch_debt_40_large`), no underrun in any test.
 - A hold of the real-time port in a switch payment has no bound in cycles of its own, because it lasts until the audio that the port already holds has issued. Audio bursts larger than the queue reserve and an all-bank refresh at its limit ahead of that audio make it long (258 cycles in `top_switch_bursts_audio_hold_small`, 246 in `top_switch_bursts_large`), and an audio master that holds RREADY low or sends write data late keeps it for as long as it does so. The switch unit asserts only the part after that audio, 120 cycles with the reset set.
 - In all-bank mode `SWITCH_THRESHOLD + PULLIN_LIMIT` must be 8 or more, a programming rule that the hardware does not check. Below it, a rank above the threshold but short of a whole REFAB makes no request until its debt grows, up to seven units (3.4 us at 1x); `top_sw_accept_cycle_*` shows this as 252 cycles from request to REFAB at 320 MHz. The all-bank margin of the blackout rule (`postpone_limit + pullin_limit`, plus 7 in all-bank mode) was found by reading and has no test.
 - A refresh presented in the first cycle after a REF_LIMITS write that lowers `PULLIN_LIMIT` was built under the old limit and can still be decided in that cycle, so that one decision can take the credit up to the old limit. Withdrawing it in that cycle would put the limit compare on the scheduler's decision path (`refresh_limit_write_held` covers the withdrawal from the next cycle).
 - A hold of the real-time port that starts once admission has stopped for the drain lasts until the drain ends, which has no bound in cycles: such holds reached 458 cycles in `top_fault_pay_hold_audio32_small` and 440 in `top_fault_pay_hold_large`, and the port-level check of those tests does not judge them. Its check of payment holds is also lenient, because the ports do not show which channel pays, so audio and best-effort column commands of either channel can move its reference point later.
-- The switch figures hold only for timing sets that give each constraint at most its nominal nanoseconds (interface specification). With the reset set left in every point's slot (eight times the nominal nanoseconds at 40 MHz) and a steady audio stream, a switch from 40 MHz escalates its payment and took up to 197.1 us from request to release (`top_fault_pay_stream_*` and their kept seeds), far over the audio FIFO's 10 us: 83.3 us to the best-effort hold, 83.3 us more to the real-time port's hold, the audio that the port holds then (no bound in cycles, up to 42 us seen) and the payment steps after it. The 40 us margin of those tests over both waits therefore covers the held audio only as far as seen, and no seed sweep was run with the real-time port's hold at its present point. With one burst open instead of six no switch reached the escalation (56.0 us at most).
+- The switch figures hold only for timing sets that give each constraint at most its nominal nanoseconds (interface specification). With the reset set left in every point's slot (eight times the nominal nanoseconds at 40 MHz) and a steady audio stream, a switch from 40 MHz escalates its payment and took up to 202.4 us from request to release over seeds 861 to 864 and 870 to 873 (`top_fault_pay_stream_*` and their kept seeds, bound 206.7 us), far over the audio FIFO's 10 us: 83.3 us to the best-effort hold, 83.3 us more to the real-time port's hold, the audio that the port holds then (no bound in cycles, up to 42 us seen) and the payment steps after it. The 40 us margin of those tests over both waits therefore covers the held audio only as far as seen, and no seed sweep was run with the real-time port's hold at its present point. With one burst open instead of six no switch reached the escalation (56.0 us at most).
 - A PHY update or controller update window granted just before a switch request counts controller cycles of the point being left, so if no queued command follows it, the rest of it adds up to `UPDATE_MAX + 1` cycles to the blackout, 0.53 us at 40 MHz with the reset value (by reasoning, no test). The switch unit's budget leaves 0.35 us for a PHY master window and MRW waits, of which the reset PHY_MASTER.MAX takes up to 0.33 us, and the switch from 80 MHz to 40 MHz through self-refresh with such a window measured 3.9 us.
 - Each REFAB of a switch payment that audio blocks holds the real-time port once (about 0.7 us at 40 MHz), because the other rank's drain-class REFAB ends the channel's blocked report.
 - The grant bound of a late PHY window paid by REFAB needs the ranks' REFAB spacing below eight units, a programming rule that the hardware does not check.
