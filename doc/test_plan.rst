@@ -1389,18 +1389,6 @@ and none while the entry is held, and the round after SRX must be paid by
 REFAB once the debt leaves room. Both fail on an RTL that counts such a rank
 as able to pay at one unit of room.
 
-``refresh_limit_hold`` (two ranks, per-bank, 1x), ``refresh_limit_hold_all_bank``,
-``refresh_limit_hold_4x`` and ``refresh_limit_hold_one_rank`` queue every
-bank until a limit-class refresh is presented, hold the scheduler model for
-three cycles and raise ``i_pay_switch`` under it. With every bank still
-queued the payment runs until the switch is ready and 3,000 cycles beyond.
-The tests check that the refreshes of the held rank stay at
-``MPRI_LIMIT`` until the debt is at or below ``switch_threshold`` (13,
-``postpone_limit - 19``, at 4x), that at least one refresh is decided at the
-limit class only because of the hold, and that a drain payment follows once
-the hold has ended. All four fail on an RTL that drops the class to
-``MPRI_DRAIN`` after the first limit-class refresh of the payment.
-
 A unit testbench drives ``bsl_init`` with stand-ins for the switch unit, the
 power units, the scheduler with queue traffic and refresh, and the PHY
 (``dv/unit/init``, ``dv/lists/unit_init.list``). The expected order, waits
@@ -2330,8 +2318,9 @@ with REFI_UNIT 160 and switches to random other points. ``top_limit_pulse``
 (small build) runs the stream with REFI_UNIT 168, and then the largest set
 with the light traffic, switching between points 3 and 2. Each switch must
 end within REF_ESCALATE, 2,048 ticks, the escalated steps and 300 us more.
-Where a step is not shorter than eight units, the specification gives no
-bound and 20 ms is used instead. The time of every switch is printed. The
+Where a step is not shorter than eight units, the test allows 20 ms, well
+above the ``ceil(U / m)`` back-to-back REFABs that the specification gives
+after the held audio. The time of every switch is printed. The
 escalation rules above apply, every burst must complete with correct data,
 and the switch unit's hold assertion must not fire. A switch that does not
 end is handled as in the stream tests.
