@@ -152,17 +152,10 @@ tick, and then the response time, after the channel's last controller
 update request (or after power-up). That is the earliest that a forced
 update can be late, so the guard may pass a refresh up to one tick early.
 
-While a switch pays, a rank whose refresh has reached the limit class keeps
-it there until its debt is at or below the payment level (specification,
-Refresh mode and pace). The guard notes a rank once the refresh unit
-presents a limit-class REFPB or REFAB of it within the lead, or the late
-lead where that was in force at the raise, while ``i_pay_switch`` is set,
-and passes the limit-class refreshes of that rank until the payment ends.
-The guard does not follow the payment level, which the refresh unit
-testbench checks. While the switch holds the queues, from the precharge
+While the switch holds the queues, from the precharge
 step until the MRW table (SWITCH_STATUS.STEP 3 to 9), audio can only wait
 at the real-time port, which blocks no maintenance command, so the guard
-passes every command decided then. It counts both kinds in its report.
+passes every command decided then, and counts them in its report.
 
 The guard also follows each channel's payment report to the switch unit
 (``o_pay_blocked`` of the channel, through a probe). Because a refresh at
