@@ -158,13 +158,13 @@ at the real-time port, which blocks no maintenance command, so the guard
 passes every command decided then, and counts them in its report.
 
 The guard also follows each channel's payment report to the switch unit
-(``o_pay_blocked`` of the channel, through a probe). Because a refresh at
-the limit class passes audio, the report should be low within two cycles
-once the refresh unit presents a REFPB or REFAB at ``MPRI_LIMIT`` or above,
-and it should not stay set for more than two cycles while the switch holds
-the queues (SWITCH_STATUS.STEP 3 to 9). The guard prints each report that
-does not and counts them in its report, but does not fail the test, because
-the switch unit asserts the bound of every pulse (``a_accept_hold_bound``).
+(``o_pay_blocked`` of the channel, through a probe). It prints and counts
+each report that stays set more than two cycles after the refresh unit
+presents a REFPB or REFAB at ``MPRI_LIMIT`` or above, or while the switch
+holds the queues (SWITCH_STATUS.STEP 3 to 9), but does not fail the test.
+The report ends on a limit-class REFAB of its rank only once the channel's
+audio has issued, so such reports are expected, and the switch unit asserts
+the bound of every pulse (``a_accept_hold_bound``).
 
 The guard follows the late MR4 polls and ZQ steps of every channel as the
 refresh unit counts them (specification, Late maintenance). It counts the
