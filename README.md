@@ -169,13 +169,14 @@ Tests marked as known failures are listed in the first lines.
 Known failures:
 
 - `top_audio_window_late_refab_small` and `_large`: a late PHY window payment by REFAB (large build at 2x and above, small build at 4x, reset timing set) issues the REFABs of the audio rank back to back, so audio reads wait up to about three tRFCab, 360 cycles (small) and 337 cycles (large) against 150. The grants stay within their bound (612 of 902 cycles, and 622 of 1,278 and 1,936).
+- `refresh_two_ranks` in the coverage simulator only: in its stream the self-refresh entry hold at 4x lasts 51 cycles with 12 refreshes, and in two acknowledge cycles a unit falls due, so the refresh unit makes no request in the cycle after each of those two refreshes. The testbench allows one such cycle per hold. The simulator's stream passes.
+- `refresh_no_pace` in the coverage simulator only: a switch payment for the blackout is presented as a REFPB where the pull-in limit leaves no room for a REFAB, which the refresh unit page allows (down to one unit inside the pull-in limit) and the testbench's count of REFPB payments does not. The simulator's stream passes.
 - `top_soak_sr_large`: see Release. In the rounds at 40 MHz the device model sees rank 1 of channel 0 two per-bank refreshes ahead, over its pull-in limit of 1.
 - `top_esc_return_small` in the simulator only (the large run and the coverage simulator's stream pass): in the 25th switch, from 40 MHz through self-refresh under the audio stream with the reset set in every slot, the audio guard counts REFABs of rank 0 that the refresh unit decides at the limit class 5.1 us before the rank's limit, against a lead of 2.7 us, with audio waiting on the rank. Not traced.
 - `top_esc_rfcab_edge_small` and `_large`: with REFI_UNIT 160 and rfcab of 511 tCK at 40 MHz a payment step is 8.24 units, and the test gives each switch 467 us under the stream and 400 us after it stops, bounds taken from the escalation term for a step shorter than eight units. The specification gives such a payment `ceil(U / m)` back-to-back REFABs after the held audio, with `m` of 0.15 units (about 340 us for 16 units), which these bounds do not cover; `top_limit_edge_*` and `top_lead_stream_160_*` run the same setting with a 20 ms or 5 ms limit and pass.
 - `top_sw_sr_exit_lead_4x_large`: every switch now ends, but from 61 us on, before the switch from 40 MHz, the device model sees rank 1 of channel 0 owe 33 refreshes against the limit of 32 (not traced).
 - `top_maint_poll_late_ctrlupd_small` and `_large`: with controller updates forced every 100 ticks (a legal CTRLUPD_INTERVAL) and unbroken audio on a rank, no MR4 poll is sent 4,112 ticks after it fell due. A poll below the limit class gives way to audio and becomes late only after 1,024 open ticks, and each window hold closes it and restarts that count, so updates spaced closer than 1,024 ticks keep it from ever becoming late. ZQ steps share the late window and are exposed the same way (not tested).
 - The kept seed `top_ref_reset_switch_refresh_limit_small`: after reference resets held through switches, no device limit is passed, but the audio guard flags four limit-class REFPBs decided up to 56 ns before its lead, because the fallback count runs ahead by its stated rate during a fault and keeps the gain, which the guard does not allow.
-- `top_maint_ctrlupd_audio_late_small` in the coverage simulator only: it held an audio read 165 cycles during the late payment of a forced controller update (129 cycles in the simulator); see the audio budget line below.
 - The kept seed `top_ref_reset_switch_audio_hold_large` in the coverage simulator only: after reference resets the audio guard flags a limit-class REFPB decided 5 ns before its lead, for the same reason as `top_ref_reset_switch_refresh_limit_small`.
 - The kept seed `top_ref_reset_switch_refresh_limit_small` is marked as failing in the simulator only, because the coverage simulator runs another stream from the same seed.
 
@@ -192,7 +193,7 @@ Refresh, switch and PHY windows:
 - A PHY update or controller update window granted just before a switch request counts controller cycles of the point being left, so if no queued command follows it, the rest of it adds up to `UPDATE_MAX + 1` cycles to the blackout, 0.53 us at 40 MHz with the reset value (by reasoning, no test). The switch unit's budget leaves 0.35 us for a PHY master window and MRW waits, of which the reset PHY_MASTER.MAX takes up to 0.33 us, and the switch from 80 MHz to 40 MHz through self-refresh with such a window measured 3.9 us.
 - Each REFAB of a switch payment that audio blocks holds the real-time port once (about 0.7 us at 40 MHz), because the other rank's drain-class REFAB ends the channel's blocked report.
 - The grant bound of a late PHY window paid by REFAB needs the ranks' REFAB spacing below eight units, a programming rule that the hardware does not check.
-- The audio budget with one update window stays within 150 cycles only while the drain and `UPDATE_MAX` add up to at most 35 cycles, and the reset values allow 27 and 20: `top_audio_window_320_small` measured 144 cycles in the coverage simulator with 12 audio reads outstanding, and `top_maint_ctrlupd_audio_late_small` 165 cycles there.
+- The audio budget with one update window stays within 150 cycles only while the drain and `UPDATE_MAX` add up to at most 35 cycles, and the reset values allow 27 and 20: `top_audio_window_320_small` measured 144 cycles in the coverage simulator with 12 audio reads outstanding, and `top_maint_ctrlupd_audio_late_small` 165 cycles there in an earlier revision (it now passes there).
 - A controller update starts only 150 cycles after the last window's hold, so a forced one can be granted up to 150 cycles later, and a PHY that raises a request within 151 cycles of every window's end keeps it out. The PHY must itself leave 150 cycles after a controller update before its next request, or an audio read can wait through both windows; the testbench's PHY model does not keep that spacing (`top_maint_update_windows_small` saw a PHY update 5 cycles after a controller update, with audio at 91 cycles).
 - A late MR4 poll or ZQ step (one that audio has kept back for `escalate_wait` plus 2,048 open ticks) passes audio, and the 150-cycle audio bound does not cover a read that it passes: up to 203 cycles for a poll, 174 for a ZQ start and 184 for a ZQ latch by reasoning (specification, Late maintenance). `top_maint_poll_late_audio_small` measured 119 cycles for reads outstanding at a late poll; no test measures a late ZQ step passing audio.
 - During the 1,024 ticks before a late item, limit-class refresh starts at the late lead (1.6 times the limit lead at 320 MHz), so more refreshes pass audio. The audio guard follows the late window item by item and accepts this only for a limit-class refresh raised while the window is held. It is looser than the refresh unit by one tick and two cycles before its own hand-out and two cycles after the release, by counting initialization up to eight cycles early, and by keeping an item open while its readout is awaited. It follows polling and ZQ calibration as enabled only in the late tests, which tell it.
