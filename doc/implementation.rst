@@ -192,7 +192,7 @@ Results
 -------
 
 Every figure below comes from one whole run of ``make pnr`` with both
-blocks, on a shared 8-core machine with four threads, on revision 81ab46e,
+blocks, on a shared 8-core machine with four threads, on revision a809d11,
 whose RTL and constraints are those of the delivered revision. Cells include
 the clock tree and the hold buffers and leave out fillers and taps. The area
 is that of the cells and macros. Flow time runs from synthesis to the report
@@ -205,43 +205,50 @@ check, and leaves out the equivalence check.
      - small build, whole
      - large build, whole
    * - cells
-     - 172,727 (15 macros)
-     - 431,056 (38 macros)
+     - 177,952 (15 macros)
+     - 441,004 (38 macros)
    * - area
-     - 25,535 um2
-     - 62,272 um2
+     - 26,065 um2
+     - 63,657 um2
    * - setup slack at WC
-     - 336.8 ps
-     - 234.7 ps
+     - 186.5 ps
+     - 312.1 ps
    * - hold slack at WC
-     - 27.7 ps
-     - 8.1 ps
+     - 31.8 ps
+     - 9.9 ps
    * - setup slack at BC
-     - 943.4 ps
-     - 879.4 ps
+     - 1014.6 ps
+     - 864.3 ps
    * - hold slack at BC
-     - 4.9 ps
-     - 4.7 ps
+     - 5.7 ps
+     - 2.4 ps
    * - unrouted signal nets
-     - 0 of 175,471
-     - 0 of 437,714
+     - 0 of 181,079
+     - 0 of 448,895
    * - router DRC violations
      - 0
      - 0
    * - routed netlist equal to the RTL
-     - proved (about 4 minutes)
-     - proved (about 10 minutes)
+     - proved (about 8 minutes)
+     - proved on the second run (about 34 minutes), see below
    * - synthesized netlist runs ``top_smoke_small``, control outputs known
        after reset
      - both pass
      - not run, small build only
    * - flow time
-     - 301 s
-     - 692 s
+     - 1,954 s
+     - 1,468 s
 
-Synthesis in ``make pnr`` gave 144,413 cells with 25,436 registers for the
-small build and 353,200 cells with 54,239 registers for the large one, and
-met the clock on its estimate after repair with 17 ps and 8 ps to spare. The
+Synthesis in ``make pnr`` gave 146,961 cells with 25,631 registers for the
+small build and 362,013 cells with 54,601 registers for the large one, and
+met the clock on its estimate after repair with 2 ps and 12 ps to spare.
+
+The machine also ran the whole test suite and a clean-clone CI run during
+that ``make pnr``, so its flow and equivalence times are longer than on an
+idle machine. The first equivalence check of the large build reached its
+3,600 s budget with no answer (exit 2, which fails). The same check, run
+again alone on the same routed netlist, proved it equal in about 34
+minutes. The
 flow needs at most 2.9 GB of memory for the small build and 6.9 GB for the
 large one, and the equivalence check 5.2 GB and 10.3 GB, as measured on
 revision 4f43648.

@@ -66,7 +66,7 @@ The figures are measured at 320 MHz with the reset-default timing set and
 per-bank refresh on, with the device models checking every constraint and
 refresh in real time. The test, test-bug and coverage figures are from the
 clean-clone CI run of revision 52cb429, the layout figures from `make pnr`
-on revision 81ab46e, which has the same RTL and constraints, and the
+on revision a809d11, which has the same RTL and constraints, and the
 figures before repair from `make synth` on revision 5d85b4d. Later commits
 change only documents.
 
@@ -86,13 +86,13 @@ change only documents.
 | test bugs caught | every one, at most two waived | 99 of 105 caught, 5 proved equivalent, 1 waived | | `make mutants` |
 | ordering models | every shipped configuration passes, every rejected rule fails | 3 pass, 7 fail as expected (run on revision d9d22d2; the models are unchanged since) | | `make model` |
 | line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.2% of lines, 98.2% of branches (97.7% of expressions, reported only) over both builds, all 217 cover points hit | | `make coverage` |
-| full-size synthesis, slow corner | no negative slack | 17 ps on the layout estimate (`make pnr`, 144,413 cells), 349 ps short before repair (`make synth` on revision 5d85b4d) | 8 ps on the layout estimate (`make pnr`, 353,200 cells), 594 ps short before repair (`make synth` on revision 5d85b4d) | `make pnr`, `make synth` |
-| setup slack after layout, WC | no negative slack | 336.8 ps | 234.7 ps | `make pnr` |
-| hold slack after layout, WC | no negative slack | 27.7 ps | 8.1 ps | `make pnr` |
-| setup slack after layout, BC | no negative slack | 943.4 ps | 879.4 ps | `make pnr` |
-| hold slack after layout, BC | no negative slack | 4.9 ps | 4.7 ps | `make pnr` |
+| full-size synthesis, slow corner | no negative slack | 2 ps on the layout estimate (`make pnr`, 146,961 cells), 349 ps short before repair (`make synth` on revision 5d85b4d) | 12 ps on the layout estimate (`make pnr`, 362,013 cells), 594 ps short before repair (`make synth` on revision 5d85b4d) | `make pnr`, `make synth` |
+| setup slack after layout, WC | no negative slack | 186.5 ps | 312.1 ps | `make pnr` |
+| hold slack after layout, WC | no negative slack | 31.8 ps | 9.9 ps | `make pnr` |
+| setup slack after layout, BC | no negative slack | 1014.6 ps | 864.3 ps | `make pnr` |
+| hold slack after layout, BC | no negative slack | 5.7 ps | 2.4 ps | `make pnr` |
 | unrouted nets and router DRC violations | none | none | none | `make pnr` |
-| cells after layout, with clock tree and hold buffers | | 172,727, 15 macros, 25,535 um2 | 431,056, 38 macros, 62,272 um2 | `make pnr` |
+| cells after layout, with clock tree and hold buffers | | 177,952, 15 macros, 26,065 um2 | 441,004, 38 macros, 63,657 um2 | `make pnr` |
 | routed netlist equal to the RTL | proved | proved | proved | `make pnr` |
 | synthesized netlist runs `top_smoke_small`, control outputs known after reset | both pass | both pass | not required | `make pnr`, `make netlist-sim` |
 
