@@ -247,7 +247,7 @@ The machine also ran the whole test suite and a clean-clone CI run during
 that ``make pnr``, so its flow and equivalence times are longer than on an
 idle machine. The first equivalence check of the large build reached its
 3,600 s budget with no answer (exit 2, which fails). The same check, run
-again alone on the same routed netlist, proved it equal in about 34
+again on the same routed netlist, proved it equal in about 34
 minutes. The
 flow needs at most 2.9 GB of memory for the small build and 6.9 GB for the
 large one, and the equivalence check 5.2 GB and 10.3 GB, as measured on
