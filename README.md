@@ -99,7 +99,9 @@ change only documents.
 The latency and blackout figures are the worst of the named tests. The
 blackout row leaves out `top_sw_blackout_4x_*`, which stretches the MRW waits
 toward 4 us to test refresh accounting. Each build was laid out whole in
-one `make pnr` run.
+one `make pnr` run, whose first equivalence check of the large build ran
+out of its time budget on a loaded machine; the same check run again proved
+it equal (`doc/implementation.rst`).
 
 ## Layout
 
