@@ -58,8 +58,10 @@ runtime files that every coverage build needs are compiled only by the
 first builds in a clone.
 
 The figures below are the times of each step in one clean-clone ``make
-ci`` on revision 52cb429, on an 8-core machine with no layout running. That
-run took 37 minutes in all, over the half-hour aim. The longest path is
+ci`` on revision f7753b5, on an 8-core machine with no layout running. That
+run took 79 minutes in all, far over the half-hour aim, and the steps that
+share the cores all took longer than in the run before (37 minutes), with a
+load average near 57 through the test and coverage steps. The longest path is
 the coverage simulator's builds of the top-level testbenches followed by
 their longest tests.
 
@@ -69,17 +71,17 @@ their longest tests.
    * - step
      - time in that run
    * - ``make lint``
-     - 47 s
+     - 65 s
    * - ``make elab``
-     - 2 s
+     - 5 s
    * - ``make formal``
-     - 220 s
+     - 678 s
    * - ``make mutants``
-     - 278 s
+     - 1,143 s
    * - ``make test``
-     - 1,245 s
+     - 3,508 s
    * - ``make coverage``
-     - 2,210 s
+     - 4,740 s
 
 The coverage run joins the generated files of each top-level testbench into
 as many groups as the build has jobs, so that the per-cycle code is

@@ -65,7 +65,7 @@ the CI shares, coverage rules and proofs are described in
 The figures are measured at 320 MHz with the reset-default timing set and
 per-bank refresh on, with the device models checking every constraint and
 refresh in real time. The test, test-bug and coverage figures are from the
-clean-clone CI run of revision 52cb429, the layout figures from `make pnr`
+clean-clone CI run of revision f7753b5, the layout figures from `make pnr`
 on revision a809d11, which has the same RTL and constraints, and the
 figures before repair from `make synth` on revision 5d85b4d. Later commits
 change only documents.
@@ -83,7 +83,7 @@ change only documents.
 | audio FIFO underruns over 100 random switches | none | none | none | `make test` (`top_sw_underrun_*`) |
 | constraint violations seen by the device model | zero | zero | zero | `make test` |
 | constraints met at exactly their minimum in a directed test | every one | every one | every one | `make test` (`top_min_spacing_4tck_*`, `top_max_spacing_*`, `top_maint_min_spacing_low_*`, `top_maint_min_spacing_high_*`, `top_feat_rpab_exact_*`) |
-| test bugs caught | every one, at most two waived | 99 of 105 caught, 5 proved equivalent, 1 waived | | `make mutants` |
+| test bugs caught | every one, at most two waived | 107 of 114 caught, 5 proved equivalent, 2 waived | | `make mutants` |
 | ordering models | every shipped configuration passes, every rejected rule fails | 3 pass, 7 fail as expected (run on revision d9d22d2; the models are unchanged since) | | `make model` |
 | line and branch coverage of the RTL, both builds | at least 90% each, every cover point hit | 99.2% of lines, 98.2% of branches (97.7% of expressions, reported only) over both builds, all 217 cover points hit | | `make coverage` |
 | full-size synthesis, slow corner | no negative slack | 2 ps on the layout estimate (`make pnr`, 146,961 cells), 349 ps short before repair (`make synth` on revision 5d85b4d) | 12 ps on the layout estimate (`make pnr`, 362,013 cells), 594 ps short before repair (`make synth` on revision 5d85b4d) | `make pnr`, `make synth` |
@@ -246,7 +246,7 @@ Proofs, coverage and test bugs:
 - The utilization and blackout tests print a missed figure in their result line but do not fail on it.
 - `top_maint_refresh_limits_high_large` drives the device debt only to 101 units under saturating traffic, against its aim of 119 of the postponement limit of 127, and prints the figure as missed without failing, so in the large build no top-level test brings the debt near a postponement limit at its largest value (the small build reaches 127).
 - Test bugs M61 (waived), M160, M161, M200 and M201 left the table because their lines are gone.
-- `make ci` took 37 minutes (2,213 s) in its clean-clone run on revision 52cb429, over its half-hour aim, on an 8-core machine with no layout running: lint 47 s, elab 2 s, formal 220 s, mutants 278 s, test 1,245 s (509 pass, 15 known failures), coverage 2,210 s (509 tests merged, 15 known failures). By their run times, the tests added for the switch escalation (up to 238 s each in the coverage simulator) account for most of the growth over the previous 1,738 s; no test was dropped to meet the aim.
+- `make ci` took 79 minutes (4,740 s) in its clean-clone run on revision f7753b5, far over its half-hour aim, on an 8-core machine with no layout running: lint 65 s, elab 5 s, formal 678 s, mutants 1,143 s (114 rows), test 3,508 s (535 pass, 10 known failures), coverage 4,740 s (534 tests merged, 11 known failures). Every step that shares the cores took longer than in the run before (37 minutes), with a load average near 57; the tests of this revision's switch settings run for milliseconds of simulated time, and no test was dropped to meet the aim.
 
 Layout and timing:
 
